@@ -1,0 +1,1304 @@
+Takin-ECC interface specification
+=================================
+
+Takin-ECC reads TLC NAND pages through a channel controller, corrects every
+18,560-bit codeword with a quasi-cyclic LDPC code and writes the corrected
+sectors to memory. Firmware posts 32-byte descriptors to a job ring in memory
+and reads 16-byte completion records back from a completion ring. Every
+codeword selected by a read job gets exactly one completion, and completions
+appear in the ring in job order and, within a job, in codeword order. Write
+jobs encode eight sectors from the host write stream and program them through
+the channel controller.
+
+This document specifies what you see at the ports and in the registers. It is
+complete enough to write a reference model and tests from. Where two requests
+can meet on one address or resource, the outcome is given, or the document
+says that the order is free.
+
+Builds and parameters
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``TKN_SOFT``
+     - 1
+     - 0 removes the soft decoder (soft-information builder, layered
+       scheduler, check-node lanes and their RAM). Policy ``auto`` then ends
+       after valley search, and soft policies complete as uncorrectable with
+       the unsupported flag.
+   * - ``TKN_RLT``
+     - 1
+     - 0 removes the read-level tracking cache. The recovery ladder skips the
+       tracking read, and ``RLT_FLUSH`` and aging writes are accepted and do
+       nothing.
+   * - ``TKN_ADDR_W``
+     - 40
+     - AXI address width.
+
+The ports are the same in every build. The block supports 8 dies, 32 jobs in
+flight, 32 read tags and 8 pages in recovery.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, specified at 80 MHz, and one active-low
+asynchronous reset, ``rst_n``. Reset is released synchronously inside the
+block. There is no second clock domain.
+
+While ``rst_n`` is low, and until the internal release, every ready output and
+every valid output is low and ``PREADY`` is low, so no port accepts or
+offers a transfer. The block comes out of reset idle, with both rings empty,
+all ring registers zero and every table cleared, except the retry, LLR,
+threshold and page-level tables, which take the reset values given in the
+register map. Statistics counters reset to zero.
+
+A reset abandons AXI bursts, stream packets and channel requests in flight.
+You must therefore reset the AXI slave, the channel controller (request,
+response, read stream and write stream) and the host write stream source
+together with the block. The first cycle in which the block may accept or
+offer a transfer after reset is the second rising edge of ``clk`` after
+``rst_n`` rises. A component that is not reset with the block sees undefined
+behaviour.
+
+To stop without reset, set ``CTRL.DRAIN``. The block then fetches no new
+descriptor, finishes every job and transfer it has started, and sets
+``STATUS.IDLE`` and the ``DRAINED`` interrupt.
+
+Ports
+-----
+
+.. list-table:: Clock, reset and interrupt
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Active-low asynchronous reset
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero
+
+.. list-table:: APB4 slave (registers)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``paddr``
+     - in
+     - 12
+     - Byte address; bits 1:0 are ignored
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pwdata``
+     - in
+     - 32
+     - Write data
+   * - ``pstrb``
+     - in
+     - 4
+     - Write strobes; a write with any strobe low is taken as a full-word
+       write of the bytes whose strobes are high, the others unchanged
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``prdata``
+     - out
+     - 32
+     - Read data
+   * - ``pready``
+     - out
+     - 1
+     - High in the access phase (no wait states) except in reset
+   * - ``pslverr``
+     - out
+     - 1
+     - High for an access to an address that is not in the register map
+
+.. list-table:: AXI4 master (64-bit data)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_axi_awid``, ``m_axi_arid``
+     - out
+     - 4
+     - Transaction IDs; the values are not specified
+   * - ``m_axi_bid``, ``m_axi_rid``
+     - in
+     - 4
+     - Response IDs
+   * - ``m_axi_awaddr``, ``m_axi_araddr``
+     - out
+     - ``TKN_ADDR_W``
+     - Byte address, always 8-byte aligned
+   * - ``m_axi_awlen``, ``m_axi_arlen``
+     - out
+     - 8
+     - Burst length minus one, at most 15
+   * - ``m_axi_awsize``, ``m_axi_arsize``
+     - out
+     - 3
+     - Always 3 (8 bytes)
+   * - ``m_axi_awburst``, ``m_axi_arburst``
+     - out
+     - 2
+     - Always INCR (1)
+   * - ``m_axi_awcache``, ``m_axi_arcache``
+     - out
+     - 4
+     - Always 4'b0011
+   * - ``m_axi_awprot``, ``m_axi_arprot``
+     - out
+     - 3
+     - Always 0
+   * - ``m_axi_awlock``, ``m_axi_arlock``, ``m_axi_awqos``, ``m_axi_arqos``
+     - out
+     - 1, 1, 4, 4
+     - Always 0
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1
+     - Write address handshake
+   * - ``m_axi_wdata``
+     - out
+     - 64
+     - Write data, little-endian
+   * - ``m_axi_wstrb``
+     - out
+     - 8
+     - Always 8'hFF
+   * - ``m_axi_wlast``, ``m_axi_wvalid``, ``m_axi_wready``
+     - out, out, in
+     - 1
+     - Write data handshake
+   * - ``m_axi_bresp``, ``m_axi_bvalid``, ``m_axi_bready``
+     - in, in, out
+     - 2, 1, 1
+     - Write response; SLVERR and DECERR are errors
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1
+     - Read address handshake
+   * - ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
+     - in
+     - 64, 2, 1
+     - Read data; SLVERR and DECERR are errors
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1
+     - Read data handshake
+
+.. list-table:: Channel read stream (AXI4-Stream slave, from the channel controller)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_rd_tvalid``, ``s_rd_tready``
+     - in, out
+     - 1
+     - Handshake; backpressure only through ``s_rd_tready``
+   * - ``s_rd_tdata``
+     - in
+     - 16
+     - Raw (scrambled) codeword bits
+   * - ``s_rd_tlast``
+     - in
+     - 1
+     - Last beat of a codeword
+   * - ``s_rd_tid``
+     - in
+     - 5
+     - Read tag of the request
+   * - ``s_rd_tuser``
+     - in
+     - 3
+     - Codeword index within the page (0 to 7)
+
+.. list-table:: Channel request port (master)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_req_valid``, ``m_req_ready``
+     - out, in
+     - 1
+     - Handshake
+   * - ``m_req_tag``
+     - out
+     - 5
+     - Request tag
+   * - ``m_req_op``
+     - out
+     - 2
+     - 0 read, 1 program
+   * - ``m_req_die``
+     - out
+     - 3
+     - Die
+   * - ``m_req_row``
+     - out
+     - 24
+     - Row (page) address
+   * - ``m_req_ptype``
+     - out
+     - 2
+     - Page type: 0 lower, 1 middle, 2 upper, 3 SLC
+   * - ``m_req_offsets``
+     - out
+     - 56
+     - Seven signed 8-bit read-level offsets, level 1 in bits 7:0 to level 7
+       in bits 55:48; zero for program
+   * - ``m_req_sense``
+     - out
+     - 2
+     - 0 hard read, 1 soft read, 2 program
+   * - ``m_req_mask``
+     - out
+     - 8
+     - Codewords to return (read) or 8'hFF (program)
+
+.. list-table:: Channel response port (slave)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_rsp_valid``, ``s_rsp_ready``
+     - in, out
+     - 1
+     - Handshake
+   * - ``s_rsp_tag``
+     - in
+     - 5
+     - Tag of the request
+   * - ``s_rsp_fail``
+     - in
+     - 1
+     - 1 for FAIL (read or program failed), 0 for OK
+
+.. list-table:: Host write stream (AXI4-Stream slave)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_host_tvalid``, ``s_host_tready``
+     - in, out
+     - 1
+     - Handshake
+   * - ``s_host_tdata``
+     - in
+     - 64
+     - Sector bytes, little-endian
+   * - ``s_host_tlast``
+     - in
+     - 1
+     - Last beat of a sector (beat 259)
+
+.. list-table:: Channel write stream (AXI4-Stream master, to the channel controller)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_wr_tvalid``, ``m_wr_tready``
+     - out, in
+     - 1
+     - Handshake
+   * - ``m_wr_tdata``
+     - out
+     - 16
+     - Scrambled codeword bits
+   * - ``m_wr_tlast``
+     - out
+     - 1
+     - Last beat of a codeword (beat 1,159)
+   * - ``m_wr_tid``
+     - out
+     - 5
+     - Tag of the program request
+
+The code
+--------
+
+The code has a base matrix of 15 rows and 145 columns of 128 x 128 circulant
+permutation matrices. The generated include ``rtl/include/tkn_code.vh``
+holds the shifts and is the only definition of the code; the reference model
+reads the same file. A circulant with shift ``s`` in row block ``i`` and
+column block ``j`` connects check ``128*i + r`` to codeword bit
+``128*j + ((r + s) mod 128)``.
+
+Columns 0 to 129 are information columns of weight 4. Column 130 has weight
+3 with shifts ``a``, 0 and ``a`` in rows 0, 7 and 14. Column ``130 + t``
+(``t`` from 1 to 14) has shift 0 in rows ``t - 1`` and ``t``. The code has
+551 circulants, a row degree of at most 37 and no 4-cycles.
+
+Codeword layout
+~~~~~~~~~~~~~~~
+
+A codeword holds 18,560 bits in 145 column blocks of 128 bits. Bit
+``n = 128*j + k`` is bit ``k`` of column block ``j``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Content
+   * - 0 to 16,383
+     - Sector data, bytes 0 to 2,047
+   * - 16,384 to 16,639
+     - Metadata, bytes 0 to 31 (sector bytes 2,048 to 2,079)
+   * - 16,640 to 18,559
+     - Parity, 1,920 bits
+
+Sector byte ``b`` occupies bits ``8*b`` to ``8*b + 7``, least significant
+bit first, so column block ``j`` of the information part is sector bytes
+``16*j`` to ``16*j + 15``. Metadata bytes 28 to 31 hold the CRC-32 of
+sector bytes 0 to 2,075, least significant byte first. The CRC is zlib's
+``crc32`` (reflected polynomial 0xEDB88320, initial value and final XOR
+0xFFFFFFFF).
+
+Scrambling and the 16-bit stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every codeword is scrambled on the flash. Stream word ``w`` (0 to 1,159)
+carries codeword bits ``16*w`` to ``16*w + 15``, with bit ``16*w + t`` in
+``tdata[t]``, XORed with keystream bit ``16*w + t``. The same holds for the
+channel write stream.
+
+The keystream comes from a 31-bit Fibonacci LFSR with the polynomial
+x^31 + x^28 + 1. Its state ``s[30:0]`` is loaded for each codeword with
+``s[30:28]`` = codeword index, ``s[27:4]`` = row address and
+``s[3:0]`` = 4'b1011. Keystream bit 0 is ``s[30]`` of the loaded state. Each
+step outputs ``s[30]`` and then shifts ``s <= {s[29:0], s[30] ^ s[27]}``, so
+keystream bit ``n`` is the output of step ``n``. Reads, soft reads and
+programs of the same codeword use the same keystream.
+
+Encoding
+~~~~~~~~
+
+Let ``lambda_i`` be the XOR over the information columns of row ``i`` of
+each column block rotated by its shift. The parity blocks are
+``p0 = lambda_0 ^ ... ^ lambda_14``, ``p1 = lambda_0 ^ P^a(p0)``,
+``p(t+1) = lambda_t ^ p(t)`` for ``t`` from 1 to 13, except
+``p8 = lambda_7 ^ p7 ^ p0``. Parity block ``t`` is column block ``130 + t``.
+
+Descriptors
+-----------
+
+A descriptor is 32 bytes, four little-endian 64-bit words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Description
+   * - 0
+     - 7:0
+     - ``OPCODE``
+     - 1 read, 2 write; anything else is invalid
+   * - 0
+     - 10:8
+     - ``DIE``
+     - Die
+   * - 0
+     - 15:11
+     - reserved
+     - Ignored
+   * - 0
+     - 39:16
+     - ``ROW``
+     - Row address
+   * - 0
+     - 41:40
+     - ``PTYPE``
+     - Page type: 0 lower, 1 middle, 2 upper, 3 SLC
+   * - 0
+     - 47:42
+     - reserved
+     - Ignored
+   * - 0
+     - 55:48
+     - ``CW_MASK``
+     - Codewords of the page; bit ``k`` selects codeword ``k``
+   * - 0
+     - 59:56
+     - ``POLICY``
+     - 0 ``auto``, 1 ``hard``, 2 ``soft1``, 3 ``soft2``, 4 ``soft3``;
+       other values are invalid
+   * - 0
+     - 62:60
+     - ``LUT``
+     - LLR table for soft decoding
+   * - 0
+     - 63
+     - reserved
+     - Ignored
+   * - 1
+     - 15:0
+     - ``JOB_TAG``
+     - Returned in every completion of the job
+   * - 1
+     - 63:16
+     - reserved
+     - Ignored
+   * - 2
+     - 63:0
+     - ``DATA_ADDR``
+     - Sector buffer; codeword ``k`` is written to ``DATA_ADDR + 2048*k``
+   * - 3
+     - 63:0
+     - ``META_ADDR``
+     - Metadata buffer; codeword ``k`` is written to ``META_ADDR + 32*k``
+
+A descriptor is invalid when the opcode or policy is not defined, the mask is
+empty, a write has a mask other than 8'hFF, or a read's ``DATA_ADDR`` or
+``META_ADDR`` is not 8-byte aligned or has bits set at or above
+``TKN_ADDR_W``. An invalid descriptor reads no page. It gets one completion
+per selected codeword, or a single completion for codeword 0 when the mask is
+empty, each with status uncorrectable and the invalid flag.
+
+Write descriptors ignore words 2 and 3 and the policy and LUT fields. The
+sectors come from the host write stream.
+
+Completion records
+------------------
+
+A completion record is 16 bytes, two little-endian 64-bit words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Description
+   * - 0
+     - 15:0
+     - ``JOB_TAG``
+     - From the descriptor
+   * - 0
+     - 18:16
+     - ``CW``
+     - Codeword index
+   * - 0
+     - 19
+     - reserved
+     - 0
+   * - 0
+     - 23:20
+     - ``STATUS``
+     - See the status table
+   * - 0
+     - 28:24
+     - ``FLAGS``
+     - Bit 24 read failure, 25 bus error, 26 invalid, 27 unsupported,
+       28 statistics missing
+   * - 0
+     - 30:29
+     - ``DECODER``
+     - 0 none, 1 bit-flipping, 2 layered min-sum
+   * - 0
+     - 31
+     - reserved
+     - 0
+   * - 0
+     - 46:32
+     - ``CORR_BITS``
+     - Corrected bits of the winning decode
+   * - 0
+     - 47
+     - reserved
+     - 0
+   * - 0
+     - 52:48
+     - ``ITERS``
+     - Iterations of the last decode of the codeword
+   * - 0
+     - 55:53
+     - reserved
+     - 0
+   * - 0
+     - 60:56
+     - ``READS``
+     - Reads of the codeword, all kinds
+   * - 0
+     - 63:61
+     - reserved
+     - 0
+   * - 1
+     - 7:0
+     - ``LEVEL_CODE``
+     - Offset code of the winning read, 8'hFF when none won
+   * - 1
+     - 63:8
+     - ``LEVEL_OFFSETS``
+     - The seven offsets of the winning read, level 1 in bits 15:8; levels
+       the page type does not use, and all levels when none won, are 0
+
+.. list-table:: Status values
+   :header-rows: 1
+
+   * - Value
+     - Name
+     - Meaning
+     - Data written
+   * - 0
+     - ``CLEAN``
+     - Zero syndrome and matching CRC on a first-step read, no decoding
+     - yes
+   * - 1
+     - ``CORRECTED``
+     - Bit-flipping decode of a first-step read reached a zero syndrome and a
+       matching CRC
+     - yes
+   * - 2
+     - ``RECOVERED``
+     - Success on a read of the recovery ladder (tracking, retry, valley or
+       soft)
+     - yes
+   * - 3
+     - ``ERASED``
+     - The raw read was within the erase threshold of all ones
+     - no
+   * - 4
+     - ``UNCORRECTABLE``
+     - No read decoded to a zero syndrome within the caps, or the job could
+       not run (invalid, unsupported, read failure)
+     - no
+   * - 5
+     - ``CRC_MISMATCH``
+     - A read decoded to a zero syndrome but its CRC did not match, and no
+       later read succeeded
+     - no
+
+The first-step reads of a codeword are its first read and at most one repeat
+of it (after a FAIL or a stream error). ``READS`` counts every request whose
+mask included the codeword, failed ones too. ``CORR_BITS`` is the number of
+the 18,560 bits where the decoded word differs from the hard decision of the
+winning read (0 for ``CLEAN``). For ``UNCORRECTABLE`` and ``CRC_MISMATCH``
+records, ``CORR_BITS`` is 0 and ``ITERS`` is the iteration count of the last
+decode. For a write job, each codeword's status is ``CLEAN`` on a program OK
+and ``UNCORRECTABLE`` with the read-failure flag on a program FAIL, with
+``READS`` 1 and ``LEVEL_CODE`` 8'hFF.
+
+The bus-error flag is set when a data or metadata write, or the re-read of
+the descriptor's buffer addresses, got an error response. Then ``STATUS``
+keeps the decode outcome, but the data in memory is not valid.
+
+Rings
+-----
+
+Both rings are arrays in memory of ``2^SIZE`` entries (``SIZE`` from 1 to
+12) at an aligned base address. Indices run from 0 to ``2^SIZE - 1`` and
+wrap. A ring of ``N`` entries holds at most ``N - 1`` valid entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ring
+     - Producer index (written by)
+     - Consumer index (written by)
+     - Entry address
+   * - Job ring
+     - ``JQ_TAIL`` (firmware)
+     - ``JQ_HEAD`` (block)
+     - ``JQ_BASE + 32*index``
+   * - Completion ring
+     - ``CQ_TAIL`` (block)
+     - ``CQ_HEAD`` (firmware)
+     - ``CQ_BASE + 16*index``
+
+You post jobs by writing descriptors at ``JQ_TAIL`` onwards and then writing
+the new ``JQ_TAIL``. While ``CTRL.ENABLE`` is set and ``CTRL.DRAIN`` and
+``STATUS.JQ_HALTED`` are clear, the block fetches the descriptor at its fetch
+index (``JQ_FETCH``) whenever the fetch index differs from ``JQ_TAIL`` and a
+job-table entry is free. It reads each descriptor exactly once for admission.
+A fetched descriptor is admitted when the completion ring has room for all
+its records: the number of free completion entries,
+``N - 1 - ((CQ_RESV - CQ_HEAD) mod N)``, must be at least the number of
+records the descriptor produces. ``CQ_RESV`` is the index after the last
+reserved entry. Admission reserves that many consecutive entries in codeword
+order and advances ``CQ_RESV``. Until then the block holds the descriptor and
+fetches nothing else, so jobs are admitted in ring order.
+
+A descriptor entry belongs to the block from the fetch until every record of
+its job is published, because the output unit reads ``DATA_ADDR`` and
+``META_ADDR`` again from the ring entry before it writes a codeword. The
+block then advances ``JQ_HEAD`` past it. ``JQ_HEAD`` advances in ring order,
+and you may overwrite entries from ``JQ_HEAD`` up to ``JQ_TAIL`` only.
+
+Records are written to their reserved entries in any order, each as one
+two-beat burst. ``CQ_TAIL`` advances over the contiguous run of reserved
+entries whose record write has received an OKAY response, so records become
+visible strictly in job order and codeword order. Each advance sets the
+``CQ_POST`` interrupt. You consume records from ``CQ_HEAD`` up to
+``CQ_TAIL`` and then write ``CQ_HEAD``. A record write is issued only after
+every data and metadata write of its codeword has received its response.
+
+Writes to ``JQ_TAIL`` and ``CQ_HEAD`` are taken modulo ``N``. If you make
+``JQ_TAIL`` pass ``JQ_HEAD`` or ``CQ_HEAD`` pass ``CQ_TAIL``, the behaviour
+is undefined.
+
+Read jobs
+---------
+
+First reads
+~~~~~~~~~~~
+
+For each admitted read job with policy ``auto`` or ``hard``, the block sends
+one hard read request (sense 0) with all selected codewords in the mask, at
+the default levels (offset code 17, all offsets 0). Requests of recovery
+take priority over first reads at the request port.
+
+For policy ``soft1`` to ``soft3`` the block sends no hard read. It recovers
+each selected codeword directly with a soft sequence of 1 to 3 delta pairs
+and the job's LLR table, centred on the tracking entry if valid and on the
+default levels otherwise. With ``TKN_SOFT=0`` such a job reads nothing and
+each codeword completes uncorrectable with the unsupported flag and
+``READS`` 0.
+
+The channel read stream
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The channel controller must follow these rules.
+
+- Every request gets exactly one response. For a good read the controller
+  first delivers every requested codeword, in increasing index order, each
+  as 1,160 beats with ``s_rd_tlast`` on the last, and then the OK response.
+  The response is sent only after the last beat of the read has been
+  accepted.
+- A failed read returns a FAIL response and no data.
+- Reads to one die return in request order. Codewords of reads to different
+  dies may interleave, but only at codeword boundaries.
+- ``s_rd_tid`` and ``s_rd_tuser`` are sampled on the first beat of each
+  codeword and ignored on its other beats.
+
+The block accepts a tag again only after it has sent a new request with it.
+A tag is free from the moment its response is accepted. The block never has
+two requests outstanding with one tag.
+
+Stream errors
+~~~~~~~~~~~~~
+
+A codeword is discarded alone when its first beat names a tag with no
+outstanding read, when its index is not in that read's mask, when its index
+was already delivered intact for that read, when ``s_rd_tlast`` comes before
+beat 1,159 (a short codeword ends at that beat), or when beat 1,159 has no
+``s_rd_tlast`` (all beats up to and including the next ``s_rd_tlast`` are
+discarded). Each discarded codeword increments ``CNT_STREAM_ERR`` and sets
+the ``STREAM_ERR`` interrupt. A discarded codeword leaves no trace in the
+decoders or the statistics.
+
+When a read's OK response arrives, every requested codeword that was not
+delivered intact is asked for again in one new request with a new tag, if
+its caps allow. The codewords that were delivered are not read again.
+
+Repeats and caps
+~~~~~~~~~~~~~~~~
+
+A codeword is read at most 1 + 16 + 7 times: its first read, at most 16 hard
+re-reads and at most 7 soft reads. The cap is checked before every request,
+repeats included, per codeword. The first step allows one repeat of the
+first read, after a FAIL or after the codeword was not delivered intact; it
+counts as a hard re-read. A codeword that fails its first step again (a
+second FAIL or a second stream error) continues as a failing codeword with
+the read-failure flag noted: policy ``auto`` enters recovery, policy
+``hard`` completes uncorrectable with the read-failure flag.
+
+Hard decoding
+-------------
+
+At the last beat of a codeword the block knows its raw ones count (on the
+scrambled data) and its syndrome. It decides in this order.
+
+1. Erased: a raw ones count of at least ``18560 - ERASE_THR`` completes the
+   codeword as ``ERASED`` at once, without data, on any hard read.
+2. Clean: a zero syndrome goes to the CRC check.
+3. Otherwise the codeword is decoded by bit flipping.
+
+Bit-flipping decoder
+~~~~~~~~~~~~~~~~~~~~
+
+The decoder keeps a decision word ``d`` (initially the received word ``r``)
+and the syndrome ``S`` of ``d``. An iteration visits the column blocks in
+order 0 to 144, and within each the 128 bits together. Flips of a column
+block update ``S`` before the next column block is evaluated. For bit ``n`` of
+column block ``j`` with column weight ``w``:
+
+- ``u`` is the number of unsatisfied checks among the ``w`` checks of bit
+  ``n``, taken on the current ``S``;
+- the energy is ``E = u + (4 - w) + (d[n] != r[n] ? 1 : 0)``;
+- the bit flips when ``u >= 1`` and ``E >= T``, where ``T`` is the
+  iteration's threshold.
+
+The syndrome weight ``W`` is the number of unsatisfied checks. The threshold
+of iteration 1 is selected by the weight of the initial syndrome. The
+threshold of iteration ``k >= 2`` is selected by the weight after the flips of
+column block 129 of iteration ``k - 1`` were applied (the information part of
+the previous iteration, without its parity columns). Selection takes the first
+entry ``e`` of ``BF_THR[0..7]`` with ``W <= BF_THR[e].WMAX`` and uses its
+``THR``; if there is none, entry 7's ``THR``.
+
+Decoding succeeds as soon as ``S`` is zero after the flips of some column
+block of iteration ``k``; the reported iteration count is ``k``. Because a
+bit flips only with at least one unsatisfied check, no bit changes once
+``S`` is zero. After iteration 8 with a non-zero ``S`` the decode fails,
+with iteration count 8. The corrected-bit count is the number of bits where
+``d`` differs from ``r``.
+
+CRC check and output
+~~~~~~~~~~~~~~~~~~~~
+
+A codeword with a zero syndrome (clean or decoded) is checked against its
+CRC before anything is written. On a match the block reads words 2 and 3 of
+its descriptor from the job ring, writes the 2,048 sector bytes to
+``DATA_ADDR + 2048*k`` and the 32 metadata bytes to ``META_ADDR + 32*k``,
+in bursts of at most 16 beats that never cross a 4 KB boundary, and after
+all responses writes the completion record. On a mismatch nothing is
+written, and the codeword continues as below.
+
+A codeword whose decode failed or whose CRC did not match continues by
+policy: ``hard`` completes it as ``UNCORRECTABLE`` (decode failed) or
+``CRC_MISMATCH``; ``auto`` enters recovery. A codeword that reaches the end
+of recovery without success completes as ``CRC_MISMATCH`` if any of its
+reads decoded to a zero syndrome with a CRC mismatch, and as
+``UNCORRECTABLE`` otherwise, with the read-failure flag if any of its reads
+failed.
+
+Recovery
+--------
+
+The recovery sequencer takes pages with failing codewords in job order, up
+to 8 at once, one context per page. Each context tracks the page's failing
+codewords, and every re-read asks only for those, except the probes of
+valley search (below). Policy ``auto`` walks the steps below and stops for
+each codeword at its first success. Every hard re-read is decoded like a
+first read and can succeed at any step.
+
+1. Tracking read at the offset code cached for the die and block group, when
+   ``TKN_RLT=1``, ``RR_SPLIT.TRACK_EN`` is set and the entry is valid.
+2. Retry walk over entries 0, 1, 2 and so on of the retry table, at most
+   ``RR_SPLIT.RETRY_MAX`` entries, skipping an entry whose offsets equal
+   those of a set already tried for the page.
+3. Valley search (below).
+4. Soft decode of each codeword still failing, one at a time, centred on the
+   valley result, or, if valley search did not run, on the tried set with
+   the lowest syndrome weight. Not with ``TKN_SOFT=0``.
+
+Each context keeps its own copy of the seven working offsets. It copies them
+when valley search or a soft sequence starts and uses only that copy for the
+reads of that step and for its completion record. A change to the retry
+table or the die's learned set during the step does not change the step's
+reads.
+
+Offset codes
+~~~~~~~~~~~~
+
+An offset code names a read-level set: 0 to 15 is that retry table entry, 16
+is the die's learned set, 17 the default levels (all offsets 0), and 8'hFF
+none. The request carries the expanded offsets. The page-level table
+``PAGE_LEVELS`` says which of the 7 levels each page type uses. Offsets of
+levels that the page type does not use are sent as 0.
+
+Valley search
+~~~~~~~~~~~~~
+
+The base is the tried offset set whose read gave the lowest syndrome weight
+for the page's pilot codeword, the lowest-index codeword failing when valley
+search starts. Valley search treats the page type's levels one at a time, in
+increasing level order, with the other levels at the base. For level ``L``
+it makes ``P = RR_SPLIT.PROBES`` probe reads (2 or 4) at
+``base_L + m * STEP`` for ``m`` in -P/2 to -1 and 1 to P/2. Together with the
+base read, that gives ``P + 1`` points in offset order and ``P`` differences
+of the pilot's raw ones counts between neighbours. The interval with the
+smallest absolute difference (the first in offset order on a tie) holds the
+valley, and the level's new offset is the interval's lower end plus
+``STEP / 2`` (rounded down). A probe in which the pilot was not delivered
+intact gives both its intervals the largest difference. Each probe requests
+the failing codewords and the pilot. After all levels, one final read is
+made at the valley set, which is written to the die's learned set.
+
+The 16 hard re-reads are split by ``RR_SPLIT``: 1 tracking read, at most
+``RETRY_MAX`` retry reads, ``P`` probes per level and 1 final valley read.
+The defaults (8 retries, 2 probes) leave room for valley search on every
+page type. A step that would exceed the cap of any of its codewords reads
+only the codewords with room left.
+
+Read failures during recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A FAIL on a hard re-read is repeated once if the cap allows. On a second
+FAIL, or without cap, the ladder moves to its next step. A FAIL on the
+centre read of a soft sequence ends that codeword's soft sequence, and it
+completes as below. A FAIL on an offset read of a soft sequence ends the
+soft reads, and the decoder runs on the reads merged so far.
+
+Soft decoding
+-------------
+
+A soft sequence reads one codeword at the centre set ``C`` and then at
+``C - D1``, ``C + D1``, ``C - D2``, ``C + D2``, ``C - D3``, ``C + D3`` on
+every level the page type uses, for as many pairs as the policy gives
+(``soft1`` to ``soft3``; policy ``auto`` uses 3). ``D1`` to ``D3`` come from
+``SOFT_DELTA``. Soft reads have sense 1.
+
+Bins
+~~~~
+
+For each bit, ``h`` is the descrambled centre-read bit, and the level starts
+at 3. Each offset read of pair ``k`` (1 to 3) whose descrambled bit differs
+from ``h`` lowers the level to ``k - 1`` if that is lower. The bin is
+``4*h + level``. A soft read that is not delivered intact leaves no trace in
+the bins.
+
+LLR conversion
+~~~~~~~~~~~~~~
+
+The job's LLR table maps each bin to a 4-bit sign-magnitude value (bit 3 set
+for negative, bits 2:0 the magnitude). Positive values favour bit 0. The
+table's entry for bin ``b`` is bits ``4*b + 3`` to ``4*b`` of its
+register.
+
+Layered min-sum
+~~~~~~~~~~~~~~~
+
+The decoder keeps a 7-bit two's-complement APP value ``L`` per bit, clipped
+to -63 to +63, initialized to the converted LLR. Each row block of the base
+matrix is a layer, processed in the order of ``TKN_CODE_LAYER_ORDER``, and
+within a layer the circulants follow the include's edge order. For each check
+``c`` of the layer and each bit ``v`` of the check, with the stored message
+``R(c,v)`` (initially 0):
+
+1. ``Q = L(v) - R(c,v)``, clipped to -31 to +31.
+2. ``m1`` and ``m2`` are the smallest and second-smallest ``|Q|`` over the
+   check's bits, ``idx`` the edge position of the first smallest in edge
+   order, and ``sgn`` the XOR of the sign bits of the check's ``Q`` values
+   (zero counts as positive).
+3. The scaled magnitudes are ``s1 = min(15, (3*m1) >> 2)`` and
+   ``s2 = min(15, (3*m2) >> 2)``.
+4. The new message is ``R'(c,v) = (sgn ^ sign(Q(v))) ? -M : M`` with
+   ``M = s2`` at ``idx`` and ``s1`` elsewhere.
+5. ``L(v) = Q + R'(c,v)``, clipped to -63 to +63.
+
+The hard decision of a bit is 1 when ``L < 0``. Each layer has a flag. After
+a layer's step 1, the flag is set if all of the layer's checks are satisfied
+by the hard decisions of the ``L`` values the layer read; after step 5, the
+flags of every layer that contains a bit whose hard decision changed are
+cleared. Decoding succeeds as soon as all 15 flags are set, and the
+iteration count is the iteration in progress. After iteration 20 a check of
+all layers on the final decisions decides success; it does not count as an
+iteration. The corrected-bit count is the number of bits whose decision
+differs from ``h``. On success the bins are read back to count, per bin, the
+bits and the bits whose decision differs from ``h``.
+
+Tracking cache
+--------------
+
+The tracking cache holds 1,024 entries, one per die and block group. The
+block group of a row is ``(ROW >> RLT_CFG.SHIFT) mod 128``. An entry holds a
+valid bit, an age bit and an offset code. It is written only when a re-read
+or soft decode of the die and group succeeds, with the winning code, and it
+is then valid and young. An aging tick (``RLT_AGE`` period or a write to
+``RLT_AGE_NOW``) starts a sweep that marks young entries old and invalidates
+old ones. ``RLT_FLUSH`` starts a sweep that invalidates the 128 entries of one
+die. A retry-table commit starts a sweep that invalidates every entry whose
+code names a retry entry.
+
+Operations meeting on one entry are ordered as follows. A sweep is atomic
+for the entries it covers: lookups of a covered entry return a miss while the
+sweep runs, and updates of a covered entry wait until the sweep ends and are
+then applied, except that an update naming a retry entry that waits for a
+commit sweep is dropped. A lookup and an update of the same entry in the same
+cycle return the old entry. A sweep requested while one runs starts when it
+ends; requests of the same kind are merged.
+
+Write jobs
+----------
+
+A write job programs one page of eight codewords. The block sends a program
+request (op 1, sense 2, mask 8'hFF, offsets 0) with a new tag, then takes
+eight sectors of 260 beats from the host write stream, inserts the CRC into
+metadata bytes 28 to 31, encodes and sends each codeword as 1,160 scrambled
+words on the channel write stream with ``m_wr_tid`` set to the tag. The
+program response follows the last beat. Write jobs consume the host stream
+in job order, eight sectors each.
+
+A host sector with ``s_host_tlast`` on a beat other than 259 is misframed.
+The block ends the sector at its ``s_host_tlast`` (a long sector's extra
+beats are discarded, a short sector is padded with zero bytes), inverts the
+CRC it inserts, sets the ``HOST_ERR`` interrupt and completes that codeword
+as ``UNCORRECTABLE`` with the invalid flag. Misframed data is never
+programmed with a valid CRC.
+
+Register map
+------------
+
+All registers are 32 bits. Reset values not given are 0. Access RW is read
+and write, RO read only (writes ignored), WO write only (reads 0), W1C write
+one to clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x544B4E31
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - [0] ``SOFT``, [1] ``RLT``, [11:8] dies (8), [21:16] job entries (32),
+       [29:24] tags (32)
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - [0] ``ENABLE``, [1] ``DRAIN``; [8] ``JQ_RESUME`` and [9] ``CQ_RESUME``
+       read 0, and writing 1 clears the halt
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - [0] ``IDLE``, [1] ``JQ_HALTED``, [2] ``CQ_HALTED``, [13:8] jobs in
+       flight, [19:16] recovery contexts busy
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - [0] ``CQ_POST``, [1] ``JQ_ERR``, [2] ``CQ_ERR``, [3] ``STREAM_ERR``,
+       [4] ``DRAINED``, [5] ``HOST_ERR``
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - Same bits as ``IRQ_STATUS``
+   * - 0x020, 0x024
+     - ``JQ_BASE_LO``, ``JQ_BASE_HI``
+     - RW
+     - Job ring base, bits 4:0 read 0
+   * - 0x028
+     - ``JQ_SIZE``
+     - RW
+     - [3:0] log2 of the entries (1 to 12; 0 is no ring)
+   * - 0x02C
+     - ``JQ_HEAD``
+     - RO
+     - Oldest unreleased descriptor index
+   * - 0x030
+     - ``JQ_TAIL``
+     - RW
+     - Producer index
+   * - 0x034
+     - ``JQ_FETCH``
+     - RO
+     - Next descriptor to fetch
+   * - 0x040, 0x044
+     - ``CQ_BASE_LO``, ``CQ_BASE_HI``
+     - RW
+     - Completion ring base, bits 3:0 read 0
+   * - 0x048
+     - ``CQ_SIZE``
+     - RW
+     - [3:0] log2 of the entries (1 to 12; 0 is no ring)
+   * - 0x04C
+     - ``CQ_TAIL``
+     - RO
+     - Published records end here
+   * - 0x050
+     - ``CQ_HEAD``
+     - RW
+     - Consumer index
+   * - 0x054
+     - ``CQ_RESV``
+     - RO
+     - Reserved records end here
+   * - 0x060, 0x064
+     - ``SCRATCH_LO``, ``SCRATCH_HI``
+     - RW
+     - Bin spill area (6,960 bytes), bits 2:0 read 0
+   * - 0x070
+     - ``ERASE_THR``
+     - RW
+     - [14:0] erase threshold, reset 128
+   * - 0x074
+     - ``RLT_CFG``
+     - RW
+     - [4:0] ``SHIFT``, reset 16
+   * - 0x078
+     - ``RLT_FLUSH``
+     - RW
+     - Write: [2:0] die to flush. Read: [31] sweep busy
+   * - 0x07C
+     - ``RLT_AGE``
+     - RW
+     - Aging period in cycles, 0 for none
+   * - 0x080
+     - ``RLT_AGE_NOW``
+     - WO
+     - Any write is an aging tick
+   * - 0x084
+     - ``SOFT_DELTA``
+     - RW
+     - [7:0] ``D1``, [15:8] ``D2``, [23:16] ``D3``; reset 0x00080402
+   * - 0x088
+     - ``RR_SPLIT``
+     - RW
+     - [3:0] ``RETRY_MAX`` (reset 8), [10:8] ``PROBES`` (2 or 4, other values
+       act as 2; reset 2), [23:16] ``STEP`` (reset 4), [24] ``TRACK_EN``
+       (reset 1); reset 0x01040208
+   * - 0x08C
+     - ``PAGE_LEVELS``
+     - RW
+     - Level masks by page type, [6:0] lower, [14:8] middle, [22:16] upper,
+       [30:24] SLC, bit ``l - 1`` for level ``l``; reset 0x08442A11
+   * - 0x090 + 4e
+     - ``BF_THR[e]``, e = 0 to 7
+     - RW
+     - [10:0] ``WMAX``, [18:16] ``THR``; reset 0x00030018 for entry 0 and
+       0x000407FF for the others
+   * - 0x100 + 8e
+     - ``RETRY_LO[e]``, e = 0 to 15
+     - RW
+     - Shadow offsets of levels 1 to 4, level 1 in [7:0]
+   * - 0x104 + 8e
+     - ``RETRY_HI[e]``
+     - RW
+     - Shadow offsets of levels 5 to 7, level 5 in [7:0]; [31:24] read 0
+   * - 0x180 + 4t
+     - ``LLR[t]``, t = 0 to 7
+     - RW
+     - Shadow LLR table, bin ``b`` in [4b+3:4b]; reset 0xFDB97531
+   * - 0x1A0
+     - ``TABLE_COMMIT``
+     - RW
+     - Write: [0] commit the retry table, [1] commit the LLR tables. Read 0
+   * - 0x200 + 8e, 0x204 + 8e
+     - ``RETRY_ACT_LO[e]``, ``RETRY_ACT_HI[e]``
+     - RO
+     - Active retry table
+   * - 0x280 + 4t
+     - ``LLR_ACT[t]``
+     - RO
+     - Active LLR tables
+   * - 0x2C0 + 8d, 0x2C4 + 8d
+     - ``LEARNED_LO[d]``, ``LEARNED_HI[d]``, d = 0 to 7
+     - RO
+     - Learned set of die ``d``, same layout as the retry table
+   * - 0x300
+     - ``CNT_CLEAN``
+     - RO
+     - Completions with that status
+   * - 0x304
+     - ``CNT_CORRECTED``
+     - RO
+     -
+   * - 0x308
+     - ``CNT_RECOVERED``
+     - RO
+     -
+   * - 0x30C
+     - ``CNT_ERASED``
+     - RO
+     -
+   * - 0x310
+     - ``CNT_UNCORR``
+     - RO
+     -
+   * - 0x314
+     - ``CNT_CRC_MISMATCH``
+     - RO
+     -
+   * - 0x318
+     - ``CNT_CORR_BITS``
+     - RO
+     - Sum of ``CORR_BITS`` over all read completions
+   * - 0x31C
+     - ``CNT_BF_DECODES``
+     - RO
+     - Bit-flipping decodes run
+   * - 0x320
+     - ``CNT_BF_ITERS``
+     - RO
+     - Bit-flipping iterations run
+   * - 0x324
+     - ``CNT_READS``
+     - RO
+     - Read requests sent
+   * - 0x328
+     - ``CNT_STREAM_ERR``
+     - RO
+     - Codewords discarded for stream errors
+   * - 0x32C
+     - ``CNT_READ_FAIL``
+     - RO
+     - FAIL responses
+   * - 0x330
+     - ``CNT_SOFT_DECODES``
+     - RO
+     - Soft decodes run
+   * - 0x334
+     - ``CNT_SOFT_ITERS``
+     - RO
+     - Soft iterations run
+   * - 0x340
+     - ``STATS_CLEAR``
+     - WO
+     - [0] clear the counters at 0x300 to 0x334, [1] clear the bin counters
+   * - 0x380 + 4b
+     - ``BIN_BITS[b]``, b = 0 to 7
+     - RO
+     - Bits decoded in bin ``b`` by successful soft decodes
+   * - 0x3A0 + 4b
+     - ``BIN_FLIPS[b]``
+     - RO
+     - Of those, bits whose decision differs from ``h``
+
+Counters are 32 bits and saturate. The retry table resets to entry ``e``
+having every offset equal to ``-2*(e/2 + 1)`` for even ``e`` and
+``+2*(e/2 + 1)`` for odd ``e`` (-2, +2, -4, +4 and so on to +16), in both
+the shadow and the active copy. The LLR tables reset to 0xFDB97531 in both
+copies.
+
+``JQ_BASE``, ``JQ_SIZE``, ``CQ_BASE`` and ``CQ_SIZE`` can be written only
+while ``CTRL.ENABLE`` is clear and ``STATUS.IDLE`` is set; other writes are
+ignored. A write to ``JQ_SIZE`` clears ``JQ_HEAD``, ``JQ_FETCH`` and
+``JQ_TAIL``. A write to ``CQ_SIZE`` clears ``CQ_HEAD``, ``CQ_RESV`` and
+``CQ_TAIL``.
+
+Interrupts
+----------
+
+``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. Each
+status bit is set by its event and cleared by writing 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - ``CQ_POST``
+     - ``CQ_TAIL`` advanced
+   * - ``JQ_ERR``
+     - A descriptor fetch got an error response; the job ring halted
+   * - ``CQ_ERR``
+     - A completion record write got an error response; the completion ring
+       halted
+   * - ``STREAM_ERR``
+     - A codeword was discarded for a stream error
+   * - ``DRAINED``
+     - ``CTRL.DRAIN`` is set and the block became idle
+   * - ``HOST_ERR``
+     - A host sector was misframed
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Result
+   * - Stream error on a codeword
+     - That codeword alone is discarded and read again if its caps allow;
+       ``STREAM_ERR``
+   * - Read FAIL response
+     - Repeated once if the cap allows, then the ladder moves on; finally
+       uncorrectable with the read-failure flag
+   * - Program FAIL response
+     - The job's eight codewords complete uncorrectable with the
+       read-failure flag
+   * - Error response on a descriptor fetch
+     - The job ring halts at that descriptor (``STATUS.JQ_HALTED``,
+       ``JQ_ERR``); it gets no completion. ``CTRL.JQ_RESUME`` fetches it
+       again
+   * - Error response on the descriptor re-read before a codeword's data
+       write
+     - No data is written, the buffer is freed, and the codeword completes
+       with its status and the bus-error flag
+   * - Error response on a data or metadata write
+     - The completion carries the bus-error flag
+   * - Error response on a completion record write
+     - The completion ring halts (``STATUS.CQ_HALTED``, ``CQ_ERR``); no
+       further record is written. ``CTRL.CQ_RESUME`` writes the failed record
+       again and continues
+   * - Error response on a bin spill or read-back
+     - The read-back is repeated once, then the bin counters are skipped and
+       the completion carries the statistics-missing flag
+   * - Invalid descriptor
+     - One completion per selected codeword (or one when the mask is empty)
+       with status uncorrectable and the invalid flag
+   * - Misframed host sector
+     - That codeword is programmed with an inverted CRC and completes
+       uncorrectable with the invalid flag; ``HOST_ERR``
+   * - APB access to an unmapped address
+     - ``pslverr`` high; a read returns 0, a write is ignored
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - Hardware event and W1C of the same ``IRQ_STATUS`` bit in one cycle
+     - The bit stays set
+   * - ``STATS_CLEAR`` and a counter increment in one cycle
+     - The counter becomes 0; the event is not counted
+   * - ``JQ_TAIL`` write while a fetch is in progress
+     - The fetch completes; the new tail is used from the next cycle
+   * - ``CQ_HEAD`` write and an admission in one cycle
+     - The admission uses the old head; the new one is used from the next
+       cycle
+   * - ``CTRL.DRAIN`` set while a descriptor fetch is in flight
+     - The fetch completes and its job is admitted and run; no further
+       fetch starts
+   * - Retry-table commit while reads are in flight
+     - Requests sent after the commit use the new table; earlier requests
+       and every step that has copied its working offsets keep theirs;
+       tracking entries naming a retry entry are invalidated by a sweep
+   * - LLR-table commit during a soft decode
+     - The conversion in progress keeps the old table; later conversions
+       use the new one
+   * - ``BF_THR`` write during a decode
+     - Takes effect at the next threshold selection
+   * - ``ERASE_THR`` write during a codeword
+     - Sampled at the codeword's last beat
+   * - Tracking lookup, update, flush, aging sweep and commit sweep on one
+       entry
+     - As in the tracking cache section
+   * - Two codewords of different jobs finishing in one cycle
+     - The order of their record writes is free; ``CQ_TAIL`` order is fixed
+       by the reservation
+   * - Write to a ring base or size while enabled or busy
+     - Ignored
