@@ -1,0 +1,133 @@
+# Takin-ECC build and test
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := ci
+
+# Tools and locations
+BUILD ?= build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+CC ?= gcc
+CFLAGS ?= -O2 -Wall -Wextra
+JOBS ?= 2
+TKN_F ?= rtl/tkn.f
+TOP ?= tkn_top
+
+# Yosys's abc hangs with a long TMPDIR
+export TMPDIR := /tmp
+
+RUN_TESTS := MAKE="$(MAKE)" tools/run_tests.sh
+
+# Shipped builds and their top-level parameters
+BUILDS := default soft0 rlt0
+BUILD_PARAMS_default :=
+BUILD_PARAMS_soft0 := TKN_SOFT=0
+BUILD_PARAMS_rlt0 := TKN_RLT=0
+
+# Simulation
+VERILATOR_SIM_FLAGS ?= --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique
+SIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+seed+1
+
+# Cache the C++ compiles of the Verilator runtime, which every testbench repeats
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+endif
+MACRO_MODELS := dv/macros/*.v
+
+# Build a Verilator testbench in DIR and run it, passing only when it exits
+# cleanly and prints a summary with no failures.
+# Usage: $(call tkn_sim,DIR,TOP_MODULE,SOURCES_AND_OPTIONS,RUN_ARGUMENTS)
+define tkn_sim
+	@mkdir -p $(1)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(2) -Mdir $(1)/obj -o sim $(3) > $(1)/build.log 2>&1 \
+	  || { cat $(1)/build.log; exit 1; }
+	set -o pipefail; $(1)/obj/sim $(SIM_RUN_FLAGS) $(4) 2>&1 | tee $(1)/run.log
+	@grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(1)/run.log \
+	  || { echo "$(2): no passing summary line"; exit 1; }
+endef
+
+# Lists that the make fragments extend
+UNIT_TESTS :=
+MODEL_TESTS :=
+TOP_TESTS :=
+MURPHI_MODELS :=
+MUTANT_CI :=
+
+include $(wildcard dv/unit/*/unit.mk)
+include $(wildcard dv/model/*.mk)
+include $(wildcard dv/tb/tb.mk)
+include $(wildcard dv/murphi/model.mk)
+include $(wildcard syn/*.mk)
+include $(wildcard tools/*.mk)
+
+.PHONY: ci lint elab test model clean help
+
+# Continuous integration
+CI_TARGETS := lint elab test $(if $(MUTANT_CI),mutants)
+
+ci:
+	@$(RUN_TESTS) ci $(CI_TARGETS)
+
+# Lint. Verilator's -Wall covers unused signals and honours the *_unused names
+# given to nets left unused on purpose, which slang has no way to recognize, so
+# slang runs its default and extra warnings without the unused group. Every
+# warning fails the run. The synth view lints the macro-tiled RAM wrappers
+# against the macro models.
+VERILATOR_LINT_FLAGS := --lint-only -Wall dv/lint/verilator.vlt
+SLANG_LINT_FLAGS := -Wextra -Werror --error-limit=0
+LINT_VIEWS := $(BUILDS) synth
+LINT_TARGETS := $(foreach view,$(LINT_VIEWS),lint-verilator-$(view) lint-slang-$(view))
+
+lint:
+	@$(RUN_TESTS) lint $(LINT_TARGETS)
+
+lint-verilator-synth:
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) +define+TKN_SYNTH -f $(TKN_F) $(MACRO_MODELS) --top-module $(TOP)
+
+lint-slang-synth:
+	$(SLANG) $(SLANG_LINT_FLAGS) -D TKN_SYNTH -f $(TKN_F) $(MACRO_MODELS) --top $(TOP)
+
+lint-verilator-%:
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) -f $(TKN_F) --top-module $(TOP) \
+	  $(addprefix -G,$(BUILD_PARAMS_$*))
+
+lint-slang-%:
+	$(SLANG) $(SLANG_LINT_FLAGS) -f $(TKN_F) --top $(TOP) $(addprefix -G ,$(BUILD_PARAMS_$*))
+
+# Elaboration checks
+ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
+
+elab:
+	@$(RUN_TESTS) elab $(ELAB_TARGETS)
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	@rm -f $(BUILD)/elab/$*.log $(BUILD)/elab/$*.failed
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log \
+	  -p 'read_slang -f $(TKN_F) --top $(TOP) $(addprefix -G ,$(BUILD_PARAMS_$*)); script syn/elab.ys' \
+	  > /dev/null || touch $(BUILD)/elab/$*.failed
+	@syn/elab_check.sh $(BUILD)/elab/$*.log $*
+	@if [ -e $(BUILD)/elab/$*.failed ]; then echo "elab $*: Yosys failed"; exit 1; fi
+
+# Tests: unit, model, then top level. A unit listed by name runs as test-<name>.
+UNIT_TEST_TARGETS = $(foreach unit,$(UNIT_TESTS),$(if $(filter test-%,$(unit)),$(unit),test-$(unit)))
+
+test:
+	@$(RUN_TESTS) test $(UNIT_TEST_TARGETS) $(MODEL_TESTS) $(TOP_TESTS)
+
+# Murphi models, outside CI
+model:
+	@$(RUN_TESTS) model $(MURPHI_MODELS)
+
+clean:
+	rm -rf $(BUILD)
+
+help:
+	@echo "Targets: ci lint elab test model clean, and those of the make fragments"
+	@echo "Unit tests: $(UNIT_TEST_TARGETS)"
+	@echo "Model tests: $(MODEL_TESTS)"
+	@echo "Top-level tests: $(TOP_TESTS)"
+	@echo "Murphi models: $(MURPHI_MODELS)"

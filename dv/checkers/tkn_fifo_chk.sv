@@ -1,0 +1,78 @@
+// FIFO checker
+
+module tkn_fifo_chk #(
+    parameter int WIDTH   = 8,
+    parameter int DEPTH   = 4,
+    parameter int COUNT_W = 3
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               in_valid,
+    input logic               in_ready,
+    input logic [  WIDTH-1:0] in_data,
+    input logic               out_valid,
+    input logic               out_ready,
+    input logic [  WIDTH-1:0] out_data,
+    input logic [COUNT_W-1:0] count
+);
+
+  logic push;
+  logic pop;
+
+  assign push = in_valid && in_ready;
+  assign pop  = out_valid && out_ready;
+
+  // Reset closes both ports
+  a_reset_closed :
+  assert property (@(posedge clk) !rst_n |-> !in_ready && !out_valid)
+  else $error("tkn_fifo_chk: port open during reset");
+
+  // Fill level bounds
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= DEPTH)
+  else $error("tkn_fifo_chk: count %0d above depth %0d", count, DEPTH);
+
+  // Flags follow the fill level
+  a_ready_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> int'(count) != DEPTH)
+  else $error("tkn_fifo_chk: ready while full");
+
+  a_ready_when_room :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && int'(count) != DEPTH |-> in_ready)
+  else $error("tkn_fifo_chk: not ready with room");
+
+  a_valid_when_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (count != '0))
+  else $error("tkn_fifo_chk: out_valid does not match count %0d", count);
+
+  // Fill level moves by push minus pop
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> count == $past(
+      count
+  ) + COUNT_W'($past(
+      push
+  )) - COUNT_W'($past(
+      pop
+  )))
+  else $error("tkn_fifo_chk: count step wrong");
+
+  // Output holds until taken
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ))
+  else $error("tkn_fifo_chk: output dropped or changed before it was taken");
+
+  // Cover full and simultaneous push and pop
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(count) == DEPTH);
+
+  c_push_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) push && pop);
+
+endmodule

@@ -1,0 +1,66 @@
+// Two-port SRAM 1024x32 simulation model
+
+module RM_IHPSG13_2P_1024x32_c2_bm_bist (
+    input  wire        A_CLK,
+    input  wire        A_MEN,
+    input  wire        A_WEN,
+    input  wire        A_REN,
+    input  wire [ 9:0] A_ADDR,
+    input  wire [31:0] A_DIN,
+    input  wire        A_DLY,
+    output wire [31:0] A_DOUT,
+    input  wire [31:0] A_BM,
+    input  wire        A_BIST_CLK,
+    input  wire        A_BIST_EN,
+    input  wire        A_BIST_MEN,
+    input  wire        A_BIST_WEN,
+    input  wire        A_BIST_REN,
+    input  wire [ 9:0] A_BIST_ADDR,
+    input  wire [31:0] A_BIST_DIN,
+    input  wire [31:0] A_BIST_BM,
+    input  wire        B_CLK,
+    input  wire        B_MEN,
+    input  wire        B_WEN,
+    input  wire        B_REN,
+    input  wire [ 9:0] B_ADDR,
+    input  wire [31:0] B_DIN,
+    input  wire        B_DLY,
+    output wire [31:0] B_DOUT,
+    input  wire [31:0] B_BM,
+    input  wire        B_BIST_CLK,
+    input  wire        B_BIST_EN,
+    input  wire        B_BIST_MEN,
+    input  wire        B_BIST_WEN,
+    input  wire        B_BIST_REN,
+    input  wire [ 9:0] B_BIST_ADDR,
+    input  wire [31:0] B_BIST_DIN,
+    input  wire [31:0] B_BIST_BM
+);
+
+  // BIST inputs other than the enable are ignored, as the enable must be low
+  tkn_sram_2p_model #(
+      .ADDR_W(10),
+      .DATA_W(32)
+  ) u_core (
+      .A_CLK  (A_CLK),
+      .A_MEN  (A_MEN),
+      .A_WEN  (A_WEN),
+      .A_REN  (A_REN),
+      .A_ADDR (A_ADDR),
+      .A_DIN  (A_DIN),
+      .A_DLY  (A_DLY),
+      .A_BM   (A_BM),
+      .A_DOUT (A_DOUT),
+      .B_CLK  (B_CLK),
+      .B_MEN  (B_MEN),
+      .B_WEN  (B_WEN),
+      .B_REN  (B_REN),
+      .B_ADDR (B_ADDR),
+      .B_DIN  (B_DIN),
+      .B_DLY  (B_DLY),
+      .B_BM   (B_BM),
+      .B_DOUT (B_DOUT),
+      .bist_en(A_BIST_EN | B_BIST_EN)
+  );
+
+endmodule

@@ -1,0 +1,93 @@
+// First-word fall-through FIFO
+
+module tkn_fifo #(
+    parameter WIDTH   = 8,
+    parameter DEPTH   = 4,
+    parameter COUNT_W = value_bits(DEPTH)
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               in_valid,
+    output wire               in_ready,
+    input  wire [  WIDTH-1:0] in_data,
+    output wire               out_valid,
+    input  wire               out_ready,
+    output wire [  WIDTH-1:0] out_data,
+    output wire [COUNT_W-1:0] count
+);
+
+  function integer value_bits;
+    input integer value;
+    begin
+      value_bits = 1;
+      while ((1 << value_bits) <= value) begin
+        value_bits = value_bits + 1;
+      end
+    end
+  endfunction
+
+  localparam PTR_W = value_bits(DEPTH - 1);
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam integer DEPTH_VALUE = DEPTH;
+  localparam [PTR_W-1:0] LAST_SLOT = LAST_INDEX[PTR_W-1:0];
+  localparam [COUNT_W-1:0] FULL_COUNT = DEPTH_VALUE[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] EMPTY_COUNT = {COUNT_W{1'b0}};
+
+  reg  [  WIDTH-1:0] storage     [0:DEPTH-1];
+  reg  [  PTR_W-1:0] wr_ptr;
+  reg  [  PTR_W-1:0] rd_ptr;
+  reg  [COUNT_W-1:0] fill;
+  reg                in_ready_q;
+  reg                out_valid_q;
+  reg  [COUNT_W-1:0] fill_next;
+
+  wire               push;
+  wire               pop;
+
+  assign push = in_valid && in_ready_q;
+  assign pop  = out_valid_q && out_ready;
+
+  // Next fill level
+  always @(*) begin
+    fill_next = fill;
+    if (push && !pop) begin
+      fill_next = fill + 1'b1;
+    end else if (pop && !push) begin
+      fill_next = fill - 1'b1;
+    end
+  end
+
+  // Pointers and flags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr      <= {PTR_W{1'b0}};
+      rd_ptr      <= {PTR_W{1'b0}};
+      fill        <= EMPTY_COUNT;
+      in_ready_q  <= 1'b0;
+      out_valid_q <= 1'b0;
+    end else begin
+      if (push) begin
+        wr_ptr <= (wr_ptr == LAST_SLOT) ? {PTR_W{1'b0}} : wr_ptr + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr <= (rd_ptr == LAST_SLOT) ? {PTR_W{1'b0}} : rd_ptr + 1'b1;
+      end
+      fill        <= fill_next;
+      in_ready_q  <= (fill_next != FULL_COUNT);
+      out_valid_q <= (fill_next != EMPTY_COUNT);
+    end
+  end
+
+  // Storage
+  always @(posedge clk) begin
+    if (push) begin
+      storage[wr_ptr] <= in_data;
+    end
+  end
+
+  assign in_ready  = in_ready_q;
+  assign out_valid = out_valid_q;
+  assign out_data  = storage[rd_ptr];
+  assign count     = fill;
+
+endmodule

@@ -1,0 +1,25 @@
+// Reset synchronizer
+
+module tkn_rst_sync (
+    input  wire clk,
+    input  wire rst_n_in,
+    output wire rst_n_out
+);
+
+  reg sync_s1;
+  reg sync_s2;
+
+  // Assert at once, release after two clock edges
+  always @(posedge clk or negedge rst_n_in) begin
+    if (!rst_n_in) begin
+      sync_s1 <= 1'b0;
+      sync_s2 <= 1'b0;
+    end else begin
+      sync_s1 <= 1'b1;
+      sync_s2 <= sync_s1;
+    end
+  end
+
+  assign rst_n_out = sync_s2;
+
+endmodule
