@@ -753,27 +753,34 @@ The decoder keeps a decision word ``d`` (initially the received word ``r``)
 and the syndrome ``S`` of ``d``. An iteration visits the column blocks in
 order 0 to 144, and within each the 128 bits together. Flips of a column
 block update ``S`` before the next column block is evaluated. For bit ``n`` of
-column block ``j`` with column weight ``w``:
+column block ``j`` with column weight ``w``, ``u`` is the number of
+unsatisfied checks among the ``w`` checks of bit ``n``, taken on the current
+``S``, and ``x`` is 1 when ``d[n]`` differs from ``r[n]``.
 
-- ``u`` is the number of unsatisfied checks among the ``w`` checks of bit
-  ``n``, taken on the current ``S``;
-- the energy is ``E = u + (4 - w) + (d[n] != r[n] ? 1 : 0)``;
-- the bit flips when ``u >= 1`` and ``E >= T``, where ``T`` is the
-  iteration's threshold.
+- An information bit (``w`` = 4) flips when ``u >= 1`` and
+  ``u + x >= T``, where ``T`` is the iteration's threshold.
+- A parity bit (``w`` = 3 or 2) flips when ``u = w``, or when ``x = 1`` and
+  ``u >= 1``, or, in a sweep iteration and for ``w`` = 2, when the check of
+  its lower row (row ``t - 1`` of column ``130 + t``) is unsatisfied.
+
+The sweep rule resolves runs of errors along the parity staircase, which no
+local vote can see, and is meant for iterations that start with very few
+unsatisfied checks.
 
 The syndrome weight ``W`` is the number of unsatisfied checks. The threshold
-of iteration 1 is selected by the weight of the initial syndrome. The
-threshold of iteration ``k >= 2`` is selected by the weight after the flips of
-column block 129 of iteration ``k - 1`` were applied (the information part of
-the previous iteration, without its parity columns). Selection takes the first
-entry ``e`` of ``BF_THR[0..7]`` with ``W <= BF_THR[e].WMAX`` and uses its
-``THR``; if there is none, entry 7's ``THR``.
+and the sweep flag of iteration 1 are selected by the weight of the initial
+syndrome. Those of iteration ``k >= 2`` are selected by the weight after the
+flips of column block 129 of iteration ``k - 1`` were applied (the
+information part of the previous iteration, without its parity columns).
+Selection takes the first entry ``e`` of ``BF_THR[0..7]`` with
+``W <= BF_THR[e].WMAX`` and uses its ``THR`` and ``SWEEP``; if there is
+none, entry 7's.
 
 Decoding succeeds as soon as ``S`` is zero after the flips of some column
-block of iteration ``k``; the reported iteration count is ``k``. Because a
-bit flips only with at least one unsatisfied check, no bit changes once
-``S`` is zero. After iteration 8 with a non-zero ``S`` the decode fails,
-with iteration count 8. The corrected-bit count is the number of bits where
+block of iteration ``k``; the reported iteration count is ``k``. Because
+every flip rule needs an unsatisfied check, no bit changes once ``S`` is
+zero. After iteration 8 with a non-zero ``S`` the decode fails, with
+iteration count 8. The corrected-bit count is the number of bits where
 ``d`` differs from ``r``.
 
 CRC check and output
@@ -894,7 +901,7 @@ Layered min-sum
 
 The decoder keeps a 7-bit two's-complement APP value ``L`` per bit, clipped
 to -63 to +63, initialized to the converted LLR. Each row block of the base
-matrix is a layer, processed in the order of ``TKN_CODE_LAYER_ORDER``, and
+matrix is a layer, processed in the order of ``TKN_CODE_LAYER_ORDER`` in the code include, and
 within a layer the circulants follow the include's edge order. For each check
 ``c`` of the layer and each bit ``v`` of the check, with the stored message
 ``R(c,v)`` (initially 0):
@@ -1084,8 +1091,8 @@ one to clear.
    * - 0x090 + 4e
      - ``BF_THR[e]``, e = 0 to 7
      - RW
-     - [10:0] ``WMAX``, [18:16] ``THR``; reset 0x00030018 for entry 0 and
-       0x000407FF for the others
+     - [10:0] ``WMAX``, [18:16] ``THR``, [20] ``SWEEP``; reset 0x00130004
+       for entry 0, 0x00030060 for entry 1 and 0x000407FF for the others
    * - 0x100 + 8e
      - ``RETRY_LO[e]``, e = 0 to 15
      - RW

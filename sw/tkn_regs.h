@@ -92,7 +92,9 @@
 #define TKN_BF_THR_WMAX_MASK      0x7FFu
 #define TKN_BF_THR_THR_SHIFT      16
 #define TKN_BF_THR_THR_MASK       (0x7u << 16)
-#define TKN_BF_THR0_RESET         0x00030018u
+#define TKN_BF_THR_SWEEP          (1u << 20)
+#define TKN_BF_THR0_RESET         0x00130004u
+#define TKN_BF_THR1_RESET         0x00030060u
 #define TKN_BF_THRN_RESET         0x000407FFu
 
 /* Shadowed tables */

@@ -123,7 +123,7 @@ localparam [1:0] TKN_RES_CRC_FAIL   = 2'd3;
 // Threshold table
 localparam integer TKN_THR_ENTRIES  = 8;
 localparam integer TKN_THR_W        = 3;
-localparam integer TKN_THR_ENTRY_W  = 14;
+localparam integer TKN_THR_ENTRY_W  = 15;
 
 // Register offsets
 localparam [11:0] TKN_R_ID           = 12'h000;
@@ -173,7 +173,8 @@ localparam [31:0] TKN_RLT_CFG_RESET   = 32'd16;
 localparam [31:0] TKN_SOFT_DELTA_RESET = 32'h00080402;
 localparam [31:0] TKN_RR_SPLIT_RESET  = 32'h01040208;
 localparam [31:0] TKN_PAGE_LEVELS_RESET = 32'h08442A11;
-localparam [31:0] TKN_BF_THR0_RESET   = 32'h00030018;
+localparam [31:0] TKN_BF_THR0_RESET   = 32'h00130004;
+localparam [31:0] TKN_BF_THR1_RESET   = 32'h00030060;
 localparam [31:0] TKN_BF_THRN_RESET   = 32'h000407FF;
 localparam [31:0] TKN_LLR_RESET       = 32'hFDB97531;
 

@@ -1,0 +1,103 @@
+/* Takin-ECC reference model */
+
+#ifndef TKN_MODEL_H
+#define TKN_MODEL_H
+
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Codeword geometry */
+#define TKN_MODEL_N          18560
+#define TKN_MODEL_K          16640
+#define TKN_MODEL_M          1920
+#define TKN_MODEL_Z          128
+#define TKN_MODEL_COLS       145
+#define TKN_MODEL_ROWS       15
+#define TKN_MODEL_SECTOR     2080
+#define TKN_MODEL_WORDS      1160
+#define TKN_MODEL_PAGE_CWS   8
+#define TKN_MODEL_PAGE_WORDS (TKN_MODEL_PAGE_CWS * TKN_MODEL_WORDS)
+
+/* Read outcome kinds (info[0]) */
+#define TKN_MODEL_ERASED     0
+#define TKN_MODEL_CLEAN      1
+#define TKN_MODEL_BF_OK      2
+#define TKN_MODEL_BF_FAIL    3
+
+/* Descriptor check reasons */
+#define TKN_MODEL_DESC_OPCODE  1
+#define TKN_MODEL_DESC_POLICY  2
+#define TKN_MODEL_DESC_MASK    4
+#define TKN_MODEL_DESC_ADDRESS 8
+
+/* One read-level offset step of the cell model, in mV */
+#define TKN_MODEL_DAC_STEP_MV 10.0
+
+/*
+ * Outcome info words of tkn_model_read_outcome and tkn_model_bf_blocks:
+ * [0] kind, [1] CRC match, [2] iterations, [3] corrected bits,
+ * [4] ones count (raw for a read, of the given word for blocks),
+ * [5] initial syndrome weight, [6] final syndrome weight,
+ * [7] threshold of iteration 1 (0 when no iteration ran).
+ * A word whose syndrome is already zero gives kind 1 with 0 iterations.
+ */
+
+/* Setup and register mirror */
+int tkn_model_init(const char *code_vh_path);
+void tkn_model_set_reg(int addr, int value);
+int tkn_model_get_reg(int addr);
+
+/* Sector, codeword and channel */
+void tkn_model_make_sector(unsigned int seed, unsigned char *sector);
+void tkn_model_encode(const unsigned char *sector, int row, int cw,
+                      unsigned short *words);
+int tkn_model_bsc(unsigned int seed, double rber, unsigned short *words);
+int tkn_model_crc32(const svOpenArrayHandle data, int len);
+unsigned int tkn_model_crc32_buf(const unsigned char *data, int len);
+unsigned int tkn_model_scrambler_word(int row, int cw, int index);
+
+/* Hard decoding */
+int tkn_model_read_outcome(const unsigned short *words, int row, int cw,
+                           unsigned char *sector, int *info);
+int tkn_model_bf_blocks(const svBitVecVal *rx, svBitVecVal *dec, int *info);
+int tkn_model_syndrome_weight(const svBitVecVal *cw);
+
+/*
+ * Completion record of a codeword whose first step ended with this read,
+ * JOB_TAG left 0. Returns the status, or -1 when policy auto sends the
+ * codeword to recovery.
+ */
+int tkn_model_predict_first(const unsigned short *words, int row, int cw,
+                            int policy, int reads, int flags,
+                            unsigned long long *record);
+int tkn_model_desc_check(const unsigned long long *desc, int addr_w);
+
+/*
+ * TLC cell model. The three pages of a row share its cells, so the chosen
+ * RBER holds once every TLC page of the row is programmed; a page read while
+ * the others are still erased sees fewer errors. tkn_model_tlc_fill_row
+ * programs all three with random codewords, and a later program of one page
+ * replaces only that page's bits.
+ */
+void tkn_model_tlc_config(double retention, double dose, unsigned int seed);
+void tkn_model_tlc_reset(void);
+void tkn_model_tlc_program(int die, int row, int ptype,
+                           const unsigned short *words);
+void tkn_model_tlc_fill_row(int die, int row, unsigned int seed);
+int tkn_model_tlc_read(int die, int row, int ptype, const char *offsets,
+                       int cw, unsigned short *words);
+double tkn_model_tlc_rber(int die, int row, int ptype, const char *offsets);
+double tkn_model_tlc_expected_rber(int ptype, const char *offsets);
+int tkn_model_tlc_set_rber(double target);
+double tkn_model_tlc_retention(void);
+int tkn_model_tlc_gray(int state);
+int tkn_model_tlc_ideal_bit(int state, int ptype);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,72 @@
+/* Takin-ECC reference model internals */
+
+#ifndef TKN_MODEL_INT_H
+#define TKN_MODEL_INT_H
+
+#include <stdint.h>
+#include "tkn_model.h"
+
+/* Code structure as seen through the code library */
+#define TKN_MODEL_INFO_COLS 130
+#define TKN_MODEL_MAX_EDGES 4
+
+typedef struct {
+    int weight[TKN_MODEL_COLS];
+    int row[TKN_MODEL_COLS][TKN_MODEL_MAX_EDGES];
+    int shift[TKN_MODEL_COLS][TKN_MODEL_MAX_EDGES];
+    int circulants;
+    int max_row_degree;
+    int parity_shift;
+} tkn_model_code_t;
+
+extern tkn_model_code_t tkn_model_code;
+extern int tkn_model_loaded;
+
+/* Register mirror, one word per 4-byte address up to 0x3FC */
+#define TKN_MODEL_REG_WORDS 256
+extern uint32_t tkn_model_reg[TKN_MODEL_REG_WORDS];
+void tkn_model_reset_regs(void);
+
+/* Code, syndrome and encoder */
+int tkn_model_code_derive(void);
+void tkn_model_syndrome(const uint8_t *bits, uint8_t *syn);
+int tkn_model_weight(const uint8_t *syn);
+void tkn_model_encode_bits(const uint8_t *info, uint8_t *cw);
+int tkn_model_four_cycles(void);
+
+/* Bit-flipping decoder */
+typedef struct {
+    int kind;
+    int iterations;
+    int corrected;
+    int weight_initial;
+    int weight_final;
+    int threshold_first;
+    int flips;
+} tkn_model_bf_t;
+
+int tkn_model_bf_sweep(const uint32_t *thr_regs, int weight);
+int tkn_model_bf_threshold(const uint32_t *thr_regs, int weight);
+int tkn_model_bf_decode(const uint8_t *received, uint8_t *decision,
+                        const uint32_t *thr_regs, tkn_model_bf_t *result);
+
+/* Scrambler, stream words and CRC */
+void tkn_model_keystream(int row, int cw, uint8_t *key);
+void tkn_model_words_to_bits(const unsigned short *words, uint8_t *bits);
+void tkn_model_bits_to_words(const uint8_t *bits, unsigned short *words);
+void tkn_model_sector_to_info(const unsigned char *sector, uint8_t *info);
+void tkn_model_info_to_sector(const uint8_t *info, unsigned char *sector);
+int tkn_model_sector_crc_ok(const unsigned char *sector);
+
+/* Hard read outcome on raw stream bits */
+int tkn_model_outcome_bits(const uint8_t *raw, int row, int cw,
+                           unsigned char *sector, int *info,
+                           uint8_t *decision);
+
+/* Deterministic random numbers */
+uint64_t tkn_model_mix(uint64_t x);
+uint64_t tkn_model_next(uint64_t *state);
+double tkn_model_uniform(uint64_t *state);
+double tkn_model_gauss_hash(uint64_t key);
+
+#endif
