@@ -1,0 +1,246 @@
+Design review
+=============
+
+The architecture was reviewed before any design work, by working concrete
+cases through it: operations that meet on the same state, full queues, and
+errors and resets in mid-operation. The budgets were recomputed. Every fault
+below was shown with a failing case, and the architecture was changed to fix
+it. Rows 1 to 18 come from the review of the first plan and rows 19 to 23
+from the review of the fixed plan. Each row names the test or run that
+covers it. A test that does not exist yet is marked as not yet written.
+
+A serious fault breaks a requirement of the specification. A minor one
+costs time or correction power within it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The decoder copies the ingest syndrome and starts at once while its
+       decision slot still holds an older codeword. If the syndrome reaches
+       zero at column 40 of iteration 1, columns 41 to 144 keep the old data
+       and the CRC fails.
+     - serious
+     - In the copy case the first iteration takes the received word as the
+       decision and writes all 145 columns. The slot passes to ``tkn_out``
+       only after the last decision write.
+     - ``top_iter1_clear``, ``unit_bfd`` (syndrome reaching zero early in
+       iteration 1, copy and recompute starts)
+   * - 2
+     - With slow AXI writes the decoder finishes, ingest takes the freed
+       received slot, and later codewords take every slot that output
+       frees, until all four slots wait for a decision slot. ``s_rd_tready``
+       then stays low for good.
+     - serious
+     - A freed slot goes to a waiting codeword's decision word before it goes
+       to ingest. The decoder copies the ingest syndrome only when no older
+       codeword waits.
+     - ``top_axi_backpressure``, ``make model`` (``slots_no_priority``,
+       ``cbm_cycle_no_hold``), formal progress property of ``tkn_cbm`` (not
+       yet written)
+   * - 3
+     - Valley search shifts all read levels together. On a page with two
+       levels the ones count rises at one level and falls at the other, so
+       the differences cancel and the chosen valley is noise.
+     - serious
+     - Valley search probes one read level at a time with the others at the
+       base, and keeps its results per die in a learned offset set.
+     - Valley check per page type in ``model_selftest`` (not yet written),
+       ``top_recovery_valley`` (not yet written)
+   * - 4
+     - In-place bin conversion and the bin spill share the APP memory read
+       port. The spill falls behind after about 24 words, so later words
+       would be spilled as LLRs.
+     - serious
+     - Conversion reads a word, queues its bins for the spill and only then
+       writes the LLRs. It stalls on a full spill queue, so it takes at least
+       the 870 beats of the spill.
+     - ``top_soft_spill_backpressure`` (not yet written), comparing the
+       corrected-bit count and bin counters with the model
+   * - 5
+     - A soft codeword's record is written before ``tkn_sfb`` reads the bins
+       back, so the corrected-bit count is missing, and an AXI error would
+       lose it for good.
+     - serious
+     - The record is written only after the read-back. A failed read-back is
+       repeated once before the record goes out with the statistics-missing
+       flag.
+     - ``top_soft3_stats`` (not yet written), with an AXI error on the
+       read-back
+   * - 6
+     - A stream error is treated as a failed read and the whole mask is read
+       again, so codewords already written complete twice. A missing TLAST
+       shifts the indices of later codewords, and tags cannot be reused
+       safely.
+     - serious
+     - TUSER carries the codeword index, and the response follows the read's
+       last beat. A bad codeword is discarded alone, only the codewords not
+       delivered intact are read again with a new tag, and a tag is free at
+       its response.
+     - ``top_stream_errors`` with a scoreboard that fails on a second
+       completion, ``a_rrs_record`` in the ``tkn_reg`` checker and
+       ``a_cpl_once`` in the ``tkn_rrs`` checker, ``make model``
+       (``slots_stream_faults``)
+   * - 7
+     - The block is reset alone in mid-traffic. An accepted AXI burst is
+       completed by the next burst's data, a half-sent codeword on the write
+       stream is finished by the next job, and a stale response matches a
+       reused tag.
+     - serious
+     - The AXI port and the channel controller's ports must be reset
+       together with the block. A drain bit finishes every started transfer
+       and reports idle.
+     - ``top_reset_traffic``, ``top_drain``
+   * - 8
+     - Policy ``soft3`` uses the whole soft cap of 7 reads, so a FAIL on
+       read 4 that is retried makes 8 reads. A retried FAIL on the 16th hard
+       re-read makes 17.
+     - serious
+     - The cap is checked before every read, retries included. A FAIL on an
+       offset read ends the soft reads and the decoder runs on what was
+       merged. A FAIL on the centre read, or no cap left, ends the codeword
+       as uncorrectable with the read-failure flag.
+     - ``top_read_fail_cap`` for hard reads, ``top_recovery_soft_fail``
+       (not yet written) with a FAIL at every soft read position,
+       ``a_cpl_legal`` in the ``tkn_rrs`` checker
+   * - 9
+     - A tracking read and a walk of all 16 retry entries use up the 16 hard
+       re-reads, so valley search never runs and the soft centre has no
+       valley result.
+     - serious
+     - ``RR_SPLIT`` divides the 16 re-reads between the tracking read, the
+       retry walk, the probes and the final valley read, with defaults that
+       leave room for valley search. Without a valley result the soft centre
+       is the tried set with the lowest syndrome weight.
+     - ``top_recovery_stale_track`` (not yet written), a stale tracking
+       entry with every retry entry failing
+   * - 10
+     - Early stop needs the old APP sign in the write phase, and no budgeted
+       array holds it.
+     - serious
+     - The V2C FIFO word carries the old APP sign, 7 bits per lane. Tracking
+       entries shrink to 8 bits to keep the RAM total.
+     - ``make synth`` RAM table (not yet written), soft iteration counts
+       compared with the model in ``top_soft*`` (not yet written)
+   * - 11
+     - RAM is counted at its declared size, but the IHP macros hold far more
+       than the declared bits.
+     - serious
+     - The budget stays in declared bits, because macro capacity depends on
+       the fixed macro shapes. The README lists the macros of each array and
+       their capacity beside it.
+     - ``make synth`` report of declared bits and macro capacity (not yet
+       written)
+   * - 12
+     - The standard-cell area of the ``TKN_SOFT=0`` build is estimated near
+       50% of the default build, because the hard path keeps three
+       1,920-bit registers, ten rotators, the job table and the shadowed
+       tables in flops.
+     - serious
+     - The hard path is kept lean. The job table holds no buffer addresses,
+       which ``tkn_out`` re-reads from the descriptor. The design is
+       synthesized early so that the ratio is known before the soft path is
+       built.
+     - ``make synth`` of both builds with the ratio in the README (not yet
+       written)
+   * - 13
+     - Stopping after one iteration without a sign change reports failure for
+       a word that becomes a codeword during iteration 20, and costs an extra
+       iteration on every success.
+     - minor
+     - Each layer has a flag that a satisfied check sets and a sign change of
+       any of its variables clears. Decoding stops when every flag is set,
+       and a read-only check pass follows iteration 20.
+     - ``top_soft_last_iteration`` (not yet written), iteration counts
+       compared with the model
+   * - 14
+     - A retry-table commit changes what cached offset codes mean, and a
+       commit in the middle of a walk moves the valley base.
+     - minor
+     - A commit affects only reads issued after it. A sweep invalidates the
+       tracking entries that name a retry entry.
+     - ``top_recovery_commit`` (not yet written), a commit during an active
+       recovery
+   * - 15
+     - A malformed soft read has already lowered bin levels by
+       read-modify-write, which cannot be undone.
+     - minor
+     - A read's disagreement goes to a staging bit and is folded into the
+       level only after the codeword passes the stream checks.
+     - ``top_soft_stream_error`` (not yet written)
+   * - 16
+     - The V2C FIFO would need the layer degree plus the finalize latency,
+       more than its 38 entries.
+     - minor
+     - The next layer's read phase stalls while the FIFO is full.
+     - Soft iteration of at most 700 cycles, measured in ``top_soft*`` (not
+       yet written)
+   * - 17
+     - The next iteration's threshold needs the syndrome weight, whose count
+       cannot fit in the single-cycle loop, so iterations would need a
+       bubble.
+     - minor
+     - There is no bubble. The weight is counted in a pipeline beside the
+       loop, and the specification says which weight selects the next
+       threshold. The recompute case of 9 passes stays within the lag bound.
+     - ``unit_bfd`` iteration counts compared with the model
+   * - 18
+     - The lag that a slow codeword can cost before ``s_rd_tready`` drops was
+       given as one codeword. It is 1,160 cycles minus the drain time.
+     - minor
+     - The bound is about 750 cycles.
+     - ``top_slow_codewords``, ``top_throughput``
+   * - 19
+     - After a block reset, or a short or long host sector, the host write
+       stream is out of step, and shifted sectors are programmed with a valid
+       CRC.
+     - serious
+     - The host write stream is reset with the block. A sector whose TLAST
+       comes on the wrong beat ends at that TLAST, and a short sector is
+       padded. Its codeword is programmed with the metadata CRC inverted and
+       completes uncorrectable with the invalid flag, so misframed data is
+       never programmed as good.
+     - ``top_enc_framing`` (not yet written)
+   * - 20
+     - Two recoveries on one die overwrite each other's read levels in
+       mid-sequence, through the shared learned set or a retry-table commit
+       during a soft sequence.
+     - serious
+     - Every recovery context copies the seven working offsets when a valley
+       search or soft sequence starts, and uses only its copy for its reads
+       and its completion record.
+     - ``top_recovery_two_pages`` (not yet written)
+   * - 21
+     - The hard path has no way down from its estimated 50% of the area to
+       the required 40%.
+     - serious
+     - Each syndrome row stays in the alignment of the last column that
+       touched it and is rotated by shift differences. This removes the four
+       return rotators of the decoder loop and lets ingest use the same
+       convention. Rarely used job fields stay in memory, and buffer
+       addresses are re-read from the descriptor. Gate budgets for the hard
+       and soft halves are set and measured.
+     - ``make synth`` with the ratio in the README (not yet written)
+   * - 22
+     - An error response on the descriptor re-read by ``tkn_out`` leaves an
+       accepted codeword without a completion, and ``CQ_TAIL`` stops.
+     - serious
+     - On a re-read error no data is written, the slot is freed and the
+       codeword completes with its status and the bus-error flag. The job
+       ring halts only on an error in the admission fetch.
+     - ``top_axi_errors``
+   * - 23
+     - A truncated soft read throws away part of the staging bits of the
+       previous good read.
+     - minor
+     - ``tkn_sfb`` records the highest column that a malformed read has
+       overwritten since the last good read. The next pass or the conversion
+       discards the staging bits up to that column and folds in the rest
+       with the good read's index.
+     - ``top_soft_stream_error`` (not yet written)
