@@ -611,6 +611,10 @@ decode. For a write job, each codeword's status is ``CLEAN`` on a program OK
 and ``UNCORRECTABLE`` with the read-failure flag on a program FAIL, with
 ``READS`` 1 and ``LEVEL_CODE`` 8'hFF.
 
+The read-failure flag is set only on ``UNCORRECTABLE`` and
+``CRC_MISMATCH`` records, of codewords for which any read got a FAIL
+response or was not delivered intact. A successful record never carries it.
+
 The bus-error flag is set when a data or metadata write, or the re-read of
 the descriptor's buffer addresses, got an error response. Then ``STATUS``
 keeps the decode outcome, but the data in memory is not valid.
@@ -742,7 +746,7 @@ At the last beat of a codeword the block knows its raw ones count (on the
 scrambled data) and its syndrome. It decides in this order.
 
 1. Erased: a raw ones count of at least ``18560 - ERASE_THR`` completes the
-   codeword as ``ERASED`` at once, without data, on any hard read.
+   codeword as ``ERASED`` on any hard read. No data is written.
 2. Clean: a zero syndrome goes to the CRC check.
 3. Otherwise the codeword is decoded by bit flipping.
 
