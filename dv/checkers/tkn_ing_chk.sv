@@ -1,0 +1,157 @@
+// Ingest checker
+
+module tkn_ing_chk #(
+    parameter int SYN_BITS = 1920,
+    parameter int BEAT_W   = 11
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                s_rd_tvalid,
+    input logic                s_rd_tready,
+    input logic [        15:0] s_rd_tdata,
+    input logic                s_rd_tlast,
+    input logic                cbm_ing_avail,
+    input logic                ing_cbm_take,
+    input logic                ing_cbm_wr_en,
+    input logic                ing_cbm_done_valid,
+    input logic                ing_rrs_dlv_valid,
+    input logic                ing_stream_err,
+    input logic [SYN_BITS-1:0] ing_bfd_syn,
+    input logic [  BEAT_W-1:0] beat_q,
+    input logic                skip_q,
+    input logic                slot_q
+);
+
+  localparam int SYN_HOLD = 4;
+
+  logic [1:0] slots_held;
+  logic [1:0] good_pending;
+  logic [2:0] syn_hold;
+
+  // Slots held: taken and not yet handed over by a done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots_held <= '0;
+    end else begin
+      slots_held <= slots_held + 2'(ing_cbm_take) - 2'(ing_cbm_done_valid);
+    end
+  end
+
+  // Good codewords delivered and not yet handed over
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      good_pending <= '0;
+    end else begin
+      good_pending <= good_pending + 2'(ing_rrs_dlv_valid) - 2'(ing_cbm_done_valid);
+    end
+  end
+
+  // Cycles left in which the syndrome must hold
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      syn_hold <= '0;
+    end else if (ing_cbm_done_valid) begin
+      syn_hold <= 3'(SYN_HOLD);
+    end else if (syn_hold != '0) begin
+      syn_hold <= syn_hold - 3'd1;
+    end
+  end
+
+  // Reset closes the stream
+  a_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_rd_tready)
+  else $error("tkn_ing_chk: s_rd_tready high in reset");
+
+  // Inside a codeword, or holding a slot, the stream is never stalled
+  a_ready_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (beat_q != '0 || skip_q || slot_q) |-> s_rd_tready)
+  else $error("tkn_ing_chk: s_rd_tready low inside a codeword");
+
+  // Ready drops only for lack of a slot
+  a_ready_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !s_rd_tready && $past(
+      s_rd_tready
+  ) |-> !cbm_ing_avail)
+  else $error("tkn_ing_chk: s_rd_tready dropped with a slot available");
+
+  // The channel controller holds a beat until it is taken
+  a_stream_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rd_tvalid && !s_rd_tready |=> s_rd_tvalid && $stable(
+      s_rd_tdata
+  ) && $stable(
+      s_rd_tlast
+  ))
+  else $error("tkn_ing_chk: stream beat changed before it was taken");
+
+  // A slot is taken only when offered, at an accepted beat
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_cbm_take |-> cbm_ing_avail && s_rd_tvalid && s_rd_tready)
+  else $error("tkn_ing_chk: slot taken without an offer");
+
+  // At most the finishing slot and the next one
+  a_slots_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) slots_held <= 2'd2)
+  else $error("tkn_ing_chk: ingest holds %0d slots", slots_held);
+
+  // Slot writes only with a slot held
+  a_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_cbm_wr_en |-> slots_held != '0)
+  else $error("tkn_ing_chk: slot write without a slot");
+
+  // One done per good codeword, after its delivery
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_cbm_done_valid |-> good_pending == 2'd1)
+  else $error("tkn_ing_chk: done without a delivered codeword");
+
+  a_good_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) good_pending <= 2'd1)
+  else $error("tkn_ing_chk: two good codewords await their done");
+
+  a_done_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_cbm_done_valid |-> slots_held != '0)
+  else $error("tkn_ing_chk: done without a slot");
+
+  // A codeword ends either delivered or discarded
+  a_end_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ing_rrs_dlv_valid && ing_stream_err))
+  else $error("tkn_ing_chk: codeword both delivered and discarded");
+
+  // The decoder may copy the syndrome for four cycles after the done
+  a_syn_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) syn_hold != '0 |-> $stable(ing_bfd_syn))
+  else $error("tkn_ing_chk: syndrome changed within %0d cycles of a done", SYN_HOLD);
+
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) ing_cbm_done_valid && beat_q != '0);
+
+  c_stream_err :
+  cover property (@(posedge clk) disable iff (!rst_n) ing_stream_err);
+
+endmodule
+
+bind tkn_ing tkn_ing_chk #(
+    .SYN_BITS(TKN_SYN_BITS),
+    .BEAT_W  (BEAT_W)
+) u_ing_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_rd_tvalid       (s_rd_tvalid),
+    .s_rd_tready       (s_rd_tready),
+    .s_rd_tdata        (s_rd_tdata),
+    .s_rd_tlast        (s_rd_tlast),
+    .cbm_ing_avail     (cbm_ing_avail),
+    .ing_cbm_take      (ing_cbm_take),
+    .ing_cbm_wr_en     (ing_cbm_wr_en),
+    .ing_cbm_done_valid(ing_cbm_done_valid),
+    .ing_rrs_dlv_valid (ing_rrs_dlv_valid),
+    .ing_stream_err    (ing_stream_err),
+    .ing_bfd_syn       (ing_bfd_syn),
+    .beat_q            (beat_q),
+    .skip_q            (skip_q),
+    .slot_q            (slot_q)
+);

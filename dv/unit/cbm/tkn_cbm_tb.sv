@@ -1,0 +1,752 @@
+// Buffer manager unit testbench
+`timescale 1ns / 1ps
+
+module tkn_cbm_tb;
+
+  `include "tkn_defs.vh"
+
+  localparam int COLS = 145;
+  localparam int LAST_COL = COLS - 1;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = ~clk;
+
+  // Assert reset with an edge, so that the flops start from it and not from
+  // their random initial values
+  initial #1 rst_n = 1'b0;
+
+  // Ingest side
+  logic cbm_ing_avail;
+  logic ing_cbm_take = 1'b0;
+  logic ing_cbm_wr_en = 1'b0;
+  logic [TKN_COL_W-1:0] ing_cbm_wr_col = '0;
+  logic [TKN_Z-1:0] ing_cbm_wr_data = '0;
+  logic ing_cbm_done_valid = 1'b0;
+  logic [TKN_KIND_W-1:0] ing_cbm_done_kind = '0;
+  logic [TKN_JOB_W-1:0] ing_cbm_done_job = '0;
+  logic [TKN_CW_W-1:0] ing_cbm_done_cw = '0;
+  logic [TKN_TAG_W-1:0] ing_cbm_done_tag = '0;
+  logic [TKN_CODE_W-1:0] ing_cbm_done_code = '0;
+  logic [TKN_WEIGHT_W-1:0] ing_cbm_done_weight = '0;
+  logic [TKN_ONES_W-1:0] ing_cbm_done_ones = '0;
+
+  // Decoder side
+  logic cbm_bfd_start;
+  logic cbm_bfd_copy;
+  logic [TKN_WEIGHT_W-1:0] cbm_bfd_weight;
+  logic bfd_busy = 1'b0;
+  logic bfd_cbm_rx_rd_en = 1'b0;
+  logic [TKN_COL_W-1:0] bfd_cbm_rx_rd_col = '0;
+  logic [TKN_Z-1:0] cbm_bfd_rx_rd_data;
+  logic bfd_cbm_dec_rd_en = 1'b0;
+  logic [TKN_COL_W-1:0] bfd_cbm_dec_rd_col = '0;
+  logic [TKN_Z-1:0] cbm_bfd_dec_rd_data;
+  logic bfd_cbm_dec_wr_en = 1'b0;
+  logic [TKN_COL_W-1:0] bfd_cbm_dec_wr_col = '0;
+  logic [TKN_Z-1:0] bfd_cbm_dec_wr_data = '0;
+  logic bfd_cbm_done = 1'b0;
+  logic bfd_cbm_done_ok = 1'b0;
+  logic [TKN_ITER_W-1:0] bfd_cbm_done_iters = '0;
+  logic [TKN_CORR_W-1:0] bfd_cbm_done_corr = '0;
+
+  // Output side
+  logic cbm_out_valid;
+  logic out_cbm_ready = 1'b0;
+  logic [TKN_KIND_W-1:0] cbm_out_kind;
+  logic cbm_out_dec_ok;
+  logic [TKN_JOB_W-1:0] cbm_out_job;
+  logic [TKN_CW_W-1:0] cbm_out_cw;
+  logic [TKN_TAG_W-1:0] cbm_out_tag;
+  logic [TKN_CODE_W-1:0] cbm_out_code;
+  logic [TKN_ITER_W-1:0] cbm_out_iters;
+  logic [TKN_CORR_W-1:0] cbm_out_corr;
+  logic [TKN_WEIGHT_W-1:0] cbm_out_weight;
+  logic [TKN_ONES_W-1:0] cbm_out_ones;
+  logic out_cbm_rd_en = 1'b0;
+  logic [TKN_COL_W-1:0] out_cbm_rd_col = '0;
+  logic [TKN_Z-1:0] cbm_out_rd_data;
+  logic out_cbm_free = 1'b0;
+
+  tkn_cbm u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cbm_ing_avail      (cbm_ing_avail),
+      .ing_cbm_take       (ing_cbm_take),
+      .ing_cbm_wr_en      (ing_cbm_wr_en),
+      .ing_cbm_wr_col     (ing_cbm_wr_col),
+      .ing_cbm_wr_data    (ing_cbm_wr_data),
+      .ing_cbm_done_valid (ing_cbm_done_valid),
+      .ing_cbm_done_kind  (ing_cbm_done_kind),
+      .ing_cbm_done_job   (ing_cbm_done_job),
+      .ing_cbm_done_cw    (ing_cbm_done_cw),
+      .ing_cbm_done_tag   (ing_cbm_done_tag),
+      .ing_cbm_done_code  (ing_cbm_done_code),
+      .ing_cbm_done_weight(ing_cbm_done_weight),
+      .ing_cbm_done_ones  (ing_cbm_done_ones),
+      .cbm_bfd_start      (cbm_bfd_start),
+      .cbm_bfd_copy       (cbm_bfd_copy),
+      .cbm_bfd_weight     (cbm_bfd_weight),
+      .bfd_busy           (bfd_busy),
+      .bfd_cbm_rx_rd_en   (bfd_cbm_rx_rd_en),
+      .bfd_cbm_rx_rd_col  (bfd_cbm_rx_rd_col),
+      .cbm_bfd_rx_rd_data (cbm_bfd_rx_rd_data),
+      .bfd_cbm_dec_rd_en  (bfd_cbm_dec_rd_en),
+      .bfd_cbm_dec_rd_col (bfd_cbm_dec_rd_col),
+      .cbm_bfd_dec_rd_data(cbm_bfd_dec_rd_data),
+      .bfd_cbm_dec_wr_en  (bfd_cbm_dec_wr_en),
+      .bfd_cbm_dec_wr_col (bfd_cbm_dec_wr_col),
+      .bfd_cbm_dec_wr_data(bfd_cbm_dec_wr_data),
+      .bfd_cbm_done       (bfd_cbm_done),
+      .bfd_cbm_done_ok    (bfd_cbm_done_ok),
+      .bfd_cbm_done_iters (bfd_cbm_done_iters),
+      .bfd_cbm_done_corr  (bfd_cbm_done_corr),
+      .cbm_out_valid      (cbm_out_valid),
+      .out_cbm_ready      (out_cbm_ready),
+      .cbm_out_kind       (cbm_out_kind),
+      .cbm_out_dec_ok     (cbm_out_dec_ok),
+      .cbm_out_job        (cbm_out_job),
+      .cbm_out_cw         (cbm_out_cw),
+      .cbm_out_tag        (cbm_out_tag),
+      .cbm_out_code       (cbm_out_code),
+      .cbm_out_iters      (cbm_out_iters),
+      .cbm_out_corr       (cbm_out_corr),
+      .cbm_out_weight     (cbm_out_weight),
+      .cbm_out_ones       (cbm_out_ones),
+      .out_cbm_rd_en      (out_cbm_rd_en),
+      .out_cbm_rd_col     (out_cbm_rd_col),
+      .cbm_out_rd_data    (cbm_out_rd_data),
+      .out_cbm_free       (out_cbm_free)
+  );
+
+  // Codeword contents: the received word and the decoder's decision word
+  function automatic bit [127:0] received(int id, int col);
+    bit [31:0] mixed;
+    mixed = 32'(id) * 32'h9E3779B1 ^ 32'(col) * 32'h85EBCA6B;
+    return {32'(id), 32'(col), mixed, ~mixed};
+  endfunction
+
+  function automatic bit [127:0] decision(int id, int col);
+    bit [31:0] mixed;
+    mixed = 32'(id + 17) * 32'hC2B2AE35 ^ 32'(col) * 32'h27D4EB2F;
+    return received(id, col) ^ {mixed, ~mixed, mixed, 32'h5A5A_0000 | 32'(col)};
+  endfunction
+
+  class cw_rec;
+    int id;
+    bit [TKN_KIND_W-1:0] kind;
+    int weight;
+    int ones;
+    int done_time;
+    bit decoded;
+    bit ok;
+    int iters;
+    int corr;
+  endclass
+
+  // Test controls
+  int goal = 0;
+  int bad_percent = 0;
+  int decode_percent = 50;
+  int col_gap_min = 1;
+  int col_gap_max = 1;
+  int idle_max = 0;
+  int bfd_latency_max = 0;
+  int bfd_bubble_percent = 0;
+  int out_ready_percent = 100;
+  int out_hold_min = 0;
+  int out_hold_max = 0;
+  int out_bubble_percent = 0;
+
+  // Scoreboard
+  int errors = 0;
+  int mon_cycle = 0;
+  int produced = 0;
+  int started = 0;
+  int consumed = 0;
+  int copies = 0;
+  int recomputes = 0;
+  int take_wait_max = 0;
+  cw_rec wait_exp[$];
+  cw_rec out_exp[$];
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("  ERROR at cycle %0d: %s", mon_cycle, message);
+    end
+  endtask
+
+  // Ingest model: take a slot at a codeword's first beat, write 145
+  // columns, release the slot at the last beat, then write the last column
+  // and send the done a few cycles later, overlapping the next codeword
+  bit held = 1'b0;
+  bit filling = 1'b0;
+  bit fill_bad = 1'b0;
+  int fill_id = 0;
+  int fill_col = 0;
+  int fill_time = 0;
+  int fill_stop = 0;
+  bit fin = 1'b0;
+  int fin_id = 0;
+  int fin_wr_time = 0;
+  int fin_done_time = 0;
+  int next_start = 0;
+  int want_since = -1;
+  int next_id = 0;
+  int now = 0;
+
+  always @(negedge clk) begin
+    ing_cbm_take = 1'b0;
+    ing_cbm_wr_en = 1'b0;
+    ing_cbm_done_valid = 1'b0;
+    if (rst_n) begin
+      now++;
+
+      // Last column and done of the finishing codeword
+      if (fin && now == fin_wr_time) begin
+        ing_cbm_wr_en   = 1'b1;
+        ing_cbm_wr_col  = 8'(LAST_COL);
+        ing_cbm_wr_data = received(fin_id, LAST_COL);
+      end else if (filling && now >= fill_time) begin
+        ing_cbm_wr_en   = 1'b1;
+        ing_cbm_wr_col  = 8'(fill_col);
+        ing_cbm_wr_data = received(fill_id, fill_col);
+        fill_col++;
+        fill_time = now + col_gap_min + $urandom_range(col_gap_max - col_gap_min);
+        if (fill_bad && fill_col >= fill_stop) begin
+          filling = 1'b0;
+          next_start = now + 1 + $urandom_range(idle_max);
+        end else if (!fill_bad && fill_col == LAST_COL) begin
+          filling = 1'b0;
+          held = 1'b0;
+          fin = 1'b1;
+          fin_id = fill_id;
+          fin_wr_time = now + 3;
+          fin_done_time = now + 7;
+          next_start = now + 1 + $urandom_range(idle_max);
+        end
+      end
+      if (fin && now == fin_done_time) begin
+        send_done(fin_id);
+        fin = 1'b0;
+      end
+
+      // First beat of the next codeword
+      if (!filling && started < goal && now >= next_start) begin
+        if (!held && want_since < 0) begin
+          want_since = now;
+        end
+        if (held || cbm_ing_avail) begin
+          if (!held) begin
+            ing_cbm_take = 1'b1;
+            held = 1'b1;
+            if (now - want_since > take_wait_max) begin
+              take_wait_max = now - want_since;
+            end
+          end
+          want_since = -1;
+          filling = 1'b1;
+          fill_id = next_id;
+          next_id++;
+          fill_col  = 0;
+          fill_time = now + 6 + $urandom_range(col_gap_max);
+          fill_bad  = ($urandom_range(99) < bad_percent);
+          fill_stop = $urandom_range(LAST_COL);
+          if (!fill_bad) begin
+            started++;
+          end
+        end
+      end
+    end
+  end
+
+  cw_rec pending_done;
+
+  task automatic send_done(int id);
+    cw_rec rec = new();
+    int choice = $urandom_range(99);
+    rec.id = id;
+    rec.kind = (choice < decode_percent) ? TKN_KIND_DECODE :
+        (choice < decode_percent + (100 - decode_percent) / 2) ? TKN_KIND_CLEAN :
+        TKN_KIND_ERASED;
+    rec.weight = (rec.kind == TKN_KIND_CLEAN) ? 0 : 1 + $urandom_range(1900);
+    rec.ones = $urandom_range(18560);
+    ing_cbm_done_valid = 1'b1;
+    ing_cbm_done_kind = rec.kind;
+    ing_cbm_done_job = 5'(id);
+    ing_cbm_done_cw = 3'(id >> 5);
+    ing_cbm_done_tag = 5'(id >> 8);
+    ing_cbm_done_code = 8'(id >> 13);
+    ing_cbm_done_weight = 11'(rec.weight);
+    ing_cbm_done_ones = 15'(rec.ones);
+    pending_done = rec;
+  endtask
+
+  // Decoder model: read the received word, write the decision word two
+  // cycles behind, read the decision word back, then finish
+  bit bfd_go = 1'b0;
+  int bfd_phase = 0;
+  int bfd_col = 0;
+  int bfd_wait = 0;
+  cw_rec bfd_rec;
+  cw_rec bfd_next;
+  int bfd_wr_q[$];
+  int rx_due[$];
+  int rx_col_due[$];
+  int dec_due[$];
+  int dec_col_due[$];
+
+  always @(negedge clk) begin
+    bfd_cbm_rx_rd_en = 1'b0;
+    bfd_cbm_dec_rd_en = 1'b0;
+    bfd_cbm_dec_wr_en = 1'b0;
+    bfd_cbm_done = 1'b0;
+    if (!rst_n) begin
+      bfd_busy  = 1'b0;
+      bfd_phase = 0;
+    end else begin
+      if (bfd_go) begin
+        bfd_go = 1'b0;
+        bfd_rec = bfd_next;
+        bfd_busy = 1'b1;
+        bfd_phase = 1;
+        bfd_col = 0;
+      end
+
+      // Decision writes trail the received-word reads
+      if (bfd_wr_q.size() != 0) begin
+        bfd_cbm_dec_wr_en   = 1'b1;
+        bfd_cbm_dec_wr_col  = 8'(bfd_wr_q[0]);
+        bfd_cbm_dec_wr_data = decision(bfd_rec.id, bfd_wr_q[0]);
+        void'(bfd_wr_q.pop_front());
+      end
+
+      case (bfd_phase)
+        1: begin
+          if ($urandom_range(99) >= bfd_bubble_percent) begin
+            bfd_cbm_rx_rd_en  = 1'b1;
+            bfd_cbm_rx_rd_col = 8'(bfd_col);
+            bfd_col++;
+            if (bfd_col == COLS) begin
+              bfd_phase = 2;
+              bfd_col   = 0;
+              bfd_wait  = 4;
+            end
+          end
+        end
+        2: begin
+          // Wait for the last decision write
+          if (bfd_wait != 0) begin
+            bfd_wait--;
+          end else if (bfd_wr_q.size() == 0 && !bfd_cbm_dec_wr_en) begin
+            bfd_phase = 3;
+          end
+        end
+        3: begin
+          // Read the decision word back; rewrite a column behind the read
+          if ($urandom_range(99) >= bfd_bubble_percent) begin
+            bfd_cbm_dec_rd_en  = 1'b1;
+            bfd_cbm_dec_rd_col = 8'(bfd_col);
+            if (bfd_col >= 3 && !bfd_cbm_dec_wr_en) begin
+              bfd_cbm_dec_wr_en   = 1'b1;
+              bfd_cbm_dec_wr_col  = 8'(bfd_col - 3);
+              bfd_cbm_dec_wr_data = decision(bfd_rec.id, bfd_col - 3);
+            end
+            bfd_col++;
+            if (bfd_col == COLS) begin
+              bfd_phase = 4;
+              bfd_wait  = 2 + $urandom_range(bfd_latency_max);
+            end
+          end
+        end
+        4: begin
+          if (bfd_wait != 0) begin
+            bfd_wait--;
+          end else begin
+            bfd_rec.ok = 1'($urandom);
+            bfd_rec.iters = 1 + $urandom_range(7);
+            bfd_rec.corr = $urandom_range(300);
+            bfd_rec.decoded = 1'b1;
+            bfd_cbm_done = 1'b1;
+            bfd_cbm_done_ok = bfd_rec.ok;
+            bfd_cbm_done_iters = 5'(bfd_rec.iters);
+            bfd_cbm_done_corr = 15'(bfd_rec.corr);
+            bfd_phase = 5;
+          end
+        end
+        5: begin
+          bfd_busy  = 1'b0;
+          bfd_phase = 0;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Output model: take one slot, read it whole, hold it, free it
+  bit out_holding = 1'b0;
+  int out_phase = 0;
+  int out_col = 0;
+  int out_wait = 0;
+  bit out_take_seen = 1'b0;
+  cw_rec out_rec;
+  int out_due[$];
+  int out_col_due[$];
+
+  always @(negedge clk) begin
+    out_cbm_rd_en = 1'b0;
+    out_cbm_free  = 1'b0;
+    if (!rst_n) begin
+      out_cbm_ready = 1'b0;
+      out_phase = 0;
+    end else begin
+      if (out_take_seen) begin
+        out_take_seen = 1'b0;
+        out_phase = 1;
+        out_col = 0;
+      end
+      case (out_phase)
+        1: begin
+          if ($urandom_range(99) >= out_bubble_percent) begin
+            out_cbm_rd_en  = 1'b1;
+            out_cbm_rd_col = 8'(out_col);
+            out_col++;
+            if (out_col == COLS) begin
+              out_phase = 2;
+              out_wait  = 3 + out_hold_min + $urandom_range(out_hold_max - out_hold_min);
+            end
+          end
+        end
+        2: begin
+          if (out_wait != 0) begin
+            out_wait--;
+          end else begin
+            out_cbm_free = 1'b1;
+            out_phase = 0;
+            consumed++;
+          end
+        end
+        default: begin
+        end
+      endcase
+      out_cbm_ready = (out_phase == 0 || out_cbm_free) && !out_take_seen &&
+          ($urandom_range(99) < out_ready_percent);
+    end
+  end
+
+  // Monitor
+  always @(posedge clk) begin
+    if (rst_n) begin
+      mon_cycle++;
+
+      // Arrivals at output: a decoder result first, then ingest
+      if (bfd_cbm_done) begin
+        out_exp.push_back(bfd_rec);
+      end
+      if (ing_cbm_done_valid) begin
+        produced++;
+        pending_done.done_time = mon_cycle;
+        if (pending_done.kind == TKN_KIND_DECODE) begin
+          wait_exp.push_back(pending_done);
+        end else begin
+          out_exp.push_back(pending_done);
+        end
+      end
+
+      // Decoder start: oldest waiting codeword, copy only when fresh
+      if (cbm_bfd_start) begin
+        if (wait_exp.size() == 0) begin
+          fail("decoder started with nothing waiting");
+        end else begin
+          bfd_next = wait_exp.pop_front();
+          if (cbm_bfd_copy != (mon_cycle - bfd_next.done_time <= 1)) begin
+            fail($sformatf(
+                 "codeword %0d: copy %0d, done %0d cycles before the start",
+                 bfd_next.id,
+                 cbm_bfd_copy,
+                 mon_cycle - bfd_next.done_time
+                 ));
+          end
+          if (cbm_bfd_weight != 11'(bfd_next.weight)) begin
+            fail($sformatf(
+                 "codeword %0d: start weight %0d, expected %0d",
+                 bfd_next.id,
+                 cbm_bfd_weight,
+                 bfd_next.weight
+                 ));
+          end
+          if (bfd_busy || bfd_phase != 0) begin
+            fail("decoder started while busy");
+          end
+          copies += cbm_bfd_copy;
+          recomputes += !cbm_bfd_copy;
+          bfd_go = 1'b1;
+        end
+      end
+
+      // Read data two cycles after each read
+      if (rx_due.size() != 0 && rx_due[0] == mon_cycle) begin
+        if (cbm_bfd_rx_rd_data != received(bfd_rec.id, rx_col_due[0])) begin
+          fail($sformatf("codeword %0d: received column %0d wrong", bfd_rec.id, rx_col_due[0]));
+        end
+        bfd_wr_q.push_back(rx_col_due[0]);
+        void'(rx_due.pop_front());
+        void'(rx_col_due.pop_front());
+      end
+      if (dec_due.size() != 0 && dec_due[0] == mon_cycle) begin
+        if (cbm_bfd_dec_rd_data != decision(bfd_rec.id, dec_col_due[0])) begin
+          fail($sformatf("codeword %0d: decision column %0d wrong", bfd_rec.id, dec_col_due[0]));
+        end
+        void'(dec_due.pop_front());
+        void'(dec_col_due.pop_front());
+      end
+      if (out_due.size() != 0 && out_due[0] == mon_cycle) begin
+        bit [127:0] expect_data;
+        expect_data = out_rec.decoded ? decision(out_rec.id, out_col_due[0]) :
+            received(out_rec.id, out_col_due[0]);
+        if (cbm_out_rd_data != expect_data) begin
+          fail($sformatf("codeword %0d: output column %0d wrong", out_rec.id, out_col_due[0]));
+        end
+        void'(out_due.pop_front());
+        void'(out_col_due.pop_front());
+      end
+      if (bfd_cbm_rx_rd_en) begin
+        rx_due.push_back(mon_cycle + 2);
+        rx_col_due.push_back(bfd_cbm_rx_rd_col);
+      end
+      if (bfd_cbm_dec_rd_en) begin
+        dec_due.push_back(mon_cycle + 2);
+        dec_col_due.push_back(bfd_cbm_dec_rd_col);
+      end
+      if (out_cbm_rd_en) begin
+        out_due.push_back(mon_cycle + 2);
+        out_col_due.push_back(out_cbm_rd_col);
+      end
+
+      // Output handshake in arrival order
+      if (cbm_out_valid && out_cbm_ready) begin
+        if (out_exp.size() == 0) begin
+          fail("output offered a slot nobody queued");
+        end else begin
+          out_rec = out_exp.pop_front();
+          if (cbm_out_job != 5'(out_rec.id) || cbm_out_cw != 3'(out_rec.id >> 5) ||
+              cbm_out_tag != 5'(out_rec.id >> 8) || cbm_out_code != 8'(out_rec.id >> 13)) begin
+            fail($sformatf("output order: expected codeword %0d", out_rec.id));
+          end
+          if (cbm_out_kind != out_rec.kind || cbm_out_weight != 11'(out_rec.weight) ||
+              cbm_out_ones != 15'(out_rec.ones)) begin
+            fail($sformatf("codeword %0d: kind, weight or ones wrong", out_rec.id));
+          end
+          if (out_rec.decoded && (cbm_out_dec_ok != out_rec.ok ||
+                                  cbm_out_iters != 5'(out_rec.iters) ||
+                                  cbm_out_corr != 15'(out_rec.corr))) begin
+            fail($sformatf("codeword %0d: decoder results wrong", out_rec.id));
+          end
+          if (!out_rec.decoded && (cbm_out_dec_ok || cbm_out_iters != 0 || cbm_out_corr != 0)) begin
+            fail($sformatf("codeword %0d: decoder results on an undecoded codeword", out_rec.id));
+          end
+          out_take_seen = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Test bookkeeping
+  int passed = 0;
+  int failed = 0;
+  int errors_before;
+  string test_name;
+
+  task automatic begin_test(string name, int codewords);
+    test_name = name;
+    errors_before = errors;
+    goal = codewords;
+    started = 0;
+    produced = 0;
+    consumed = 0;
+    copies = 0;
+    recomputes = 0;
+    take_wait_max = 0;
+    $display("[unit_cbm] RUN  %s (%0d codewords)", name, codewords);
+  endtask
+
+  task automatic finish_test(int watchdog);
+    int waited = 0;
+    while ((produced < goal || consumed < goal || fin || filling) && waited < watchdog) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (10) @(posedge clk);
+    if (produced != goal || consumed != goal) begin
+      fail($sformatf(
+           "stalled: %0d codewords produced, %0d consumed of %0d", produced, consumed, goal));
+    end
+    if (wait_exp.size() != 0 || out_exp.size() != 0 || bfd_phase != 0 || out_phase != 0) begin
+      fail("work left over at the end");
+    end
+  endtask
+
+  task automatic end_test();
+    if (errors == errors_before) begin
+      passed++;
+      $display("[unit_cbm] PASS %s (%0d copy starts, %0d recompute starts, longest slot wait %0d)",
+               test_name, copies, recomputes, take_wait_max);
+    end else begin
+      failed++;
+      $display("[unit_cbm] FAIL %s (%0d errors)", test_name, errors - errors_before);
+    end
+  endtask
+
+  // Tests
+  task automatic test_basic();
+    begin_test("basic_flow", 24);
+    decode_percent = 50;
+    bad_percent = 0;
+    col_gap_max = 2;
+    idle_max = 3;
+    bfd_latency_max = 50;
+    bfd_bubble_percent = 0;
+    out_ready_percent = 100;
+    out_hold_min = 0;
+    out_hold_max = 20;
+    out_bubble_percent = 0;
+    finish_test(200000);
+    end_test();
+  endtask
+
+  task automatic test_copy_and_recompute();
+    begin_test("copy_and_recompute", 60);
+    decode_percent = 100;
+    bad_percent = 0;
+    col_gap_max = 8;
+    idle_max = 0;
+    bfd_latency_max = 1500;
+    bfd_bubble_percent = 0;
+    out_ready_percent = 100;
+    out_hold_min = 0;
+    out_hold_max = 200;
+    finish_test(2000000);
+    if (copies == 0 || recomputes == 0) begin
+      fail($sformatf("%0d copy and %0d recompute starts, expected both", copies, recomputes));
+    end
+    end_test();
+  endtask
+
+  task automatic test_random_timing();
+    begin_test("random_timing", 300);
+    decode_percent = 60;
+    bad_percent = 15;
+    col_gap_max = 4;
+    idle_max = 40;
+    bfd_latency_max = 400;
+    bfd_bubble_percent = 20;
+    out_ready_percent = 60;
+    out_hold_min = 0;
+    out_hold_max = 600;
+    out_bubble_percent = 20;
+    finish_test(5000000);
+    end_test();
+  endtask
+
+  // Output very slow for hundreds of codewords: no deadlock, and once the
+  // output is fast again ingest gets a slot at once
+  task automatic test_slow_output();
+    int slow_wait;
+    begin_test("slow_output", 300);
+    decode_percent = 90;
+    bad_percent = 5;
+    col_gap_max = 2;
+    idle_max = 2;
+    bfd_latency_max = 300;
+    bfd_bubble_percent = 0;
+    out_ready_percent = 100;
+    out_hold_min = 2000;
+    out_hold_max = 4000;
+    out_bubble_percent = 0;
+    finish_test(20000000);
+    slow_wait = take_wait_max;
+    if (slow_wait < 1000) begin
+      fail($sformatf("output was slow but ingest never waited long (%0d cycles)", slow_wait));
+    end
+    end_test();
+
+    begin_test("slow_output_recovery", 40);
+    decode_percent = 90;
+    bad_percent = 0;
+    col_gap_min = 8;
+    col_gap_max = 8;
+    idle_max = 0;
+    bfd_latency_max = 500;
+    out_hold_min = 0;
+    out_hold_max = 260;
+    finish_test(2000000);
+    if (take_wait_max != 0) begin
+      fail($sformatf("ingest waited %0d cycles for a slot at stream pace", take_wait_max));
+    end
+    end_test();
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    begin_test("reset_mid_traffic", 1000);
+    col_gap_min = 1;
+    decode_percent = 60;
+    bad_percent = 10;
+    col_gap_max = 2;
+    idle_max = 5;
+    bfd_latency_max = 300;
+    out_ready_percent = 80;
+    out_hold_min = 0;
+    out_hold_max = 300;
+    repeat (20000) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    held = 1'b0;
+    filling = 1'b0;
+    fin = 1'b0;
+    want_since = -1;
+    next_start = 0;
+    now = 0;
+    bfd_go = 1'b0;
+    out_take_seen = 1'b0;
+    wait_exp.delete();
+    out_exp.delete();
+    bfd_wr_q.delete();
+    rx_due.delete();
+    rx_col_due.delete();
+    dec_due.delete();
+    dec_col_due.delete();
+    out_due.delete();
+    out_col_due.delete();
+    mon_cycle = 0;
+    if (cbm_ing_avail || cbm_out_valid || cbm_bfd_start) begin
+      fail("ports open in reset");
+    end
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    goal = 40;
+    started = 0;
+    produced = 0;
+    consumed = 0;
+    finish_test(2000000);
+    end_test();
+  endtask
+
+  initial begin
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    test_basic();
+    test_copy_and_recompute();
+    test_random_timing();
+    test_slow_output();
+    test_reset_mid_traffic();
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish(0);
+  end
+
+endmodule

@@ -1,0 +1,820 @@
+// Ingest unit testbench
+`timescale 1ns / 1ps
+
+// Codewords and their expected results. The builders are class methods so
+// that Verilator compiles them once instead of at every call.
+package tkn_ing_tb_pkg;
+
+  import "DPI-C" function int ing_code_load(input string path);
+  import "DPI-C" function int ing_code_last_shift(input int row);
+  import "DPI-C" function void ing_code_codeword(
+    input int unsigned seed,
+    output bit [127:0] blocks[145]
+  );
+  import "DPI-C" function void ing_code_syndrome(
+    input  bit [127:0] blocks[145],
+    output bit [127:0] rows  [ 15]
+  );
+
+  localparam int N = 18560;
+  localparam int BEATS = 1160;
+  localparam int COLS = 145;
+  localparam int ROWS = 15;
+  localparam int SYN_BITS = 1920;
+  localparam bit [1:0] KIND_ERASED = 2'd0;
+  localparam bit [1:0] KIND_CLEAN = 2'd1;
+  localparam bit [1:0] KIND_DECODE = 2'd2;
+
+  // One codeword on the stream and what ingest must make of it
+  class cw_item;
+    string name;
+    bit good;
+    bit [4:0] tag;
+    bit [2:0] cw;
+    bit [15:0] words[$];
+    int thr_early;
+    int thr_last;
+    bit [127:0] data[145];
+    bit [SYN_BITS-1:0] syn;
+    int weight;
+    int ones;
+    bit [1:0] kind;
+    bit [4:0] job;
+    bit [7:0] code;
+
+    function new(string name, int tag, int cw, int job, int code, int thr_early, int thr_last);
+      this.name = name;
+      this.good = 1'b1;
+      this.tag = 5'(tag);
+      this.cw = 3'(cw);
+      this.job = 5'(job);
+      this.code = 8'(code);
+      this.thr_early = thr_early;
+      this.thr_last = thr_last;
+    endfunction
+
+    // Scrambler keystream, one bit per step as the specification states it
+    static function bit [N-1:0] keystream(bit [23:0] row, bit [2:0] cw);
+      bit [ 30:0] state;
+      bit [N-1:0] key;
+      state = {cw, row, 4'b1011};
+      for (int n = 0; n < N; n++) begin
+        key[n] = state[30];
+        state  = {state[29:0], state[30] ^ state[27]};
+      end
+      return key;
+    endfunction
+
+    // Expected slot content, syndrome in each row's last-column frame,
+    // weight, raw ones and kind
+    function void finish(bit [N-1:0] raw, bit [N-1:0] clear);
+      bit [127:0] rows[15];
+      bit [127:0] stored;
+      int shift;
+      for (int j = 0; j < COLS; j++) begin
+        data[j] = clear[128*j+:128];
+      end
+      ing_code_syndrome(data, rows);
+      weight = 0;
+      for (int i = 0; i < ROWS; i++) begin
+        shift = ing_code_last_shift(i);
+        for (int k = 0; k < 128; k++) begin
+          stored[k] = rows[i][(k-shift+128)%128];
+        end
+        syn[128*i+:128] = stored;
+        weight += $countones(rows[i]);
+      end
+      ones = $countones(raw);
+      words.delete();
+      for (int w = 0; w < BEATS; w++) begin
+        words.push_back(raw[16*w+:16]);
+      end
+      if (ones >= N - thr_last) begin
+        kind = KIND_ERASED;
+      end else if (weight == 0) begin
+        kind = KIND_CLEAN;
+      end else begin
+        kind = KIND_DECODE;
+      end
+    endfunction
+
+    // A codeword of the code with some bits flipped
+    function void codeword(bit [23:0] row, int errors, int seed);
+      bit [127:0] blocks[145];
+      bit [N-1:0] clear;
+      int position;
+      ing_code_codeword(seed, blocks);
+      for (int j = 0; j < COLS; j++) begin
+        clear[128*j+:128] = blocks[j];
+      end
+      for (int e = 0; e < errors; e++) begin
+        position = $urandom_range(N - 1);
+        clear[position] = ~clear[position];
+      end
+      finish(clear ^ keystream(row, cw), clear);
+    endfunction
+
+    // A raw read of all ones with some zero bits
+    function void erased(bit [23:0] row, int zeros);
+      bit [N-1:0] raw;
+      int position;
+      int cleared = 0;
+      raw = '1;
+      while (cleared < zeros) begin
+        position = $urandom_range(N - 1);
+        if (raw[position]) begin
+          raw[position] = 1'b0;
+          cleared++;
+        end
+      end
+      finish(raw, raw ^ keystream(row, cw));
+    endfunction
+
+    // A codeword that must be discarded: cut short, run long or badly tagged
+    function void bad(int length);
+      good = 1'b0;
+      for (int w = 0; w < length; w++) begin
+        words.push_back(16'($urandom));
+      end
+    endfunction
+  endclass
+
+endpackage
+
+module tkn_ing_tb;
+
+  import tkn_ing_tb_pkg::*;
+
+  `include "tkn_defs.vh"
+
+  localparam int SYN_HOLD = 4;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = ~clk;
+
+  // Assert reset with an edge, so that the flops start from it and not from
+  // their random initial values
+  initial #1 rst_n = 1'b0;
+
+  // Stream
+  logic s_rd_tvalid = 1'b0;
+  logic s_rd_tready;
+  logic [15:0] s_rd_tdata = '0;
+  logic s_rd_tlast = 1'b0;
+  logic [TKN_TAG_W-1:0] s_rd_tid = '0;
+  logic [TKN_CW_W-1:0] s_rd_tuser = '0;
+
+  // Recovery sequencer and job table
+  logic [TKN_TAG_W-1:0] ing_rrs_tag;
+  logic rrs_ing_tag_valid;
+  logic [TKN_JOB_W-1:0] rrs_ing_tag_job;
+  logic [TKN_MASK_W-1:0] rrs_ing_tag_mask;
+  logic [TKN_MASK_W-1:0] rrs_ing_tag_dlv;
+  logic [TKN_CODE_W-1:0] rrs_ing_tag_code;
+  logic [1:0] rrs_ing_tag_sense;
+  logic ing_rrs_dlv_valid;
+  logic [TKN_TAG_W-1:0] ing_rrs_dlv_tag;
+  logic [TKN_CW_W-1:0] ing_rrs_dlv_cw;
+  logic [TKN_JOB_W-1:0] ing_jt_id;
+  logic [TKN_ROW_W-1:0] jt_ing_row;
+  logic [TKN_ONES_W-1:0] reg_erase_thr = 15'd128;
+
+  // Buffer manager
+  logic cbm_ing_avail = 1'b1;
+  logic ing_cbm_take;
+  logic ing_cbm_wr_en;
+  logic [TKN_COL_W-1:0] ing_cbm_wr_col;
+  logic [TKN_Z-1:0] ing_cbm_wr_data;
+  logic ing_cbm_done_valid;
+  logic [TKN_KIND_W-1:0] ing_cbm_done_kind;
+  logic [TKN_JOB_W-1:0] ing_cbm_done_job;
+  logic [TKN_CW_W-1:0] ing_cbm_done_cw;
+  logic [TKN_TAG_W-1:0] ing_cbm_done_tag;
+  logic [TKN_CODE_W-1:0] ing_cbm_done_code;
+  logic [TKN_WEIGHT_W-1:0] ing_cbm_done_weight;
+  logic [TKN_ONES_W-1:0] ing_cbm_done_ones;
+  logic [TKN_SYN_BITS-1:0] ing_bfd_syn;
+  logic ing_reg_busy;
+  logic ing_stream_err;
+
+  tkn_ing u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_rd_tvalid        (s_rd_tvalid),
+      .s_rd_tready        (s_rd_tready),
+      .s_rd_tdata         (s_rd_tdata),
+      .s_rd_tlast         (s_rd_tlast),
+      .s_rd_tid           (s_rd_tid),
+      .s_rd_tuser         (s_rd_tuser),
+      .ing_rrs_tag        (ing_rrs_tag),
+      .rrs_ing_tag_valid  (rrs_ing_tag_valid),
+      .rrs_ing_tag_job    (rrs_ing_tag_job),
+      .rrs_ing_tag_mask   (rrs_ing_tag_mask),
+      .rrs_ing_tag_dlv    (rrs_ing_tag_dlv),
+      .rrs_ing_tag_code   (rrs_ing_tag_code),
+      .rrs_ing_tag_sense  (rrs_ing_tag_sense),
+      .ing_rrs_dlv_valid  (ing_rrs_dlv_valid),
+      .ing_rrs_dlv_tag    (ing_rrs_dlv_tag),
+      .ing_rrs_dlv_cw     (ing_rrs_dlv_cw),
+      .ing_jt_id          (ing_jt_id),
+      .jt_ing_row         (jt_ing_row),
+      .reg_erase_thr      (reg_erase_thr),
+      .cbm_ing_avail      (cbm_ing_avail),
+      .ing_cbm_take       (ing_cbm_take),
+      .ing_cbm_wr_en      (ing_cbm_wr_en),
+      .ing_cbm_wr_col     (ing_cbm_wr_col),
+      .ing_cbm_wr_data    (ing_cbm_wr_data),
+      .ing_cbm_done_valid (ing_cbm_done_valid),
+      .ing_cbm_done_kind  (ing_cbm_done_kind),
+      .ing_cbm_done_job   (ing_cbm_done_job),
+      .ing_cbm_done_cw    (ing_cbm_done_cw),
+      .ing_cbm_done_tag   (ing_cbm_done_tag),
+      .ing_cbm_done_code  (ing_cbm_done_code),
+      .ing_cbm_done_weight(ing_cbm_done_weight),
+      .ing_cbm_done_ones  (ing_cbm_done_ones),
+      .ing_bfd_syn        (ing_bfd_syn),
+      .ing_reg_busy       (ing_reg_busy),
+      .ing_stream_err     (ing_stream_err)
+  );
+
+  // Tag table of the recovery sequencer: the delivered bit is set from the
+  // cycle after the delivery
+  bit tag_valid[32];
+  bit [TKN_JOB_W-1:0] tag_job[32];
+  bit [TKN_MASK_W-1:0] tag_mask[32];
+  bit [TKN_MASK_W-1:0] tag_dlv[32];
+  bit [TKN_CODE_W-1:0] tag_code[32];
+  bit [1:0] tag_sense[32];
+  bit [TKN_ROW_W-1:0] job_row[32];
+
+  assign rrs_ing_tag_valid = tag_valid[ing_rrs_tag];
+  assign rrs_ing_tag_job = tag_job[ing_rrs_tag];
+  assign rrs_ing_tag_mask = tag_mask[ing_rrs_tag];
+  assign rrs_ing_tag_dlv = tag_dlv[ing_rrs_tag];
+  assign rrs_ing_tag_code = tag_code[ing_rrs_tag];
+  assign rrs_ing_tag_sense = tag_sense[ing_rrs_tag];
+  assign jt_ing_row = job_row[ing_jt_id];
+
+  always @(posedge clk) begin
+    if (rst_n && ing_rrs_dlv_valid) begin
+      tag_dlv[ing_rrs_dlv_tag][ing_rrs_dlv_cw] <= 1'b1;
+    end
+  end
+
+  // Builders over the tag and job tables
+  function automatic cw_item make_codeword(string name, int tag, int cw, int errors, int seed);
+    cw_item item = new(name, tag, cw, tag_job[tag], tag_code[tag], 128, 128);
+    item.codeword(job_row[tag_job[tag]], errors, seed);
+    return item;
+  endfunction
+
+  function automatic cw_item make_erased(string name, int tag, int cw, int zeros, int thr_early,
+                                         int thr_last);
+    cw_item item = new(name, tag, cw, tag_job[tag], tag_code[tag], thr_early, thr_last);
+    item.erased(job_row[tag_job[tag]], zeros);
+    return item;
+  endfunction
+
+  function automatic cw_item make_bad(string name, int tag, int cw, int length);
+    cw_item item = new(name, tag, cw, tag_job[tag], tag_code[tag], 128, 128);
+    item.bad(length);
+    return item;
+  endfunction
+
+  // Scoreboard
+  cw_item dlv_q[$];
+  cw_item done_q[$];
+  int errors = 0;
+  int stream_errs = 0;
+  int expected_stream_errs = 0;
+  int takes = 0;
+  int stalls = 0;
+  int inner_stalls = 0;
+  int gaps = 0;
+  int gap_run = 0;
+  bit beat_seen = 1'b0;
+  int beat_index = 0;
+  bit slot_held = 1'b0;
+  bit drive_first = 1'b0;
+  bit [127:0] image[145];
+  bit [TKN_SYN_BITS-1:0] syn_expect;
+  int syn_hold = 0;
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("  ERROR at %0t: %s", $time, message);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Stalls, and stalls inside a codeword
+      if (s_rd_tvalid && !s_rd_tready) begin
+        stalls++;
+        if (beat_index != 0) begin
+          inner_stalls++;
+        end
+      end
+
+      // Idle cycles between accepted beats
+      if (s_rd_tvalid && s_rd_tready) begin
+        if (beat_seen) begin
+          gaps += gap_run;
+        end
+        beat_seen = 1'b1;
+        gap_run   = 0;
+      end else begin
+        gap_run++;
+      end
+
+      // Slot writes
+      if (ing_cbm_wr_en) begin
+        image[ing_cbm_wr_col] = ing_cbm_wr_data;
+      end
+
+      // Deliveries and discards
+      if (ing_stream_err) begin
+        stream_errs++;
+      end
+      if (ing_rrs_dlv_valid) begin
+        if (dlv_q.size() == 0) begin
+          fail("delivery without a good codeword");
+        end else begin
+          if (ing_rrs_dlv_tag != dlv_q[0].tag || ing_rrs_dlv_cw != dlv_q[0].cw) begin
+            fail($sformatf(
+                 "%s: delivery of tag %0d cw %0d, expected tag %0d cw %0d",
+                 dlv_q[0].name,
+                 ing_rrs_dlv_tag,
+                 ing_rrs_dlv_cw,
+                 dlv_q[0].tag,
+                 dlv_q[0].cw
+                 ));
+          end
+          done_q.push_back(dlv_q.pop_front());
+        end
+        slot_held = 1'b0;
+      end
+
+      // Slot takes: exactly at a first beat while no slot is held
+      if (s_rd_tvalid && s_rd_tready && drive_first) begin
+        if (ing_cbm_take != !slot_held) begin
+          fail($sformatf("take %0d at a first beat with slot held %0d", ing_cbm_take, slot_held));
+        end
+      end else if (ing_cbm_take) begin
+        fail("take outside a first beat");
+      end
+      if (ing_cbm_take) begin
+        takes++;
+        slot_held = 1'b1;
+      end
+
+      // Syndrome hold after a done
+      if (syn_hold != 0) begin
+        if (ing_bfd_syn != syn_expect) begin
+          fail("syndrome changed while the decoder may copy it");
+        end
+        syn_hold--;
+      end
+
+      // Done: every field, the slot and the syndrome
+      if (ing_cbm_done_valid) begin
+        if (done_q.size() == 0) begin
+          fail("done without a delivered codeword");
+        end else begin
+          cw_item item;
+          item = done_q.pop_front();
+          if (ing_cbm_done_kind != item.kind) begin
+            fail($sformatf("%s: kind %0d, expected %0d", item.name, ing_cbm_done_kind, item.kind));
+          end
+          if (ing_cbm_done_weight != item.weight[TKN_WEIGHT_W-1:0]) begin
+            fail($sformatf(
+                 "%s: weight %0d, expected %0d", item.name, ing_cbm_done_weight, item.weight));
+          end
+          if (ing_cbm_done_ones != item.ones[TKN_ONES_W-1:0]) begin
+            fail($sformatf("%s: ones %0d, expected %0d", item.name, ing_cbm_done_ones, item.ones));
+          end
+          if (ing_cbm_done_job != item.job || ing_cbm_done_cw != item.cw ||
+              ing_cbm_done_tag != item.tag || ing_cbm_done_code != item.code) begin
+            fail($sformatf(
+                 "%s: job %0d cw %0d tag %0d code %0d, expected %0d %0d %0d %0d",
+                 item.name,
+                 ing_cbm_done_job,
+                 ing_cbm_done_cw,
+                 ing_cbm_done_tag,
+                 ing_cbm_done_code,
+                 item.job,
+                 item.cw,
+                 item.tag,
+                 item.code
+                 ));
+          end
+          for (int j = 0; j < COLS; j++) begin
+            if (image[j] != item.data[j]) begin
+              fail($sformatf("%s: slot column %0d differs", item.name, j));
+              break;
+            end
+          end
+          if (ing_bfd_syn != item.syn) begin
+            for (int i = 0; i < ROWS; i++) begin
+              if (ing_bfd_syn[128*i+:128] != item.syn[128*i+:128]) begin
+                fail($sformatf("%s: syndrome row %0d differs", item.name, i));
+                break;
+              end
+            end
+          end
+          syn_expect = item.syn;
+          syn_hold   = SYN_HOLD;
+        end
+      end
+    end
+  end
+
+  // Stream driver: inputs change at the falling edge, and a beat is taken
+  // at the next rising edge when ready is high half a cycle later
+  int gap_percent = 0;
+  bit drive_abort = 1'b0;
+
+  function automatic bit gap_now();
+    return gap_percent != 0 && $urandom_range(99) < gap_percent;
+  endfunction
+
+  task automatic send_item(cw_item item);
+    int length = item.words.size();
+    if (item.good) begin
+      dlv_q.push_back(item);
+    end else begin
+      expected_stream_errs++;
+    end
+    for (int b = 0; b < length && !drive_abort; b++) begin
+      while (gap_now()) begin
+        @(negedge clk);
+        s_rd_tvalid = 1'b0;
+        s_rd_tdata = 16'($urandom);
+        s_rd_tid = 5'($urandom);
+        s_rd_tuser = 3'($urandom);
+        s_rd_tlast = 1'($urandom);
+      end
+      @(negedge clk);
+      s_rd_tvalid = 1'b1;
+      s_rd_tdata = item.words[b];
+      s_rd_tlast = (b == length - 1);
+      s_rd_tid = (b == 0) ? item.tag : 5'($urandom);
+      s_rd_tuser = (b == 0) ? item.cw : 3'($urandom);
+      reg_erase_thr = (b == length - 1) ? item.thr_last[TKN_ONES_W-1:0] :
+          item.thr_early[TKN_ONES_W-1:0];
+      drive_first = (b == 0);
+      beat_index = b;
+      #1;
+      while (!s_rd_tready && !drive_abort) begin
+        @(negedge clk);
+        #1;
+      end
+      if (!drive_abort) begin
+        @(posedge clk);
+      end
+    end
+    // Let the next codeword follow at once. Ready was sampled at the edge,
+    // so valid can drop just after it.
+    #1;
+    s_rd_tvalid = 1'b0;
+    drive_first = 1'b0;
+    beat_index  = 0;
+  endtask
+
+  // Prepare the tags of a test
+  task automatic setup_tags();
+    for (int t = 0; t < 32; t++) begin
+      tag_valid[t] = 1'b1;
+      tag_job[t]   = 5'(t);
+      tag_mask[t]  = 8'hFF;
+      tag_dlv[t]   = 8'h00;
+      tag_code[t]  = 8'(t + 3);
+      tag_sense[t] = 2'd0;
+    end
+  endtask
+
+  task automatic wait_idle();
+    int timeout = 0;
+    while ((dlv_q.size() != 0 || done_q.size() != 0 || ing_reg_busy) && timeout < 200) begin
+      @(posedge clk);
+      timeout++;
+    end
+    repeat (SYN_HOLD + 2) @(posedge clk);
+    if (dlv_q.size() != 0 || done_q.size() != 0) begin
+      fail($sformatf("%0d codewords not delivered, %0d without done", dlv_q.size(), done_q.size()));
+      dlv_q.delete();
+      done_q.delete();
+    end
+    if (stream_errs != expected_stream_errs) begin
+      fail($sformatf("%0d stream errors, expected %0d", stream_errs, expected_stream_errs));
+    end
+  endtask
+
+  // Test bookkeeping
+  int passed = 0;
+  int failed = 0;
+  int errors_before;
+  string test_name;
+
+  task automatic begin_test(string name);
+    test_name = name;
+    errors_before = errors;
+    stream_errs = 0;
+    expected_stream_errs = 0;
+    stalls = 0;
+    inner_stalls = 0;
+    takes = 0;
+    gaps = 0;
+    beat_seen = 1'b0;
+    setup_tags();
+    $display("[unit_ing] RUN  %s", name);
+  endtask
+
+  task automatic end_test();
+    wait_idle();
+    if (errors == errors_before) begin
+      passed++;
+      $display("[unit_ing] PASS %s", test_name);
+    end else begin
+      failed++;
+      $display("[unit_ing] FAIL %s (%0d errors)", test_name, errors - errors_before);
+    end
+  endtask
+
+  // Release reset just after a rising edge, so that a beat driven at the
+  // next falling edge meets the first rising edge after reset
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    s_rd_tvalid = 1'b0;
+    cbm_ing_avail = 1'b0;
+    repeat (3) @(negedge clk);
+    slot_held = 1'b0;
+    dlv_q.delete();
+    done_q.delete();
+    syn_hold = 0;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    cbm_ing_avail = 1'b1;
+  endtask
+
+  // Tests
+  task automatic test_clean_back_to_back();
+    begin_test("clean_back_to_back");
+    gap_percent   = 0;
+    cbm_ing_avail = 1'b1;
+    for (int k = 0; k < 6; k++) begin
+      send_item(make_codeword($sformatf("clean%0d", k), 1, k, 0, 100 + k));
+    end
+    if (stalls != 0) begin
+      fail($sformatf("ready dropped for %0d cycles with slots available", stalls));
+    end
+    if (gaps != 0) begin
+      fail($sformatf("%0d idle cycles between the codewords", gaps));
+    end
+    end_test();
+  endtask
+
+  task automatic test_errors_with_gaps();
+    int counts[8] = '{1, 3, 7, 20, 45, 90, 200, 2};
+    begin_test("errors_with_gaps");
+    gap_percent = 20;
+    for (int k = 0; k < 8; k++) begin
+      send_item(make_codeword($sformatf("noisy%0d", k), 2 + k / 4, k % 4 * 2, counts[k], 200 + k));
+    end
+    end_test();
+  endtask
+
+  task automatic test_erased();
+    begin_test("erased_threshold");
+    gap_percent = 5;
+    send_item(make_erased("all_ones", 3, 0, 0, 128, 128));
+    send_item(make_erased("at_threshold", 3, 1, 128, 128, 128));
+    send_item(make_erased("below_threshold", 3, 2, 129, 128, 128));
+    send_item(make_erased("threshold_late_raise", 3, 3, 150, 0, 200));
+    send_item(make_erased("threshold_late_drop", 3, 4, 1, 300, 0));
+    send_item(make_erased("threshold_zero", 3, 5, 0, 0, 0));
+    end_test();
+  endtask
+
+  task automatic test_stream_errors();
+    cw_item item;
+    begin_test("stream_errors");
+    gap_percent   = 3;
+    tag_valid[30] = 1'b0;
+    tag_mask[6]   = 8'h0F;
+    send_item(make_codeword("good_a", 5, 0, 4, 300));
+    send_item(make_bad("unknown_tag", 30, 0, BEATS));
+    send_item(make_codeword("good_b", 5, 1, 4, 301));
+    send_item(make_bad("index_not_in_mask", 6, 6, BEATS));
+    send_item(make_codeword("good_c", 6, 1, 0, 302));
+    send_item(make_bad("index_repeated", 5, 0, BEATS));
+    send_item(make_codeword("good_d", 5, 2, 4, 303));
+    send_item(make_bad("short_one_beat", 5, 3, 1));
+    send_item(make_codeword("good_e", 5, 3, 4, 304));
+    send_item(make_bad("short_mid", 5, 4, 700));
+    send_item(make_codeword("good_f", 5, 4, 4, 305));
+    send_item(make_bad("long_many", 5, 5, BEATS + 37));
+    send_item(make_codeword("good_g", 5, 5, 4, 306));
+    send_item(make_bad("long_one", 5, 6, BEATS + 1));
+    send_item(make_codeword("good_h", 5, 6, 4, 307));
+    send_item(make_bad("short_by_one", 5, 7, BEATS - 1));
+    send_item(make_codeword("good_i", 5, 7, 0, 308));
+    item = make_bad("unknown_and_short", 30, 1, 9);
+    send_item(item);
+    send_item(make_codeword("good_j", 7, 0, 4, 309));
+    end_test();
+  endtask
+
+  task automatic test_slot_backpressure();
+    begin_test("slot_backpressure");
+    gap_percent   = 0;
+    cbm_ing_avail = 1'b0;
+    fork
+      send_item(make_codeword("held_first", 8, 0, 5, 400));
+      begin
+        repeat (40) @(negedge clk);
+        cbm_ing_avail = 1'b1;
+        wait (beat_index == 300);
+        @(negedge clk);
+        cbm_ing_avail = 1'b0;
+        repeat (500) @(negedge clk);
+        cbm_ing_avail = 1'b1;
+      end
+    join
+    if (stalls < 38 || stalls > 41) begin
+      fail($sformatf("%0d stalls while no slot was offered, expected about 40", stalls));
+    end
+
+    // Next codeword waits for a slot after a good one
+    cbm_ing_avail = 1'b0;
+    stalls = 0;
+    fork
+      send_item(make_codeword("held_second", 8, 1, 0, 401));
+      begin
+        repeat (25) @(negedge clk);
+        cbm_ing_avail = 1'b1;
+      end
+    join
+    if (stalls < 20) begin
+      fail($sformatf("only %0d stalls without a slot", stalls));
+    end
+
+    // A discarded codeword keeps its slot, so no slot is needed after it
+    cbm_ing_avail = 1'b1;
+    send_item(make_codeword("held_third", 8, 2, 0, 402));
+    cbm_ing_avail = 1'b0;
+    stalls = 0;
+    fork
+      send_item(make_bad("short_then_kept", 8, 3, 100));
+      begin
+        repeat (60) @(negedge clk);
+        cbm_ing_avail = 1'b1;
+      end
+    join
+    cbm_ing_avail = 1'b0;
+    stalls = 0;
+    send_item(make_codeword("kept_slot", 8, 3, 2, 403));
+    if (stalls != 0) begin
+      fail($sformatf("%0d stalls although the kept slot was held", stalls));
+    end
+    cbm_ing_avail = 1'b1;
+    if (inner_stalls != 0) begin
+      fail($sformatf("%0d stalls inside a codeword", inner_stalls));
+    end
+    end_test();
+  endtask
+
+  bit mix_running = 1'b0;
+
+  task automatic test_random_mix();
+    int next_cw[32];
+    int tag;
+    int choice;
+    int length;
+    string name;
+    begin_test("random_mix");
+    for (int t = 0; t < 32; t++) begin
+      next_cw[t]   = 0;
+      tag_sense[t] = 2'(t % 2);
+    end
+    tag_valid[31] = 1'b0;
+    mix_running   = 1'b1;
+    fork
+      begin
+        for (int k = 0; k < 40; k++) begin
+          gap_percent = $urandom_range(30);
+          tag = 9 + $urandom_range(20);
+          choice = $urandom_range(99);
+          name = $sformatf("mix%0d", k);
+          if (next_cw[tag] >= 8) begin
+            send_item(make_bad({name, "_repeat"}, tag, 0, BEATS));
+          end else if (choice < 60) begin
+            send_item(make_codeword(name, tag, next_cw[tag], $urandom_range(80), 500 + k));
+            next_cw[tag]++;
+          end else if (choice < 65) begin
+            send_item(make_erased(
+                      {name, "_erased"}, tag, next_cw[tag], $urandom_range(140), 128, 128));
+            next_cw[tag]++;
+          end else if (choice < 75) begin
+            length = 1 + $urandom_range(BEATS - 2);
+            send_item(make_bad({name, "_short"}, tag, next_cw[tag], length));
+          end else if (choice < 85) begin
+            length = BEATS + 1 + $urandom_range(50);
+            send_item(make_bad({name, "_long"}, tag, next_cw[tag], length));
+          end else if (choice < 92) begin
+            send_item(make_bad({name, "_unknown"}, 31, 0, BEATS));
+          end else begin
+            send_item(make_codeword({name, "_clean"}, tag, next_cw[tag], 0, 500 + k));
+            next_cw[tag]++;
+          end
+        end
+        mix_running = 1'b0;
+      end
+      begin
+        repeat (20) @(negedge clk);
+        while (mix_running) begin
+          @(negedge clk);
+          cbm_ing_avail = ($urandom_range(99) < 70);
+        end
+        cbm_ing_avail = 1'b1;
+      end
+    join
+    cbm_ing_avail = 1'b1;
+    if (inner_stalls != 0) begin
+      fail($sformatf("%0d stalls inside a codeword", inner_stalls));
+    end
+    end_test();
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    begin_test("reset_mid_traffic");
+    gap_percent = 0;
+    fork
+      send_item(make_codeword("cut_by_reset", 10, 0, 3, 600));
+      begin
+        wait (beat_index == 600);
+        @(negedge clk);
+        drive_abort = 1'b1;
+        apply_reset();
+      end
+    join
+    drive_abort = 1'b0;
+    setup_tags();
+    beat_index = 0;
+    stream_errs = 0;
+    expected_stream_errs = 0;
+    for (int i = 0; i < COLS; i++) begin
+      image[i] = '0;
+    end
+
+    // Offer the next codeword in the first cycle after reset
+    send_item(make_codeword("after_reset", 10, 0, 3, 601));
+    send_item(make_codeword("after_reset_next", 10, 1, 0, 602));
+    end_test();
+  endtask
+
+  string code_path;
+
+  initial begin
+    if (!$value$plusargs("code=%s", code_path)) begin
+      code_path = "rtl/include/tkn_code.vh";
+    end
+    if (ing_code_load(code_path) != 0) begin
+      $display("[unit_ing] FAIL cannot load the code from %s", code_path);
+      $display("0 passed, 1 failed");
+      $finish(0);
+    end
+    for (int j = 0; j < 32; j++) begin
+      job_row[j] = 24'($urandom);
+    end
+    setup_tags();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    test_clean_back_to_back();
+    test_errors_with_gaps();
+    test_erased();
+    test_stream_errors();
+    test_slot_backpressure();
+    test_random_mix();
+    test_reset_mid_traffic();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish(0);
+  end
+
+  // Watchdog
+  initial begin
+    #50ms;
+    $display("[unit_ing] FAIL watchdog expired");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish(0);
+  end
+
+endmodule
