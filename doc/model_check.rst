@@ -54,13 +54,13 @@ Failing variants run on one thread, so that the trace is a shortest one.
    * - ``cbm_cycle``
      - Cycle model as written
      - No error
-     - 100,883
-     - 33 s
-   * - ``cbm_cycle_hold_waiting_only``
-     - ``HOLD_PENDING=false``
-     - No error
      - 127,099
      - 38 s
+   * - ``cbm_cycle_hold_pending``
+     - ``HOLD_PENDING=true``
+     - No error
+     - 100,883
+     - 33 s
    * - ``cbm_cycle_shared_encoder``
      - ``INGEST_HIGH=false``
      - Two owners of one slot
@@ -134,8 +134,11 @@ does, with these rules.
   slot as its decision slot.
 - Ingest takes the highest free slot at a first beat, unless it still holds
   the slot of a discarded codeword.
-- Ingest is refused a slot when at most one slot is free and the decoder is
-  idle while a codeword waits or ingest holds a slot.
+- Ingest is refused a slot when at most one slot is free and a codeword
+  waits for the decoder. The variant ``cbm_cycle_hold_pending`` also holds
+  the last slot while ingest still holds a finished codeword, as an earlier
+  form of the RTL did; every property holds either way, and the extra hold
+  only lowers ``s_rd_tready`` for a few cycles.
 - A codeword joins the waiting queue at its done and is seen there from the
   next cycle.
 - A decision slot joins the output queue ahead of an ingest codeword of the
@@ -207,13 +210,14 @@ is not needed.
 Decisions for the specification
 -------------------------------
 
-Writing the models needed the following rules. The specification should
-state each one.
+Writing the models needed the following rules. The microarchitecture
+document states each one.
 
 - ``s_rd_tready`` is low at a first beat that needs a slot when no slot is
   free, or when the only free slot is held for the decoder. The last slot is
-  held while the decoder is idle and a codeword waits. The RTL also holds it
-  while ingest holds a slot, which finding 5 shows is not needed.
+  held while a codeword waits for the decoder. Finding 5 shows that holding
+  it also while ingest holds a finished codeword is not needed, and the RTL
+  does not.
 - The decoder takes the lowest free slot and ingest the highest. Grants
   follow the slot state at the start of the cycle, so a slot freed in a
   cycle is granted from the next cycle on.

@@ -8,7 +8,7 @@ const
   -- make model sets these in copies of the model.
   INGEST_HIGH: true;
   PRIORITY_HOLD: true;
-  HOLD_PENDING: true;
+  HOLD_PENDING: false;
 
 type
   slot_t: 0..SLOTS-1;

@@ -16,7 +16,7 @@ MURPHI_RUNS := \
   slots_no_priority,slots_ownership,PRIORITY_RULE=false,stuck,deadlock \
   slots_blocking_report,slots_ownership,FAILURE_STORE=false,stuck,deadlock \
   cbm_cycle,cbm_cycle,-,stuttering,pass \
-  cbm_cycle_hold_waiting_only,cbm_cycle,HOLD_PENDING=false,stuttering,pass \
+  cbm_cycle_hold_pending,cbm_cycle,HOLD_PENDING=true,stuttering,pass \
   cbm_cycle_shared_encoder,cbm_cycle,INGEST_HIGH=false,stuttering,exactly_one_owner \
   cbm_cycle_no_hold,cbm_cycle,PRIORITY_HOLD=false,stuttering,exactly_one_owner
 
