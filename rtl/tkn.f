@@ -1,0 +1,9 @@
++incdir+rtl/include
+-f rtl/common.f
+-f rtl/reg/reg.f
+-f rtl/rrs/rrs.f
+-f rtl/ing/ing.f
+-f rtl/cbm/cbm.f
+-f rtl/bfd/bfd.f
+-f rtl/out/out.f
+rtl/top/tkn_top.v
