@@ -1,0 +1,24 @@
+# Mutant runs
+
+# Units whose own tests pass, so that their rows of the table run
+MUTANT_UNITS := common ing cbm bfd reg out
+MUTANT_CI := yes
+
+MUTANT_BUILD = $(BUILD)/mutants
+MUTANT_JOBS ?= 2
+
+# Wall-clock limit of one row, build included. Reaching it is no kill.
+MUTANT_TIMEOUT ?= 900
+
+.PHONY: mutants mutants-check
+
+# Each row runs its test on its own copy of the sources, so the design is
+# never touched
+mutants:
+	@$(PYTHON) tools/mutants.py run --units "$(MUTANT_UNITS)" --build $(MUTANT_BUILD) \
+	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --make "$(MAKE)" \
+	  VERILATOR="$(VERILATOR)" CC="$(CC)"
+
+# Check that every row's line is still where the table says
+mutants-check:
+	@$(PYTHON) tools/mutants.py check
