@@ -791,12 +791,14 @@ CRC check and output
 ~~~~~~~~~~~~~~~~~~~~
 
 A codeword with a zero syndrome (clean or decoded) is checked against its
-CRC before anything is written. On a match the block reads words 2 and 3 of
-its descriptor from the job ring, writes the 2,048 sector bytes to
+CRC before anything is written. While it checks the CRC, the block reads
+words 2 and 3 of the job's descriptor from the job ring. On a match it
+writes the 2,048 sector bytes to
 ``DATA_ADDR + 2048*k`` and the 32 metadata bytes to ``META_ADDR + 32*k``,
 in bursts of at most 16 beats that never cross a 4 KB boundary, and after
 all responses writes the completion record. On a mismatch nothing is
-written, and the codeword continues as below.
+written, an error on the descriptor read is ignored, and the codeword
+continues as below.
 
 A codeword whose decode failed or whose CRC did not match continues by
 policy: ``hard`` completes it as ``UNCORRECTABLE`` (decode failed) or

@@ -37,12 +37,14 @@ module tkn_out_stats (
   reg [CNT_W-1:0] step[0:TKN_CNT_N-1];
   reg [CNT_W:0] sum[0:TKN_CNT_N-1];
 
-  integer index;
+  integer step_index;
+  integer sum_index;
+  integer count_index;
 
   // Increment of each counter this cycle
   always @(*) begin
-    for (index = 0; index < TKN_CNT_N; index = index + 1) begin
-      step[index] = {CNT_W{1'b0}};
+    for (step_index = 0; step_index < TKN_CNT_N; step_index = step_index + 1) begin
+      step[step_index] = {CNT_W{1'b0}};
     end
     if (reg_out_cpl_event) begin
       case (reg_out_cpl_status)
@@ -66,24 +68,24 @@ module tkn_out_stats (
 
   // Saturating sums
   always @(*) begin
-    for (index = 0; index < TKN_CNT_N; index = index + 1) begin
-      sum[index] = {1'b0, count[index]} + {1'b0, step[index]};
+    for (sum_index = 0; sum_index < TKN_CNT_N; sum_index = sum_index + 1) begin
+      sum[sum_index] = {1'b0, count[sum_index]} + {1'b0, step[sum_index]};
     end
   end
 
   // Counters; a clear wins over an increment
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (index = 0; index < TKN_CNT_N; index = index + 1) begin
-        count[index] <= {CNT_W{1'b0}};
+      for (count_index = 0; count_index < TKN_CNT_N; count_index = count_index + 1) begin
+        count[count_index] <= {CNT_W{1'b0}};
       end
     end else if (reg_out_stats_clear) begin
-      for (index = 0; index < TKN_CNT_N; index = index + 1) begin
-        count[index] <= {CNT_W{1'b0}};
+      for (count_index = 0; count_index < TKN_CNT_N; count_index = count_index + 1) begin
+        count[count_index] <= {CNT_W{1'b0}};
       end
     end else begin
-      for (index = 0; index < TKN_CNT_N; index = index + 1) begin
-        count[index] <= sum[index][CNT_W] ? {CNT_W{1'b1}} : sum[index][CNT_W-1:0];
+      for (count_index = 0; count_index < TKN_CNT_N; count_index = count_index + 1) begin
+        count[count_index] <= sum[count_index][CNT_W] ? {CNT_W{1'b1}} : sum[count_index][CNT_W-1:0];
       end
     end
   end

@@ -234,7 +234,9 @@ module tkn_rrs (
   wire [TKN_MASK_W-1:0] rsp_given_up;
   wire rsp_stall;
 
-  integer index;
+  integer free_index;
+  integer used_index;
+  integer table_index;
 
   // Admission
   assign job_supported = !reg_rrs_job_write &&
@@ -278,10 +280,10 @@ module tkn_rrs (
   always @(*) begin
     tag_free_found = 1'b0;
     tag_free = {TKN_TAG_W{1'b0}};
-    for (index = TKN_TAGS - 1; index >= 0; index = index - 1) begin
-      if (!tag_valid[index]) begin
+    for (free_index = TKN_TAGS - 1; free_index >= 0; free_index = free_index - 1) begin
+      if (!tag_valid[free_index]) begin
         tag_free_found = 1'b1;
-        tag_free = index[TKN_TAG_W-1:0];
+        tag_free = free_index[TKN_TAG_W-1:0];
       end
     end
   end
@@ -361,8 +363,8 @@ module tkn_rrs (
       (rsp_mask & ~(tag_dlv[rsp_tag_s1] | rsp_dlv_bypass));
 
   always @(*) begin
-    for (index = 0; index < TKN_CWS; index = index + 1) begin
-      rsp_repeat_used[index] = step_repeat[{rsp_job, index[TKN_CW_W-1:0]}];
+    for (used_index = 0; used_index < TKN_CWS; used_index = used_index + 1) begin
+      rsp_repeat_used[used_index] = step_repeat[{rsp_job, used_index[TKN_CW_W-1:0]}];
     end
   end
 
@@ -377,10 +379,10 @@ module tkn_rrs (
       tag_valid   <= {TKN_TAGS{1'b0}};
       step_repeat <= {STEP_BITS{1'b0}};
       step_failed <= {STEP_BITS{1'b0}};
-      for (index = 0; index < TKN_TAGS; index = index + 1) begin
-        tag_job[index]  <= {TKN_JOB_W{1'b0}};
-        tag_mask[index] <= {TKN_MASK_W{1'b0}};
-        tag_dlv[index]  <= {TKN_MASK_W{1'b0}};
+      for (table_index = 0; table_index < TKN_TAGS; table_index = table_index + 1) begin
+        tag_job[table_index]  <= {TKN_JOB_W{1'b0}};
+        tag_mask[table_index] <= {TKN_MASK_W{1'b0}};
+        tag_dlv[table_index]  <= {TKN_MASK_W{1'b0}};
       end
     end else begin
       if (ing_rrs_dlv_valid) begin
@@ -388,12 +390,12 @@ module tkn_rrs (
       end
       if (rsp_valid_s1 && !rsp_stall) begin
         tag_valid[rsp_tag_s1] <= 1'b0;
-        for (index = 0; index < TKN_CWS; index = index + 1) begin
-          if (rsp_again[index]) begin
-            step_repeat[{rsp_job, index[TKN_CW_W-1:0]}] <= 1'b1;
+        for (table_index = 0; table_index < TKN_CWS; table_index = table_index + 1) begin
+          if (rsp_again[table_index]) begin
+            step_repeat[{rsp_job, table_index[TKN_CW_W-1:0]}] <= 1'b1;
           end
-          if (rsp_missing[index]) begin
-            step_failed[{rsp_job, index[TKN_CW_W-1:0]}] <= 1'b1;
+          if (rsp_missing[table_index]) begin
+            step_failed[{rsp_job, table_index[TKN_CW_W-1:0]}] <= 1'b1;
           end
         end
       end
@@ -404,16 +406,19 @@ module tkn_rrs (
         tag_dlv[tag_free]   <= {TKN_MASK_W{1'b0}};
       end
       if (reg_rrs_job_valid && rrs_reg_job_ready) begin
-        for (index = 0; index < TKN_CWS; index = index + 1) begin
-          step_repeat[{reg_rrs_job_id, index[TKN_CW_W-1:0]}] <= 1'b0;
-          step_failed[{reg_rrs_job_id, index[TKN_CW_W-1:0]}] <= 1'b0;
+        for (table_index = 0; table_index < TKN_CWS; table_index = table_index + 1) begin
+          step_repeat[{reg_rrs_job_id, table_index[TKN_CW_W-1:0]}] <= 1'b0;
+          step_failed[{reg_rrs_job_id, table_index[TKN_CW_W-1:0]}] <= 1'b0;
         end
       end
     end
   end
 
   // Tag lookup for ingest
-  assign rrs_ing_tag_valid = tag_valid[ing_rrs_tag];
+  // A tag is outstanding from its request handshake until its response is accepted
+  assign rrs_ing_tag_valid = tag_valid[ing_rrs_tag] &&
+      !(m_req_valid && (m_req_tag == ing_rrs_tag)) &&
+      !(rsp_valid_s1 && (rsp_tag_s1 == ing_rrs_tag));
   assign rrs_ing_tag_job   = tag_job[ing_rrs_tag];
   assign rrs_ing_tag_mask  = tag_mask[ing_rrs_tag];
   assign rrs_ing_tag_dlv   = tag_dlv[ing_rrs_tag];
@@ -421,7 +426,7 @@ module tkn_rrs (
   assign rrs_ing_tag_sense = TKN_SENSE_HARD;
 
   // Codewords completed without a decode: unsupported jobs and given-up reads
-  assign batch_in_valid = job_push_batch || (rsp_valid_s1 && (|rsp_given_up));
+  assign batch_in_valid = job_push_batch || (rsp_valid_s1 && !rsp_stall && (|rsp_given_up));
   assign batch_in_data = job_push_batch ? {1'b0, reg_rrs_job_id, reg_rrs_job_mask} :
       {1'b1, rsp_job, rsp_given_up};
 

@@ -1,0 +1,429 @@
+// Recovery sequencer checker
+
+module tkn_rrs_chk (
+    clk,
+    rst_n,
+    reg_rrs_job_valid,
+    rrs_reg_job_ready,
+    reg_rrs_job_id,
+    reg_rrs_job_mask,
+    m_req_valid,
+    m_req_ready,
+    m_req_tag,
+    m_req_op,
+    m_req_die,
+    m_req_row,
+    m_req_ptype,
+    m_req_offsets,
+    m_req_sense,
+    m_req_mask,
+    s_rsp_valid,
+    s_rsp_ready,
+    s_rsp_tag,
+    s_rsp_fail,
+    ing_rrs_tag,
+    rrs_ing_tag_valid,
+    rrs_ing_tag_mask,
+    rrs_ing_tag_dlv,
+    rrs_ing_tag_sense,
+    ing_rrs_dlv_valid,
+    ing_rrs_dlv_tag,
+    ing_rrs_dlv_cw,
+    out_rrs_res_valid,
+    rrs_out_res_ready,
+    out_rrs_res_kind,
+    out_rrs_res_job,
+    out_rrs_res_cw,
+    out_rrs_res_tag,
+    out_rrs_res_code,
+    out_rrs_res_iters,
+    out_rrs_res_corr,
+    out_rrs_res_decoded,
+    out_rrs_res_bus_err,
+    rrs_reg_cpl_valid,
+    reg_rrs_cpl_ready,
+    rrs_reg_cpl_job,
+    rrs_reg_cpl_cw,
+    rrs_reg_cpl_status,
+    rrs_reg_cpl_flags,
+    rrs_reg_cpl_decoder,
+    rrs_reg_cpl_corr,
+    rrs_reg_cpl_iters,
+    rrs_reg_cpl_reads,
+    rrs_reg_cpl_code,
+    rrs_reg_cpl_offsets,
+    rrs_reg_busy,
+    rrs_read_sent,
+    rrs_read_fail
+);
+
+`include "tkn_defs.vh"
+
+  localparam int READ_CAP = 1 + 16 + 7;
+  localparam longint PULSE_LAG = 2;
+
+  input logic clk;
+  input logic rst_n;
+  input logic reg_rrs_job_valid;
+  input logic rrs_reg_job_ready;
+  input logic [TKN_JOB_W-1:0] reg_rrs_job_id;
+  input logic [TKN_MASK_W-1:0] reg_rrs_job_mask;
+  input logic m_req_valid;
+  input logic m_req_ready;
+  input logic [TKN_TAG_W-1:0] m_req_tag;
+  input logic [1:0] m_req_op;
+  input logic [TKN_DIE_W-1:0] m_req_die;
+  input logic [TKN_ROW_W-1:0] m_req_row;
+  input logic [TKN_PTYPE_W-1:0] m_req_ptype;
+  input logic [TKN_OFFSETS_W-1:0] m_req_offsets;
+  input logic [1:0] m_req_sense;
+  input logic [TKN_MASK_W-1:0] m_req_mask;
+  input logic s_rsp_valid;
+  input logic s_rsp_ready;
+  input logic [TKN_TAG_W-1:0] s_rsp_tag;
+  input logic s_rsp_fail;
+  input logic [TKN_TAG_W-1:0] ing_rrs_tag;
+  input logic rrs_ing_tag_valid;
+  input logic [TKN_MASK_W-1:0] rrs_ing_tag_mask;
+  input logic [TKN_MASK_W-1:0] rrs_ing_tag_dlv;
+  input logic [1:0] rrs_ing_tag_sense;
+  input logic ing_rrs_dlv_valid;
+  input logic [TKN_TAG_W-1:0] ing_rrs_dlv_tag;
+  input logic [TKN_CW_W-1:0] ing_rrs_dlv_cw;
+  input logic out_rrs_res_valid;
+  input logic rrs_out_res_ready;
+  input logic [TKN_RES_W-1:0] out_rrs_res_kind;
+  input logic [TKN_JOB_W-1:0] out_rrs_res_job;
+  input logic [TKN_CW_W-1:0] out_rrs_res_cw;
+  input logic [TKN_TAG_W-1:0] out_rrs_res_tag;
+  input logic [TKN_CODE_W-1:0] out_rrs_res_code;
+  input logic [TKN_ITER_W-1:0] out_rrs_res_iters;
+  input logic [TKN_CORR_W-1:0] out_rrs_res_corr;
+  input logic out_rrs_res_decoded;
+  input logic out_rrs_res_bus_err;
+  input logic rrs_reg_cpl_valid;
+  input logic reg_rrs_cpl_ready;
+  input logic [TKN_JOB_W-1:0] rrs_reg_cpl_job;
+  input logic [TKN_CW_W-1:0] rrs_reg_cpl_cw;
+  input logic [3:0] rrs_reg_cpl_status;
+  input logic [TKN_FL_W-1:0] rrs_reg_cpl_flags;
+  input logic [1:0] rrs_reg_cpl_decoder;
+  input logic [TKN_CORR_W-1:0] rrs_reg_cpl_corr;
+  input logic [TKN_ITER_W-1:0] rrs_reg_cpl_iters;
+  input logic [TKN_READS_W-1:0] rrs_reg_cpl_reads;
+  input logic [TKN_CODE_W-1:0] rrs_reg_cpl_code;
+  input logic [TKN_OFFSETS_W-1:0] rrs_reg_cpl_offsets;
+  input logic rrs_reg_busy;
+  input logic rrs_read_sent;
+  input logic rrs_read_fail;
+
+  logic job_fire;
+  logic req_fire;
+  logic rsp_fire;
+  logic res_fire;
+  logic cpl_fire;
+
+  // Requests sent and not yet answered, as seen at the ports
+  logic [TKN_TAGS-1:0] outstanding;
+  logic [TKN_TAGS-1:0] closed_last;
+  logic [TKN_MASK_W-1:0] sent_mask[TKN_TAGS];
+  logic [1:0] sent_sense[TKN_TAGS];
+  logic [TKN_MASK_W-1:0] seen_dlv[TKN_TAGS];
+
+  // Codewords admitted and not yet completed
+  logic [TKN_MASK_W-1:0] pending[TKN_JOBS];
+
+  // Event counts for the statistics pulses
+  int unsigned req_count;
+  int unsigned sent_count;
+  int unsigned fail_rsp_count;
+  int unsigned fail_pulse_count;
+  longint req_lag;
+  longint fail_lag;
+
+  logic dlv_known;
+  logic cpl_record_legal;
+
+  assign job_fire = reg_rrs_job_valid && rrs_reg_job_ready;
+  assign req_fire = m_req_valid && m_req_ready;
+  assign rsp_fire = s_rsp_valid && s_rsp_ready;
+  assign res_fire = out_rrs_res_valid && rrs_out_res_ready;
+  assign cpl_fire = rrs_reg_cpl_valid && reg_rrs_cpl_ready;
+
+  // Track tags, deliveries and pending codewords
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      closed_last <= '0;
+      for (int tag = 0; tag < TKN_TAGS; tag++) begin
+        sent_mask[tag]  <= '0;
+        sent_sense[tag] <= '0;
+        seen_dlv[tag]   <= '0;
+      end
+      for (int job = 0; job < TKN_JOBS; job++) begin
+        pending[job] <= '0;
+      end
+      req_count <= 0;
+      sent_count <= 0;
+      fail_rsp_count <= 0;
+      fail_pulse_count <= 0;
+    end else begin
+      closed_last <= '0;
+      if (ing_rrs_dlv_valid) begin
+        seen_dlv[ing_rrs_dlv_tag][ing_rrs_dlv_cw] <= 1'b1;
+      end
+      if (rsp_fire) begin
+        outstanding[s_rsp_tag] <= 1'b0;
+        closed_last[s_rsp_tag] <= 1'b1;
+      end
+      if (req_fire) begin
+        outstanding[m_req_tag] <= 1'b1;
+        sent_mask[m_req_tag]   <= m_req_mask;
+        sent_sense[m_req_tag]  <= m_req_sense;
+        seen_dlv[m_req_tag]    <= '0;
+      end
+      if (cpl_fire) begin
+        pending[rrs_reg_cpl_job][rrs_reg_cpl_cw] <= 1'b0;
+      end
+      if (job_fire) begin
+        pending[reg_rrs_job_id] <= reg_rrs_job_mask;
+      end
+      req_count <= req_count + int'(req_fire);
+      sent_count <= sent_count + int'(rrs_read_sent);
+      fail_rsp_count <= fail_rsp_count + int'(rsp_fire && s_rsp_fail);
+      fail_pulse_count <= fail_pulse_count + int'(rrs_read_fail);
+    end
+  end
+
+  // Pulses outstanding, counting this cycle's events
+  assign req_lag = longint'(req_count) + longint'(req_fire) - longint'(sent_count) -
+      longint'(rrs_read_sent);
+  assign fail_lag = longint'(fail_rsp_count) + longint'(rsp_fire && s_rsp_fail) -
+      longint'(fail_pulse_count) - longint'(rrs_read_fail);
+
+  // A delivery belongs to a codeword of an open read, or of one answered in the previous cycle
+  assign dlv_known = (outstanding[ing_rrs_dlv_tag] || closed_last[ing_rrs_dlv_tag]) &&
+      sent_mask[ing_rrs_dlv_tag][ing_rrs_dlv_cw] && !seen_dlv[ing_rrs_dlv_tag][ing_rrs_dlv_cw];
+
+  // Completion record fields allowed by the status table
+  always_comb begin
+    cpl_record_legal = 1'b1;
+    if (rrs_reg_cpl_status > TKN_ST_CRC_MISMATCH) cpl_record_legal = 1'b0;
+    if (int'(rrs_reg_cpl_reads) > READ_CAP) cpl_record_legal = 1'b0;
+    if (int'(rrs_reg_cpl_iters) > TKN_LSD_MAX_ITERS) cpl_record_legal = 1'b0;
+    if (rrs_reg_cpl_flags[TKN_FL_INVALID]) cpl_record_legal = 1'b0;
+    if (rrs_reg_cpl_decoder == 2'd3) cpl_record_legal = 1'b0;
+    case (rrs_reg_cpl_status)
+      TKN_ST_CLEAN: begin
+        if (rrs_reg_cpl_corr != '0 || rrs_reg_cpl_decoder != TKN_DEC_NONE) cpl_record_legal = 1'b0;
+        if (rrs_reg_cpl_iters != '0) cpl_record_legal = 1'b0;
+        if (rrs_reg_cpl_reads == '0 || int'(rrs_reg_cpl_reads) > 2) cpl_record_legal = 1'b0;
+        if (rrs_reg_cpl_code == TKN_CODE_NONE) cpl_record_legal = 1'b0;
+      end
+      TKN_ST_CORRECTED: begin
+        if (rrs_reg_cpl_decoder != TKN_DEC_BF) cpl_record_legal = 1'b0;
+        if (rrs_reg_cpl_reads == '0 || int'(rrs_reg_cpl_reads) > 2) cpl_record_legal = 1'b0;
+        if (rrs_reg_cpl_code == TKN_CODE_NONE) cpl_record_legal = 1'b0;
+      end
+      TKN_ST_RECOVERED: begin
+        if (rrs_reg_cpl_code == TKN_CODE_NONE) cpl_record_legal = 1'b0;
+      end
+      TKN_ST_ERASED: begin
+        if (rrs_reg_cpl_corr != '0 || rrs_reg_cpl_decoder != TKN_DEC_NONE) cpl_record_legal = 1'b0;
+        if (rrs_reg_cpl_reads == '0 || rrs_reg_cpl_code == TKN_CODE_NONE) cpl_record_legal = 1'b0;
+      end
+      default: begin
+        if (rrs_reg_cpl_corr != '0 || rrs_reg_cpl_code != TKN_CODE_NONE) cpl_record_legal = 1'b0;
+      end
+    endcase
+    if (rrs_reg_cpl_flags[TKN_FL_UNSUPPORTED] &&
+        (rrs_reg_cpl_status != TKN_ST_UNCORR || rrs_reg_cpl_reads != '0)) begin
+      cpl_record_legal = 1'b0;
+    end
+    if (rrs_reg_cpl_reads == '0 && !rrs_reg_cpl_flags[TKN_FL_UNSUPPORTED]) cpl_record_legal = 1'b0;
+    if ((rrs_reg_cpl_code == TKN_CODE_NONE || rrs_reg_cpl_code == TKN_CODE_DEFAULT) &&
+        rrs_reg_cpl_offsets != '0) begin
+      cpl_record_legal = 1'b0;
+    end
+  end
+
+  // Nothing is offered or accepted in reset
+  a_reset_closed :
+  assert property (@(posedge clk) !rst_n |-> !m_req_valid && !s_rsp_ready && !rrs_reg_cpl_valid)
+  else $error("tkn_rrs_chk: request, response or completion port open in reset");
+
+  // Request port
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_req_valid && !m_req_ready |=> m_req_valid && $stable(
+      {m_req_tag, m_req_op, m_req_die, m_req_row, m_req_ptype, m_req_offsets, m_req_sense, m_req_mask}
+  ))
+  else $error("tkn_rrs_chk: request dropped or changed before it was taken");
+
+  a_req_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) req_fire |-> !outstanding[m_req_tag])
+  else $error("tkn_rrs_chk: tag %0d sent while outstanding", m_req_tag);
+
+  a_req_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_req_valid |-> m_req_mask != '0 &&
+          ((m_req_op == TKN_REQ_OP_READ && m_req_sense != TKN_SENSE_PROGRAM) ||
+           (m_req_op == TKN_REQ_OP_PROGRAM && m_req_sense == TKN_SENSE_PROGRAM &&
+            m_req_mask == 8'hFF && m_req_offsets == '0)))
+  else $error("tkn_rrs_chk: request with illegal op %0d, sense %0d or mask %h", m_req_op,
+              m_req_sense, m_req_mask);
+
+  // Response port (channel side)
+  a_rsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_fire |-> outstanding[s_rsp_tag])
+  else $error("tkn_rrs_chk: response for tag %0d with no request outstanding", s_rsp_tag);
+
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rsp_valid && !s_rsp_ready |=> s_rsp_valid && $stable({s_rsp_tag, s_rsp_fail}))
+  else $error("tkn_rrs_chk: response dropped or changed before it was taken");
+
+  // Tag lookup and delivery marks
+  a_lookup_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding[ing_rrs_tag] |-> rrs_ing_tag_valid &&
+          rrs_ing_tag_mask == sent_mask[ing_rrs_tag] && rrs_ing_tag_sense == sent_sense[ing_rrs_tag] &&
+          rrs_ing_tag_dlv == seen_dlv[ing_rrs_tag])
+  else $error("tkn_rrs_chk: lookup of outstanding tag %0d disagrees with the request", ing_rrs_tag);
+
+  a_dlv_known :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_rrs_dlv_valid |-> dlv_known)
+  else $error("tkn_rrs_chk: delivery of tag %0d codeword %0d not open", ing_rrs_dlv_tag,
+              ing_rrs_dlv_cw);
+
+  // Statistics pulses: one per request sent and one per FAIL response
+  a_read_sent_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) req_lag >= 0 && req_lag <= PULSE_LAG)
+  else $error("tkn_rrs_chk: read-sent pulses and request handshakes differ by %0d", req_lag);
+
+  a_read_fail_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) fail_lag >= 0 && fail_lag <= PULSE_LAG)
+  else $error("tkn_rrs_chk: read-fail pulses and FAIL responses differ by %0d", fail_lag);
+
+  // Busy while a request is open
+  a_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (outstanding != '0 || m_req_valid) |-> rrs_reg_busy)
+  else $error("tkn_rrs_chk: not busy with a request open");
+
+  // Admission (register unit side)
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_rrs_job_valid && !rrs_reg_job_ready |=> reg_rrs_job_valid && $stable(
+      {reg_rrs_job_id, reg_rrs_job_mask}
+  ))
+  else $error("tkn_rrs_chk: admission dropped or changed before it was taken");
+
+  a_job_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_fire |-> reg_rrs_job_mask != '0 && pending[reg_rrs_job_id] == '0)
+  else $error("tkn_rrs_chk: job %0d admitted with codewords still pending", reg_rrs_job_id);
+
+  // Outcomes (output unit side)
+  a_res_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_rrs_res_valid && !rrs_out_res_ready |=> out_rrs_res_valid && $stable(
+      {out_rrs_res_kind, out_rrs_res_job, out_rrs_res_cw, out_rrs_res_tag, out_rrs_res_code,
+       out_rrs_res_iters, out_rrs_res_corr, out_rrs_res_decoded, out_rrs_res_bus_err}
+  ))
+  else $error("tkn_rrs_chk: outcome dropped or changed before it was taken");
+
+  a_res_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_fire |-> pending[out_rrs_res_job][out_rrs_res_cw])
+  else $error("tkn_rrs_chk: outcome for job %0d codeword %0d that is not pending", out_rrs_res_job,
+              out_rrs_res_cw);
+
+  // Completion requests: stable, one per admitted codeword, legal fields
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrs_reg_cpl_valid && !reg_rrs_cpl_ready |=> rrs_reg_cpl_valid && $stable(
+      {rrs_reg_cpl_job, rrs_reg_cpl_cw, rrs_reg_cpl_status, rrs_reg_cpl_flags, rrs_reg_cpl_decoder,
+       rrs_reg_cpl_corr, rrs_reg_cpl_iters, rrs_reg_cpl_reads, rrs_reg_cpl_code, rrs_reg_cpl_offsets}
+  ))
+  else $error("tkn_rrs_chk: completion dropped or changed before it was taken");
+
+  a_cpl_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire |-> pending[rrs_reg_cpl_job][rrs_reg_cpl_cw])
+  else $error("tkn_rrs_chk: completion for job %0d codeword %0d not admitted or already sent",
+              rrs_reg_cpl_job, rrs_reg_cpl_cw);
+
+  a_cpl_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) rrs_reg_cpl_valid |-> cpl_record_legal)
+  else $error("tkn_rrs_chk: completion with fields the status does not allow (status %0d)",
+              rrs_reg_cpl_status);
+
+  c_tags_full :
+  cover property (@(posedge clk) disable iff (!rst_n) outstanding == '1);
+
+  c_late_dlv :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ing_rrs_dlv_valid && closed_last[ing_rrs_dlv_tag]);
+
+  c_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_fire && s_rsp_fail);
+
+endmodule
+
+bind tkn_rrs tkn_rrs_chk u_rrs_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .reg_rrs_job_valid  (reg_rrs_job_valid),
+    .rrs_reg_job_ready  (rrs_reg_job_ready),
+    .reg_rrs_job_id     (reg_rrs_job_id),
+    .reg_rrs_job_mask   (reg_rrs_job_mask),
+    .m_req_valid        (m_req_valid),
+    .m_req_ready        (m_req_ready),
+    .m_req_tag          (m_req_tag),
+    .m_req_op           (m_req_op),
+    .m_req_die          (m_req_die),
+    .m_req_row          (m_req_row),
+    .m_req_ptype        (m_req_ptype),
+    .m_req_offsets      (m_req_offsets),
+    .m_req_sense        (m_req_sense),
+    .m_req_mask         (m_req_mask),
+    .s_rsp_valid        (s_rsp_valid),
+    .s_rsp_ready        (s_rsp_ready),
+    .s_rsp_tag          (s_rsp_tag),
+    .s_rsp_fail         (s_rsp_fail),
+    .ing_rrs_tag        (ing_rrs_tag),
+    .rrs_ing_tag_valid  (rrs_ing_tag_valid),
+    .rrs_ing_tag_mask   (rrs_ing_tag_mask),
+    .rrs_ing_tag_dlv    (rrs_ing_tag_dlv),
+    .rrs_ing_tag_sense  (rrs_ing_tag_sense),
+    .ing_rrs_dlv_valid  (ing_rrs_dlv_valid),
+    .ing_rrs_dlv_tag    (ing_rrs_dlv_tag),
+    .ing_rrs_dlv_cw     (ing_rrs_dlv_cw),
+    .out_rrs_res_valid  (out_rrs_res_valid),
+    .rrs_out_res_ready  (rrs_out_res_ready),
+    .out_rrs_res_kind   (out_rrs_res_kind),
+    .out_rrs_res_job    (out_rrs_res_job),
+    .out_rrs_res_cw     (out_rrs_res_cw),
+    .out_rrs_res_tag    (out_rrs_res_tag),
+    .out_rrs_res_code   (out_rrs_res_code),
+    .out_rrs_res_iters  (out_rrs_res_iters),
+    .out_rrs_res_corr   (out_rrs_res_corr),
+    .out_rrs_res_decoded(out_rrs_res_decoded),
+    .out_rrs_res_bus_err(out_rrs_res_bus_err),
+    .rrs_reg_cpl_valid  (rrs_reg_cpl_valid),
+    .reg_rrs_cpl_ready  (reg_rrs_cpl_ready),
+    .rrs_reg_cpl_job    (rrs_reg_cpl_job),
+    .rrs_reg_cpl_cw     (rrs_reg_cpl_cw),
+    .rrs_reg_cpl_status (rrs_reg_cpl_status),
+    .rrs_reg_cpl_flags  (rrs_reg_cpl_flags),
+    .rrs_reg_cpl_decoder(rrs_reg_cpl_decoder),
+    .rrs_reg_cpl_corr   (rrs_reg_cpl_corr),
+    .rrs_reg_cpl_iters  (rrs_reg_cpl_iters),
+    .rrs_reg_cpl_reads  (rrs_reg_cpl_reads),
+    .rrs_reg_cpl_code   (rrs_reg_cpl_code),
+    .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
+    .rrs_reg_busy       (rrs_reg_busy),
+    .rrs_read_sent      (rrs_read_sent),
+    .rrs_read_fail      (rrs_read_fail)
+);
