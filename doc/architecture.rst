@@ -186,6 +186,19 @@ pipeline time, so iterations follow each other with no bubble. An iteration
 is 145 cycles and 8 iterations fit the 1,160 cycles of one codeword on the
 stream.
 
+Soft information builder (planned)
+----------------------------------
+
+``tkn_sfb`` builds the bins in the APP memory by read-modify-write, one
+column block every 8 beats. A read's disagreements first go to a staging bit
+of each word and are folded into the level on the next pass, and only if the
+read passed the stream checks. A malformed read can still overwrite the
+staging bits of the columns it reached before it failed, so ``tkn_sfb``
+records the highest column that malformed reads have overwritten since the
+last good read. The next pass, or the conversion, discards the staging bits up
+to that column and folds the rest with the good read's pair index, so the
+good read keeps its disagreements in the columns the bad read never reached.
+
 Layered soft decoder (planned)
 ------------------------------
 
