@@ -1,0 +1,389 @@
+// Register unit checker
+
+module tkn_reg_chk #(
+    parameter int TKN_ADDR_W = 40
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI master
+    input logic [3:0] m_axi_awid,
+    input logic [TKN_ADDR_W-1:0] m_axi_awaddr,
+    input logic [7:0] m_axi_awlen,
+    input logic [2:0] m_axi_awsize,
+    input logic [1:0] m_axi_awburst,
+    input logic [3:0] m_axi_awcache,
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input logic [63:0] m_axi_wdata,
+    input logic [7:0] m_axi_wstrb,
+    input logic m_axi_wlast,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic m_axi_bready,
+    input logic [3:0] m_axi_arid,
+    input logic [TKN_ADDR_W-1:0] m_axi_araddr,
+    input logic [7:0] m_axi_arlen,
+    input logic [2:0] m_axi_arsize,
+    input logic [1:0] m_axi_arburst,
+    input logic [3:0] m_axi_arcache,
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic m_axi_rready,
+
+    // APB
+    input logic pready,
+
+    // Admission
+    input logic reg_rrs_job_valid,
+    input logic rrs_reg_job_ready,
+    input logic [4:0] reg_rrs_job_id,
+    input logic reg_rrs_job_write,
+    input logic [2:0] reg_rrs_job_die,
+    input logic [23:0] reg_rrs_job_row,
+    input logic [1:0] reg_rrs_job_ptype,
+    input logic [7:0] reg_rrs_job_mask,
+    input logic [3:0] reg_rrs_job_policy,
+    input logic [2:0] reg_rrs_job_lut,
+
+    // Completion requests
+    input logic rrs_reg_cpl_valid,
+    input logic reg_rrs_cpl_ready,
+    input logic [4:0] rrs_reg_cpl_job,
+    input logic [2:0] rrs_reg_cpl_cw,
+    input logic [3:0] rrs_reg_cpl_status,
+    input logic [4:0] rrs_reg_cpl_flags,
+    input logic [55:0] rrs_reg_cpl_offsets,
+    input logic [7:0] rrs_reg_cpl_code,
+
+    // Output unit clients
+    input logic out_reg_ar_valid,
+    input logic reg_out_ar_ready,
+    input logic [TKN_ADDR_W-1:0] out_reg_ar_addr,
+    input logic [3:0] out_reg_ar_len,
+    input logic reg_out_r_valid,
+    input logic out_reg_r_ready,
+    input logic [63:0] reg_out_r_data,
+    input logic reg_out_r_err,
+    input logic reg_out_r_last,
+    input logic out_reg_aw_valid,
+    input logic reg_out_aw_ready,
+    input logic [TKN_ADDR_W-1:0] out_reg_aw_addr,
+    input logic [3:0] out_reg_aw_len,
+    input logic out_reg_w_valid,
+    input logic reg_out_w_ready,
+    input logic [63:0] out_reg_w_data,
+    input logic out_reg_w_last,
+    input logic reg_out_b_valid,
+    input logic out_reg_b_ready,
+    input logic reg_out_b_err,
+
+    // Internal
+    input logic jt_admit,
+    input logic [4:0] jt_alloc_id,
+    input logic [7:0] jt_admit_mask,
+    input logic [3:0] jt_admit_records,
+    input logic jt_release,
+    input logic [4:0] jt_head_id,
+    input logic [5:0] jt_jobs,
+    input logic inv_valid,
+    input logic inv_ready,
+    input logic [4:0] inv_job,
+    input logic [2:0] inv_cw,
+    input logic [11:0] cq_tail,
+    input logic [11:0] cq_resv,
+    input logic [11:0] cq_mask,
+    input logic cq_clear,
+    input logic cq_post_event,
+    input logic record_ok,
+    input logic [7:0] record_index,
+    input logic [255:0] record_done
+);
+
+  localparam int JOBS = 32;
+  localparam int MAX_BEATS = 16;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Offer and accept nothing in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_reset_quiet :
+      assert (!m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_rready &&
+              !m_axi_bready && !pready && !reg_rrs_job_valid && !reg_rrs_cpl_ready &&
+              !reg_out_ar_ready && !reg_out_aw_ready && !reg_out_w_ready && !reg_out_r_valid &&
+              !reg_out_b_valid);
+    end
+  end
+
+  // Hold AXI payloads while valid waits
+  a_aw_stable :
+  assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen}
+  ));
+  a_w_stable :
+  assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wlast}
+  ));
+  a_ar_stable :
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen}
+  ));
+
+  // Check the burst shape
+  a_aw_shape :
+  assert property (m_axi_awvalid |->
+                   m_axi_awlen < MAX_BEATS && m_axi_awaddr[2:0] == 3'd0 &&
+                   ({1'b0, m_axi_awaddr[11:3]} + {2'b00, m_axi_awlen}) < 10'd512 &&
+                   m_axi_awsize == 3'd3 && m_axi_awburst == 2'd1 && m_axi_awcache == 4'b0011);
+  a_ar_shape :
+  assert property (m_axi_arvalid |->
+                   m_axi_arlen < MAX_BEATS && m_axi_araddr[2:0] == 3'd0 &&
+                   ({1'b0, m_axi_araddr[11:3]} + {2'b00, m_axi_arlen}) < 10'd512 &&
+                   m_axi_arsize == 3'd3 && m_axi_arburst == 2'd1 && m_axi_arcache == 4'b0011);
+  a_w_strobe :
+  assert property (m_axi_wvalid |-> m_axi_wstrb == 8'hFF);
+
+  // Match each write burst's WLAST to its AWLEN, bursts in order
+  int unsigned aw_lens [$];
+  int unsigned w_counts[$];
+  int unsigned w_beats;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_lens.delete();
+      w_counts.delete();
+      w_beats = 0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_lens.push_back(int'(m_axi_awlen) + 1);
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        w_beats = w_beats + 1;
+        a_w_overrun : assert (w_beats <= MAX_BEATS);
+        if (m_axi_wlast) begin
+          w_counts.push_back(w_beats);
+          w_beats = 0;
+        end
+      end
+      while (aw_lens.size() > 0 && w_counts.size() > 0) begin
+        a_wlast_beat :
+        assert (aw_lens[0] == w_counts[0])
+        else $error("write burst of %0d beats for AWLEN+1 = %0d", w_counts[0], aw_lens[0]);
+        void'(aw_lens.pop_front());
+        void'(w_counts.pop_front());
+      end
+    end
+  end
+
+  // Check internal handshakes by the AXI rules
+  a_job_stable :
+  assert property (reg_rrs_job_valid && !rrs_reg_job_ready |=> reg_rrs_job_valid && $stable(
+      {reg_rrs_job_id, reg_rrs_job_write,
+                                                reg_rrs_job_die, reg_rrs_job_row,
+                                                reg_rrs_job_ptype, reg_rrs_job_mask,
+                                                reg_rrs_job_policy, reg_rrs_job_lut}
+  ));
+  a_cpl_stable :
+  assert property (rrs_reg_cpl_valid && !reg_rrs_cpl_ready |=> rrs_reg_cpl_valid && $stable(
+      {rrs_reg_cpl_job, rrs_reg_cpl_cw,
+                                                rrs_reg_cpl_status, rrs_reg_cpl_flags,
+                                                rrs_reg_cpl_code, rrs_reg_cpl_offsets}
+  ));
+  a_inv_stable :
+  assert property (inv_valid && !inv_ready |=> inv_valid && $stable({inv_job, inv_cw}));
+  a_out_r_stable :
+  assert property (reg_out_r_valid && !out_reg_r_ready |=> reg_out_r_valid && $stable(
+      {reg_out_r_data, reg_out_r_err, reg_out_r_last}
+  ));
+  a_out_b_stable :
+  assert property (reg_out_b_valid && !out_reg_b_ready |=> reg_out_b_valid && $stable(
+      reg_out_b_err
+  ));
+  a_out_ar_stable :
+  assert property (out_reg_ar_valid && !reg_out_ar_ready |=> out_reg_ar_valid && $stable(
+      {out_reg_ar_addr, out_reg_ar_len}
+  ));
+  a_out_aw_stable :
+  assert property (out_reg_aw_valid && !reg_out_aw_ready |=> out_reg_aw_valid && $stable(
+      {out_reg_aw_addr, out_reg_aw_len}
+  ));
+  a_out_w_stable :
+  assert property (out_reg_w_valid && !reg_out_w_ready |=> out_reg_w_valid && $stable(
+      {out_reg_w_data, out_reg_w_last}
+  ));
+  a_out_aw_shape :
+  assert property (out_reg_aw_valid |->
+                   out_reg_aw_addr[2:0] == 3'd0 &&
+                   ({1'b0, out_reg_aw_addr[11:3]} + {6'd0, out_reg_aw_len}) < 10'd512);
+  a_out_ar_shape :
+  assert property (out_reg_ar_valid |->
+                   out_reg_ar_addr[2:0] == 3'd0 &&
+                   ({1'b0, out_reg_ar_addr[11:3]} + {6'd0, out_reg_ar_len}) < 10'd512);
+
+  // Admit only free job-table entries and release only held ones
+  logic [JOBS-1:0] held;
+  logic [JOBS-1:0][7:0] expected;
+  logic [JOBS-1:0][7:0] seen;
+  int unsigned reserved;
+
+  a_admit_free :
+  assert property (jt_admit |-> !held[jt_alloc_id]);
+  a_release_held :
+  assert property (jt_release |-> held[jt_head_id]);
+  a_job_count :
+  assert property (jt_jobs == $countones(held));
+  a_job_is_admit :
+  assert property (reg_rrs_job_valid && rrs_reg_job_ready |-> jt_admit &&
+                   reg_rrs_job_id == jt_alloc_id);
+
+  // Keep CQ_TAIL behind CQ_RESV
+  a_tail_behind :
+  assert property (cq_post_event |-> reserved != 0);
+  a_resv_window :
+  assert property (!cq_clear |-> ((cq_resv - cq_tail) & cq_mask) == (reserved & cq_mask));
+  a_window_bound :
+  assert property (reserved <= JOBS * 8);
+
+  // Expect exactly one record per reserved entry, and one successful write of it
+  logic take_rrs;
+  logic take_inv;
+
+  assign take_rrs = rrs_reg_cpl_valid && reg_rrs_cpl_ready;
+  assign take_inv = inv_valid && inv_ready;
+
+  a_one_source :
+  assert property (!(take_rrs && take_inv));
+  a_rrs_record :
+  assert property (take_rrs |-> held[rrs_reg_cpl_job] &&
+                   expected[rrs_reg_cpl_job][rrs_reg_cpl_cw] &&
+                   !seen[rrs_reg_cpl_job][rrs_reg_cpl_cw]);
+  a_inv_record :
+  assert property (take_inv |-> held[inv_job] && expected[inv_job][inv_cw] &&
+                   !seen[inv_job][inv_cw]);
+  a_record_once :
+  assert property (record_ok |-> !record_done[record_index]);
+  a_release_complete :
+  assert property (jt_release |-> seen[jt_head_id] == expected[jt_head_id]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= '0;
+      expected <= '0;
+      seen <= '0;
+      reserved <= 0;
+    end else begin
+      if (jt_admit) begin
+        held[jt_alloc_id] <= 1'b1;
+        expected[jt_alloc_id] <= (jt_admit_mask == 8'd0) ? 8'd1 : jt_admit_mask;
+        seen[jt_alloc_id] <= 8'd0;
+      end
+      if (jt_release) begin
+        held[jt_head_id] <= 1'b0;
+      end
+      if (take_rrs) begin
+        seen[rrs_reg_cpl_job][rrs_reg_cpl_cw] <= 1'b1;
+      end
+      if (take_inv) begin
+        seen[inv_job][inv_cw] <= 1'b1;
+      end
+      if (cq_clear) begin
+        reserved <= 0;
+      end else begin
+        reserved <= reserved + (jt_admit ? int'(jt_admit_records) : 0) - (cq_post_event ? 1 : 0);
+      end
+    end
+  end
+
+endmodule
+
+bind tkn_reg tkn_reg_chk #(
+    .TKN_ADDR_W(TKN_ADDR_W)
+) u_tkn_reg_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .m_axi_awid         (m_axi_awid),
+    .m_axi_awaddr       (m_axi_awaddr),
+    .m_axi_awlen        (m_axi_awlen),
+    .m_axi_awsize       (m_axi_awsize),
+    .m_axi_awburst      (m_axi_awburst),
+    .m_axi_awcache      (m_axi_awcache),
+    .m_axi_awvalid      (m_axi_awvalid),
+    .m_axi_awready      (m_axi_awready),
+    .m_axi_wdata        (m_axi_wdata),
+    .m_axi_wstrb        (m_axi_wstrb),
+    .m_axi_wlast        (m_axi_wlast),
+    .m_axi_wvalid       (m_axi_wvalid),
+    .m_axi_wready       (m_axi_wready),
+    .m_axi_bready       (m_axi_bready),
+    .m_axi_arid         (m_axi_arid),
+    .m_axi_araddr       (m_axi_araddr),
+    .m_axi_arlen        (m_axi_arlen),
+    .m_axi_arsize       (m_axi_arsize),
+    .m_axi_arburst      (m_axi_arburst),
+    .m_axi_arcache      (m_axi_arcache),
+    .m_axi_arvalid      (m_axi_arvalid),
+    .m_axi_arready      (m_axi_arready),
+    .m_axi_rready       (m_axi_rready),
+    .pready             (pready),
+    .reg_rrs_job_valid  (reg_rrs_job_valid),
+    .rrs_reg_job_ready  (rrs_reg_job_ready),
+    .reg_rrs_job_id     (reg_rrs_job_id),
+    .reg_rrs_job_write  (reg_rrs_job_write),
+    .reg_rrs_job_die    (reg_rrs_job_die),
+    .reg_rrs_job_row    (reg_rrs_job_row),
+    .reg_rrs_job_ptype  (reg_rrs_job_ptype),
+    .reg_rrs_job_mask   (reg_rrs_job_mask),
+    .reg_rrs_job_policy (reg_rrs_job_policy),
+    .reg_rrs_job_lut    (reg_rrs_job_lut),
+    .rrs_reg_cpl_valid  (rrs_reg_cpl_valid),
+    .reg_rrs_cpl_ready  (reg_rrs_cpl_ready),
+    .rrs_reg_cpl_job    (rrs_reg_cpl_job),
+    .rrs_reg_cpl_cw     (rrs_reg_cpl_cw),
+    .rrs_reg_cpl_status (rrs_reg_cpl_status),
+    .rrs_reg_cpl_flags  (rrs_reg_cpl_flags),
+    .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
+    .rrs_reg_cpl_code   (rrs_reg_cpl_code),
+    .out_reg_ar_valid   (out_reg_ar_valid),
+    .reg_out_ar_ready   (reg_out_ar_ready),
+    .out_reg_ar_addr    (out_reg_ar_addr),
+    .out_reg_ar_len     (out_reg_ar_len),
+    .reg_out_r_valid    (reg_out_r_valid),
+    .out_reg_r_ready    (out_reg_r_ready),
+    .reg_out_r_data     (reg_out_r_data),
+    .reg_out_r_err      (reg_out_r_err),
+    .reg_out_r_last     (reg_out_r_last),
+    .out_reg_aw_valid   (out_reg_aw_valid),
+    .reg_out_aw_ready   (reg_out_aw_ready),
+    .out_reg_aw_addr    (out_reg_aw_addr),
+    .out_reg_aw_len     (out_reg_aw_len),
+    .out_reg_w_valid    (out_reg_w_valid),
+    .reg_out_w_ready    (reg_out_w_ready),
+    .out_reg_w_data     (out_reg_w_data),
+    .out_reg_w_last     (out_reg_w_last),
+    .reg_out_b_valid    (reg_out_b_valid),
+    .out_reg_b_ready    (out_reg_b_ready),
+    .reg_out_b_err      (reg_out_b_err),
+    .jt_admit           (jt_admit),
+    .jt_alloc_id        (jt_alloc_id),
+    .jt_admit_mask      (jt_admit_mask),
+    .jt_admit_records   (jt_admit_records),
+    .jt_release         (jt_release),
+    .jt_head_id         (jt_head_id),
+    .jt_jobs            (jt_jobs),
+    .inv_valid          (inv_valid),
+    .inv_ready          (inv_ready),
+    .inv_job            (inv_job),
+    .inv_cw             (inv_cw),
+    .cq_tail            (cq_tail),
+    .cq_resv            (cq_resv),
+    .cq_mask            (cq_mask),
+    .cq_clear           (cq_clear),
+    .cq_post_event      (cq_post_event),
+    .record_ok          (u_cq.resp_ok),
+    .record_index       (u_cq.resp_index),
+    .record_done        (u_cq.done_q)
+);

@@ -1,0 +1,1921 @@
+// Register unit testbench
+
+module tb_reg;
+
+  localparam int AW = 40;
+  localparam int CLK_HALF = 5;
+
+  // Register offsets, typed from the register map
+  localparam logic [11:0] R_ID = 12'h000;
+  localparam logic [11:0] R_BUILD = 12'h004;
+  localparam logic [11:0] R_CTRL = 12'h008;
+  localparam logic [11:0] R_STATUS = 12'h00C;
+  localparam logic [11:0] R_IRQ_STATUS = 12'h010;
+  localparam logic [11:0] R_IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] R_JQ_BASE_LO = 12'h020;
+  localparam logic [11:0] R_JQ_BASE_HI = 12'h024;
+  localparam logic [11:0] R_JQ_SIZE = 12'h028;
+  localparam logic [11:0] R_JQ_HEAD = 12'h02C;
+  localparam logic [11:0] R_JQ_TAIL = 12'h030;
+  localparam logic [11:0] R_JQ_FETCH = 12'h034;
+  localparam logic [11:0] R_CQ_BASE_LO = 12'h040;
+  localparam logic [11:0] R_CQ_BASE_HI = 12'h044;
+  localparam logic [11:0] R_CQ_SIZE = 12'h048;
+  localparam logic [11:0] R_CQ_TAIL = 12'h04C;
+  localparam logic [11:0] R_CQ_HEAD = 12'h050;
+  localparam logic [11:0] R_CQ_RESV = 12'h054;
+  localparam logic [11:0] R_SCRATCH_LO = 12'h060;
+  localparam logic [11:0] R_SCRATCH_HI = 12'h064;
+  localparam logic [11:0] R_ERASE_THR = 12'h070;
+  localparam logic [11:0] R_RLT_CFG = 12'h074;
+  localparam logic [11:0] R_RLT_FLUSH = 12'h078;
+  localparam logic [11:0] R_RLT_AGE = 12'h07C;
+  localparam logic [11:0] R_RLT_AGE_NOW = 12'h080;
+  localparam logic [11:0] R_SOFT_DELTA = 12'h084;
+  localparam logic [11:0] R_RR_SPLIT = 12'h088;
+  localparam logic [11:0] R_PAGE_LEVELS = 12'h08C;
+  localparam logic [11:0] R_BF_THR = 12'h090;
+  localparam logic [11:0] R_RETRY = 12'h100;
+  localparam logic [11:0] R_LLR = 12'h180;
+  localparam logic [11:0] R_TABLE_COMMIT = 12'h1A0;
+  localparam logic [11:0] R_RETRY_ACT = 12'h200;
+  localparam logic [11:0] R_LLR_ACT = 12'h280;
+  localparam logic [11:0] R_LEARNED = 12'h2C0;
+  localparam logic [11:0] R_CNT = 12'h300;
+  localparam logic [11:0] R_STATS_CLEAR = 12'h340;
+  localparam logic [11:0] R_BIN = 12'h380;
+
+  localparam logic [31:0] CTRL_ENABLE = 32'h1;
+  localparam logic [31:0] CTRL_DRAIN = 32'h2;
+  localparam logic [31:0] CTRL_JQ_RESUME = 32'h100;
+  localparam logic [31:0] CTRL_CQ_RESUME = 32'h200;
+  localparam int IRQ_CQ_POST = 0;
+  localparam int IRQ_JQ_ERR = 1;
+  localparam int IRQ_CQ_ERR = 2;
+  localparam int IRQ_STREAM_ERR = 3;
+  localparam int IRQ_DRAINED = 4;
+
+  localparam logic [AW-1:0] JQ_BASE_ADDR = 40'hA5_0123_4560;
+  localparam logic [AW-1:0] CQ_BASE_ADDR = 40'h7F_0010_0FF0;
+  localparam logic [AW-1:0] DATA_REGION = 40'h20_0000_0000;
+  localparam logic [AW-1:0] META_REGION = 40'h30_0000_0000;
+
+  // Clock, reset and cycle count
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b1;
+  longint cycle = 0;
+
+  always #CLK_HALF clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT ports
+  logic [11:0] paddr = '0;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+  wire irq;
+
+  wire [3:0] m_axi_awid;
+  wire [AW-1:0] m_axi_awaddr;
+  wire [7:0] m_axi_awlen;
+  wire [2:0] m_axi_awsize;
+  wire [1:0] m_axi_awburst;
+  wire [3:0] m_axi_awcache;
+  wire [2:0] m_axi_awprot;
+  wire m_axi_awlock;
+  wire [3:0] m_axi_awqos;
+  wire m_axi_awvalid;
+  logic m_axi_awready = 1'b0;
+  wire [63:0] m_axi_wdata;
+  wire [7:0] m_axi_wstrb;
+  wire m_axi_wlast;
+  wire m_axi_wvalid;
+  logic m_axi_wready = 1'b0;
+  logic [3:0] m_axi_bid = '0;
+  logic [1:0] m_axi_bresp = '0;
+  logic m_axi_bvalid = 1'b0;
+  wire m_axi_bready;
+  wire [3:0] m_axi_arid;
+  wire [AW-1:0] m_axi_araddr;
+  wire [7:0] m_axi_arlen;
+  wire [2:0] m_axi_arsize;
+  wire [1:0] m_axi_arburst;
+  wire [3:0] m_axi_arcache;
+  wire [2:0] m_axi_arprot;
+  wire m_axi_arlock;
+  wire [3:0] m_axi_arqos;
+  wire m_axi_arvalid;
+  logic m_axi_arready = 1'b0;
+  logic [3:0] m_axi_rid = '0;
+  logic [63:0] m_axi_rdata = '0;
+  logic [1:0] m_axi_rresp = '0;
+  logic m_axi_rlast = 1'b0;
+  logic m_axi_rvalid = 1'b0;
+  wire m_axi_rready;
+
+  wire reg_rrs_job_valid;
+  logic rrs_reg_job_ready = 1'b0;
+  wire [4:0] reg_rrs_job_id;
+  wire reg_rrs_job_write;
+  wire [2:0] reg_rrs_job_die;
+  wire [23:0] reg_rrs_job_row;
+  wire [1:0] reg_rrs_job_ptype;
+  wire [7:0] reg_rrs_job_mask;
+  wire [3:0] reg_rrs_job_policy;
+  wire [2:0] reg_rrs_job_lut;
+  logic [4:0] rrs_jt_id = '0;
+  wire [2:0] jt_rrs_die;
+  wire [23:0] jt_rrs_row;
+  wire [1:0] jt_rrs_ptype;
+  wire [7:0] jt_rrs_mask;
+  wire [3:0] jt_rrs_policy;
+  logic [4:0] ing_jt_id = '0;
+  wire [23:0] jt_ing_row;
+  logic [4:0] out_jt_id = '0;
+  wire [AW-1:0] jt_out_desc_addr;
+
+  logic rrs_reg_cpl_valid = 1'b0;
+  wire reg_rrs_cpl_ready;
+  logic [4:0] rrs_reg_cpl_job = '0;
+  logic [2:0] rrs_reg_cpl_cw = '0;
+  logic [3:0] rrs_reg_cpl_status = '0;
+  logic [4:0] rrs_reg_cpl_flags = '0;
+  logic [1:0] rrs_reg_cpl_decoder = '0;
+  logic [14:0] rrs_reg_cpl_corr = '0;
+  logic [4:0] rrs_reg_cpl_iters = '0;
+  logic [4:0] rrs_reg_cpl_reads = '0;
+  logic [7:0] rrs_reg_cpl_code = '0;
+  logic [55:0] rrs_reg_cpl_offsets = '0;
+
+  logic out_reg_ar_valid = 1'b0;
+  wire reg_out_ar_ready;
+  logic [AW-1:0] out_reg_ar_addr = '0;
+  logic [3:0] out_reg_ar_len = '0;
+  wire reg_out_r_valid;
+  logic out_reg_r_ready = 1'b0;
+  wire [63:0] reg_out_r_data;
+  wire reg_out_r_err;
+  wire reg_out_r_last;
+  logic out_reg_aw_valid = 1'b0;
+  wire reg_out_aw_ready;
+  logic [AW-1:0] out_reg_aw_addr = '0;
+  logic [3:0] out_reg_aw_len = '0;
+  logic out_reg_w_valid = 1'b0;
+  wire reg_out_w_ready;
+  logic [63:0] out_reg_w_data = '0;
+  logic out_reg_w_last = 1'b0;
+  wire reg_out_b_valid;
+  logic out_reg_b_ready = 1'b0;
+  wire reg_out_b_err;
+
+  wire [14:0] reg_erase_thr;
+  wire [119:0] reg_bf_thr;
+  wire reg_out_stats_clear;
+  wire [3:0] reg_out_cnt_idx;
+  wire [31:0] out_reg_cnt_data;
+  wire reg_out_cpl_event;
+  wire [3:0] reg_out_cpl_status;
+  wire [14:0] reg_out_cpl_corr;
+  logic rrs_reg_busy = 1'b0;
+  logic [3:0] rrs_reg_rctx_busy = '0;
+  logic ing_reg_busy = 1'b0;
+  logic ing_stream_err = 1'b0;
+
+  // Counter read port stand-in: a recognizable value per index
+  assign out_reg_cnt_data = {16'hC0DE, 12'd0, reg_out_cnt_idx};
+
+  tkn_reg #(
+      .TKN_SOFT  (1),
+      .TKN_RLT   (1),
+      .TKN_ADDR_W(AW)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .paddr              (paddr),
+      .psel               (psel),
+      .penable            (penable),
+      .pwrite             (pwrite),
+      .pwdata             (pwdata),
+      .pstrb              (pstrb),
+      .pprot              (pprot),
+      .prdata             (prdata),
+      .pready             (pready),
+      .pslverr            (pslverr),
+      .irq                (irq),
+      .m_axi_awid         (m_axi_awid),
+      .m_axi_awaddr       (m_axi_awaddr),
+      .m_axi_awlen        (m_axi_awlen),
+      .m_axi_awsize       (m_axi_awsize),
+      .m_axi_awburst      (m_axi_awburst),
+      .m_axi_awcache      (m_axi_awcache),
+      .m_axi_awprot       (m_axi_awprot),
+      .m_axi_awlock       (m_axi_awlock),
+      .m_axi_awqos        (m_axi_awqos),
+      .m_axi_awvalid      (m_axi_awvalid),
+      .m_axi_awready      (m_axi_awready),
+      .m_axi_wdata        (m_axi_wdata),
+      .m_axi_wstrb        (m_axi_wstrb),
+      .m_axi_wlast        (m_axi_wlast),
+      .m_axi_wvalid       (m_axi_wvalid),
+      .m_axi_wready       (m_axi_wready),
+      .m_axi_bid          (m_axi_bid),
+      .m_axi_bresp        (m_axi_bresp),
+      .m_axi_bvalid       (m_axi_bvalid),
+      .m_axi_bready       (m_axi_bready),
+      .m_axi_arid         (m_axi_arid),
+      .m_axi_araddr       (m_axi_araddr),
+      .m_axi_arlen        (m_axi_arlen),
+      .m_axi_arsize       (m_axi_arsize),
+      .m_axi_arburst      (m_axi_arburst),
+      .m_axi_arcache      (m_axi_arcache),
+      .m_axi_arprot       (m_axi_arprot),
+      .m_axi_arlock       (m_axi_arlock),
+      .m_axi_arqos        (m_axi_arqos),
+      .m_axi_arvalid      (m_axi_arvalid),
+      .m_axi_arready      (m_axi_arready),
+      .m_axi_rid          (m_axi_rid),
+      .m_axi_rdata        (m_axi_rdata),
+      .m_axi_rresp        (m_axi_rresp),
+      .m_axi_rlast        (m_axi_rlast),
+      .m_axi_rvalid       (m_axi_rvalid),
+      .m_axi_rready       (m_axi_rready),
+      .reg_rrs_job_valid  (reg_rrs_job_valid),
+      .rrs_reg_job_ready  (rrs_reg_job_ready),
+      .reg_rrs_job_id     (reg_rrs_job_id),
+      .reg_rrs_job_write  (reg_rrs_job_write),
+      .reg_rrs_job_die    (reg_rrs_job_die),
+      .reg_rrs_job_row    (reg_rrs_job_row),
+      .reg_rrs_job_ptype  (reg_rrs_job_ptype),
+      .reg_rrs_job_mask   (reg_rrs_job_mask),
+      .reg_rrs_job_policy (reg_rrs_job_policy),
+      .reg_rrs_job_lut    (reg_rrs_job_lut),
+      .rrs_jt_id          (rrs_jt_id),
+      .jt_rrs_die         (jt_rrs_die),
+      .jt_rrs_row         (jt_rrs_row),
+      .jt_rrs_ptype       (jt_rrs_ptype),
+      .jt_rrs_mask        (jt_rrs_mask),
+      .jt_rrs_policy      (jt_rrs_policy),
+      .ing_jt_id          (ing_jt_id),
+      .jt_ing_row         (jt_ing_row),
+      .out_jt_id          (out_jt_id),
+      .jt_out_desc_addr   (jt_out_desc_addr),
+      .rrs_reg_cpl_valid  (rrs_reg_cpl_valid),
+      .reg_rrs_cpl_ready  (reg_rrs_cpl_ready),
+      .rrs_reg_cpl_job    (rrs_reg_cpl_job),
+      .rrs_reg_cpl_cw     (rrs_reg_cpl_cw),
+      .rrs_reg_cpl_status (rrs_reg_cpl_status),
+      .rrs_reg_cpl_flags  (rrs_reg_cpl_flags),
+      .rrs_reg_cpl_decoder(rrs_reg_cpl_decoder),
+      .rrs_reg_cpl_corr   (rrs_reg_cpl_corr),
+      .rrs_reg_cpl_iters  (rrs_reg_cpl_iters),
+      .rrs_reg_cpl_reads  (rrs_reg_cpl_reads),
+      .rrs_reg_cpl_code   (rrs_reg_cpl_code),
+      .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
+      .out_reg_ar_valid   (out_reg_ar_valid),
+      .reg_out_ar_ready   (reg_out_ar_ready),
+      .out_reg_ar_addr    (out_reg_ar_addr),
+      .out_reg_ar_len     (out_reg_ar_len),
+      .reg_out_r_valid    (reg_out_r_valid),
+      .out_reg_r_ready    (out_reg_r_ready),
+      .reg_out_r_data     (reg_out_r_data),
+      .reg_out_r_err      (reg_out_r_err),
+      .reg_out_r_last     (reg_out_r_last),
+      .out_reg_aw_valid   (out_reg_aw_valid),
+      .reg_out_aw_ready   (reg_out_aw_ready),
+      .out_reg_aw_addr    (out_reg_aw_addr),
+      .out_reg_aw_len     (out_reg_aw_len),
+      .out_reg_w_valid    (out_reg_w_valid),
+      .reg_out_w_ready    (reg_out_w_ready),
+      .out_reg_w_data     (out_reg_w_data),
+      .out_reg_w_last     (out_reg_w_last),
+      .reg_out_b_valid    (reg_out_b_valid),
+      .out_reg_b_ready    (out_reg_b_ready),
+      .reg_out_b_err      (reg_out_b_err),
+      .reg_erase_thr      (reg_erase_thr),
+      .reg_bf_thr         (reg_bf_thr),
+      .reg_out_stats_clear(reg_out_stats_clear),
+      .reg_out_cnt_idx    (reg_out_cnt_idx),
+      .out_reg_cnt_data   (out_reg_cnt_data),
+      .reg_out_cpl_event  (reg_out_cpl_event),
+      .reg_out_cpl_status (reg_out_cpl_status),
+      .reg_out_cpl_corr   (reg_out_cpl_corr),
+      .rrs_reg_busy       (rrs_reg_busy),
+      .rrs_reg_rctx_busy  (rrs_reg_rctx_busy),
+      .ing_reg_busy       (ing_reg_busy),
+      .ing_stream_err     (ing_stream_err)
+  );
+
+  // Results
+
+  int errors = 0;
+  string test_name;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("[%0t] ERROR %s", $time, message);
+  endfunction
+
+  function automatic void expect_eq(string what, longint unsigned seen, longint unsigned wanted);
+    if (seen != wanted) begin
+      fail($sformatf("%s: read 0x%0h, expected 0x%0h", what, seen, wanted));
+    end
+  endfunction
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // APB master, one engine serving every process in request order
+
+  typedef struct {
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0] strobe;
+  } apb_request_t;
+
+  apb_request_t apb_requests[$];
+  logic [31:0] apb_read_data[int];
+  bit apb_error[int];
+  int apb_next_ticket = 0;
+  int apb_done_ticket = -1;
+  bit apb_stop = 1'b0;
+
+  initial begin
+    int ticket = 0;
+    forever begin
+      @(posedge clk);
+      if (apb_requests.size() > 0 && !apb_stop) begin
+        automatic apb_request_t request = apb_requests.pop_front();
+        psel <= 1'b1;
+        penable <= 1'b0;
+        pwrite <= request.write;
+        paddr <= request.addr;
+        pwdata <= request.data;
+        pstrb <= request.write ? request.strobe : 4'd0;
+        @(posedge clk);
+        penable <= 1'b1;
+        do @(posedge clk); while (!pready);
+        apb_read_data[ticket] = prdata;
+        apb_error[ticket] = pslverr;
+        apb_done_ticket = ticket;
+        ticket++;
+        psel <= 1'b0;
+        penable <= 1'b0;
+        pwrite <= 1'b0;
+      end
+    end
+  end
+
+  task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
+                            input logic [3:0] strobe, output logic [31:0] read_data,
+                            output logic error);
+    apb_request_t request;
+    int ticket = apb_next_ticket;
+    apb_next_ticket++;
+    request.write  = write;
+    request.addr   = address;
+    request.data   = data;
+    request.strobe = strobe;
+    apb_requests.push_back(request);
+    while (apb_done_ticket < ticket) @(posedge clk);
+    read_data = apb_read_data[ticket];
+    error = apb_error[ticket];
+    apb_read_data.delete(ticket);
+    apb_error.delete(ticket);
+  endtask
+
+  task automatic wr(input logic [11:0] address, input logic [31:0] data);
+    logic [31:0] unused_data;
+    logic error;
+    apb_access(1'b1, address, data, 4'hF, unused_data, error);
+    if (error) fail($sformatf("write to 0x%03h got PSLVERR", address));
+  endtask
+
+  task automatic rd(input logic [11:0] address, output logic [31:0] data);
+    logic error;
+    apb_access(1'b0, address, 32'd0, 4'd0, data, error);
+    if (error) fail($sformatf("read of 0x%03h got PSLVERR", address));
+  endtask
+
+  // Register steps that write, read and compare, or expect PSLVERR
+  typedef struct {
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0] strobe;
+    bit unmapped;
+  } step_t;
+
+  step_t steps[$];
+
+  function automatic void step_wr(logic [11:0] address, logic [31:0] data,
+                                  logic [3:0] strobe = 4'hF);
+    step_t step;
+    step.write = 1'b1;
+    step.addr = address;
+    step.data = data;
+    step.strobe = strobe;
+    step.unmapped = 1'b0;
+    steps.push_back(step);
+  endfunction
+
+  function automatic void step_rd(logic [11:0] address, logic [31:0] wanted);
+    step_t step;
+    step.write = 1'b0;
+    step.addr = address;
+    step.data = wanted;
+    step.strobe = 4'd0;
+    step.unmapped = 1'b0;
+    steps.push_back(step);
+  endfunction
+
+  // Pack a step as kind (0 read and compare, 1 write, 2 unmapped), offset, data and
+  // strobes
+  localparam logic [1:0] STEP_READ = 2'd0;
+  localparam logic [1:0] STEP_WRITE = 2'd1;
+  localparam logic [1:0] STEP_UNMAPPED = 2'd2;
+
+  function automatic logic [49:0] read_entry(logic [11:0] address, logic [31:0] wanted);
+    return {STEP_READ, address, wanted, 4'h0};
+  endfunction
+
+  function automatic logic [49:0] write_entry(logic [11:0] address, logic [31:0] data,
+                                              logic [3:0] strobe = 4'hF);
+    return {STEP_WRITE, address, data, strobe};
+  endfunction
+
+  function automatic void step_unmapped(logic [11:0] address);
+    step_t step;
+    step.write = 1'b1;
+    step.addr = address;
+    step.data = 32'hFFFFFFFF;
+    step.strobe = 4'hF;
+    step.unmapped = 1'b1;
+    steps.push_back(step);
+    step.write = 1'b0;
+    step.data  = 32'd0;
+    steps.push_back(step);
+  endfunction
+
+  function automatic void add_steps(logic [49:0] list[]);
+    foreach (list[index]) begin
+      logic [49:0] packed_step = list[index];
+      case (packed_step[49:48])
+        STEP_READ: step_rd(packed_step[47:36], packed_step[35:4]);
+        STEP_WRITE: step_wr(packed_step[47:36], packed_step[35:4], packed_step[3:0]);
+        default: step_unmapped(packed_step[47:36]);
+      endcase
+    end
+  endfunction
+
+  task automatic run_steps();
+    while (steps.size() > 0) begin
+      step_t step = steps.pop_front();
+      logic [31:0] data;
+      logic error;
+      apb_access(step.write, step.addr, step.data, step.strobe, data, error);
+      expect_eq($sformatf("PSLVERR of %s 0x%03h", step.write ? "write to" : "read of", step.addr),
+                error, step.unmapped);
+      if (!step.write) begin
+        expect_eq($sformatf("register 0x%03h", step.addr), data, step.data);
+      end
+    end
+  endtask
+
+  // AXI memory slave
+
+  logic [63:0] mem[logic [AW-1:0]];
+
+  int ar_ready_pct = 70;
+  int r_valid_pct = 70;
+  int aw_ready_pct = 70;
+  int w_ready_pct = 70;
+  int b_delay_max = 8;
+  logic [AW-1:0] rd_err_addr = '1;
+  bit rd_err_on = 1'b0;
+  logic [AW-1:0] wr_err_addr = '1;
+  int wr_err_count = 0;
+  int wr_err_hits = 0;
+
+  function automatic logic [63:0] mem_read(logic [AW-1:0] address);
+    return mem.exists(address) ? mem[address] : 64'd0;
+  endfunction
+
+  typedef struct {
+    logic [3:0] id;
+    logic [AW-1:0] addr;
+    int beats;
+    bit err;
+  } burst_t;
+
+  typedef struct {
+    logic [3:0] id;
+    logic [1:0] resp;
+    longint due;
+  } bresp_t;
+
+  burst_t ar_q[16][$];
+  burst_t r_cur;
+  bit r_active;
+  int r_beat;
+  burst_t aw_q[$];
+  logic [63:0] w_beats[$];
+  int w_bursts[$];
+  logic [63:0] w_data[$];
+  bresp_t b_q[16][$];
+  bit b_active;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (ar_q[id]) ar_q[id].delete();
+      r_active = 1'b0;
+      m_axi_arready <= 1'b0;
+      m_axi_rvalid  <= 1'b0;
+    end else begin
+      // Accept read addresses
+      if (m_axi_arvalid && m_axi_arready) begin
+        burst_t burst;
+        burst.id = m_axi_arid;
+        burst.addr = m_axi_araddr;
+        burst.beats = int'(m_axi_arlen) + 1;
+        burst.err = rd_err_on && (m_axi_araddr == rd_err_addr);
+        ar_q[m_axi_arid].push_back(burst);
+      end
+      m_axi_arready <= ($urandom_range(99) < ar_ready_pct);
+
+      // Return read data, whole bursts, reordered across IDs
+      if (m_axi_rvalid && m_axi_rready) begin
+        r_beat++;
+        if (r_beat == r_cur.beats) r_active = 1'b0;
+        m_axi_rvalid <= 1'b0;
+      end
+      if (!r_active) begin
+        automatic int choices[$];
+        foreach (ar_q[id]) if (ar_q[id].size() > 0) choices.push_back(id);
+        if (choices.size() > 0) begin
+          automatic int pick = choices[$urandom_range(choices.size()-1)];
+          r_cur = ar_q[pick].pop_front();
+          r_active = 1'b1;
+          r_beat = 0;
+        end
+      end
+      if (r_active && !(m_axi_rvalid && !m_axi_rready) && ($urandom_range(99) < r_valid_pct)) begin
+        m_axi_rvalid <= 1'b1;
+        m_axi_rid <= r_cur.id;
+        m_axi_rdata <= mem_read(r_cur.addr + AW'(8 * r_beat));
+        m_axi_rresp <= r_cur.err ? 2'b10 : 2'b00;
+        m_axi_rlast <= (r_beat == r_cur.beats - 1);
+      end else if (r_active && m_axi_rvalid && m_axi_rready) begin
+        m_axi_rvalid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_q.delete();
+      w_beats.delete();
+      w_bursts.delete();
+      w_data.delete();
+      foreach (b_q[id]) b_q[id].delete();
+      b_active = 1'b0;
+      m_axi_awready <= 1'b0;
+      m_axi_wready  <= 1'b0;
+      m_axi_bvalid  <= 1'b0;
+    end else begin
+      // Accept write addresses and data
+      if (m_axi_awvalid && m_axi_awready) begin
+        burst_t burst;
+        burst.id = m_axi_awid;
+        burst.addr = m_axi_awaddr;
+        burst.beats = int'(m_axi_awlen) + 1;
+        burst.err = 1'b0;
+        aw_q.push_back(burst);
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        w_beats.push_back(m_axi_wdata);
+        if (m_axi_wlast) begin
+          w_bursts.push_back(w_beats.size());
+          foreach (w_beats[beat]) w_data.push_back(w_beats[beat]);
+          w_beats.delete();
+        end
+      end
+      m_axi_awready <= ($urandom_range(99) < aw_ready_pct);
+      m_axi_wready  <= ($urandom_range(99) < w_ready_pct);
+
+      // Commit a burst once its address and all its data are here
+      while (aw_q.size() > 0 && w_bursts.size() > 0) begin
+        automatic burst_t burst = aw_q.pop_front();
+        automatic int beats = w_bursts.pop_front();
+        bresp_t response;
+        automatic bit err = 1'b0;
+        if (beats != burst.beats) begin
+          fail($sformatf(
+               "write burst to 0x%0h has %0d beats for AWLEN+1 %0d", burst.addr, beats, burst.beats
+               ));
+        end
+        if (burst.addr == wr_err_addr && wr_err_count > 0) begin
+          wr_err_count--;
+          wr_err_hits++;
+          err = 1'b1;
+        end
+        for (int beat = 0; beat < beats; beat++) begin
+          automatic logic [63:0] data = w_data.pop_front();
+          if (!err) mem[burst.addr+AW'(8*beat)] = data;
+        end
+        response.id   = burst.id;
+        response.resp = err ? 2'b10 : 2'b00;
+        response.due  = cycle + longint'($urandom_range(b_delay_max));
+        b_q[burst.id].push_back(response);
+      end
+
+      // Return responses in order per ID, reordered across IDs
+      if (m_axi_bvalid && m_axi_bready) begin
+        b_active = 1'b0;
+        m_axi_bvalid <= 1'b0;
+      end
+      if (!b_active) begin
+        automatic int choices[$];
+        foreach (b_q[id]) if (b_q[id].size() > 0 && b_q[id][0].due <= cycle) choices.push_back(id);
+        if (choices.size() > 0) begin
+          automatic int pick = choices[$urandom_range(choices.size()-1)];
+          automatic bresp_t response = b_q[pick].pop_front();
+          b_active = 1'b1;
+          m_axi_bvalid <= 1'b1;
+          m_axi_bid <= response.id;
+          m_axi_bresp <= response.resp;
+        end
+      end
+    end
+  end
+
+  // Descriptors and expected records, from the specification's rules
+
+  typedef struct {
+    logic [63:0] word[4];
+    bit valid;
+    int index;
+    logic [7:0] cws;
+  } desc_t;
+
+  desc_t descs[$];
+  logic [127:0] rrs_records[longint];
+  int job_seq[32];
+  bit job_busy[32];
+  int rrs_expect[$];
+
+  function automatic bit address_ok(logic [63:0] address);
+    return (address[2:0] == 3'd0) && (address[63:AW] == '0);
+  endfunction
+
+  function automatic bit desc_is_valid(logic [63:0] word0, logic [63:0] word2, logic [63:0] word3);
+    logic [7:0] op = word0[7:0];
+    logic [7:0] mask = word0[55:48];
+    logic [3:0] policy = word0[59:56];
+    if (mask == 8'd0) return 1'b0;
+    if (op == 8'd1) return (policy <= 4'd4) && address_ok(word2) && address_ok(word3);
+    if (op == 8'd2) return mask == 8'hFF;
+    return 1'b0;
+  endfunction
+
+  // Build a descriptor of a kind (0 valid read, 1 valid write, 2 to 9 invalid variants)
+  function automatic desc_t make_desc(int seq, int kind, logic [7:0] mask_in);
+    desc_t desc;
+    logic [7:0] op = 8'd1;
+    logic [7:0] mask = mask_in;
+    logic [3:0] policy = 4'($urandom_range(4));
+    logic [63:0] data = 64'(DATA_REGION) + 64'(seq) * 64'h4000;
+    logic [63:0] meta = 64'(META_REGION) + 64'(seq) * 64'h100;
+    case (kind)
+      1: begin
+        op = 8'd2;
+        mask = 8'hFF;
+        policy = 4'($urandom_range(15));
+        data = {$urandom, $urandom};
+        meta = {$urandom, $urandom};
+      end
+      2: op = ($urandom_range(1) == 0) ? 8'd0 : 8'($urandom_range(255, 3));
+      3: policy = $urandom_range(1) ? 4'd5 : 4'($urandom_range(15, 5));
+      4: mask = 8'd0;
+      5: begin
+        op   = 8'd2;
+        mask = (mask_in == 8'hFF) ? 8'h7F : mask_in;
+      end
+      6: data[2:0] = $urandom_range(1) ? 3'd4 : 3'($urandom_range(7, 1));
+      7: meta[2:0] = $urandom_range(1) ? 3'd4 : 3'($urandom_range(7, 1));
+      8: data[AW+($urandom_range(1)?0 : $urandom_range(63-AW))] = 1'b1;
+      9: meta[AW+($urandom_range(1)?0 : $urandom_range(63-AW))] = 1'b1;
+      default: ;
+    endcase
+    desc.word[0] = {
+      1'($urandom),
+      3'($urandom),
+      policy,
+      mask,
+      6'($urandom),
+      2'($urandom),
+      24'($urandom),
+      5'($urandom),
+      3'($urandom),
+      op
+    };
+    desc.word[1] = {$urandom, 16'($urandom), 16'($urandom)};
+    desc.word[2] = data;
+    desc.word[3] = meta;
+    desc.valid = desc_is_valid(desc.word[0], desc.word[2], desc.word[3]);
+    desc.cws = (desc.word[0][55:48] == 8'd0) ? 8'd1 : desc.word[0][55:48];
+    if ((kind <= 1) != desc.valid) fail($sformatf("descriptor kind %0d built wrong", kind));
+    return desc;
+  endfunction
+
+  function automatic logic [7:0] random_mask(int max_ones);
+    logic [7:0] mask;
+    do mask = 8'($urandom_range(255, 1)); while ($countones(mask) > max_ones);
+    return mask;
+  endfunction
+
+  function automatic logic [127:0] invalid_record(desc_t desc, int cw);
+    logic [63:0] word0 = '0;
+    word0[15:0]  = desc.word[1][15:0];
+    word0[18:16] = 3'(cw);
+    word0[23:20] = 4'd4;
+    word0[28:24] = 5'b00100;
+    return {64'h0000_0000_0000_00FF, word0};
+  endfunction
+
+  // Recovery sequencer stand-in, one completion per codeword in random order
+
+  typedef struct {
+    int job;
+    int seq;
+    int cw;
+    longint due;
+    bit via_out;
+  } work_t;
+
+  work_t pending[$];
+  work_t out_q[$];
+  work_t cpl_q[$];
+  int job_ready_pct = 60;
+  int cpl_valid_pct = 70;
+  int delay_max = 400;
+  int out_share_pct = 50;
+  bit hold = 1'b0;
+  bit reverse_release = 1'b0;
+  int jobs_accepted = 0;
+  bit cpl_active = 1'b0;
+
+  function automatic logic [127:0] make_record(
+      logic [15:0] tag, int cw, output logic [3:0] status, output logic [4:0] flags,
+      output logic [1:0] decoder, output logic [14:0] corr, output logic [4:0] iters,
+      output logic [4:0] reads, output logic [7:0] code, output logic [55:0] offsets);
+    logic [63:0] word0 = '0;
+    status = 4'($urandom_range(5));
+    flags = 5'($urandom);
+    decoder = 2'($urandom_range(2));
+    corr = 15'($urandom);
+    iters = 5'($urandom);
+    reads = 5'($urandom);
+    code = 8'($urandom);
+    offsets = {$urandom, 24'($urandom)};
+    word0[15:0] = tag;
+    word0[18:16] = 3'(cw);
+    word0[23:20] = status;
+    word0[28:24] = flags;
+    word0[30:29] = decoder;
+    word0[46:32] = corr;
+    word0[52:48] = iters;
+    word0[60:56] = reads;
+    return {offsets, code, word0};
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rrs_reg_job_ready <= 1'b0;
+      lookup_pending = 1'b0;
+      foreach (job_busy[job]) job_busy[job] = 1'b0;
+    end else begin
+      // Accept jobs and check them against the next valid descriptor
+      if (reg_rrs_job_valid && rrs_reg_job_ready) begin
+        automatic int job = int'(reg_rrs_job_id);
+        if (rrs_expect.size() == 0) begin
+          fail("job admitted with no valid descriptor outstanding");
+        end else begin
+          automatic int seq = rrs_expect.pop_front();
+          automatic desc_t desc = descs[seq];
+          automatic logic [63:0] word0 = desc.word[0];
+          if (job_busy[job]) fail($sformatf("job id %0d admitted while in use", job));
+          expect_eq("job write", reg_rrs_job_write, word0[7:0] == 8'd2);
+          expect_eq("job die", reg_rrs_job_die, word0[10:8]);
+          expect_eq("job row", reg_rrs_job_row, word0[39:16]);
+          expect_eq("job ptype", reg_rrs_job_ptype, word0[41:40]);
+          expect_eq("job mask", reg_rrs_job_mask, word0[55:48]);
+          expect_eq("job policy", reg_rrs_job_policy, word0[59:56]);
+          expect_eq("job lut", reg_rrs_job_lut, word0[62:60]);
+          job_busy[job] = 1'b1;
+          job_seq[job]  = seq;
+          jobs_accepted++;
+          for (int cw = 0; cw < 8; cw++) begin
+            if (word0[48+cw]) begin
+              work_t item;
+              item.job = job;
+              item.seq = seq;
+              item.cw = cw;
+              item.due = cycle + longint'($urandom_range(delay_max));
+              item.via_out = (word0[7:0] == 8'd1) && ($urandom_range(99) < out_share_pct);
+              pending.push_back(item);
+            end
+          end
+        end
+      end
+      rrs_reg_job_ready <= ($urandom_range(99) < job_ready_pct);
+
+      // Release due work, all at once in reverse when asked
+      if (!hold) begin
+        if (reverse_release) begin
+          while (pending.size() > 0) begin
+            automatic work_t item = pending.pop_back();
+            if (item.via_out) out_q.push_back(item);
+            else cpl_q.push_back(item);
+          end
+          reverse_release = 1'b0;
+        end
+        for (int index = pending.size() - 1; index >= 0; index--) begin
+          if (pending[index].due <= cycle) begin
+            automatic work_t item = pending[index];
+            pending.delete(index);
+            if (item.via_out) out_q.push_back(item);
+            else cpl_q.push_back(item);
+          end
+        end
+      end
+
+      // Check the lookup made one cycle ago, then look up another job in flight
+      if (lookup_pending && job_busy[lookup_job] && job_seq[lookup_job] == lookup_seq) begin
+        automatic logic [63:0] word0 = descs[lookup_seq].word[0];
+        expect_eq("lookup die", jt_rrs_die, word0[10:8]);
+        expect_eq("lookup row", jt_rrs_row, word0[39:16]);
+        expect_eq("lookup ptype", jt_rrs_ptype, word0[41:40]);
+        expect_eq("lookup mask", jt_rrs_mask, word0[55:48]);
+        expect_eq("lookup policy", jt_rrs_policy, word0[59:56]);
+        expect_eq("ingest row lookup", jt_ing_row, word0[39:16]);
+        lookups_checked++;
+      end
+      lookup_pending = 1'b0;
+      if (jobs_in_use() > 0) begin
+        int job;
+        do job = $urandom_range(31); while (!job_busy[job]);
+        rrs_jt_id <= 5'(job);
+        ing_jt_id <= 5'(job);
+        lookup_job = job;
+        lookup_seq = job_seq[job];
+        lookup_pending = 1'b1;
+      end
+    end
+  end
+
+  bit lookup_pending = 1'b0;
+  int lookup_job;
+  int lookup_seq;
+  int lookups_checked = 0;
+
+  function automatic int jobs_in_use();
+    int count = 0;
+    foreach (job_busy[job]) count += job_busy[job];
+    return count;
+  endfunction
+
+  // Completion port driver
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rrs_reg_cpl_valid <= 1'b0;
+      cpl_active = 1'b0;
+    end else begin
+      if (rrs_reg_cpl_valid && reg_rrs_cpl_ready) begin
+        cpl_active = 1'b0;
+        rrs_reg_cpl_valid <= 1'b0;
+      end
+      if (!cpl_active && cpl_q.size() > 0 && ($urandom_range(99) < cpl_valid_pct)) begin
+        automatic work_t item = cpl_q.pop_front();
+        logic [3:0] status;
+        logic [4:0] flags;
+        logic [1:0] decoder;
+        logic [14:0] corr;
+        logic [4:0] iters;
+        logic [4:0] reads;
+        logic [7:0] code;
+        logic [55:0] offsets;
+        automatic
+        logic [127:0]
+        record = make_record(
+            descs[item.seq].word[1][15:0],
+            item.cw,
+            status,
+            flags,
+            decoder,
+            corr,
+            iters,
+            reads,
+            code,
+            offsets
+        );
+        rrs_records[longint'(item.seq)*8+item.cw] = record;
+        cpl_active = 1'b1;
+        rrs_reg_cpl_valid <= 1'b1;
+        rrs_reg_cpl_job <= 5'(item.job);
+        rrs_reg_cpl_cw <= 3'(item.cw);
+        rrs_reg_cpl_status <= status;
+        rrs_reg_cpl_flags <= flags;
+        rrs_reg_cpl_decoder <= decoder;
+        rrs_reg_cpl_corr <= corr;
+        rrs_reg_cpl_iters <= iters;
+        rrs_reg_cpl_reads <= reads;
+        rrs_reg_cpl_code <= code;
+        rrs_reg_cpl_offsets <= offsets;
+        if (is_last_work(item)) job_busy[item.job] = 1'b0;
+      end
+    end
+  end
+
+  // The job leaves the stand-in with its last completion
+  function automatic bit is_last_work(work_t item);
+    foreach (pending[index]) if (pending[index].job == item.job) return 1'b0;
+    foreach (out_q[index]) if (out_q[index].job == item.job) return 1'b0;
+    foreach (cpl_q[index]) if (cpl_q[index].job == item.job) return 1'b0;
+    if (out_busy && out_item.job == item.job) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    rrs_reg_busy <= rst_n && (pending.size() > 0 || out_q.size() > 0 || cpl_q.size() > 0 ||
+                              cpl_active || out_busy);
+  end
+
+  // Output unit stand-in, a descriptor re-read and then a data write burst
+
+  typedef enum int {
+    OUT_IDLE,
+    OUT_LOOKUP,
+    OUT_AR,
+    OUT_R,
+    OUT_AW,
+    OUT_W,
+    OUT_B
+  } out_state_t;
+
+  out_state_t out_state = OUT_IDLE;
+  work_t out_item;
+  bit out_busy = 1'b0;
+  int out_beat;
+  int out_beats;
+  logic [63:0] out_written[logic [AW-1:0]];
+  int out_done = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_state = OUT_IDLE;
+      out_busy  = 1'b0;
+      out_reg_ar_valid <= 1'b0;
+      out_reg_aw_valid <= 1'b0;
+      out_reg_w_valid  <= 1'b0;
+      out_reg_r_ready  <= 1'b0;
+      out_reg_b_ready  <= 1'b0;
+    end else begin
+      case (out_state)
+        OUT_IDLE: begin
+          if (out_q.size() > 0) begin
+            out_item = out_q.pop_front();
+            out_busy = 1'b1;
+            out_jt_id <= 5'(out_item.job);
+            out_state = OUT_LOOKUP;
+          end
+        end
+        OUT_LOOKUP: begin
+          automatic logic [AW-1:0] wanted = JQ_BASE_ADDR + AW'(32 * descs[out_item.seq].index + 16);
+          expect_eq("descriptor address lookup", jt_out_desc_addr, wanted);
+          out_reg_ar_valid <= 1'b1;
+          out_reg_ar_addr  <= jt_out_desc_addr;
+          out_reg_ar_len   <= 4'd1;
+          out_state = OUT_AR;
+        end
+        OUT_AR: begin
+          if (reg_out_ar_ready) begin
+            out_reg_ar_valid <= 1'b0;
+            out_beat  = 0;
+            out_state = OUT_R;
+          end
+        end
+        OUT_R: begin
+          if (reg_out_r_valid && out_reg_r_ready) begin
+            expect_eq("descriptor re-read", reg_out_r_data, descs[out_item.seq].word[2+out_beat]);
+            expect_eq("descriptor re-read error", reg_out_r_err, 0);
+            expect_eq("descriptor re-read last", reg_out_r_last, out_beat == 1);
+            out_beat++;
+            if (out_beat == 2) begin
+              out_beats = $urandom_range(16, 1);
+              out_reg_r_ready  <= 1'b0;
+              out_reg_aw_valid <= 1'b1;
+              out_reg_aw_addr  <= AW'(descs[out_item.seq].word[2]) + AW'(2048 * out_item.cw);
+              out_reg_aw_len   <= 4'(out_beats - 1);
+              out_state = OUT_AW;
+            end
+          end
+          if (out_state == OUT_R) out_reg_r_ready <= ($urandom_range(99) < 70);
+        end
+        OUT_AW: begin
+          if (reg_out_aw_ready) begin
+            out_reg_aw_valid <= 1'b0;
+            out_beat  = 0;
+            out_state = OUT_W;
+          end
+        end
+        OUT_W: begin
+          if (out_reg_w_valid && reg_out_w_ready) begin
+            out_beat++;
+            out_reg_w_valid <= 1'b0;
+          end
+          if (out_beat == out_beats) begin
+            out_reg_w_valid <= 1'b0;
+            out_state = OUT_B;
+          end else if (!(out_reg_w_valid && !reg_out_w_ready) && ($urandom_range(99) < 75)) begin
+            automatic logic [AW-1:0] address = out_reg_aw_addr + AW'(8 * out_beat);
+            automatic logic [  63:0] data = {32'(out_item.seq), 24'(out_item.cw), 8'(out_beat)};
+            out_written[address] = data;
+            out_reg_w_valid <= 1'b1;
+            out_reg_w_data  <= data;
+            out_reg_w_last  <= (out_beat == out_beats - 1);
+          end
+        end
+        OUT_B: begin
+          if (reg_out_b_valid && out_reg_b_ready) begin
+            expect_eq("data write response", reg_out_b_err, 0);
+            cpl_q.push_back(out_item);
+            out_done++;
+            out_busy  = 1'b0;
+            out_state = OUT_IDLE;
+          end
+          out_reg_b_ready <= ($urandom_range(99) < 70);
+        end
+        default: out_state = OUT_IDLE;
+      endcase
+    end
+  end
+
+  // Event monitors
+
+  int stats_clear_pulses = 0;
+  int cpl_events[16];
+  longint cpl_corr_sum = 0;
+
+  int record_writes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_awvalid && m_axi_awready && m_axi_awaddr >= CQ_BASE_ADDR &&
+        m_axi_awaddr < CQ_BASE_ADDR + AW'(16 << cq_size)) begin
+      record_writes++;
+    end
+    if (rst_n && reg_out_stats_clear) stats_clear_pulses++;
+    if (rst_n && reg_out_cpl_event) begin
+      cpl_events[reg_out_cpl_status]++;
+      cpl_corr_sum += longint'(reg_out_cpl_corr);
+    end
+  end
+
+  // Host that posts descriptors and consumes records through the rings
+
+  int jq_size = 4;
+  int cq_size = 6;
+  int posted = 0;
+  int consumed = 0;
+  int expected_records = 0;
+  int jq_tail_index = 0;
+  int cq_head_index = 0;
+  int consume_gap = 0;
+  int post_burst = 4;
+  bit host_abort = 1'b0;
+  bit host_running = 1'b0;
+  longint host_deadline = 0;
+  int exp_seq[$];
+  int exp_cw[$];
+  longint cq_resv_unwrapped = 0;
+  int cq_resv_last = 0;
+
+
+  function automatic void ring_steps(int jq_log, int cq_log);
+    jq_size = jq_log;
+    cq_size = cq_log;
+    step_wr(R_JQ_BASE_LO, JQ_BASE_ADDR[31:0]);
+    step_wr(R_JQ_BASE_HI, 32'(JQ_BASE_ADDR >> 32));
+    step_wr(R_JQ_SIZE, 32'(jq_log));
+    step_wr(R_CQ_BASE_LO, CQ_BASE_ADDR[31:0]);
+    step_wr(R_CQ_BASE_HI, 32'(CQ_BASE_ADDR >> 32));
+    step_wr(R_CQ_SIZE, 32'(cq_log));
+    step_rd(R_JQ_BASE_LO, JQ_BASE_ADDR[31:0]);
+    step_rd(R_CQ_BASE_HI, 32'(CQ_BASE_ADDR >> 32));
+    step_rd(R_JQ_SIZE, 32'(jq_log));
+    step_rd(R_CQ_SIZE, 32'(cq_log));
+    jq_tail_index = 0;
+    cq_head_index = 0;
+    cq_resv_unwrapped = 0;
+    cq_resv_last = 0;
+  endfunction
+
+  // Queue descriptors for posting. The ring index is filled in at posting time.
+  function automatic void add_descs(int count, int invalid_pct, int write_pct, int max_ones);
+    for (int number = 0; number < count; number++) begin
+      int seq = descs.size();
+      int kind = 0;
+      desc_t desc;
+      if ($urandom_range(99) < invalid_pct) kind = $urandom_range(9, 2);
+      else if ($urandom_range(99) < write_pct && max_ones == 8) kind = 1;
+      desc = make_desc(seq, kind, random_mask(max_ones));
+      descs.push_back(desc);
+      if (desc.valid) rrs_expect.push_back(seq);
+      for (int cw = 0; cw < 8; cw++) begin
+        if (desc.cws[cw]) begin
+          exp_seq.push_back(seq);
+          exp_cw.push_back(cw);
+          expected_records++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void host_check_record(int entry);
+    logic [AW-1:0] address = CQ_BASE_ADDR + AW'(16 * entry);
+    logic [127:0] seen = {mem_read(address + 8), mem_read(address)};
+    logic [127:0] wanted;
+    int seq;
+    int cw;
+    if (consumed >= exp_seq.size()) begin
+      fail($sformatf("record published at entry %0d beyond the expected %0d", entry, exp_seq.size()
+           ));
+      return;
+    end
+    seq = exp_seq[consumed];
+    cw  = exp_cw[consumed];
+    if (!descs[seq].valid) begin
+      wanted = invalid_record(descs[seq], cw);
+    end else if (rrs_records.exists(longint'(seq) * 8 + cw)) begin
+      wanted = rrs_records[longint'(seq)*8+cw];
+    end else begin
+      fail($sformatf("record for descriptor %0d codeword %0d published before its request", seq, cw
+           ));
+      wanted = '0;
+    end
+    if (seen !== wanted) begin
+      fail($sformatf(
+           "record %0d (descriptor %0d cw %0d): 0x%032h, expected 0x%032h",
+           consumed,
+           seq,
+           cw,
+           seen,
+           wanted
+           ));
+    end
+    consumed++;
+  endfunction
+
+  // Post what fits behind JQ_HEAD, returns the count posted
+  function automatic int host_post(int head);
+    int jq_n = 1 << jq_size;
+    int space = jq_n - 1 - ((jq_tail_index - head + jq_n) % jq_n);
+    int count = space;
+    if (count > descs.size() - posted) count = descs.size() - posted;
+    if (count > post_burst) count = post_burst;
+    for (int number = 0; number < count; number++) begin
+      logic [AW-1:0] address = JQ_BASE_ADDR + AW'(32 * jq_tail_index);
+      descs[posted].index = jq_tail_index;
+      for (int word = 0; word < 4; word++) mem[address+AW'(8*word)] = descs[posted].word[word];
+      posted++;
+      jq_tail_index = (jq_tail_index + 1) % jq_n;
+    end
+    return count;
+  endfunction
+
+  // Track CQ_RESV against what firmware has not consumed yet
+  function automatic void host_check_resv(int resv);
+    int cq_n = 1 << cq_size;
+    cq_resv_unwrapped += (resv - cq_resv_last + cq_n) % cq_n;
+    cq_resv_last = resv;
+    if (cq_resv_unwrapped - longint'(consumed) > longint'(cq_n - 1)) begin
+      fail($sformatf(
+           "%0d records reserved beyond the %0d consumed in a ring of %0d",
+           cq_resv_unwrapped,
+           consumed,
+           cq_n
+           ));
+    end
+  endfunction
+
+  function automatic void host_consume(int tail);
+    int cq_n = 1 << cq_size;
+    while (cq_head_index != tail) begin
+      host_check_record(cq_head_index);
+      cq_head_index = (cq_head_index + 1) % cq_n;
+    end
+  endfunction
+
+  // The host runs in one process and is started by the tests
+  bit host_start = 1'b0;
+  longint host_limit = 0;
+  int gen_count;
+  int gen_invalid_pct;
+  int gen_write_pct;
+  int gen_max_ones;
+
+  initial begin
+    forever begin
+      logic [31:0] data;
+      longint last_consume;
+      @(posedge clk);
+      if (host_start) begin
+        add_descs(gen_count, gen_invalid_pct, gen_write_pct, gen_max_ones);
+        host_start = 1'b0;
+        host_running = 1'b1;
+        host_deadline = cycle + host_limit;
+        last_consume = cycle;
+        while (consumed < expected_records && !host_abort) begin
+          if (cycle > host_deadline) begin
+            fail($sformatf(
+                 "host timed out with %0d of %0d records consumed", consumed, expected_records));
+            break;
+          end
+          if (posted < descs.size()) begin
+            rd(R_JQ_HEAD, data);
+            if (host_post(int'(data)) > 0) wr(R_JQ_TAIL, 32'(jq_tail_index));
+          end
+          rd(R_CQ_RESV, data);
+          host_check_resv(int'(data));
+          rd(R_CQ_TAIL, data);
+          if (cycle - last_consume >= longint'(consume_gap)) begin
+            host_consume(int'(data));
+            wr(R_CQ_HEAD, 32'(cq_head_index));
+            last_consume = cycle;
+          end
+          wait_cycles($urandom_range(8));
+        end
+        host_running = 1'b0;
+      end
+    end
+  end
+
+  // Generate descriptors, post them and consume every record
+  task automatic host_run(longint limit, int count, int invalid_pct, int write_pct, int max_ones);
+    gen_count = count;
+    gen_invalid_pct = invalid_pct;
+    gen_write_pct = write_pct;
+    gen_max_ones = max_ones;
+    host_limit = limit;
+    host_start = 1'b1;
+    @(posedge clk);
+    while (host_start || host_running) @(posedge clk);
+  endtask
+
+  // Check memory the output stand-in wrote
+  function automatic void check_data_writes();
+    foreach (out_written[address]) begin
+      if (mem_read(address) !== out_written[address]) begin
+        fail($sformatf(
+             "data at 0x%0h is 0x%0h, expected 0x%0h",
+             address,
+             mem_read(
+                 address
+             ),
+             out_written[address]
+             ));
+      end
+    end
+  endfunction
+
+  // Check the statistics events against the consumed records
+  function automatic void check_events();
+    int status_count[16];
+    longint corr_sum = 0;
+    foreach (status_count[status]) status_count[status] = 0;
+    for (int record = 0; record < consumed; record++) begin
+      int seq = exp_seq[record];
+      logic [127:0] wanted = descs[seq].valid ? rrs_records[longint'(seq)*8+exp_cw[record]] :
+          invalid_record(
+          descs[seq], exp_cw[record]
+      );
+      status_count[wanted[23:20]]++;
+      corr_sum += longint'(wanted[46:32]);
+    end
+    foreach (status_count[status]) begin
+      expect_eq($sformatf("completion events with status %0d", status), cpl_events[status],
+                status_count[status]);
+    end
+    expect_eq("corrected bits in completion events", cpl_corr_sum, corr_sum);
+  endfunction
+
+  function automatic int count_valid();
+    int count = 0;
+    foreach (descs[seq]) count += descs[seq].valid;
+    return count;
+  endfunction
+
+  task automatic wait_status(int bit_index, int limit);
+    logic [31:0] data;
+    longint deadline = cycle + limit;
+    do begin
+      wait_cycles(8);
+      rd(R_STATUS, data);
+    end while (!data[bit_index] && cycle < deadline);
+    if (!data[bit_index]) fail($sformatf("STATUS bit %0d never set", bit_index));
+  endtask
+
+  task automatic finish_traffic();
+    logic [31:0] data;
+    wait_status(0, 2000);
+    rd(R_STATUS, data);
+    expect_eq("jobs in flight at the end", data[13:8], 0);
+    step_rd(R_JQ_HEAD, 32'(jq_tail_index));
+    step_rd(R_JQ_FETCH, 32'(jq_tail_index));
+    step_rd(R_CQ_TAIL, 32'(cq_head_index));
+    step_rd(R_CQ_RESV, 32'(cq_head_index));
+    run_steps();
+    $display(
+        "cycle %0d: %0d descriptors, %0d records checked, %0d jobs to recovery, %0d data bursts",
+        cycle, descs.size(), consumed, jobs_accepted, out_done);
+    expect_eq("records consumed", consumed, expected_records);
+    expect_eq("jobs seen by the recovery stand-in", jobs_accepted, count_valid());
+    if (jobs_accepted > 0 && lookups_checked == 0) fail("no job-table lookup was checked");
+    check_data_writes();
+    check_events();
+  endtask
+
+  function automatic void reset_model();
+    descs.delete();
+    rrs_records.delete();
+    rrs_expect.delete();
+    pending.delete();
+    out_q.delete();
+    cpl_q.delete();
+    exp_seq.delete();
+    exp_cw.delete();
+    out_written.delete();
+    foreach (cpl_events[status]) cpl_events[status] = 0;
+    cpl_corr_sum = 0;
+    posted = 0;
+    consumed = 0;
+    expected_records = 0;
+    jobs_accepted = 0;
+    lookups_checked = 0;
+    hold = 1'b0;
+    host_abort = 1'b0;
+  endfunction
+
+  // Tests
+
+  function automatic logic [31:0] bf_thr_reset(int entry);
+    return (entry == 0) ? 32'h00130004 : (entry == 1) ? 32'h00030060 : 32'h000407FF;
+  endfunction
+
+  function automatic logic [7:0] retry_reset_offset(int entry);
+    int magnitude = 2 * (entry / 2 + 1);
+    return (entry % 2 == 1) ? 8'(magnitude) : 8'(-magnitude);
+  endfunction
+
+  function automatic void reset_value_steps();
+    add_steps('{read_entry(R_ID, 32'h544B4E31), read_entry(R_BUILD, 32'h20200803),
+              read_entry(R_CTRL, 0), read_entry(R_STATUS, 32'h1), read_entry(R_IRQ_STATUS, 0),
+              read_entry(R_IRQ_ENABLE, 0), read_entry(R_SCRATCH_LO, 0), read_entry(R_SCRATCH_HI, 0),
+              read_entry(R_ERASE_THR, 128), read_entry(R_RLT_CFG, 16), read_entry(R_RLT_FLUSH, 0),
+              read_entry(R_RLT_AGE, 0), read_entry(R_RLT_AGE_NOW, 0),
+              read_entry(R_SOFT_DELTA, 32'h00080402), read_entry(R_RR_SPLIT, 32'h01040208),
+              read_entry(R_PAGE_LEVELS, 32'h08442A11), read_entry(R_TABLE_COMMIT, 0),
+              read_entry(R_STATS_CLEAR, 0)});
+    for (logic [11:0] address = R_JQ_BASE_LO; address <= R_JQ_FETCH; address += 4) begin
+      step_rd(address, 0);
+    end
+    for (logic [11:0] address = R_CQ_BASE_LO; address <= R_CQ_RESV; address += 4) begin
+      step_rd(address, 0);
+    end
+    for (int entry = 0; entry < 8; entry++) begin
+      step_rd(R_BF_THR + 12'(4 * entry), bf_thr_reset(entry));
+    end
+    for (int entry = 0; entry < 16; entry++) begin
+      logic [7:0] offset = retry_reset_offset(entry);
+      step_rd(R_RETRY + 12'(8 * entry), {4{offset}});
+      step_rd(R_RETRY + 12'(8 * entry + 4), {8'd0, {3{offset}}});
+      step_rd(R_RETRY_ACT + 12'(8 * entry), {4{offset}});
+      step_rd(R_RETRY_ACT + 12'(8 * entry + 4), {8'd0, {3{offset}}});
+    end
+    for (int table_index = 0; table_index < 8; table_index++) begin
+      step_rd(R_LLR + 12'(4 * table_index), 32'hFDB97531);
+      step_rd(R_LLR_ACT + 12'(4 * table_index), 32'hFDB97531);
+    end
+    for (int word = 0; word < 16; word++) step_rd(R_LEARNED + 12'(4 * word), 0);
+    for (int index = 0; index < 14; index++) begin
+      step_rd(R_CNT + 12'(4 * index), {16'hC0DE, 12'd0, 4'(index)});
+    end
+    for (int word = 0; word < 16; word++) step_rd(R_BIN + 12'(4 * word), 0);
+  endfunction
+
+  function automatic void access_rule_steps();
+    add_steps(
+        '{write_entry(R_JQ_BASE_LO, 32'hFFFFFFFF), read_entry(R_JQ_BASE_LO, 32'hFFFFFFE0),
+        write_entry(R_JQ_BASE_HI, 32'hFFFFFFFF), read_entry(R_JQ_BASE_HI, 32'hFFFFFFFF),
+        write_entry(R_CQ_BASE_LO, 32'hFFFFFFFF), read_entry(R_CQ_BASE_LO, 32'hFFFFFFF0),
+        write_entry(R_CQ_BASE_HI, 32'h12345678), read_entry(R_CQ_BASE_HI, 32'h12345678),
+        write_entry(R_JQ_SIZE, 32'hFFFFFFF4), read_entry(R_JQ_SIZE, 32'h4),
+        write_entry(R_CQ_SIZE, 32'h3), read_entry(R_CQ_SIZE, 32'h3),
+        write_entry(R_JQ_TAIL, 32'h1234), read_entry(R_JQ_TAIL, 32'h4),
+        write_entry(R_CQ_HEAD, 32'h0000000D), read_entry(R_CQ_HEAD, 32'h5),
+        write_entry(R_JQ_HEAD, 32'h7), write_entry(R_JQ_FETCH, 32'h7),
+        write_entry(R_CQ_TAIL, 32'h7), write_entry(R_CQ_RESV, 32'h7), read_entry(R_JQ_HEAD, 0),
+        read_entry(R_JQ_FETCH, 0), read_entry(R_CQ_TAIL, 0), read_entry(R_CQ_RESV, 0),
+        write_entry(R_SCRATCH_LO, 32'hFFFFFFFF), read_entry(R_SCRATCH_LO, 32'hFFFFFFF8),
+        write_entry(R_SCRATCH_HI, 32'hA5A5A5A5), read_entry(R_SCRATCH_HI, 32'hA5A5A5A5),
+        write_entry(R_ERASE_THR, 32'hFFFFFFFF), read_entry(R_ERASE_THR, 32'h7FFF),
+        write_entry(R_ERASE_THR, 32'h00001234, 4'b0001), read_entry(R_ERASE_THR, 32'h7F34),
+        write_entry(R_RLT_CFG, 32'hFFFFFFFF), read_entry(R_RLT_CFG, 32'h1F),
+        write_entry(R_RLT_FLUSH, 32'h7), read_entry(R_RLT_FLUSH, 0),
+        write_entry(R_RLT_AGE, 32'hDEADBEEF), read_entry(R_RLT_AGE, 32'hDEADBEEF),
+        write_entry(R_RLT_AGE_NOW, 32'h1), read_entry(R_RLT_AGE_NOW, 0),
+        write_entry(R_SOFT_DELTA, 32'hFFFFFFFF), read_entry(R_SOFT_DELTA, 32'h00FFFFFF),
+        write_entry(R_RR_SPLIT, 32'hFFFFFFFF), read_entry(R_RR_SPLIT, 32'h01FF070F),
+        write_entry(R_PAGE_LEVELS, 32'hFFFFFFFF), read_entry(R_PAGE_LEVELS, 32'h7F7F7F7F),
+        write_entry(R_PAGE_LEVELS, 32'h00000000, 4'b0100), read_entry(R_PAGE_LEVELS, 32'h7F007F7F),
+        write_entry(R_IRQ_ENABLE, 32'hFFFFFFFF), read_entry(R_IRQ_ENABLE, 32'h3F),
+        write_entry(R_IRQ_ENABLE, 0), write_entry(R_CTRL, 32'hFFFFFFFC), read_entry(R_CTRL, 0),
+        write_entry(R_STATUS, 32'hFFFFFFFF), read_entry(R_STATUS, 32'h1), write_entry(R_ID, 0),
+        read_entry(R_ID, 32'h544B4E31), write_entry(R_BUILD, 0), read_entry(R_BUILD, 32'h20200803),
+        write_entry(R_LEARNED, 32'hFFFFFFFF), read_entry(R_LEARNED, 0),
+        write_entry(R_BIN, 32'hFFFFFFFF), read_entry(R_BIN, 0)});
+    for (int entry = 0; entry < 8; entry++) begin
+      step_wr(R_BF_THR + 12'(4 * entry),
+              32'hFFE00000 | 32'((entry[0] << 20) | (entry << 16) | (100 * entry + 5)));
+      step_rd(R_BF_THR + 12'(4 * entry), 32'((entry[0] << 20) | (entry << 16) | (100 * entry + 5)));
+    end
+
+    // Shadow tables, commits and read-only active copies
+    add_steps(
+        '{write_entry(R_RETRY + 12'h018, 32'h11223344),
+        write_entry(R_RETRY + 12'h01C, 32'hFF556677), write_entry(R_LLR + 12'h008, 32'h89ABCDEF),
+        write_entry(R_LLR + 12'h014, 32'h12345678, 4'b1001),
+        read_entry(R_RETRY + 12'h018, 32'h11223344), read_entry(R_RETRY + 12'h01C, 32'h00556677),
+        read_entry(R_LLR + 12'h014, 32'h12B97578), read_entry(R_RETRY_ACT + 12'h018, 32'h04040404),
+        write_entry(R_RETRY_ACT + 12'h018, 32'h0), write_entry(R_LLR_ACT + 12'h008, 32'h0),
+        read_entry(R_RETRY_ACT + 12'h018, 32'h04040404),
+        read_entry(R_LLR_ACT + 12'h008, 32'hFDB97531), write_entry(R_TABLE_COMMIT, 32'h1),
+        read_entry(R_RETRY_ACT + 12'h018, 32'h11223344),
+        read_entry(R_RETRY_ACT + 12'h01C, 32'h00556677),
+        read_entry(R_RETRY_ACT + 12'h020, 32'hFAFAFAFA),
+        read_entry(R_LLR_ACT + 12'h008, 32'hFDB97531), write_entry(R_TABLE_COMMIT, 32'h2),
+        read_entry(R_LLR_ACT + 12'h008, 32'h89ABCDEF),
+        read_entry(R_LLR_ACT + 12'h014, 32'h12B97578),
+        read_entry(R_LLR_ACT + 12'h004, 32'hFDB97531), read_entry(R_TABLE_COMMIT, 0)});
+  endfunction
+
+  function automatic void unmapped_steps();
+    logic [11:0] unmapped[$] = '{
+        12'h018,
+        12'h01C,
+        12'h038,
+        12'h03C,
+        12'h058,
+        12'h05C,
+        12'h068,
+        12'h06C,
+        12'h0B0,
+        12'h0FC,
+        12'h1A4,
+        12'h1FC,
+        12'h2A0,
+        12'h2BC,
+        12'h338,
+        12'h33C,
+        12'h344,
+        12'h37C,
+        12'h3C0,
+        12'h400,
+        12'hFFC
+    };
+    foreach (unmapped[index]) step_unmapped(unmapped[index]);
+    step_rd(R_IRQ_ENABLE, 0);
+    step_rd(R_CTRL, 0);
+  endfunction
+
+  function automatic void ring_lock_steps();
+    add_steps('{write_entry(R_JQ_SIZE, 32'h0), write_entry(R_CQ_SIZE, 32'h0),
+              write_entry(R_CTRL, CTRL_ENABLE), read_entry(R_CTRL, CTRL_ENABLE),
+              write_entry(R_JQ_BASE_LO, 32'h00001000), write_entry(R_JQ_SIZE, 32'h5),
+              write_entry(R_CQ_BASE_HI, 32'h0), write_entry(R_CQ_SIZE, 32'h5),
+              read_entry(R_JQ_BASE_LO, 32'hFFFFFFE0), read_entry(R_JQ_SIZE, 32'h0),
+              read_entry(R_CQ_BASE_HI, 32'h12345678), read_entry(R_CQ_SIZE, 32'h0),
+              write_entry(R_CTRL, 0), write_entry(R_JQ_SIZE, 32'h5), read_entry(R_JQ_SIZE, 32'h5),
+              write_entry(R_JQ_TAIL, 32'h3), read_entry(R_JQ_TAIL, 32'h3),
+              write_entry(R_JQ_SIZE, 32'h5), read_entry(R_JQ_TAIL, 32'h0)});
+  endfunction
+
+  task automatic pulse_stream_err();
+    @(posedge clk);
+    ing_stream_err <= 1'b1;
+    @(posedge clk);
+    ing_stream_err <= 1'b0;
+  endtask
+
+  task automatic test_regs();
+    logic [31:0] data;
+
+    $display("[%0t] reset values", $time);
+    reset_value_steps();
+    run_steps();
+    expect_eq("erase threshold output", reg_erase_thr, 128);
+    for (int entry = 0; entry < 8; entry++) begin
+      logic [31:0] value = bf_thr_reset(entry);
+      expect_eq($sformatf("threshold output %0d", entry), reg_bf_thr[15*entry+:15], {
+                value[20], value[18:16], value[10:0]});
+    end
+
+    $display("[%0t] access rules and table commits", $time);
+    access_rule_steps();
+    run_steps();
+    expect_eq("erase threshold output", reg_erase_thr, 15'h7F34);
+    for (int entry = 0; entry < 8; entry++) begin
+      expect_eq($sformatf("threshold output %0d", entry), reg_bf_thr[15*entry+:15], {
+                1'(entry % 2), 3'(entry), 11'(100 * entry + 5)});
+    end
+
+    $display("[%0t] statistics clear", $time);
+    stats_clear_pulses = 0;
+    wr(R_STATS_CLEAR, 32'h2);
+    wait_cycles(2);
+    expect_eq("clear pulses for the bin counters", stats_clear_pulses, 0);
+    wr(R_STATS_CLEAR, 32'h1);
+    wait_cycles(2);
+    expect_eq("clear pulses for the counters", stats_clear_pulses, 1);
+
+    $display("[%0t] unmapped addresses", $time);
+    unmapped_steps();
+    run_steps();
+
+    // Set the interrupt status by an event and clear it by writing one, the event winning
+    $display("[%0t] interrupts", $time);
+    pulse_stream_err();
+    wait_cycles(2);
+    step_rd(R_IRQ_STATUS, 32'h1 << IRQ_STREAM_ERR);
+    step_wr(R_IRQ_ENABLE, 32'h1 << IRQ_STREAM_ERR);
+    run_steps();
+    wait_cycles(1);
+    expect_eq("irq while enabled", irq, 1);
+    step_wr(R_IRQ_STATUS, 32'h1 << IRQ_STREAM_ERR, 4'b0010);
+    step_rd(R_IRQ_STATUS, 32'h1 << IRQ_STREAM_ERR);
+    step_wr(R_IRQ_STATUS, 32'h1 << IRQ_STREAM_ERR);
+    step_rd(R_IRQ_STATUS, 0);
+    run_steps();
+    expect_eq("irq after clear", irq, 0);
+    wait_cycles(1);
+    apb_stop = 1'b1;
+    step_wr(R_IRQ_STATUS, 32'h1 << IRQ_STREAM_ERR);
+    fork
+      run_steps();
+      begin
+        apb_stop = 1'b0;
+        @(posedge clk);
+        pulse_stream_err();
+      end
+    join
+    step_rd(R_IRQ_STATUS, 32'h1 << IRQ_STREAM_ERR);
+    step_wr(R_IRQ_STATUS, 32'hFFFFFFFF);
+    step_rd(R_IRQ_STATUS, 0);
+    run_steps();
+
+    $display("[%0t] ring configuration lock", $time);
+    ring_lock_steps();
+    run_steps();
+    rd(R_STATUS, data);
+    expect_eq("STATUS at the end", data, 32'h1);
+  endtask
+
+  task automatic start_traffic(int jq_log, int cq_log);
+    ring_steps(jq_log, cq_log);
+    step_wr(R_IRQ_ENABLE, 32'h1 << IRQ_CQ_POST);
+    step_wr(R_CTRL, CTRL_ENABLE);
+    run_steps();
+  endtask
+
+  task automatic test_basic();
+    logic [31:0] data;
+    start_traffic(4, 6);
+    host_run(200000, 12, 0, 20, 8);
+    finish_traffic();
+    rd(R_IRQ_STATUS, data);
+    expect_eq("CQ_POST set", data[IRQ_CQ_POST], 1);
+    expect_eq("irq with CQ_POST enabled", irq, 1);
+    wr(R_IRQ_STATUS, 32'h1);
+    rd(R_IRQ_STATUS, data);
+    expect_eq("IRQ_STATUS after clearing CQ_POST", data, 0);
+    expect_eq("irq after clearing CQ_POST", irq, 0);
+  endtask
+
+  task automatic test_ring_wrap();
+    start_traffic(2, 4);
+    post_burst = 3;
+    host_run(600000, 60, 10, 10, 8);
+    finish_traffic();
+  endtask
+
+  task automatic test_cq_full();
+    start_traffic(5, 3);
+    consume_gap = 1500;
+    delay_max   = 50;
+    host_run(1000000, 40, 10, 0, 7);
+    finish_traffic();
+  endtask
+
+  task automatic test_jobs32();
+    logic [31:0] data;
+    logic [31:0] head;
+    longint deadline;
+    start_traffic(6, 9);
+    hold = 1'b1;
+    post_burst = 63;
+    fork
+      host_run(400000, 40, 0, 10, 8);
+      begin
+        deadline = cycle + 20000;
+        do begin
+          wait_cycles(16);
+          rd(R_STATUS, data);
+        end while (data[13:8] != 6'd32 && cycle < deadline);
+        expect_eq("jobs in flight", data[13:8], 32);
+        wait_cycles(500);
+        rd(R_STATUS, data);
+        expect_eq("jobs in flight while held", data[13:8], 32);
+        rd(R_JQ_HEAD, head);
+        rd(R_JQ_FETCH, data);
+        expect_eq("fetch index with a full job table", data, (head + 32) % 64);
+        expect_eq("records published while held", consumed, 0);
+        reverse_release = 1'b1;
+        hold = 1'b0;
+      end
+    join
+    finish_traffic();
+  endtask
+
+  task automatic test_invalid();
+    start_traffic(4, 6);
+    host_run(400000, 40, 50, 10, 8);
+    finish_traffic();
+  endtask
+
+  task automatic test_fetch_err();
+    logic [31:0] data;
+    start_traffic(4, 6);
+    wr(R_IRQ_ENABLE, 32'h1 << IRQ_JQ_ERR);
+    rd_err_addr = JQ_BASE_ADDR + AW'(32 * 4);
+    rd_err_on   = 1'b1;
+    fork
+      host_run(300000, 10, 0, 0, 8);
+      begin
+        wait_status(1, 50000);
+        wait_status(0, 50000);
+        rd(R_IRQ_STATUS, data);
+        expect_eq("JQ_ERR", data[IRQ_JQ_ERR], 1);
+        expect_eq("irq on JQ_ERR", irq, 1);
+        step_rd(R_JQ_FETCH, 4);
+        step_rd(R_JQ_HEAD, 4);
+        run_steps();
+        wait_cycles(2000);
+        expect_eq("jobs admitted before the halted descriptor", jobs_accepted, 4);
+        rd_err_on = 1'b0;
+        step_wr(R_IRQ_STATUS, 32'h1 << IRQ_JQ_ERR);
+        step_wr(R_CTRL, CTRL_ENABLE | CTRL_JQ_RESUME);
+        step_rd(R_CTRL, CTRL_ENABLE);
+        run_steps();
+      end
+    join
+    finish_traffic();
+    rd(R_STATUS, data);
+    expect_eq("JQ_HALTED after resume", data[1], 0);
+  endtask
+
+  task automatic test_cq_err();
+    logic [31:0] data;
+    int writes;
+    start_traffic(4, 6);
+    wr(R_IRQ_ENABLE, 32'h1 << IRQ_CQ_ERR);
+    wr_err_addr  = CQ_BASE_ADDR + AW'(16 * 5);
+    wr_err_count = 1;
+    fork
+      host_run(300000, 10, 20, 0, 8);
+      begin
+        wait_status(2, 50000);
+        rd(R_IRQ_STATUS, data);
+        expect_eq("CQ_ERR", data[IRQ_CQ_ERR], 1);
+        expect_eq("irq on CQ_ERR", irq, 1);
+        wait_cycles(100);
+        writes = record_writes;
+        wait_cycles(3000);
+        expect_eq("record writes while halted", record_writes, writes);
+        rd(R_CQ_TAIL, data);
+        if (data > 5) fail($sformatf("CQ_TAIL %0d passed the failed record", data));
+        expect_eq("failed record writes", wr_err_hits, 1);
+        step_wr(R_IRQ_STATUS, 32'h1 << IRQ_CQ_ERR);
+        step_wr(R_CTRL, CTRL_ENABLE | CTRL_CQ_RESUME);
+        run_steps();
+      end
+    join
+    finish_traffic();
+    rd(R_STATUS, data);
+    expect_eq("CQ_HALTED after resume", data[2], 0);
+  endtask
+
+  task automatic test_drain();
+    logic [31:0] data;
+    logic [31:0] fetch;
+    longint deadline;
+    start_traffic(6, 8);
+    wr(R_IRQ_ENABLE, 32'h1 << IRQ_DRAINED);
+    post_burst = 63;
+    fork
+      host_run(600000, 30, 10, 10, 8);
+      begin
+        deadline = cycle + 50000;
+        do begin
+          wait_cycles(8);
+          rd(R_JQ_FETCH, data);
+        end while (data < 8 && cycle < deadline);
+        wr(R_CTRL, CTRL_ENABLE | CTRL_DRAIN);
+        deadline = cycle + 100000;
+        do begin
+          wait_cycles(16);
+          rd(R_IRQ_STATUS, data);
+        end while (!data[IRQ_DRAINED] && cycle < deadline);
+        expect_eq("DRAINED", data[IRQ_DRAINED], 1);
+        expect_eq("irq on DRAINED", irq, 1);
+        rd(R_STATUS, data);
+        expect_eq("IDLE when drained", data[0], 1);
+        expect_eq("jobs in flight when drained", data[13:8], 0);
+        rd(R_JQ_FETCH, fetch);
+        if (fetch >= 30) fail("drain did not stop the fetch");
+        step_rd(R_JQ_HEAD, fetch);
+        run_steps();
+        wait_cycles(2000);
+        step_rd(R_JQ_FETCH, fetch);
+        step_wr(R_IRQ_STATUS, 32'h1 << IRQ_DRAINED);
+        step_wr(R_CTRL, CTRL_ENABLE);
+        run_steps();
+      end
+    join
+    finish_traffic();
+  endtask
+
+  task automatic test_reset();
+    logic [31:0] data;
+    start_traffic(4, 6);
+    fork
+      host_run(600000, 30, 10, 10, 8);
+      begin
+        while (consumed < 10) wait_cycles(1);
+        host_abort = 1'b1;
+      end
+    join
+    wait_cycles(20);
+
+    // Reset in mid-traffic, peers with it
+    $display("[%0t] reset in mid-traffic", $time);
+    apb_stop = 1'b1;
+    rst_n <= 1'b0;
+    wait_cycles(1);
+    reset_model();
+    wait_cycles(2);
+    expect_eq("pready in reset", pready, 0);
+    expect_eq("job valid in reset", reg_rrs_job_valid, 0);
+    expect_eq("irq in reset", irq, 0);
+
+    // Access in the first cycle after reset, setup phase as reset ends
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    paddr <= R_ID;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    expect_eq("pready in the first access after reset", pready, 1);
+    expect_eq("ID in the first access after reset", prdata, 32'h544B4E31);
+    psel <= 1'b0;
+    penable <= 1'b0;
+
+    // Again with the setup phase inside reset and the access right after it
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    paddr <= R_ERASE_THR;
+    @(posedge clk);
+    penable <= 1'b1;
+    rst_n   <= 1'b1;
+    @(posedge clk);
+    expect_eq("pready right after reset", pready, 1);
+    expect_eq("ERASE_THR right after reset", prdata, 128);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    apb_stop = 1'b0;
+    @(posedge clk);
+
+    step_rd(R_CTRL, 0);
+    step_rd(R_JQ_SIZE, 0);
+    step_rd(R_JQ_HEAD, 0);
+    step_rd(R_CQ_TAIL, 0);
+    step_rd(R_CQ_RESV, 0);
+    step_rd(R_IRQ_STATUS, 0);
+    step_rd(R_STATUS, 32'h1);
+    step_unmapped(12'h018);
+    run_steps();
+
+    // Fresh traffic after reset
+    start_traffic(4, 6);
+    host_run(300000, 12, 10, 10, 8);
+    finish_traffic();
+  endtask
+
+  task automatic test_random(int seed);
+    int jq_log = $urandom_range(6, 2);
+    int cq_log = $urandom_range(8, 4);
+    ar_ready_pct = $urandom_range(90, 20);
+    r_valid_pct = $urandom_range(90, 20);
+    aw_ready_pct = $urandom_range(90, 20);
+    w_ready_pct = $urandom_range(90, 20);
+    b_delay_max = $urandom_range(40);
+    job_ready_pct = $urandom_range(90, 10);
+    cpl_valid_pct = $urandom_range(90, 10);
+    delay_max = $urandom_range(2000, 10);
+    out_share_pct = $urandom_range(100);
+    consume_gap = $urandom_range(1) ? 0 : $urandom_range(2000);
+    post_burst = $urandom_range(8, 1);
+    $display("[%0t] seed %0d: rings %0d/%0d, consume gap %0d", $time, seed, jq_log, cq_log,
+             consume_gap);
+    start_traffic(jq_log, cq_log);
+    fork
+      host_run(3000000, 80, 15, 15, 8);
+      begin
+        wait_cycles(10);
+        while (host_running) begin
+          wait_cycles($urandom_range(500));
+          ing_stream_err <= 1'b1;
+          ing_reg_busy   <= 1'b1;
+          @(posedge clk);
+          ing_stream_err <= 1'b0;
+          ing_reg_busy   <= 1'b0;
+        end
+      end
+    join
+    finish_traffic();
+  endtask
+
+  // Run one test
+
+  initial begin
+    int seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
+    $display("[%0t] test %s seed %0d", $time, test_name, seed);
+    reset_model();
+    rst_n <= 1'b0;
+    wait_cycles(5);
+    expect_eq("pready in reset", pready, 0);
+    rst_n <= 1'b1;
+    wait_cycles(3);
+    case (test_name)
+      "regs": test_regs();
+      "basic": test_basic();
+      "ring_wrap": test_ring_wrap();
+      "cq_full": test_cq_full();
+      "jobs32": test_jobs32();
+      "invalid": test_invalid();
+      "fetch_err": test_fetch_err();
+      "cq_err": test_cq_err();
+      "drain": test_drain();
+      "reset": test_reset();
+      "random": test_random(seed);
+      default: fail({"unknown test ", test_name});
+    endcase
+    wait_cycles(10);
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s with %0d errors", test_name, errors);
+    $finish;
+  end
+
+  // Stop a hung test
+  initial begin
+    longint limit = 5000000;
+    void'($value$plusargs("LIMIT=%d", limit));
+    wait (cycle > limit);
+    $display("TEST FAILED %s: watchdog at cycle %0d", test_name, cycle);
+    $finish;
+  end
+
+endmodule

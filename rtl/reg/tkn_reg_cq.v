@@ -1,0 +1,474 @@
+// Completion records and in-order publication
+
+module tkn_reg_cq (
+    clk,
+    rst_n,
+    cq_base,
+    cq_mask,
+    cq_head,
+    cq_clear,
+    cq_resume,
+    cq_tail,
+    cq_resv,
+    cq_free,
+    cq_halted,
+    cq_err_event,
+    cq_post_event,
+    cq_busy,
+    jt_admit,
+    jt_admit_records,
+    jt_head_id,
+    jt_head_mask,
+    jt_release,
+    cq_jt_id,
+    jt_cq_first,
+    jt_cq_mask,
+    jt_cq_tag,
+    rrs_reg_cpl_valid,
+    reg_rrs_cpl_ready,
+    rrs_reg_cpl_job,
+    rrs_reg_cpl_cw,
+    rrs_reg_cpl_status,
+    rrs_reg_cpl_flags,
+    rrs_reg_cpl_decoder,
+    rrs_reg_cpl_corr,
+    rrs_reg_cpl_iters,
+    rrs_reg_cpl_reads,
+    rrs_reg_cpl_code,
+    rrs_reg_cpl_offsets,
+    inv_valid,
+    inv_ready,
+    inv_job,
+    inv_cw,
+    cq_aw_valid,
+    cq_aw_ready,
+    cq_aw_addr,
+    cq_aw_len,
+    cq_w_valid,
+    cq_w_ready,
+    cq_w_data,
+    cq_w_last,
+    cq_b_valid,
+    cq_b_ready,
+    cq_b_err,
+    reg_out_cpl_event,
+    reg_out_cpl_status,
+    reg_out_cpl_corr
+);
+
+  parameter integer TKN_ADDR_W = 40;
+
+  `include "tkn_defs.vh"
+
+  localparam integer AW = TKN_ADDR_W;
+  localparam integer DW = TKN_AXI_DATA_W;
+  localparam integer IDX_W = TKN_RING_IDX_W;
+  localparam integer LENW = TKN_AXI_LEN_W;
+  localparam integer RECORDS_W = 4;
+  localparam integer RANK_W = TKN_CW_W;
+  localparam integer RECORD_SHIFT = 4;
+  localparam [LENW-1:0] RECORD_LEN = 4'd1;
+
+  // Record slots between acceptance and the write response
+  localparam integer SLOTS = 4;
+  localparam integer SLOT_W = 2;
+  localparam integer QUEUE_PTR_W = SLOT_W + 1;
+  localparam integer SLOT_STATE_W = 2;
+  localparam [SLOT_STATE_W-1:0] SLOT_FREE = 2'd0;
+  localparam [SLOT_STATE_W-1:0] SLOT_PENDING = 2'd1;
+  localparam [SLOT_STATE_W-1:0] SLOT_ISSUED = 2'd2;
+  localparam [SLOT_STATE_W-1:0] SLOT_FAILED = 2'd3;
+
+  // Done bits, one per record of every job-table entry
+  localparam integer DONE_BITS = TKN_JOBS * TKN_CWS;
+  localparam integer DONE_W = TKN_JOB_W + RANK_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [AW-1:0] cq_base;
+  input wire [IDX_W-1:0] cq_mask;
+  input wire [IDX_W-1:0] cq_head;
+  input wire cq_clear;
+  input wire cq_resume;
+  output wire [IDX_W-1:0] cq_tail;
+  output wire [IDX_W-1:0] cq_resv;
+  output wire [IDX_W-1:0] cq_free;
+  output wire cq_halted;
+  output wire cq_err_event;
+  output wire cq_post_event;
+  output wire cq_busy;
+
+  input wire jt_admit;
+  input wire [RECORDS_W-1:0] jt_admit_records;
+  input wire [TKN_JOB_W-1:0] jt_head_id;
+  input wire [TKN_MASK_W-1:0] jt_head_mask;
+  output wire jt_release;
+  output wire [TKN_JOB_W-1:0] cq_jt_id;
+  input wire [IDX_W-1:0] jt_cq_first;
+  input wire [TKN_MASK_W-1:0] jt_cq_mask;
+  input wire [TKN_JOBTAG_W-1:0] jt_cq_tag;
+
+  input wire rrs_reg_cpl_valid;
+  output wire reg_rrs_cpl_ready;
+  input wire [TKN_JOB_W-1:0] rrs_reg_cpl_job;
+  input wire [TKN_CW_W-1:0] rrs_reg_cpl_cw;
+  input wire [3:0] rrs_reg_cpl_status;
+  input wire [TKN_FL_W-1:0] rrs_reg_cpl_flags;
+  input wire [1:0] rrs_reg_cpl_decoder;
+  input wire [TKN_CORR_W-1:0] rrs_reg_cpl_corr;
+  input wire [TKN_ITER_W-1:0] rrs_reg_cpl_iters;
+  input wire [TKN_READS_W-1:0] rrs_reg_cpl_reads;
+  input wire [TKN_CODE_W-1:0] rrs_reg_cpl_code;
+  input wire [TKN_OFFSETS_W-1:0] rrs_reg_cpl_offsets;
+
+  input wire inv_valid;
+  output wire inv_ready;
+  input wire [TKN_JOB_W-1:0] inv_job;
+  input wire [TKN_CW_W-1:0] inv_cw;
+
+  output wire cq_aw_valid;
+  input wire cq_aw_ready;
+  output wire [AW-1:0] cq_aw_addr;
+  output wire [LENW-1:0] cq_aw_len;
+  output wire cq_w_valid;
+  input wire cq_w_ready;
+  output wire [DW-1:0] cq_w_data;
+  output wire cq_w_last;
+  input wire cq_b_valid;
+  output wire cq_b_ready;
+  input wire cq_b_err;
+
+  output reg reg_out_cpl_event;
+  output reg [3:0] reg_out_cpl_status;
+  output reg [TKN_CORR_W-1:0] reg_out_cpl_corr;
+
+  function [RECORDS_W-1:0] count_ones;
+    input [TKN_MASK_W-1:0] value;
+    integer position;
+    begin
+      count_ones = {RECORDS_W{1'b0}};
+      for (position = 0; position < TKN_MASK_W; position = position + 1) begin
+        count_ones = count_ones + {{(RECORDS_W - 1) {1'b0}}, value[position]};
+      end
+    end
+  endfunction
+
+  // Rank of a codeword among the selected ones
+  function [RANK_W-1:0] rank_of;
+    input [TKN_MASK_W-1:0] mask;
+    input [TKN_CW_W-1:0] cw;
+    integer position;
+    begin
+      rank_of = {RANK_W{1'b0}};
+      for (position = 0; position < TKN_MASK_W - 1; position = position + 1) begin
+        if (mask[position] && (position < cw)) begin
+          rank_of = rank_of + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Lowest slot in a given state
+  function [SLOT_W:0] find_slot;
+    input [SLOTS*SLOT_STATE_W-1:0] states;
+    input [SLOT_STATE_W-1:0] wanted;
+    integer slot;
+    begin
+      find_slot = {(SLOT_W + 1) {1'b0}};
+      for (slot = SLOTS - 1; slot >= 0; slot = slot - 1) begin
+        if (states[slot*SLOT_STATE_W+:SLOT_STATE_W] == wanted) begin
+          find_slot = {1'b1, slot[SLOT_W-1:0]};
+        end
+      end
+    end
+  endfunction
+
+  reg [SLOTS*SLOT_STATE_W-1:0] slot_state;
+  reg [SLOTS*TKN_JOB_W-1:0] slot_job;
+  reg [SLOTS*RANK_W-1:0] slot_rank;
+  reg [SLOTS*IDX_W-1:0] slot_entry;
+  reg [SLOTS*DW-1:0] slot_word0;
+  reg [SLOTS*DW-1:0] slot_word1;
+
+  reg [IDX_W-1:0] tail_q;
+  reg [IDX_W-1:0] resv_q;
+  reg halted_q;
+  reg [DONE_BITS-1:0] done_q;
+  reg [RANK_W-1:0] publish_rank_q;
+
+  reg aw_valid_q;
+  reg [SLOT_W-1:0] aw_slot_q;
+  reg [AW-1:0] aw_addr_q;
+
+  reg [SLOTS*SLOT_W-1:0] queue_slot;
+  reg [QUEUE_PTR_W-1:0] queue_issue_q;
+  reg [QUEUE_PTR_W-1:0] queue_data_q;
+  reg [QUEUE_PTR_W-1:0] queue_resp_q;
+  reg beat_q;
+
+  // Pick a request, invalid-descriptor records first
+  wire [SLOT_W:0] free_find;
+  wire slot_avail;
+  wire [SLOT_W-1:0] free_slot;
+  wire take;
+  wire [TKN_CW_W-1:0] take_cw;
+  wire [RANK_W-1:0] take_rank;
+  wire [IDX_W-1:0] take_entry;
+  wire [DW-1:0] take_word0;
+  wire [DW-1:0] take_word1;
+  wire [DW-1:0] rrs_word0;
+  wire [DW-1:0] inv_word0;
+  wire [TKN_FL_W-1:0] inv_flags;
+
+  // Accept nothing until the first cycle after reset
+  reg running_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign free_find = find_slot(slot_state, SLOT_FREE);
+  assign slot_avail = running_q && free_find[SLOT_W];
+  assign free_slot = free_find[SLOT_W-1:0];
+  assign inv_ready = slot_avail;
+  assign reg_rrs_cpl_ready = slot_avail && !inv_valid;
+  assign take = slot_avail && (inv_valid || rrs_reg_cpl_valid);
+  assign cq_jt_id = inv_valid ? inv_job : rrs_reg_cpl_job;
+  assign take_cw = inv_valid ? inv_cw : rrs_reg_cpl_cw;
+
+  // Place the record in the job's reserved entries
+  assign take_rank = rank_of(jt_cq_mask, take_cw);
+  assign take_entry = (jt_cq_first + {{(IDX_W - RANK_W) {1'b0}}, take_rank}) & cq_mask;
+
+  // Build both record words
+  assign rrs_word0 = {
+    3'd0,
+    rrs_reg_cpl_reads,
+    3'd0,
+    rrs_reg_cpl_iters,
+    1'b0,
+    rrs_reg_cpl_corr,
+    1'b0,
+    rrs_reg_cpl_decoder,
+    rrs_reg_cpl_flags,
+    rrs_reg_cpl_status,
+    1'b0,
+    rrs_reg_cpl_cw,
+    jt_cq_tag
+  };
+  assign inv_flags = {{(TKN_FL_W - 1) {1'b0}}, 1'b1} << TKN_FL_INVALID;
+  assign inv_word0 = {
+    3'd0,
+    {TKN_READS_W{1'b0}},
+    3'd0,
+    {TKN_ITER_W{1'b0}},
+    1'b0,
+    {TKN_CORR_W{1'b0}},
+    1'b0,
+    TKN_DEC_NONE,
+    inv_flags,
+    TKN_ST_UNCORR,
+    1'b0,
+    inv_cw,
+    jt_cq_tag
+  };
+  assign take_word0 = inv_valid ? inv_word0 : rrs_word0;
+  assign take_word1 = inv_valid ? {{TKN_OFFSETS_W{1'b0}}, TKN_CODE_NONE} :
+      {rrs_reg_cpl_offsets, rrs_reg_cpl_code};
+
+  // Issue the lowest pending slot unless the ring is halted
+  wire [SLOT_W:0] pending_find;
+  wire aw_load;
+  wire aw_done;
+
+  assign pending_find = find_slot(slot_state, SLOT_PENDING);
+  assign aw_load = !aw_valid_q && !halted_q && pending_find[SLOT_W];
+  assign aw_done = aw_valid_q && cq_aw_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+      aw_slot_q  <= {SLOT_W{1'b0}};
+      aw_addr_q  <= {AW{1'b0}};
+    end else if (aw_load) begin
+      aw_valid_q <= 1'b1;
+      aw_slot_q <= pending_find[SLOT_W-1:0];
+      aw_addr_q <= cq_base + {{(AW - IDX_W - RECORD_SHIFT) {1'b0}},
+          slot_entry[pending_find[SLOT_W-1:0]*IDX_W+:IDX_W], {RECORD_SHIFT{1'b0}}};
+    end else if (aw_done) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  assign cq_aw_valid = aw_valid_q;
+  assign cq_aw_addr  = aw_addr_q;
+  assign cq_aw_len   = RECORD_LEN;
+
+  // Send the two beats of each issued record in issue order
+  wire [SLOT_W-1:0] data_slot;
+  wire data_take;
+  wire [SLOT_W-1:0] resp_slot;
+  wire resp_take;
+  wire resp_ok;
+  wire resp_fail;
+
+  assign data_slot = queue_slot[queue_data_q[SLOT_W-1:0]*SLOT_W+:SLOT_W];
+  assign cq_w_valid = (queue_data_q != queue_issue_q);
+  assign cq_w_data = beat_q ? slot_word1[data_slot*DW+:DW] : slot_word0[data_slot*DW+:DW];
+  assign cq_w_last = beat_q;
+  assign data_take = cq_w_valid && cq_w_ready;
+
+  // Match responses in issue order, which one ID keeps
+  assign resp_slot = queue_slot[queue_resp_q[SLOT_W-1:0]*SLOT_W+:SLOT_W];
+  assign cq_b_ready = 1'b1;
+  assign resp_take = cq_b_valid;
+  assign resp_ok = resp_take && !cq_b_err;
+  assign resp_fail = resp_take && cq_b_err;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_slot <= {(SLOTS * SLOT_W) {1'b0}};
+      queue_issue_q <= {QUEUE_PTR_W{1'b0}};
+      queue_data_q <= {QUEUE_PTR_W{1'b0}};
+      queue_resp_q <= {QUEUE_PTR_W{1'b0}};
+      beat_q <= 1'b0;
+    end else begin
+      if (aw_done) begin
+        queue_slot[queue_issue_q[SLOT_W-1:0]*SLOT_W+:SLOT_W] <= aw_slot_q;
+        queue_issue_q <= queue_issue_q + 1'b1;
+      end
+      if (data_take) begin
+        beat_q <= !beat_q;
+        if (beat_q) begin
+          queue_data_q <= queue_data_q + 1'b1;
+        end
+      end
+      if (resp_take) begin
+        queue_resp_q <= queue_resp_q + 1'b1;
+      end
+    end
+  end
+
+  // Move slots through their states
+  genvar slot_index;
+  generate
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot
+      localparam [SLOT_W-1:0] INDEX = slot_index;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] <= SLOT_FREE;
+          slot_job[slot_index*TKN_JOB_W+:TKN_JOB_W] <= {TKN_JOB_W{1'b0}};
+          slot_rank[slot_index*RANK_W+:RANK_W] <= {RANK_W{1'b0}};
+          slot_entry[slot_index*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
+          slot_word0[slot_index*DW+:DW] <= {DW{1'b0}};
+          slot_word1[slot_index*DW+:DW] <= {DW{1'b0}};
+        end else if (take && (free_slot == INDEX)) begin
+          slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] <= SLOT_PENDING;
+          slot_job[slot_index*TKN_JOB_W+:TKN_JOB_W] <= cq_jt_id;
+          slot_rank[slot_index*RANK_W+:RANK_W] <= take_rank;
+          slot_entry[slot_index*IDX_W+:IDX_W] <= take_entry;
+          slot_word0[slot_index*DW+:DW] <= take_word0;
+          slot_word1[slot_index*DW+:DW] <= take_word1;
+        end else if (aw_done && (aw_slot_q == INDEX)) begin
+          slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] <= SLOT_ISSUED;
+        end else if (resp_take && (resp_slot == INDEX)) begin
+          slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] <= cq_b_err ? SLOT_FAILED : SLOT_FREE;
+        end else if (cq_resume &&
+                     (slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] == SLOT_FAILED)) begin
+          slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] <= SLOT_PENDING;
+        end
+      end
+    end
+  endgenerate
+
+  // Halt on a failed record write until firmware resumes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halted_q <= 1'b0;
+    end else if (resp_fail) begin
+      halted_q <= 1'b1;
+    end else if (cq_resume) begin
+      halted_q <= 1'b0;
+    end
+  end
+
+  // Count the record for the statistics once it is in memory
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_out_cpl_event  <= 1'b0;
+      reg_out_cpl_status <= 4'd0;
+      reg_out_cpl_corr   <= {TKN_CORR_W{1'b0}};
+    end else begin
+      reg_out_cpl_event  <= resp_ok;
+      reg_out_cpl_status <= slot_word0[resp_slot*DW+TKN_C0_STATUS_LSB+:4];
+      reg_out_cpl_corr   <= slot_word0[resp_slot*DW+TKN_C0_CORR_LSB+:TKN_CORR_W];
+    end
+  end
+
+  // Publish the head job's records in order and release the job after its last
+  wire [DONE_W-1:0] publish_index;
+  wire [DONE_W-1:0] resp_index;
+  wire [RECORDS_W-1:0] head_records;
+  wire [RECORDS_W-1:0] publish_count;
+  wire publish;
+
+  assign publish_index = {jt_head_id, publish_rank_q};
+  assign resp_index = {
+    slot_job[resp_slot*TKN_JOB_W+:TKN_JOB_W], slot_rank[resp_slot*RANK_W+:RANK_W]
+  };
+  assign head_records = (jt_head_mask == {TKN_MASK_W{1'b0}}) ?
+      {{(RECORDS_W - 1) {1'b0}}, 1'b1} : count_ones(
+      jt_head_mask
+  );
+  assign publish_count = {1'b0, publish_rank_q} + 1'b1;
+  assign publish = done_q[publish_index];
+  assign jt_release = publish && (publish_count == head_records);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= {DONE_BITS{1'b0}};
+      publish_rank_q <= {RANK_W{1'b0}};
+    end else begin
+      if (resp_ok) begin
+        done_q[resp_index] <= 1'b1;
+      end
+      if (publish) begin
+        done_q[publish_index] <= 1'b0;
+        publish_rank_q <= jt_release ? {RANK_W{1'b0}} : publish_rank_q + 1'b1;
+      end
+    end
+  end
+
+  // Advance the ring indices
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q <= {IDX_W{1'b0}};
+      resv_q <= {IDX_W{1'b0}};
+    end else if (cq_clear) begin
+      tail_q <= {IDX_W{1'b0}};
+      resv_q <= {IDX_W{1'b0}};
+    end else begin
+      if (publish) begin
+        tail_q <= (tail_q + 1'b1) & cq_mask;
+      end
+      if (jt_admit) begin
+        resv_q <= (resv_q + {{(IDX_W - RECORDS_W) {1'b0}}, jt_admit_records}) & cq_mask;
+      end
+    end
+  end
+
+  assign cq_tail = tail_q;
+  assign cq_resv = resv_q;
+  assign cq_free = cq_mask - ((resv_q - cq_head) & cq_mask);
+  assign cq_halted = halted_q;
+  assign cq_err_event = resp_fail;
+  assign cq_post_event = publish;
+  assign cq_busy = (slot_state != {(SLOTS * SLOT_STATE_W) {1'b0}});
+
+endmodule
