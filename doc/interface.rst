@@ -59,10 +59,14 @@ register map. Statistics counters reset to zero.
 A reset abandons AXI bursts, stream packets and channel requests in flight.
 You must therefore reset the AXI slave, the channel controller (request,
 response, read stream and write stream) and the host write stream source
-together with the block. The first cycle in which the block may accept or
-offer a transfer after reset is the second rising edge of ``clk`` after
-``rst_n`` rises. A component that is not reset with the block sees undefined
-behaviour.
+together with the block. A component that is not reset with the block sees
+undefined behaviour.
+
+The internal reset is released on the second rising edge of ``clk`` after
+``rst_n`` rises, so no transfer completes on the first two edges. An APB
+access can complete from the third edge on. The ready outputs of the other
+ports rise within two more edges. A transfer offered in the first cycle after
+reset waits for its ready, and it is neither lost nor taken twice.
 
 To stop without reset, set ``CTRL.DRAIN``. The block then fetches no new
 descriptor, finishes every job and transfer it has started, and sets
