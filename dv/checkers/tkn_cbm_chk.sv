@@ -148,6 +148,11 @@ module tkn_cbm_chk #(
     end
   end
 
+  // Random initial state is cleared at the first clock edge in reset, because
+  // a reset that is already low at time 0 gives no edge; check from the next one
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   // Every slot has exactly one owner, and the owners agree with the queues
   a_owner_legal :
   assert property (@(posedge clk) disable iff (!rst_n) count_bad == 0)
@@ -228,7 +233,7 @@ module tkn_cbm_chk #(
 
   // Slots are offered and handed over as the protocol says
   a_avail_reset :
-  assert property (@(posedge clk) !rst_n |-> !cbm_ing_avail)
+  assert property (@(posedge clk) started && !rst_n |-> !cbm_ing_avail)
   else $error("tkn_cbm_chk: slot offered in reset");
 
   a_take_offered :

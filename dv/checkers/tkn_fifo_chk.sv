@@ -22,9 +22,14 @@ module tkn_fifo_chk #(
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;
 
+  // Random initial state is cleared at the first clock edge in reset, because
+  // a reset that is already low at time 0 gives no edge; check from the next one
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   // Reset closes both ports
   a_reset_closed :
-  assert property (@(posedge clk) !rst_n |-> !in_ready && !out_valid)
+  assert property (@(posedge clk) started && !rst_n |-> !in_ready && !out_valid)
   else $error("tkn_fifo_chk: port open during reset");
 
   // Fill level bounds

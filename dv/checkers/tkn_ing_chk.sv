@@ -57,9 +57,14 @@ module tkn_ing_chk #(
     end
   end
 
+  // Random initial state is cleared at the first clock edge in reset, because
+  // a reset that is already low at time 0 gives no edge; check from the next one
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   // Reset closes the stream
   a_ready_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_rd_tready)
+  assert property (@(posedge clk) started && !rst_n |-> !s_rd_tready)
   else $error("tkn_ing_chk: s_rd_tready high in reset");
 
   // Inside a codeword, or holding a slot, the stream is never stalled

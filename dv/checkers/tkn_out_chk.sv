@@ -258,9 +258,14 @@ module tkn_out_chk (
     endcase
   end
 
+  // Random initial state is cleared at the first clock edge in reset, because
+  // a reset that is already low at time 0 gives no edge; check from the next one
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   // Nothing is offered in reset
   a_reset_closed :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) started && !rst_n |->
       !out_reg_ar_valid && !out_reg_aw_valid && !out_reg_w_valid && !out_rrs_res_valid &&
       !out_cbm_free && !out_cbm_rd_en)
   else $error("tkn_out_chk: port active in reset");

@@ -16,9 +16,13 @@ module tkn_ram_chk #(
   assert property (@(posedge clk) !(wr_en && rd_en && wr_addr == rd_addr))
   else $error("tkn_ram_chk: read and write of address %0d in one cycle", rd_addr);
 
+  // Random initial state of the writer is cleared at its first clock edge
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   // Addresses stay inside the array
   a_wr_in_range :
-  assert property (@(posedge clk) wr_en |-> 32'(wr_addr) < DEPTH)
+  assert property (@(posedge clk) started && wr_en |-> 32'(wr_addr) < DEPTH)
   else $error("tkn_ram_chk: write address %0d outside depth %0d", wr_addr, DEPTH);
 
   a_rd_in_range :

@@ -109,8 +109,13 @@ module tkn_reg_chk #(
   default disable iff (!rst_n);
 
   // Offer and accept nothing in reset
+  // Random initial state is cleared at the first clock edge in reset, because
+  // a reset that is already low at time 0 gives no edge; check from the next one
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && started) begin
       a_reset_quiet :
       assert (!m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_rready &&
               !m_axi_bready && !pready && !reg_rrs_job_valid && !reg_rrs_cpl_ready &&

@@ -247,9 +247,14 @@ module tkn_rrs_chk (
     end
   end
 
+  // Random initial state is cleared at the first clock edge in reset, because
+  // a reset that is already low at time 0 gives no edge; check from the next one
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   // Nothing is offered or accepted in reset
   a_reset_closed :
-  assert property (@(posedge clk) !rst_n |-> !m_req_valid && !s_rsp_ready && !rrs_reg_cpl_valid)
+  assert property (@(posedge clk) started && !rst_n |-> !m_req_valid && !s_rsp_ready && !rrs_reg_cpl_valid)
   else $error("tkn_rrs_chk: request, response or completion port open in reset");
 
   // Request port

@@ -1,0 +1,89 @@
+# Top-level testbench
+
+BUILD ?= build
+VERILATOR ?= verilator
+JOBS ?= 2
+TKN_F ?= rtl/tkn.f
+VERILATOR_SIM_FLAGS ?= --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique
+RUN_TESTS ?= MAKE="$(MAKE)" tools/run_tests.sh
+
+TB_BUILD = $(BUILD)/tb
+TB_CONFIGS := default soft0 rlt0
+TB_PARAMS_default :=
+TB_PARAMS_soft0 := -GTKN_SOFT=0
+TB_PARAMS_rlt0 := -GTKN_RLT=0
+
+TB_TESTS_default := top_clean_page top_corrected_page top_hard_fail top_erased_page \
+  top_wrong_codeword_crc top_stream_errors top_read_fail_cap top_axi_errors top_invalid_desc \
+  top_ring_wrap top_cq_full top_jobs_in_flight top_drain top_reset_traffic top_axi_backpressure \
+  top_iter1_clear top_slow_codewords top_random top_throughput top_slot_collisions \
+  top_recovery_contexts_full
+TB_TESTS_soft0 := top_soft0_smoke
+TB_TESTS_rlt0 := top_rlt0_smoke
+
+# Extra simulator arguments, for example +VERBOSE
+TB_RUN_FLAGS ?=
+
+# Seeds per test, three for top_random
+TB_SEEDS_top_random := 11 12 13
+tb_seeds = $(or $(TB_SEEDS_$(1)),1)
+
+TOP_TESTS += $(foreach config,$(TB_CONFIGS),$(addprefix test-,$(TB_TESTS_$(config))))
+
+# Every checker file binds its checker
+TB_CHECKERS = $(wildcard dv/checkers/*.sv)
+TB_MODEL_SRCS = $(or $(MODEL_SRCS),$(filter-out %selftest.c,$(wildcard dv/model/*.c)))
+TB_SV := dv/tb/tkn_tb_if.sv dv/tb/tkn_tb_pkg.sv dv/tb/tkn_tb_axi.sv dv/tb/tkn_tb_chan.sv dv/tb/tkn_tb.sv
+TB_DEPS = $(TB_SV) dv/tb/tkn_tb_host.svh dv/tb/tkn_tb_tests.svh $(wildcard dv/checkers/*.sv) \
+  $(TB_MODEL_SRCS) $(wildcard dv/model/*.h dv/model/*.svh sw/*.h) $(TKN_F) \
+  $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/include/*.vh)
+
+.PHONY: test-top $(addprefix test-,$(foreach config,$(TB_CONFIGS),$(TB_TESTS_$(config))))
+
+test-top:
+	@$(RUN_TESTS) top $(TOP_TESTS)
+
+# The C side is compiled as C, since the simulator build compiles sources as C++
+TB_CC ?= gcc
+TB_CFLAGS = -std=gnu99 -O2 -I sw -I dv/model -I $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
+TB_C_SRCS = dv/tb/tkn_tb_regs.c $(TB_MODEL_SRCS)
+TB_C_LIB = $(TB_BUILD)/libtkn_tb_c.a
+
+$(TB_C_LIB): $(TB_C_SRCS) $(wildcard dv/model/*.h sw/*.h)
+	@mkdir -p $(TB_BUILD)/c
+	@rm -f $@
+	@for source in $(TB_C_SRCS); do \
+	  $(TB_CC) $(TB_CFLAGS) -c $$source -o $(TB_BUILD)/c/$$(basename $$source .c).o || exit 1; \
+	done
+	@ar rcs $@ $(addprefix $(TB_BUILD)/c/,$(notdir $(TB_C_SRCS:.c=.o)))
+
+# One build per configuration, shared by its tests
+$(TB_BUILD)/%/obj/sim: $(TB_DEPS) $(TB_C_LIB)
+	@mkdir -p $(TB_BUILD)/$*
+	@echo "tb: building the $* configuration"
+	@flock $(TB_BUILD)/$*.lock $(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-fatal --timescale 1ns/1ps --top-module tkn_tb \
+	  -Mdir $(TB_BUILD)/$*/obj -o sim $(TB_PARAMS_$*) -f $(TKN_F) +incdir+dv/model +incdir+dv/tb \
+	  $(TB_CHECKERS) $(TB_SV) $(abspath $(TB_C_LIB)) -LDFLAGS -lz \
+	  > $(TB_BUILD)/$*/build.log 2>&1 || { cat $(TB_BUILD)/$*/build.log; exit 1; }
+
+# Run one test on each of its seeds and summarize
+define tb_test_rule
+test-$(1): $(TB_BUILD)/$(2)/obj/sim
+	@mkdir -p $(TB_BUILD)/logs
+	@passed=0; failed=0; \
+	for seed in $(call tb_seeds,$(1)); do \
+	  log=$(TB_BUILD)/logs/$(1)-$$$$seed.log; \
+	  if $(TB_BUILD)/$(2)/obj/sim +TEST=$(1) +SEED=$$$$seed +verilator+rand+reset+2 \
+	      +verilator+seed+$$$$seed $(TB_RUN_FLAGS) 2>&1 | tee $$$$log && \
+	      grep -q "^RESULT $(1) PASSED" $$$$log && ! grep -q "%Error" $$$$log; then \
+	    passed=$$$$((passed + 1)); \
+	  else \
+	    failed=$$$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$$$passed passed, $$$$failed failed"; \
+	[ $$$$failed -eq 0 ]
+endef
+
+$(foreach config,$(TB_CONFIGS),$(foreach test,$(TB_TESTS_$(config)),\
+  $(eval $(call tb_test_rule,$(test),$(config)))))

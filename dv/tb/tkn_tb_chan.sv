@@ -1,0 +1,376 @@
+// Channel controller model
+
+module tkn_tb_chan (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        m_req_valid,
+    output logic        m_req_ready,
+    input  logic [ 4:0] m_req_tag,
+    input  logic [ 1:0] m_req_op,
+    input  logic [ 2:0] m_req_die,
+    input  logic [23:0] m_req_row,
+    input  logic [ 1:0] m_req_ptype,
+    input  logic [55:0] m_req_offsets,
+    input  logic [ 1:0] m_req_sense,
+    input  logic [ 7:0] m_req_mask,
+    output logic        s_rsp_valid,
+    input  logic        s_rsp_ready,
+    output logic [ 4:0] s_rsp_tag,
+    output logic        s_rsp_fail,
+    output logic        s_rd_tvalid,
+    input  logic        s_rd_tready,
+    output logic [15:0] s_rd_tdata,
+    output logic        s_rd_tlast,
+    output logic [ 4:0] s_rd_tid,
+    output logic [ 2:0] s_rd_tuser,
+    input  logic        m_wr_tvalid,
+    output logic        m_wr_tready,
+    input  logic [15:0] m_wr_tdata,
+    input  logic        m_wr_tlast,
+    input  logic [ 4:0] m_wr_tid
+);
+  import tkn_tb_pkg::*;
+
+  localparam int CW_LAST = CW_WORDS - 1;
+
+  tb_rand rng;
+  tb_req reads[$];
+  tb_req programs[$];
+  tb_rsp responses[$];
+  tb_req active;
+  tb_xfer current;
+  int beat;
+  bit [31:0] outstanding;
+  bit hold_for_tag;
+  int gap_left;
+  int codewords_sent;
+  int page_reads[bit [31:0]];
+
+  // Statistics for the tests
+  int requests;
+  int fail_responses;
+  int stream_errors;
+  int delivered;
+  int tready_low_first;
+  int tready_low_inside;
+
+  function automatic int busy();
+    return reads.size() + programs.size() + responses.size() + (current != null ? 1 : 0);
+  endfunction
+
+  function automatic void queue_response(int tag, bit fail, bit is_program);
+    tb_rsp rsp = new;
+    rsp.tag = tag;
+    rsp.fail = fail;
+    rsp.is_program = is_program;
+    rsp.ready_at = cycle + longint'(rng.range(env.chan.rsp_latency_min, env.chan.rsp_latency_max));
+    responses.push_back(rsp);
+  endfunction
+
+  function automatic tb_xfer new_xfer(tb_req req, int cw);
+    tb_xfer xfer = new;
+    xfer.req = req;
+    xfer.cw = cw;
+    xfer.tid = req.tag;
+    xfer.tuser = cw;
+    xfer.beats = CW_WORDS;
+    xfer.intact = 1;
+    return xfer;
+  endfunction
+
+  function automatic tb_xfer garbage_xfer(tb_req req, int index);
+    tb_xfer xfer = new_xfer(req, index);
+    foreach (xfer.words[i]) xfer.words[i] = 16'(rng.next());
+    xfer.intact = 0;
+    xfer.garbage = 1;
+    return xfer;
+  endfunction
+
+  function automatic int index_outside(int mask);
+    int options[$];
+    for (int k = 0; k < 8; k++) if (!mask[k]) options.push_back(k);
+    if (options.size() == 0) return -1;
+    return options[rng.below(options.size())];
+  endfunction
+
+  // Build the codeword transfers of one read, with its planned faults
+  function automatic void build(tb_req req);
+    tb_fault_kind kinds[] = '{F_SHORT, F_LONG, F_BADTAG, F_BADIDX, F_EXTRA_BADTAG, F_EXTRA_BADIDX, F_REPEAT};
+    for (int k = 0; k < 8; k++) begin
+      if (req.mask[k]) begin
+        tb_fault_kind kind = env.chan.take(req.key, req.read_number, k);
+        tb_xfer xfer = new_xfer(req, k);
+        if (kind == F_NONE && rng.chance(env.chan.stream_err_pm)) kind = kinds[rng.below(kinds.size())];
+        env.read_words(req.die, req.row, req.ptype, req.offsets, k, xfer.words);
+        if ((kind == F_BADIDX || kind == F_EXTRA_BADIDX) && index_outside(req.mask) < 0)
+          kind = kind == F_BADIDX ? F_SHORT : F_REPEAT;
+        case (kind)
+          F_SHORT: begin
+            xfer.beats = rng.range(1, CW_LAST);
+            xfer.intact = 0;
+          end
+          F_LONG: begin
+            xfer.beats = CW_WORDS + rng.range(1, MAX_BEATS - CW_WORDS);
+            xfer.intact = 0;
+          end
+          F_BADTAG: begin
+            xfer.bad_tag = 1;
+            xfer.intact = 0;
+          end
+          F_BADIDX: begin
+            xfer.tuser = index_outside(req.mask);
+            xfer.intact = 0;
+          end
+          F_EXTRA_BADTAG: begin
+            tb_xfer extra = garbage_xfer(req, k);
+            extra.bad_tag = 1;
+            req.xfers.push_back(extra);
+          end
+          F_EXTRA_BADIDX: begin
+            tb_xfer extra = garbage_xfer(req, index_outside(req.mask));
+            req.xfers.push_back(extra);
+          end
+          default: begin
+          end
+        endcase
+        if (kind != F_NONE)
+          tb_debug($sformatf("channel: tag %0d cw %0d fault %s", req.tag, k, kind.name()));
+        req.xfers.push_back(xfer);
+        if (kind == F_REPEAT) req.xfers.push_back(garbage_xfer(req, k));
+      end
+    end
+    req.built = 1;
+  endfunction
+
+  // First request of a die, in request order
+  function automatic tb_req die_front(int die);
+    foreach (reads[i]) if (reads[i].die == die) return reads[i];
+    return null;
+  endfunction
+
+  function automatic void remove_read(tb_req req);
+    foreach (reads[i]) begin
+      if (reads[i] == req) begin
+        reads.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // Answer failed reads that reached the front of their die
+  function automatic void serve_failures();
+    for (int die = 0; die < 8; die++) begin
+      tb_req front = die_front(die);
+      if (front != null && front.fail && front.ready_at <= cycle && front != active) begin
+        queue_response(front.tag, 1, 0);
+        remove_read(front);
+      end
+    end
+  endfunction
+
+  // Next codeword transfer, interleaving dies at codeword boundaries
+  function automatic tb_xfer next_xfer();
+    tb_req candidates[$];
+    tb_req chosen;
+    if (active != null && (!env.chan.interleave || rng.chance(500))) begin
+      chosen = active;
+    end else begin
+      for (int die = 0; die < 8; die++) begin
+        tb_req front = die_front(die);
+        if (front != null && !front.fail && front.ready_at <= cycle) candidates.push_back(front);
+      end
+      if (active != null) candidates.push_back(active);
+      if (candidates.size() == 0) return null;
+      chosen = candidates[rng.below(candidates.size())];
+    end
+    if (!chosen.built) build(chosen);
+    active = chosen;
+    if (chosen.xfers.size() == 0) return null;
+    return chosen.xfers.pop_front();
+  endfunction
+
+  // Finish a read whose transfers are all sent
+  function automatic void close_read(tb_req req);
+    queue_response(req.tag, 0, 0);
+    remove_read(req);
+    if (active == req) active = null;
+  endfunction
+
+  function automatic int free_tag();
+    int options[$];
+    for (int t = 0; t < 32; t++) if (!outstanding[t]) options.push_back(t);
+    if (options.size() == 0) return -1;
+    return options[rng.below(options.size())];
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads.delete();
+      programs.delete();
+      responses.delete();
+      page_reads.delete();
+      active = null;
+      current = null;
+      beat = 0;
+      outstanding = '0;
+      hold_for_tag = 0;
+      gap_left = 0;
+      m_req_ready <= 1'b0;
+      s_rsp_valid <= 1'b0;
+      s_rsp_tag <= '0;
+      s_rsp_fail <= 1'b0;
+      s_rd_tvalid <= 1'b0;
+      s_rd_tdata <= '0;
+      s_rd_tlast <= 1'b0;
+      s_rd_tid <= '0;
+      s_rd_tuser <= '0;
+      m_wr_tready <= 1'b0;
+      if (env != null) begin
+        env.chan_busy = 0;
+        env.chan_beat = 0;
+      end
+    end else if (env != null) begin
+      if (rng == null) rng = new(env.seed * 5 + 1);
+
+      // Retire a response
+      if (s_rsp_valid && s_rsp_ready) begin
+        automatic tb_rsp rsp = responses.pop_front();
+        outstanding[rsp.tag] = 1'b0;
+        if (rsp.fail) fail_responses++;
+        env.sb.on_response(rsp.tag, rsp.fail);
+        last_progress = cycle;
+      end
+
+      // Accept a request
+      if (m_req_valid && m_req_ready) begin
+        automatic tb_req req = new;
+        req.tag = int'(m_req_tag);
+        req.op = int'(m_req_op);
+        req.die = int'(m_req_die);
+        req.row = int'(m_req_row);
+        req.ptype = int'(m_req_ptype);
+        req.sense = int'(m_req_sense);
+        req.mask = int'(m_req_mask);
+        req.offsets = m_req_offsets;
+        req.key = page_key(req.die, req.row, req.ptype);
+        page_reads[req.key] = page_reads.exists(req.key) ? page_reads[req.key] + 1 : 1;
+        req.read_number = page_reads[req.key];
+        req.ready_at = cycle + longint'(rng.range(env.chan.latency_min, env.chan.latency_max));
+        outstanding[req.tag] = 1'b1;
+        requests++;
+        env.sb.on_request(req.tag, req.op, req.die, req.row, req.ptype, req.offsets, req.sense,
+                          req.mask);
+        if (req.op == 1) begin
+          programs.push_back(req);
+        end else begin
+          req.fail = env.chan.take(req.key, req.read_number, -1) == F_FAIL ||
+              rng.chance(env.chan.fail_pm);
+          if (req.mask == 0) req.fail = 1;
+          reads.push_back(req);
+        end
+        tb_debug($sformatf("channel: request tag %0d op %0d die %0d row 0x%0h type %0d mask 0x%02h%s",
+                           req.tag, req.op, req.die, req.row, req.ptype, req.mask,
+                           req.fail ? " (will fail)" : ""));
+        last_progress = cycle;
+      end
+
+      // Collect program data
+      if (m_wr_tvalid && m_wr_tready) begin
+        if (programs.size() == 0) begin
+          tb_error("channel write stream beat without a program request");
+        end else begin
+          automatic tb_req req = programs[0];
+          automatic int position = req.program_beats % CW_WORDS;
+          if (position == 0 && int'(m_wr_tid) != req.tag)
+            tb_error($sformatf("write stream tag %0d, program tag %0d", m_wr_tid, req.tag));
+          if (m_wr_tlast != (position == CW_LAST))
+            tb_error($sformatf("write stream TLAST %0d on beat %0d", m_wr_tlast, position));
+          req.program_beats++;
+          if (req.program_beats == 8 * CW_WORDS) begin
+            queue_response(req.tag, env.chan.take(req.key, req.read_number, -1) == F_FAIL, 1);
+            void'(programs.pop_front());
+          end
+        end
+        last_progress = cycle;
+      end
+
+      // Count read stream beats
+      if (s_rd_tvalid && s_rd_tready) begin
+        if (beat == 0) hold_for_tag = 0;
+        beat++;
+        if (beat == current.beats) begin
+          if (current.intact) begin
+            delivered++;
+            env.sb.on_deliver(current.tid, current.cw, current.words);
+          end else begin
+            stream_errors++;
+            env.sb.on_stream_error();
+          end
+          if (current.req.xfers.size() == 0) close_read(current.req);
+          current = null;
+          beat = 0;
+          if (env.chan.gap_after_last.size() != 0) begin
+            gap_left = env.chan.gap_after_last[codewords_sent % env.chan.gap_after_last.size()];
+            codewords_sent++;
+          end
+        end
+        last_progress = cycle;
+      end
+      if (s_rd_tvalid && !s_rd_tready) begin
+        if (beat == 0) tready_low_first++;
+        else tready_low_inside++;
+      end
+
+      serve_failures();
+
+      // Drive the read stream, after any planned gap
+      if (!(s_rd_tvalid && !s_rd_tready) && gap_left > 0) begin
+        gap_left--;
+        s_rd_tvalid <= 1'b0;
+      end else if (!(s_rd_tvalid && !s_rd_tready)) begin
+        if (current == null && !env.chan.hold_stream) begin
+          current = next_xfer();
+          beat = 0;
+          if (current != null && current.bad_tag) begin
+            automatic int tag = free_tag();
+            if (tag < 0) begin
+              current.bad_tag = 0;
+              current.beats = rng.range(1, CW_LAST);
+            end else begin
+              current.tid = tag;
+              hold_for_tag = 1;
+            end
+          end
+        end
+        if (current != null && !rng.chance(env.chan.gap_pm)) begin
+          automatic bit first = beat == 0;
+          s_rd_tvalid <= 1'b1;
+          s_rd_tdata <= beat < CW_WORDS ? current.words[beat] : 16'(rng.next());
+          s_rd_tlast <= beat == current.beats - 1;
+          s_rd_tid <= first || !env.chan.side_noise ? 5'(current.tid) : 5'(rng.next());
+          s_rd_tuser <= first || !env.chan.side_noise ? 3'(current.tuser) : 3'(rng.next());
+        end else begin
+          s_rd_tvalid <= 1'b0;
+        end
+      end
+
+      // Drive the response port
+      if (!(s_rsp_valid && !s_rsp_ready)) begin
+        if (responses.size() > 0 && responses[0].ready_at <= cycle) begin
+          s_rsp_valid <= 1'b1;
+          s_rsp_tag <= 5'(responses[0].tag);
+          s_rsp_fail <= responses[0].fail;
+        end else begin
+          s_rsp_valid <= 1'b0;
+        end
+      end
+
+      env.chan_busy = busy();
+      env.chan_beat = current != null ? beat : 0;
+
+      m_req_ready <= !env.chan.hold_requests && !hold_for_tag && rng.chance(env.chan.req_ready_pm);
+      m_wr_tready <= rng.chance(env.chan.wr_ready_pm);
+    end
+  end
+
+endmodule

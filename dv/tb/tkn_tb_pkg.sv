@@ -1,0 +1,1020 @@
+// Takin-ECC top-level testbench package
+
+package tkn_tb_pkg;
+
+`include "tkn_model_dpi.svh"
+
+  import "DPI-C" function int tkn_tb_reg(input string name, input int index);
+  import "DPI-C" function int tkn_tb_const(input string name);
+  import "DPI-C" function longint tkn_tb_desc_word0(input int op, input int die, input int row,
+                                                    input int ptype, input int mask,
+                                                    input int policy, input int lut);
+  import "DPI-C" function void tkn_tb_cpl_fields(input longint w0, input longint w1,
+                                                 output int fields[16]);
+
+  localparam int CW_WORDS = 1160;
+  localparam int CW_BITS = 18560;
+  localparam int SECTOR_BYTES = 2080;
+  localparam int DATA_BYTES = 2048;
+  localparam int META_BYTES = 32;
+  localparam int MAX_BEATS = 1240;
+
+  // Run state
+  string test_name;
+  longint unsigned cycle;
+  longint unsigned last_progress;
+  longint unsigned max_cycles = 3_000_000;
+  longint unsigned stall_cycles = 200_000;
+  int unsigned error_count;
+  int unsigned error_limit = 40;
+  bit verbose;
+
+  // Read stream measurement
+  bit measure_tready;
+  longint unsigned tready_drops;
+
+  function automatic void tb_error(string msg);
+    error_count++;
+    if (error_count <= error_limit) $display("[%0d] ERROR %s", cycle, msg);
+    if (error_count == error_limit) $display("[%0d] further errors are counted, not shown", cycle);
+  endfunction
+
+  // Summary line and exit status
+  function automatic void finish_run(int unsigned seed);
+    if (error_count == 0) begin
+      $display("RESULT %s PASSED (seed %0d, %0d cycles)", test_name, seed, cycle);
+      $finish;
+    end else begin
+      $display("RESULT %s FAILED with %0d errors (seed %0d, %0d cycles)", test_name, error_count,
+               seed, cycle);
+      $fatal(1, "test failed");
+    end
+  endfunction
+
+  function automatic void tb_info(string msg);
+    $display("[%0d] %s", cycle, msg);
+  endfunction
+
+  function automatic void tb_debug(string msg);
+    if (verbose) $display("[%0d] %s", cycle, msg);
+  endfunction
+
+  // Header constants
+  int ST_CLEAN, ST_CORRECTED, ST_RECOVERED, ST_ERASED, ST_UNCORR, ST_CRC;
+  int FL_READ_FAIL, FL_BUS_ERR, FL_INVALID, FL_UNSUPPORTED, FL_STATS_MISSING;
+  int DEC_NONE, DEC_BF, DEC_LSD;
+  int CODE_DEFAULT, CODE_NONE;
+  int POL_AUTO, POL_HARD, POL_SOFT1, POL_SOFT2, POL_SOFT3;
+  int OP_READ, OP_WRITE;
+
+  function automatic int tb_const(string name);
+    int value = tkn_tb_const(name);
+    if (value == -1) tb_error($sformatf("register header has no %s", name));
+    return value;
+  endfunction
+
+  function automatic int unsigned reg_addr(string name, int index = 0);
+    int value = tkn_tb_reg(name, index);
+    if (value < 0) tb_error($sformatf("register header has no register %s[%0d]", name, index));
+    return value;
+  endfunction
+
+  function automatic void tb_consts_init();
+    ST_CLEAN = tb_const("TKN_ST_CLEAN");
+    ST_CORRECTED = tb_const("TKN_ST_CORRECTED");
+    ST_RECOVERED = tb_const("TKN_ST_RECOVERED");
+    ST_ERASED = tb_const("TKN_ST_ERASED");
+    ST_UNCORR = tb_const("TKN_ST_UNCORRECTABLE");
+    ST_CRC = tb_const("TKN_ST_CRC_MISMATCH");
+    FL_READ_FAIL = tb_const("TKN_FL_READ_FAIL");
+    FL_BUS_ERR = tb_const("TKN_FL_BUS_ERR");
+    FL_INVALID = tb_const("TKN_FL_INVALID");
+    FL_UNSUPPORTED = tb_const("TKN_FL_UNSUPPORTED");
+    FL_STATS_MISSING = tb_const("TKN_FL_STATS_MISSING");
+    DEC_NONE = tb_const("TKN_DEC_NONE");
+    DEC_BF = tb_const("TKN_DEC_BF");
+    DEC_LSD = tb_const("TKN_DEC_LSD");
+    CODE_DEFAULT = tb_const("TKN_CODE_DEFAULT");
+    CODE_NONE = tb_const("TKN_CODE_NONE");
+    POL_AUTO = tb_const("TKN_POLICY_AUTO");
+    POL_HARD = tb_const("TKN_POLICY_HARD");
+    POL_SOFT1 = tb_const("TKN_POLICY_SOFT1");
+    POL_SOFT2 = tb_const("TKN_POLICY_SOFT2");
+    POL_SOFT3 = tb_const("TKN_POLICY_SOFT3");
+    OP_READ = tb_const("TKN_OP_READ");
+    OP_WRITE = tb_const("TKN_OP_WRITE");
+  endfunction
+
+  function automatic string status_name(int status);
+    if (status == ST_CLEAN) return "CLEAN";
+    if (status == ST_CORRECTED) return "CORRECTED";
+    if (status == ST_RECOVERED) return "RECOVERED";
+    if (status == ST_ERASED) return "ERASED";
+    if (status == ST_UNCORR) return "UNCORRECTABLE";
+    if (status == ST_CRC) return "CRC_MISMATCH";
+    return $sformatf("status%0d", status);
+  endfunction
+
+  function automatic bit [31:0] page_key(int die, int row, int ptype);
+    return (32'(die & 7) << 26) | (32'(ptype & 3) << 24) | 32'(row & 32'hFF_FFFF);
+  endfunction
+
+  // Random numbers, one stream per component
+  class tb_rand;
+    bit [63:0] state;
+
+    function new(int unsigned seed);
+      state = {32'h9E37_79B9, seed} ^ 64'hD1B5_4A32_D192_ED03;
+      if (state == 0) state = 1;
+      void'(next());
+    endfunction
+
+    function bit [31:0] next();
+      bit [63:0] product;
+      state = state ^ (state >> 12);
+      state = state ^ (state << 25);
+      state = state ^ (state >> 27);
+      product = state * 64'h2545_F491_4F6C_DD1D;
+      return product[63:32];
+    endfunction
+
+    function int unsigned below(int unsigned limit);
+      if (limit == 0) return 0;
+      return next() % limit;
+    endfunction
+
+    function int range(int low, int high);
+      if (high <= low) return low;
+      return low + int'(below(32'(high - low + 1)));
+    endfunction
+
+    function bit chance(int per_mille);
+      if (per_mille >= 1000) return 1;
+      if (per_mille <= 0) return 0;
+      return below(1000) < 32'(per_mille);
+    endfunction
+  endclass
+
+  // Sparse memory behind the AXI slave
+  class tb_mem;
+    bit [63:0] words[bit [63:0]];
+
+    function bit [63:0] background(bit [63:0] index);
+      bit [63:0] mixed = (index + 64'h0123_4567) * 64'h9E37_79B9_7F4A_7C15;
+      return mixed ^ (mixed >> 31);
+    endfunction
+
+    function bit [63:0] read64(bit [63:0] addr);
+      bit [63:0] index = addr >> 3;
+      if (words.exists(index)) return words[index];
+      return background(index);
+    endfunction
+
+    function void write64(bit [63:0] addr, bit [63:0] data);
+      words[addr >> 3] = data;
+    endfunction
+
+    function byte unsigned read8(bit [63:0] addr);
+      bit [63:0] word = read64(addr);
+      return word[8*addr[2:0]+:8];
+    endfunction
+  endclass
+
+  // Codeword images served by the channel model
+  class tb_image;
+    shortint unsigned words[CW_WORDS];
+  endclass
+
+  class tb_page;
+    int die;
+    int row;
+    int ptype;
+    bit tlc;
+    tb_image image[8];
+  endclass
+
+  // Planned channel faults
+  typedef enum int {
+    F_NONE,
+    F_FAIL,
+    F_SHORT,
+    F_LONG,
+    F_BADTAG,
+    F_BADIDX,
+    F_EXTRA_BADTAG,
+    F_EXTRA_BADIDX,
+    F_REPEAT
+  } tb_fault_kind;
+
+  class tb_fault;
+    bit [31:0] key;
+    int read_number;
+    int cw;
+    tb_fault_kind kind;
+    bit used;
+  endclass
+
+  class tb_chan_cfg;
+    int req_ready_pm = 1000;
+    int latency_min = 20;
+    int latency_max = 120;
+    int rsp_latency_min = 0;
+    int rsp_latency_max = 6;
+    int gap_pm = 0;
+    int wr_ready_pm = 1000;
+    bit side_noise = 1;
+    bit interleave = 1;
+    bit hold_requests;
+    bit hold_stream;
+    int fail_pm;
+    int stream_err_pm;
+    int gap_after_last[$];
+    tb_fault faults[$];
+
+    function void add_fault(int die, int row, int ptype, int read_number, int cw,
+                            tb_fault_kind kind);
+      tb_fault fault = new;
+      fault.key = page_key(die, row, ptype);
+      fault.read_number = read_number;
+      fault.cw = cw;
+      fault.kind = kind;
+      faults.push_back(fault);
+    endfunction
+
+    // Take the planned fault for one read or one codeword of a read
+    function tb_fault_kind take(bit [31:0] key, int read_number, int cw);
+      foreach (faults[i]) begin
+        if (!faults[i].used && faults[i].key == key && faults[i].read_number == read_number &&
+            faults[i].cw == cw) begin
+          faults[i].used = 1;
+          return faults[i].kind;
+        end
+      end
+      return F_NONE;
+    endfunction
+
+    function int unused_faults();
+      int count = 0;
+      foreach (faults[i]) if (!faults[i].used) count++;
+      return count;
+    endfunction
+  endclass
+
+  // AXI slave settings and error rules
+  class tb_axi_rule;
+    bit write;
+    bit [63:0] low;
+    bit [63:0] high;
+    int skip;
+    int count;
+  endclass
+
+  class tb_axi_cfg;
+    int ar_ready_pm = 1000;
+    int aw_ready_pm = 1000;
+    int w_ready_pm = 1000;
+    int r_gap_pm = 0;
+    int rd_latency_min = 1;
+    int rd_latency_max = 8;
+    int b_latency_min = 0;
+    int b_latency_max = 8;
+    bit reorder;
+    tb_axi_rule rules[$];
+
+    function void add_rule(bit write, bit [63:0] low, bit [63:0] high, int skip, int count);
+      tb_axi_rule rule = new;
+      rule.write = write;
+      rule.low = low;
+      rule.high = high;
+      rule.skip = skip;
+      rule.count = count;
+      rules.push_back(rule);
+    endfunction
+
+    // Decide whether one accepted burst gets an error response
+    function bit inject(bit write, bit [63:0] addr, int bytes);
+      foreach (rules[i]) begin
+        if (rules[i].write == write && rules[i].count > 0 && addr < rules[i].high &&
+            addr + 64'(bytes) > rules[i].low) begin
+          if (rules[i].skip > 0) begin
+            rules[i].skip--;
+          end else begin
+            rules[i].count--;
+            return 1;
+          end
+        end
+      end
+      return 0;
+    endfunction
+
+    function int unused_rules();
+      int count = 0;
+      foreach (rules[i]) count += rules[i].count;
+      return count;
+    endfunction
+  endclass
+
+  // Bus model records
+  class tb_burst;
+    int id;
+    bit [63:0] addr;
+    int beats;
+    int beat;
+    bit err;
+    longint unsigned ready_at;
+  endclass
+
+  typedef class tb_req;
+
+  class tb_xfer;
+    shortint unsigned words[CW_WORDS];
+    int beats;
+    int tid;
+    int tuser;
+    bit intact;
+    bit bad_tag;
+    bit garbage;
+    int cw;
+    tb_req req;
+  endclass
+
+  class tb_req;
+    int tag;
+    int op;
+    int die;
+    int row;
+    int ptype;
+    int sense;
+    int mask;
+    bit [55:0] offsets;
+    bit [31:0] key;
+    int read_number;
+    bit fail;
+    bit built;
+    longint unsigned ready_at;
+    tb_xfer xfers[$];
+    int program_beats;
+  endclass
+
+  class tb_rsp;
+    int tag;
+    bit fail;
+    bit is_program;
+    longint unsigned ready_at;
+  endclass
+
+  typedef class tb_job;
+
+  // One expected completion
+  class tb_cw;
+    tb_job job;
+    int index;
+    byte unsigned sector[SECTOR_BYTES];
+    byte unsigned decoded[SECTOR_BYTES];
+    int info[8];
+    bit have_outcome;
+    int reads;
+    int fails;
+    int misses;
+    bit step_failed;
+    bit decided;
+    bit bus_err;
+    bit reread_err;
+    bit completed;
+    int writes;
+    int recovery_reads;
+    int last_status;
+  endclass
+
+  class tb_job;
+    int id;
+    int ring_index;
+    int op;
+    int die;
+    int row;
+    int ptype;
+    int mask;
+    int policy;
+    int lut;
+    int tag;
+    bit [63:0] data_addr;
+    bit [63:0] meta_addr;
+    bit [63:0] desc[4];
+    bit invalid;
+    bit unsupported;
+    tb_cw cw[8];
+    int records;
+    int records_left;
+    bit first_sent;
+    int repeat_mask;
+    bit fetch_ok;
+    int fetch_errs;
+    int rereads;
+    int reread_errs;
+    bit started;
+    bit done;
+  endclass
+
+  class tb_read;
+    int tag;
+    tb_job job;
+    int mask;
+    int delivered;
+  endclass
+
+  typedef struct {
+    int status;
+    int flags;
+    int decoder;
+    int corr;
+    int iters;
+    int reads;
+    int code;
+    bit written;
+    bit loose;
+  } tb_pred_t;
+
+  // Scoreboard
+  class tb_sb;
+    tb_mem mem;
+    tb_job jobs[$];
+    tb_job by_page[bit [31:0]];
+    tb_job by_id[int];
+    tb_job by_ring[int];
+    tb_cw expect_q[$];
+    tb_read open_reads[int];
+    int region[bit [63:0]];
+    bit [63:0] jq_base;
+    bit [63:0] cq_base;
+    int jq_entries;
+    int cq_entries;
+    int cq_head;
+    int cq_ok_writes[int];
+    int records_expected;
+    int records_done;
+    int cq_write_errors;
+    int data_write_errors;
+
+    // Set once policy auto recovers, so that its failing codewords are checked loosely
+    bit auto_recovers;
+    int erased_code;
+    int block_from_id = -1;
+
+    // Expected counters
+    int cnt_status[8];
+    longint cnt_corr_bits;
+    int cnt_bf_decodes;
+    longint cnt_bf_iters;
+    int cnt_reads;
+    int cnt_stream_err;
+    int cnt_read_fail;
+    int finished_bf;
+    int iters_seen[8][32];
+    int flags_seen[5];
+    int cq_record_writes;
+
+    function new(tb_mem memory);
+      mem = memory;
+      erased_code = -1;
+    endfunction
+
+    function void clear();
+      jobs.delete();
+      by_page.delete();
+      by_id.delete();
+      by_ring.delete();
+      expect_q.delete();
+      open_reads.delete();
+      region.delete();
+      cq_ok_writes.delete();
+      cq_head = 0;
+      records_expected = 0;
+      records_done = 0;
+      cq_write_errors = 0;
+      data_write_errors = 0;
+      block_from_id = -1;
+      clear_counts();
+    endfunction
+
+    function void clear_counts();
+      foreach (cnt_status[i]) cnt_status[i] = 0;
+      cnt_corr_bits = 0;
+      cnt_bf_decodes = 0;
+      cnt_bf_iters = 0;
+      cnt_reads = 0;
+      cnt_stream_err = 0;
+      cnt_read_fail = 0;
+      finished_bf = 0;
+      cq_record_writes = 0;
+      for (int i = 0; i < 8; i++) for (int j = 0; j < 32; j++) iters_seen[i][j] = 0;
+      foreach (flags_seen[i]) flags_seen[i] = 0;
+    endfunction
+
+    function int outstanding();
+      return records_expected - records_done;
+    endfunction
+
+    function bit in_jq(bit [63:0] addr);
+      return jq_entries != 0 && addr >= jq_base && addr < jq_base + 64'(jq_entries) * 32;
+    endfunction
+
+    function bit in_cq(bit [63:0] addr);
+      return cq_entries != 0 && addr >= cq_base && addr < cq_base + 64'(cq_entries) * 16;
+    endfunction
+
+    // Register a posted job and the records it must produce
+    function void add_job(tb_job job);
+      int count = 0;
+      jobs.push_back(job);
+      by_id[job.id] = job;
+      by_ring[job.ring_index] = job;
+      job.started = 0;
+      job.done = 0;
+      if (job.invalid && job.mask == 0) begin
+        job.cw[0] = new;
+        job.cw[0].job = job;
+        job.cw[0].index = 0;
+        job.cw[0].decided = 1;
+        expect_q.push_back(job.cw[0]);
+        count = 1;
+      end else begin
+        for (int k = 0; k < 8; k++) begin
+          if (job.mask[k]) begin
+            if (job.cw[k] == null) job.cw[k] = new;
+            job.cw[k].job = job;
+            job.cw[k].index = k;
+            job.cw[k].decided = job.invalid || job.unsupported;
+            expect_q.push_back(job.cw[k]);
+            count++;
+          end
+        end
+      end
+      if (!job.invalid && !job.unsupported) begin
+        bit [31:0] key = page_key(job.die, job.row, job.ptype);
+        if (by_page.exists(key)) tb_error($sformatf("test reuses page of job %0d", job.id));
+        by_page[key] = job;
+        for (int k = 0; k < 8; k++) begin
+          if (job.mask[k]) begin
+            for (int w = 0; w < DATA_BYTES / 8; w++)
+              region[(job.data_addr >> 3) + 64'(k * 256 + w)] = job.id * 16 + k * 2;
+            for (int w = 0; w < META_BYTES / 8; w++)
+              region[(job.meta_addr >> 3) + 64'(k * 4 + w)] = job.id * 16 + k * 2 + 1;
+          end
+        end
+      end
+      job.records = count;
+      job.records_left = count;
+      records_expected += count;
+    endfunction
+
+    // AXI read burst accepted by the slave
+    function void on_mem_read(bit [63:0] addr, int bytes, bit err);
+      int entry;
+      tb_job job;
+      if (!in_jq(addr) || !in_jq(addr + 64'(bytes) - 1)) begin
+        tb_error($sformatf("AXI read outside the job ring: addr 0x%0h, %0d bytes", addr, bytes));
+        return;
+      end
+      entry = int'((addr - jq_base) >> 5);
+      if (((addr - jq_base) >> 5) != ((addr + 64'(bytes) - 1 - jq_base) >> 5))
+        tb_debug($sformatf("descriptor read spans entries at 0x%0h", addr));
+      if (!by_ring.exists(entry) || by_ring[entry].done) begin
+        tb_error($sformatf("AXI read of job ring entry %0d, which holds no posted job", entry));
+        return;
+      end
+      job = by_ring[entry];
+      if (!job.fetch_ok) begin
+        if (err) job.fetch_errs++;
+        else job.fetch_ok = 1;
+      end else begin
+        if ((addr - jq_base) % 32 < 16)
+          tb_error($sformatf("descriptor of job %0d read again from word %0d, not from word 2", job.id,
+                             ((addr - jq_base) % 32) / 8));
+        if (err) job.reread_errs++;
+        else job.rereads++;
+      end
+    endfunction
+
+    // AXI write beat committed to memory
+    function void on_mem_write(bit [63:0] addr, bit [63:0] data);
+      bit [63:0] index = addr >> 3;
+      int code;
+      tb_cw entry_cw;
+      if (in_cq(addr)) begin
+        int entry = int'((addr - cq_base) >> 4);
+        int distance = (entry - cq_head + cq_entries) % cq_entries;
+        int window = outstanding() < cq_entries - 1 ? outstanding() : cq_entries - 1;
+        if (addr[3] == 0) begin
+          if (distance >= window)
+            tb_error($sformatf("record written to completion entry %0d, which is not reserved", entry));
+          if (cq_ok_writes.exists(entry) && cq_ok_writes[entry] > 0)
+            tb_error($sformatf("completion entry %0d written twice", entry));
+          cq_ok_writes[entry] = cq_ok_writes.exists(entry) ? cq_ok_writes[entry] + 1 : 1;
+          cq_record_writes++;
+        end
+        return;
+      end
+      if (!region.exists(index)) begin
+        tb_error($sformatf("AXI write outside every buffer and ring: addr 0x%0h", addr));
+        return;
+      end
+      code = region[index];
+      entry_cw = by_id[code / 16].cw[(code / 2) % 8];
+      if (entry_cw.completed)
+        tb_error($sformatf("job %0d cw %0d buffer written after its completion", code / 16,
+                           (code / 2) % 8));
+      entry_cw.writes++;
+    endfunction
+
+    // AXI write burst answered with an error
+    function void on_write_error(bit [63:0] addr, int bytes);
+      bit [63:0] index = addr >> 3;
+      int code;
+      if (in_cq(addr)) begin
+        cq_write_errors++;
+        return;
+      end
+      if (!region.exists(index)) begin
+        tb_error($sformatf("AXI write outside every buffer and ring: addr 0x%0h", addr));
+        return;
+      end
+      code = region[index];
+      by_id[code / 16].cw[(code / 2) % 8].bus_err = 1;
+      data_write_errors++;
+    endfunction
+
+    // Request accepted by the channel controller
+    function void on_request(int tag, int op, int die, int row, int ptype, bit [55:0] offsets,
+                             int sense, int mask);
+      bit [31:0] key = page_key(die, row, ptype);
+      tb_job job;
+      tb_read read;
+      bit recovery;
+      if (op == 0) cnt_reads++;
+      if (open_reads.exists(tag)) tb_error($sformatf("request tag %0d reused while outstanding", tag));
+      if (!by_page.exists(key)) begin
+        tb_error($sformatf("request for page die %0d row 0x%0h type %0d of no job", die, row, ptype));
+        return;
+      end
+      job = by_page[key];
+      job.started = 1;
+      if (block_from_id >= 0 && job.id >= block_from_id)
+        tb_error($sformatf("job %0d started after the drain", job.id));
+      if (op != 0) tb_error($sformatf("job %0d: program request for a read job", job.id));
+      read = new;
+      read.tag = tag;
+      read.job = job;
+      read.mask = mask;
+      open_reads[tag] = read;
+      recovery = 0;
+      if (!job.first_sent) begin
+        if (mask != job.mask)
+          tb_error($sformatf("job %0d: first read mask 0x%02h, expected 0x%02h", job.id, mask, job.mask));
+        job.first_sent = 1;
+      end else if (job.repeat_mask != 0) begin
+        if (mask != job.repeat_mask)
+          tb_error($sformatf("job %0d: repeat read mask 0x%02h, expected 0x%02h", job.id, mask,
+                             job.repeat_mask));
+        job.repeat_mask = 0;
+      end else if (auto_recovers && job.policy == POL_AUTO) begin
+        recovery = 1;
+      end else begin
+        tb_error($sformatf("job %0d: unexpected read request, mask 0x%02h", job.id, mask));
+      end
+      if (!recovery) begin
+        if (sense != 0) tb_error($sformatf("job %0d: first-step read with sense %0d", job.id, sense));
+        if (offsets != 0) tb_error($sformatf("job %0d: first-step read with offsets 0x%014h", job.id, offsets));
+      end
+      for (int k = 0; k < 8; k++) begin
+        if (mask[k]) begin
+          if (job.cw[k] == null || !job.mask[k]) begin
+            tb_error($sformatf("job %0d: read asks for codeword %0d outside the mask", job.id, k));
+          end else begin
+            job.cw[k].reads++;
+            if (recovery) job.cw[k].recovery_reads++;
+            if (job.cw[k].completed)
+              tb_error($sformatf("job %0d cw %0d read after its completion", job.id, k));
+            else if (job.cw[k].decided && !recovery)
+              tb_error($sformatf("job %0d cw %0d read again after its outcome was known", job.id, k));
+            if (job.cw[k].reads > 24)
+              tb_error($sformatf("job %0d cw %0d read %0d times", job.id, k, job.cw[k].reads));
+          end
+        end
+      end
+    endfunction
+
+    // Codeword delivered intact by the channel controller
+    function void on_deliver(int tag, int index, shortint unsigned words[CW_WORDS]);
+      tb_read read;
+      tb_cw entry;
+      int info[8];
+      byte unsigned decoded[SECTOR_BYTES];
+      int kind;
+      if (!open_reads.exists(tag)) begin
+        tb_error($sformatf("channel delivered tag %0d with no open read", tag));
+        return;
+      end
+      read = open_reads[tag];
+      read.delivered |= 1 << index;
+      entry = read.job.cw[index];
+      if (entry == null) return;
+      kind = tkn_model_read_outcome(words, read.job.row, index, decoded, info);
+      entry.have_outcome = 1;
+      entry.info = info;
+      entry.decoded = decoded;
+      if (kind == 2 || kind == 3) begin
+        cnt_bf_decodes++;
+        cnt_bf_iters += info[2];
+      end
+      if (!(auto_recovers && read.job.policy == POL_AUTO && !outcome_done(entry))) entry.decided = 1;
+      tb_debug($sformatf("job %0d cw %0d delivered: kind %0d crc %0d iters %0d corr %0d", read.job.id,
+                         index, info[0], info[1], info[2], info[3]));
+    endfunction
+
+    function bit outcome_done(tb_cw entry);
+      return entry.info[0] == 0 || (entry.info[0] <= 2 && entry.info[1] != 0);
+    endfunction
+
+    function void on_stream_error();
+      cnt_stream_err++;
+    endfunction
+
+    // Response accepted by the block
+    function void on_response(int tag, bit fail);
+      tb_read read;
+      tb_job job;
+      if (!open_reads.exists(tag)) begin
+        tb_error($sformatf("response for tag %0d with no open read", tag));
+        return;
+      end
+      read = open_reads[tag];
+      open_reads.delete(tag);
+      job = read.job;
+      if (fail) cnt_read_fail++;
+      for (int k = 0; k < 8; k++) begin
+        if (read.mask[k] && job.cw[k] != null && (fail || !read.delivered[k])) begin
+          tb_cw entry = job.cw[k];
+          if (fail) entry.fails++;
+          else entry.misses++;
+          if (entry.recovery_reads != 0) begin
+            // Recovery reads are judged by the final record only
+          end else if (entry.reads < 2) begin
+            job.repeat_mask |= 1 << k;
+          end else begin
+            entry.step_failed = 1;
+            if (!(auto_recovers && job.policy == POL_AUTO)) entry.decided = 1;
+          end
+        end
+      end
+    endfunction
+
+    function void predict(tb_cw entry, output tb_pred_t pred);
+      tb_job job = entry.job;
+      pred = '{default: 0};
+      pred.reads = entry.reads;
+      pred.code = CODE_NONE;
+      pred.status = ST_UNCORR;
+      if (job.invalid) begin
+        pred.flags = FL_INVALID;
+        pred.reads = 0;
+        return;
+      end
+      if (job.unsupported) begin
+        pred.flags = FL_UNSUPPORTED;
+        pred.reads = 0;
+        return;
+      end
+      if (!entry.have_outcome) begin
+        pred.flags = FL_READ_FAIL;
+      end else if (entry.info[0] == 0) begin
+        pred.status = ST_ERASED;
+        pred.code = erased_code < 0 ? CODE_DEFAULT : erased_code;
+      end else if (entry.info[0] == 1) begin
+        if (entry.info[1] != 0) begin
+          pred.status = ST_CLEAN;
+          pred.code = CODE_DEFAULT;
+          pred.written = 1;
+        end else begin
+          pred.status = ST_CRC;
+        end
+      end else if (entry.info[0] == 2) begin
+        pred.decoder = DEC_BF;
+        pred.iters = entry.info[2];
+        if (entry.info[1] != 0) begin
+          pred.status = ST_CORRECTED;
+          pred.corr = entry.info[3];
+          pred.code = CODE_DEFAULT;
+          pred.written = 1;
+        end else begin
+          pred.status = ST_CRC;
+        end
+      end else begin
+        pred.decoder = DEC_BF;
+        pred.iters = entry.info[2];
+      end
+      if ((pred.status == ST_UNCORR || pred.status == ST_CRC) && (entry.fails > 0 || entry.misses > 0))
+        pred.flags |= FL_READ_FAIL;
+      if (auto_recovers && job.policy == POL_AUTO && pred.status != ST_CLEAN &&
+          pred.status != ST_CORRECTED && pred.status != ST_ERASED)
+        pred.loose = 1;
+    endfunction
+
+    // Record read by the host from completion entry 'entry'
+    function void on_record(int entry, bit [63:0] w0, bit [63:0] w1);
+      int fields[16];
+      tb_cw expected;
+      tb_job job;
+      tb_pred_t pred;
+      string where;
+      string diff;
+      int flags_expected;
+      records_done++;
+      cq_ok_writes[entry] = 0;
+      cq_head = (entry + 1) % cq_entries;
+      tkn_tb_cpl_fields(w0, w1, fields);
+      if (fields[2] < 8) cnt_status[fields[2]]++;
+      cnt_corr_bits += fields[5];
+      if (fields[2] == ST_CLEAN || fields[4] == DEC_BF) finished_bf++;
+      if (fields[2] < 8) iters_seen[fields[2]][fields[6]]++;
+      foreach (flags_seen[i]) if (fields[3][i]) flags_seen[i]++;
+      if (expect_q.size() == 0) begin
+        tb_error($sformatf("unexpected completion in entry %0d: tag %0d cw %0d status %0d", entry,
+                           fields[0], fields[1], fields[2]));
+        return;
+      end
+      expected = expect_q.pop_front();
+      job = expected.job;
+      where = $sformatf("entry %0d job %0d cw %0d", entry, job.id, expected.index);
+      if (fields[0] != (job.tag & 16'hFFFF) || fields[1] != expected.index) begin
+        tb_error($sformatf("%s: record is for tag %0d cw %0d, expected tag %0d cw %0d (job order)",
+                           where, fields[0], fields[1], job.tag & 16'hFFFF, expected.index));
+        return;
+      end
+      if (w0[19] || w0[31] || w0[47] || w0[55:53] != 0 || w0[63:61] != 0)
+        tb_error($sformatf("%s: reserved record bits set, word 0 0x%016h", where, w0));
+      if (!expected.decided)
+        tb_error($sformatf("%s: completed while its first-step reads were still open", where));
+      predict(expected, pred);
+      flags_expected = pred.flags;
+      if (expected.bus_err) flags_expected |= FL_BUS_ERR;
+      if ((fields[3] & FL_BUS_ERR) != 0 && !expected.bus_err && pred.written && job.reread_errs > 0) begin
+        job.reread_errs--;
+        expected.reread_err = 1;
+        flags_expected |= FL_BUS_ERR;
+      end
+      diff = "";
+      if (pred.loose) begin
+        if (fields[2] == ST_RECOVERED) pred.written = 1;
+        if (fields[2] != ST_RECOVERED && fields[2] != ST_UNCORR && fields[2] != ST_CRC)
+          diff = {diff, $sformatf(" STATUS %s", status_name(fields[2]))};
+      end else begin
+        if (fields[2] != pred.status)
+          diff = {diff, $sformatf(" STATUS %s (expected %s)", status_name(fields[2]), status_name(pred.status))};
+        if (fields[3] != flags_expected)
+          diff = {diff, $sformatf(" FLAGS 0x%02h (expected 0x%02h)", fields[3], flags_expected)};
+        if (fields[4] != pred.decoder)
+          diff = {diff, $sformatf(" DECODER %0d (expected %0d)", fields[4], pred.decoder)};
+        if (fields[5] != pred.corr)
+          diff = {diff, $sformatf(" CORR_BITS %0d (expected %0d)", fields[5], pred.corr)};
+        if (fields[6] != pred.iters)
+          diff = {diff, $sformatf(" ITERS %0d (expected %0d)", fields[6], pred.iters)};
+        if (fields[7] != pred.reads)
+          diff = {diff, $sformatf(" READS %0d (expected %0d)", fields[7], pred.reads)};
+        if (fields[8] != pred.code)
+          diff = {diff, $sformatf(" LEVEL_CODE 0x%02h (expected 0x%02h)", fields[8], pred.code)};
+        if (pred.code == CODE_DEFAULT || pred.code == CODE_NONE) begin
+          if (w1[63:8] != 0) diff = {diff, $sformatf(" LEVEL_OFFSETS 0x%014h (expected 0)", w1[63:8])};
+        end
+      end
+      if (diff != "") tb_error($sformatf("%s:%s", where, diff));
+      tb_debug($sformatf("%s: %s flags 0x%02h iters %0d corr %0d reads %0d", where,
+                         status_name(fields[2]), fields[3], fields[6], fields[5], fields[7]));
+      if (expected.bus_err) begin
+        // Skip the data, which is not valid after a write error
+      end else if (expected.reread_err) begin
+        if (expected.writes != 0)
+          tb_error($sformatf("%s: %0d buffer beats written after a descriptor re-read error", where,
+                             expected.writes));
+      end else if (pred.written && (fields[3] & FL_BUS_ERR) == 0) begin
+        check_data(expected, where, fields[2] == ST_RECOVERED);
+      end else if (!pred.written && expected.writes != 0) begin
+        tb_error($sformatf("%s: %0d buffer beats written for a %s completion", where, expected.writes,
+                           status_name(fields[2])));
+      end
+      expected.completed = 1;
+      expected.last_status = fields[2] & 7;
+      job.records_left--;
+      if (job.records_left == 0) retire(job);
+    endfunction
+
+    // Compare the written sector and metadata with the model's decision
+    function void check_data(tb_cw entry, string where, bit original);
+      tb_job job = entry.job;
+      bit [63:0] base = job.data_addr + 64'(entry.index) * DATA_BYTES;
+      bit [63:0] meta = job.meta_addr + 64'(entry.index) * META_BYTES;
+      int bad = 0;
+      int first = -1;
+      for (int b = 0; b < SECTOR_BYTES; b++) begin
+        byte unsigned seen;
+        byte unsigned want = original ? entry.sector[b] : entry.decoded[b];
+        seen = b < DATA_BYTES ? mem.read8(base + 64'(b)) : mem.read8(meta + 64'(b - DATA_BYTES));
+        if (seen != want) begin
+          bad++;
+          if (first < 0) first = b;
+        end
+      end
+      if (bad != 0)
+        tb_error($sformatf("%s: %0d written bytes differ from the model, first at sector byte %0d", where,
+                           bad, first));
+      if (entry.writes < (DATA_BYTES + META_BYTES) / 8)
+        tb_error($sformatf("%s: only %0d of 260 buffer beats written", where, entry.writes));
+    endfunction
+
+    function void retire(tb_job job);
+      string summary = "";
+      int counts[8];
+      foreach (counts[i]) counts[i] = 0;
+      for (int k = 0; k < 8; k++) if (job.cw[k] != null && job.cw[k].completed) counts[job.cw[k].last_status]++;
+      foreach (counts[i]) if (counts[i] != 0) summary = {summary, $sformatf(" %s %0d", status_name(i), counts[i])};
+      tb_info($sformatf("job %0d complete (%0d of %0d records):%s", job.id, records_done, records_expected,
+                        summary));
+      job.done = 1;
+      if (!job.invalid && !job.unsupported) begin
+        by_page.delete(page_key(job.die, job.row, job.ptype));
+        for (int k = 0; k < 8; k++) begin
+          if (job.mask[k]) begin
+            for (int w = 0; w < DATA_BYTES / 8; w++)
+              region.delete((job.data_addr >> 3) + 64'(k * 256 + w));
+            for (int w = 0; w < META_BYTES / 8; w++)
+              region.delete((job.meta_addr >> 3) + 64'(k * 4 + w));
+          end
+        end
+      end
+      if (job.reread_errs != 0)
+        tb_error($sformatf("job %0d: %0d descriptor re-read errors without a bus-error completion", job.id,
+                           job.reread_errs));
+      if (job.repeat_mask != 0)
+        tb_error($sformatf("job %0d: repeat read of mask 0x%02h never requested", job.id, job.repeat_mask));
+    endfunction
+
+    function void final_check();
+      if (expect_q.size() != 0)
+        tb_error($sformatf("%0d completions never arrived, first job %0d cw %0d", expect_q.size(),
+                           expect_q[0].job.id, expect_q[0].index));
+      if (open_reads.size() != 0) tb_error($sformatf("%0d reads still open at the end", open_reads.size()));
+    endfunction
+  endclass
+
+  // Testbench environment shared by the bus models and the tests
+  class tb_env;
+    tb_rand rng;
+    tb_mem mem;
+    tb_sb sb;
+    tb_axi_cfg axi;
+    tb_chan_cfg chan;
+    tb_page pages[bit [31:0]];
+    int unsigned seed;
+
+    // Bus model state published every cycle
+    int chan_busy;
+    int chan_beat;
+    int axi_busy;
+    int axi_write_pending;
+
+    function new(int unsigned run_seed);
+      seed = run_seed;
+      rng = new(run_seed);
+      mem = new;
+      sb = new(mem);
+      axi = new;
+      chan = new;
+    endfunction
+
+    // Raw read of one codeword as the channel returns it
+    function void read_words(int die, int row, int ptype, bit [55:0] offsets, int cw,
+                             output shortint unsigned words[CW_WORDS]);
+      bit [31:0] key = page_key(die, row, ptype);
+      tb_page page;
+      if (pages.exists(key)) begin
+        page = pages[key];
+        if (page.tlc) begin
+          byte levels[7];
+          for (int l = 0; l < 7; l++) levels[l] = offsets[8*l+:8];
+          void'(tkn_model_tlc_read(die, row, ptype, levels, cw, words));
+          return;
+        end
+        if (page.image[cw] != null) begin
+          words = page.image[cw].words;
+          return;
+        end
+      end
+      foreach (words[i]) words[i] = 16'hFFFF;
+    endfunction
+  endclass
+
+  tb_env env;
+
+`include "tkn_tb_host.svh"
+`include "tkn_tb_tests.svh"
+
+endpackage
