@@ -27,7 +27,10 @@ BUILD_PARAMS_soft0 := TKN_SOFT=0
 BUILD_PARAMS_rlt0 := TKN_RLT=0
 
 # Simulation
-VERILATOR_SIM_FLAGS ?= --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique
+# Unit testbenches run for seconds, so their C++ is compiled without optimization,
+# which saves about a third of each build
+VERILATOR_SIM_FLAGS ?= --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
+  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 SIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+seed+1
 
 # Cache the C++ compiles of the Verilator runtime, which every testbench repeats

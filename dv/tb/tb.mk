@@ -4,7 +4,9 @@ BUILD ?= build
 VERILATOR ?= verilator
 JOBS ?= 2
 TKN_F ?= rtl/tkn.f
-VERILATOR_SIM_FLAGS ?= --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique
+# The throughput and random tests run long, so the top-level build keeps the
+# simulator's default C++ optimization
+TB_SIM_FLAGS ?= --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique
 RUN_TESTS ?= MAKE="$(MAKE)" tools/run_tests.sh
 
 TB_BUILD = $(BUILD)/tb
@@ -61,7 +63,7 @@ $(TB_C_LIB): $(TB_C_SRCS) $(wildcard dv/model/*.h sw/*.h)
 $(TB_BUILD)/%/obj/sim: $(TB_DEPS) $(TB_C_LIB)
 	@mkdir -p $(TB_BUILD)/$*
 	@echo "tb: building the $* configuration"
-	@flock $(TB_BUILD)/$*.lock $(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-fatal --timescale 1ns/1ps --top-module tkn_tb \
+	@flock $(TB_BUILD)/$*.lock $(VERILATOR) $(TB_SIM_FLAGS) -Wno-fatal --timescale 1ns/1ps --top-module tkn_tb \
 	  -Mdir $(TB_BUILD)/$*/obj -o sim $(TB_PARAMS_$*) -f $(TKN_F) +incdir+dv/model +incdir+dv/tb \
 	  $(TB_CHECKERS) $(TB_SV) $(abspath $(TB_C_LIB)) -LDFLAGS -lz \
 	  > $(TB_BUILD)/$*/build.log 2>&1 || { cat $(TB_BUILD)/$*/build.log; exit 1; }
