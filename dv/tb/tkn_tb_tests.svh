@@ -567,7 +567,7 @@
       repeat (6) @(posedge vif.clk);
       @(negedge vif.clk);
       vif.rst_n = 1'b1;
-      vif.paddr = reg_addr("TKN_ID");
+      vif.paddr = reg_addr("TKN_STATUS");
       vif.pwrite = 1'b0;
       vif.pstrb = 4'h0;
       vif.psel = 1'b1;
@@ -586,10 +586,16 @@
         end
         tb_error($sformatf("first APB access after reset completed on edge %0d, not on edge 3", edges));
       end
-      if (vif.prdata !== id_value) tb_error($sformatf("ID read 0x%08h in the first access", vif.prdata));
+      if (vif.prdata[0] !== 1'b1)
+        tb_error($sformatf("STATUS read 0x%08h in the first access, IDLE expected", vif.prdata));
       vif.psel <= 1'b0;
       vif.penable <= 1'b0;
       @(posedge vif.clk);
+      // Ring configuration written in the next access must take
+      reg_write("TKN_JQ_SIZE", 32'd3);
+      reg_expect("TKN_JQ_SIZE", 32'd3, 0, 32'hF);
+      reg_write("TKN_JQ_SIZE", 32'd0);
+      reg_expect("TKN_ID", id_value);
     endtask
 
     task traffic(input int pages, input real rber);

@@ -474,7 +474,7 @@ module tkn_reg_apb (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idle_q <= 1'b0;
+      idle_q <= 1'b1;
       drain_idle_q <= 1'b0;
     end else begin
       idle_q <= idle_now;
