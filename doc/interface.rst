@@ -1266,8 +1266,9 @@ Errors
      - The completion carries the bus-error flag
    * - Error response on a completion record write
      - The completion ring halts (``STATUS.CQ_HALTED``, ``CQ_ERR``); no
-       further record is written. ``CTRL.CQ_RESUME`` writes the failed record
-       again and continues
+       record write is issued after the failing response, and writes issued
+       before it complete. ``CTRL.CQ_RESUME`` writes the failed record again
+       and continues
    * - Error response on a bin spill or read-back
      - The read-back is repeated once, then the bin counters are skipped and
        the completion carries the statistics-missing flag

@@ -285,9 +285,11 @@ module tkn_reg_cq (
   wire [SLOT_W:0] pending_find;
   wire aw_load;
   wire aw_done;
+  wire resp_fail;
 
+  // A failing response halts the ring in the same cycle, so no later record is issued
   assign pending_find = find_slot(slot_state, SLOT_PENDING);
-  assign aw_load = !aw_valid_q && !halted_q && pending_find[SLOT_W];
+  assign aw_load = !aw_valid_q && !halted_q && !resp_fail && pending_find[SLOT_W];
   assign aw_done = aw_valid_q && cq_aw_ready;
 
   always @(posedge clk or negedge rst_n) begin
@@ -315,7 +317,6 @@ module tkn_reg_cq (
   wire [SLOT_W-1:0] resp_slot;
   wire resp_take;
   wire resp_ok;
-  wire resp_fail;
 
   assign data_slot = queue_slot[queue_data_q[SLOT_W-1:0]*SLOT_W+:SLOT_W];
   assign cq_w_valid = (queue_data_q != queue_issue_q);
