@@ -74,6 +74,8 @@ module tkn_out (
   localparam integer DW = TKN_AXI_DATA_W;
   localparam integer LAST_CRC_COL = TKN_INFO_COLS - 1;
   localparam integer SECTOR_BEATS = 256;
+  localparam integer SECTOR_SHIFT = 11;
+  localparam integer META_SHIFT = 5;
   localparam integer META_BEATS = 4;
   localparam integer BEAT_CNT_W = 9;
   localparam integer COLQ_DEPTH = 4;
@@ -84,6 +86,11 @@ module tkn_out (
   localparam integer CRC_CNT_W = 5;
   localparam [CRC_CNT_W-1:0] CRC_FULL = 5'd16;
   localparam [CRC_CNT_W-1:0] CRC_TAIL = 5'd12;
+  localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
+  localparam [TKN_AXI_LEN_W-1:0] DESC_LEN = 4'd1;
+  localparam [9:0] BEATS_PER_4K = 10'd512;
+  localparam [9:0] BURST_BEATS = 10'd16;
+  localparam [TKN_AXI_LEN_W-1:0] BURST_LEN_MAX = 4'd15;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_CRC = 3'd1;
@@ -188,12 +195,16 @@ module tkn_out (
   reg crc_issue_done;
   reg crc_vld_s1;
   reg crc_vld_s2;
+  reg crc_vld_s3;
   reg crc_last_s1;
   reg crc_last_s2;
+  reg crc_last_s3;
   reg crc_done;
   reg [31:0] crc_state;
   reg [31:0] crc_stored;
-  wire [31:0] crc_next;
+  reg [31:0] crc_term_s3;
+  wire [31:0] crc_term;
+  wire [31:0] crc_carry;
   wire crc_match;
 
   // Write pass
@@ -348,7 +359,7 @@ module tkn_out (
   assign out_jt_id        = cur_job;
   assign out_reg_ar_valid = desc_ar_pending;
   assign out_reg_ar_addr  = jt_out_desc_addr;
-  assign out_reg_ar_len   = 4'd1;
+  assign out_reg_ar_len   = DESC_LEN;
   assign out_reg_r_ready  = 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -384,51 +395,74 @@ module tkn_out (
     end
   end
 
-  // CRC pass over bytes 0 to 2,075
+  // CRC pass over bytes 0 to 2,075. The CRC is linear, so the column's own term
+  // is registered first and the loop only folds the state, which keeps the loop
+  // a few XOR levels deep.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       crc_col        <= {TKN_COL_W{1'b0}};
       crc_issue_done <= 1'b0;
       crc_vld_s1     <= 1'b0;
       crc_vld_s2     <= 1'b0;
+      crc_vld_s3     <= 1'b0;
       crc_last_s1    <= 1'b0;
       crc_last_s2    <= 1'b0;
+      crc_last_s3    <= 1'b0;
       crc_done       <= 1'b0;
-      crc_state      <= 32'hFFFF_FFFF;
+      crc_state      <= CRC_INIT;
       crc_stored     <= 32'd0;
+      crc_term_s3    <= 32'd0;
     end else begin
       crc_vld_s1  <= (state == ST_CRC) && !crc_issue_done;
       crc_last_s1 <= (crc_col == LAST_CRC_COL[TKN_COL_W-1:0]);
       crc_vld_s2  <= crc_vld_s1;
       crc_last_s2 <= crc_last_s1;
+      crc_vld_s3  <= crc_vld_s2;
+      crc_last_s3 <= crc_last_s2;
       crc_done    <= 1'b0;
+      if (crc_vld_s2) begin
+        crc_term_s3 <= crc_term;
+        if (crc_last_s2) begin
+          crc_stored <= cbm_out_rd_data[TKN_Z-1:TKN_Z-32];
+        end
+      end
       if (take) begin
         crc_col        <= {TKN_COL_W{1'b0}};
         crc_issue_done <= 1'b0;
-        crc_state      <= 32'hFFFF_FFFF;
+        crc_state      <= CRC_INIT;
       end else if ((state == ST_CRC) && !crc_issue_done) begin
         crc_col <= crc_col + 1'b1;
         if (crc_col == LAST_CRC_COL[TKN_COL_W-1:0]) begin
           crc_issue_done <= 1'b1;
         end
       end
-      if (crc_vld_s2) begin
-        crc_state <= crc_next;
-        if (crc_last_s2) begin
-          crc_stored <= cbm_out_rd_data[TKN_Z-1:TKN_Z-32];
-          crc_done   <= 1'b1;
+      if (crc_vld_s3) begin
+        crc_state <= crc_carry ^ crc_term_s3;
+        if (crc_last_s3) begin
+          crc_done <= 1'b1;
         end
       end
     end
   end
 
+  // Column term from a zero state
   tkn_crc32 #(
       .BYTES(CRC_BYTES)
-  ) u_crc (
-      .crc_in (crc_state),
+  ) u_crc_term (
+      .crc_in (32'd0),
       .data   (cbm_out_rd_data),
       .nbytes (crc_last_s2 ? CRC_TAIL : CRC_FULL),
-      .crc_out(crc_next)
+      .crc_out(crc_term)
+  );
+
+  // State carried over the column's bytes
+  tkn_crc32 #(
+      .BYTES(CRC_BYTES)
+  ) u_crc_carry (
+      .crc_in (crc_state),
+      .data   ({(8 * CRC_BYTES) {1'b0}}),
+      .nbytes (crc_last_s3 ? CRC_TAIL : CRC_FULL),
+      .crc_out(crc_carry)
   );
 
   assign crc_match = (~crc_state == crc_stored);
@@ -488,11 +522,11 @@ module tkn_out (
   );
 
   // Bursts: sector first, then metadata, never crossing 4 KB
-  assign aw_to_4k = 10'd512 - {1'b0, aw_addr[11:3]};
+  assign aw_to_4k = BEATS_PER_4K - {1'b0, aw_addr[11:3]};
 
   always @(*) begin
-    if ((aw_left > 9'd16) && (aw_to_4k > 10'd16)) begin
-      aw_len = 4'd15;
+    if (({1'b0, aw_left} > BURST_BEATS) && (aw_to_4k > BURST_BEATS)) begin
+      aw_len = BURST_LEN_MAX;
     end else if ({1'b0, aw_left} <= aw_to_4k) begin
       aw_len = aw_left[TKN_AXI_LEN_W-1:0] - 1'b1;
     end else begin
@@ -515,7 +549,7 @@ module tkn_out (
       if ((state == ST_CHECK) && !desc_r_pending) begin
         aw_meta <= 1'b0;
         aw_done <= 1'b0;
-        aw_addr <= data_base + {{(AW - 14) {1'b0}}, cur_cw, 11'd0};
+        aw_addr <= data_base + ({{(AW - TKN_CW_W) {1'b0}}, cur_cw} << SECTOR_SHIFT);
         aw_left <= SECTOR_BEATS[BEAT_CNT_W-1:0];
       end else if (aw_fire) begin
         if (aw_left == {5'd0, aw_len} + 1'b1) begin
@@ -523,7 +557,7 @@ module tkn_out (
             aw_done <= 1'b1;
           end else begin
             aw_meta <= 1'b1;
-            aw_addr <= meta_base + {{(AW - 8) {1'b0}}, cur_cw, 5'd0};
+            aw_addr <= meta_base + ({{(AW - TKN_CW_W) {1'b0}}, cur_cw} << META_SHIFT);
             aw_left <= META_BEATS[BEAT_CNT_W-1:0];
           end
         end else begin

@@ -73,6 +73,7 @@ module tkn_rrs (
     rrs_read_fail
 );
 
+  // The builds differ here only once the recovery ladder and soft path exist
   // verilator lint_off UNUSEDPARAM
   parameter integer TKN_SOFT = 1;
   parameter integer TKN_RLT = 1;

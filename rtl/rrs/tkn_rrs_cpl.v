@@ -35,6 +35,9 @@ module tkn_rrs_cpl (
 
   localparam integer BATCH_W = TKN_JOB_W + TKN_MASK_W + 1;
   localparam integer STEP_BITS = TKN_JOBS * TKN_CWS;
+  localparam [TKN_READS_W-1:0] READS_NONE = 5'd0;
+  localparam [TKN_READS_W-1:0] READS_FIRST = 5'd1;
+  localparam [TKN_READS_W-1:0] READS_REPEAT = 5'd2;
 
   input wire clk;
   input wire rst_n;
@@ -162,7 +165,7 @@ module tkn_rrs_cpl (
       rrs_reg_cpl_corr    <= (out_rrs_res_kind == TKN_RES_WRITTEN) ? out_rrs_res_corr :
                              {TKN_CORR_W{1'b0}};
       rrs_reg_cpl_iters   <= out_rrs_res_iters;
-      rrs_reg_cpl_reads   <= res_repeat ? 5'd2 : 5'd1;
+      rrs_reg_cpl_reads   <= res_repeat ? READS_REPEAT : READS_FIRST;
       rrs_reg_cpl_code    <= res_success ? out_rrs_res_code : TKN_CODE_NONE;
     end else if (take_batch) begin
       rrs_reg_cpl_valid   <= 1'b1;
@@ -175,7 +178,8 @@ module tkn_rrs_cpl (
       rrs_reg_cpl_decoder <= TKN_DEC_NONE;
       rrs_reg_cpl_corr    <= {TKN_CORR_W{1'b0}};
       rrs_reg_cpl_iters   <= {TKN_ITER_W{1'b0}};
-      rrs_reg_cpl_reads   <= !batch_given_up ? 5'd0 : (bat_repeat ? 5'd2 : 5'd1);
+      rrs_reg_cpl_reads   <= !batch_given_up ? READS_NONE :
+                             (bat_repeat ? READS_REPEAT : READS_FIRST);
       rrs_reg_cpl_code    <= TKN_CODE_NONE;
     end else if (reg_rrs_cpl_ready) begin
       rrs_reg_cpl_valid <= 1'b0;
