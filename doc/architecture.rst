@@ -140,8 +140,9 @@ every queued slot.
 
 Both grants are decided from the slot states at the start of a cycle, and a
 slot freed in a cycle can be granted from the next one. The decoder takes
-the lowest-numbered free slot and ingest the highest, so the two can never be
-given the same slot. ``s_rd_tready`` drops at a codeword's first beat only
+the lowest-numbered free slot and ingest the highest. When exactly one slot
+is free and a codeword waits for the decoder, that slot is held for the
+decoder, so the two are never given the same slot. ``s_rd_tready`` drops at a codeword's first beat only
 when no slot is free or the only free slot is held for a waiting codeword's
 decision word. When a decision slot and an ingest slot join the output queue
 in the same cycle, the decision slot goes first. The recovery sequencer

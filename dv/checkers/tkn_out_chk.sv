@@ -3,6 +3,8 @@
 module tkn_out_chk (
     clk,
     rst_n,
+    colq_push,
+    colq_room,
     cbm_out_valid,
     out_cbm_ready,
     cbm_out_kind,
@@ -105,6 +107,13 @@ module tkn_out_chk (
   input logic out_rrs_res_bus_err;
   input logic [TKN_WEIGHT_W-1:0] out_rrs_res_weight;
   input logic [TKN_ONES_W-1:0] out_rrs_res_ones;
+  input logic colq_push;
+  input logic colq_room;
+
+  // The write pass reads ahead only as far as the column queue has room
+  a_colq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) colq_push |-> colq_room)
+  else $error("tkn_out_chk: column queue overflow");
 
   // Codewords taken and not yet reported, oldest first. Bus traffic belongs to the oldest.
   typedef struct packed {
@@ -415,6 +424,8 @@ bind tkn_out tkn_out_chk #(
 ) u_out_chk (
     .clk                (clk),
     .rst_n              (rst_n),
+    .colq_push          (colq_in_valid),
+    .colq_room          (colq_in_ready),
     .cbm_out_valid      (cbm_out_valid),
     .out_cbm_ready      (out_cbm_ready),
     .cbm_out_kind       (cbm_out_kind),
