@@ -5,8 +5,9 @@ The architecture was reviewed before any design work, by working concrete
 cases through it: operations that meet on the same state, full queues, and
 errors and resets in mid-operation. The budgets were recomputed. Every fault
 below was shown with a failing case, and the architecture was changed to fix
-it. Rows 1 to 18 come from the review of the first plan and rows 19 to 23
-from the review of the fixed plan. Each row names the test or run that
+it. Rows 1 to 18 come from the review of the first plan, rows 19 to 23
+from the review of the fixed plan, and row 24 from the model of the
+bit-flipping rule. Each row names the test or run that
 covers it. A test that does not exist yet is marked as not yet written.
 
 A serious fault breaks a requirement of the specification. A minor one
@@ -244,3 +245,17 @@ costs time or correction power within it.
        discards the staging bits up to that column and folds in the rest
        with the good read's index.
      - ``top_soft_stream_error`` (not yet written)
+   * - 24
+     - With one energy threshold for every column, a single error in a
+       weight-2 parity column makes its neighbour flip first, and the error
+       walks one column down the staircase per iteration. Only 87% of
+       codewords at RBER 1e-3 finish within 8 iterations, against the
+       99.5% that the throughput target needs.
+     - serious
+     - Parity bits flip only when all their checks are unsatisfied, or to
+       undo a flip. A sweep flag in the threshold table lets a staircase bit
+       follow its lower row's check when an iteration starts with very few
+       unsatisfied checks, which clears runs of parity errors in one pass.
+       Information bits keep the threshold rule.
+     - ``make bf-rate`` (99.80% of 2,000 codewords), ``unit_bfd`` against
+       the model, ``top_throughput``

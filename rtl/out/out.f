@@ -1,2 +1,3 @@
 rtl/out/tkn_out.v
+rtl/out/tkn_out_crc.v
 rtl/out/tkn_out_stats.v

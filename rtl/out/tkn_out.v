@@ -82,11 +82,6 @@ module tkn_out (
   localparam [3:0] COLQ_LIMIT = 4'd4;
   localparam [9:0] TOTAL_BEATS = 10'd260;
   localparam integer BURSTQ_DEPTH = 4;
-  localparam integer CRC_BYTES = 16;
-  localparam integer CRC_CNT_W = 5;
-  localparam [CRC_CNT_W-1:0] CRC_FULL = 5'd16;
-  localparam [CRC_CNT_W-1:0] CRC_TAIL = 5'd12;
-  localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam [TKN_AXI_LEN_W-1:0] DESC_LEN = 4'd1;
   localparam [9:0] BEATS_PER_4K = 10'd512;
   localparam [9:0] BURST_BEATS = 10'd16;
@@ -200,11 +195,8 @@ module tkn_out (
   reg crc_last_s2;
   reg crc_last_s3;
   reg crc_done;
-  reg [31:0] crc_state;
+  wire [31:0] crc_state;
   reg [31:0] crc_stored;
-  reg [31:0] crc_term_s3;
-  wire [31:0] crc_term;
-  wire [31:0] crc_carry;
   wire crc_match;
 
   // Write pass
@@ -395,9 +387,9 @@ module tkn_out (
     end
   end
 
-  // CRC pass over bytes 0 to 2,075. The CRC is linear, so the column's own term
-  // is registered first and the loop only folds the state, which keeps the loop
-  // a few XOR levels deep.
+  // CRC pass over bytes 0 to 2,075. The column's own term is registered first
+  // and the loop only folds the state, both as constant XOR matrices, so the
+  // loop stays a few XOR levels deep.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       crc_col        <= {TKN_COL_W{1'b0}};
@@ -409,9 +401,7 @@ module tkn_out (
       crc_last_s2    <= 1'b0;
       crc_last_s3    <= 1'b0;
       crc_done       <= 1'b0;
-      crc_state      <= CRC_INIT;
       crc_stored     <= 32'd0;
-      crc_term_s3    <= 32'd0;
     end else begin
       crc_vld_s1  <= (state == ST_CRC) && !crc_issue_done;
       crc_last_s1 <= (crc_col == LAST_CRC_COL[TKN_COL_W-1:0]);
@@ -419,50 +409,32 @@ module tkn_out (
       crc_last_s2 <= crc_last_s1;
       crc_vld_s3  <= crc_vld_s2;
       crc_last_s3 <= crc_last_s2;
-      crc_done    <= 1'b0;
-      if (crc_vld_s2) begin
-        crc_term_s3 <= crc_term;
-        if (crc_last_s2) begin
-          crc_stored <= cbm_out_rd_data[TKN_Z-1:TKN_Z-32];
-        end
+      crc_done    <= crc_vld_s3 && crc_last_s3;
+      if (crc_vld_s2 && crc_last_s2) begin
+        crc_stored <= cbm_out_rd_data[TKN_Z-1:TKN_Z-32];
       end
       if (take) begin
         crc_col        <= {TKN_COL_W{1'b0}};
         crc_issue_done <= 1'b0;
-        crc_state      <= CRC_INIT;
       end else if ((state == ST_CRC) && !crc_issue_done) begin
         crc_col <= crc_col + 1'b1;
         if (crc_col == LAST_CRC_COL[TKN_COL_W-1:0]) begin
           crc_issue_done <= 1'b1;
         end
       end
-      if (crc_vld_s3) begin
-        crc_state <= crc_carry ^ crc_term_s3;
-        if (crc_last_s3) begin
-          crc_done <= 1'b1;
-        end
-      end
     end
   end
 
-  // Column term from a zero state
-  tkn_crc32 #(
-      .BYTES(CRC_BYTES)
-  ) u_crc_term (
-      .crc_in (32'd0),
-      .data   (cbm_out_rd_data),
-      .nbytes (crc_last_s2 ? CRC_TAIL : CRC_FULL),
-      .crc_out(crc_term)
-  );
-
-  // State carried over the column's bytes
-  tkn_crc32 #(
-      .BYTES(CRC_BYTES)
-  ) u_crc_carry (
-      .crc_in (crc_state),
-      .data   ({(8 * CRC_BYTES) {1'b0}}),
-      .nbytes (crc_last_s3 ? CRC_TAIL : CRC_FULL),
-      .crc_out(crc_carry)
+  tkn_out_crc u_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .term_en  (crc_vld_s2),
+      .term_tail(crc_last_s2),
+      .data     (cbm_out_rd_data),
+      .fold_en  (crc_vld_s3),
+      .fold_tail(crc_last_s3),
+      .init     (take),
+      .crc_state(crc_state)
   );
 
   assign crc_match = (~crc_state == crc_stored);
