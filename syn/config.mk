@@ -1,0 +1,100 @@
+# Takin-ECC layout configuration
+
+# The top Makefile includes every syn/*.mk, so this file sets nothing unless
+# the OpenROAD flow reads it as its design config.
+ifeq ($(abspath $(lastword $(MAKEFILE_LIST))),$(abspath $(DESIGN_CONFIG)))
+
+TKN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+# Design
+TKN_BLOCK ?= tkn_top
+export DESIGN_NAME = $(TKN_BLOCK)
+export DESIGN_NICKNAME = $(TKN_BLOCK)
+export PLATFORM = ihp-sg13g2
+
+TKN_FILE_LIST ?= $(TKN_ROOT)/rtl/tkn.f
+
+# Expand a file list, nested lists included, to absolute paths
+# (the flow expands every variable once without arguments, hence the guard)
+tkn_read_list = $(if $(1),$(if $(wildcard $(1)),,$(error File list $(1) not found)) \
+  $(foreach entry,$(shell sed -e 's/^-f[[:space:]]*/@/' -e '/^+/d' -e '/^[[:space:]]*$$/d' $(1)), \
+  $(if $(filter @%,$(entry)),$(call tkn_read_list,$(TKN_ROOT)/$(patsubst @%,%,$(entry))),$(TKN_ROOT)/$(entry))))
+
+# Sources, with the RAM wrappers tiled onto the SRAM macros
+export VERILOG_FILES = $(strip $(call tkn_read_list,$(TKN_FILE_LIST)))
+export VERILOG_INCLUDE_DIRS = $(TKN_ROOT)/rtl/include
+export VERILOG_DEFINES = -DTKN_SYNTH
+ifneq ($(TKN_SOFT),)
+export VERILOG_TOP_PARAMS = TKN_SOFT $(TKN_SOFT)
+endif
+export SDC_FILE = $(TKN_ROOT)/syn/tkn_top.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# Constant tables of the code come out of Yosys as ROMs, which are mapped to
+# logic, so the memory limit is raised above them. The synthesis report holds
+# every writable array outside the RAM wrappers to 4,096 bits instead.
+export SYNTH_MEMORY_MAX_BITS = 32768
+
+# SRAM macros that the RAM wrappers can select
+TKN_SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+TKN_SRAM_MACROS = \
+  RM_IHPSG13_2P_64x22_c2 \
+  RM_IHPSG13_2P_64x32_c2 \
+  RM_IHPSG13_2P_256x8_c2_bm_bist \
+  RM_IHPSG13_2P_256x16_c2_bm_bist \
+  RM_IHPSG13_2P_256x32_c2_bm_bist \
+  RM_IHPSG13_2P_512x8_c2_bm_bist \
+  RM_IHPSG13_2P_512x16_c2_bm_bist \
+  RM_IHPSG13_2P_512x32_c2_bm_bist \
+  RM_IHPSG13_2P_1024x16_c2_bm_bist \
+  RM_IHPSG13_2P_1024x32_c2_bm_bist \
+  RM_IHPSG13_1P_64x64_c2_bm_bist \
+  RM_IHPSG13_1P_256x8_c3_bm_bist \
+  RM_IHPSG13_1P_256x16_c2_bm_bist \
+  RM_IHPSG13_1P_256x32_c2_bm_bist \
+  RM_IHPSG13_1P_256x48_c2_bm_bist \
+  RM_IHPSG13_1P_256x64_c2_bm_bist \
+  RM_IHPSG13_1P_512x8_c3_bm_bist \
+  RM_IHPSG13_1P_512x16_c2_bm_bist \
+  RM_IHPSG13_1P_512x32_c2_bm_bist \
+  RM_IHPSG13_1P_512x64_c2_bm_bist \
+  RM_IHPSG13_1P_1024x8_c2_bm_bist \
+  RM_IHPSG13_1P_1024x16_c2_bm_bist \
+  RM_IHPSG13_1P_1024x32_c2_bm_bist \
+  RM_IHPSG13_1P_1024x64_c2_bm_bist \
+  RM_IHPSG13_1P_2048x64_c2_bm_bist
+
+export ADDITIONAL_LEFS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_GDS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
+
+# Corners
+export CORNERS = slow fast
+
+# Floorplan and power grid
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO ?= 40 40
+export PDN_TCL = $(TKN_ROOT)/syn/pdn.tcl
+
+# The reset net is buffered only at placement, so the floorplan step times
+# data pins alone.
+export PRE_FLOORPLAN_TCL = $(TKN_ROOT)/syn/data_pins_only.tcl
+
+# Timing repair
+export HOLD_SLACK_MARGIN ?= 0.2
+export TNS_END_PERCENT = 100
+
+# Fill with filler cells only. The decap cells break the Metal1 width rule
+# M1.b in the kit's DRC deck.
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+export USE_FILL = 1
+
+endif

@@ -1,0 +1,95 @@
+# Synthesis and layout on IHP SG13G2
+
+SYN_BUILD ?= $(BUILD)/syn
+SYN_WORK = $(abspath $(SYN_BUILD))/orfs
+SYN_FILE_LIST ?= $(TKN_F)
+SYN_TOP ?= $(TOP)
+SYN_CORES ?= 4
+PNR_BLOCKS ?= tkn_bfd
+STA ?= sta
+
+SYN_PLATFORM = ihp-sg13g2
+SYN_STDCELL_LIBS = $(FLOW_HOME)/platforms/$(SYN_PLATFORM)/lib
+SYN_SRAM_LIBS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+
+# Run the stock flow on one block and variant
+# Usage: $(call syn_orfs,VARIANT,BLOCK,EXTRA_VARIABLES) TARGET
+syn_orfs = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) FLOW_VARIANT=$(1) \
+  TKN_BLOCK=$(2) TKN_FILE_LIST=$(abspath $(SYN_FILE_LIST)) NUM_CORES=$(SYN_CORES) $(3)
+
+syn_results = $(SYN_WORK)/results/$(SYN_PLATFORM)/$(1)/$(2)
+syn_reports = $(SYN_BUILD)/reports/$(1)/$(2)
+
+.PHONY: synth synth-soft0 pnr syn-tools
+
+syn-tools:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
+	  || { echo "synth: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
+	@test -n "$(PDK_ROOT)" && test -d "$(SYN_SRAM_LIBS)" \
+	  || { echo "synth: PDK_ROOT does not hold the IHP SG13G2 SRAM libraries"; exit 1; }
+	@command -v $(STA) > /dev/null || { echo "synth: $(STA) not found"; exit 1; }
+	@command -v $(YOSYS) > /dev/null || { echo "synth: $(YOSYS) not found"; exit 1; }
+
+# Synthesize one variant, then time it and list its area and RAM
+# Usage: $(call syn_variant,VARIANT,TOP_PARAMETERS)
+define syn_variant
+	@mkdir -p $(call syn_reports,$(SYN_TOP),$(1))
+	@echo "synth $(1): Yosys on $(SYN_TOP), log in $(call syn_reports,$(SYN_TOP),$(1))/flow.log"
+	@$(call syn_orfs,$(1),$(SYN_TOP),$(2)) synth > $(call syn_reports,$(SYN_TOP),$(1))/flow.log 2>&1 \
+	  || { tail -n 30 $(call syn_reports,$(SYN_TOP),$(1))/flow.log; echo "synth $(1): flow failed"; exit 1; }
+	@echo "synth $(1): declared RAM sizes"
+	@TKN_TOP=$(SYN_TOP) TKN_FILE_LIST=$(SYN_FILE_LIST) TKN_PARAMS="$(2)" \
+	  TKN_OUT=$(call syn_reports,$(SYN_TOP),$(1))/ram_decl.txt \
+	  $(YOSYS) -q -l $(call syn_reports,$(SYN_TOP),$(1))/ram_decl.log -c syn/ram_decl.tcl > /dev/null \
+	  || { tail -n 20 $(call syn_reports,$(SYN_TOP),$(1))/ram_decl.log; exit 1; }
+	@echo "synth $(1): OpenSTA at the slow and fast corners"
+	@TKN_TOP=$(SYN_TOP) TKN_NETLIST=$(call syn_results,$(SYN_TOP),$(1))/1_2_yosys.v \
+	  TKN_SDC=syn/tkn_top.sdc TKN_REPORTS=$(call syn_reports,$(SYN_TOP),$(1)) \
+	  TKN_STDCELL_LIB_DIR=$(SYN_STDCELL_LIBS) TKN_SRAM_LIB_DIR=$(SYN_SRAM_LIBS) \
+	  $(STA) -no_init -no_splash -exit syn/timing.tcl > $(call syn_reports,$(SYN_TOP),$(1))/sta.log 2>&1 \
+	  || { tail -n 20 $(call syn_reports,$(SYN_TOP),$(1))/sta.log; echo "synth $(1): OpenSTA failed"; exit 1; }
+endef
+
+# Summarize one variant and check it
+# Usage: $(call syn_summary,VARIANT,REPORT_OPTIONS)
+syn_summary = $(PYTHON) syn/synth_report.py --name $(1) --top $(SYN_TOP) \
+  --reports $(call syn_reports,$(SYN_TOP),$(1)) \
+  --stat $(SYN_WORK)/reports/$(SYN_PLATFORM)/$(SYN_TOP)/$(1)/synth_stat.txt $(2)
+
+.PHONY: syn-default syn-soft0
+
+syn-default: syn-tools
+	$(call syn_variant,default,)
+
+syn-soft0: syn-tools
+	$(call syn_variant,soft0,TKN_SOFT=0)
+
+synth: syn-default
+	@$(call syn_summary,default,)
+
+# The share needs the default build's area, not its timing
+synth-soft0: syn-default syn-soft0
+	@$(call syn_summary,soft0,--base $(call syn_reports,$(SYN_TOP),default))
+
+# Place and route each block alone, then check routing, DRC and both corners
+pnr: syn-tools
+	@failed=0; for block in $(PNR_BLOCKS); do \
+	  reports=$(abspath $(SYN_BUILD))/reports/$$block/pnr; mkdir -p $$reports; \
+	  echo "pnr $$block: OpenROAD flow, log in $$reports/flow.log"; \
+	  if $(call syn_orfs,pnr,$$block,) finish > $$reports/flow.log 2>&1; then \
+	    echo "pnr $$block: checks on the finished layout"; \
+	    $(call syn_orfs,pnr,$$block,RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl \
+	      RUN_LOG_NAME_STEM=tkn_check TKN_REPORTS=$$reports) run \
+	      > $$reports/check.log 2>&1 || { tail -n 20 $$reports/check.log; failed=1; continue; }; \
+	    PYTHONDONTWRITEBYTECODE=1 $(PYTHON) syn/pnr_report.py --block $$block --reports $$reports \
+	      --results $(SYN_WORK)/results/$(SYN_PLATFORM)/$$block/pnr \
+	      --logs $(SYN_WORK)/logs/$(SYN_PLATFORM)/$$block/pnr || failed=1; \
+	  else \
+	    tail -n 30 $$reports/flow.log; \
+	    PYTHONDONTWRITEBYTECODE=1 $(PYTHON) syn/pnr_report.py --block $$block --reports $$reports --flow-failed \
+	      --results $(SYN_WORK)/results/$(SYN_PLATFORM)/$$block/pnr \
+	      --logs $(SYN_WORK)/logs/$(SYN_PLATFORM)/$$block/pnr; \
+	    failed=1; \
+	  fi; \
+	done; exit $$failed

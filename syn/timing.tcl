@@ -1,0 +1,175 @@
+# Synthesis timing and area at both corners
+
+set top $::env(TKN_TOP)
+set netlist $::env(TKN_NETLIST)
+set reports $::env(TKN_REPORTS)
+set stdcell_dir $::env(TKN_STDCELL_LIB_DIR)
+set sram_dir $::env(TKN_SRAM_LIB_DIR)
+set path_count 10
+
+proc value_or_zero {values key} {
+  if {[dict exists $values $key]} {
+    return [dict get $values $key]
+  }
+  return 0
+}
+
+# Read the slow and fast libraries
+define_corners slow fast
+read_liberty -corner slow $stdcell_dir/sg13g2_stdcell_slow_1p08V_125C.lib
+read_liberty -corner fast $stdcell_dir/sg13g2_stdcell_fast_1p32V_m40C.lib
+foreach lib [lsort [glob $sram_dir/*_slow_1p08V_125C.lib]] {
+  read_liberty -corner slow $lib
+}
+foreach lib [lsort [glob $sram_dir/*_fast_1p32V_m55C.lib]] {
+  read_liberty -corner fast $lib
+}
+
+# Link the netlist and apply the constraints
+read_verilog $netlist
+link_design $top
+read_sdc $::env(TKN_SDC)
+
+# Collect the cells of the design
+set stdcell_area [dict create]
+set cell_count [dict create]
+set flop_count [dict create]
+set macro_count [dict create]
+set macro_area [dict create]
+set unit_module [dict create]
+set unit_endpoints [dict create]
+set syndrome_regs {}
+set reset_regs {}
+set macro_lines {}
+set ram_lines {}
+foreach cell [get_cells -hierarchical *] {
+  set name [get_full_name $cell]
+  set ref [get_property $cell ref_name]
+  set unit [lindex [split $name /] 0]
+  if {[get_property $cell is_hierarchical]} {
+    if {[string first / $name] < 0} {
+      dict set unit_module $unit [lindex [split $ref \$] 0]
+    }
+    if {[regexp {^tkn_ram_(1r1w|1p)\$} $ref]} {
+      lappend ram_lines "TKN_RAM $name $ref"
+    }
+    continue
+  }
+  if {[string first / $name] < 0} {
+    set unit "(top)"
+    dict set unit_module $unit $top
+  }
+  set area [get_property [get_lib_cells -of_objects $cell] area]
+  if {[string match RM_IHPSG13_* $ref]} {
+    dict incr macro_count $unit
+    dict lappend unit_endpoints $unit $cell
+    dict set macro_area $unit [expr {[value_or_zero $macro_area $unit] + $area}]
+    lappend macro_lines "TKN_MACRO $name $ref"
+    continue
+  }
+  dict set stdcell_area $unit [expr {[value_or_zero $stdcell_area $unit] + $area}]
+  dict incr cell_count $unit
+  if {[regexp {^sg13g2_(s?dfr|sdfbb|dl)} $ref]} {
+    dict incr flop_count $unit
+    dict lappend unit_endpoints $unit $cell
+    if {[regexp {(^|/)bfd_syn[^/]*$} $name]} {
+      lappend syndrome_regs $cell
+    }
+    if {[regexp {(^|/)u_rst_sync/} $name]} {
+      lappend reset_regs $cell
+    }
+  }
+}
+
+# Time data pins only. The reset net is not buffered before placement, so
+# recovery and removal checks on it mean nothing yet.
+set sta_recovery_removal_checks_enabled 0
+
+# Set the reset tree aside until layout. rst_n and the synchronized reset
+# drive thousands of unbuffered pins here, which gives them a slew of many
+# nanoseconds that buffering at placement removes.
+set reset_sources [get_ports -quiet rst_n]
+if {[llength $reset_regs] > 0} {
+  set reset_sources [concat $reset_sources $reset_regs]
+}
+puts "TKN_PROGRESS reset tree paths, [llength $reset_sources] sources"
+report_checks -path_delay max -scenes slow -from $reset_sources -digits 3 -fields {fanout} \
+  > $reports/reset_slow.rpt
+set_false_path -from $reset_sources
+
+# Report the worst paths
+puts "TKN_PROGRESS setup paths at the slow corner"
+report_checks -path_delay max -scenes slow -group_path_count $path_count \
+  -endpoint_path_count 1 -sort_by_slack -digits 3 -fields {fanout} > $reports/setup_slow.rpt
+puts "TKN_PROGRESS hold paths at the fast corner"
+report_checks -path_delay min -scenes fast -group_path_count $path_count \
+  -endpoint_path_count 1 -sort_by_slack -digits 3 -fields {fanout} > $reports/hold_fast.rpt
+
+# Find the worst setup path that ends in each unit
+puts "TKN_PROGRESS worst setup path per unit"
+dict set unit_endpoints "(ports)" [all_outputs]
+set unit_worst [dict create]
+foreach end_unit [lsort [dict keys $unit_endpoints]] {
+  foreach path_end [find_timing_paths -path_delay max -scenes slow \
+      -to [dict get $unit_endpoints $end_unit] -group_path_count 1 -sort_by_slack] {
+    dict set unit_worst $end_unit [format "TKN_UNIT_SLACK %s %.3f %s %s" $end_unit \
+      [get_property $path_end slack] [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
+  }
+}
+set unit_file [open $reports/unit_slack.txt w]
+foreach end_unit [lsort [dict keys $unit_worst]] {
+  puts $unit_file [dict get $unit_worst $end_unit]
+}
+close $unit_file
+
+# Write the area per unit and the macro instances
+set area_file [open $reports/area.txt w]
+foreach unit [lsort [dict keys $stdcell_area]] {
+  puts $area_file [format "TKN_AREA %s %s %.3f %d %d %d %.3f" $unit \
+    [dict get $unit_module $unit] [dict get $stdcell_area $unit] [dict get $cell_count $unit] \
+    [value_or_zero $flop_count $unit] [value_or_zero $macro_count $unit] \
+    [value_or_zero $macro_area $unit]]
+}
+foreach unit [lsort [dict keys $macro_count]] {
+  if {![dict exists $stdcell_area $unit]} {
+    puts $area_file [format "TKN_AREA %s %s 0.000 0 0 %d %.3f" $unit \
+      [dict get $unit_module $unit] [dict get $macro_count $unit] [dict get $macro_area $unit]]
+  }
+}
+foreach line $ram_lines {
+  puts $area_file $line
+}
+foreach line $macro_lines {
+  puts $area_file $line
+}
+close $area_file
+
+# Report the syndrome loop of the bit-flipping decoder
+puts "TKN_PROGRESS syndrome loop, [llength $syndrome_regs] registers"
+set loop_file $reports/bfd_loop.rpt
+if {[llength $syndrome_regs] > 0} {
+  report_checks -path_delay max -scenes slow -from $syndrome_regs -to $syndrome_regs \
+    -digits 3 -fields {fanout} > $loop_file
+  report_checks -path_delay min -scenes fast -from $syndrome_regs -to $syndrome_regs \
+    -digits 3 -fields {fanout} >> $loop_file
+
+  # Count the logic levels between the two registers
+  set depth_file [open $reports/bfd_loop_depth.txt w]
+  foreach path_end [find_timing_paths -path_delay max -scenes slow -from $syndrome_regs \
+      -to $syndrome_regs] {
+    set levels 0
+    foreach point [get_property $path_end points] {
+      set pin [get_property $point pin]
+      if {[get_property $pin direction] == "output"} {
+        incr levels
+      }
+    }
+    puts $depth_file "TKN_LOOP_DEPTH [expr {$levels - 1}]"
+  }
+  close $depth_file
+} else {
+  set empty [open $loop_file w]
+  close $empty
+}
+puts "TKN_PROGRESS done"
