@@ -4,6 +4,10 @@
 MUTANT_UNITS := common ing cbm bfd reg out
 MUTANT_CI := yes
 
+# Survivors proved equivalent, as ID:OUTPUT=VALID,... with the outputs and
+# registers compared only under a valid
+MUTANT_EQUIVALENT := M04:ing_cbm_done_job=ing_cbm_done_valid,fin_job_q=fin_q M11 M13
+
 MUTANT_BUILD = $(BUILD)/mutants
 MUTANT_JOBS ?= 2
 
@@ -16,7 +20,7 @@ MUTANT_TIMEOUT ?= 900
 # never touched
 mutants:
 	@$(PYTHON) tools/mutants.py run --units "$(MUTANT_UNITS)" --build $(MUTANT_BUILD) \
-	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --make "$(MAKE)" \
+	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --make "$(MAKE)" --equivalent "$(MUTANT_EQUIVALENT)" \
 	  VERILATOR="$(VERILATOR)" CC="$(CC)"
 
 # Check that every row's line is still where the table says

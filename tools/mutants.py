@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import hashlib
+import json
 import os
 import re
 import shutil
@@ -53,9 +54,9 @@ CONTROL_WORDS = {
     "state", "fsm", "count", "cnt", "ptr", "head", "tail", "beat", "iter",
     "index", "idx", "busy", "valid", "ready", "done", "owner", "fill",
     "pending", "credit", "phase", "grant", "req", "ack", "take", "free",
-    "start", "stop", "en", "enable",
-    "open", "hold", "cycle", "timer", "wait", "mode", "sel", "slot", "step",
-    "outq", "halt", "drain", "inflight", "left", "remain", "retry",
+    "start", "stop", "en", "enable", "open", "hold", "cycle", "timer", "wait",
+    "mode", "sel", "slot", "step", "outq", "halt", "drain", "inflight", "left",
+    "remain", "retry",
 }
 
 # Common unit: the sub-test of unit_common that exercises each file
@@ -1039,7 +1040,7 @@ def built_simulator(root):
 FAILURE_RE = re.compile(r"(%Error|%Fatal|FAIL|[Ff]ailed|[Mm]ismatch|[Ww]atchdog|[Tt]ime-?out|Assertion)")
 
 
-def run_row(row, build, timeout, make, variables):
+def run_row(row, build, timeout, make, variables, equivalent):
     root = os.path.join(build, row["id"])
     copy_tree(root)
     applied, note = apply_row(row, root)
@@ -1067,6 +1068,18 @@ def run_row(row, build, timeout, make, variables):
     with open(log_path, encoding="utf-8", errors="replace") as handle:
         text = handle.read()
     moved = f" ({note})" if note else ""
+    if status == 0 and row["id"] in equivalent:
+        try:
+            options = equivalent[row["id"]]
+            proved, proof_note = prove_row(row, [item for item in options if "=" in item],
+                                           [item for item in options if "=" not in item],
+                                           os.path.join(root, "prove"), timeout)
+        except ProofError as error:
+            proved, proof_note = False, str(error)
+        elapsed = time.time() - start
+        if proved:
+            return "equivalent", f"{row['test']} passed, {proof_note}{moved}", elapsed
+        return "survived", f"{row['test']} passed, {proof_note}{moved}", elapsed
     if status == 0:
         return "survived", f"{row['test']} passed{moved}", elapsed
     if not built_simulator(root):
@@ -1078,7 +1091,7 @@ def run_row(row, build, timeout, make, variables):
     return "killed", reason[:120] + moved, elapsed
 
 
-def run(units, build, jobs, timeout, make, variables):
+def run(units, build, jobs, timeout, make, variables, equivalent):
     rows = [row for row in read_table() if row["unit"] in units]
     skipped = [row for row in read_table() if row["unit"] not in units]
     for row in skipped:
@@ -1096,7 +1109,7 @@ def run(units, build, jobs, timeout, make, variables):
     def task(row):
         with lock:
             log(f"[mutants] {row['id']} RUN  {row['file']}:{row['line']} {row['operator']} -> {row['test']}")
-        outcome, reason, elapsed = run_row(row, build, timeout, make, variables)
+        outcome, reason, elapsed = run_row(row, build, timeout, make, variables, equivalent)
         with lock:
             log(f"[mutants] {row['id']} {outcome.upper()} ({elapsed:.0f} s) {reason}")
         results[row["id"]] = (outcome, reason)
@@ -1105,16 +1118,183 @@ def run(units, build, jobs, timeout, make, variables):
         list(pool.map(task, rows))
 
     killed = [row for row in rows if results[row["id"]][0] == "killed"]
+    proved = [row for row in rows if results[row["id"]][0] == "equivalent"]
     survived = [row for row in rows if results[row["id"]][0] == "survived"]
     not_run = [row for row in rows if results[row["id"]][0] == "not run"]
-    log(f"[mutants] {len(killed)} killed, {len(survived)} survived, {len(not_run)} not run "
-        f"of {len(rows)} rows in {time.time() - start:.0f} s")
+    log(f"[mutants] {len(killed)} killed, {len(proved)} proved equivalent, {len(survived)} survived, "
+        f"{len(not_run)} not run of {len(rows)} rows in {time.time() - start:.0f} s")
     for row in survived:
         log(f"[mutants] survivor {row['id']} {row['file']}:{row['line']}: {row['new']}")
     for row in not_run:
         log(f"[mutants] not run {row['id']}: {results[row['id']][1]}")
-    log(f"{len(killed)} passed, {len(survived) + len(not_run)} failed")
+    log(f"{len(killed) + len(proved)} passed, {len(survived) + len(not_run)} failed")
     return not survived and not not_run
+
+
+def module_ports(files, module, work):
+    """Ports of a module as Yosys reads it, and its registers without reset."""
+    script = (f"read_slang -I rtl/include {' '.join(files)} --top {module}; "
+              f"prep -flatten -top {module}; write_json {work}/ports.json")
+    result = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True,
+                            env=dict(os.environ, TMPDIR="/tmp"))
+    if result.returncode != 0:
+        raise ProofError(f"Yosys could not read {module}: {result.stderr.strip()[-200:]}")
+    with open(f"{work}/ports.json", encoding="utf-8") as handle:
+        design = json.load(handle)[ "modules"][module]
+    ports = [(name, port["direction"], len(port["bits"])) for name, port in design["ports"].items()]
+    plain_bits = set()
+    reset_bits = set()
+    for cell in design["cells"].values():
+        if re.fullmatch(r"\$(a|s|al)?dffe?|\$dffsre?|\$sdffce", cell["type"]):
+            bits = {bit for bit in cell["connections"]["Q"] if isinstance(bit, int)}
+            (plain_bits if cell["type"] in ("$dff", "$dffe") else reset_bits).update(bits)
+    plain = []
+    registers = {}
+    for name, net in design["netnames"].items():
+        if net["hide_name"] or not re.fullmatch(r"[A-Za-z_][\w.\[\]]*", name) or not net["bits"]:
+            continue
+        if all(bit in plain_bits for bit in net["bits"]):
+            plain.append(name)
+        if all(bit in plain_bits | reset_bits for bit in net["bits"]):
+            registers[name] = set(net["bits"])
+    return ports, sorted(plain), registers
+
+
+class ProofError(Exception):
+    pass
+
+
+def prove_row(row, qualified, differ, work, timeout):
+    """Check a survivor for equivalence in a miter, as mcy does.
+
+    Both versions start with equal registers, are reset in the first cycle
+    and then see the same inputs. Every output must match, except that an
+    output or register named in qualified is compared only while the gold
+    version's qualifying signal is high. Every register other than the
+    mutated one and those named in differ must match as well, which makes
+    the property nearly inductive. Returns whether the proof passed and a
+    note.
+    """
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    os.makedirs(work)
+    gate_file = os.path.join(work, "gate.v")
+    shutil.copy2(row["file"], gate_file)
+    applied, note = apply_row(dict(row, file="gate.v"), work)
+    if not applied:
+        raise ProofError(note)
+    with open(gate_file, encoding="utf-8") as handle:
+        text = handle.read()
+    module = re.search(r"^\s*module\s+(\w+)", text, re.MULTILINE).group(1)
+    with open(gate_file, "w", encoding="utf-8") as handle:
+        handle.write(re.sub(r"^(\s*module\s+)" + module + r"\b", r"\g<1>" + module + "_mutant", text, count=1,
+                            flags=re.MULTILINE))
+    files = unit_files("common") + (unit_files(row["unit"]) if row["unit"] != "common" else [])
+    ports, plain, registers = module_ports(files, module, work)
+    mutated = re.match(r"(?:\w+\s*:\s*)?(?:assign\s+)?([A-Za-z_]\w*)", row["old"]).group(1)
+    qualify = dict(item.split("=", 1) for item in qualified)
+    names = [port[0] for port in ports]
+    for name, valid in qualify.items():
+        if name not in names + list(registers) or valid not in names + list(registers):
+            raise ProofError(f"{module} has no port or register {name} or {valid}")
+
+    unknown = set(differ) - set(registers)
+    if unknown:
+        raise ProofError(f"{module} has no register {' '.join(sorted(unknown))}")
+
+    # Registers that may differ, under any of their names
+    differing_bits = set()
+    for name in [mutated] + differ + list(qualify):
+        differing_bits |= registers.get(name, set())
+    compared = sorted(name for name, bits in registers.items() if not bits & differing_bits)
+
+    # Miter of the two versions
+    inputs = [port for port in ports if port[1] == "input"]
+    outputs = [port for port in ports if port[1] == "output"]
+    resets = [name for name, _, _ in inputs if name.startswith("rst_n")]
+    if len(resets) != 1:
+        raise ProofError(f"{module} has no single reset input")
+    lines = ["module mutant_miter ("]
+    lines.append(",\n".join(f"    input wire [{width - 1}:0] {name}" for name, _, width in inputs))
+    lines.append(");")
+    for name, _, width in outputs:
+        lines.append(f"  wire [{width - 1}:0] gold_{name};")
+        lines.append(f"  wire [{width - 1}:0] gate_{name};")
+    for instance, suffix in (("gold", ""), ("gate", "_mutant")):
+        connections = [f"      .{name}({name})" for name, _, _ in inputs]
+        connections += [f"      .{name}({instance}_{name})" for name, _, _ in outputs]
+        lines.append(f"  {module}{suffix} u_{instance} (")
+        lines.append(",\n".join(connections))
+        lines.append("  );")
+    lines.append("  reg started = 1'b0;")
+    lines.append("  always @(posedge clk) started <= 1'b1;")
+    lines.append("  always @(*) begin")
+    lines.append("    if (!started) begin")
+    lines.append(f"      assume (!{resets[0]});")
+    for name in plain:
+        lines.append(f"      assume (u_gold.{name} == u_gate.{name});")
+    lines.append("    end")
+    lines.append("    if (started) begin")
+    for name in compared:
+        lines.append(f"      assert (u_gold.{name} == u_gate.{name});")
+    for name, valid in qualify.items():
+        if name in registers:
+            valid_gold = f"gold_{valid}" if valid in names else f"u_gold.{valid}"
+            lines.append(f"      assert (!{valid_gold} || u_gold.{name} == u_gate.{name});")
+    for name, _, _ in outputs:
+        if name in qualify:
+            lines.append(f"      assert (!gold_{qualify[name]} || gold_{name} == gate_{name});")
+        else:
+            lines.append(f"      assert (gold_{name} == gate_{name});")
+    lines.append("    end")
+    lines.append("  end")
+    lines.append("endmodule")
+    with open(os.path.join(work, "miter.sv"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+    # Prove with PDR and with k-induction. Undefined values become zero in
+    # both versions alike, because they stand for one chip.
+    sources = [os.path.abspath(path) for path in files] + [gate_file, os.path.join(work, "miter.sv")]
+    include = os.path.abspath("rtl/include")
+    with open(os.path.join(work, "miter.sby"), "w", encoding="utf-8") as handle:
+        handle.write("[options]\nmode prove\ndepth 4\n\n[engines]\nabc pdr\nsmtbmc bitwuzla\n\n[script]\n")
+        handle.write(f"read_slang -I {include} {' '.join(sources)} --top mutant_miter\n")
+        handle.write("prep -flatten -top mutant_miter\nmemory_map\nopt -full\ntechmap\nopt -fast\n")
+        handle.write("setundef -undriven -zero\nsetundef -zero\n")
+    try:
+        result = subprocess.run(["sby", "-f", "-d", os.path.join(work, "sby"), os.path.join(work, "miter.sby")],
+                                capture_output=True, text=True, timeout=timeout,
+                                env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
+        output = result.stdout + result.stderr
+        status = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) else ""
+        status = None
+    with open(os.path.join(work, "sby.log"), "w", encoding="utf-8") as handle:
+        handle.write(output)
+    if status == 0 and "DONE (PASS" in output:
+        return True, f"proved equivalent by {module} miter, qualified outputs: {qualified or 'none'}"
+    if status is None:
+        return False, f"proof undecided at the {timeout} s limit, see {work}"
+    if "DONE (FAIL" in output:
+        return False, f"not equivalent, counterexample in {work}/sby"
+    return False, f"proof did not run, see {work}/sby.log"
+
+
+def prove(row_id, qualified, differ, timeout):
+    rows = {row["id"]: row for row in read_table()}
+    if row_id not in rows:
+        fail(f"no row {row_id}")
+    work = os.path.abspath(os.path.join("build", "mutants", "prove", row_id))
+    log(f"[mutants] {row_id}: proving against its mutant, qualified outputs: {qualified or 'none'}")
+    start = time.time()
+    try:
+        proved, note = prove_row(rows[row_id], qualified, differ, work, timeout)
+    except ProofError as error:
+        proved, note = False, str(error)
+    log(f"[mutants] {row_id} {'EQUIVALENT' if proved else 'FAIL'} ({time.time() - start:.0f} s) {note}")
+    log(f"{int(proved)} passed, {int(not proved)} failed")
+    return proved
 
 
 def main():
@@ -1132,7 +1312,14 @@ def main():
     running.add_argument("--jobs", type=int, default=2)
     running.add_argument("--timeout", type=int, default=900)
     running.add_argument("--make", default="make")
+    running.add_argument("--equivalent", default="", metavar="ID[:OUTPUT=VALID,REGISTER,...] ...",
+                         help="rows to prove equivalent when they survive")
     running.add_argument("variables", nargs="*", help="NAME=VALUE passed to each test's make")
+    proving = commands.add_parser("prove")
+    proving.add_argument("id")
+    proving.add_argument("--qualify", action="append", default=[], metavar="OUTPUT=VALID")
+    proving.add_argument("--differ", action="append", default=[], metavar="REGISTER")
+    proving.add_argument("--timeout", type=int, default=1800)
     arguments = parser.parse_args()
 
     if arguments.command == "candidates":
@@ -1144,10 +1331,16 @@ def main():
     if arguments.command == "draw":
         draw(arguments.units)
         return 0
+    if arguments.command == "prove":
+        return 0 if prove(arguments.id, arguments.qualify, arguments.differ, arguments.timeout) else 1
     if arguments.command == "check":
         return 0 if check(arguments.units) else 1
+    equivalent = {}
+    for entry in arguments.equivalent.split():
+        row_id, _, qualified = entry.partition(":")
+        equivalent[row_id] = [item for item in qualified.split(",") if item]
     return 0 if run(arguments.units.split(), arguments.build, arguments.jobs, arguments.timeout,
-                    arguments.make, arguments.variables) else 1
+                    arguments.make, arguments.variables, equivalent) else 1
 
 
 if __name__ == "__main__":

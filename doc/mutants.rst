@@ -1,0 +1,288 @@
+Mutation testing
+================
+
+A mutant is a deliberate test bug: one RTL line changed by one fault, applied
+to a copy of the sources and run against the unit test that should catch it.
+The mutants live in one table, ``dv/mutants/mutants.tsv``. The design itself
+is never changed, and no build option switches a mutant on.
+
+The table holds 30 rows across the units, half in control logic and half in
+data paths. A unit's rows are drawn once, when its own unit tests first pass,
+and a later draw only adds rows. A row leaves the table only when it does
+not build or its line is gone from the RTL.
+
+Drawing rows
+------------
+
+``tools/mutants.py draw UNIT`` draws a unit's share. You can list the lines
+it chooses from with ``tools/mutants.py candidates UNIT``.
+
+The candidate lines are the statement lines of the unit's file list that can
+change on their own: a continuous assignment, a procedural assignment (also
+after a case label) or an ``if`` condition, each complete on one line.
+Comments, declarations, port lists, instances, includes, generate
+conditions, loop headers, the ``if (!rst_n)`` lines, the bodies of constant
+functions and assignments to ``*_unused`` nets are left out. A line under
+``ifdef TKN_SYNTH`` is a candidate only in ``rtl/common``, where the
+synthesis view of the RAM wrappers has its own test.
+
+A line is in control logic when it is a condition, or when it assigns a
+one-bit signal, a counter (the signal is added to or taken from itself) or a
+signal named as a state, count, pointer, owner, slot or handshake. Every
+other line is in the data path.
+
+GNU ``shuf -n`` picks the rows of each unit and class from the sorted
+candidate list. Its random source is a SHA-256 stream of the seed in
+``dv/mutants/seed``, the unit and the class, so a draw repeats exactly on
+the same sources. The fault of a row is then drawn by ``shuf`` among the
+operators that apply to its line, in this fixed order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Change
+   * - ``invert_condition``
+     - An ``if`` condition or a one-bit right-hand side is negated
+   * - ``swap_and_or``
+     - The first ``&&`` or ``||`` is swapped, or else the first binary ``&`` or ``|``
+   * - ``eq_ne``
+     - The first ``==`` becomes ``!=`` or the reverse
+   * - ``relational``
+     - The first ``<``, ``<=``, ``>`` or ``>=`` takes or loses its equality
+   * - ``increment``
+     - ``+ 1`` becomes ``- 1`` or the reverse
+   * - ``constant_flip``
+     - The first sized constant 0 becomes 1 or the reverse
+   * - ``reset_value_flip``
+     - A reset value is flipped (constant 0 and 1, or a sized named constant inverted)
+   * - ``drop_or_term``
+     - The last term of a top-level ``||`` or ``|`` chain is dropped
+   * - ``swap_mux_arms``
+     - The arms of a top-level ``?:`` are swapped
+   * - ``invert_value``
+     - A multi-bit right-hand side is inverted bit by bit
+
+Selects and replication counts are never changed, so a mutant keeps the
+widths of its line.
+
+Shares
+------
+
+The shares follow the expected size of each unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Control
+     - Data
+     - Rows
+   * - ``tkn_reg``
+     - 2
+     - 2
+     - M10 to M13
+   * - ``tkn_ing``
+     - 1
+     - 1
+     - M03, M04
+   * - ``tkn_cbm``
+     - 1
+     - 1
+     - M05, M06
+   * - ``tkn_bfd``
+     - 1
+     - 2
+     - M07 to M09
+   * - ``tkn_out``
+     - 1
+     - 1
+     - M14, M15
+   * - ``rtl/common``
+     - 1
+     - 1
+     - M01, M02
+   * - ``tkn_rrs``
+     - 2
+     - 1
+     - Not drawn, its unit test does not pass yet
+   * - ``tkn_sfb``
+     - 1
+     - 1
+     - Not drawn, no RTL yet
+   * - ``tkn_lsd``
+     - 2
+     - 1
+     - Not drawn, no RTL yet
+   * - ``tkn_cnu``
+     - 1
+     - 2
+     - Not drawn, no RTL yet
+   * - ``tkn_rlt``
+     - 1
+     - 1
+     - Not drawn, no RTL yet
+   * - ``tkn_enc``
+     - 1
+     - 1
+     - Not drawn, no RTL yet
+
+Table columns
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Content
+   * - ``id``
+     - Row name, M01 upwards
+   * - ``unit``
+     - Unit folder under ``rtl/``, or ``common``
+   * - ``file``, ``line``
+     - The mutated line as drawn
+   * - ``class``
+     - ``control`` or ``data``
+   * - ``operator``
+     - One of the operators above
+   * - ``old``, ``new``
+     - The line before and after, without its indentation
+   * - ``test``
+     - The make target that must catch the mutant
+
+The test is the unit test of the row's unit (``test-unit_<unit>``). For
+``rtl/common`` it is the part of ``test-unit_common`` that exercises the
+file, for example ``test-unit_common-fifo``.
+
+Running the mutants
+-------------------
+
+``make mutants`` runs every row whose unit is listed in ``MUTANT_UNITS`` in
+``tools/mutants.mk``. For each row it copies ``Makefile``, ``rtl/``, ``dv/``
+and ``sw/`` into ``build/mutants/<id>/``, applies the change to the copy and
+runs the row's test there. When the line has moved, the change is applied
+where its old text now stands, once only. The outcomes are:
+
+* killed: the test fails by an assertion, a mismatch against the model or
+  the testbench's cycle watchdog;
+* survived: the test passes;
+* equivalent: the test passes and the row is proved equivalent (see below);
+* not run: the copy does not build, the line is gone, the simulator crashed
+  or the row reached the wall-clock limit (``MUTANT_TIMEOUT``, 900 s).
+
+The target ends with ``N passed, N failed``, where a passed row is killed or
+proved equivalent. A survivor or a row that was not run fails it. Rows run
+``MUTANT_JOBS`` at a time (2 by default), and each test builds with one
+Verilator job. The log of a row is ``build/mutants/<id>/mutant.log``.
+
+Equivalence proofs
+------------------
+
+A surviving row that cannot be killed is checked in a miter, as mcy does.
+``tools/mutants.py prove ID`` instantiates the mutated module and the
+original side by side on the same inputs. Both start with equal registers
+and are reset in the first cycle. SymbiYosys then proves with ``abc pdr``
+that every output, and every register apart from the mutated one, stays
+equal in both, while k-induction with ``smtbmc`` looks for a counterexample.
+An output that its consumer reads only under a valid is compared only while
+that valid is high (``--qualify OUTPUT=VALID``). eqy cannot do this job,
+because it compares matched registers cycle by cycle, and a flipped reset
+value always differs in the first cycle.
+
+``MUTANT_EQUIVALENT`` in ``tools/mutants.mk`` names the rows that are proved
+equivalent. When such a row survives its test, ``make mutants`` runs its
+proof as well, and the row passes only if the proof passes.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Class
+     - Operator
+     - Result
+   * - M01
+     - ``rtl/common``
+     - control
+     - ``invert_condition``
+     - Killed by ``test-unit_common-rst_sync``
+   * - M02
+     - ``rtl/common``
+     - data
+     - ``invert_value``
+     - Killed by ``test-unit_common-ram_synth`` (macro model assertion)
+   * - M03
+     - ``tkn_ing``
+     - control
+     - ``invert_condition``
+     - Killed by ``test-unit_ing``
+   * - M04
+     - ``tkn_ing``
+     - data
+     - ``reset_value_flip``
+     - Survived, see below
+   * - M05
+     - ``tkn_cbm``
+     - control
+     - ``invert_condition``
+     - Killed by ``test-unit_cbm`` (``a_wait_owned``)
+   * - M06
+     - ``tkn_cbm``
+     - data
+     - ``invert_value``
+     - Killed by ``test-unit_cbm``
+   * - M07
+     - ``tkn_bfd``
+     - control
+     - ``reset_value_flip``
+     - Survived, see below
+   * - M08
+     - ``tkn_bfd``
+     - data
+     - ``invert_value``
+     - Killed by ``test-unit_bfd`` (model mismatch)
+   * - M09
+     - ``tkn_bfd``
+     - data
+     - ``invert_value``
+     - Killed by ``test-unit_bfd`` (model mismatch)
+   * - M10
+     - ``tkn_reg``
+     - control
+     - ``invert_condition``
+     - Killed by ``test-unit_reg``
+   * - M11
+     - ``tkn_reg``
+     - control
+     - ``reset_value_flip``
+     - Survived, proved equivalent
+   * - M12
+     - ``tkn_reg``
+     - data
+     - ``invert_value``
+     - Killed by ``test-unit_reg``
+   * - M13
+     - ``tkn_reg``
+     - data
+     - ``reset_value_flip``
+     - Survived, proved equivalent
+   * - M14
+     - ``tkn_out``
+     - control
+     - ``invert_condition``
+     - Killed by ``test-unit_out`` (``a_write_after_desc``)
+   * - M15
+     - ``tkn_out``
+     - data
+     - ``invert_value``
+     - Killed by ``test-unit_out``
+
+RESULTS_SUMMARY
+
+Survivors
+---------
+
+SURVIVORS
