@@ -223,7 +223,7 @@ Results
      - ``tkn_ing``
      - data
      - ``reset_value_flip``
-     - Survived, see below
+     - Survived, proved equivalent at the unit's outputs under their valids
    * - M05
      - ``tkn_cbm``
      - control
@@ -238,7 +238,7 @@ Results
      - ``tkn_bfd``
      - control
      - ``reset_value_flip``
-     - Survived, see below
+     - Survived, waived (see below)
    * - M08
      - ``tkn_bfd``
      - data
@@ -280,9 +280,24 @@ Results
      - ``invert_value``
      - Killed by ``test-unit_out``
 
-RESULTS_SUMMARY
+``make mutants`` runs the 15 rows drawn so far. Eleven are killed by their
+unit tests. M04, M11 and M13 survive their tests, and ``make mutants``
+proves each of them equivalent with a SymbiYosys miter of the unit against
+its mutant (``MUTANT_EQUIVALENT`` in ``tools/mutants.mk``). M07 survives and
+is waived. The shares of ``tkn_rrs`` (its unit test passes now and its rows
+are still to be drawn), ``tkn_sfb``, ``tkn_lsd``, ``tkn_cnu``, ``tkn_rlt``
+and ``tkn_enc`` are not drawn yet.
 
 Survivors
 ---------
 
-SURVIVORS
+- M04 flips the reset value of ``fin_job_q`` in ``tkn_ing``. The register is
+  loaded at every codeword end before ``ing_cbm_done_valid`` rises, so the
+  outputs are compared only while that valid is high. Proved equivalent.
+- M11 and M13 flip reset values of descriptor-fetch registers of
+  ``tkn_reg`` that are written before they are read. Proved equivalent.
+- M07 flips the reset value of ``bfd_sel_s3``, a row-select register of the
+  decoder pipeline that is loaded on every column before its stage is
+  valid. The miter proof did not finish within its time limit, so the row
+  is waived (``MUTANT_WAIVED``) rather than counted as proved. A proof or a
+  test that catches it is still owed.

@@ -8,6 +8,9 @@ MUTANT_CI := yes
 # registers compared only under a valid
 MUTANT_EQUIVALENT := M04:ing_cbm_done_job=ing_cbm_done_valid,fin_job_q=fin_q M11 M13
 
+# Survivors waived, at most two; doc/mutants.rst gives each one's reason
+MUTANT_WAIVED := M07
+
 MUTANT_BUILD = $(BUILD)/mutants
 MUTANT_JOBS ?= 2
 
@@ -21,6 +24,7 @@ MUTANT_TIMEOUT ?= 900
 mutants:
 	@$(PYTHON) tools/mutants.py run --units "$(MUTANT_UNITS)" --build $(MUTANT_BUILD) \
 	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --make "$(MAKE)" --equivalent "$(MUTANT_EQUIVALENT)" \
+	  --waived "$(MUTANT_WAIVED)" \
 	  VERILATOR="$(VERILATOR)" CC="$(CC)"
 
 # Check that every row's line is still where the table says

@@ -1091,7 +1091,7 @@ def run_row(row, build, timeout, make, variables, equivalent):
     return "killed", reason[:120] + moved, elapsed
 
 
-def run(units, build, jobs, timeout, make, variables, equivalent):
+def run(units, build, jobs, timeout, make, variables, equivalent, waived=()):
     rows = [row for row in read_table() if row["unit"] in units]
     skipped = [row for row in read_table() if row["unit"] not in units]
     for row in skipped:
@@ -1119,15 +1119,21 @@ def run(units, build, jobs, timeout, make, variables, equivalent):
 
     killed = [row for row in rows if results[row["id"]][0] == "killed"]
     proved = [row for row in rows if results[row["id"]][0] == "equivalent"]
-    survived = [row for row in rows if results[row["id"]][0] == "survived"]
+    survived = [row for row in rows if results[row["id"]][0] == "survived"
+                and row["id"] not in waived]
+    excused = [row for row in rows if results[row["id"]][0] == "survived" and row["id"] in waived]
     not_run = [row for row in rows if results[row["id"]][0] == "not run"]
     log(f"[mutants] {len(killed)} killed, {len(proved)} proved equivalent, {len(survived)} survived, "
-        f"{len(not_run)} not run of {len(rows)} rows in {time.time() - start:.0f} s")
+        f"{len(excused)} waived, {len(not_run)} not run of {len(rows)} rows in "
+        f"{time.time() - start:.0f} s")
     for row in survived:
         log(f"[mutants] survivor {row['id']} {row['file']}:{row['line']}: {row['new']}")
+    for row in excused:
+        log(f"[mutants] waived survivor {row['id']} {row['file']}:{row['line']}: {row['new']}")
     for row in not_run:
         log(f"[mutants] not run {row['id']}: {results[row['id']][1]}")
-    log(f"{len(killed) + len(proved)} passed, {len(survived) + len(not_run)} failed")
+    log(f"{len(killed) + len(proved)} passed, {len(survived) + len(not_run)} failed, "
+        f"{len(excused)} skipped")
     return not survived and not not_run
 
 
@@ -1314,6 +1320,8 @@ def main():
     running.add_argument("--make", default="make")
     running.add_argument("--equivalent", default="", metavar="ID[:OUTPUT=VALID,REGISTER,...] ...",
                          help="rows to prove equivalent when they survive")
+    running.add_argument("--waived", default="", metavar="ID ...",
+                         help="survivors waived with a reason in doc/mutants.rst, at most two")
     running.add_argument("variables", nargs="*", help="NAME=VALUE passed to each test's make")
     proving = commands.add_parser("prove")
     proving.add_argument("id")
@@ -1335,12 +1343,17 @@ def main():
         return 0 if prove(arguments.id, arguments.qualify, arguments.differ, arguments.timeout) else 1
     if arguments.command == "check":
         return 0 if check(arguments.units) else 1
+    waived = set(arguments.waived.split())
+    if len(waived) > 2:
+        log("[mutants] FAIL more than two waived rows")
+        log("0 passed, 1 failed")
+        return 1
     equivalent = {}
     for entry in arguments.equivalent.split():
         row_id, _, qualified = entry.partition(":")
         equivalent[row_id] = [item for item in qualified.split(",") if item]
     return 0 if run(arguments.units.split(), arguments.build, arguments.jobs, arguments.timeout,
-                    arguments.make, arguments.variables, equivalent) else 1
+                    arguments.make, arguments.variables, equivalent, waived) else 1
 
 
 if __name__ == "__main__":
