@@ -97,6 +97,7 @@ placement has no wire parasitics, so it is optimistic.
 | Bit-flipping success within 8 iterations, model, BSC RBER 1e-3, reset threshold table | 1,996 of 2,000 (99.80%), no wrong codeword | at least 99.5% | `make bf-rate` |
 | RTL against the model | final bits, iterations and corrected bits equal on every codeword of the unit and top-level tests | every codeword | `make test` |
 | Tests | 32 passed, 0 failed (7 unit, 2 model, 23 top-level) | | `make test` |
+| Continuous integration | 43 of 44 checks passed on the run before the waiver of M07 (lint 8, elab 3, test 32 passed; mutants failed on M07 alone) | all pass | `.ci/run` |
 | BF syndrome loop, slow corner | 7.798 ns slack, 24 cells deep (`bfd_syn_q` to `bfd_syn_q`); hold 0.219 ns at the fast corner | 0 ns or more | `make synth` |
 | Worst setup slack, slow corner | 1.857 ns (`paddr` to `pslverr`); every unit positive, the lowest `tkn_rrs` at 4.601 ns | 0 ns or more | `make synth` |
 | Standard-cell area | 1,949,553 um2 in 111,569 cells, plus 16 SRAM macros (1,540,266 um2) | | `make synth` |
@@ -104,6 +105,7 @@ placement has no wire parasitics, so it is optimistic.
 | Declared on-chip RAM | 74,240 bits | at most 344,064 bits | `make synth` |
 | Layout of `tkn_bfd` alone (43,830 cells) | setup slack 1.714 ns after placement, 0.523 ns after clock tree, -0.068 ns after global route; detailed route not finished | no negative slack | `make pnr` |
 | Murphi models | 8 passed, 0 failed in 134 s | | `make model` |
+| Mutants drawn so far (15 of 30) | 11 killed, 3 proved equivalent, 1 waived (M07) | every row killed or proved, at most two waived | `make mutants` |
 
 Standard-cell area by unit from `make synth` (square micrometres, before
 placement):
@@ -175,6 +177,14 @@ weakness that a review or a probe found.
   up to three 8-iteration codewords. A run of eight drops it for 8 cycles,
   which is beyond the lag bound of the architecture; this is reported by the
   test and not judged.
+- Only 15 of the 30 mutant rows are drawn. The share of `tkn_rrs` was not
+  drawn because its unit test was failing at draw time; it passes now and its
+  rows are still owed, as are those of the units not yet built. Mutant M07
+  survives its test and is waived because its equivalence proof did not
+  finish.
+- `make ci` took 1,060 s on this 8-core machine (lint 33 s, elab 17 s, test
+  366 s, mutants 639 s, of which one equivalence proof took 402 s), above the
+  aim of about ten minutes on 2 cores.
 - The synthesized netlist has not been simulated, and the Icarus reset test
   from unknown state has not been run.
 - Layout (`make pnr`) was run on `tkn_bfd` alone and had not finished
