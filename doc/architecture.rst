@@ -118,6 +118,229 @@ every valid/ready pair follows the AXI handshake rules.
      - ``out_rrs_res_*``
      - Exactly one per codeword that reached output
 
+Soft path, recovery and write path interfaces
+---------------------------------------------
+
+The units of the soft path, the recovery ladder, the tracking cache and the
+write path meet at the signals below. A name ending in ``_valid`` pairs with
+the ``_ready`` of the same group and follows the AXI handshake rules. A signal
+without a ready is a one-cycle pulse, and its data signals are valid in the
+same cycle. Widths come from ``rtl/include/tkn_defs.vh``.
+
+Soft working set
+~~~~~~~~~~~~~~~~
+
+The soft working set is the APP memory of ``tkn_lsd``, 145 words of 896 bits
+(128 lanes of ``TKN_APP_W`` = 7 bits, lane ``k`` in bits ``7k+6`` to ``7k``).
+``tkn_cbm`` keeps its owner in ``cbm_sws_owner`` and ``tkn_lsd`` steers the
+memory's ports by it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Owner
+     - Code
+     - Port user
+     - Entered on
+   * - ``FREE``
+     - 0
+     - none
+     - reset, ``sfb_cbm_rb_done``, or ``out_cbm_free`` without read-back
+   * - ``BUILD``
+     - 1
+     - ``tkn_sfb`` (soft reads, conversion)
+     - ``rrs_cbm_sws_valid && cbm_rrs_sws_ready``
+   * - ``DECODE``
+     - 2
+     - ``tkn_lsd``
+     - ``sfb_cbm_conv_done``; ``tkn_cbm`` pulses ``cbm_lsd_start``
+   * - ``OUTPUT``
+     - 3
+     - ``tkn_out`` through ``tkn_cbm``
+     - ``lsd_cbm_done``; the set joins the output queue ahead of hard slots
+   * - ``READBACK``
+     - 4
+     - ``tkn_sfb``
+     - ``out_cbm_free`` with ``out_cbm_free_rb``; ``tkn_cbm`` pulses
+       ``cbm_sfb_rb_start``
+
+While ``BUILD``, an APP word holds the bin in bits 2:0 of each lane (bit 2
+``h``, bits 1:0 the level) and the staging bit in bit 3. After conversion each
+lane holds the 7-bit two's-complement APP value, and the sign bit (bit 6) is
+the hard decision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Signals
+     - Rule
+   * - Grant
+     - ``rrs_cbm_sws_valid``, ``cbm_rrs_sws_ready``, ``rrs_cbm_sws_job``,
+       ``rrs_cbm_sws_cw``, ``rrs_cbm_sws_code``
+     - Ready only while ``FREE``; the job, codeword and centre offset code
+       travel with the set to the output queue
+   * - Builder port
+     - ``sfb_lsd_app_rd_en``, ``sfb_lsd_app_rd_col``, ``lsd_sfb_app_rd_data``
+       (896), ``sfb_lsd_app_wr_en``, ``sfb_lsd_app_wr_col``,
+       ``sfb_lsd_app_wr_data`` (896)
+     - Read data two cycles after ``rd_en``; honoured in ``BUILD`` and
+       ``READBACK`` only; a read and a write of one column in one cycle
+       return the old word
+   * - Decode
+     - ``cbm_lsd_start``, ``lsd_cbm_done``, ``lsd_cbm_done_ok``,
+       ``lsd_cbm_done_iters``
+     - One done per start
+   * - Output port
+     - ``cbm_lsd_rd_en``, ``cbm_lsd_rd_col``, ``lsd_cbm_rd_sign`` (128)
+     - Hard decisions of one column, two cycles after ``rd_en``, the same
+       latency as a hard slot; ``tkn_cbm`` returns them on ``cbm_out_rd_data``
+       while ``cbm_out_soft`` is set
+   * - Output entry
+     - ``cbm_out_soft``, ``out_cbm_free_rb``, ``out_rrs_res_soft``
+     - ``cbm_out_soft`` marks the soft working set in the output queue (kind
+       ``DECODE``, ``cbm_out_dec_ok`` from the decoder); ``out_cbm_free_rb``
+       with ``out_cbm_free`` asks for the read-back (decode succeeded and the
+       CRC matched)
+   * - Read-back
+     - ``cbm_sfb_rb_start``, ``sfb_cbm_rb_done``
+     - One done per start
+
+Soft reads and bins
+~~~~~~~~~~~~~~~~~~~
+
+Ingest never gives a soft read a hard slot. It forwards every soft codeword
+that passes the tag and index checks to ``tkn_sfb`` and drops no beat for it,
+so ``tkn_sfb`` must take a column block every 8 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Signals
+     - Rule
+   * - Tag lookup
+     - ``rrs_ing_tag_pair`` (2)
+     - Pair index of a soft read's tag: 0 for the centre read, ``k`` for
+       both reads of pair ``k``
+   * - Soft stream
+     - ``ing_sfb_start``, ``ing_sfb_pair``, ``ing_sfb_col_valid``,
+       ``ing_sfb_col``, ``ing_sfb_col_data`` (128, descrambled),
+       ``ing_sfb_end``, ``ing_sfb_end_good``
+     - ``start`` at the first beat; column blocks in order 0 to 144, each
+       after its 8th beat; ``end`` once per codeword, after its last column
+       block or at the beat where it was cut, with ``good`` set only for a
+       codeword delivered intact
+   * - Conversion
+     - ``rrs_sfb_conv_valid``, ``sfb_rrs_conv_ready``, ``rrs_sfb_conv_lut``
+     - Sent after the last soft read of the sequence has ended (response
+       received); ``tkn_sfb`` folds the staging bits, spills the bins, writes
+       the LLRs with the table latched at this handshake and then pulses
+       ``sfb_cbm_conv_done``
+   * - Read-back result
+     - ``sfb_rrs_rb_valid``, ``sfb_rrs_rb_corr``, ``sfb_rrs_rb_missing``
+     - One per read-back; ``corr`` is the corrected-bit count, 0 when
+       ``missing`` is set
+   * - AXI client
+     - ``sfb_reg_aw_*``, ``sfb_reg_w_*``, ``reg_sfb_b_*``, ``sfb_reg_ar_*``,
+       ``reg_sfb_r_*``
+     - The same signals and rules as the output unit's client
+   * - Settings and counters
+     - ``reg_scratch_addr``, ``reg_llr_act`` (8 x 32), ``reg_sfb_bin_clear``,
+       ``reg_sfb_bin_idx`` (4), ``sfb_reg_bin_data`` (32)
+     - Index ``b`` reads ``BIN_BITS[b]``, ``8 + b`` reads ``BIN_FLIPS[b]``,
+       combinationally
+
+Recovery, tracking and tables
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Signals
+     - Rule
+   * - Tables to the sequencer
+     - ``reg_retry_act`` (16 x 56), ``reg_retry_commit``, ``reg_rr_split``,
+       ``reg_page_levels``, ``reg_soft_delta``
+     - Register values as the register map gives them; ``reg_retry_commit``
+       pulses in the cycle the active retry table changes
+   * - Learned sets
+     - ``rrs_reg_learned`` (8 x 56)
+     - Die ``d`` in bits ``56d+55`` to ``56d``, read by ``LEARNED_*``
+   * - Tracking lookup
+     - ``rrs_rlt_lu_valid``, ``rlt_rrs_lu_ready``, ``rrs_rlt_lu_die``,
+       ``rrs_rlt_lu_row``, ``rlt_rrs_lu_resp``, ``rlt_rrs_lu_hit``,
+       ``rlt_rrs_lu_code``
+     - One ``resp`` per accepted lookup, in order, at most 4 cycles later
+   * - Tracking update
+     - ``rrs_rlt_up_valid``, ``rlt_rrs_up_ready``, ``rrs_rlt_up_die``,
+       ``rrs_rlt_up_row``, ``rrs_rlt_up_code``
+     - Accepted updates are applied or dropped as the specification's
+       ordering rules say
+   * - Tracking control
+     - ``reg_rlt_shift``, ``reg_rlt_flush``, ``reg_rlt_flush_die``,
+       ``reg_rlt_age_period``, ``reg_rlt_age_now``, ``rlt_reg_busy``
+     - ``reg_retry_commit`` starts the commit sweep; ``busy`` is high while
+       any sweep runs or waits
+
+Write path
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Signals
+     - Rule
+   * - Page start
+     - ``rrs_enc_valid``, ``enc_rrs_ready``, ``rrs_enc_job``, ``rrs_enc_tag``,
+       ``rrs_enc_row``
+     - Sent after the program request was accepted on the request port, in
+       admission order of write jobs
+   * - Page end
+     - ``enc_rrs_done_valid``, ``enc_rrs_done_job``, ``enc_rrs_done_bad`` (8)
+     - After the last beat of codeword 7 on the channel write stream;
+       ``bad`` marks misframed sectors
+   * - Host error
+     - ``enc_reg_host_err``
+     - One pulse per misframed sector
+
+Soft sequence inside the sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tkn_rrs`` runs one soft sequence at a time in ``tkn_rrs_soft``. A recovery
+context that reaches the soft step, or a job with a soft policy, queues one
+request per failing codeword, and the queue is served in request order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Signals
+     - Rule
+   * - Start
+     - ``lad_soft_valid``, ``soft_lad_ready``, ``lad_soft_ctx``,
+       ``lad_soft_job``, ``lad_soft_cw``, ``lad_soft_die``, ``lad_soft_row``,
+       ``lad_soft_ptype``, ``lad_soft_code``, ``lad_soft_offsets``,
+       ``lad_soft_pairs``, ``lad_soft_lut``, ``lad_soft_reads``
+     - ``offsets`` is the centre set copied by the context, ``reads`` the
+       codeword's reads so far
+   * - Requests
+     - ``soft_req_valid``, ``soft_req_ready``, ``soft_req_offsets``,
+       ``soft_req_pair``, and the response ``soft_rsp_valid``,
+       ``soft_rsp_fail``, ``soft_rsp_dlv``
+     - One soft read outstanding at a time; the response carries whether the
+       codeword was delivered intact
+   * - End
+     - ``soft_lad_done_valid``, ``soft_lad_done_ctx``, ``soft_lad_done_cw``,
+       ``soft_lad_done_kind``, ``soft_lad_done_iters``,
+       ``soft_lad_done_corr``, ``soft_lad_done_missing``,
+       ``soft_lad_done_reads``, ``soft_lad_done_fail``
+     - ``kind`` is written (recovered), decode failed, CRC mismatch or no
+       decode (centre read failed or no cap left); ``fail`` notes a FAIL or an
+       undelivered soft read
+
 Buffers and ownership
 ---------------------
 

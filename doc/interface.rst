@@ -887,7 +887,16 @@ A soft sequence reads one codeword at the centre set ``C`` and then at
 ``C - D1``, ``C + D1``, ``C - D2``, ``C + D2``, ``C - D3``, ``C + D3`` on
 every level the page type uses, for as many pairs as the policy gives
 (``soft1`` to ``soft3``; policy ``auto`` uses 3). ``D1`` to ``D3`` come from
-``SOFT_DELTA``. Soft reads have sense 1.
+``SOFT_DELTA``. Soft reads have sense 1 and a mask with the one codeword.
+An offset of a used level is the centre offset plus or minus the delta,
+saturated to -128 and +127; levels the page type does not use are sent as 0.
+The block has at most one soft read outstanding.
+
+A soft read that is not delivered intact counts as a FAIL at its position
+and is not repeated. After the reads, the decoder runs on the LLRs of the
+merged bins, and on success the codeword completes as ``RECOVERED`` with
+``DECODER`` 2, the decoder's iteration count, the corrected-bit count from
+the read-back of the bins, and the centre set as the winning read-level set.
 
 Bins
 ~~~~
@@ -938,6 +947,20 @@ iteration. The corrected-bit count is the number of bits whose decision
 differs from ``h``. On success the bins are read back to count, per bin, the
 bits and the bits whose decision differs from ``h``.
 
+Bin spill
+~~~~~~~~~
+
+During conversion the bins are written to the scratch area at ``SCRATCH``,
+870 beats of 8 bytes. Column block ``j`` takes beats ``6*j`` to ``6*j + 5``.
+The bin of bit ``128*j + k`` is in bits ``3*k + 2`` to ``3*k`` of the
+384-bit value of the column, whose bits ``64*b + 63`` to ``64*b`` form beat
+``6*j + b``. The read-back reads the same beats after every spill write has
+been answered. An error response on a spill write makes the bins in memory
+unusable, so the read-back is skipped. An error response on a read-back
+repeats the whole read-back once. In both cases, if no clean read-back
+remains, the bin counters are not changed, and the completion carries the
+statistics-missing flag with ``CORR_BITS`` 0.
+
 Tracking cache
 --------------
 
@@ -974,8 +997,9 @@ A host sector with ``s_host_tlast`` on a beat other than 259 is misframed.
 The block ends the sector at its ``s_host_tlast`` (a long sector's extra
 beats are discarded, a short sector is padded with zero bytes), inverts the
 CRC it inserts, sets the ``HOST_ERR`` interrupt and completes that codeword
-as ``UNCORRECTABLE`` with the invalid flag. Misframed data is never
-programmed with a valid CRC.
+as ``UNCORRECTABLE`` with the invalid flag, and with the read-failure flag
+too when the program fails. Misframed data is never programmed with a valid
+CRC.
 
 Register map
 ------------

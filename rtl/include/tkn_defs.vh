@@ -210,4 +210,59 @@ localparam integer TKN_AXI_ID_W       = 4;
 localparam integer TKN_AXI_DATA_W     = 64;
 localparam integer TKN_AXI_LEN_W      = 4;
 
+// Soft working set and bins
+localparam integer TKN_APP_W        = 7;
+localparam integer TKN_APP_ROW_W    = TKN_Z * TKN_APP_W;
+localparam integer TKN_BIN_W        = 3;
+localparam integer TKN_BINS         = 8;
+localparam integer TKN_BIN_STAGE    = 3;
+localparam integer TKN_PAIR_W       = 2;
+localparam integer TKN_LLR_W        = 4;
+localparam integer TKN_LLR_TABLES   = 8;
+localparam integer TKN_LLR_TABLE_W  = TKN_BINS * TKN_LLR_W;
+localparam integer TKN_LLR_ALL_W    = TKN_LLR_TABLES * TKN_LLR_TABLE_W;
+localparam integer TKN_BIN_IDX_W    = 4;
+localparam integer TKN_SPILL_BEATS  = 870;
+localparam integer TKN_SPILL_COL_BEATS = 6;
+localparam integer TKN_LSD_ITER_CYCLES_MAX = 700;
+
+// Soft working set owners
+localparam integer TKN_SWS_W        = 3;
+localparam [2:0] TKN_SWS_FREE       = 3'd0;
+localparam [2:0] TKN_SWS_BUILD      = 3'd1;
+localparam [2:0] TKN_SWS_DECODE     = 3'd2;
+localparam [2:0] TKN_SWS_OUTPUT     = 3'd3;
+localparam [2:0] TKN_SWS_READBACK   = 3'd4;
+
+// Soft sequence outcomes
+localparam integer TKN_SOFT_RES_W   = 2;
+localparam [1:0] TKN_SOFT_WRITTEN   = 2'd0;
+localparam [1:0] TKN_SOFT_DEC_FAIL  = 2'd1;
+localparam [1:0] TKN_SOFT_CRC_FAIL  = 2'd2;
+localparam [1:0] TKN_SOFT_NO_DECODE = 2'd3;
+
+// Read caps per codeword
+localparam integer TKN_HARD_REREADS_MAX = 16;
+localparam integer TKN_SOFT_READS_MAX = 7;
+localparam integer TKN_READS_MAX    = 24;
+
+// Retry table and learned sets
+localparam integer TKN_RETRY_ENTRIES = 16;
+localparam integer TKN_RETRY_ALL_W  = TKN_RETRY_ENTRIES * TKN_OFFSETS_W;
+localparam integer TKN_LEARNED_ALL_W = TKN_DIES * TKN_OFFSETS_W;
+
+// Tracking cache
+localparam integer TKN_RLT_ENTRIES  = 1024;
+localparam integer TKN_RLT_ADDR_W   = 10;
+localparam integer TKN_RLT_GROUP_W  = 7;
+localparam integer TKN_RLT_ENTRY_W  = 8;
+localparam integer TKN_RLT_CODE_W   = 6;
+localparam integer TKN_RLT_SHIFT_W  = 5;
+
+// Register fields of the recovery settings
+localparam integer TKN_RRS_RETRY_MAX_LSB = 0;
+localparam integer TKN_RRS_PROBES_LSB = 8;
+localparam integer TKN_RRS_STEP_LSB  = 16;
+localparam integer TKN_RRS_TRACK_EN  = 24;
+
 // verilator lint_on UNUSEDPARAM
