@@ -940,8 +940,12 @@ The hard decision of a bit is 1 when ``L < 0``. Each layer has a flag. After
 a layer's step 1, the flag is set if all of the layer's checks are satisfied
 by the hard decisions of the ``L`` values the layer read; after step 5, the
 flags of every layer that contains a bit whose hard decision changed are
-cleared. Decoding succeeds as soon as all 15 flags are set, and the
-iteration count is the iteration in progress. After iteration 20 a check of
+cleared. The flags start clear for every codeword. Decoding succeeds when
+all 15 flags are set after the step 5 of a layer, and the iteration count
+is the iteration in progress (1 to 20). The decisions are then those of the
+``L`` values after that layer. The layers run strictly in this order as
+seen at the ports: a decoder that overlaps two layers gives the same
+values, flags, decisions and iteration count. After iteration 20 a check of
 all layers on the final decisions decides success; it does not count as an
 iteration. The corrected-bit count is the number of bits whose decision
 differs from ``h``. On success the bins are read back to count, per bin, the
