@@ -145,7 +145,8 @@ memory's ports by it.
    * - ``FREE``
      - 0
      - none
-     - reset, ``sfb_cbm_rb_done``, or ``out_cbm_free`` without read-back
+     - reset, ``sfb_cbm_rb_done``, ``out_cbm_free`` without read-back, or
+       ``rrs_cbm_sws_release`` in ``BUILD`` (centre read failed, no decode)
    * - ``BUILD``
      - 1
      - ``tkn_sfb`` (soft reads, conversion)
