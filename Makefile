@@ -18,7 +18,14 @@ TOP ?= tkn_top
 # Yosys's abc hangs with a long TMPDIR
 export TMPDIR := /tmp
 
-RUN_TESTS := MAKE="$(MAKE)" tools/run_tests.sh
+# Targets of one list run RUN_JOBS at a time; the lists of make ci itself
+# run one after another
+RUN_JOBS ?= 1
+RUN_TESTS = MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) KNOWN_FAILING="$(KNOWN_FAILING)" tools/run_tests.sh
+
+# Tests that fail for a reason given in the README's known issues. They run
+# in every make test and are reported as KNOWN instead of failing the run.
+KNOWN_FAILING :=
 
 # Shipped builds and their top-level parameters
 BUILDS := default soft0 rlt0
@@ -72,7 +79,7 @@ include $(wildcard tools/*.mk)
 CI_TARGETS := lint elab test $(if $(MUTANT_CI),mutants)
 
 ci:
-	@$(RUN_TESTS) ci $(CI_TARGETS)
+	@MAKE="$(MAKE)" RUN_JOBS=1 tools/run_tests.sh ci $(CI_TARGETS)
 
 # Lint. Verilator's -Wall covers unused signals and honours the *_unused names
 # given to nets left unused on purpose, which slang has no way to recognize, so
@@ -118,7 +125,12 @@ elab-%:
 # Tests: unit, model, then top level. A unit listed by name runs as test-<name>.
 UNIT_TEST_TARGETS = $(foreach unit,$(UNIT_TESTS),$(if $(filter test-%,$(unit)),$(unit),test-$(unit)))
 
+# Build the shared simulators first, so that tests running side by side never
+# build one twice
+TEST_PREBUILD = $(MODEL_SELFTEST) $(foreach config,$(TB_CONFIGS),$(TB_BUILD)/$(config)/obj/sim)
+
 test:
+	@$(MAKE) --no-print-directory -j $(RUN_JOBS) $(TEST_PREBUILD)
 	@$(RUN_TESTS) test $(UNIT_TEST_TARGETS) $(MODEL_TESTS) $(TOP_TESTS)
 
 # Murphi models, outside CI

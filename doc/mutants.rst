@@ -17,19 +17,18 @@ Drawing rows
 ``tools/mutants.py draw UNIT`` draws a unit's share. You can list the lines
 it chooses from with ``tools/mutants.py candidates UNIT``.
 
-The candidate lines are the statement lines of the unit's file list that can
-change on their own: a continuous assignment, a procedural assignment (also
-after a case label) or an ``if`` condition, each complete on one line.
-Comments, declarations, port lists, instances, includes, generate
-conditions, loop headers, the ``if (!rst_n)`` lines, the bodies of constant
-functions and assignments to ``*_unused`` nets are left out. A line under
-``ifdef TKN_SYNTH`` is a candidate only in ``rtl/common``, where the
-synthesis view of the RAM wrappers has its own test.
+The candidate lines are the single-line statements of the unit's file list:
+a continuous or procedural assignment (also after a case label) and an
+``if`` condition. Comments, declarations, constant function bodies, the
+``if (!rst_n)`` lines, generate conditions, loop headers and assignments to
+``*_unused`` nets are left out. A line under ``ifdef TKN_SYNTH`` is a
+candidate only in ``rtl/common``, where the synthesis view of the RAM
+wrappers has its own test.
 
 A line is in control logic when it is a condition, or when it assigns a
 one-bit signal, a counter (the signal is added to or taken from itself) or a
-signal named as a state, count, pointer, owner, slot or handshake. Every
-other line is in the data path.
+signal whose name marks control state (a state, count, pointer, owner,
+slot, valid, ready or similar). Every other line is in the data path.
 
 GNU ``shuf -n`` picks the rows of each unit and class from the sorted
 candidate list. Its random source is a SHA-256 stream of the seed in
@@ -45,23 +44,23 @@ operators that apply to its line, in this fixed order:
    * - ``invert_condition``
      - An ``if`` condition or a one-bit right-hand side is negated
    * - ``swap_and_or``
-     - The first ``&&`` or ``||`` is swapped, or else the first binary ``&`` or ``|``
+     - The first ``&&`` becomes ``||`` or the reverse
    * - ``eq_ne``
      - The first ``==`` becomes ``!=`` or the reverse
    * - ``relational``
      - The first ``<``, ``<=``, ``>`` or ``>=`` takes or loses its equality
    * - ``increment``
-     - ``+ 1`` becomes ``- 1`` or the reverse
-   * - ``constant_flip``
-     - The first sized constant 0 becomes 1 or the reverse
+     - The first ``+ 1`` becomes ``- 1`` or the reverse
    * - ``reset_value_flip``
-     - A reset value is flipped (constant 0 and 1, or a sized named constant inverted)
-   * - ``drop_or_term``
-     - The last term of a top-level ``||`` or ``|`` chain is dropped
+     - A reset value ``1'b0``, ``1'b1`` or ``'d0`` is flipped
    * - ``swap_mux_arms``
      - The arms of a top-level ``?:`` are swapped
    * - ``invert_value``
      - A multi-bit right-hand side is inverted bit by bit
+
+Rows M01 to M15 were drawn by an earlier version of the script, whose
+candidate rules and operator list were longer. Their text is in the table,
+so they run unchanged.
 
 Selects and replication counts are never changed, so a mutant keeps the
 widths of its line.
@@ -161,14 +160,15 @@ Running the mutants
 ``tools/mutants.mk``. For each row it copies ``Makefile``, ``rtl/``, ``dv/``
 and ``sw/`` into ``build/mutants/<id>/``, applies the change to the copy and
 runs the row's test there. When the line has moved, the change is applied
-where its old text now stands, once only. The outcomes are:
+where its old text now stands, once only. The run of a row stops at the
+first failing check that its test prints. The outcomes are:
 
-* killed: the test fails by an assertion, a mismatch against the model or
-  the testbench's cycle watchdog;
+* killed: the test reports a failing check, an assertion, a mismatch against
+  the model or the testbench's cycle watchdog;
 * survived: the test passes;
 * equivalent: the test passes and the row is proved equivalent (see below);
-* not run: the copy does not build, the line is gone, the simulator crashed
-  or the row reached the wall-clock limit (``MUTANT_TIMEOUT``, 900 s).
+* not run: the copy does not build, the line is gone or the row reached the
+  wall-clock limit (``MUTANT_TIMEOUT``, 900 s).
 
 The target ends with ``N passed, N failed``, where a passed row is killed or
 proved equivalent. A survivor or a row that was not run fails it. Rows run
@@ -179,13 +179,13 @@ Equivalence proofs
 ------------------
 
 A surviving row that cannot be killed is checked in a miter, as mcy does.
-``tools/mutants.py prove ID`` instantiates the mutated module and the
+The proof instantiates the mutated module and the
 original side by side on the same inputs. Both start with equal registers
 and are reset in the first cycle. SymbiYosys then proves with ``abc pdr``
 that every output, and every register apart from the mutated one, stays
 equal in both, while k-induction with ``smtbmc`` looks for a counterexample.
 An output that its consumer reads only under a valid is compared only while
-that valid is high (``--qualify OUTPUT=VALID``). eqy cannot do this job,
+that valid is high (an entry ``ID:OUTPUT=VALID`` in ``MUTANT_EQUIVALENT``). eqy cannot do this job,
 because it compares matched registers cycle by cycle, and a flipped reset
 value always differs in the first cycle.
 
