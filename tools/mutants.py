@@ -259,6 +259,7 @@ def run_row(row, build, timeout, make, variables):
     with open(os.path.join(root, "mutant.log"), "w", encoding="utf-8") as output:
         for line in process.stdout:
             output.write(line)
+            output.flush()
             if FAILURE_RE.search(line) and built_simulator(root):
                 outcome = ("killed", line.strip()[:120])
                 break
