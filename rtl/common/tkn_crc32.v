@@ -1,64 +1,129 @@
-// CRC-32 slice
-
-module tkn_crc32 #(
-    parameter BYTES   = 8,
-    parameter COUNT_W = value_bits(BYTES)
-) (
-    input  wire [       31:0] crc_in,
-    input  wire [8*BYTES-1:0] data,
-    input  wire [COUNT_W-1:0] nbytes,
-    output reg  [       31:0] crc_out
+// CRC-32 of one column block, in matrix form
+module tkn_crc32 (
+    clk,
+    rst_n,
+    term_en,
+    term_tail,
+    data,
+    fold_en,
+    fold_tail,
+    init,
+    crc_state
 );
 
-  function integer value_bits;
-    input integer value;
+`include "tkn_defs.vh"
+
+  localparam integer CRC_W = 32;
+  localparam integer DATA_W = TKN_Z;
+  localparam integer FULL_BYTES = DATA_W / 8;
+  localparam integer TAIL_BYTES = 12;
+  localparam [CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
+  localparam [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
+
+  input wire clk;
+  input wire rst_n;
+  input wire term_en;
+  input wire term_tail;
+  input wire [DATA_W-1:0] data;
+  input wire fold_en;
+  input wire fold_tail;
+  input wire init;
+  output reg [CRC_W-1:0] crc_state;
+
+  // Advance a reflected CRC over bits, least significant bit first
+  function [CRC_W-1:0] crc_bits;
+    input [CRC_W-1:0] state;
+    input [DATA_W-1:0] bits;
+    input integer nbits;
+    integer step;
+    reg [CRC_W-1:0] value;
     begin
-      value_bits = 1;
-      while ((1 << value_bits) <= value) begin
-        value_bits = value_bits + 1;
+      value = state;
+      for (step = 0; step < nbits; step = step + 1) begin
+        if (value[0] ^ bits[step]) begin
+          value = (value >> 1) ^ CRC_POLY;
+        end else begin
+          value = value >> 1;
+        end
+      end
+      crc_bits = value;
+    end
+  endfunction
+
+  // Row o holds the state bits that feed output bit o after nbytes zero bytes
+  function [CRC_W*CRC_W-1:0] state_matrix;
+    input integer nbytes;
+    integer column;
+    integer row;
+    reg [CRC_W-1:0] image;
+    begin
+      state_matrix = {(CRC_W * CRC_W) {1'b0}};
+      for (column = 0; column < CRC_W; column = column + 1) begin
+        image = crc_bits({{(CRC_W - 1) {1'b0}}, 1'b1} << column, {DATA_W{1'b0}}, 8 * nbytes);
+        for (row = 0; row < CRC_W; row = row + 1) begin
+          state_matrix[row*CRC_W+column] = image[row];
+        end
       end
     end
   endfunction
 
-  localparam CRC_W = 32;
-  localparam BYTE_W = 8;
-  localparam [CRC_W-1:0] POLYNOMIAL = 32'hEDB88320;
-
-  // Fold one byte, least significant bit first
-  function [CRC_W-1:0] fold_byte;
-    input [CRC_W-1:0] fold_state;
-    input [BYTE_W-1:0] fold_value;
-    integer bit_index;
+  // Row o holds the data bits that feed output bit o from a zero state
+  function [CRC_W*DATA_W-1:0] data_matrix;
+    input integer nbytes;
+    integer column;
+    integer row;
+    reg [CRC_W-1:0] image;
     begin
-      fold_byte = fold_state ^ {{(CRC_W - BYTE_W) {1'b0}}, fold_value};
-      for (bit_index = 0; bit_index < BYTE_W; bit_index = bit_index + 1) begin
-        fold_byte = (fold_byte >> 1) ^ (POLYNOMIAL & {CRC_W{fold_byte[0]}});
+      data_matrix = {(CRC_W * DATA_W) {1'b0}};
+      for (column = 0; column < 8 * nbytes; column = column + 1) begin
+        image = crc_bits({CRC_W{1'b0}}, {{(DATA_W - 1) {1'b0}}, 1'b1} << column, 8 * nbytes);
+        for (row = 0; row < CRC_W; row = row + 1) begin
+          data_matrix[row*DATA_W+column] = image[row];
+        end
       end
     end
   endfunction
 
-  // Every prefix is folded as a plain XOR chain and selected at the end. The
-  // byte count then adds one mux level rather than one per byte.
-  wire [(BYTES+1)*CRC_W-1:0] prefix;
+  localparam [CRC_W*CRC_W-1:0] STATE_FULL = state_matrix(FULL_BYTES);
+  localparam [CRC_W*CRC_W-1:0] STATE_TAIL = state_matrix(TAIL_BYTES);
+  localparam [CRC_W*DATA_W-1:0] DATA_FULL = data_matrix(FULL_BYTES);
+  localparam [CRC_W*DATA_W-1:0] DATA_TAIL = data_matrix(TAIL_BYTES);
 
-  assign prefix[CRC_W-1:0] = crc_in;
+  reg [CRC_W-1:0] term;
+  reg [CRC_W-1:0] term_q;
+  reg [CRC_W-1:0] carry;
 
-  genvar byte_index;
-  generate
-    for (byte_index = 0; byte_index < BYTES; byte_index = byte_index + 1) begin : g_byte
-      assign prefix[(byte_index+1)*CRC_W+:CRC_W] = fold_byte(
-          prefix[byte_index*CRC_W+:CRC_W], data[byte_index*BYTE_W+:BYTE_W]
-      );
-    end
-  endgenerate
+  integer term_row;
+  integer carry_row;
 
-  // Select the prefix of nbytes bytes
-  integer count;
+  // Column term from a zero state, registered before the loop
   always @(*) begin
-    crc_out = crc_in;
-    for (count = 1; count <= BYTES; count = count + 1) begin
-      if (nbytes == count[COUNT_W-1:0]) begin
-        crc_out = prefix[count*CRC_W+:CRC_W];
+    for (term_row = 0; term_row < CRC_W; term_row = term_row + 1) begin
+      term[term_row] = term_tail ? ^(DATA_TAIL[term_row*DATA_W+:DATA_W] & data) :
+          ^(DATA_FULL[term_row*DATA_W+:DATA_W] & data);
+    end
+  end
+
+  // State carried over the column's bytes
+  always @(*) begin
+    for (carry_row = 0; carry_row < CRC_W; carry_row = carry_row + 1) begin
+      carry[carry_row] = fold_tail ? ^(STATE_TAIL[carry_row*CRC_W+:CRC_W] & crc_state) :
+          ^(STATE_FULL[carry_row*CRC_W+:CRC_W] & crc_state);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_q    <= {CRC_W{1'b0}};
+      crc_state <= CRC_INIT;
+    end else begin
+      if (term_en) begin
+        term_q <= term;
+      end
+      if (init) begin
+        crc_state <= CRC_INIT;
+      end else if (fold_en) begin
+        crc_state <= carry ^ term_q;
       end
     end
   end

@@ -4,7 +4,7 @@ UNIT_TESTS += test-unit_common
 
 COMMON_TESTS := fifo rot lfsr crc ram ram_synth ram_collision rst_sync
 COMMON_BUILD = $(BUILD)/unit/common
-COMMON_SOURCES := -f rtl/common.f dv/checkers/tkn_fifo_chk.sv dv/checkers/tkn_ram_chk.sv \
+COMMON_SOURCES := -Irtl/include -f rtl/common.f dv/checkers/tkn_fifo_chk.sv dv/checkers/tkn_ram_chk.sv \
   dv/unit/common/common_binds.sv
 
 .PHONY: test-unit_common $(addprefix test-unit_common-,$(COMMON_TESTS))
