@@ -11,7 +11,7 @@ module tkn_crc32 (
     crc_state
 );
 
-`include "tkn_defs.vh"
+  `include "tkn_defs.vh"
 
   localparam integer CRC_W = 32;
   localparam integer DATA_W = TKN_Z;

@@ -1,20 +1,30 @@
 // First-word fall-through FIFO
 
-module tkn_fifo #(
-    parameter WIDTH   = 8,
-    parameter DEPTH   = 4,
-    parameter COUNT_W = value_bits(DEPTH)
-) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               in_valid,
-    output wire               in_ready,
-    input  wire [  WIDTH-1:0] in_data,
-    output wire               out_valid,
-    input  wire               out_ready,
-    output wire [  WIDTH-1:0] out_data,
-    output wire [COUNT_W-1:0] count
+module tkn_fifo (
+    clk,
+    rst_n,
+    in_valid,
+    in_ready,
+    in_data,
+    out_valid,
+    out_ready,
+    out_data,
+    count
 );
+
+  parameter integer WIDTH = 8;
+  parameter integer DEPTH = 4;
+  parameter integer COUNT_W = value_bits(DEPTH);
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  output wire in_ready;
+  input wire [WIDTH-1:0] in_data;
+  output wire out_valid;
+  input wire out_ready;
+  output wire [WIDTH-1:0] out_data;
+  output wire [COUNT_W-1:0] count;
 
   function integer value_bits;
     input integer value;

@@ -1,17 +1,24 @@
 // Single-port RAM wrapper
 
-module tkn_ram_1p #(
-    parameter DEPTH  = 64,
-    parameter WIDTH  = 32,
-    parameter ADDR_W = address_bits(DEPTH)
-) (
-    input  wire              clk,
-    input  wire              en,
-    input  wire              we,
-    input  wire [ADDR_W-1:0] addr,
-    input  wire [ WIDTH-1:0] wdata,
-    output wire [ WIDTH-1:0] rdata
+module tkn_ram_1p (
+    clk,
+    en,
+    we,
+    addr,
+    wdata,
+    rdata
 );
+
+  parameter integer DEPTH = 64;
+  parameter integer WIDTH = 32;
+  parameter integer ADDR_W = address_bits(DEPTH);
+
+  input wire clk;
+  input wire en;
+  input wire we;
+  input wire [ADDR_W-1:0] addr;
+  input wire [WIDTH-1:0] wdata;
+  output wire [WIDTH-1:0] rdata;
 
   function integer address_bits;
     input integer depth;

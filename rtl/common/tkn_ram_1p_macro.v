@@ -1,17 +1,24 @@
 // Single-port SRAM macro tile
 
-module tkn_ram_1p_macro #(
-    parameter DEPTH  = 64,
-    parameter WIDTH  = 64,
-    parameter ADDR_W = 11
-) (
-    input  wire              clk,
-    input  wire              en,
-    input  wire              we,
-    input  wire [ADDR_W-1:0] addr,
-    input  wire [ WIDTH-1:0] wdata,
-    output wire [ WIDTH-1:0] rdata
+module tkn_ram_1p_macro (
+    clk,
+    en,
+    we,
+    addr,
+    wdata,
+    rdata
 );
+
+  parameter integer DEPTH = 64;
+  parameter integer WIDTH = 64;
+  parameter integer ADDR_W = 11;
+
+  input wire clk;
+  input wire en;
+  input wire we;
+  input wire [ADDR_W-1:0] addr;
+  input wire [WIDTH-1:0] wdata;
+  output wire [WIDTH-1:0] rdata;
 
   // Pick the smallest macro that holds the tile. At 64 and 2048 words only
   // the 64-bit shape exists, and the 48-bit shape only at 256 words.

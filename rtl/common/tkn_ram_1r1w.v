@@ -1,18 +1,26 @@
 // One-read one-write RAM wrapper
 
-module tkn_ram_1r1w #(
-    parameter DEPTH  = 64,
-    parameter WIDTH  = 32,
-    parameter ADDR_W = address_bits(DEPTH)
-) (
-    input  wire              clk,
-    input  wire              wr_en,
-    input  wire [ADDR_W-1:0] wr_addr,
-    input  wire [ WIDTH-1:0] wr_data,
-    input  wire              rd_en,
-    input  wire [ADDR_W-1:0] rd_addr,
-    output wire [ WIDTH-1:0] rd_data
+module tkn_ram_1r1w (
+    clk,
+    wr_en,
+    wr_addr,
+    wr_data,
+    rd_en,
+    rd_addr,
+    rd_data
 );
+
+  parameter integer DEPTH = 64;
+  parameter integer WIDTH = 32;
+  parameter integer ADDR_W = address_bits(DEPTH);
+
+  input wire clk;
+  input wire wr_en;
+  input wire [ADDR_W-1:0] wr_addr;
+  input wire [WIDTH-1:0] wr_data;
+  input wire rd_en;
+  input wire [ADDR_W-1:0] rd_addr;
+  output wire [WIDTH-1:0] rd_data;
 
   function integer address_bits;
     input integer depth;

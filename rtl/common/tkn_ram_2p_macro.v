@@ -1,18 +1,26 @@
 // Two-port SRAM macro tile
 
-module tkn_ram_2p_macro #(
-    parameter DEPTH  = 64,
-    parameter WIDTH  = 32,
-    parameter ADDR_W = 10
-) (
-    input  wire              clk,
-    input  wire              wr_en,
-    input  wire [ADDR_W-1:0] wr_addr,
-    input  wire [ WIDTH-1:0] wr_data,
-    input  wire              rd_en,
-    input  wire [ADDR_W-1:0] rd_addr,
-    output wire [ WIDTH-1:0] rd_data
+module tkn_ram_2p_macro (
+    clk,
+    wr_en,
+    wr_addr,
+    wr_data,
+    rd_en,
+    rd_addr,
+    rd_data
 );
+
+  parameter integer DEPTH = 64;
+  parameter integer WIDTH = 32;
+  parameter integer ADDR_W = 10;
+
+  input wire clk;
+  input wire wr_en;
+  input wire [ADDR_W-1:0] wr_addr;
+  input wire [WIDTH-1:0] wr_data;
+  input wire rd_en;
+  input wire [ADDR_W-1:0] rd_addr;
+  output wire [WIDTH-1:0] rd_data;
 
   // Pick the smallest macro that holds the tile. The 8-bit shape has no
   // 1024-word version, and at 64 words only the 22 and 32 bit shapes exist.

@@ -1,13 +1,17 @@
 // Cyclic rotator
 
-module tkn_rot #(
-    parameter WIDTH   = 128,
-    parameter SHIFT_W = 7
-) (
-    input  wire [  WIDTH-1:0] in,
-    input  wire [SHIFT_W-1:0] shift,
-    output wire [  WIDTH-1:0] out
+module tkn_rot (
+    in,
+    shift,
+    out
 );
+
+  parameter integer WIDTH = 128;
+  parameter integer SHIFT_W = 7;
+
+  input wire [WIDTH-1:0] in;
+  input wire [SHIFT_W-1:0] shift;
+  output wire [WIDTH-1:0] out;
 
   // Stage k rotates right by 2^k modulo WIDTH when shift bit k is set
   wire [(SHIFT_W+1)*WIDTH-1:0] stage;

@@ -1,10 +1,14 @@
 // Reset synchronizer
 
 module tkn_rst_sync (
-    input  wire clk,
-    input  wire rst_n_in,
-    output wire rst_n_out
+    clk,
+    rst_n_in,
+    rst_n_out
 );
+
+  input wire clk;
+  input wire rst_n_in;
+  output wire rst_n_out;
 
   reg sync_s1;
   reg sync_s2;

@@ -1,14 +1,22 @@
 // Scrambler keystream generator
 
 module tkn_scr_lfsr (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        load,
-    input  wire [ 2:0] seed_cw,
-    input  wire [23:0] seed_row,
-    input  wire        advance,
-    output wire [15:0] keystream
+    clk,
+    rst_n,
+    load,
+    seed_cw,
+    seed_row,
+    advance,
+    keystream
 );
+
+  input wire clk;
+  input wire rst_n;
+  input wire load;
+  input wire [2:0] seed_cw;
+  input wire [23:0] seed_row;
+  input wire advance;
+  output wire [15:0] keystream;
 
   localparam STATE_W = 31;
   localparam WORD_W = 16;
