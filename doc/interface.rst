@@ -995,7 +995,9 @@ eight sectors of 260 beats from the host write stream, inserts the CRC into
 metadata bytes 28 to 31, encodes and sends each codeword as 1,160 scrambled
 words on the channel write stream with ``m_wr_tid`` set to the tag. The
 program response follows the last beat. Write jobs consume the host stream
-in job order, eight sectors each.
+in job order, eight sectors each. While the host write stream and the channel
+write stream are always ready, ``m_wr_tvalid`` has no idle cycle between two
+codewords of a page (the largest gap is 0 cycles).
 
 A host sector with ``s_host_tlast`` on a beat other than 259 is misframed.
 The block ends the sector at its ``s_host_tlast`` (a long sector's extra

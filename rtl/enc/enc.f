@@ -1,0 +1,3 @@
+rtl/enc/tkn_enc_host.v
+rtl/enc/tkn_enc_par.v
+rtl/enc/tkn_enc.v
