@@ -986,6 +986,53 @@ commit sweep is dropped. A lookup and an update of the same entry in the same
 cycle return the old entry. A sweep requested while one runs starts when it
 ends; requests of the same kind are merged.
 
+A sweep starts in the cycle after its request, or in the cycle after the last
+cycle of the sweep that runs. When sweeps of several kinds wait, the commit
+sweep starts first, then the flush, then aging. Flushes that wait together
+become one sweep of their dies. Every sweep has a fixed length:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sweep
+     - Covers
+     - Cycles
+   * - Aging
+     - Every entry
+     - 514
+   * - Retry-table commit
+     - Every entry
+     - 514
+   * - ``RLT_FLUSH``
+     - The 128 entries of each flushed die
+     - 2 + 32 per die
+
+After reset the cache runs a flush of all 8 dies, from the first cycle after
+reset for 258 cycles, so it starts empty. ``RLT_FLUSH[31]`` is set while a
+sweep runs or waits. With ``RLT_AGE`` = ``P`` non-zero, an aging tick occurs
+every ``P`` cycles. The count starts at zero after reset and after each tick
+and stays at zero while ``RLT_AGE`` is 0, and if you lower ``RLT_AGE`` below
+the count, the tick occurs in the next cycle.
+
+The recovery sequencer looks an entry up when a context starts its tracking
+step and updates it when a re-read or soft decode succeeds. A lookup or
+update is made in the cycle the cache takes it, and the lookup's result
+returns two cycles later, in order, with offset code 0 on a miss. A lookup
+returns the entry as every earlier update and every ended sweep left it. An
+update made while no sweep covers its entry is seen by every later lookup. An
+update made while a covering sweep runs waits. It is applied after the
+sweep's last cycle, unless the sweep that starts next covers its entry as
+well, in which case it waits for that one too. A commit sweep that covers a
+waiting update naming a retry entry (codes 0 to 15) drops it, and an update
+naming a retry entry made during a commit sweep is dropped at once. A waiting
+update is therefore never aged by the sweep it waited for.
+
+The cache takes a lookup in any cycle and holds one update. It holds off
+lookups in the two cycles in which an update is written, further updates
+while one waits or is being written (except those that a commit sweep drops
+at once), and, during a flush, lookups and updates of dies that the flush
+does not cover.
+
 Write jobs
 ----------
 

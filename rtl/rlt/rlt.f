@@ -1,0 +1,1 @@
+rtl/rlt/tkn_rlt.v
