@@ -120,11 +120,11 @@ The shares follow the expected size of each unit.
    * - ``tkn_rlt``
      - 1
      - 1
-     - Not drawn, no RTL yet
+     - M18, M19
    * - ``tkn_enc``
      - 1
      - 1
-     - Not drawn, no RTL yet
+     - M16, M17
 
 Table columns
 -------------
@@ -279,6 +279,26 @@ Results
      - data
      - ``invert_value``
      - Killed by ``test-unit_out``
+   * - M16
+     - ``tkn_enc``
+     - control
+     - ``invert_condition``
+     - Killed by ``test-unit_enc`` (cycle watchdog)
+   * - M17
+     - ``tkn_enc``
+     - data
+     - ``invert_value``
+     - Killed by ``test-unit_enc`` (model mismatch)
+   * - M18
+     - ``tkn_rlt``
+     - control
+     - ``invert_condition``
+     - Killed by ``test-unit_rlt``
+   * - M19
+     - ``tkn_rlt``
+     - data
+     - ``invert_value``
+     - Killed by ``test-unit_rlt``
 
 ``make mutants`` runs the 15 rows drawn so far. Eleven are killed by their
 unit tests. M04, M11 and M13 survive their tests, and ``make mutants``
