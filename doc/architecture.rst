@@ -236,8 +236,9 @@ so ``tkn_sfb`` must take a column block every 8 cycles.
      - ``rrs_sfb_conv_valid``, ``sfb_rrs_conv_ready``, ``rrs_sfb_conv_lut``
      - Sent after the last soft read of the sequence has ended (response
        received); ``tkn_sfb`` folds the staging bits, spills the bins, writes
-       the LLRs with the table latched at this handshake and then pulses
-       ``sfb_cbm_conv_done``
+       the LLRs with the table and ``SCRATCH`` latched at this handshake and
+       then pulses ``sfb_cbm_conv_done``. Ready stays low until every spill
+       write of the previous conversion has been answered
    * - Read-back result
      - ``sfb_rrs_rb_valid``, ``sfb_rrs_rb_corr``, ``sfb_rrs_rb_missing``
      - One per read-back; ``corr`` is the corrected-bit count, 0 when
@@ -278,7 +279,8 @@ Recovery, tracking and tables
      - ``rrs_rlt_up_valid``, ``rlt_rrs_up_ready``, ``rrs_rlt_up_die``,
        ``rrs_rlt_up_row``, ``rrs_rlt_up_code``
      - Accepted updates are applied or dropped as the specification's
-       ordering rules say
+       ordering rules say. No outcome of the sequencer waits for
+       ``rlt_rrs_up_ready``: each context keeps its one pending update
    * - Tracking control
      - ``reg_rlt_shift``, ``reg_rlt_flush``, ``reg_rlt_flush_die``,
        ``reg_rlt_age_period``, ``reg_rlt_age_now``, ``rlt_reg_busy``
@@ -302,7 +304,8 @@ Write path
    * - Page end
      - ``enc_rrs_done_valid``, ``enc_rrs_done_job``, ``enc_rrs_done_bad`` (8)
      - After the last beat of codeword 7 on the channel write stream;
-       ``bad`` marks misframed sectors
+       ``bad`` marks misframed sectors. The job completes only when both this
+       and the program response have arrived, in either order
    * - Host error
      - ``enc_reg_host_err``
      - One pulse per misframed sector
@@ -328,19 +331,28 @@ request per failing codeword, and the queue is served in request order.
      - ``offsets`` is the centre set copied by the context, ``reads`` the
        codeword's reads so far
    * - Requests
-     - ``soft_req_valid``, ``soft_req_ready``, ``soft_req_offsets``,
-       ``soft_req_pair``, and the response ``soft_rsp_valid``,
-       ``soft_rsp_fail``, ``soft_rsp_dlv``
+     - ``soft_req_valid``, ``soft_req_ready``, ``soft_req_job``,
+       ``soft_req_die``, ``soft_req_row``, ``soft_req_ptype``,
+       ``soft_req_mask``, ``soft_req_offsets``, ``soft_req_pair``, and the
+       response ``soft_rsp_valid``, ``soft_rsp_fail``, ``soft_rsp_dlv``
      - One soft read outstanding at a time; the response carries whether the
        codeword was delivered intact
    * - End
      - ``soft_lad_done_valid``, ``soft_lad_done_ctx``, ``soft_lad_done_cw``,
        ``soft_lad_done_kind``, ``soft_lad_done_iters``,
        ``soft_lad_done_corr``, ``soft_lad_done_missing``,
-       ``soft_lad_done_reads``, ``soft_lad_done_fail``
+       ``soft_lad_done_bus_err``, ``soft_lad_done_reads``,
+       ``soft_lad_done_fail``
      - ``kind`` is written (recovered), decode failed, CRC mismatch or no
        decode (centre read failed or no cap left); ``fail`` notes a FAIL or an
        undelivered soft read
+   * - Working set and outcome
+     - ``rrs_cbm_sws_*`` and ``rrs_cbm_sws_release``, ``rrs_sfb_conv_*``,
+       ``soft_res_valid``, ``soft_res_kind``, ``soft_res_iters``,
+       ``soft_res_bus_err`` (the output unit's outcome of the working set),
+       ``sfb_rrs_rb_*``, ``reg_soft_delta``, ``reg_page_levels``
+     - The sequence latches ``SOFT_DELTA`` and ``PAGE_LEVELS`` at its start
+       and releases the working set itself only when no decode runs
 
 Buffers and ownership
 ---------------------
@@ -508,9 +520,9 @@ found.
      - 57,344
    * - Tracking cache
      - ``tkn_rlt``
-     - 1,024 x 8
+     - 1,024 x 8, kept as 256 x 32
      - 8,192
-     - 1 x 1P 1024x8
+     - 1 x 1P 256x32
      - 8,192
    * - Total
      -

@@ -690,8 +690,9 @@ take priority over first reads at the request port.
 
 For policy ``soft1`` to ``soft3`` the block sends no hard read. It recovers
 each selected codeword directly with a soft sequence of 1 to 3 delta pairs
-and the job's LLR table, centred on the tracking entry if valid and on the
-default levels otherwise. With ``TKN_SOFT=0`` such a job reads nothing and
+and the job's LLR table, centred on the tracking entry when ``TKN_RLT`` is 1,
+``RR_SPLIT.TRACK_EN`` is set and the entry is valid, and on the default
+levels otherwise. With ``TKN_SOFT=0`` such a job reads nothing and
 each codeword completes uncorrectable with the unsupported flag and
 ``READS`` 0.
 
@@ -861,15 +862,31 @@ of the pilot's raw ones counts between neighbours. The interval with the
 smallest absolute difference (the first in offset order on a tie) holds the
 valley, and the level's new offset is the interval's lower end plus
 ``STEP / 2`` (rounded down). A probe in which the pilot was not delivered
-intact gives both its intervals the largest difference. Each probe requests
-the failing codewords and the pilot. After all levels, one final read is
-made at the valley set, which is written to the die's learned set.
+intact, or got a FAIL, gives both its intervals the largest difference, and
+a probe is never repeated. A level whose intervals all carry the largest
+difference keeps its base offset. Probe offsets and valley results saturate
+to -128 and +127. Each probe requests the failing codewords and the pilot.
+After all levels, one final read is made at the valley set, and the
+offsets of the page type's levels (and only those) are written to the die's
+learned set.
+
+The base read's point is the pilot's raw ones count of that read, so the
+block keeps, for every failing codeword, its lowest syndrome weight so far
+with the offset set and the raw ones count of that read. The pilot is fixed
+when valley search starts. If the pilot succeeds during valley search, the
+search ends at once: no further probe and no final read are made, the
+learned set is not changed, and the codewords still failing go on to the
+soft step.
 
 The 16 hard re-reads are split by ``RR_SPLIT``: 1 tracking read, at most
 ``RETRY_MAX`` retry reads, ``P`` probes per level and 1 final valley read.
-The defaults (8 retries, 2 probes) leave room for valley search on every
-page type. A step that would exceed the cap of any of its codewords reads
-only the codewords with room left.
+The retry walk stops early when another retry read would leave the page's
+lowest-index failing codeword fewer hard re-reads than valley search needs
+(``P`` per level of the page type, plus 1). Valley search runs only when its
+pilot has room for all of its reads, and is skipped otherwise. A step that
+would exceed the cap of any of its codewords reads only the codewords with
+room left. Each context latches ``RR_SPLIT`` and ``PAGE_LEVELS`` when a step
+starts and uses those values for the whole step.
 
 Read failures during recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -887,7 +904,9 @@ A soft sequence reads one codeword at the centre set ``C`` and then at
 ``C - D1``, ``C + D1``, ``C - D2``, ``C + D2``, ``C - D3``, ``C + D3`` on
 every level the page type uses, for as many pairs as the policy gives
 (``soft1`` to ``soft3``; policy ``auto`` uses 3). ``D1`` to ``D3`` come from
-``SOFT_DELTA``. Soft reads have sense 1 and a mask with the one codeword.
+``SOFT_DELTA``, and the page type's levels from ``PAGE_LEVELS``, both as
+they were when the sequence started. Soft reads have sense 1 and a mask with
+the one codeword.
 An offset of a used level is the centre offset plus or minus the delta,
 saturated to -128 and +127; levels the page type does not use are sent as 0.
 The block has at most one soft read outstanding.
@@ -978,6 +997,11 @@ old ones. ``RLT_FLUSH`` starts a sweep that invalidates the 128 entries of one
 die. A retry-table commit starts a sweep that invalidates every entry whose
 code names a retry entry.
 
+An update is dropped when its winning read (for a soft decode, its centre
+set) was sent or copied before a retry-table commit and its code names a
+retry entry, or before an ``RLT_FLUSH`` of its die, since the code may no
+longer name the offsets that were read.
+
 Operations meeting on one entry are ordered as follows. A sweep is atomic
 for the entries it covers: lookups of a covered entry return a miss while the
 sweep runs, and updates of a covered entry wait until the sweep ends and are
@@ -1020,9 +1044,9 @@ update is made in the cycle the cache takes it, and the lookup's result
 returns two cycles later, in order, with offset code 0 on a miss. A lookup
 returns the entry as every earlier update and every ended sweep left it. An
 update made while no sweep covers its entry is seen by every later lookup. An
-update made while a covering sweep runs waits. It is applied after the
-sweep's last cycle, unless the sweep that starts next covers its entry as
-well, in which case it waits for that one too. A commit sweep that covers a
+update made while a covering sweep runs waits. It is applied right after the
+sweep's last cycle, and a sweep that waits starts only after that, so an
+update waits for one sweep at most. A commit sweep that covers a
 waiting update naming a retry entry (codes 0 to 15) drops it, and an update
 naming a retry entry made during a commit sweep is dropped at once. A waiting
 update is therefore never aged by the sweep it waited for.
@@ -1042,7 +1066,9 @@ eight sectors of 260 beats from the host write stream, inserts the CRC into
 metadata bytes 28 to 31, encodes and sends each codeword as 1,160 scrambled
 words on the channel write stream with ``m_wr_tid`` set to the tag. The
 program response follows the last beat. Write jobs consume the host stream
-in job order, eight sectors each. While the host write stream and the channel
+in job order, eight sectors each. The job's codewords complete when the
+program response has arrived and the last beat of codeword 7 has been sent,
+in either order. While the host write stream and the channel
 write stream are always ready, ``m_wr_tvalid`` has no idle cycle between two
 codewords of a page (the largest gap is 0 cycles).
 
@@ -1385,6 +1411,16 @@ Concurrent requests
    * - LLR-table commit during a soft decode
      - The conversion in progress keeps the old table; later conversions
        use the new one
+   * - ``SOFT_DELTA`` or ``PAGE_LEVELS`` write during a soft sequence, or
+       ``RR_SPLIT`` or ``PAGE_LEVELS`` write during a recovery step
+     - The sequence or step keeps the values it latched when it started
+   * - ``SCRATCH`` write during a soft decode
+     - The spill and the read-back of that decode use the address latched
+       when its conversion started
+   * - Retry-table commit or ``RLT_FLUSH`` while a recovery read is in
+       flight
+     - The read's success updates no tracking entry when its code names a
+       retry entry (commit) or its die was flushed
    * - ``BF_THR`` write during a decode
      - Takes effect at the next threshold selection
    * - ``ERASE_THR`` write during a codeword
