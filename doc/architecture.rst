@@ -451,6 +451,9 @@ back through the second shifter and writes the APP memory while the next
 layer's read phase runs. The generated layer order puts columns shared with
 the next layer early and columns shared with the previous layer late, and a
 scoreboard stalls a read only when its column still has a write in flight.
+A layer's flag result is applied only after the previous layer's last APP
+write, and all 15 flags are tested only then, so that an overlapped schedule
+stops exactly where the strictly ordered one does.
 Pipeline registers split the variable and check loop. The check lanes,
 the sign-magnitude message storage with two's-complement conversion and
 clipped sums in the variable units, and the split feedback loop follow the
