@@ -765,6 +765,244 @@ static void test_tlc(void)
     tkn_model_tlc_reset();
 }
 
+/*
+ * Gaussian soft channel for the layered decoder: the sent bit maps to +1 or
+ * -1, noise of the given sigma is added, and the value is cut into the eight
+ * bins of the reset LLR table (level by |y| against 0.2, 0.4 and 0.7).
+ */
+static void make_soft(uint64_t *state, double sigma, uint8_t *cw, int8_t *llr, int *errors)
+{
+    static uint8_t info[TKN_MODEL_K];
+    static const int magnitude[4] = {1, 3, 5, 7};
+
+    random_info(state, info);
+    tkn_model_encode_bits(info, cw);
+    *errors = 0;
+    for (int n = 0; n < TKN_MODEL_N; n++) {
+        double y = (cw[n] ? -1.0 : 1.0) + sigma * tkn_model_gauss_hash(tkn_model_next(state));
+        double a = y < 0 ? -y : y;
+        int level = a < 0.2 ? 0 : a < 0.4 ? 1 : a < 0.7 ? 2 : 3;
+        int h = y < 0;
+        *errors += h != cw[n];
+        llr[n] = (int8_t)(h ? -magnitude[level] : magnitude[level]);
+    }
+}
+
+/*
+ * Slow layered min-sum for comparison. It keeps every message in a table
+ * indexed by check and bit, evaluates the flags from full syndromes of each
+ * layer, and compares every decision before and after a layer.
+ */
+static int ref_lms_layer_ok(const int8_t *app, int row)
+{
+    static uint8_t bits[TKN_MODEL_N];
+    static uint8_t syn[TKN_MODEL_M];
+
+    for (int n = 0; n < TKN_MODEL_N; n++)
+        bits[n] = app[n] < 0;
+    tkn_code_syndrome(&tkn_model_code_lib, bits, syn);
+    for (int r = 0; r < TKN_MODEL_Z; r++)
+        if (syn[TKN_MODEL_Z * row + r])
+            return 0;
+    return 1;
+}
+
+static int ref_lms(const int8_t *llr, uint8_t *decision, int *iterations, int *layers_run)
+{
+    static int8_t app[TKN_MODEL_N];
+    static int8_t before[TKN_MODEL_N];
+    static int8_t msg[TKN_MODEL_M][40];
+    const tkn_code_t *lib = &tkn_model_code_lib;
+    int flags[TKN_MODEL_ROWS] = {0};
+    int success = 0;
+
+    memset(msg, 0, sizeof msg);
+    memcpy(app, llr, TKN_MODEL_N);
+    *layers_run = 0;
+    for (int it = 1; it <= 20 && !success; it++) {
+        *iterations = it;
+        for (int p = 0; p < TKN_MODEL_ROWS && !success; p++) {
+            int row = lib->layer_order[p];
+            int start = lib->layer_start[p];
+            int deg = lib->layer_deg[p];
+            int all = 1;
+            memcpy(before, app, TKN_MODEL_N);
+            flags[p] = ref_lms_layer_ok(app, row);
+            for (int r = 0; r < TKN_MODEL_Z; r++) {
+                int c = TKN_MODEL_Z * row + r;
+                int q[40] = {0};
+                int v[40];
+                int sorted[40] = {0};
+                int sign = 0;
+                for (int e = 0; e < deg; e++) {
+                    int col = lib->layer_edge_col[start + e];
+                    v[e] = TKN_MODEL_Z * col + (r + lib->shift[row][col]) % TKN_MODEL_Z;
+                    q[e] = app[v[e]] - msg[c][e];
+                    q[e] = q[e] > 31 ? 31 : q[e] < -31 ? -31 : q[e];
+                    sorted[e] = abs(q[e]);
+                    sign ^= q[e] < 0;
+                }
+                /* Sort the magnitudes; the first smallest in edge order is idx */
+                for (int a = 0; a < deg; a++)
+                    for (int b = a + 1; b < deg; b++)
+                        if (sorted[b] < sorted[a]) {
+                            int t = sorted[a];
+                            sorted[a] = sorted[b];
+                            sorted[b] = t;
+                        }
+                int idx = 0;
+                while (abs(q[idx]) != sorted[0])
+                    idx++;
+                for (int e = 0; e < deg; e++) {
+                    int m = (3 * (e == idx ? sorted[1] : sorted[0])) / 4;
+                    if (m > 15)
+                        m = 15;
+                    int out = (sign ^ (q[e] < 0)) ? -m : m;
+                    int value = q[e] + out;
+                    msg[c][e] = (int8_t)out;
+                    app[v[e]] = (int8_t)(value > 63 ? 63 : value < -63 ? -63 : value);
+                }
+            }
+            for (int n = 0; n < TKN_MODEL_N; n++) {
+                if ((app[n] < 0) == (before[n] < 0))
+                    continue;
+                for (int k = 0; k < tkn_model_code.weight[n / TKN_MODEL_Z]; k++)
+                    flags[lib->row_layer[tkn_model_code.row[n / TKN_MODEL_Z][k]]] = 0;
+            }
+            (*layers_run)++;
+            for (int l = 0; l < TKN_MODEL_ROWS; l++)
+                all &= flags[l];
+            success = all;
+        }
+    }
+    for (int n = 0; n < TKN_MODEL_N; n++)
+        decision[n] = app[n] < 0;
+    if (!success) {
+        static uint8_t syn[TKN_MODEL_M];
+        tkn_code_syndrome(&tkn_model_code_lib, decision, syn);
+        success = tkn_model_weight(syn) == 0;
+    }
+    return success;
+}
+
+/* Check the bit-exact layered min-sum decoder */
+static void test_lms(void)
+{
+    static uint8_t cw[TKN_MODEL_N];
+    static uint8_t d[TKN_MODEL_N];
+    static uint8_t d_ref[TKN_MODEL_N];
+    static int8_t llr[TKN_MODEL_N];
+    static char llr_dpi[TKN_MODEL_N];
+    static char app[TKN_MODEL_N];
+    static svBitVecVal dec[4 * TKN_MODEL_COLS];
+    static uint8_t dec_bits[TKN_MODEL_N];
+    char detail[200];
+    uint64_t state = 4242;
+    tkn_model_lms_t result;
+    int info[8];
+    int errors;
+    int ok;
+
+    check(tkn_model_layers_derive() == 0, "lms_layers", "the layer tables do not match the code");
+
+    /* Decode a noiseless word in the first pass, one more flag per layer */
+    make_soft(&state, 0.0, cw, llr, &errors);
+    tkn_model_lms_run(llr, d, &result);
+    ok = result.success && result.iterations == 1 && result.layers == TKN_MODEL_ROWS &&
+         !result.final_check && result.weight == 0 && memcmp(d, cw, TKN_MODEL_N) == 0;
+    for (int p = 0; p < TKN_MODEL_ROWS; p++)
+        ok &= result.flag_trace[p] == (1u << (p + 1)) - 1u;
+    snprintf(detail, sizeof detail, "success %d iterations %d layers %d flags after layer 14 %04X",
+             result.success, result.iterations, result.layers, result.flag_trace[14]);
+    check(ok, "lms_noiseless", detail);
+
+    /* Run the same word through the DPI wrapper */
+    for (int n = 0; n < TKN_MODEL_N; n++)
+        llr_dpi[n] = (char)llr[n];
+    ok = tkn_model_lms_decode(llr_dpi, dec, info) == 1 && info[0] == 1 && info[1] == 1 &&
+         info[2] == 15 && info[3] == 0 && info[4] == 0 && info[7] == 0;
+    tkn_model_blocks_to_bits(dec, dec_bits);
+    tkn_model_lms_app(app);
+    ok &= memcmp(dec_bits, cw, TKN_MODEL_N) == 0;
+    for (int n = 0; n < TKN_MODEL_N; n++)
+        ok &= (app[n] < 0) == cw[n] && app[n] != 0 && app[n] >= -63 && app[n] <= 63;
+    check(ok, "lms_dpi_wrapper", "the DPI decode differs from the direct decode");
+
+    /* Correct a noisy word in more than one iteration */
+    make_soft(&state, 0.42, cw, llr, &errors);
+    tkn_model_lms_run(llr, d, &result);
+    snprintf(detail, sizeof detail, "%d hard errors: success %d iterations %d layers %d", errors,
+             result.success, result.iterations, result.layers);
+    printf("  noisy word: %s\n", detail);
+    check(result.success && result.iterations > 1 && !result.final_check &&
+          memcmp(d, cw, TKN_MODEL_N) == 0 && errors > 100, "lms_noisy_corrects", detail);
+
+    /* Fail a word after 20 iterations and the final check */
+    make_soft(&state, 0.75, cw, llr, &errors);
+    tkn_model_lms_run(llr, d, &result);
+    snprintf(detail, sizeof detail, "%d hard errors: success %d iterations %d layers %d weight %d",
+             errors, result.success, result.iterations, result.layers, result.weight);
+    printf("  failing word: %s\n", detail);
+    check(!result.success && result.iterations == 20 && result.layers == 300 &&
+          result.final_check && result.weight > 0, "lms_fails_after_20", detail);
+
+    /*
+     * Succeed by the final check alone: this word reaches a codeword late in
+     * iteration 20, before all flags could be set again.
+     */
+    {
+        uint64_t late = 1249;
+        int iterations;
+        int layers;
+        int success;
+        make_soft(&late, 0.48, cw, llr, &errors);
+        tkn_model_lms_run(llr, d, &result);
+        success = ref_lms(llr, d_ref, &iterations, &layers);
+        snprintf(detail, sizeof detail,
+                 "%d hard errors: success %d iterations %d layers %d final check %d flags %04X",
+                 errors, result.success, result.iterations, result.layers, result.final_check,
+                 result.flag_trace[TKN_MODEL_LMS_ITERATIONS * TKN_MODEL_ROWS - 1]);
+        printf("  late word: %s\n", detail);
+        check(result.success && result.final_check && result.iterations == 20 &&
+              result.layers == 300 && result.weight == 0 &&
+              result.flag_trace[TKN_MODEL_LMS_ITERATIONS * TKN_MODEL_ROWS - 1] != 0x7FFF &&
+              memcmp(d, cw, TKN_MODEL_N) == 0 && success && iterations == 20 &&
+              memcmp(d, d_ref, TKN_MODEL_N) == 0, "lms_final_check", detail);
+    }
+
+    /* Compare with the slow decoder over several noise levels */
+    {
+        static const double sigmas[] = {0.3, 0.45, 0.46, 0.47, 0.48, 0.48, 0.5, 0.6};
+        int outcomes[2] = {0, 0};
+        ok = 1;
+        detail[0] = '\0';
+        for (size_t i = 0; i < sizeof sigmas / sizeof sigmas[0]; i++) {
+            int iterations;
+            int layers;
+            int success;
+            make_soft(&state, sigmas[i], cw, llr, &errors);
+            /* Stretch one word to the APP limits and give another zero LLRs */
+            for (int n = 0; n < TKN_MODEL_N && i == 2; n++)
+                llr[n] = (int8_t)(9 * llr[n]);
+            for (int n = 0; n < TKN_MODEL_N && i == 3; n++)
+                llr[n] = (int8_t)(llr[n] == 1 || llr[n] == -1 ? 0 : llr[n]);
+            tkn_model_lms_run(llr, d, &result);
+            success = ref_lms(llr, d_ref, &iterations, &layers);
+            outcomes[result.success]++;
+            if (success != result.success || iterations != result.iterations ||
+                layers != result.layers || memcmp(d, d_ref, TKN_MODEL_N) != 0) {
+                ok = 0;
+                snprintf(detail, sizeof detail, "sigma %.2f: success %d/%d iterations %d/%d layers %d/%d",
+                         sigmas[i], result.success, success, result.iterations, iterations,
+                         result.layers, layers);
+            }
+        }
+        printf("  compared %d words with the slow decoder: %d decoded, %d failed\n",
+               outcomes[0] + outcomes[1], outcomes[1], outcomes[0]);
+        check(ok, "lms_matches_slow_decoder", detail);
+    }
+}
+
 /* Measure the bit-flipping success rate at BSC RBER 1e-3 */
 static int bf_rate(int codewords, const uint32_t *table, const char *name, int report_iterations)
 {
@@ -872,6 +1110,7 @@ int main(int argc, char **argv)
         test_erased();
         test_wrappers();
         test_tlc();
+        test_lms();
     }
 
     printf("%d passed, %d failed\n", passed, failed);

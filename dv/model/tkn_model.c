@@ -218,7 +218,7 @@ int tkn_model_read_outcome(const unsigned short *words, int row, int cw,
 }
 
 /* Convert column blocks of 128-bit DPI vectors, bit k of block j in word k/32 */
-static void blocks_to_bits(const svBitVecVal *blocks, uint8_t *bits)
+void tkn_model_blocks_to_bits(const svBitVecVal *blocks, uint8_t *bits)
 {
     for (int j = 0; j < TKN_MODEL_COLS; j++)
         for (int k = 0; k < TKN_MODEL_Z; k++)
@@ -226,7 +226,7 @@ static void blocks_to_bits(const svBitVecVal *blocks, uint8_t *bits)
                 (uint8_t)((blocks[4 * j + k / 32] >> (k % 32)) & 1u);
 }
 
-static void bits_to_blocks(const uint8_t *bits, svBitVecVal *blocks)
+void tkn_model_bits_to_blocks(const uint8_t *bits, svBitVecVal *blocks)
 {
     for (int j = 0; j < TKN_MODEL_COLS; j++) {
         for (int q = 0; q < 4; q++) {
@@ -246,11 +246,11 @@ int tkn_model_bf_blocks(const svBitVecVal *rx, svBitVecVal *dec, int *info)
     tkn_model_bf_t bf;
     int ones = 0;
 
-    blocks_to_bits(rx, received);
+    tkn_model_blocks_to_bits(rx, received);
     for (int n = 0; n < TKN_MODEL_N; n++)
         ones += received[n];
     tkn_model_bf_decode(received, decision, &REG(TKN_BF_THR(0)), &bf);
-    bits_to_blocks(decision, dec);
+    tkn_model_bits_to_blocks(decision, dec);
     tkn_model_info_to_sector(decision, sector);
     info[0] = bf.kind;
     info[1] = bf.kind != TKN_MODEL_BF_FAIL && tkn_model_sector_crc_ok(sector);
@@ -268,7 +268,7 @@ int tkn_model_syndrome_weight(const svBitVecVal *cw)
     static uint8_t bits[TKN_MODEL_N];
     static uint8_t syn[TKN_MODEL_M];
 
-    blocks_to_bits(cw, bits);
+    tkn_model_blocks_to_bits(cw, bits);
     tkn_model_syndrome(bits, syn);
     return tkn_model_weight(syn);
 }

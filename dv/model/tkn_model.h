@@ -76,6 +76,15 @@ int tkn_model_predict_first(const unsigned short *words, int row, int cw,
 int tkn_model_desc_check(const unsigned long long *desc, int addr_w);
 
 /*
+ * Layered min-sum, bit-exact. llr[n] is the initial APP value of bit n
+ * (-63 to +63). Returns 1 on success. info[0] success, [1] iteration
+ * count, [2] layers processed, [3] final syndrome weight, [4..7] 0.
+ * tkn_model_lms_app gives the final APP values of the last decode.
+ */
+int tkn_model_lms_decode(const char *llr, svBitVecVal *dec, int *info);
+void tkn_model_lms_app(char *app);
+
+/*
  * TLC cell model. The three pages of a row share its cells, so the chosen
  * RBER holds once every TLC page of the row is programmed; a page read while
  * the others are still erased sees fewer errors. tkn_model_tlc_fill_row

@@ -46,6 +46,12 @@ import "DPI-C" function int tkn_model_predict_first(input shortint unsigned word
 import "DPI-C" function int tkn_model_desc_check(input longint unsigned desc[4],
                                                  input int addr_w);
 
+// Layered min-sum
+import "DPI-C" function int tkn_model_lms_decode(input byte llr[18560],
+                                                 output bit [127:0] dec[145],
+                                                 output int info[8]);
+import "DPI-C" function void tkn_model_lms_app(output byte app[18560]);
+
 // TLC cell model
 import "DPI-C" function void tkn_model_tlc_config(input real retention,
                                                   input real dose,

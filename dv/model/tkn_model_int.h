@@ -22,6 +22,24 @@ typedef struct {
 extern tkn_model_code_t tkn_model_code;
 extern int tkn_model_loaded;
 
+/* Layer order and edge order of the layered decoder */
+#define TKN_MODEL_EDGES          551
+#define TKN_MODEL_MAX_LAYER_DEG  40
+#define TKN_MODEL_APP_MAX        63
+#define TKN_MODEL_LMS_ITERATIONS 20
+
+typedef struct {
+    int row[TKN_MODEL_ROWS];
+    int start[TKN_MODEL_ROWS];
+    int degree[TKN_MODEL_ROWS];
+    int col[TKN_MODEL_EDGES];
+    int shift[TKN_MODEL_EDGES];
+    uint32_t col_layers[TKN_MODEL_COLS];
+} tkn_model_layers_t;
+
+extern tkn_model_layers_t tkn_model_layers;
+int tkn_model_layers_derive(void);
+
 /* Register mirror, one word per 4-byte address up to 0x3FC */
 #define TKN_MODEL_REG_WORDS 256
 extern uint32_t tkn_model_reg[TKN_MODEL_REG_WORDS];
@@ -49,6 +67,23 @@ int tkn_model_bf_sweep(const uint32_t *thr_regs, int weight);
 int tkn_model_bf_threshold(const uint32_t *thr_regs, int weight);
 int tkn_model_bf_decode(const uint8_t *received, uint8_t *decision,
                         const uint32_t *thr_regs, tkn_model_bf_t *result);
+
+/* Bit-exact layered min-sum; flag_trace holds the flags after each layer */
+typedef struct {
+    int success;
+    int iterations;
+    int layers;
+    int weight;
+    int final_check;
+    uint16_t flag_trace[TKN_MODEL_LMS_ITERATIONS * TKN_MODEL_ROWS];
+} tkn_model_lms_t;
+
+int tkn_model_lms_run(const int8_t *llr, uint8_t *decision, tkn_model_lms_t *result);
+const int8_t *tkn_model_lms_app_values(void);
+
+/* Column blocks of 128-bit DPI vectors, bit k of block j in word 4*j + k/32 */
+void tkn_model_blocks_to_bits(const svBitVecVal *blocks, uint8_t *bits);
+void tkn_model_bits_to_blocks(const uint8_t *bits, svBitVecVal *blocks);
 
 /* Scrambler, stream words and CRC */
 void tkn_model_keystream(int row, int cw, uint8_t *key);
