@@ -12,9 +12,11 @@ MODEL_BF_RATE_CODEWORDS ?= 2000
 # Sources a testbench links; the open-array imports need the simulator's DPI runtime
 MODEL_SRCS := dv/model/tkn_model.c dv/model/tkn_model_ldpc.c dv/model/tkn_model_bf.c \
   dv/model/tkn_model_stream.c dv/model/tkn_model_tlc.c dv/model/tkn_model_open.c \
-  dv/model/tkn_model_lms.c dv/model/tkn_code.c
-MODEL_HEADERS := dv/model/tkn_model.h dv/model/tkn_model_int.h dv/model/tkn_code.h sw/tkn_regs.h
-MODEL_SELFTEST_SRCS := $(filter-out %_open.c,$(MODEL_SRCS)) dv/model/model_selftest.c
+  dv/model/tkn_model_lms.c dv/model/tkn_model_sfb.c dv/model/tkn_code.c \
+  $(wildcard dv/model/tkn_model_rec.c)
+MODEL_HEADERS := dv/model/tkn_model.h dv/model/tkn_model_int.h dv/model/tkn_code.h sw/tkn_regs.h \
+  $(wildcard dv/model/tkn_model_rec.h)
+MODEL_SELFTEST_SRCS := $(filter-out %_open.c %_rec.c,$(MODEL_SRCS)) dv/model/model_selftest.c
 MODEL_SELFTEST := $(MODEL_BUILD)/model_selftest
 
 $(MODEL_SELFTEST): $(MODEL_SELFTEST_SRCS) $(MODEL_HEADERS)

@@ -1003,6 +1003,215 @@ static void test_lms(void)
     }
 }
 
+/* Check the soft-information builder */
+static void test_sfb(void)
+{
+    static uint8_t centre[TKN_MODEL_N];
+    static uint8_t reads[6][TKN_MODEL_N];
+    static uint8_t junk[TKN_MODEL_N];
+    static uint8_t bins[TKN_MODEL_N];
+    static uint8_t again[TKN_MODEL_N];
+    static uint8_t expect[TKN_MODEL_N];
+    static uint8_t decision[TKN_MODEL_N];
+    static svBitVecVal blocks[4 * TKN_MODEL_COLS];
+    static char bins_dpi[TKN_MODEL_N];
+    static char llr_dpi[TKN_MODEL_N];
+    static int8_t llr[TKN_MODEL_N];
+    static uint64_t beats[TKN_MODEL_SPILL_BEATS];
+    static unsigned long long beats_dpi[TKN_MODEL_SPILL_BEATS];
+    static const int reset_llr[8] = {1, 3, 5, 7, -1, -3, -5, -7};
+    char detail[200] = "";
+    uint64_t state = 777;
+    int bits[8];
+    int flips[8];
+    int expect_bits[8] = {0};
+    int expect_flips[8] = {0};
+    int expect_corrected = 0;
+    int ok;
+
+    /* Build random reads; each offset read disagrees with h on some bits */
+    for (int n = 0; n < TKN_MODEL_N; n++) {
+        int level = 3;
+        centre[n] = (uint8_t)(tkn_model_next(&state) >> 63);
+        junk[n] = (uint8_t)(tkn_model_next(&state) >> 63);
+        for (int r = 0; r < 6; r++) {
+            int disagree = (tkn_model_next(&state) >> 60) < 3;
+            reads[r][n] = (uint8_t)(centre[n] ^ disagree);
+            if (disagree && level > r / 2)
+                level = r / 2;
+        }
+        expect[n] = (uint8_t)(4 * centre[n] + level);
+    }
+    tkn_model_sfb_start();
+    tkn_model_sfb_read_bits(0, centre, 1);
+    for (int r = 0; r < 6; r++)
+        tkn_model_sfb_read_bits(1 + r / 2, reads[r], 1);
+    tkn_model_sfb_bin_values(bins);
+    ok = memcmp(bins, expect, TKN_MODEL_N) == 0;
+    {
+        int seen[8] = {0};
+        int all = 1;
+        for (int n = 0; n < TKN_MODEL_N; n++)
+            seen[bins[n]] = 1;
+        for (int b = 0; b < 8; b++)
+            all &= seen[b];
+        ok &= all;
+    }
+    check(ok, "sfb_bins", "bins differ from 4*h + level");
+
+    /* Merge the pairs in reverse order and insert malformed reads */
+    tkn_model_sfb_start();
+    tkn_model_sfb_read_bits(2, junk, 0);
+    tkn_model_sfb_read_bits(0, centre, 1);
+    for (int r = 5; r >= 0; r--) {
+        tkn_model_sfb_read_bits(1 + r / 2, junk, 0);
+        tkn_model_sfb_read_bits(1 + r / 2, reads[r], 1);
+    }
+    tkn_model_sfb_read_bits(0, junk, 0);
+    tkn_model_sfb_bin_values(again);
+    check(memcmp(again, expect, TKN_MODEL_N) == 0, "sfb_malformed_no_trace",
+          "a read that was not delivered intact changed the bins");
+
+    /* Pass the same sequence through the DPI functions */
+    tkn_model_sfb_start();
+    tkn_model_bits_to_blocks(centre, blocks);
+    tkn_model_sfb_read(0, blocks, 1);
+    tkn_model_bits_to_blocks(junk, blocks);
+    tkn_model_sfb_read(1, blocks, 0);
+    for (int r = 0; r < 6; r++) {
+        tkn_model_bits_to_blocks(reads[r], blocks);
+        tkn_model_sfb_read(1 + r / 2, blocks, 1);
+    }
+    tkn_model_sfb_bins(bins_dpi);
+    ok = 1;
+    for (int n = 0; n < TKN_MODEL_N; n++)
+        ok &= bins_dpi[n] == (char)expect[n];
+    check(ok, "sfb_dpi_bins", "the DPI bins differ from the expected bins");
+
+    /* Convert through the reset table and one with negative zero */
+    tkn_model_sfb_llr(0xFDB97531u, llr_dpi);
+    tkn_model_sfb_llr_values(0x8F0E7531u, llr);
+    ok = 1;
+    for (int n = 0; n < TKN_MODEL_N; n++) {
+        static const int other[8] = {1, 3, 5, 7, -6, 0, -7, 0};
+        ok &= llr_dpi[n] == reset_llr[expect[n]];
+        ok &= llr[n] == other[expect[n]];
+    }
+    for (int b = 0; b < 8; b++)
+        ok &= tkn_model_sfb_table_llr(0xFDB97531u, b) == reset_llr[b];
+    check(ok, "sfb_llr", "an LLR differs from the table nibble");
+
+    /* Count bits and flips per bin against a random decision */
+    for (int n = 0; n < TKN_MODEL_N; n++) {
+        decision[n] = (uint8_t)(centre[n] ^ ((tkn_model_next(&state) >> 61) == 0));
+        expect_bits[expect[n]]++;
+        if (decision[n] != centre[n]) {
+            expect_flips[expect[n]]++;
+            expect_corrected++;
+        }
+    }
+    tkn_model_bits_to_blocks(decision, blocks);
+    ok = tkn_model_sfb_stats(blocks, bits, flips) == expect_corrected;
+    for (int b = 0; b < 8; b++)
+        ok &= bits[b] == expect_bits[b] && flips[b] == expect_flips[b];
+    snprintf(detail, sizeof detail, "corrected %d, bin 7 bits %d flips %d", expect_corrected, bits[7],
+             flips[7]);
+    check(ok, "sfb_stats", detail);
+
+    /* Place bins in the spill image, including the bin across beats 0 and 1 */
+    tkn_model_sfb_spill_beats(beats);
+    tkn_model_sfb_spill(beats_dpi);
+    ok = memcmp(beats, beats_dpi, sizeof beats) == 0;
+    for (int n = 0; n < TKN_MODEL_N; n++) {
+        int j = n / TKN_MODEL_Z;
+        int k = n % TKN_MODEL_Z;
+        int bin = 0;
+        for (int t = 0; t < 3; t++) {
+            int position = 3 * k + t;
+            bin |= (int)((beats[6 * j + position / 64] >> (position % 64)) & 1u) << t;
+        }
+        ok &= bin == expect[n];
+    }
+    {
+        int n = TKN_MODEL_Z * 7 + 21;
+        int bin = expect[n];
+        ok &= ((beats[42] >> 63) & 1u) == (uint64_t)(bin & 1) &&
+              (beats[43] & 3u) == (uint64_t)(bin >> 1);
+        n = TKN_MODEL_Z * 144 + 127;
+        ok &= (beats[869] >> 61) == (uint64_t)expect[n];
+    }
+    check(ok, "sfb_spill", "a bin is not where the spill layout puts it");
+}
+
+/*
+ * Soft-decode a TLC page codeword that bit flipping cannot correct: the
+ * centre read at the default levels and three pairs at 2, 4 and 8 steps.
+ */
+static void test_soft_tlc(void)
+{
+    static unsigned short page[TKN_MODEL_PAGE_WORDS];
+    static unsigned short words[TKN_MODEL_WORDS];
+    static unsigned char sector[TKN_MODEL_SECTOR];
+    static uint8_t sent[TKN_MODEL_N];
+    static uint8_t raw[TKN_MODEL_N];
+    static uint8_t key[TKN_MODEL_N];
+    static uint8_t bits[TKN_MODEL_N];
+    static uint8_t decision[TKN_MODEL_N];
+    static uint8_t info_bits[TKN_MODEL_K];
+    static int8_t llr[TKN_MODEL_N];
+    static const int deltas[3] = {2, 4, 8};
+    const int die = 6;
+    const int row = 0x1F000;
+    const int ptype = 1;
+    const int cw = 2;
+    char detail[200];
+    tkn_model_lms_t result;
+    tkn_model_bf_t bf;
+    int counts[8];
+    int flips[8];
+    int errors;
+    int corrected;
+    int differ = 0;
+
+    tkn_model_tlc_reset();
+    tkn_model_tlc_config(0.0, 0.0, 21);
+    tkn_model_tlc_set_rber(6e-3);
+    for (int p = 0; p < 3; p++)
+        program_page(die, row, p, 6000 + 10 * (unsigned int)p, page);
+    tkn_model_make_sector(6000 + 10 * ptype + cw, sector);
+    tkn_model_sector_to_info(sector, info_bits);
+    tkn_model_encode_bits(info_bits, sent);
+    tkn_model_keystream(row, cw, key);
+
+    tkn_model_sfb_start();
+    for (int read = 0; read < 7; read++) {
+        char offsets[7] = {0};
+        int pair = (read + 1) / 2;
+        for (int l = 0; l < 7 && read > 0; l++)
+            if ((TKN_PAGE_LEVELS_RESET >> (8 * ptype + l)) & 1)
+                offsets[l] = (char)(read % 2 ? -deltas[pair - 1] : deltas[pair - 1]);
+        errors = tkn_model_tlc_read(die, row, ptype, offsets, cw, words);
+        tkn_model_words_to_bits(words, raw);
+        for (int n = 0; n < TKN_MODEL_N; n++)
+            bits[n] = raw[n] ^ key[n];
+        tkn_model_sfb_read_bits(pair, bits, 1);
+        if (read == 0)
+            tkn_model_bf_decode(bits, decision, &tkn_model_reg[TKN_BF_THR(0) >> 2], &bf);
+    }
+    tkn_model_sfb_llr_values(TKN_LLR_RESET, llr);
+    tkn_model_lms_run(llr, decision, &result);
+    corrected = tkn_model_sfb_stat_counts(decision, counts, flips);
+    for (int n = 0; n < TKN_MODEL_N; n++)
+        differ += tkn_model_sfb_centre()[n] != sent[n];
+    snprintf(detail, sizeof detail,
+             "%d centre errors, bit flipping kind %d; soft success %d in %d iterations, %d corrected",
+             differ, bf.kind, result.success, result.iterations, corrected);
+    printf("  %s\n", detail);
+    check(bf.kind == TKN_MODEL_BF_FAIL && result.success && memcmp(decision, sent, TKN_MODEL_N) == 0 &&
+          corrected == differ && errors >= 0, "soft_tlc_decode", detail);
+    tkn_model_tlc_reset();
+}
+
 /* Measure the bit-flipping success rate at BSC RBER 1e-3 */
 static int bf_rate(int codewords, const uint32_t *table, const char *name, int report_iterations)
 {
@@ -1111,6 +1320,8 @@ int main(int argc, char **argv)
         test_wrappers();
         test_tlc();
         test_lms();
+        test_sfb();
+        test_soft_tlc();
     }
 
     printf("%d passed, %d failed\n", passed, failed);

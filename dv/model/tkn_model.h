@@ -85,6 +85,24 @@ int tkn_model_lms_decode(const char *llr, svBitVecVal *dec, int *info);
 void tkn_model_lms_app(char *app);
 
 /*
+ * Soft-information builder. Start a sequence, then pass each soft read in
+ * read order: pair 0 is the centre read, k a read of pair k, cols the
+ * descrambled codeword. A read with good 0 leaves no trace. Bins are 0 to
+ * 7, LLRs come from a table register value, the statistics count per bin
+ * the bits and the decisions that differ from h and return their sum, and
+ * the spill image is 870 beats of 64 bits.
+ */
+#define TKN_MODEL_SPILL_BEATS 870
+#define TKN_MODEL_SPILL_BEATS_PER_COL 6
+
+void tkn_model_sfb_start(void);
+void tkn_model_sfb_read(int pair, const svBitVecVal *cols, int good);
+void tkn_model_sfb_bins(char *bins);
+void tkn_model_sfb_llr(unsigned int table_word, char *llr);
+int tkn_model_sfb_stats(const svBitVecVal *dec, int *bits, int *flips);
+void tkn_model_sfb_spill(unsigned long long *beats);
+
+/*
  * TLC cell model. The three pages of a row share its cells, so the chosen
  * RBER holds once every TLC page of the row is programmed; a page read while
  * the others are still erased sees fewer errors. tkn_model_tlc_fill_row

@@ -52,6 +52,19 @@ import "DPI-C" function int tkn_model_lms_decode(input byte llr[18560],
                                                  output int info[8]);
 import "DPI-C" function void tkn_model_lms_app(output byte app[18560]);
 
+// Soft-information builder
+import "DPI-C" function void tkn_model_sfb_start();
+import "DPI-C" function void tkn_model_sfb_read(input int pair,
+                                               input bit [127:0] cols[145],
+                                               input int good);
+import "DPI-C" function void tkn_model_sfb_bins(output byte bin_values[18560]);
+import "DPI-C" function void tkn_model_sfb_llr(input int unsigned table_word,
+                                              output byte llr[18560]);
+import "DPI-C" function int tkn_model_sfb_stats(input bit [127:0] dec[145],
+                                               output int bits[8],
+                                               output int flips[8]);
+import "DPI-C" function void tkn_model_sfb_spill(output longint unsigned beats[870]);
+
 // TLC cell model
 import "DPI-C" function void tkn_model_tlc_config(input real retention,
                                                   input real dose,

@@ -81,6 +81,15 @@ typedef struct {
 int tkn_model_lms_run(const int8_t *llr, uint8_t *decision, tkn_model_lms_t *result);
 const int8_t *tkn_model_lms_app_values(void);
 
+/* Soft-information builder on byte-per-bit arrays */
+void tkn_model_sfb_read_bits(int pair, const uint8_t *bits, int good);
+void tkn_model_sfb_bin_values(uint8_t *bins);
+const uint8_t *tkn_model_sfb_centre(void);
+int tkn_model_sfb_table_llr(uint32_t table_word, int bin);
+void tkn_model_sfb_llr_values(uint32_t table_word, int8_t *llr);
+int tkn_model_sfb_stat_counts(const uint8_t *decision, int *bits, int *flips);
+void tkn_model_sfb_spill_beats(uint64_t *beats);
+
 /* Column blocks of 128-bit DPI vectors, bit k of block j in word 4*j + k/32 */
 void tkn_model_blocks_to_bits(const svBitVecVal *blocks, uint8_t *bits);
 void tkn_model_bits_to_blocks(const uint8_t *bits, svBitVecVal *blocks);
