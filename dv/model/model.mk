@@ -16,14 +16,24 @@ MODEL_SRCS := dv/model/tkn_model.c dv/model/tkn_model_ldpc.c dv/model/tkn_model_
   $(wildcard dv/model/tkn_model_rec.c)
 MODEL_HEADERS := dv/model/tkn_model.h dv/model/tkn_model_int.h dv/model/tkn_code.h sw/tkn_regs.h \
   $(wildcard dv/model/tkn_model_rec.h)
-MODEL_SELFTEST_SRCS := $(filter-out %_open.c %_rec.c,$(MODEL_SRCS)) dv/model/model_selftest.c
+MODEL_LIB_SRCS := $(filter-out %_open.c %_rec.c,$(MODEL_SRCS)) dv/model/tkn_model_float.c
+MODEL_SELFTEST_SRCS := $(MODEL_LIB_SRCS) dv/model/model_selftest.c
 MODEL_SELFTEST := $(MODEL_BUILD)/model_selftest
+MODEL_ACCURACY_SRCS := $(MODEL_LIB_SRCS) dv/model/model_accuracy.c
+MODEL_ACCURACY := $(MODEL_BUILD)/model_accuracy
+MODEL_ACCURACY_JOBS ?= $(shell nproc)
+MODEL_ACCURACY_SHORT := --codewords 480 --search-codewords 240 --calibration 240 --steps 3 \
+  --bracket 1e-2 1.3e-2
 
 $(MODEL_SELFTEST): $(MODEL_SELFTEST_SRCS) $(MODEL_HEADERS)
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_SELFTEST_SRCS) $(MODEL_LDLIBS)
 
-.PHONY: model-selftest test-model_selftest bf-rate
+$(MODEL_ACCURACY): $(MODEL_ACCURACY_SRCS) $(MODEL_HEADERS)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $(MODEL_ACCURACY_SRCS) $(MODEL_LDLIBS)
+
+.PHONY: model-selftest test-model_selftest bf-rate accuracy model-accuracy-short
 
 model-selftest: $(MODEL_SELFTEST) $(MODEL_CODE_VH) $(MODEL_KAT)
 	$(MODEL_SELFTEST) $(MODEL_CODE_VH) $(MODEL_KAT)
@@ -34,4 +44,13 @@ test-model_selftest: model-selftest
 bf-rate: $(MODEL_SELFTEST) $(MODEL_CODE_VH)
 	$(MODEL_SELFTEST) $(MODEL_CODE_VH) $(MODEL_KAT) --bf-rate $(MODEL_BF_RATE_CODEWORDS)
 
-MODEL_TESTS += model-selftest
+# Soft decoding accuracy: the RBER where float scaled min-sum fails 1% of 20,000
+# codewords, and fixed point at that RBER against its 2% bound, on all cores
+accuracy: $(MODEL_ACCURACY) $(MODEL_CODE_VH)
+	$(MODEL_ACCURACY) $(MODEL_CODE_VH) --jobs $(MODEL_ACCURACY_JOBS)
+
+# The same search and bound on a few hundred codewords
+model-accuracy-short: $(MODEL_ACCURACY) $(MODEL_CODE_VH)
+	$(MODEL_ACCURACY) $(MODEL_CODE_VH) --jobs $(JOBS) $(MODEL_ACCURACY_SHORT)
+
+MODEL_TESTS += model-selftest model-accuracy-short

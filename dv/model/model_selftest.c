@@ -1003,6 +1003,49 @@ static void test_lms(void)
     }
 }
 
+/* Check the floating-point decoders on exact Gaussian LLRs */
+static void test_float(void)
+{
+    static uint8_t cw[TKN_MODEL_N];
+    static uint8_t d[TKN_MODEL_N];
+    static uint8_t info[TKN_MODEL_K];
+    static double llr[TKN_MODEL_N];
+    static const double sigmas[3] = {0.0, 0.42, 0.8};
+    static const char *const names[2] = {"sum-product", "scaled min-sum"};
+    char detail[200];
+    uint64_t state = 31337;
+
+    for (int s = 0; s < 3; s++) {
+        int errors = 0;
+        random_info(&state, info);
+        tkn_model_encode_bits(info, cw);
+        for (int n = 0; n < TKN_MODEL_N; n++) {
+            double y = (cw[n] ? -1.0 : 1.0) + sigmas[s] * tkn_model_gauss_hash(tkn_model_next(&state));
+            llr[n] = s == 0 ? y : 2.0 * y / (sigmas[s] * sigmas[s]);
+            errors += (y < 0) != cw[n];
+        }
+        for (int a = 0; a < 2; a++) {
+            int algorithm = a == 0 ? TKN_MODEL_FLOAT_SP : TKN_MODEL_FLOAT_MS;
+            tkn_model_float_t result;
+            int same;
+            char name[40];
+            tkn_model_float_decode(algorithm, llr, d, &result);
+            same = memcmp(d, cw, TKN_MODEL_N) == 0;
+            snprintf(detail, sizeof detail, "%s, %d hard errors: success %d in %d iterations", names[a],
+                     errors, result.success, result.iterations);
+            printf("  %s\n", detail);
+            snprintf(name, sizeof name, "float_%s_%s", a == 0 ? "sp" : "ms",
+                     s == 0 ? "noiseless" : s == 1 ? "corrects" : "fails");
+            if (s == 0)
+                check(result.success && result.iterations == 0 && same, name, detail);
+            else if (s == 1)
+                check(result.success && result.iterations > 1 && same && errors > 100, name, detail);
+            else
+                check(!result.success && result.iterations == 20, name, detail);
+        }
+    }
+}
+
 /* Check the soft-information builder */
 static void test_sfb(void)
 {
@@ -1320,6 +1363,7 @@ int main(int argc, char **argv)
         test_wrappers();
         test_tlc();
         test_lms();
+        test_float();
         test_sfb();
         test_soft_tlc();
     }

@@ -78,8 +78,21 @@ typedef struct {
     uint16_t flag_trace[TKN_MODEL_LMS_ITERATIONS * TKN_MODEL_ROWS];
 } tkn_model_lms_t;
 
+void tkn_model_lms_ready(void);
 int tkn_model_lms_run(const int8_t *llr, uint8_t *decision, tkn_model_lms_t *result);
 const int8_t *tkn_model_lms_app_values(void);
+
+/* Floating-point layered sum-product and scaled min-sum */
+#define TKN_MODEL_FLOAT_SP 0
+#define TKN_MODEL_FLOAT_MS 1
+
+typedef struct {
+    int success;
+    int iterations;
+} tkn_model_float_t;
+
+int tkn_model_float_decode(int algorithm, const double *llr, uint8_t *decision,
+                           tkn_model_float_t *result);
 
 /* Soft-information builder on byte-per-bit arrays */
 void tkn_model_sfb_read_bits(int pair, const uint8_t *bits, int good);

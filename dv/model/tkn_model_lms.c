@@ -85,7 +85,7 @@ int tkn_model_layers_derive(void)
 }
 
 /* Derive the layers on first use; a decoder without them cannot run */
-static void lms_ready(void)
+void tkn_model_lms_ready(void)
 {
     if (lms_layers_loaded)
         return;
@@ -162,7 +162,7 @@ int tkn_model_lms_run(const int8_t *llr, uint8_t *decision, tkn_model_lms_t *res
     uint32_t flags = 0;
     int done = 0;
 
-    lms_ready();
+    tkn_model_lms_ready();
     memset(result, 0, sizeof *result);
     memset(lms_msg, 0, sizeof lms_msg);
     for (int n = 0; n < TKN_MODEL_N; n++)
