@@ -1005,7 +1005,7 @@ longer name the offsets that were read.
 Operations meeting on one entry are ordered as follows. A sweep is atomic
 for the entries it covers: lookups of a covered entry return a miss while the
 sweep runs, and updates of a covered entry wait until the sweep ends and are
-then applied, except that an update naming a retry entry that waits for a
+then applied, except that an update naming a retry entry made during a
 commit sweep is dropped. A lookup and an update of the same entry in the same
 cycle return the old entry. A sweep requested while one runs starts when it
 ends; requests of the same kind are merged.
@@ -1045,17 +1045,27 @@ returns two cycles later, in order, with offset code 0 on a miss. A lookup
 returns the entry as every earlier update and every ended sweep left it. An
 update made while no sweep covers its entry is seen by every later lookup. An
 update made while a covering sweep runs waits. It is applied right after the
-sweep's last cycle, and a sweep that waits starts only after that, so an
-update waits for one sweep at most. A commit sweep that covers a
-waiting update naming a retry entry (codes 0 to 15) drops it, and an update
-naming a retry entry made during a commit sweep is dropped at once. A waiting
-update is therefore never aged by the sweep it waited for.
+sweep's last cycle, before any sweep that waits, so an update waits for one
+sweep at most and the next sweep covers it. An update naming a retry entry
+(codes 0 to 15) made during a commit sweep is dropped at once, so no such
+update waits for a commit sweep. A waiting update is therefore never aged by
+the sweep it waited for.
 
-The cache takes a lookup in any cycle and holds one update. It holds off
-lookups in the two cycles in which an update is written, further updates
-while one waits or is being written (except those that a commit sweep drops
-at once), and, during a flush, lookups and updates of dies that the flush
-does not cover.
+Applying a waiting update moves no sweep. The first two cycles of every
+sweep change no entry, and the cache writes the update in them, so a sweep
+that waits still starts in the cycle after the last cycle of the sweep
+before, with the lengths in the table above. An update taken in the first
+cycle of an aging or commit sweep, for example, is written in the two cycles
+after that sweep's last cycle, and the next update can be taken 516 cycles
+after it, even when the sweeps run back to back.
+
+The cache takes a lookup in any cycle and holds one update. An update is
+written in the two cycles after it is taken, or after the last cycle of the
+sweep it waited for. The cache holds off lookups in those two cycles, unless
+a sweep covering the lookup's entry runs (the lookup then misses). It holds
+off further updates while one waits or is being written (except those that
+a commit sweep drops at once), and, during a flush, lookups and updates of
+dies that the flush does not cover.
 
 Write jobs
 ----------

@@ -24,6 +24,11 @@ module tkn_rlt_chk (
 
   localparam int MAX_CODE = 17;
 
+  // An update taken in the first cycle of a full sweep is held through the
+  // sweep's remaining 513 cycles and its own read and write cycles
+  localparam int FULL_SWEEP_CYCLES = 514;
+  localparam int MAX_HELD_CYCLES = FULL_SWEEP_CYCLES + 1;
+
   input logic clk;
   input logic rst_n;
   input logic rrs_rlt_lu_valid;
@@ -45,6 +50,7 @@ module tkn_rlt_chk (
   logic lu_take;
   logic up_take;
   logic [1:0] lu_take_history;
+  logic [9:0] held_cycles;
 
   assign lu_take = rrs_rlt_lu_valid && rlt_rrs_lu_ready;
   assign up_take = rrs_rlt_up_valid && rlt_rrs_up_ready;
@@ -52,8 +58,11 @@ module tkn_rlt_chk (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lu_take_history <= '0;
+      held_cycles <= '0;
     end else begin
       lu_take_history <= {lu_take_history[0], lu_take};
+      if (!held_valid) held_cycles <= '0;
+      else if (held_cycles != '1) held_cycles <= held_cycles + 1'b1;
     end
   end
 
@@ -114,6 +123,11 @@ module tkn_rlt_chk (
   assert property (@(posedge clk) disable iff (!rst_n) up_take && held_valid |-> sweep_active)
   else $error("tkn_rlt_chk: second update taken while one is held");
 
+  // A held update is written within one sweep, even when sweeps run back to back
+  a_held_one_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(held_cycles) <= MAX_HELD_CYCLES)
+  else $error("tkn_rlt_chk: update held for %0d cycles", held_cycles);
+
   c_covered_lookup :
   cover property (@(posedge clk) disable iff (!rst_n) lu_take && sweep_active);
 
@@ -122,6 +136,9 @@ module tkn_rlt_chk (
 
   c_same_cycle :
   cover property (@(posedge clk) disable iff (!rst_n) lu_take && up_take);
+
+  c_write_in_lead :
+  cover property (@(posedge clk) disable iff (!rst_n) up_write && sweep_active && !walking);
 
 endmodule
 

@@ -96,7 +96,6 @@ module tkn_rlt (
   reg rlt_up_valid_q;
   reg rlt_up_wait_q;
   reg rlt_up_write_q;
-  reg [TKN_DIE_W-1:0] rlt_up_die_q;
   reg [WORD_ADDR_W-1:0] rlt_up_addr_q;
   reg [LANE_W-1:0] rlt_up_lane_q;
   reg [TKN_RLT_CODE_W-1:0] rlt_up_code_q;
@@ -131,13 +130,11 @@ module tkn_rlt (
   wire [TKN_CODE_W-TKN_RLT_CODE_W-1:0] rlt_up_code_high_unused;
   wire rlt_lu_covered;
   wire rlt_up_covered;
-  wire rlt_held_covered;
   wire rlt_lu_take;
   wire rlt_up_take;
   wire rlt_up_retry;
   wire rlt_up_drop_now;
   wire rlt_up_read;
-  wire rlt_held_drop;
   wire rlt_age_tick;
   wire rlt_req_age;
   wire [TKN_DIES-1:0] rlt_req_flush;
@@ -173,32 +170,34 @@ module tkn_rlt (
   // Entries covered by the running sweep: every entry, or the flushed dies
   assign rlt_lu_covered = rlt_win_active_q && rlt_win_dies_q[rrs_rlt_lu_die];
   assign rlt_up_covered = rlt_win_active_q && rlt_win_dies_q[rrs_rlt_up_die];
-  assign rlt_held_covered = rlt_win_active_q && rlt_win_dies_q[rlt_up_die_q];
+
+  // Read an update's word in the cycle after it is taken, or after the last
+  // cycle of the sweep it waits for, and write the word in the next cycle
+  assign rlt_up_read = rlt_up_valid_q && !rlt_up_write_q && !rlt_up_wait_q;
 
   // A lookup outside a sweep reads the RAM in the cycle it is taken, so it
   // waits out an update's read-modify-write. During a sweep only covered
   // lookups are taken, and they miss without a read.
-  assign rlt_up_read = rlt_up_valid_q && !rlt_up_write_q && (!rlt_up_wait_q || !rlt_held_covered);
   assign rlt_rrs_lu_ready = rlt_live_q && (rlt_win_active_q ? rlt_lu_covered :
       !(rlt_up_read || rlt_up_write_q));
   assign rlt_lu_take = rrs_rlt_lu_valid && rlt_rrs_lu_ready;
 
   // One update is held at a time. During a sweep only covered updates are
-  // taken; they wait, or a commit sweep drops them at once, which needs no
-  // room.
+  // taken. They wait, or a commit sweep drops them at once without room.
   assign rlt_up_drop_now = rlt_up_covered && (rlt_win_kind_q == KIND_COMMIT) && rlt_up_retry;
   assign rlt_rrs_up_ready = rlt_live_q && (!rlt_up_valid_q || rlt_up_drop_now) &&
       (!rlt_win_active_q || rlt_up_covered);
   assign rlt_up_take = rrs_rlt_up_valid && rlt_rrs_up_ready;
-  assign rlt_held_drop = rlt_up_valid_q && rlt_up_wait_q && rlt_held_covered &&
-      (rlt_win_kind_q == KIND_COMMIT) && (rlt_up_code_q < RETRY_CODES[TKN_RLT_CODE_W-1:0]);
 
+  // Release a waiting update in the last cycle of its sweep. Its
+  // read-modify-write then falls in the two lead cycles of a sweep that
+  // starts right after, ahead of that sweep's walk, so the update never
+  // waits for a second sweep and the next sweep keeps its start cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rlt_up_valid_q <= 1'b0;
       rlt_up_wait_q  <= 1'b0;
       rlt_up_write_q <= 1'b0;
-      rlt_up_die_q   <= {TKN_DIE_W{1'b0}};
       rlt_up_addr_q  <= {WORD_ADDR_W{1'b0}};
       rlt_up_lane_q  <= {LANE_W{1'b0}};
       rlt_up_code_q  <= {TKN_RLT_CODE_W{1'b0}};
@@ -206,15 +205,14 @@ module tkn_rlt (
       rlt_up_write_q <= rlt_up_read;
       if (rlt_up_take && !rlt_up_drop_now) begin
         rlt_up_valid_q <= 1'b1;
-        rlt_up_wait_q  <= rlt_up_covered;
-        rlt_up_die_q   <= rrs_rlt_up_die;
+        rlt_up_wait_q  <= rlt_up_covered && !rlt_win_last;
         rlt_up_addr_q  <= {rrs_rlt_up_die, rlt_up_group[TKN_RLT_GROUP_W-1:LANE_W]};
         rlt_up_lane_q  <= rlt_up_group[LANE_W-1:0];
         rlt_up_code_q  <= rrs_rlt_up_code[TKN_RLT_CODE_W-1:0];
-      end else if (rlt_up_write_q || rlt_held_drop) begin
+      end else if (rlt_up_write_q) begin
         rlt_up_valid_q <= 1'b0;
         rlt_up_wait_q  <= 1'b0;
-      end else if (rlt_up_read) begin
+      end else if (rlt_up_read || rlt_win_last) begin
         rlt_up_wait_q <= 1'b0;
       end
     end
@@ -243,11 +241,13 @@ module tkn_rlt (
   assign rlt_pend_commit_next = rlt_pend_commit_q || reg_retry_commit;
   assign rlt_pend_flush_next = rlt_pend_flush_q | rlt_req_flush;
 
-  // Walk position: two lead cycles for an update already under way, then
+  // Walk position: two lead cycles for an update under way or released, then
   // one word per cycle for a flush, or a read and a write per word
   assign rlt_walking = rlt_win_active_q && (rlt_win_lead_q == {LEAD_W{1'b0}});
   assign rlt_rmw_sweep = (rlt_win_kind_q != KIND_FLUSH);
   assign rlt_walk_die_end = (rlt_walk_addr_q[DIE_WORD_W-1:0] == LAST_DIE_WORD);
+
+  // Last cycle of the running sweep
   assign rlt_win_last = rlt_walking && (rlt_rmw_sweep ? (rlt_walk_write_q &&
       rlt_walk_addr_q == LAST_WORD) : (rlt_walk_die_end && (rlt_walk_left_q == {TKN_DIES{1'b0}})));
 

@@ -13,6 +13,8 @@ module tb_rlt;
   localparam int FULL_SWEEP_CYCLES = 514;
   localparam int FLUSH_LEAD_CYCLES = 2;
   localparam int FLUSH_DIE_CYCLES = 32;
+  localparam int UPDATE_WRITE_CYCLES = 2;
+  localparam int MAX_UPDATE_WAIT = FULL_SWEEP_CYCLES + 1;
   localparam int TIMEOUT_CYCLES = 20000;
 
   localparam int KIND_AGE = 0;
@@ -113,6 +115,8 @@ module tb_rlt;
   bit pend_commit;
   bit [TKN_DIES-1:0] pend_flush;
   longint unsigned age_count;
+  bit update_held;
+  longint unsigned update_done;
 
   // Statistics of the case
   int lookups;
@@ -123,6 +127,8 @@ module tb_rlt;
   int waited;
   int sweeps[3];
   int same_cycle;
+  int longest_wait;
+  longint unsigned up_offered;
 
   // Stimulus
   request_t lu_queue[$];
@@ -191,6 +197,8 @@ module tb_rlt;
     pend_commit = 1'b0;
     pend_flush = '0;
     age_count = 0;
+    update_held = 1'b0;
+    update_done = 0;
     cycle = 0;
     lu_queue.delete();
     up_queue.delete();
@@ -203,12 +211,32 @@ module tb_rlt;
     int lu_index;
     int up_index;
     bit tick;
-    update_t still[$];
+    bit drop_now;
+    bit lu_ready_model;
+    bit up_ready_model;
 
     lu_take = lu_valid && lu_ready;
     up_take = up_valid && up_ready;
     lu_fired = lu_take;
     up_fired = up_take;
+    lu_index = entry_index(int'(lu_die), int'(lu_row));
+    up_index = entry_index(int'(up_die), int'(up_row));
+
+    // Ports open from the second cycle after reset. A held update is written
+    // in the two cycles after it is taken, or after the last cycle of the
+    // sweep it waits for, and lookups outside a sweep are held off then.
+    if (update_held && cycle > update_done) update_held = 1'b0;
+    drop_now = covers(up_index) && sweep_kind == KIND_COMMIT && int'(up_code) < RETRY_CODES;
+    lu_ready_model = cycle != 0 && (sweep_on ? covers(lu_index) : !update_held);
+    up_ready_model = cycle != 0 && (!update_held || drop_now) && (!sweep_on || covers(up_index));
+    if (lu_valid && lu_ready != lu_ready_model) begin
+      fail_check($sformatf("lookup ready %0d for entry %0d, model %0d", lu_ready, lu_index,
+                           lu_ready_model));
+    end
+    if (up_valid && up_ready != up_ready_model) begin
+      fail_check($sformatf("update ready %0d for entry %0d, model %0d", up_ready, up_index,
+                           up_ready_model));
+    end
 
     // Responses due in this cycle
     if (responses.size() != 0 && responses[0].due == cycle) begin
@@ -233,7 +261,6 @@ module tb_rlt;
     // A lookup sees the entry before a same-cycle update
     if (lu_take) begin
       response_t response;
-      lu_index = entry_index(int'(lu_die), int'(lu_row));
       response.due = cycle + 64'(LOOKUP_LATENCY);
       response.index = lu_index;
       response.hit = !covers(lu_index) && model[lu_index].valid;
@@ -246,18 +273,22 @@ module tb_rlt;
 
     if (up_take) begin
       update_t update;
-      up_index = entry_index(int'(up_die), int'(up_row));
       update.index = up_index;
       update.code = int'(up_code);
       updates++;
+      if (int'(cycle - up_offered) > longest_wait) longest_wait = int'(cycle - up_offered);
       if (lu_take && lu_index == up_index) same_cycle++;
       if (!covers(up_index)) begin
         write_entry(update);
-      end else if (sweep_kind == KIND_COMMIT && update.code < RETRY_CODES) begin
+        update_held = 1'b1;
+        update_done = cycle + 64'(UPDATE_WRITE_CYCLES);
+      end else if (drop_now) begin
         dropped++;
       end else begin
         waiting.push_back(update);
         waited++;
+        update_held = 1'b1;
+        update_done = sweep_end + 64'(UPDATE_WRITE_CYCLES);
       end
     end
 
@@ -277,10 +308,13 @@ module tb_rlt;
     pend_commit = pend_commit || retry_commit;
     if (flush) pend_flush[flush_die] = 1'b1;
 
-    // End of the running sweep
+    // End of the running sweep, then the update that waited for it, ahead
+    // of any sweep that waits
     if (sweep_on && cycle == sweep_end) begin
       apply_sweep();
       sweep_on = 1'b0;
+      foreach (waiting[n]) write_entry(waiting[n]);
+      waiting.delete();
     end
 
     // Next sweep from the next cycle: commit, then flush, then aging
@@ -301,19 +335,6 @@ module tb_rlt;
       end
       sweep_end = cycle + 64'(sweep_length(sweep_kind, sweep_dies));
     end
-
-    // Waiting updates: applied once no sweep covers them, dropped by a
-    // commit sweep that covers them when they name a retry entry
-    foreach (waiting[n]) begin
-      if (!covers(waiting[n].index)) begin
-        write_entry(waiting[n]);
-      end else if (sweep_kind == KIND_COMMIT && waiting[n].code < RETRY_CODES) begin
-        dropped++;
-      end else begin
-        still.push_back(waiting[n]);
-      end
-    end
-    waiting = still;
     cycle++;
   endtask
 
@@ -360,6 +381,7 @@ module tb_rlt;
           request = random_request();
           up_valid <= 1'b1;
         end
+        up_offered = cycle;
         up_die  <= TKN_DIE_W'(request.die);
         up_row  <= TKN_ROW_W'(request.row);
         up_code <= TKN_CODE_W'(request.code);
@@ -435,6 +457,7 @@ module tb_rlt;
     dropped = 0;
     waited = 0;
     same_cycle = 0;
+    longest_wait = 0;
     sweeps = '{0, 0, 0};
     lu_rate_pct = 0;
     up_rate_pct = 0;
@@ -444,8 +467,8 @@ module tb_rlt;
   task automatic end_case();
     string summary;
     summary = $sformatf(
-        "%0d lookups (%0d hits, %0d covered misses), %0d updates (%0d waited, %0d dropped, %0d same-cycle), sweeps: %0d aging, %0d commit, %0d flush",
-        lookups, hits, covered_misses, updates, waited, dropped, same_cycle, sweeps[KIND_AGE],
+        "%0d lookups (%0d hits, %0d covered misses), %0d updates (%0d waited, %0d dropped, %0d same-cycle, longest wait %0d), sweeps: %0d aging, %0d commit, %0d flush",
+        lookups, hits, covered_misses, updates, waited, dropped, same_cycle, longest_wait, sweeps[KIND_AGE],
         sweeps[KIND_COMMIT], sweeps[KIND_FLUSH]);
     if (case_errors == 0) begin
       passed++;
@@ -469,6 +492,7 @@ module tb_rlt;
       request_t request;
       request = up_queue.pop_front();
       up_valid = 1'b1;
+      up_offered = 0;
       up_die = TKN_DIE_W'(request.die);
       up_row = TKN_ROW_W'(request.row);
       up_code = TKN_CODE_W'(request.code);
@@ -621,7 +645,8 @@ module tb_rlt;
     settle();
     scan(2);
 
-    // An update waits through an aging sweep and is dropped by the commit behind it
+    // An update that waits through an aging sweep lands before the commit
+    // behind it, which invalidates it when it names a retry entry
     pulse_age();
     repeat (10) @(posedge clk);
     pulse_commit();
@@ -638,6 +663,34 @@ module tb_rlt;
     queue_update(1, 52 << shift, 2);
     settle();
     scan(2);
+    end_case();
+  endtask
+
+  // RLT_AGE far below the sweep length, so aging sweeps run back to back,
+  // under updates and lookups in every cycle. Each update must be taken
+  // within one sweep of being offered, and the model checks both ready
+  // signals cycle by cycle, so an update that waits for a second sweep fails.
+  task automatic case_back_to_back();
+    begin_case("back_to_back");
+    die_span = 2;
+    group_span = 4;
+    age_period <= 32'd40;
+    lu_rate_pct = 100;
+    up_rate_pct = 100;
+    repeat (8 * FULL_SWEEP_CYCLES) @(posedge clk);
+    if (!busy) fail_check("no sweep running under a short aging period");
+    lu_rate_pct = 0;
+    up_rate_pct = 0;
+    age_period <= '0;
+    settle();
+    if (sweeps[KIND_AGE] < 8) fail_check($sformatf("only %0d aging sweeps", sweeps[KIND_AGE]));
+    if (updates < sweeps[KIND_AGE]) fail_check($sformatf("only %0d updates in %0d sweeps", updates,
+                                                         sweeps[KIND_AGE]));
+    if (longest_wait > MAX_UPDATE_WAIT) begin
+      fail_check($sformatf("an update waited %0d cycles to be taken, limit %0d", longest_wait,
+                           MAX_UPDATE_WAIT));
+    end
+    scan(die_span);
     end_case();
   endtask
 
@@ -710,6 +763,7 @@ module tb_rlt;
     group_span = 4;
     case_random("random_period", 12000, 60, 50, 0, 1300);
     case_random("random_merging", 4000, 60, 50, 40, 37);
+    case_back_to_back();
     case_reset_traffic();
 
     $display("%0d passed, %0d failed", passed, failed);
