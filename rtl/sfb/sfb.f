@@ -1,0 +1,3 @@
+rtl/sfb/tkn_sfb_spill.v
+rtl/sfb/tkn_sfb_stats.v
+rtl/sfb/tkn_sfb.v
