@@ -53,7 +53,7 @@ module tkn_sfb_chk (
 
   parameter integer TKN_ADDR_W = 40;
 
-`include "tkn_defs.vh"
+  `include "tkn_defs.vh"
 
   localparam int AW = TKN_ADDR_W;
   localparam int BURSTS = 64;
@@ -171,7 +171,7 @@ module tkn_sfb_chk (
     end else begin
       if (ing_sfb_start) begin
         read_open <= 1'b1;
-        next_col <= '0;
+        next_col  <= '0;
       end else if (ing_sfb_end) begin
         read_open <= 1'b0;
       end
@@ -188,7 +188,7 @@ module tkn_sfb_chk (
       if (ar_fire) rb_ar_count <= rb_ar_count + 1;
       if (pass_start) begin
         pass_err <= 1'b0;
-        passes <= passes + 1;
+        passes   <= passes + 1;
       end else if (r_fire && reg_sfb_r_err) begin
         pass_err <= 1'b1;
       end
@@ -213,7 +213,7 @@ module tkn_sfb_chk (
       burst_mismatch <= 1'b0;
       for (int index = 0; index < BURSTS; index++) begin
         aw_len_by_burst[index] <= '0;
-        r_len_by_burst[index] <= '0;
+        r_len_by_burst[index]  <= '0;
       end
     end else begin
       if (conv_fire) begin
@@ -286,12 +286,16 @@ module tkn_sfb_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       sfb_lsd_app_rd_en |-> (cbm_sws_owner == TKN_SWS_BUILD || cbm_sws_owner == TKN_SWS_READBACK) &&
           int'(sfb_lsd_app_rd_col) < TKN_COLS)
-  else $error("tkn_sfb_chk: APP read of column %0d with owner %0d", sfb_lsd_app_rd_col, cbm_sws_owner);
+  else
+    $error("tkn_sfb_chk: APP read of column %0d with owner %0d", sfb_lsd_app_rd_col, cbm_sws_owner);
 
   a_app_write_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       sfb_lsd_app_wr_en |-> cbm_sws_owner == TKN_SWS_BUILD && int'(sfb_lsd_app_wr_col) < TKN_COLS)
-  else $error("tkn_sfb_chk: APP write of column %0d with owner %0d", sfb_lsd_app_wr_col, cbm_sws_owner);
+  else
+    $error(
+        "tkn_sfb_chk: APP write of column %0d with owner %0d", sfb_lsd_app_wr_col, cbm_sws_owner
+    );
 
   // Soft stream rules of the ingest side
   a_stream_order :
@@ -371,8 +375,14 @@ module tkn_sfb_chk (
       sfb_reg_aw_valid |-> sfb_reg_aw_addr[2:0] == 3'd0 && int'(aw_end) <= PAGE_BYTES &&
           sfb_reg_aw_addr == base + AW'(aw_beats * BEAT_BYTES) &&
           aw_beats + int'(sfb_reg_aw_len) + 1 <= TKN_SPILL_BEATS)
-  else $error("tkn_sfb_chk: AW at %h, %0d beats, after %0d beats of the spill at %h",
-              sfb_reg_aw_addr, int'(sfb_reg_aw_len) + 1, aw_beats, base);
+  else
+    $error(
+        "tkn_sfb_chk: AW at %h, %0d beats, after %0d beats of the spill at %h",
+        sfb_reg_aw_addr,
+        int'(sfb_reg_aw_len) + 1,
+        aw_beats,
+        base
+    );
 
   a_w_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -396,8 +406,14 @@ module tkn_sfb_chk (
       sfb_reg_ar_valid |-> sfb_reg_ar_addr[2:0] == 3'd0 && int'(ar_end) <= PAGE_BYTES &&
           sfb_reg_ar_addr == base + AW'(ar_pass_beats * BEAT_BYTES) &&
           ar_pass_beats + int'(sfb_reg_ar_len) + 1 <= TKN_SPILL_BEATS)
-  else $error("tkn_sfb_chk: AR at %h, %0d beats, after %0d beats of the pass at %h",
-              sfb_reg_ar_addr, int'(sfb_reg_ar_len) + 1, ar_pass_beats, base);
+  else
+    $error(
+        "tkn_sfb_chk: AR at %h, %0d beats, after %0d beats of the pass at %h",
+        sfb_reg_ar_addr,
+        int'(sfb_reg_ar_len) + 1,
+        ar_pass_beats,
+        base
+    );
 
   a_r_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -425,14 +441,25 @@ module tkn_sfb_chk (
           (!spill_err_seen || (rb_ar_count == 0 && passes == 0)) &&
           (sfb_rrs_rb_missing || (passes != 0 && !pass_err)) &&
           (!sfb_rrs_rb_missing || sfb_rrs_rb_corr == '0))
-  else $error("tkn_sfb_chk: statistics-missing flag %0d does not follow the bus errors",
-              sfb_rrs_rb_missing);
+  else
+    $error(
+        "tkn_sfb_chk: statistics-missing flag %0d does not follow the bus errors",
+        sfb_rrs_rb_missing
+    );
 
   // Counters move only in a commit or by a clear
   a_counters_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && $stable(reg_sfb_bin_idx) && !$past(commit_active) && !$past(reg_sfb_bin_clear)
-      |-> $stable(sfb_reg_bin_data))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $stable(
+      reg_sfb_bin_idx
+  ) && !$past(
+      commit_active
+  ) && !$past(
+      reg_sfb_bin_clear
+  ) |-> $stable(
+      sfb_reg_bin_data
+  ))
   else $error("tkn_sfb_chk: bin counter changed outside a commit");
 
   a_commit_in_rb :

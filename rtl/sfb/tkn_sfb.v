@@ -54,7 +54,7 @@ module tkn_sfb (
 
   parameter integer TKN_ADDR_W = 40;
 
-`include "tkn_defs.vh"
+  `include "tkn_defs.vh"
 
   localparam integer AW = TKN_ADDR_W;
   localparam integer DW = TKN_AXI_DATA_W;
@@ -393,8 +393,8 @@ module tkn_sfb (
     end
   endgenerate
 
-  assign sfb_lsd_app_wr_en   = app_v_s2 && (app_kind_s2 != KIND_SIGN);
-  assign sfb_lsd_app_wr_col  = app_col_s2;
+  assign sfb_lsd_app_wr_en = app_v_s2 && (app_kind_s2 != KIND_SIGN);
+  assign sfb_lsd_app_wr_col = app_col_s2;
   assign sfb_lsd_app_wr_data = app_wr_word;
 
   // Convert the job's table to two's complement when it is latched
@@ -406,8 +406,9 @@ module tkn_sfb (
         lut_twos[TKN_LLR_W*bin_index+:TKN_LLR_W] =
             {TKN_LLR_W{1'b0}} - {1'b0, lut_word[TKN_LLR_W*bin_index+:TKN_LLR_W-1]};
       end else begin
-        lut_twos[TKN_LLR_W*bin_index+:TKN_LLR_W] =
-            {1'b0, lut_word[TKN_LLR_W*bin_index+:TKN_LLR_W-1]};
+        lut_twos[TKN_LLR_W*bin_index+:TKN_LLR_W] = {
+          1'b0, lut_word[TKN_LLR_W*bin_index+:TKN_LLR_W-1]
+        };
       end
     end
   end
@@ -511,10 +512,10 @@ module tkn_sfb (
     end
   end
 
-  assign sfb_cbm_rb_done    = rb_report_q;
-  assign sfb_rrs_rb_valid   = rb_report_q;
+  assign sfb_cbm_rb_done = rb_report_q;
+  assign sfb_rrs_rb_valid = rb_report_q;
   assign sfb_rrs_rb_missing = rb_missing_q;
-  assign sfb_rrs_rb_corr    = rb_missing_q ? {TKN_CORR_W{1'b0}} : stats_corr;
+  assign sfb_rrs_rb_corr = rb_missing_q ? {TKN_CORR_W{1'b0}} : stats_corr;
 
   // Read-back: load the signs of up to two columns into the idle spill queue,
   // and take a beat only when the signs of its column are in. Loads go on

@@ -37,7 +37,7 @@ module tkn_sfb_spill (
 
   parameter integer TKN_ADDR_W = 40;
 
-`include "tkn_defs.vh"
+  `include "tkn_defs.vh"
 
   localparam integer AW = TKN_ADDR_W;
   localparam integer DW = TKN_AXI_DATA_W;

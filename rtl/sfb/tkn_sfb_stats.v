@@ -16,7 +16,7 @@ module tkn_sfb_stats (
     sfb_reg_bin_data
 );
 
-`include "tkn_defs.vh"
+  `include "tkn_defs.vh"
 
   localparam integer DW = TKN_AXI_DATA_W;
   localparam integer LANES = 22;

@@ -263,7 +263,7 @@ module tb_sfb;
       // Write addresses, at most a few ahead of their data as in the arbiter
       if (sfb_reg_aw_valid && reg_sfb_aw_ready) begin
         wq.push_back('{beat_addr: longint'(sfb_reg_aw_addr) >> 3, beats: int'(sfb_reg_aw_len) + 1,
-                       beat: 0});
+                     beat: 0});
       end
       reg_sfb_aw_ready <= (wq.size() < AXI_WRITE_AHEAD) && chance(bus.aw_pct);
 
@@ -278,8 +278,14 @@ module tb_sfb;
           wq[0].beat++;
           if (wq[0].beat == wq[0].beats) begin
             bq.push_back('{due: cycle + longint'($urandom_range(bus.b_delay, 1)),
-                           err: spill_bursts == spill_err_burst ||
-                               (spill_err_burst == LAST_BURST && spill_w_beats == TKN_SPILL_BEATS)});
+                         err:
+                         spill_bursts
+                         ==
+                         spill_err_burst
+                         || (
+                         spill_err_burst == LAST_BURST && spill_w_beats == TKN_SPILL_BEATS
+                         )
+                         });
             spill_bursts++;
             void'(wq.pop_front());
           end
@@ -294,10 +300,10 @@ module tb_sfb;
       end
       if (bq.size() != 0 && bq[0].due <= cycle) begin
         reg_sfb_b_valid <= 1'b1;
-        reg_sfb_b_err <= bq[0].err;
+        reg_sfb_b_err   <= bq[0].err;
       end else begin
         reg_sfb_b_valid <= 1'b0;
-        reg_sfb_b_err <= 1'b0;
+        reg_sfb_b_err   <= 1'b0;
       end
 
       // Read addresses; a burst at the scratch base starts a read-back pass
@@ -306,9 +312,8 @@ module tb_sfb;
           pass_count++;
           pass_beat = 0;
         end
-        rq.push_back('{beat_addr: longint'(sfb_reg_ar_addr) >> 3,
-                       beats: int'(sfb_reg_ar_len) + 1, beat: 0,
-                       due: cycle + longint'($urandom_range(bus.r_delay, 1))});
+        rq.push_back('{beat_addr: longint'(sfb_reg_ar_addr) >> 3, beats: int'(sfb_reg_ar_len) + 1,
+                     beat: 0, due: cycle + longint'($urandom_range(bus.r_delay, 1))});
       end
       reg_sfb_ar_ready <= chance(bus.ar_pct);
 
@@ -321,17 +326,18 @@ module tb_sfb;
       if (!(reg_sfb_r_valid && !sfb_reg_r_ready)) begin
         if (rq.size() != 0 && rq[0].due <= cycle && chance(bus.r_pct)) begin
           automatic longint unsigned addr = rq[0].beat_addr + longint'(rq[0].beat);
-          automatic bit inject = pass_count >= 1 && pass_count <= 2 &&
-              pass_beat == rb_err_beat[pass_count-1];
+          automatic
+          bit
+          inject = pass_count >= 1 && pass_count <= 2 && pass_beat == rb_err_beat[pass_count-1];
           reg_sfb_r_valid <= 1'b1;
-          reg_sfb_r_data <= mem.exists(addr) ? mem[addr] : {$urandom, $urandom};
-          reg_sfb_r_err <= inject;
-          reg_sfb_r_last <= (rq[0].beat == rq[0].beats - 1);
+          reg_sfb_r_data  <= mem.exists(addr) ? mem[addr] : {$urandom, $urandom};
+          reg_sfb_r_err   <= inject;
+          reg_sfb_r_last  <= (rq[0].beat == rq[0].beats - 1);
           if (inject) rb_errors_sent++;
         end else begin
           reg_sfb_r_valid <= 1'b0;
-          reg_sfb_r_err <= 1'b0;
-          reg_sfb_r_last <= 1'b0;
+          reg_sfb_r_err   <= 1'b0;
+          reg_sfb_r_last  <= 1'b0;
         end
       end
     end
@@ -413,13 +419,13 @@ module tb_sfb;
     bit ended;
     if (read.kind == READ_FAIL) return;
     columns = (read.kind == READ_SHORT) ? read.cut : TKN_COLS;
-    ended = 1'b0;
+    ended   = 1'b0;
     ing_sfb_start <= 1'b1;
-    ing_sfb_pair <= TKN_PAIR_W'(read.pair);
+    ing_sfb_pair  <= TKN_PAIR_W'(read.pair);
     tick();
     if (aborted) return;
     ing_sfb_start <= 1'b0;
-    ing_sfb_pair <= TKN_PAIR_W'($urandom);
+    ing_sfb_pair  <= TKN_PAIR_W'($urandom);
     for (int j = 0; j < columns; j++) begin
       int stall;
       stall = chance(10) ? $urandom_range(12, 1) : 0;
@@ -503,7 +509,7 @@ module tb_sfb;
     seq.spill_err_burst = -1;
     seq.rb_err_beat = '{-1, -1};
     seq.clear_in_rb = 1'b0;
-    seq.conv_gap = $urandom_range(8, 1);
+    seq.conv_gap = $urandom_range(8, 0);
     add_reads(seq, pairs);
     return seq;
   endfunction
@@ -516,8 +522,10 @@ module tb_sfb;
 
   function automatic logic [AW-1:0] random_scratch();
     logic [AW-1:0] page;
-    page = {$urandom, $urandom} & {{(AW - 12) {1'b1}}, 12'h000};
-    case ($urandom_range(3, 0))
+    page = AW'({$urandom, $urandom}) & {{(AW - 12) {1'b1}}, 12'h000};
+    case ($urandom_range(
+        3, 0
+    ))
       0: return page;
       1: return page + AW'(4096 - 8);
       2: return page + AW'(8 * $urandom_range(511, 0));
@@ -568,7 +576,9 @@ module tb_sfb;
           "%0d bits differ from the model, first bit %0d: %0d, model %0d",
           wrong,
           first,
-          (first < 0) ? 0 : int'($signed(app_mem[first/TKN_Z][TKN_APP_W*(first%TKN_Z)+:TKN_APP_W])),
+          (first < 0) ? 0 : int'($signed(
+              app_mem[first/TKN_Z][TKN_APP_W*(first%TKN_Z)+:TKN_APP_W]
+          )),
           (first < 0) ? 0 : int'(llr[first])
           ));
   endfunction
@@ -580,7 +590,7 @@ module tb_sfb;
                                    longint unsigned beats[TKN_SPILL_BEATS]);
     int epoch;
     int waited;
-    epoch = spill_epoch;
+    epoch  = spill_epoch;
     waited = 0;
     while ((spill_w_beats < TKN_SPILL_BEATS || spill_b_count < spill_bursts) &&
            epoch == spill_epoch && waited < WAIT_LIMIT) begin
@@ -603,9 +613,13 @@ module tb_sfb;
           wrong++;
         end
       end
-      check($sformatf("%s spill", what), wrong == 0 && spill_w_beats == TKN_SPILL_BEATS,
-            $sformatf("%0d of %0d beats differ from the model, first %0d; %0d beats written",
-                      wrong, TKN_SPILL_BEATS, first, spill_w_beats));
+      check($sformatf("%s spill", what), wrong == 0 && spill_w_beats == TKN_SPILL_BEATS, $sformatf(
+            "%0d of %0d beats differ from the model, first %0d; %0d beats written",
+            wrong,
+            TKN_SPILL_BEATS,
+            first,
+            spill_w_beats
+            ));
     end
   endtask
 
@@ -645,7 +659,8 @@ module tb_sfb;
       send_read(seq.reads[r]);
       if (aborted) return;
       if (seq.reads[r].kind != READ_FAIL) begin
-        tkn_model_sfb_read(seq.reads[r].pair, seq.reads[r].cols, seq.reads[r].kind == READ_GOOD);
+        tkn_model_sfb_read(seq.reads[r].pair, seq.reads[r].cols,
+                           int'(seq.reads[r].kind == READ_GOOD));
       end
     end
 
@@ -657,11 +672,16 @@ module tb_sfb;
     spill_base = reg_scratch_addr & ~AW'(7);
     table_word = reg_llr_act[TKN_LLR_TABLE_W*seq.lut+:TKN_LLR_TABLE_W];
     rrs_sfb_conv_valid <= 1'b1;
-    rrs_sfb_conv_lut <= TKN_LUT_W'(seq.lut);
+    rrs_sfb_conv_lut   <= TKN_LUT_W'(seq.lut);
+    conv_start = cycle;
     tick();
     while (!sfb_rrs_conv_ready) begin
       tick();
       if (aborted) return;
+    end
+    if (cycle - conv_start > 16) begin
+      $display("[unit_sfb] %s: conversion waited %0d cycles for the previous spill", seq.name,
+               cycle - conv_start);
     end
     conv_start = cycle;
     spill_epoch++;
@@ -671,7 +691,7 @@ module tb_sfb;
     pass_count = 0;
     rb_errors_sent = 0;
     rrs_sfb_conv_valid <= 1'b0;
-    rrs_sfb_conv_lut <= TKN_LUT_W'($urandom);
+    rrs_sfb_conv_lut   <= TKN_LUT_W'($urandom);
     if (seq.change_tables) reg_llr_act <= random_tables();
     if (chance(30)) reg_scratch_addr <= random_scratch();
     tkn_model_sfb_spill(beats);
@@ -724,7 +744,7 @@ module tb_sfb;
     tick();
     if (aborted) return;
     cbm_sfb_rb_start <= 1'b0;
-    cleared = 1'b0;
+    cleared  = 1'b0;
     clear_at = seq.clear_in_rb ? $urandom_range(2500, 0) : -1;
     for (int waited = 0; !sfb_rrs_rb_valid; waited++) begin
       if (waited == clear_at) begin
@@ -769,9 +789,9 @@ module tb_sfb;
       all_zero  = 1'b1;
       all_event = 1'b1;
       for (int b = 0; b < TKN_BINS; b++) begin
-        all_zero  = all_zero && got[b] == 0 && got[TKN_BINS+b] == 0;
-        all_event = all_event && got[b] == (missing_expect ? 0 : bits_expect[b]) &&
-            got[TKN_BINS+b] == (missing_expect ? 0 : flips_expect[b]);
+        all_zero = all_zero && got[b] == 0 && got[TKN_BINS+b] == 0;
+        all_event = all_event && got[b] == (missing_expect ? 64'd0 : longint'(bits_expect[b])) &&
+            got[TKN_BINS+b] == (missing_expect ? 64'd0 : longint'(flips_expect[b]));
       end
       check($sformatf("%s clear during the read-back", seq.name), all_zero || all_event,
             "counters hold part of the read-back");
@@ -779,8 +799,8 @@ module tb_sfb;
     end else begin
       if (!missing_expect) begin
         for (int b = 0; b < TKN_BINS; b++) begin
-          expect_count[b] += bits_expect[b];
-          expect_count[TKN_BINS+b] += flips_expect[b];
+          expect_count[b] += longint'(bits_expect[b]);
+          expect_count[TKN_BINS+b] += longint'(flips_expect[b]);
           if (expect_count[b] > COUNT_MAX) expect_count[b] = COUNT_MAX;
           if (expect_count[TKN_BINS+b] > COUNT_MAX) expect_count[TKN_BINS+b] = COUNT_MAX;
         end
@@ -822,7 +842,7 @@ module tb_sfb;
     sequence_cfg seq;
     int rng_seed;
     int random_count;
-    bus_cfg_t buses[4];
+    bus_cfg_t buses[5];
     bit ok;
 
     rng_seed = 1;
@@ -836,6 +856,7 @@ module tb_sfb;
     buses[1] = '{aw_pct: 60, w_pct: 70, ar_pct: 60, r_pct: 70, b_delay: 20, r_delay: 20};
     buses[2] = '{aw_pct: 20, w_pct: 30, ar_pct: 20, r_pct: 30, b_delay: 80, r_delay: 60};
     buses[3] = '{aw_pct: 90, w_pct: 15, ar_pct: 90, r_pct: 15, b_delay: 300, r_delay: 200};
+    buses[4] = '{aw_pct: 100, w_pct: 100, ar_pct: 100, r_pct: 100, b_delay: 4000, r_delay: 2};
     bus = buses[0];
     reg_scratch_addr = random_scratch();
     reg_llr_act = {TKN_LLR_TABLES{TKN_LLR_RESET}};
@@ -936,6 +957,15 @@ module tb_sfb;
     run_sequence(seq);
     seq = new_sequence("after a failed decode", 3);
     run_sequence(seq);
+    bus = buses[4];
+    seq = new_sequence("failed decode, slow responses", 1);
+    seq.decode_ok = 1'b0;
+    seq.decode_cycles = 1;
+    run_sequence(seq);
+    seq = new_sequence("centre only, behind the last spill", 3);
+    for (int r = 1; r < seq.reads.size(); r++) seq.reads[r].kind = READ_FAIL;
+    seq.conv_gap = 0;
+    run_sequence(seq);
     bus = buses[0];
 
     // Clears between and during read-backs
@@ -978,10 +1008,10 @@ module tb_sfb;
       bus = buses[$urandom_range(3, 0)];
       seq = new_sequence($sformatf("random %0d", n), $urandom_range(3, 1));
       if (chance(30)) begin
-        insert_bad(seq, $urandom_range(seq.reads.size(), 1), $urandom_range(3, 1),
-                   chance(70) ? READ_SHORT : READ_LONG, $urandom_range(144, 0));
+        insert_bad(seq, $urandom_range(seq.reads.size(), 1), $urandom_range(3, 1), chance(70
+                   ) ? READ_SHORT : READ_LONG, $urandom_range(144, 0));
       end
-      if (chance(20)) seq.reads[$urandom_range(seq.reads.size() - 1, 1)].kind = READ_FAIL;
+      if (chance(20)) seq.reads[$urandom_range(seq.reads.size()-1, 1)].kind = READ_FAIL;
       seq.change_tables = chance(50);
       seq.decode_ok = chance(80);
       seq.rb_early = chance(50);

@@ -10,7 +10,8 @@ UNIT_SFB_SOURCES := -Irtl/include -Idv/model rtl/common/tkn_fifo.v -f rtl/sfb/sf
   dv/unit/sfb/tb_sfb.sv
 UNIT_SFB_MODEL_SRCS := dv/model/tkn_model.c dv/model/tkn_model_ldpc.c dv/model/tkn_model_bf.c \
   dv/model/tkn_model_stream.c dv/model/tkn_model_tlc.c dv/model/tkn_model_open.c \
-  dv/model/tkn_model_lms.c dv/model/tkn_model_sfb.c dv/model/tkn_code.c
+  dv/model/tkn_model_lms.c dv/model/tkn_model_sfb.c dv/model/tkn_code.c \
+  $(wildcard dv/model/tkn_model_rec.c)
 UNIT_SFB_MODEL_OBJS = $(patsubst dv/model/%.c,$(UNIT_SFB_BUILD)/model/%.o,$(UNIT_SFB_MODEL_SRCS))
 
 # The model is plain C, so it is compiled apart from the C++ that Verilator generates
