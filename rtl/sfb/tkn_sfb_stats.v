@@ -30,7 +30,7 @@ module tkn_sfb_stats (
   localparam [TKN_BIN_IDX_W-1:0] LAST_COUNTER = LAST_COUNTER_INDEX[TKN_BIN_IDX_W-1:0];
   localparam [TKN_BIN_IDX_W-1:0] FIRST_FLIPS = TKN_BINS[TKN_BIN_IDX_W-1:0];
 
-  // Lanes that start in each beat of a column: 21, 21 and 22, twice
+  // Lanes completed by each beat of a column: 21, 21 and 22, twice
   localparam [1:0] PHASE_ALIGNED = 2'd0;
   localparam [1:0] PHASE_ONE_BIT = 2'd1;
   localparam [1:0] PHASE_TWO_BITS = 2'd2;
