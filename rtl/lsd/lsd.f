@@ -1,0 +1,7 @@
+rtl/lsd/tkn_lsd_table.v
+rtl/lsd/tkn_lsd_ctrl.v
+rtl/lsd/tkn_lsd_app.v
+rtl/lsd/tkn_lsd_vnu.v
+rtl/lsd/tkn_lsd_v2c.v
+rtl/lsd/tkn_lsd_stop.v
+rtl/lsd/tkn_lsd.v
