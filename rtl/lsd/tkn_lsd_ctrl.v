@@ -473,8 +473,8 @@ module tkn_lsd_ctrl #(
   // stage 2, because its check lanes finish one cycle later and the first
   // message popped now reaches them two cycles later.
   assign lsd_release = lsd_rd_valid_s2_q && lsd_rd_last_s2_q && !lsd_rd_check_s2_q;
-  assign lsd_pop = (lsd_state_q == ST_RUN) && lsd_wr_valid_s0 && (lsd_released_q != 2'd0) &&
-      (lsd_v2c_count != COUNT_ZERO);
+  assign lsd_pop = (lsd_state_q == ST_RUN) && lsd_wr_valid_s0 &&
+      (lsd_released_q != 2'd0 || lsd_release) && (lsd_v2c_count != COUNT_ZERO);
   assign lsd_wr_final_pop = (lsd_wr_edge_s0 == LAST_EDGE) && (lsd_wr_iter_s0 == LAST_ITER);
   assign lsd_used_next = lsd_used_q + (lsd_rd_msg_issue ? COUNT_ONE : COUNT_ZERO) -
       (lsd_pop ? COUNT_ONE : COUNT_ZERO);
