@@ -7,38 +7,38 @@ module tkn_lsd_chk #(
     parameter int MAX_ITERS = 20,
     parameter int ITER_CYCLES_MAX = 700
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic [        2:0] cbm_sws_owner,
-    input logic               cbm_lsd_start,
-    input logic               lsd_cbm_done,
-    input logic               lsd_cbm_done_ok,
-    input logic [        4:0] lsd_cbm_done_iters,
-    input logic [        2:0] state,
-    input logic               reading,
-    input logic               rd_valid_s0,
-    input logic               rd_issue,
-    input logic               rd_check,
-    input logic [        7:0] rd_col,
-    input logic [        9:0] rd_edge,
-    input logic               stall_wait,
-    input logic               stall_full,
-    input logic               rd_msg_s1,
-    input logic               rd_msg_s2,
-    input logic               rd_msg_s3,
-    input logic               fin_event,
-    input logic               fin_set,
-    input logic               wr_valid_s2,
-    input logic               wr_last_s2,
-    input logic               wr_set_s2,
-    input logic               wr_pop,
-    input logic [        5:0] used,
-    input logic [        5:0] v2c_count,
-    input logic               v2c_push,
-    input logic [        1:0] released,
-    input logic [   COLS-1:0] pending,
-    input logic               app_wr_en,
-    input logic [        7:0] app_wr_col,
+    input logic              clk,
+    input logic              rst_n,
+    input logic [       2:0] cbm_sws_owner,
+    input logic              cbm_lsd_start,
+    input logic              lsd_cbm_done,
+    input logic              lsd_cbm_done_ok,
+    input logic [       4:0] lsd_cbm_done_iters,
+    input logic [       2:0] state,
+    input logic              reading,
+    input logic              rd_valid_s0,
+    input logic              rd_issue,
+    input logic              rd_check,
+    input logic [       7:0] rd_col,
+    input logic [       9:0] rd_edge,
+    input logic              stall_wait,
+    input logic              stall_full,
+    input logic              rd_msg_s1,
+    input logic              rd_msg_s2,
+    input logic              rd_msg_s3,
+    input logic              fin_event,
+    input logic              fin_set,
+    input logic              wr_valid_s2,
+    input logic              wr_last_s2,
+    input logic              wr_set_s2,
+    input logic              wr_pop,
+    input logic [       5:0] used,
+    input logic [       5:0] v2c_count,
+    input logic              v2c_push,
+    input logic [       1:0] released,
+    input logic [  COLS-1:0] pending,
+    input logic              app_wr_en,
+    input logic [       7:0] app_wr_col,
     input logic [LAYERS-1:0] flags
 );
 
@@ -82,7 +82,8 @@ module tkn_lsd_chk #(
         // A column is in flight from a message read to the write of its new value
         for (int c = 0; c < COLS; c++) begin
           if (rd_issue && !rd_check && int'(rd_col) == c) in_flight[c] <= 1'b1;
-          else if (app_wr_en && cbm_sws_owner == OWN_DECODE && int'(app_wr_col) == c) in_flight[c] <= 1'b0;
+          else if (app_wr_en && cbm_sws_owner == OWN_DECODE && int'(app_wr_col) == c)
+            in_flight[c] <= 1'b0;
         end
 
         // Number the finished layers and the layers written back
@@ -178,8 +179,13 @@ module tkn_lsd_chk #(
   // The write phase takes the check lanes' results of its own layer
   a_finished_set :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid_s2 |-> fin_tag[wr_set_s2] == wr_layer_count)
-  else $error("tkn_lsd_chk: write phase of layer %0d reads finished set %0d holding layer %0d",
-              wr_layer_count, wr_set_s2, fin_tag[wr_set_s2]);
+  else
+    $error(
+        "tkn_lsd_chk: write phase of layer %0d reads finished set %0d holding layer %0d",
+        wr_layer_count,
+        wr_set_s2,
+        fin_tag[wr_set_s2]
+    );
 
   a_flags_clear_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) cbm_lsd_start && state == ST_IDLE |=> flags == '0)
@@ -238,8 +244,8 @@ module tkn_lsd_chk #(
   end
 
   final begin
-    $display("lsd: worst iteration %0d cycles, %0d stall cycles, %0d iterations seen", worst_cycles,
-             worst_stalls, iterations_seen);
+    $display("lsd: worst iteration %0d cycles, %0d stall cycles, %0d iterations seen",
+             worst_cycles, worst_stalls, iterations_seen);
     $display("lsd: %0d of those stall cycles waited for the scoreboard, the rest for FIFO room",
              worst_waits);
   end
@@ -247,10 +253,10 @@ module tkn_lsd_chk #(
 endmodule
 
 bind tkn_lsd tkn_lsd_chk #(
-    .COLS     (TKN_COLS),
-    .LAYERS   (TKN_CODE_ROWS),
-    .V2C_DEPTH(V2C_DEPTH),
-    .MAX_ITERS(TKN_LSD_MAX_ITERS),
+    .COLS           (TKN_COLS),
+    .LAYERS         (TKN_CODE_ROWS),
+    .V2C_DEPTH      (V2C_DEPTH),
+    .MAX_ITERS      (TKN_LSD_MAX_ITERS),
     .ITER_CYCLES_MAX(TKN_LSD_ITER_CYCLES_MAX)
 ) u_lsd_chk (
     .clk               (clk),

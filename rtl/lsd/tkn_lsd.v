@@ -153,7 +153,7 @@ module tkn_lsd (
       .lsd_wr_edge_s3    (lsd_wr_edge_s3),
       .lsd_wr_set_s3     (lsd_wr_set_s3),
       .lsd_flags         (lsd_flags),
-      .lsd_rd_sat_s3        (lsd_rd_sat_s3),
+      .lsd_rd_sat_s3     (lsd_rd_sat_s3),
       .lsd_all_set_s3    (lsd_all_set_s3)
   );
 
@@ -308,9 +308,9 @@ module tkn_lsd (
 
   // Layer flags and early stop
   tkn_lsd_stop u_stop (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .lsd_stop_clear(lsd_start),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lsd_stop_clear   (lsd_start),
       .lsd_rd_valid_s3  (lsd_rd_valid_s3),
       .lsd_rd_check_s3  (lsd_rd_check_s3),
       .lsd_rd_first_s3  (lsd_rd_first_s3),
@@ -325,7 +325,7 @@ module tkn_lsd (
       .lsd_wr_set_s3    (lsd_wr_set_s3),
       .lsd_wr_changed_s3(lsd_wr_changed_s3),
       .lsd_all_set_s3   (lsd_all_set_s3),
-      .lsd_flags     (lsd_flags)
+      .lsd_flags        (lsd_flags)
   );
 
 endmodule

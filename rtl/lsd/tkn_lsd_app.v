@@ -60,7 +60,7 @@ module tkn_lsd_app (
   genvar lane;
 
   // Decode the owner
-  assign lsd_own_build = (cbm_sws_owner == TKN_SWS_BUILD) || (cbm_sws_owner == TKN_SWS_READBACK);
+  assign lsd_own_build  = (cbm_sws_owner == TKN_SWS_BUILD) || (cbm_sws_owner == TKN_SWS_READBACK);
   assign lsd_own_decode = (cbm_sws_owner == TKN_SWS_DECODE);
   assign lsd_own_output = (cbm_sws_owner == TKN_SWS_OUTPUT);
 

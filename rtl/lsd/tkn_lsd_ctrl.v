@@ -345,8 +345,9 @@ module tkn_lsd_ctrl #(
   // Find the next circulant to read
   assign lsd_rd_next_edge = lsd_start ? FIRST_EDGE :
       (lsd_state_q == ST_CHECK_LOAD || (lsd_rd_check_q && lsd_rd_last_s0)) ?
-      layer_start(lsd_check_layer) :
-      (lsd_rd_edge_q == LAST_EDGE) ? FIRST_EDGE : lsd_rd_edge_q + 1'b1;
+      layer_start(
+      lsd_check_layer
+  ) : (lsd_rd_edge_q == LAST_EDGE) ? FIRST_EDGE : lsd_rd_edge_q + 1'b1;
 
   tkn_lsd_table u_rd_table (
       .lsd_edge      (lsd_rd_next_edge),
@@ -386,19 +387,19 @@ module tkn_lsd_ctrl #(
 
       // Count iterations, then switch to the check pass
       if (lsd_start) begin
-        lsd_rd_iter_s0 <= FIRST_ITER;
-        lsd_rd_check_q <= 1'b0;
+        lsd_rd_iter_s0  <= FIRST_ITER;
+        lsd_rd_check_q  <= 1'b0;
         lsd_rd_final_s0 <= 1'b0;
       end else if (lsd_state_q == ST_CHECK_LOAD) begin
-        lsd_rd_check_q <= 1'b1;
-        lsd_rd_final_s0 <= (lsd_check_rest == NO_LAYERS);
+        lsd_rd_check_q   <= 1'b1;
+        lsd_rd_final_s0  <= (lsd_check_rest == NO_LAYERS);
         lsd_check_todo_q <= lsd_check_rest;
       end else if (lsd_rd_issue) begin
         if (!lsd_rd_check_q && lsd_rd_edge_q == LAST_EDGE) begin
           lsd_rd_iter_s0 <= lsd_rd_iter_s0 + 1'b1;
         end
         if (lsd_rd_check_q && lsd_rd_last_s0) begin
-          lsd_rd_final_s0 <= (lsd_check_rest == NO_LAYERS);
+          lsd_rd_final_s0  <= (lsd_check_rest == NO_LAYERS);
           lsd_check_todo_q <= lsd_check_rest;
         end
       end
@@ -529,23 +530,23 @@ module tkn_lsd_ctrl #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lsd_wr_valid_s0 <= 1'b0;
-      lsd_wr_edge_s0 <= FIRST_EDGE;
-      lsd_wr_col_s0 <= {TKN_COL_W{1'b0}};
+      lsd_wr_edge_s0  <= FIRST_EDGE;
+      lsd_wr_col_s0   <= {TKN_COL_W{1'b0}};
       lsd_wr_shift_s0 <= {TKN_SHIFT_W{1'b0}};
       lsd_wr_layer_s0 <= {LAYER_W{1'b0}};
-      lsd_wr_pos_s0 <= FIRST_POS;
-      lsd_wr_last_s0 <= 1'b0;
-      lsd_wr_iter_s0 <= FIRST_ITER;
-      lsd_wr_set_s0 <= 1'b0;
+      lsd_wr_pos_s0   <= FIRST_POS;
+      lsd_wr_last_s0  <= 1'b0;
+      lsd_wr_iter_s0  <= FIRST_ITER;
+      lsd_wr_set_s0   <= 1'b0;
     end else begin
       if (lsd_start || (lsd_pop && !lsd_wr_final_pop && !lsd_kill)) begin
         lsd_wr_valid_s0 <= 1'b1;
-        lsd_wr_edge_s0 <= lsd_wr_next_edge;
-        lsd_wr_col_s0 <= lsd_wr_next_col;
+        lsd_wr_edge_s0  <= lsd_wr_next_edge;
+        lsd_wr_col_s0   <= lsd_wr_next_col;
         lsd_wr_shift_s0 <= lsd_wr_next_shift;
         lsd_wr_layer_s0 <= lsd_wr_next_layer;
-        lsd_wr_pos_s0 <= lsd_wr_next_pos;
-        lsd_wr_last_s0 <= lsd_wr_next_last;
+        lsd_wr_pos_s0   <= lsd_wr_next_pos;
+        lsd_wr_last_s0  <= lsd_wr_next_last;
       end else if (lsd_pop || lsd_kill) begin
         lsd_wr_valid_s0 <= 1'b0;
       end
@@ -631,32 +632,32 @@ module tkn_lsd_ctrl #(
 
   // Outputs
   assign lsd_rd_issue_s0 = lsd_rd_issue;
-  assign lsd_rd_col_s0 = lsd_rd_col_q;
-  assign lsd_rd_edge_s0 = lsd_rd_edge_q;
+  assign lsd_rd_col_s0   = lsd_rd_col_q;
+  assign lsd_rd_edge_s0  = lsd_rd_edge_q;
   assign lsd_rd_check_s0 = lsd_rd_check_q;
   assign lsd_rd_valid_s2 = lsd_rd_valid_s2_q;
   assign lsd_rd_check_s2 = lsd_rd_check_s2_q;
   assign lsd_rd_shift_s2 = lsd_rd_shift_s2_q;
-  assign lsd_rd_pos_s2 = lsd_rd_pos_s2_q;
-  assign lsd_rd_last_s2 = lsd_rd_last_s2_q;
+  assign lsd_rd_pos_s2   = lsd_rd_pos_s2_q;
+  assign lsd_rd_last_s2  = lsd_rd_last_s2_q;
   assign lsd_rd_layer_s2 = lsd_rd_layer_s2_q;
   assign lsd_rd_iter1_s2 = lsd_rd_iter1_s2_q;
   assign lsd_rd_valid_s3 = lsd_rd_valid_s3_q;
   assign lsd_rd_check_s3 = lsd_rd_check_s3_q;
   assign lsd_rd_first_s3 = (lsd_rd_pos_s3_q == FIRST_POS);
-  assign lsd_rd_last_s3 = lsd_rd_last_s3_q;
-  assign lsd_rd_pos_s3 = lsd_rd_pos_s3_q;
+  assign lsd_rd_last_s3  = lsd_rd_last_s3_q;
+  assign lsd_rd_pos_s3   = lsd_rd_pos_s3_q;
   assign lsd_rd_layer_s3 = lsd_rd_layer_s3_q;
-  assign lsd_rd_set_s3 = lsd_fin_set_q;
-  assign lsd_wr_pop_s0 = lsd_pop;
-  assign lsd_wr_pos_s2 = lsd_wr_pos_s2_q;
-  assign lsd_wr_set_s2 = lsd_wr_set_s2_q;
+  assign lsd_rd_set_s3   = lsd_fin_set_q;
+  assign lsd_wr_pop_s0   = lsd_pop;
+  assign lsd_wr_pos_s2   = lsd_wr_pos_s2_q;
+  assign lsd_wr_set_s2   = lsd_wr_set_s2_q;
   assign lsd_wr_valid_s3 = lsd_wr_valid_s3_q;
   assign lsd_wr_first_s3 = lsd_wr_first_s3_q;
   assign lsd_wr_layer_s3 = lsd_wr_layer_s3_q;
-  assign lsd_wr_col_s3 = lsd_wr_col_s3_q;
+  assign lsd_wr_col_s3   = lsd_wr_col_s3_q;
   assign lsd_wr_shift_s3 = lsd_wr_shift_s3_q;
-  assign lsd_wr_edge_s3 = lsd_wr_edge_s3_q;
-  assign lsd_wr_set_s3 = lsd_wr_set_s3_q;
+  assign lsd_wr_edge_s3  = lsd_wr_edge_s3_q;
+  assign lsd_wr_set_s3   = lsd_wr_set_s3_q;
 
 endmodule

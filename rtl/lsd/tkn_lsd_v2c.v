@@ -31,8 +31,8 @@ module tkn_lsd_v2c #(
   output wire [WIDTH-1:0] lsd_v2c_pop_data;
   output wire [COUNT_W-1:0] lsd_v2c_count;
 
-  reg [PTR_W-1:0] lsd_wr_ptr_q;
-  reg [PTR_W-1:0] lsd_rd_ptr_q;
+  reg [  PTR_W-1:0] lsd_wr_ptr_q;
+  reg [  PTR_W-1:0] lsd_rd_ptr_q;
   reg [COUNT_W-1:0] lsd_count_q;
 
   // Pointers and fill level; a pop reads an entry written in an earlier cycle

@@ -46,10 +46,13 @@ module tkn_lsd_vnu (
       wire wr_old_sign;
 
       // Subtract the old check message and clip
-      assign rd_app = {{(SUM_W - TKN_APP_W) {lsd_rd_app_s2[TKN_APP_W*lane+TKN_APP_W-1]}},
-                       lsd_rd_app_s2[TKN_APP_W*lane+:TKN_APP_W]};
-      assign rd_msg = {{(SUM_W - MSG_W) {lsd_rd_msg_s2[MSG_W*lane+MSG_W-1]}},
-                       lsd_rd_msg_s2[MSG_W*lane+:MSG_W]};
+      assign rd_app = {
+        {(SUM_W - TKN_APP_W) {lsd_rd_app_s2[TKN_APP_W*lane+TKN_APP_W-1]}},
+        lsd_rd_app_s2[TKN_APP_W*lane+:TKN_APP_W]
+      };
+      assign rd_msg = {
+        {(SUM_W - MSG_W) {lsd_rd_msg_s2[MSG_W*lane+MSG_W-1]}}, lsd_rd_msg_s2[MSG_W*lane+:MSG_W]
+      };
       assign rd_diff = rd_app - rd_msg;
       assign rd_q = (rd_diff > Q_MAX) ? Q_MAX[Q_W-1:0] :
           (rd_diff < Q_MIN) ? Q_MIN[Q_W-1:0] : rd_diff[Q_W-1:0];
@@ -58,10 +61,13 @@ module tkn_lsd_vnu (
       assign lsd_rd_v2c_s2[V2C_W*lane+:V2C_W] = {rd_app[SUM_W-1], rd_q};
 
       // Add the new check message and clip
-      assign wr_q = {{(SUM_W - Q_W) {lsd_wr_v2c_s2[V2C_W*lane+Q_W-1]}}, lsd_wr_v2c_s2[V2C_W*lane+:Q_W]};
+      assign wr_q = {
+        {(SUM_W - Q_W) {lsd_wr_v2c_s2[V2C_W*lane+Q_W-1]}}, lsd_wr_v2c_s2[V2C_W*lane+:Q_W]
+      };
       assign wr_old_sign = lsd_wr_v2c_s2[V2C_W*lane+Q_W];
-      assign wr_msg = {{(SUM_W - MSG_W) {lsd_wr_msg_s2[MSG_W*lane+MSG_W-1]}},
-                       lsd_wr_msg_s2[MSG_W*lane+:MSG_W]};
+      assign wr_msg = {
+        {(SUM_W - MSG_W) {lsd_wr_msg_s2[MSG_W*lane+MSG_W-1]}}, lsd_wr_msg_s2[MSG_W*lane+:MSG_W]
+      };
       assign wr_sum = wr_q + wr_msg;
       assign wr_app = (wr_sum > APP_MAX) ? APP_MAX[TKN_APP_W-1:0] :
           (wr_sum < APP_MIN) ? APP_MIN[TKN_APP_W-1:0] : wr_sum[TKN_APP_W-1:0];

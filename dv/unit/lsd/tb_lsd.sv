@@ -62,7 +62,7 @@ module tb_lsd;
     function void awgn(real sigma, real gain, int limit);
       for (int n = 0; n < N; n++) begin
         real y;
-        int v;
+        int  v;
         y = (codeword[n] ? -1.0 : 1.0) + sigma * gauss();
         y = y * gain;
         v = $rtoi(y + (y >= 0.0 ? 0.5 : -0.5));
@@ -261,6 +261,20 @@ module tb_lsd;
   int iter_wait_count = 0;
   bit went_check = 1'b0;
 
+  // Layers processed up to the stop, counted as the model counts them
+  int stop_layers = 0;
+
+  always @(posedge clk) begin
+    if (start) begin
+      stop_layers <= 0;
+    end else if (rst_n && u_dut.u_ctrl.lsd_success) begin
+      stop_layers <= TKN_CODE_ROWS * (int'(u_dut.u_ctrl.lsd_wr_iter_s3) - 1) +
+          int'(u_dut.u_ctrl.lsd_wr_layer_s3_q) + 1;
+    end else if (rst_n && u_dut.u_ctrl.lsd_enter_check) begin
+      stop_layers <= TKN_CODE_ROWS * MAX_ITERS;
+    end
+  end
+
   always @(posedge clk) begin
     if (start) begin
       iter_cycles.delete();
@@ -346,11 +360,11 @@ module tb_lsd;
       @(posedge clk);
       cycles = cycle - begin_cycle;
       if ($urandom_range(15, 0) == 0) begin
-        sfb_wr_en <= 1'($urandom);
+        sfb_wr_en  <= 1'($urandom);
         sfb_wr_col <= TKN_COL_W'($urandom_range(COLS - 1, 0));
-        sfb_rd_en <= 1'($urandom);
+        sfb_rd_en  <= 1'($urandom);
         sfb_rd_col <= TKN_COL_W'($urandom_range(COLS - 1, 0));
-        cbm_rd_en <= 1'($urandom);
+        cbm_rd_en  <= 1'($urandom);
         cbm_rd_col <= TKN_COL_W'($urandom_range(COLS - 1, 0));
       end else begin
         idle_ports();
@@ -400,9 +414,19 @@ module tb_lsd;
       if (done_ok) check_pass_ok++;
       else check_pass_fail++;
     end
-    check($sformatf("%s outcome", c.name), done_ok == c.expect_ok[0] && int'(done_iters) == c.expect_iters,
-          $sformatf("ok %0d iterations %0d, model ok %0d iterations %0d (layers %0d, weight %0d)",
-                    done_ok, done_iters, c.expect_ok, c.expect_iters, c.expect_layers, c.expect_weight));
+    check($sformatf("%s outcome", c.name),
+          done_ok == c.expect_ok[0] && int'(done_iters) == c.expect_iters, $sformatf(
+          "ok %0d iterations %0d, model ok %0d iterations %0d (layers %0d, weight %0d)",
+          done_ok,
+          done_iters,
+          c.expect_ok,
+          c.expect_iters,
+          c.expect_layers,
+          c.expect_weight
+          ));
+
+    check($sformatf("%s stop layer", c.name), stop_layers == c.expect_layers,
+          $sformatf("stopped after %0d layers, model after %0d", stop_layers, c.expect_layers));
 
     // The memory now holds the model's final APP values
     for (int j = 0; j < COLS; j++) begin
@@ -417,8 +441,8 @@ module tb_lsd;
     read_all(1'b0);
     set_owner(TKN_SWS_FREE);
 
-    wrong_dec = 0;
-    wrong_app = 0;
+    wrong_dec   = 0;
+    wrong_app   = 0;
     first_wrong = -1;
     for (int j = 0; j < COLS; j++) begin
       if (captured_sign[j] != c.expect_dec[j]) begin
@@ -427,10 +451,11 @@ module tb_lsd;
       end
       if (captured_app[j] != c.expect_column(j)) wrong_app++;
     end
-    check($sformatf("%s decisions", c.name), wrong_dec == 0,
-          $sformatf("%0d columns differ from the model, first %0d", wrong_dec, first_wrong));
-    check($sformatf("%s APP values", c.name), wrong_app == 0 && port_mismatches == mismatches_before,
-          $sformatf("%0d columns differ from the model's final APP values", wrong_app));
+    check($sformatf("%s decisions", c.name), wrong_dec == 0, $sformatf(
+          "%0d columns differ from the model, first %0d", wrong_dec, first_wrong));
+    check($sformatf("%s APP values", c.name),
+          wrong_app == 0 && port_mismatches == mismatches_before, $sformatf(
+          "%0d columns differ from the model's final APP values", wrong_app));
   endtask
 
   // Search for a case whose model outcome matches
@@ -468,18 +493,18 @@ module tb_lsd;
     owner <= TKN_SWS_BUILD;
     idle_ports();
     @(posedge clk);
-    sfb_wr_en <= 1'b1;
-    sfb_wr_col <= 8'd7;
+    sfb_wr_en   <= 1'b1;
+    sfb_wr_col  <= 8'd7;
     sfb_wr_data <= a;
     @(posedge clk);
-    sfb_wr_en <= 1'b1;
-    sfb_wr_col <= 8'd7;
+    sfb_wr_en   <= 1'b1;
+    sfb_wr_col  <= 8'd7;
     sfb_wr_data <= b;
-    sfb_rd_en <= 1'b1;
-    sfb_rd_col <= 8'd7;
+    sfb_rd_en   <= 1'b1;
+    sfb_rd_col  <= 8'd7;
     @(posedge clk);
-    sfb_wr_en <= 1'b0;
-    sfb_rd_en <= 1'b1;
+    sfb_wr_en  <= 1'b0;
+    sfb_rd_en  <= 1'b1;
     sfb_rd_col <= 8'd7;
     @(posedge clk);
     sfb_rd_en <= 1'b0;
@@ -487,27 +512,28 @@ module tb_lsd;
     // Random traffic of reads and writes, colliding often
     for (int n = 0; n < 600; n++) begin
       @(posedge clk);
-      sfb_wr_en <= 1'($urandom);
-      sfb_wr_col <= TKN_COL_W'($urandom_range(9, 0));
+      sfb_wr_en   <= 1'($urandom);
+      sfb_wr_col  <= TKN_COL_W'($urandom_range(9, 0));
       sfb_wr_data <= {28{$urandom}};
-      sfb_rd_en <= 1'($urandom);
-      sfb_rd_col <= TKN_COL_W'($urandom_range(9, 0));
+      sfb_rd_en   <= 1'($urandom);
+      sfb_rd_col  <= TKN_COL_W'($urandom_range(9, 0));
     end
     @(posedge clk);
     idle_ports();
     repeat (3) @(posedge clk);
-    check("builder port semantics", port_mismatches == mismatches_before && port_reads > reads_before + 200,
-          $sformatf("%0d of %0d reads wrong", port_mismatches - mismatches_before,
-                    port_reads - reads_before));
+    check("builder port semantics",
+          port_mismatches == mismatches_before && port_reads > reads_before + 200, $sformatf(
+          "%0d of %0d reads wrong", port_mismatches - mismatches_before, port_reads - reads_before
+          ));
   endtask
 
   task automatic print_iterations(string label);
     string line;
     int worst;
     int stalls;
-    worst = 0;
+    worst  = 0;
     stalls = 0;
-    line = "";
+    line   = "";
     foreach (iter_cycles[i]) begin
       line = {line, $sformatf(" %0d", iter_cycles[i])};
       if (iter_cycles[i] > worst) worst = iter_cycles[i];
@@ -517,8 +543,9 @@ module tb_lsd;
     line = "";
     foreach (iter_stalls[i]) line = {line, $sformatf(" %0d/%0d", iter_stalls[i], iter_waits[i])};
     $display("[unit_lsd] %s: stall cycles per iteration (all/scoreboard):%s", label, line);
-    $display("[unit_lsd] %s: worst iteration %0d cycles against %0d, %0d stall cycles in %0d iterations",
-             label, worst, ITER_LIMIT, stalls, iter_cycles.size());
+    $display(
+        "[unit_lsd] %s: worst iteration %0d cycles against %0d, %0d stall cycles in %0d iterations",
+        label, worst, ITER_LIMIT, stalls, iter_cycles.size());
   endtask
 
   initial begin
@@ -573,8 +600,8 @@ module tb_lsd;
     c.encode($urandom);
     c.awgn(0.0, 6.0, LLR_LIMIT);
     c.predict();
-    check("clean codeword model outcome", c.expect_ok == 1 && c.expect_iters == 1,
-          $sformatf("model ok %0d iterations %0d", c.expect_ok, c.expect_iters));
+    check("clean codeword model outcome", c.expect_ok == 1 && c.expect_iters == 1, $sformatf(
+          "model ok %0d iterations %0d", c.expect_ok, c.expect_iters));
     run_case(c, 1'b1, 1'b0);
 
     // Random codewords over the waterfall
@@ -615,8 +642,8 @@ module tb_lsd;
     c.random_case("worst case", 0.60, 6.0, LLR_LIMIT);
     run_case(c, 1'b1, 1'b0);
     print_iterations("worst case");
-    check("worst case iterations", iter_cycles.size() == MAX_ITERS,
-          $sformatf("%0d iterations measured", iter_cycles.size()));
+    check("worst case iterations", iter_cycles.size() == MAX_ITERS, $sformatf(
+          "%0d iterations measured", iter_cycles.size()));
     foreach (iter_cycles[i]) begin
       check($sformatf("worst case iteration %0d cycles", i + 1), iter_cycles[i] <= ITER_LIMIT,
             $sformatf("%0d cycles", iter_cycles[i]));
@@ -636,8 +663,8 @@ module tb_lsd;
     sfb_wr_col <= 8'd3;
     sfb_wr_data <= {28{$urandom}};
     @(posedge clk);
-    sfb_wr_en <= 1'b0;
-    sfb_rd_en <= 1'b1;
+    sfb_wr_en  <= 1'b0;
+    sfb_rd_en  <= 1'b1;
     sfb_rd_col <= 8'd3;
     @(posedge clk);
     idle_ports();
@@ -672,16 +699,21 @@ module tb_lsd;
       start_decode(1'b1);
       wait_done(cycles, MAX_ITERS * ITER_LIMIT + TKN_CODE_EDGES + DECODE_SLACK);
       check($sformatf("%s outcome", c.name),
-            done && done_ok == c.expect_ok[0] && int'(done_iters) == c.expect_iters,
-            $sformatf("ok %0d iterations %0d, model ok %0d iterations %0d", done_ok, done_iters,
-                      c.expect_ok, c.expect_iters));
+            done && done_ok == c.expect_ok[0] && int'(done_iters) == c.expect_iters, $sformatf(
+            "ok %0d iterations %0d, model ok %0d iterations %0d",
+            done_ok,
+            done_iters,
+            c.expect_ok,
+            c.expect_iters
+            ));
       decodes++;
       total_iters += int'(done_iters);
     end
     set_owner(TKN_SWS_FREE);
 
-    $display("[unit_lsd] %0d decodes, %0d iterations, check pass decided %0d successes and %0d failures",
-             decodes, total_iters, check_pass_ok, check_pass_fail);
+    $display(
+        "[unit_lsd] %0d decodes, %0d iterations, check pass decided %0d successes and %0d failures",
+        decodes, total_iters, check_pass_ok, check_pass_fail);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;

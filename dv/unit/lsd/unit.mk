@@ -4,6 +4,7 @@ UNIT_TESTS += unit_lsd
 
 UNIT_LSD_BUILD = $(BUILD)/unit_lsd
 UNIT_LSD_COUNT ?= 6
+UNIT_LSD_SYNTH_COUNT ?= 2
 UNIT_LSD_SEED ?= 1
 UNIT_LSD_SOURCES := -Irtl/include -Idv/model -f rtl/common.f -f rtl/cnu/cnu.f -f rtl/lsd/lsd.f \
   dv/checkers/tkn_fifo_chk.sv dv/checkers/tkn_ram_chk.sv dv/checkers/tkn_binds.sv \
@@ -17,15 +18,25 @@ UNIT_LSD_MODEL_OBJS = $(patsubst dv/model/%.c,$(UNIT_LSD_BUILD)/model/%.o,$(UNIT
 UNIT_LSD_C_FLAGS = $(CFLAGS) -std=c99 -Isw -Idv/model \
   -I$(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
 
-.PHONY: test-unit_lsd
+.PHONY: test-unit_lsd test-unit_lsd-rtl test-unit_lsd-synth
 
 $(UNIT_LSD_BUILD)/model/%.o: dv/model/%.c dv/model/tkn_model.h dv/model/tkn_model_int.h \
   dv/model/tkn_code.h sw/tkn_regs.h
 	@mkdir -p $(dir $@)
 	$(CC) $(UNIT_LSD_C_FLAGS) -c $< -o $@
 
-test-unit_lsd: $(UNIT_LSD_MODEL_OBJS)
-	$(call tkn_sim,$(UNIT_LSD_BUILD),tb_lsd,-Wno-fatal $(UNIT_LSD_SOURCES) \
+# The RTL view, then the macro-tiled view, whose macro models stop on a port conflict
+test-unit_lsd:
+	@$(RUN_TESTS) unit_lsd test-unit_lsd-rtl test-unit_lsd-synth
+
+test-unit_lsd-rtl: $(UNIT_LSD_MODEL_OBJS)
+	$(call tkn_sim,$(UNIT_LSD_BUILD)/rtl,tb_lsd,-Wno-fatal $(UNIT_LSD_SOURCES) \
 	  $(abspath $(UNIT_LSD_MODEL_OBJS)) -LDFLAGS "-lz -lm",\
 	  +seed=$(UNIT_LSD_SEED) +count=$(UNIT_LSD_COUNT) +code=rtl/include/tkn_code.vh)
-	@grep -E '^lsd: worst iteration' $(UNIT_LSD_BUILD)/run.log
+	@grep -E '^lsd: worst iteration' $(UNIT_LSD_BUILD)/rtl/run.log
+
+test-unit_lsd-synth: $(UNIT_LSD_MODEL_OBJS)
+	$(call tkn_sim,$(UNIT_LSD_BUILD)/synth,tb_lsd,-Wno-fatal +define+TKN_SYNTH $(MACRO_MODELS) \
+	  $(UNIT_LSD_SOURCES) $(abspath $(UNIT_LSD_MODEL_OBJS)) -LDFLAGS "-lz -lm",\
+	  +seed=$(UNIT_LSD_SEED) +count=$(UNIT_LSD_SYNTH_COUNT) +code=rtl/include/tkn_code.vh)
+	@grep -E '^lsd: worst iteration' $(UNIT_LSD_BUILD)/synth/run.log
