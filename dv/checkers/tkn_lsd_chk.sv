@@ -286,7 +286,7 @@ bind tkn_lsd tkn_lsd_chk #(
     .wr_pop            (lsd_wr_pop_s0),
     .used              (u_ctrl.lsd_used_q),
     .v2c_count         (lsd_v2c_count),
-    .v2c_push          (lsd_rd_msg_s3),
+    .v2c_push          (u_v2c.lsd_push_q),
     .released          (u_ctrl.lsd_released_q),
     .pending           (u_ctrl.lsd_pending_q),
     .app_wr_en         (u_app.lsd_wr_en_q),

@@ -1,2 +1,2 @@
-rtl/cnu/tkn_cnu_lane.v
+rtl/cnu/tkn_cnu_lanes.v
 rtl/cnu/tkn_cnu.v

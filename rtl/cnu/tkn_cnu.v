@@ -100,10 +100,9 @@ module tkn_cnu (
   wire [TKN_Z-1:0] cnu_edge_sign_s2;
   wire [ROW_RAM_W-1:0] cnu_row_rd_data;
   wire [TKN_Z*ROW_W-1:0] cnu_row_out;
-  reg [ROW_RAM_W-1:0] cnu_row_wr_data;
+  wire [ROW_RAM_W-1:0] cnu_row_wr_data;
 
-  integer slot;
-  genvar lane;
+  genvar group;
 
   // Move to the next layer's row data after the last circulant of a layer
   //
@@ -164,13 +163,8 @@ module tkn_cnu (
     end
   end
 
-  // Select the lanes of the group being written
-  always @(*) begin
-    cnu_row_wr_data = {ROW_RAM_W{1'b0}};
-    for (slot = 0; slot < GROUP_LANES; slot = slot + 1) begin
-      cnu_row_wr_data[ROW_W*slot+:ROW_W] = cnu_row_out[ROW_W*(GROUP_LANES*cnu_rw_group_q+slot)+:ROW_W];
-    end
-  end
+  // Select the group being written
+  assign cnu_row_wr_data = cnu_row_out[ROW_RAM_W*cnu_rw_group_q+:ROW_RAM_W];
 
   // Row data: min1, min2 and index of every check, 16 lanes per word
   tkn_ram_1r1w #(
@@ -208,36 +202,36 @@ module tkn_cnu (
     cnu_edge_sign_s3 <= cnu_edge_sign_s2;
   end
 
-  // Check lanes
+  // Check lanes, 16 to a group, so that each group buffers its own controls
   generate
-    for (lane = 0; lane < TKN_Z; lane = lane + 1) begin : g_lane
-      localparam integer GROUP_INDEX = lane / GROUP_LANES;
-      localparam [GROUP_W-1:0] GROUP = GROUP_INDEX[GROUP_W-1:0];
-      localparam integer SLOT = lane % GROUP_LANES;
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      localparam [GROUP_W-1:0] GROUP_INDEX = group;
 
-      tkn_cnu_lane u_lane (
+      tkn_cnu_lanes #(
+          .LANES(GROUP_LANES)
+      ) u_lanes (
           .clk                (clk),
           .cnu_clear          (lsd_cnu_start),
           .cnu_copy           (cnu_copy),
           .cnu_clear_next     (cnu_zero_next),
-          .cnu_load_next      (cnu_pf_load_q && cnu_pf_load_group_q == GROUP),
-          .cnu_row_in         (cnu_row_rd_data[ROW_W*SLOT+:ROW_W]),
+          .cnu_load_next      (cnu_pf_load_q && cnu_pf_load_group_q == GROUP_INDEX),
+          .cnu_row_in         (cnu_row_rd_data),
           .cnu_rd_pos_s2      (lsd_cnu_rd_pos_s2),
-          .cnu_rd_sign_s2     (cnu_sign_s2[lane]),
-          .cnu_rd_msg_s2      (cnu_lsd_rd_msg_s2[MSG_W*lane+:MSG_W]),
+          .cnu_rd_sign_s2     (cnu_sign_s2[GROUP_LANES*group+:GROUP_LANES]),
+          .cnu_rd_msg_s2      (cnu_lsd_rd_msg_s2[MSG_W*GROUP_LANES*group+:MSG_W*GROUP_LANES]),
           .cnu_rd_valid_s3    (lsd_cnu_rd_valid_s3),
           .cnu_rd_first_s3    (lsd_cnu_rd_first_s3),
           .cnu_rd_last_s3     (lsd_cnu_rd_last_s3),
           .cnu_rd_pos_s3      (lsd_cnu_rd_pos_s3),
           .cnu_rd_set_s3      (lsd_cnu_rd_set_s3),
-          .cnu_rd_v2c_s3      (lsd_cnu_rd_v2c_s3[Q_W*lane+:Q_W]),
+          .cnu_rd_v2c_s3      (lsd_cnu_rd_v2c_s3[Q_W*GROUP_LANES*group+:Q_W*GROUP_LANES]),
           .cnu_wr_pos_s2      (lsd_cnu_wr_pos_s2),
           .cnu_wr_set_s2      (lsd_cnu_wr_set_s2),
-          .cnu_wr_sign_s2     (lsd_cnu_wr_sign_s2[lane]),
-          .cnu_wr_msg_s2      (cnu_lsd_wr_msg_s2[MSG_W*lane+:MSG_W]),
-          .cnu_wr_edge_sign_s2(cnu_edge_sign_s2[lane]),
+          .cnu_wr_sign_s2     (lsd_cnu_wr_sign_s2[GROUP_LANES*group+:GROUP_LANES]),
+          .cnu_wr_msg_s2      (cnu_lsd_wr_msg_s2[MSG_W*GROUP_LANES*group+:MSG_W*GROUP_LANES]),
+          .cnu_wr_edge_sign_s2(cnu_edge_sign_s2[GROUP_LANES*group+:GROUP_LANES]),
           .cnu_row_set        (cnu_rw_set_q),
-          .cnu_row_out        (cnu_row_out[ROW_W*lane+:ROW_W])
+          .cnu_row_out        (cnu_row_out[ROW_RAM_W*group+:ROW_RAM_W])
       );
     end
   endgenerate

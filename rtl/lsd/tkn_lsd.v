@@ -62,8 +62,7 @@ module tkn_lsd (
   wire [TKN_COL_W-1:0] lsd_rd_col_s0;
   wire [EDGE_W-1:0] lsd_rd_edge_s0;
   wire lsd_rd_check_s0;
-  wire lsd_rd_valid_s2;
-  wire lsd_rd_check_s2;
+  wire lsd_rd_push_s2;
   wire [TKN_SHIFT_W-1:0] lsd_rd_shift_s2;
   wire [POS_W-1:0] lsd_rd_pos_s2;
   wire lsd_rd_last_s2;
@@ -127,8 +126,7 @@ module tkn_lsd (
       .lsd_rd_col_s0     (lsd_rd_col_s0),
       .lsd_rd_edge_s0    (lsd_rd_edge_s0),
       .lsd_rd_check_s0   (lsd_rd_check_s0),
-      .lsd_rd_valid_s2   (lsd_rd_valid_s2),
-      .lsd_rd_check_s2   (lsd_rd_check_s2),
+      .lsd_rd_msg_s2     (lsd_rd_msg_s2),
       .lsd_rd_shift_s2   (lsd_rd_shift_s2),
       .lsd_rd_pos_s2     (lsd_rd_pos_s2),
       .lsd_rd_last_s2    (lsd_rd_last_s2),
@@ -136,6 +134,8 @@ module tkn_lsd (
       .lsd_rd_iter1_s2   (lsd_rd_iter1_s2),
       .lsd_rd_valid_s3   (lsd_rd_valid_s3),
       .lsd_rd_check_s3   (lsd_rd_check_s3),
+      .lsd_rd_msg_s3     (lsd_rd_msg_s3),
+      .lsd_rd_push_s2    (lsd_rd_push_s2),
       .lsd_rd_first_s3   (lsd_rd_first_s3),
       .lsd_rd_last_s3    (lsd_rd_last_s3),
       .lsd_rd_pos_s3     (lsd_rd_pos_s3),
@@ -181,8 +181,6 @@ module tkn_lsd (
 
   // Reads that carry a message; the check pass after iteration 20 only reads
   assign lsd_rd_msg_s0 = lsd_rd_issue_s0 && !lsd_rd_check_s0;
-  assign lsd_rd_msg_s2 = lsd_rd_valid_s2 && !lsd_rd_check_s2;
-  assign lsd_rd_msg_s3 = lsd_rd_valid_s3 && !lsd_rd_check_s3;
 
   // Rotate the APP word into check order, one bit plane at a time
   generate
@@ -268,7 +266,7 @@ module tkn_lsd (
       .clk              (clk),
       .rst_n            (rst_n),
       .lsd_v2c_clear    (lsd_start),
-      .lsd_v2c_push     (lsd_rd_msg_s3),
+      .lsd_v2c_push_s2  (lsd_rd_push_s2),
       .lsd_v2c_push_data(lsd_rd_v2c_s3),
       .lsd_v2c_pop      (lsd_wr_pop_s0),
       .lsd_v2c_pop_data (lsd_wr_v2c_s1),

@@ -15,8 +15,7 @@ module tkn_lsd_ctrl #(
     lsd_rd_col_s0,
     lsd_rd_edge_s0,
     lsd_rd_check_s0,
-    lsd_rd_valid_s2,
-    lsd_rd_check_s2,
+    lsd_rd_msg_s2,
     lsd_rd_shift_s2,
     lsd_rd_pos_s2,
     lsd_rd_last_s2,
@@ -24,6 +23,8 @@ module tkn_lsd_ctrl #(
     lsd_rd_iter1_s2,
     lsd_rd_valid_s3,
     lsd_rd_check_s3,
+    lsd_rd_msg_s3,
+    lsd_rd_push_s2,
     lsd_rd_first_s3,
     lsd_rd_last_s3,
     lsd_rd_pos_s3,
@@ -87,8 +88,7 @@ module tkn_lsd_ctrl #(
   output wire [TKN_COL_W-1:0] lsd_rd_col_s0;
   output wire [EDGE_W-1:0] lsd_rd_edge_s0;
   output wire lsd_rd_check_s0;
-  output wire lsd_rd_valid_s2;
-  output wire lsd_rd_check_s2;
+  output wire lsd_rd_msg_s2;
   output wire [TKN_SHIFT_W-1:0] lsd_rd_shift_s2;
   output wire [POS_W-1:0] lsd_rd_pos_s2;
   output wire lsd_rd_last_s2;
@@ -96,6 +96,8 @@ module tkn_lsd_ctrl #(
   output wire lsd_rd_iter1_s2;
   output wire lsd_rd_valid_s3;
   output wire lsd_rd_check_s3;
+  output wire lsd_rd_msg_s3;
+  output wire lsd_rd_push_s2;
   output wire lsd_rd_first_s3;
   output wire lsd_rd_last_s3;
   output wire [POS_W-1:0] lsd_rd_pos_s3;
@@ -176,12 +178,15 @@ module tkn_lsd_ctrl #(
   reg [POS_W-1:0] lsd_rd_pos_s2_q;
   reg lsd_rd_last_s2_q;
   reg lsd_rd_iter1_s2_q;
+  reg lsd_rd_msg_s2_q;
   reg lsd_rd_valid_s3_q;
   reg lsd_rd_check_s3_q;
   reg lsd_rd_final_s3;
   reg [LAYER_W-1:0] lsd_rd_layer_s3_q;
   reg [POS_W-1:0] lsd_rd_pos_s3_q;
   reg lsd_rd_last_s3_q;
+  reg lsd_rd_first_s3_q;
+  reg lsd_rd_msg_s3_q;
 
   // Write pop stage: the next message to take from the FIFO
   reg lsd_wr_valid_s0;
@@ -425,12 +430,15 @@ module tkn_lsd_ctrl #(
       lsd_rd_pos_s2_q <= FIRST_POS;
       lsd_rd_last_s2_q <= 1'b0;
       lsd_rd_iter1_s2_q <= 1'b0;
+      lsd_rd_msg_s2_q <= 1'b0;
       lsd_rd_valid_s3_q <= 1'b0;
       lsd_rd_check_s3_q <= 1'b0;
       lsd_rd_final_s3 <= 1'b0;
       lsd_rd_layer_s3_q <= {LAYER_W{1'b0}};
       lsd_rd_pos_s3_q <= FIRST_POS;
       lsd_rd_last_s3_q <= 1'b0;
+      lsd_rd_first_s3_q <= 1'b0;
+      lsd_rd_msg_s3_q <= 1'b0;
     end else begin
       lsd_rd_valid_s1 <= lsd_rd_issue && !lsd_kill;
       lsd_rd_check_s1 <= lsd_rd_check_q;
@@ -448,14 +456,20 @@ module tkn_lsd_ctrl #(
       lsd_rd_pos_s2_q <= lsd_rd_pos_s1;
       lsd_rd_last_s2_q <= lsd_rd_last_s1;
       lsd_rd_iter1_s2_q <= lsd_rd_iter1_s1;
+      lsd_rd_msg_s2_q <= lsd_rd_valid_s1 && !lsd_rd_check_s1 && !lsd_kill;
       lsd_rd_valid_s3_q <= lsd_rd_valid_s2_q && !lsd_kill;
       lsd_rd_check_s3_q <= lsd_rd_check_s2_q;
       lsd_rd_final_s3 <= lsd_rd_final_s2;
       lsd_rd_layer_s3_q <= lsd_rd_layer_s2_q;
       lsd_rd_pos_s3_q <= lsd_rd_pos_s2_q;
       lsd_rd_last_s3_q <= lsd_rd_last_s2_q;
+      lsd_rd_first_s3_q <= (lsd_rd_pos_s2_q == FIRST_POS);
+      lsd_rd_msg_s3_q <= lsd_rd_push_s2;
     end
   end
+
+  // Pass a message read on to stage 3 unless a stop drops it
+  assign lsd_rd_push_s2 = lsd_rd_msg_s2_q && !lsd_kill;
 
   // Alternate the finished-layer sets of the check lanes
   always @(posedge clk or negedge rst_n) begin
@@ -463,7 +477,7 @@ module tkn_lsd_ctrl #(
       lsd_fin_set_q <= 1'b0;
     end else if (lsd_start) begin
       lsd_fin_set_q <= 1'b0;
-    end else if (lsd_rd_valid_s3_q && lsd_rd_last_s3_q && !lsd_rd_check_s3_q) begin
+    end else if (lsd_rd_msg_s3_q && lsd_rd_last_s3_q) begin
       lsd_fin_set_q <= !lsd_fin_set_q;
     end
   end
@@ -473,7 +487,7 @@ module tkn_lsd_ctrl #(
   // A layer may start its write phase once its last circulant has reached
   // stage 2, because its check lanes finish one cycle later and the first
   // message popped now reaches them two cycles later.
-  assign lsd_release = lsd_rd_valid_s2_q && lsd_rd_last_s2_q && !lsd_rd_check_s2_q;
+  assign lsd_release = lsd_rd_msg_s2_q && lsd_rd_last_s2_q;
   assign lsd_pop = (lsd_state_q == ST_RUN) && lsd_wr_valid_s0 &&
       (lsd_released_q != 2'd0 || lsd_release) && (lsd_v2c_count != COUNT_ZERO);
   assign lsd_wr_final_pop = (lsd_wr_edge_s0 == LAST_EDGE) && (lsd_wr_iter_s0 == LAST_ITER);
@@ -635,8 +649,7 @@ module tkn_lsd_ctrl #(
   assign lsd_rd_col_s0   = lsd_rd_col_q;
   assign lsd_rd_edge_s0  = lsd_rd_edge_q;
   assign lsd_rd_check_s0 = lsd_rd_check_q;
-  assign lsd_rd_valid_s2 = lsd_rd_valid_s2_q;
-  assign lsd_rd_check_s2 = lsd_rd_check_s2_q;
+  assign lsd_rd_msg_s2   = lsd_rd_msg_s2_q;
   assign lsd_rd_shift_s2 = lsd_rd_shift_s2_q;
   assign lsd_rd_pos_s2   = lsd_rd_pos_s2_q;
   assign lsd_rd_last_s2  = lsd_rd_last_s2_q;
@@ -644,7 +657,8 @@ module tkn_lsd_ctrl #(
   assign lsd_rd_iter1_s2 = lsd_rd_iter1_s2_q;
   assign lsd_rd_valid_s3 = lsd_rd_valid_s3_q;
   assign lsd_rd_check_s3 = lsd_rd_check_s3_q;
-  assign lsd_rd_first_s3 = (lsd_rd_pos_s3_q == FIRST_POS);
+  assign lsd_rd_first_s3 = lsd_rd_first_s3_q;
+  assign lsd_rd_msg_s3   = lsd_rd_msg_s3_q;
   assign lsd_rd_last_s3  = lsd_rd_last_s3_q;
   assign lsd_rd_pos_s3   = lsd_rd_pos_s3_q;
   assign lsd_rd_layer_s3 = lsd_rd_layer_s3_q;

@@ -9,7 +9,7 @@ module tkn_lsd_v2c #(
     clk,
     rst_n,
     lsd_v2c_clear,
-    lsd_v2c_push,
+    lsd_v2c_push_s2,
     lsd_v2c_push_data,
     lsd_v2c_pop,
     lsd_v2c_pop_data,
@@ -25,15 +25,29 @@ module tkn_lsd_v2c #(
   input wire clk;
   input wire rst_n;
   input wire lsd_v2c_clear;
-  input wire lsd_v2c_push;
+  input wire lsd_v2c_push_s2;
   input wire [WIDTH-1:0] lsd_v2c_push_data;
   input wire lsd_v2c_pop;
   output wire [WIDTH-1:0] lsd_v2c_pop_data;
   output wire [COUNT_W-1:0] lsd_v2c_count;
 
-  reg [  PTR_W-1:0] lsd_wr_ptr_q;
-  reg [  PTR_W-1:0] lsd_rd_ptr_q;
+  reg [PTR_W-1:0] lsd_wr_ptr_q;
+  reg [PTR_W-1:0] lsd_rd_ptr_q;
   reg [COUNT_W-1:0] lsd_count_q;
+  reg lsd_push_q;
+
+  wire lsd_v2c_push;
+
+  // Take the push a stage early, so that the macro write enables hang off a local register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lsd_push_q <= 1'b0;
+    end else begin
+      lsd_push_q <= lsd_v2c_push_s2 && !lsd_v2c_clear;
+    end
+  end
+
+  assign lsd_v2c_push = lsd_push_q;
 
   // Pointers and fill level; a pop reads an entry written in an earlier cycle
   always @(posedge clk or negedge rst_n) begin
