@@ -259,6 +259,7 @@ module tb_lsd;
   int iter_start = -1;
   int iter_stall_count = 0;
   int iter_wait_count = 0;
+  int total_waits = 0;
   bit went_check = 1'b0;
 
   // Layers processed up to the stop, counted as the model counts them
@@ -285,7 +286,10 @@ module tb_lsd;
     end else if (rst_n) begin
       if (u_dut.u_ctrl.lsd_reading && u_dut.u_ctrl.lsd_rd_valid_s0 && !u_dut.u_ctrl.lsd_rd_issue) begin
         iter_stall_count++;
-        if (u_dut.u_ctrl.lsd_stall_wait) iter_wait_count++;
+        if (u_dut.u_ctrl.lsd_stall_wait) begin
+          iter_wait_count++;
+          total_waits++;
+        end
       end
       if (u_dut.u_ctrl.lsd_rd_issue && (u_dut.u_ctrl.lsd_rd_check_q ?
           !went_check : u_dut.u_ctrl.lsd_rd_edge_q == '0)) begin
@@ -425,8 +429,8 @@ module tb_lsd;
           c.expect_weight
           ));
 
-    check($sformatf("%s stop layer", c.name), stop_layers == c.expect_layers,
-          $sformatf("stopped after %0d layers, model after %0d", stop_layers, c.expect_layers));
+    check($sformatf("%s stop layer", c.name), stop_layers == c.expect_layers, $sformatf(
+          "stopped after %0d layers, model after %0d", stop_layers, c.expect_layers));
 
     // The memory now holds the model's final APP values
     for (int j = 0; j < COLS; j++) begin
@@ -714,6 +718,10 @@ module tb_lsd;
     $display(
         "[unit_lsd] %0d decodes, %0d iterations, check pass decided %0d successes and %0d failures",
         decodes, total_iters, check_pass_ok, check_pass_fail);
+    $display("[unit_lsd] %0d read cycles waited on the scoreboard", total_waits);
+    if ($test$plusargs("expect_waits")) begin
+      check("scoreboard stalls", total_waits > 0, "this edge order should make reads wait");
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;

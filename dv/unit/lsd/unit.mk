@@ -5,6 +5,8 @@ UNIT_TESTS += unit_lsd
 UNIT_LSD_BUILD = $(BUILD)/unit_lsd
 UNIT_LSD_COUNT ?= 6
 UNIT_LSD_SYNTH_COUNT ?= 2
+UNIT_LSD_REVERSED_COUNT ?= 2
+UNIT_LSD_REVERSED_INC = $(UNIT_LSD_BUILD)/reversed/include
 UNIT_LSD_SEED ?= 1
 UNIT_LSD_SOURCES := -Irtl/include -Idv/model -f rtl/common.f -f rtl/cnu/cnu.f -f rtl/lsd/lsd.f \
   dv/checkers/tkn_fifo_chk.sv dv/checkers/tkn_ram_chk.sv dv/checkers/tkn_binds.sv \
@@ -18,16 +20,17 @@ UNIT_LSD_MODEL_OBJS = $(patsubst dv/model/%.c,$(UNIT_LSD_BUILD)/model/%.o,$(UNIT
 UNIT_LSD_C_FLAGS = $(CFLAGS) -std=c99 -Isw -Idv/model \
   -I$(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
 
-.PHONY: test-unit_lsd test-unit_lsd-rtl test-unit_lsd-synth
+.PHONY: test-unit_lsd test-unit_lsd-rtl test-unit_lsd-synth test-unit_lsd-reversed
 
 $(UNIT_LSD_BUILD)/model/%.o: dv/model/%.c dv/model/tkn_model.h dv/model/tkn_model_int.h \
   dv/model/tkn_code.h sw/tkn_regs.h
 	@mkdir -p $(dir $@)
 	$(CC) $(UNIT_LSD_C_FLAGS) -c $< -o $@
 
-# The RTL view, then the macro-tiled view, whose macro models stop on a port conflict
+# The RTL view, the macro-tiled view, whose macro models stop on a port conflict,
+# and the code with every layer's edge order reversed, where reads wait on the scoreboard
 test-unit_lsd:
-	@$(RUN_TESTS) unit_lsd test-unit_lsd-rtl test-unit_lsd-synth
+	@$(RUN_TESTS) unit_lsd test-unit_lsd-rtl test-unit_lsd-synth test-unit_lsd-reversed
 
 test-unit_lsd-rtl: $(UNIT_LSD_MODEL_OBJS)
 	$(call tkn_sim,$(UNIT_LSD_BUILD)/rtl,tb_lsd,-Wno-fatal $(UNIT_LSD_SOURCES) \
@@ -40,3 +43,14 @@ test-unit_lsd-synth: $(UNIT_LSD_MODEL_OBJS)
 	  $(UNIT_LSD_SOURCES) $(abspath $(UNIT_LSD_MODEL_OBJS)) -LDFLAGS "-lz -lm",\
 	  +seed=$(UNIT_LSD_SEED) +count=$(UNIT_LSD_SYNTH_COUNT) +code=rtl/include/tkn_code.vh)
 	@grep -E '^lsd: worst iteration' $(UNIT_LSD_BUILD)/synth/run.log
+
+$(UNIT_LSD_REVERSED_INC)/tkn_code.vh: rtl/include/tkn_code.vh dv/unit/lsd/reverse_layers.py
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/unit/lsd/reverse_layers.py $< $@
+
+test-unit_lsd-reversed: $(UNIT_LSD_MODEL_OBJS) $(UNIT_LSD_REVERSED_INC)/tkn_code.vh
+	$(call tkn_sim,$(UNIT_LSD_BUILD)/reversed,tb_lsd,-Wno-fatal -I$(UNIT_LSD_REVERSED_INC) \
+	  $(UNIT_LSD_SOURCES) $(abspath $(UNIT_LSD_MODEL_OBJS)) -LDFLAGS "-lz -lm",\
+	  +seed=$(UNIT_LSD_SEED) +count=$(UNIT_LSD_REVERSED_COUNT) \
+	  +code=$(UNIT_LSD_REVERSED_INC)/tkn_code.vh +expect_waits)
+	@grep -E '^lsd: worst iteration' $(UNIT_LSD_BUILD)/reversed/run.log
