@@ -33,6 +33,9 @@ COMMON_TESTS = {
     "tkn_rst_sync.v": "rst_sync",
 }
 
+# Units tested inside another unit's testbench, or by one build of several
+UNIT_TESTS = {"lsd": "test-unit_lsd-rtl", "cnu": "test-unit_lsd-rtl"}
+
 CONTROL_WORDS = re.compile(
     r"state|count|cnt|ptr|head|tail|beat|iter|idx|busy|valid|ready|done|owner|"
     r"pending|credit|phase|grant|req|take|free|start|stop|_en\b|enable|hold|wait|sel|slot|step|halt|drain")
@@ -135,7 +138,7 @@ def candidates(unit):
             synth_only = any("TKN_SYNTH" in condition for condition in conditions)
             if in_function or (synth_only and unit != "common") or stripped.startswith("//"):
                 continue
-            test = f"test-unit_{unit}"
+            test = UNIT_TESTS.get(unit, f"test-unit_{unit}")
             if unit == "common":
                 sub = COMMON_TESTS.get(os.path.basename(path))
                 if sub is None:
