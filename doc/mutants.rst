@@ -299,6 +299,46 @@ Results
      - data
      - ``invert_value``
      - Killed by ``test-unit_rlt``
+   * - M20
+     - ``tkn_sfb``
+     - control
+     - ``invert_condition``
+     - See the run below
+   * - M21
+     - ``tkn_sfb``
+     - data
+     - ``invert_value``
+     - See the run below
+   * - M22
+     - ``tkn_lsd``
+     - control
+     - ``swap_and_or``
+     - Killed by ``test-unit_lsd-rtl`` (``a_released_bound``)
+   * - M23
+     - ``tkn_lsd``
+     - control
+     - ``invert_value``
+     - Killed by ``test-unit_lsd-rtl`` (RAM checker, write out of range)
+   * - M24
+     - ``tkn_lsd``
+     - data
+     - ``invert_value``
+     - Killed by ``test-unit_lsd-rtl`` (model mismatch)
+   * - M25
+     - ``tkn_cnu``
+     - control
+     - ``relational``
+     - Survived, waived (see below)
+   * - M26
+     - ``tkn_cnu``
+     - data
+     - ``invert_value``
+     - Killed by ``test-unit_lsd-rtl`` (``a_row_data_ordered``)
+   * - M27
+     - ``tkn_cnu``
+     - data
+     - ``invert_value``
+     - Killed by ``test-unit_lsd-rtl`` (model mismatch)
 
 ``make mutants`` runs the 15 rows drawn so far. Eleven are killed by their
 unit tests. M04, M11 and M13 survive their tests, and ``make mutants``
@@ -316,6 +356,13 @@ Survivors
   outputs are compared only while that valid is high. Proved equivalent.
 - M11 and M13 flip reset values of descriptor-fetch registers of
   ``tkn_reg`` that are written before they are read. Proved equivalent.
+- M25 makes a check lane's minimum search take the last of equal smallest
+  magnitudes instead of the first, so the stored index differs on a tie.
+  With a tie the two scaled minima are equal, so every message rebuilt from
+  the row data is the same, and no APP value, decision or iteration count
+  can change. No test can see it at the decoder's ports. No proof was run
+  (the lanes sit inside the whole decoder), so the row is waived
+  (``MUTANT_WAIVED``).
 - M07 flips the reset value of ``bfd_sel_s3``, a row-select register of the
   decoder pipeline that is loaded on every column before its stage is
   valid. The miter proof did not finish within its time limit, so the row

@@ -9,7 +9,7 @@ MUTANT_CI := yes
 MUTANT_EQUIVALENT := M04:ing_cbm_done_job=ing_cbm_done_valid,fin_job_q=fin_q M11 M13
 
 # Survivors waived, at most two; doc/mutants.rst gives each one's reason
-MUTANT_WAIVED := M07
+MUTANT_WAIVED := M07 M25
 
 MUTANT_BUILD = $(BUILD)/mutants
 MUTANT_JOBS ?= 2
