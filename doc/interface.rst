@@ -929,10 +929,19 @@ the bins.
 LLR conversion
 ~~~~~~~~~~~~~~
 
-The job's LLR table maps each bin to a 4-bit sign-magnitude value (bit 3 set
-for negative, bits 2:0 the magnitude). Positive values favour bit 0. The
-table's entry for bin ``b`` is bits ``4*b + 3`` to ``4*b`` of its
+The job's LLR table maps each bin to a 4-bit sign-magnitude entry (bit 3 set
+for negative, bits 2:0 the magnitude ``e``). Positive values favour bit 0.
+The table's entry for bin ``b`` is bits ``4*b + 3`` to ``4*b`` of its
 register.
+
+The builder converts the entry into the decoder's initial APP value. Its
+magnitude is ``e`` for ``e`` up to 3 and ``2*e - 3`` above, so the entries 0
+to 7 give 0, 1, 2, 3, 5, 7, 9 and 11. Its sign is that of the entry, and a
+negative zero gives 0. The small magnitudes keep unit steps for the
+unreliable bins, and the reliable bins reach 11, which leaves room for the
+check messages within the clipping of ``Q``. For example, the reset table
+``0xFDB97531`` gives +1, +3, +7, +11 for bins 0 to 3 and -1, -3, -7, -11 for
+bins 4 to 7.
 
 Layered min-sum
 ~~~~~~~~~~~~~~~
@@ -949,8 +958,8 @@ within a layer the circulants follow the include's edge order. For each check
    check's bits, ``idx`` the edge position of the first smallest in edge
    order, and ``sgn`` the XOR of the sign bits of the check's ``Q`` values
    (zero counts as positive).
-3. The scaled magnitudes are ``s1 = min(15, (3*m1) >> 2)`` and
-   ``s2 = min(15, (3*m2) >> 2)``.
+3. The scaled magnitudes are ``s1 = min(15, (3*m1 + 1) >> 2)`` and
+   ``s2 = min(15, (3*m2 + 1) >> 2)``.
 4. The new message is ``R'(c,v) = (sgn ^ sign(Q(v))) ? -M : M`` with
    ``M = s2`` at ``idx`` and ``s1`` elsewhere.
 5. ``L(v) = Q + R'(c,v)``, clipped to -63 to +63.

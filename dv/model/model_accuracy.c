@@ -26,6 +26,7 @@
 #define VALLEY_LOW      (-90)
 #define VALLEY_HIGH     30
 #define MAX_WORKERS     64
+#define TABLE_TOP       11.0
 
 enum { DEC_FLOAT_MS, DEC_FIXED, DEC_FIXED_RESET, DEC_FLOAT_SP, DECODERS };
 
@@ -304,8 +305,9 @@ static void run_job(const point_t *point, unsigned int seed_base, long codewords
 
 /*
  * Calibrate the bins of each page type on codewords apart from the decoded
- * ones: LLR = ln(P(bin | 0) / P(bin | 1)) for the float decoders, and a
- * table whose largest magnitude is 7 and smallest 1 for the fixed point.
+ * ones: LLR = ln(P(bin | 0) / P(bin | 1)) for the float decoders. The fixed
+ * point table scales them so that the largest is 11 and takes for each bin
+ * the nonzero entry whose converted magnitude is nearest.
  */
 static void calibrate(point_t *point, long codewords)
 {
@@ -332,9 +334,13 @@ static void calibrate(point_t *point, long codewords)
                 largest = fabs(point->llr[p][b]);
         }
         for (int b = 0; b < BINS; b++) {
-            int magnitude = (int)lround(fabs(point->llr[p][b]) * 7.0 / largest);
-            magnitude = magnitude < 1 ? 1 : magnitude > 7 ? 7 : magnitude;
-            table |= (uint32_t)((point->llr[p][b] < 0 ? 8 : 0) | magnitude) << (4 * b);
+            double target = fabs(point->llr[p][b]) * TABLE_TOP / largest;
+            int entry = 1;
+            for (int e = 2; e <= 7; e++)
+                if (fabs(tkn_model_sfb_table_llr((uint32_t)e, 0) - target) <
+                    fabs(tkn_model_sfb_table_llr((uint32_t)entry, 0) - target))
+                    entry = e;
+            table |= (uint32_t)((point->llr[p][b] < 0 ? 8 : 0) | entry) << (4 * b);
         }
         point->table[p] = table;
     }
@@ -442,8 +448,9 @@ int main(int argc, char **argv)
            soft_deltas[0], soft_deltas[1], soft_deltas[2], TKN_MODEL_DAC_STEP_MV, calibration);
     printf("Decoders: layered, layer order of the code include, at most 20 iterations;\n"
            "  float decoders stop on a zero syndrome after an iteration, fixed point as specified.\n"
-           "  The channel table scales the bin LLRs so that the largest is 7, rounds them and\n"
-           "  keeps every magnitude at least 1; the reset table is 0x%08X.\n", TKN_LLR_RESET);
+           "  The channel table scales the bin LLRs so that the largest is 11 and picks the\n"
+           "  nonzero entry of nearest converted magnitude; the reset table is 0x%08X.\n",
+           TKN_LLR_RESET);
     printf("Search: bisection of the RBER on %ld codewords for a float scaled min-sum\n"
            "  failure rate of %.0f%%, %d steps from [%.2e, %.2e]\n",
            search_codewords, 100.0 * TARGET_FER, steps, low, high);

@@ -854,7 +854,7 @@ static int ref_lms(const int8_t *llr, uint8_t *decision, int *iterations, int *l
                 while (abs(q[idx]) != sorted[0])
                     idx++;
                 for (int e = 0; e < deg; e++) {
-                    int m = (3 * (e == idx ? sorted[1] : sorted[0])) / 4;
+                    int m = (3 * (e == idx ? sorted[1] : sorted[0]) + 1) / 4;
                     if (m > 15)
                         m = 15;
                     int out = (sign ^ (q[e] < 0)) ? -m : m;
@@ -951,7 +951,7 @@ static void test_lms(void)
      * iteration 20, before all flags could be set again.
      */
     {
-        uint64_t late = 1249;
+        uint64_t late = 45;
         int iterations;
         int layers;
         int success;
@@ -1062,7 +1062,7 @@ static void test_sfb(void)
     static int8_t llr[TKN_MODEL_N];
     static uint64_t beats[TKN_MODEL_SPILL_BEATS];
     static unsigned long long beats_dpi[TKN_MODEL_SPILL_BEATS];
-    static const int reset_llr[8] = {1, 3, 5, 7, -1, -3, -5, -7};
+    static const int reset_llr[8] = {1, 3, 7, 11, -1, -3, -7, -11};
     char detail[200] = "";
     uint64_t state = 777;
     int bits[8];
@@ -1136,7 +1136,7 @@ static void test_sfb(void)
     tkn_model_sfb_llr_values(0x8F0E7531u, llr);
     ok = 1;
     for (int n = 0; n < TKN_MODEL_N; n++) {
-        static const int other[8] = {1, 3, 5, 7, -6, 0, -7, 0};
+        static const int other[8] = {1, 3, 7, 11, -9, 0, -11, 0};
         ok &= llr_dpi[n] == reset_llr[expect[n]];
         ok &= llr[n] == other[expect[n]];
     }

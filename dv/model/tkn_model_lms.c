@@ -8,6 +8,7 @@
 
 #define LMS_Q_MAX   31
 #define LMS_MSG_MAX 15
+#define LMS_SCALE_ROUND 1
 #define LMS_ALL_FLAGS ((1u << TKN_MODEL_ROWS) - 1u)
 
 extern tkn_code_t tkn_model_code_lib;
@@ -135,8 +136,8 @@ static uint32_t lms_layer(int p, int8_t *app, int *satisfied)
 
         /* Scale by 0.75 and write the new messages and APP values */
         {
-            int s1 = (3 * m1) >> 2;
-            int s2 = (3 * m2) >> 2;
+            int s1 = (3 * m1 + LMS_SCALE_ROUND) >> 2;
+            int s2 = (3 * m2 + LMS_SCALE_ROUND) >> 2;
             s1 = s1 > LMS_MSG_MAX ? LMS_MSG_MAX : s1;
             s2 = s2 > LMS_MSG_MAX ? LMS_MSG_MAX : s2;
             for (int e = 0; e < degree; e++) {

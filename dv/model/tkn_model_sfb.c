@@ -10,6 +10,7 @@
 #define SFB_BEAT_BITS   64
 #define SFB_NIBBLE_SIGN 0x8u
 #define SFB_NIBBLE_MAG  0x7u
+#define SFB_KNEE        3
 
 static uint8_t sfb_h[TKN_MODEL_N];
 static uint8_t sfb_level[TKN_MODEL_N];
@@ -55,11 +56,16 @@ const uint8_t *tkn_model_sfb_centre(void)
     return sfb_h;
 }
 
-/* Map bins through a table register, bin b in bits 4b+3 to 4b, sign-magnitude */
+/*
+ * Map bins through a table register, bin b in bits 4b+3 to 4b, sign-magnitude.
+ * Magnitudes above 3 step by 2, so the entries 0 to 7 give 0, 1, 2, 3, 5, 7,
+ * 9 and 11: the unreliable bins keep unit steps and the reliable ones reach 11.
+ */
 int tkn_model_sfb_table_llr(uint32_t table_word, int bin)
 {
     uint32_t nibble = (table_word >> (4 * (bin & 7))) & 0xFu;
-    int magnitude = (int)(nibble & SFB_NIBBLE_MAG);
+    int entry = (int)(nibble & SFB_NIBBLE_MAG);
+    int magnitude = entry > SFB_KNEE ? 2 * entry - SFB_KNEE : entry;
 
     return (nibble & SFB_NIBBLE_SIGN) ? -magnitude : magnitude;
 }
