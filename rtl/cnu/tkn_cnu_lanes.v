@@ -159,9 +159,9 @@ module tkn_cnu_lanes #(
         end
       end
 
-      // Scale by 0.75, rounding down, and saturate to the 4-bit message magnitude
-      assign min1_x3 = {2'b00, min1_next} + {1'b0, min1_next, 1'b0};
-      assign min2_x3 = {2'b00, min2_next} + {1'b0, min2_next, 1'b0};
+      // Scale by 0.75, rounding to nearest, and saturate to the 4-bit message magnitude
+      assign min1_x3 = {2'b00, min1_next} + {1'b0, min1_next, 1'b0} + {{(PRODUCT_W - 1) {1'b0}}, 1'b1};
+      assign min2_x3 = {2'b00, min2_next} + {1'b0, min2_next, 1'b0} + {{(PRODUCT_W - 1) {1'b0}}, 1'b1};
       assign min1_frac_unused = min1_x3[1:0];
       assign min2_frac_unused = min2_x3[1:0];
       assign min1_scaled = (min1_x3[PRODUCT_W-1:2] > {1'b0, SCALED_MAX}) ? SCALED_MAX :

@@ -61,7 +61,10 @@ module tkn_sfb (
   localparam integer BINS_W = TKN_Z * TKN_BIN_W;
   localparam integer LEVEL_W = 2;
   localparam integer SIGN_BIT = TKN_APP_W - 1;
-  localparam integer PAD_W = TKN_APP_W - TKN_LLR_W;
+  localparam integer INIT_W = 5;
+  localparam integer INIT_TABLE_W = TKN_BINS * INIT_W;
+  localparam integer PAD_W = TKN_APP_W - INIT_W;
+  localparam integer MAG_W = TKN_LLR_W - 1;
   localparam integer STAGED_PAD_W = TKN_APP_W - TKN_BIN_STAGE - 1;
   localparam integer LAST_COL_INDEX = TKN_COLS - 1;
   localparam integer LAST_BEAT_INDEX = TKN_SPILL_COL_BEATS - 1;
@@ -190,13 +193,14 @@ module tkn_sfb (
   wire conv_fire;
   reg conv_ready_q;
   reg conv_done_q;
-  reg [TKN_LLR_TABLE_W-1:0] conv_table;
+  reg [INIT_TABLE_W-1:0] conv_table;
   reg [TKN_COL_W-1:0] conv_col;
   reg conv_issue_done;
   wire conv_issue;
   wire [2:0] conv_reserved;
   wire [TKN_LLR_TABLE_W-1:0] lut_word;
-  reg [TKN_LLR_TABLE_W-1:0] lut_twos;
+  reg [INIT_TABLE_W-1:0] lut_twos;
+  reg [MAG_W:0] lut_magnitude;
   integer bin_index;
 
   // Spill queue and bus
@@ -365,7 +369,7 @@ module tkn_sfb (
       wire lower;
       wire [LEVEL_W-1:0] level_folded;
       wire [TKN_BIN_W-1:0] bin;
-      wire [TKN_LLR_W-1:0] llr;
+      wire [INIT_W-1:0] llr;
       wire read_bit;
       reg [TKN_APP_W-1:0] new_word;
 
@@ -376,14 +380,14 @@ module tkn_sfb (
       assign lower = app_fold_s2 && staged && (app_level_s2 < level);
       assign level_folded = lower ? app_level_s2 : level;
       assign bin = {bin_h, level_folded};
-      assign llr = conv_table[{bin, 2'b00}+:TKN_LLR_W];
+      assign llr = conv_table[INIT_W*bin+:INIT_W];
       assign read_bit = col_q[lane];
 
       always @(*) begin
         case (app_kind_s2)
           KIND_CENTRE: new_word = {{STAGED_PAD_W{1'b0}}, 1'b0, read_bit, LEVEL_TOP};
           KIND_MERGE:  new_word = {{STAGED_PAD_W{1'b0}}, read_bit ^ bin_h, bin_h, level_folded};
-          default:     new_word = {{PAD_W{llr[TKN_LLR_W-1]}}, llr};
+          default:     new_word = {{PAD_W{llr[INIT_W-1]}}, llr};
         endcase
       end
 
@@ -397,18 +401,21 @@ module tkn_sfb (
   assign sfb_lsd_app_wr_col = app_col_s2;
   assign sfb_lsd_app_wr_data = app_wr_word;
 
-  // Convert the job's table to two's complement when it is latched
+  // Convert the job's table to initial APP values when it is latched. An
+  // entry's magnitude e stays e up to 3 and becomes 2e - 3 above, so the
+  // reliable bins reach 11 while the unreliable ones keep unit steps.
   assign lut_word = reg_llr_act[TKN_LLR_TABLE_W*rrs_sfb_conv_lut+:TKN_LLR_TABLE_W];
 
   always @(*) begin
     for (bin_index = 0; bin_index < TKN_BINS; bin_index = bin_index + 1) begin
+      lut_magnitude = {1'b0, lut_word[TKN_LLR_W*bin_index+:MAG_W]};
+      if (lut_magnitude > 4'd3) begin
+        lut_magnitude = {lut_magnitude[MAG_W-1:0], 1'b0} - 4'd3;
+      end
       if (lut_word[TKN_LLR_W*bin_index+TKN_LLR_W-1]) begin
-        lut_twos[TKN_LLR_W*bin_index+:TKN_LLR_W] =
-            {TKN_LLR_W{1'b0}} - {1'b0, lut_word[TKN_LLR_W*bin_index+:TKN_LLR_W-1]};
+        lut_twos[INIT_W*bin_index+:INIT_W] = {INIT_W{1'b0}} - {1'b0, lut_magnitude};
       end else begin
-        lut_twos[TKN_LLR_W*bin_index+:TKN_LLR_W] = {
-          1'b0, lut_word[TKN_LLR_W*bin_index+:TKN_LLR_W-1]
-        };
+        lut_twos[INIT_W*bin_index+:INIT_W] = {1'b0, lut_magnitude};
       end
     end
   end
@@ -426,7 +433,7 @@ module tkn_sfb (
     if (!rst_n) begin
       conv_ready_q    <= 1'b0;
       conv_done_q     <= 1'b0;
-      conv_table      <= {TKN_LLR_TABLE_W{1'b0}};
+      conv_table      <= {INIT_TABLE_W{1'b0}};
       conv_col        <= {TKN_COL_W{1'b0}};
       conv_issue_done <= 1'b0;
     end else begin

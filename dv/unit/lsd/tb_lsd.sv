@@ -463,6 +463,9 @@ module tb_lsd;
   endtask
 
   // Search for a case whose model outcome matches
+  // Noise levels tried in turn for a codeword that converges late
+  localparam real late_sigmas[4] = '{0.46, 0.48, 0.50, 0.52};
+
   function automatic case_t search(string label, real sigma, real gain, int want_ok, int min_iters);
     case_t c;
     for (int attempt = 0; attempt < SEARCH_LIMIT; attempt++) begin
@@ -628,7 +631,10 @@ module tb_lsd;
 
     // Codewords that converge late and that still fail after iteration 20
     $display("[unit_lsd] slow and failing codewords");
-    c = search("late success", 0.46, 6.0, 1, 14);
+    c = null;
+    foreach (late_sigmas[s]) begin
+      if (c == null) c = search("late success", late_sigmas[s], 6.0, 1, 14);
+    end
     check("late success search", c != null, "no codeword found");
     if (c != null) run_case(c, 1'b1, 1'b0);
     failing = 0;
