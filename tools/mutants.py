@@ -12,6 +12,7 @@ import signal
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 
 TABLE = "dv/mutants/mutants.tsv"
@@ -257,7 +258,10 @@ def run_row(row, build, timeout, make, variables):
     process = subprocess.Popen([make, "-C", root, "--no-print-directory", "BUILD=build", "JOBS=1"] + variables
                                + [row["test"]], stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                errors="replace", env=environment, start_new_session=True)
-    deadline = time.time() + timeout
+    # Stop a row that prints nothing past the wall-clock limit as well
+    timer = threading.Timer(timeout, os.killpg, (process.pid, signal.SIGKILL))
+    timer.start()
+    started = time.time()
     outcome = None
     with open(os.path.join(root, "mutant.log"), "w", encoding="utf-8") as output:
         for line in process.stdout:
@@ -266,11 +270,14 @@ def run_row(row, build, timeout, make, variables):
             if FAILURE_RE.search(line) and built_simulator(root):
                 outcome = ("killed", line.strip()[:120])
                 break
-            if time.time() > deadline:
-                outcome = ("not run", f"wall-clock limit of {timeout} s reached")
-                break
+    timer.cancel()
+    if outcome is None and time.time() - started >= timeout:
+        outcome = ("not run", f"wall-clock limit of {timeout} s reached")
     if outcome is not None:
-        os.killpg(process.pid, signal.SIGKILL)
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
         process.wait()
         return outcome
     status = process.wait()

@@ -678,6 +678,10 @@ module tb_sfb;
     while (!sfb_rrs_conv_ready) begin
       tick();
       if (aborted) return;
+      if (cycle - conv_start >= WAIT_LIMIT) begin
+        check($sformatf("%s conversion ready", seq.name), 1'b0, "timeout");
+        return;
+      end
     end
     if (cycle - conv_start > 16) begin
       $display("[unit_sfb] %s: conversion waited %0d cycles for the previous spill", seq.name,
@@ -728,9 +732,14 @@ module tb_sfb;
     missing_expect = (seq.spill_err_burst >= 0) || (seq.rb_err_beat[0] >= 0 && seq.rb_err_beat[1] >= 0);
     passes_expect = (seq.spill_err_burst >= 0) ? 0 : (seq.rb_err_beat[0] >= 0) ? 2 : 1;
     if (!seq.rb_early) begin
-      while (spill_w_beats < TKN_SPILL_BEATS || spill_b_count < spill_bursts) begin
+      for (int waited = 0; spill_w_beats < TKN_SPILL_BEATS || spill_b_count < spill_bursts;
+           waited++) begin
         tick();
         if (aborted) return;
+        if (waited >= WAIT_LIMIT) begin
+          check($sformatf("%s spill", seq.name), 1'b0, "timeout");
+          return;
+        end
       end
     end
     tick(seq.decode_cycles);
