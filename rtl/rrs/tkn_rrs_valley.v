@@ -1,0 +1,128 @@
+// Valley search of one read level
+module tkn_rrs_valley (
+    clk,
+    rst_n,
+    val_begin,
+    val_apply,
+    val_p4,
+    val_step,
+    val_base,
+    val_cur_ones,
+    val_cur_known,
+    val_point_base,
+    val_point_last,
+    val_probe_offset,
+    val_result
+);
+
+`include "tkn_defs.vh"
+
+  // Offsets of the points: base plus up to twice STEP either way
+  localparam integer WIDE_W = TKN_OFS_W + 3;
+  localparam integer DIFF_W = TKN_ONES_W + 1;
+  localparam integer POINT_W = 3;
+  localparam [DIFF_W-1:0] DIFF_LARGEST = {DIFF_W{1'b1}};
+  localparam signed [WIDE_W-1:0] OFS_MAX = 127;
+  localparam signed [WIDE_W-1:0] OFS_MIN = -128;
+
+  input wire clk;
+  input wire rst_n;
+  input wire val_begin;
+  input wire val_apply;
+  input wire val_p4;
+  input wire [TKN_OFS_W-1:0] val_step;
+  input wire [TKN_OFS_W-1:0] val_base;
+  input wire [TKN_ONES_W-1:0] val_cur_ones;
+  input wire val_cur_known;
+  output wire val_point_base;
+  output wire val_point_last;
+  output wire [TKN_OFS_W-1:0] val_probe_offset;
+  output wire [TKN_OFS_W-1:0] val_result;
+
+  // Point index in offset order, the base being point P/2
+  reg [POINT_W-1:0] point;
+  reg [TKN_ONES_W-1:0] prev_ones;
+  reg prev_known;
+  reg signed [WIDE_W-1:0] prev_offset;
+  reg [DIFF_W-1:0] best_diff;
+  reg signed [WIDE_W-1:0] best_lower;
+
+  wire [POINT_W-1:0] base_point;
+  wire [POINT_W-1:0] last_point;
+  wire signed [WIDE_W-1:0] base_wide;
+  wire signed [WIDE_W-1:0] step_wide;
+  reg signed [WIDE_W-1:0] point_offset;
+  wire [TKN_ONES_W-1:0] diff_magnitude;
+  wire [DIFF_W-1:0] diff;
+  wire take_interval;
+  wire signed [WIDE_W-1:0] lower_next;
+  wire signed [WIDE_W-1:0] result_wide;
+
+  // Saturate to a signed 8-bit offset
+  function [TKN_OFS_W-1:0] saturate;
+    input signed [WIDE_W-1:0] value;
+    begin
+      if (value > OFS_MAX) begin
+        saturate = OFS_MAX[TKN_OFS_W-1:0];
+      end else if (value < OFS_MIN) begin
+        saturate = OFS_MIN[TKN_OFS_W-1:0];
+      end else begin
+        saturate = value[TKN_OFS_W-1:0];
+      end
+    end
+  endfunction
+
+  assign base_point = val_p4 ? 3'd2 : 3'd1;
+  assign last_point = val_p4 ? 3'd4 : 3'd2;
+  assign base_wide = {{(WIDE_W - TKN_OFS_W) {val_base[TKN_OFS_W-1]}}, val_base};
+  assign step_wide = {{(WIDE_W - TKN_OFS_W) {1'b0}}, val_step};
+
+  // Offset of the current point: base + (point - P/2) * STEP
+  always @(*) begin
+    case (point)
+      3'd0: point_offset = val_p4 ? base_wide - (step_wide <<< 1) : base_wide - step_wide;
+      3'd1: point_offset = val_p4 ? base_wide - step_wide : base_wide;
+      3'd2: point_offset = val_p4 ? base_wide : base_wide + step_wide;
+      3'd3: point_offset = base_wide + step_wide;
+      default: point_offset = base_wide + (step_wide <<< 1);
+    endcase
+  end
+
+  // Interval below the current point; an unknown end gives the largest difference
+  assign diff_magnitude = (prev_ones > val_cur_ones) ? prev_ones - val_cur_ones :
+      val_cur_ones - prev_ones;
+  assign diff = (prev_known && val_cur_known) ? {1'b0, diff_magnitude} : DIFF_LARGEST;
+  assign take_interval = (point == 3'd1) || (diff < best_diff);
+  assign lower_next = take_interval ? prev_offset : best_lower;
+  assign result_wide = lower_next + (step_wide >>> 1);
+
+  // Point counter
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      point <= {POINT_W{1'b0}};
+    end else if (val_begin) begin
+      point <= {POINT_W{1'b0}};
+    end else if (val_apply) begin
+      point <= point + 1'b1;
+    end
+  end
+
+  // Previous point and the best interval so far
+  always @(posedge clk) begin
+    if (val_apply) begin
+      prev_ones <= val_cur_ones;
+      prev_known <= val_cur_known;
+      prev_offset <= point_offset;
+      if (point != 3'd0 && take_interval) begin
+        best_diff  <= diff;
+        best_lower <= prev_offset;
+      end
+    end
+  end
+
+  assign val_point_base = (point == base_point);
+  assign val_point_last = (point == last_point);
+  assign val_probe_offset = saturate(point_offset);
+  assign val_result = saturate(result_wide);
+
+endmodule

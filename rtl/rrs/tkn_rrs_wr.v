@@ -1,0 +1,189 @@
+// Write jobs: program requests, encoder hand-off and completions
+module tkn_rrs_wr (
+    clk,
+    rst_n,
+    wr_free,
+    wr_slot,
+    wr_alloc_valid,
+    wr_alloc_job,
+    wr_alloc_tag,
+    wr_alloc_row,
+    rrs_enc_valid,
+    enc_rrs_ready,
+    rrs_enc_job,
+    rrs_enc_tag,
+    rrs_enc_row,
+    enc_rrs_done_valid,
+    enc_rrs_done_job,
+    enc_rrs_done_bad,
+    wr_rsp_valid,
+    wr_rsp_idx,
+    wr_rsp_fail,
+    wr_cpl_valid,
+    wr_cpl_take,
+    wr_cpl_record,
+    wr_busy
+);
+
+`include "tkn_defs.vh"
+
+  // Completion record: {job, cw, status, flags, decoder, corr, iters, reads, code, offsets}
+  localparam integer CPL_W = TKN_JOB_W + TKN_CW_W + 4 + TKN_FL_W + 2 + TKN_CORR_W + TKN_ITER_W +
+      TKN_READS_W + TKN_CODE_W + TKN_OFFSETS_W;
+  localparam integer SLOTS = 4;
+  localparam integer SLOT_W = 2;
+  localparam integer IDX_W = 3;
+  localparam [TKN_READS_W-1:0] READS_PROGRAM = 5'd1;
+
+  input wire clk;
+  input wire rst_n;
+
+  output wire wr_free;
+  output wire [IDX_W-1:0] wr_slot;
+  input wire wr_alloc_valid;
+  input wire [TKN_JOB_W-1:0] wr_alloc_job;
+  input wire [TKN_TAG_W-1:0] wr_alloc_tag;
+  input wire [TKN_ROW_W-1:0] wr_alloc_row;
+
+  output wire rrs_enc_valid;
+  input wire enc_rrs_ready;
+  output wire [TKN_JOB_W-1:0] rrs_enc_job;
+  output wire [TKN_TAG_W-1:0] rrs_enc_tag;
+  output wire [TKN_ROW_W-1:0] rrs_enc_row;
+  input wire enc_rrs_done_valid;
+  input wire [TKN_JOB_W-1:0] enc_rrs_done_job;
+  input wire [TKN_MASK_W-1:0] enc_rrs_done_bad;
+
+  input wire wr_rsp_valid;
+  input wire [IDX_W-1:0] wr_rsp_idx;
+  input wire wr_rsp_fail;
+
+  output wire wr_cpl_valid;
+  input wire wr_cpl_take;
+  output wire [CPL_W-1:0] wr_cpl_record;
+  output wire wr_busy;
+
+  // Slots are used as a ring in admission order
+  reg [SLOTS-1:0] slot_valid;
+  reg [SLOTS-1:0] slot_handed;
+  reg [SLOTS-1:0] slot_rsp;
+  reg [SLOTS-1:0] slot_fail;
+  reg [SLOTS-1:0] slot_done;
+  reg [TKN_MASK_W-1:0] slot_bad[0:SLOTS-1];
+  reg [TKN_JOB_W-1:0] slot_job[0:SLOTS-1];
+  reg [TKN_TAG_W-1:0] slot_tag[0:SLOTS-1];
+  reg [TKN_ROW_W-1:0] slot_row[0:SLOTS-1];
+  reg [SLOT_W-1:0] alloc_ptr;
+  reg [SLOT_W-1:0] hand_ptr;
+  reg [SLOT_W-1:0] cpl_ptr;
+  reg [TKN_CW_W-1:0] cpl_cw;
+
+  wire hand_valid;
+  wire [SLOT_W-1:0] rsp_slot;
+  wire cpl_fail;
+  wire cpl_bad;
+  wire [3:0] cpl_status;
+  wire [TKN_FL_W-1:0] cpl_flags;
+
+  integer index;
+
+  assign wr_free = !slot_valid[alloc_ptr];
+  assign wr_slot = {1'b0, alloc_ptr};
+  assign rsp_slot = wr_rsp_idx[SLOT_W-1:0];
+
+  // Slot indices travel in the tag table's context-index field
+  wire unused_idx;
+  assign unused_idx = wr_rsp_idx[IDX_W-1];
+
+  // Hand pages to the encoder in order
+  assign hand_valid = slot_valid[hand_ptr] && !slot_handed[hand_ptr];
+  assign rrs_enc_valid = hand_valid;
+  assign rrs_enc_job = slot_job[hand_ptr];
+  assign rrs_enc_tag = slot_tag[hand_ptr];
+  assign rrs_enc_row = slot_row[hand_ptr];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid  <= {SLOTS{1'b0}};
+      slot_handed <= {SLOTS{1'b0}};
+      slot_rsp    <= {SLOTS{1'b0}};
+      slot_fail   <= {SLOTS{1'b0}};
+      slot_done   <= {SLOTS{1'b0}};
+      alloc_ptr   <= {SLOT_W{1'b0}};
+      hand_ptr    <= {SLOT_W{1'b0}};
+      cpl_ptr     <= {SLOT_W{1'b0}};
+      cpl_cw      <= {TKN_CW_W{1'b0}};
+      for (index = 0; index < SLOTS; index = index + 1) begin
+        slot_bad[index] <= {TKN_MASK_W{1'b0}};
+        slot_job[index] <= {TKN_JOB_W{1'b0}};
+        slot_tag[index] <= {TKN_TAG_W{1'b0}};
+        slot_row[index] <= {TKN_ROW_W{1'b0}};
+      end
+    end else begin
+      // Program request sent
+      if (wr_alloc_valid) begin
+        slot_valid[alloc_ptr]  <= 1'b1;
+        slot_handed[alloc_ptr] <= 1'b0;
+        slot_rsp[alloc_ptr]    <= 1'b0;
+        slot_done[alloc_ptr]   <= 1'b0;
+        slot_job[alloc_ptr]    <= wr_alloc_job;
+        slot_tag[alloc_ptr]    <= wr_alloc_tag;
+        slot_row[alloc_ptr]    <= wr_alloc_row;
+        alloc_ptr              <= alloc_ptr + 1'b1;
+      end
+
+      // Page taken by the encoder
+      if (hand_valid && enc_rrs_ready) begin
+        slot_handed[hand_ptr] <= 1'b1;
+        hand_ptr <= hand_ptr + 1'b1;
+      end
+
+      // Page streamed, and the program response, in either order
+      if (enc_rrs_done_valid) begin
+        for (index = 0; index < SLOTS; index = index + 1) begin
+          if (slot_valid[index] && slot_handed[index] && !slot_done[index] &&
+              (slot_job[index] == enc_rrs_done_job)) begin
+            slot_done[index] <= 1'b1;
+            slot_bad[index]  <= enc_rrs_done_bad;
+          end
+        end
+      end
+      if (wr_rsp_valid) begin
+        slot_rsp[rsp_slot]  <= 1'b1;
+        slot_fail[rsp_slot] <= wr_rsp_fail;
+      end
+
+      // Eight completions in codeword order, then the slot is free
+      if (wr_cpl_take) begin
+        cpl_cw <= cpl_cw + 1'b1;
+        if (cpl_cw == {TKN_CW_W{1'b1}}) begin
+          slot_valid[cpl_ptr] <= 1'b0;
+          cpl_ptr <= cpl_ptr + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign wr_cpl_valid = slot_valid[cpl_ptr] && slot_rsp[cpl_ptr] && slot_done[cpl_ptr];
+  assign cpl_fail = slot_fail[cpl_ptr];
+  assign cpl_bad = slot_bad[cpl_ptr][cpl_cw];
+  assign cpl_status = (cpl_fail || cpl_bad) ? TKN_ST_UNCORR : TKN_ST_CLEAN;
+  assign cpl_flags = {
+    {(TKN_FL_W - TKN_FL_INVALID - 1) {1'b0}}, cpl_bad, 1'b0, cpl_fail
+  };
+  assign wr_cpl_record = {
+    slot_job[cpl_ptr],
+    cpl_cw,
+    cpl_status,
+    cpl_flags,
+    TKN_DEC_NONE,
+    {TKN_CORR_W{1'b0}},
+    {TKN_ITER_W{1'b0}},
+    READS_PROGRAM,
+    TKN_CODE_NONE,
+    {TKN_OFFSETS_W{1'b0}}
+  };
+
+  assign wr_busy = |slot_valid;
+
+endmodule
