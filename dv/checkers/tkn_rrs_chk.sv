@@ -7,6 +7,7 @@ module tkn_rrs_chk (
     rrs_reg_job_ready,
     reg_rrs_job_id,
     reg_rrs_job_mask,
+    reg_rrs_job_write,
     m_req_valid,
     m_req_ready,
     m_req_tag,
@@ -17,6 +18,7 @@ module tkn_rrs_chk (
     m_req_offsets,
     m_req_sense,
     m_req_mask,
+    req_job,
     s_rsp_valid,
     s_rsp_ready,
     s_rsp_tag,
@@ -54,7 +56,9 @@ module tkn_rrs_chk (
     rrs_reg_cpl_offsets,
     rrs_reg_busy,
     rrs_read_sent,
-    rrs_read_fail
+    rrs_read_fail,
+    soft_lad_done_valid,
+    hold_valid
 );
 
 `include "tkn_defs.vh"
@@ -68,6 +72,7 @@ module tkn_rrs_chk (
   input logic rrs_reg_job_ready;
   input logic [TKN_JOB_W-1:0] reg_rrs_job_id;
   input logic [TKN_MASK_W-1:0] reg_rrs_job_mask;
+  input logic reg_rrs_job_write;
   input logic m_req_valid;
   input logic m_req_ready;
   input logic [TKN_TAG_W-1:0] m_req_tag;
@@ -78,6 +83,7 @@ module tkn_rrs_chk (
   input logic [TKN_OFFSETS_W-1:0] m_req_offsets;
   input logic [1:0] m_req_sense;
   input logic [TKN_MASK_W-1:0] m_req_mask;
+  input logic [TKN_JOB_W-1:0] req_job;
   input logic s_rsp_valid;
   input logic s_rsp_ready;
   input logic [TKN_TAG_W-1:0] s_rsp_tag;
@@ -116,6 +122,8 @@ module tkn_rrs_chk (
   input logic rrs_reg_busy;
   input logic rrs_read_sent;
   input logic rrs_read_fail;
+  input logic soft_lad_done_valid;
+  input logic hold_valid;
 
   logic job_fire;
   logic req_fire;
@@ -132,6 +140,13 @@ module tkn_rrs_chk (
 
   // Codewords admitted and not yet completed
   logic [TKN_MASK_W-1:0] pending[TKN_JOBS];
+  logic job_write[TKN_JOBS];
+
+  // Reads of every codeword since its admission, hard and soft
+  int unsigned hard_reads[TKN_JOBS][TKN_CWS];
+  int unsigned soft_reads[TKN_JOBS][TKN_CWS];
+  logic caps_ok;
+  logic cpl_reads_ok;
 
   // Event counts for the statistics pulses
   int unsigned req_count;
@@ -162,6 +177,11 @@ module tkn_rrs_chk (
       end
       for (int job = 0; job < TKN_JOBS; job++) begin
         pending[job] <= '0;
+        job_write[job] <= 1'b0;
+        for (int cw = 0; cw < TKN_CWS; cw++) begin
+          hard_reads[job][cw] <= 0;
+          soft_reads[job][cw] <= 0;
+        end
       end
       req_count <= 0;
       sent_count <= 0;
@@ -185,10 +205,24 @@ module tkn_rrs_chk (
       if (cpl_fire) begin
         pending[rrs_reg_cpl_job][rrs_reg_cpl_cw] <= 1'b0;
       end
+      if (req_fire && m_req_op == TKN_REQ_OP_READ) begin
+        for (int cw = 0; cw < TKN_CWS; cw++) begin
+          if (m_req_mask[cw] && m_req_sense == TKN_SENSE_SOFT) begin
+            soft_reads[req_job][cw] <= soft_reads[req_job][cw] + 1;
+          end else if (m_req_mask[cw]) begin
+            hard_reads[req_job][cw] <= hard_reads[req_job][cw] + 1;
+          end
+        end
+      end
       if (job_fire) begin
         pending[reg_rrs_job_id] <= reg_rrs_job_mask;
+        job_write[reg_rrs_job_id] <= reg_rrs_job_write;
+        for (int cw = 0; cw < TKN_CWS; cw++) begin
+          hard_reads[reg_rrs_job_id][cw] <= 0;
+          soft_reads[reg_rrs_job_id][cw] <= 0;
+        end
       end
-      req_count <= req_count + int'(req_fire);
+      req_count <= req_count + int'(req_fire && m_req_op == TKN_REQ_OP_READ);
       sent_count <= sent_count + int'(rrs_read_sent);
       fail_rsp_count <= fail_rsp_count + int'(rsp_fire && s_rsp_fail);
       fail_pulse_count <= fail_pulse_count + int'(rrs_read_fail);
@@ -196,7 +230,8 @@ module tkn_rrs_chk (
   end
 
   // Pulses outstanding, counting this cycle's events
-  assign req_lag = longint'(req_count) + longint'(req_fire) - longint'(sent_count) -
+  assign req_lag = longint'(req_count) + longint'(req_fire && m_req_op == TKN_REQ_OP_READ) -
+      longint'(sent_count) -
       longint'(rrs_read_sent);
   assign fail_lag = longint'(fail_rsp_count) + longint'(rsp_fire && s_rsp_fail) -
       longint'(fail_pulse_count) - longint'(rrs_read_fail);
@@ -205,20 +240,39 @@ module tkn_rrs_chk (
   assign dlv_known = (outstanding[ing_rrs_dlv_tag] || closed_last[ing_rrs_dlv_tag]) &&
       sent_mask[ing_rrs_dlv_tag][ing_rrs_dlv_cw] && !seen_dlv[ing_rrs_dlv_tag][ing_rrs_dlv_cw];
 
+  // Caps of a read about to be sent: first read plus 16 hard re-reads, 7 soft reads, 24 in all
+  always_comb begin
+    caps_ok = 1'b1;
+    for (int cw = 0; cw < TKN_CWS; cw++) begin
+      if (m_req_mask[cw] && m_req_op == TKN_REQ_OP_READ) begin
+        if (m_req_sense == TKN_SENSE_SOFT) begin
+          if (soft_reads[req_job][cw] + 1 > TKN_SOFT_READS_MAX) caps_ok = 1'b0;
+        end else begin
+          if (hard_reads[req_job][cw] + 1 > 1 + TKN_HARD_REREADS_MAX) caps_ok = 1'b0;
+        end
+        if (hard_reads[req_job][cw] + soft_reads[req_job][cw] + 1 > READ_CAP) caps_ok = 1'b0;
+      end
+    end
+  end
+
+  // READS counts every read request whose mask included the codeword; 1 for a program
+  assign cpl_reads_ok = job_write[rrs_reg_cpl_job] ? (rrs_reg_cpl_reads == 5'd1) :
+      (int'(rrs_reg_cpl_reads) ==
+       int'(hard_reads[rrs_reg_cpl_job][rrs_reg_cpl_cw] + soft_reads[rrs_reg_cpl_job][rrs_reg_cpl_cw]));
+
   // Completion record fields allowed by the status table
   always_comb begin
     cpl_record_legal = 1'b1;
     if (rrs_reg_cpl_status > TKN_ST_CRC_MISMATCH) cpl_record_legal = 1'b0;
     if (int'(rrs_reg_cpl_reads) > READ_CAP) cpl_record_legal = 1'b0;
     if (int'(rrs_reg_cpl_iters) > TKN_LSD_MAX_ITERS) cpl_record_legal = 1'b0;
-    if (rrs_reg_cpl_flags[TKN_FL_INVALID]) cpl_record_legal = 1'b0;
     if (rrs_reg_cpl_decoder == 2'd3) cpl_record_legal = 1'b0;
     case (rrs_reg_cpl_status)
       TKN_ST_CLEAN: begin
         if (rrs_reg_cpl_corr != '0 || rrs_reg_cpl_decoder != TKN_DEC_NONE) cpl_record_legal = 1'b0;
         if (rrs_reg_cpl_iters != '0) cpl_record_legal = 1'b0;
         if (rrs_reg_cpl_reads == '0 || int'(rrs_reg_cpl_reads) > 2) cpl_record_legal = 1'b0;
-        if (rrs_reg_cpl_code == TKN_CODE_NONE) cpl_record_legal = 1'b0;
+        if ((rrs_reg_cpl_code == TKN_CODE_NONE) != job_write[rrs_reg_cpl_job]) cpl_record_legal = 1'b0;
       end
       TKN_ST_CORRECTED: begin
         if (rrs_reg_cpl_decoder != TKN_DEC_BF) cpl_record_legal = 1'b0;
@@ -227,6 +281,9 @@ module tkn_rrs_chk (
       end
       TKN_ST_RECOVERED: begin
         if (rrs_reg_cpl_code == TKN_CODE_NONE) cpl_record_legal = 1'b0;
+        if (rrs_reg_cpl_decoder != TKN_DEC_LSD && rrs_reg_cpl_flags[TKN_FL_STATS_MISSING]) begin
+          cpl_record_legal = 1'b0;
+        end
       end
       TKN_ST_ERASED: begin
         if (rrs_reg_cpl_corr != '0 || rrs_reg_cpl_decoder != TKN_DEC_NONE) cpl_record_legal = 1'b0;
@@ -236,6 +293,19 @@ module tkn_rrs_chk (
         if (rrs_reg_cpl_corr != '0 || rrs_reg_cpl_code != TKN_CODE_NONE) cpl_record_legal = 1'b0;
       end
     endcase
+
+    // Flags: read failure only on failures, invalid only on write jobs, statistics only on soft success
+    if (rrs_reg_cpl_flags[TKN_FL_READ_FAIL] && rrs_reg_cpl_status != TKN_ST_UNCORR &&
+        rrs_reg_cpl_status != TKN_ST_CRC_MISMATCH) begin
+      cpl_record_legal = 1'b0;
+    end
+    if (rrs_reg_cpl_flags[TKN_FL_INVALID] &&
+        (!job_write[rrs_reg_cpl_job] || rrs_reg_cpl_status != TKN_ST_UNCORR)) begin
+      cpl_record_legal = 1'b0;
+    end
+    if (rrs_reg_cpl_flags[TKN_FL_STATS_MISSING] && rrs_reg_cpl_status != TKN_ST_RECOVERED) begin
+      cpl_record_legal = 1'b0;
+    end
     if (rrs_reg_cpl_flags[TKN_FL_UNSUPPORTED] &&
         (rrs_reg_cpl_status != TKN_ST_UNCORR || rrs_reg_cpl_reads != '0)) begin
       cpl_record_legal = 1'b0;
@@ -243,6 +313,11 @@ module tkn_rrs_chk (
     if (rrs_reg_cpl_reads == '0 && !rrs_reg_cpl_flags[TKN_FL_UNSUPPORTED]) cpl_record_legal = 1'b0;
     if ((rrs_reg_cpl_code == TKN_CODE_NONE || rrs_reg_cpl_code == TKN_CODE_DEFAULT) &&
         rrs_reg_cpl_offsets != '0) begin
+      cpl_record_legal = 1'b0;
+    end
+    if (job_write[rrs_reg_cpl_job] &&
+        (rrs_reg_cpl_code != TKN_CODE_NONE || rrs_reg_cpl_decoder != TKN_DEC_NONE ||
+         (rrs_reg_cpl_status != TKN_ST_CLEAN && rrs_reg_cpl_status != TKN_ST_UNCORR))) begin
       cpl_record_legal = 1'b0;
     end
   end
@@ -269,10 +344,18 @@ module tkn_rrs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) req_fire |-> !outstanding[m_req_tag])
   else $error("tkn_rrs_chk: tag %0d sent while outstanding", m_req_tag);
 
+  // Read caps: no codeword over 1 + 16 hard reads, 7 soft reads or 24 reads in all
+  a_read_caps :
+  assert property (@(posedge clk) disable iff (!rst_n) req_fire |-> caps_ok)
+  else $error("tkn_rrs_chk: read of job %0d mask %h sense %0d exceeds a codeword's cap", req_job,
+              m_req_mask, m_req_sense);
+
   a_req_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_req_valid |-> m_req_mask != '0 &&
-          ((m_req_op == TKN_REQ_OP_READ && m_req_sense != TKN_SENSE_PROGRAM) ||
+          ((m_req_op == TKN_REQ_OP_READ && m_req_sense == TKN_SENSE_HARD) ||
+           (m_req_op == TKN_REQ_OP_READ && m_req_sense == TKN_SENSE_SOFT &&
+            $onehot(m_req_mask)) ||
            (m_req_op == TKN_REQ_OP_PROGRAM && m_req_sense == TKN_SENSE_PROGRAM &&
             m_req_mask == 8'hFF && m_req_offsets == '0)))
   else $error("tkn_rrs_chk: request with illegal op %0d, sense %0d or mask %h", m_req_op,
@@ -291,10 +374,15 @@ module tkn_rrs_chk (
   // Tag lookup and delivery marks
   a_lookup_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
-      outstanding[ing_rrs_tag] |-> rrs_ing_tag_valid &&
+      outstanding[ing_rrs_tag] && sent_sense[ing_rrs_tag] != TKN_SENSE_PROGRAM |-> rrs_ing_tag_valid &&
           rrs_ing_tag_mask == sent_mask[ing_rrs_tag] && rrs_ing_tag_sense == sent_sense[ing_rrs_tag] &&
           rrs_ing_tag_dlv == seen_dlv[ing_rrs_tag])
   else $error("tkn_rrs_chk: lookup of outstanding tag %0d disagrees with the request", ing_rrs_tag);
+
+  a_lookup_program :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding[ing_rrs_tag] && sent_sense[ing_rrs_tag] == TKN_SENSE_PROGRAM |-> !rrs_ing_tag_valid)
+  else $error("tkn_rrs_chk: lookup of program tag %0d valid", ing_rrs_tag);
 
   a_dlv_known :
   assert property (@(posedge clk) disable iff (!rst_n) ing_rrs_dlv_valid |-> dlv_known)
@@ -364,6 +452,18 @@ module tkn_rrs_chk (
   else $error("tkn_rrs_chk: completion with fields the status does not allow (status %0d)",
               rrs_reg_cpl_status);
 
+  a_cpl_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) rrs_reg_cpl_valid |-> cpl_reads_ok)
+  else $error("tkn_rrs_chk: job %0d codeword %0d completes with READS %0d, %0d reads were sent",
+              rrs_reg_cpl_job, rrs_reg_cpl_cw, rrs_reg_cpl_reads,
+              hard_reads[rrs_reg_cpl_job][rrs_reg_cpl_cw] + soft_reads[rrs_reg_cpl_job][rrs_reg_cpl_cw]);
+
+  // An ended soft sequence is held until its record is taken, and the next one
+  // starts only after that
+  a_soft_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_lad_done_valid |-> !hold_valid)
+  else $error("tkn_rrs_chk: soft sequence ended while the previous record was held");
+
   c_tags_full :
   cover property (@(posedge clk) disable iff (!rst_n) outstanding == '1);
 
@@ -383,6 +483,7 @@ bind tkn_rrs tkn_rrs_chk u_rrs_chk (
     .rrs_reg_job_ready  (rrs_reg_job_ready),
     .reg_rrs_job_id     (reg_rrs_job_id),
     .reg_rrs_job_mask   (reg_rrs_job_mask),
+    .reg_rrs_job_write  (reg_rrs_job_write),
     .m_req_valid        (m_req_valid),
     .m_req_ready        (m_req_ready),
     .m_req_tag          (m_req_tag),
@@ -393,6 +494,7 @@ bind tkn_rrs tkn_rrs_chk u_rrs_chk (
     .m_req_offsets      (m_req_offsets),
     .m_req_sense        (m_req_sense),
     .m_req_mask         (m_req_mask),
+    .req_job            (req_job),
     .s_rsp_valid        (s_rsp_valid),
     .s_rsp_ready        (s_rsp_ready),
     .s_rsp_tag          (s_rsp_tag),
@@ -430,5 +532,7 @@ bind tkn_rrs tkn_rrs_chk u_rrs_chk (
     .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
     .rrs_reg_busy       (rrs_reg_busy),
     .rrs_read_sent      (rrs_read_sent),
-    .rrs_read_fail      (rrs_read_fail)
+    .rrs_read_fail      (rrs_read_fail),
+    .soft_lad_done_valid(soft_lad_done_valid),
+    .hold_valid         (hold_valid)
 );

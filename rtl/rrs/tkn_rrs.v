@@ -788,12 +788,15 @@ module tkn_rrs (
       .rrs_reg_learned(rrs_reg_learned)
   );
 
-  // Outcome stage: the job names its context, if any; soft outcomes go to the soft sequence
+  // Outcome stage: the job names its context, if any; soft outcomes go to the soft sequence.
+  // A context whose codewords have all completed takes no outcome, because its job
+  // may already be admitted again while the context waits for its last response.
   always @(*) begin
     match_found = 1'b0;
     match_idx = {CTX_W{1'b0}};
     for (index = TKN_RCTX - 1; index >= 0; index = index - 1) begin
-      if (ctx_busy[index] && (ctx_job[index*TKN_JOB_W+:TKN_JOB_W] == out_rrs_res_job)) begin
+      if (ctx_busy[index] && (ctx_fail[index*TKN_MASK_W+:TKN_MASK_W] != 8'd0) &&
+          (ctx_job[index*TKN_JOB_W+:TKN_JOB_W] == out_rrs_res_job)) begin
         match_found = 1'b1;
         match_idx = index[CTX_W-1:0];
       end
@@ -919,6 +922,8 @@ module tkn_rrs (
       .wr_alloc_job      (head_job),
       .wr_alloc_tag      (issue_tag),
       .wr_alloc_row      (jt_rrs_row),
+      .wr_sent_valid     (m_req_valid && m_req_ready && (m_req_op == TKN_REQ_OP_PROGRAM)),
+      .wr_sent_tag       (m_req_tag),
       .rrs_enc_valid     (rrs_enc_valid),
       .enc_rrs_ready     (enc_rrs_ready),
       .rrs_enc_job       (rrs_enc_job),

@@ -272,9 +272,7 @@ module tkn_rrs_ctx (
   reg [TKN_MASK_W-1:0] room;
   wire room_any;
   wire [TKN_CW_W-1:0] fail_low;
-  wire [TKN_MASK_W-1:0] pilot_bit;
   wire [TKN_MASK_W-1:0] mask_plain;
-  wire [TKN_MASK_W-1:0] mask_probe;
   wire [SET_W-1:0] fail_low_set;
   wire [SET_W-1:0] read_set;
 
@@ -319,9 +317,9 @@ module tkn_rrs_ctx (
 
   assign room_any = |(ctx_fail & room);
   assign fail_low = lowest_cw(ctx_fail);
-  assign pilot_bit = 8'd1 << pilot;
+  // A completed codeword is never read again, so a pilot that succeeded in a
+  // probe leaves the probe masks and its points count as not delivered
   assign mask_plain = ctx_fail & room;
-  assign mask_probe = (ctx_fail | pilot_bit) & room;
   assign fail_low_set = best_set[fail_low*SET_W+:SET_W];
 
   // Tried set of the read in flight
@@ -374,7 +372,7 @@ module tkn_rrs_ctx (
   // End of a read attempt: response in and every delivered codeword's outcome in
   assign rd_complete = (st == ST_READ) && rd_wait && rsp_done && ((dlv_q & ~got) == 8'd0);
   assign rd_missing = rd_mask & ~dlv_q;
-  assign rd_relevant = rd_missing & (ctx_fail | ((rd_kind == KIND_PROBE) ? pilot_bit : 8'd0));
+  assign rd_relevant = rd_missing & ctx_fail;
   assign rd_repeat = rd_relevant & room;
   assign rd_again = rd_complete && !rd_att && (rd_repeat != 8'd0);
   assign rd_over = rd_complete && !rd_again;
@@ -646,7 +644,7 @@ module tkn_rrs_ctx (
                   rd_kind <= KIND_PROBE;
                   rd_att  <= 1'b0;
                   rd_wait <= 1'b0;
-                  rd_mask <= mask_probe;
+                  rd_mask <= mask_plain;
                 end
               end
               STEP_TRACK_READ, STEP_RETRY_READ, STEP_FINAL_READ: begin

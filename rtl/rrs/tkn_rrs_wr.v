@@ -8,6 +8,8 @@ module tkn_rrs_wr (
     wr_alloc_job,
     wr_alloc_tag,
     wr_alloc_row,
+    wr_sent_valid,
+    wr_sent_tag,
     rrs_enc_valid,
     enc_rrs_ready,
     rrs_enc_job,
@@ -44,6 +46,8 @@ module tkn_rrs_wr (
   input wire [TKN_JOB_W-1:0] wr_alloc_job;
   input wire [TKN_TAG_W-1:0] wr_alloc_tag;
   input wire [TKN_ROW_W-1:0] wr_alloc_row;
+  input wire wr_sent_valid;
+  input wire [TKN_TAG_W-1:0] wr_sent_tag;
 
   output wire rrs_enc_valid;
   input wire enc_rrs_ready;
@@ -65,6 +69,7 @@ module tkn_rrs_wr (
 
   // Slots are used as a ring in admission order
   reg [SLOTS-1:0] slot_valid;
+  reg [SLOTS-1:0] slot_sent;
   reg [SLOTS-1:0] slot_handed;
   reg [SLOTS-1:0] slot_rsp;
   reg [SLOTS-1:0] slot_fail;
@@ -95,8 +100,8 @@ module tkn_rrs_wr (
   wire unused_idx;
   assign unused_idx = wr_rsp_idx[IDX_W-1];
 
-  // Hand pages to the encoder in order
-  assign hand_valid = slot_valid[hand_ptr] && !slot_handed[hand_ptr];
+  // Hand pages to the encoder in order, each once its program request was taken
+  assign hand_valid = slot_valid[hand_ptr] && slot_sent[hand_ptr] && !slot_handed[hand_ptr];
   assign rrs_enc_valid = hand_valid;
   assign rrs_enc_job = slot_job[hand_ptr];
   assign rrs_enc_tag = slot_tag[hand_ptr];
@@ -105,6 +110,7 @@ module tkn_rrs_wr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid  <= {SLOTS{1'b0}};
+      slot_sent   <= {SLOTS{1'b0}};
       slot_handed <= {SLOTS{1'b0}};
       slot_rsp    <= {SLOTS{1'b0}};
       slot_fail   <= {SLOTS{1'b0}};
@@ -123,6 +129,7 @@ module tkn_rrs_wr (
       // Program request sent
       if (wr_alloc_valid) begin
         slot_valid[alloc_ptr]  <= 1'b1;
+        slot_sent[alloc_ptr]   <= 1'b0;
         slot_handed[alloc_ptr] <= 1'b0;
         slot_rsp[alloc_ptr]    <= 1'b0;
         slot_done[alloc_ptr]   <= 1'b0;
@@ -130,6 +137,15 @@ module tkn_rrs_wr (
         slot_tag[alloc_ptr]    <= wr_alloc_tag;
         slot_row[alloc_ptr]    <= wr_alloc_row;
         alloc_ptr              <= alloc_ptr + 1'b1;
+      end
+
+      // Program request taken on the request port
+      if (wr_sent_valid) begin
+        for (index = 0; index < SLOTS; index = index + 1) begin
+          if (slot_valid[index] && !slot_sent[index] && (slot_tag[index] == wr_sent_tag)) begin
+            slot_sent[index] <= 1'b1;
+          end
+        end
       end
 
       // Page taken by the encoder

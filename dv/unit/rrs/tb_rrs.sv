@@ -1,6 +1,9 @@
 // Recovery sequencer unit testbench
 
-module tb_rrs;
+module tb_rrs #(
+    parameter int TB_SOFT = 1,
+    parameter int TB_RLT  = 1
+);
 
 `include "tkn_defs.vh"
 
@@ -22,6 +25,7 @@ module tb_rrs;
     logic [TKN_ITER_W-1:0] iters;
     logic [TKN_READS_W-1:0] reads;
     logic [TKN_CODE_W-1:0] code;
+    logic [TKN_OFFSETS_W-1:0] offsets;
   } record_t;
 
   typedef struct {
@@ -130,9 +134,57 @@ module tb_rrs;
   wire rrs_read_sent;
   wire rrs_read_fail;
 
+  // Tables and settings
+  logic [TKN_RETRY_ALL_W-1:0] reg_retry_act;
+  logic reg_retry_commit;
+  logic [31:0] reg_rr_split;
+  logic [31:0] reg_page_levels;
+  logic [31:0] reg_soft_delta;
+  wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
+
+  // Tracking cache
+  wire rrs_rlt_lu_valid;
+  logic rlt_rrs_lu_ready;
+  wire [TKN_DIE_W-1:0] rrs_rlt_lu_die;
+  wire [TKN_ROW_W-1:0] rrs_rlt_lu_row;
+  logic rlt_rrs_lu_resp;
+  logic rlt_rrs_lu_hit;
+  logic [TKN_RLT_CODE_W-1:0] rlt_rrs_lu_code;
+  wire rrs_rlt_up_valid;
+  logic rlt_rrs_up_ready;
+  wire [TKN_DIE_W-1:0] rrs_rlt_up_die;
+  wire [TKN_ROW_W-1:0] rrs_rlt_up_row;
+  wire [TKN_RLT_CODE_W-1:0] rrs_rlt_up_code;
+
+  // Write path
+  wire rrs_enc_valid;
+  logic enc_rrs_ready;
+  wire [TKN_JOB_W-1:0] rrs_enc_job;
+  wire [TKN_TAG_W-1:0] rrs_enc_tag;
+  wire [TKN_ROW_W-1:0] rrs_enc_row;
+  logic enc_rrs_done_valid;
+  logic [TKN_JOB_W-1:0] enc_rrs_done_job;
+  logic [TKN_MASK_W-1:0] enc_rrs_done_bad;
+
+  // Soft working set, conversion and read-back
+  wire rrs_cbm_sws_valid;
+  logic cbm_rrs_sws_ready;
+  wire [TKN_JOB_W-1:0] rrs_cbm_sws_job;
+  wire [TKN_CW_W-1:0] rrs_cbm_sws_cw;
+  wire [TKN_CODE_W-1:0] rrs_cbm_sws_code;
+  wire rrs_cbm_sws_release;
+  wire rrs_sfb_conv_valid;
+  logic sfb_rrs_conv_ready;
+  wire [TKN_LUT_W-1:0] rrs_sfb_conv_lut;
+  logic sfb_rrs_rb_valid;
+  logic [TKN_CORR_W-1:0] sfb_rrs_rb_corr;
+  logic sfb_rrs_rb_missing;
+  logic out_rrs_res_soft;
+  wire [TKN_PAIR_W-1:0] rrs_ing_tag_pair;
+
   tkn_rrs #(
-      .TKN_SOFT(1),
-      .TKN_RLT (1)
+      .TKN_SOFT(TB_SOFT),
+      .TKN_RLT (TB_RLT)
   ) u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -173,6 +225,7 @@ module tb_rrs;
       .rrs_ing_tag_dlv    (rrs_ing_tag_dlv),
       .rrs_ing_tag_code   (rrs_ing_tag_code),
       .rrs_ing_tag_sense  (rrs_ing_tag_sense),
+      .rrs_ing_tag_pair   (rrs_ing_tag_pair),
       .ing_rrs_dlv_valid  (ing_rrs_dlv_valid),
       .ing_rrs_dlv_tag    (ing_rrs_dlv_tag),
       .ing_rrs_dlv_cw     (ing_rrs_dlv_cw),
@@ -189,6 +242,7 @@ module tb_rrs;
       .out_rrs_res_bus_err(out_rrs_res_bus_err),
       .out_rrs_res_weight (out_rrs_res_weight),
       .out_rrs_res_ones   (out_rrs_res_ones),
+      .out_rrs_res_soft   (out_rrs_res_soft),
       .rrs_reg_cpl_valid  (rrs_reg_cpl_valid),
       .reg_rrs_cpl_ready  (reg_rrs_cpl_ready),
       .rrs_reg_cpl_job    (rrs_reg_cpl_job),
@@ -201,6 +255,44 @@ module tb_rrs;
       .rrs_reg_cpl_reads  (rrs_reg_cpl_reads),
       .rrs_reg_cpl_code   (rrs_reg_cpl_code),
       .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
+      .reg_retry_act      (reg_retry_act),
+      .reg_retry_commit   (reg_retry_commit),
+      .reg_rr_split       (reg_rr_split),
+      .reg_page_levels    (reg_page_levels),
+      .reg_soft_delta     (reg_soft_delta),
+      .rrs_reg_learned    (rrs_reg_learned),
+      .rrs_rlt_lu_valid   (rrs_rlt_lu_valid),
+      .rlt_rrs_lu_ready   (rlt_rrs_lu_ready),
+      .rrs_rlt_lu_die     (rrs_rlt_lu_die),
+      .rrs_rlt_lu_row     (rrs_rlt_lu_row),
+      .rlt_rrs_lu_resp    (rlt_rrs_lu_resp),
+      .rlt_rrs_lu_hit     (rlt_rrs_lu_hit),
+      .rlt_rrs_lu_code    (rlt_rrs_lu_code),
+      .rrs_rlt_up_valid   (rrs_rlt_up_valid),
+      .rlt_rrs_up_ready   (rlt_rrs_up_ready),
+      .rrs_rlt_up_die     (rrs_rlt_up_die),
+      .rrs_rlt_up_row     (rrs_rlt_up_row),
+      .rrs_rlt_up_code    (rrs_rlt_up_code),
+      .rrs_enc_valid      (rrs_enc_valid),
+      .enc_rrs_ready      (enc_rrs_ready),
+      .rrs_enc_job        (rrs_enc_job),
+      .rrs_enc_tag        (rrs_enc_tag),
+      .rrs_enc_row        (rrs_enc_row),
+      .enc_rrs_done_valid (enc_rrs_done_valid),
+      .enc_rrs_done_job   (enc_rrs_done_job),
+      .enc_rrs_done_bad   (enc_rrs_done_bad),
+      .rrs_cbm_sws_valid  (rrs_cbm_sws_valid),
+      .cbm_rrs_sws_ready  (cbm_rrs_sws_ready),
+      .rrs_cbm_sws_job    (rrs_cbm_sws_job),
+      .rrs_cbm_sws_cw     (rrs_cbm_sws_cw),
+      .rrs_cbm_sws_code   (rrs_cbm_sws_code),
+      .rrs_cbm_sws_release(rrs_cbm_sws_release),
+      .rrs_sfb_conv_valid (rrs_sfb_conv_valid),
+      .sfb_rrs_conv_ready (sfb_rrs_conv_ready),
+      .rrs_sfb_conv_lut   (rrs_sfb_conv_lut),
+      .sfb_rrs_rb_valid   (sfb_rrs_rb_valid),
+      .sfb_rrs_rb_corr    (sfb_rrs_rb_corr),
+      .sfb_rrs_rb_missing (sfb_rrs_rb_missing),
       .rrs_reg_busy       (rrs_reg_busy),
       .rrs_reg_rctx_busy  (rrs_reg_rctx_busy),
       .rrs_read_sent      (rrs_read_sent),
@@ -315,8 +407,9 @@ module tb_rrs;
     return count;
   endfunction
 
+  // The first-step model covers hard jobs; soft jobs are unsupported only without the soft path
   function automatic bit supported_policy(input int policy, input bit write);
-    return !write && (policy == int'(TKN_POL_AUTO) || policy == int'(TKN_POL_HARD));
+    return !write && policy == int'(TKN_POL_HARD);
   endfunction
 
   // Clear the model at reset
@@ -387,7 +480,8 @@ module tb_rrs;
               corr: '0,
               iters: '0,
               reads: '0,
-              code: TKN_CODE_NONE
+              code: TKN_CODE_NONE,
+              offsets: '0
           };
           expected_valid[job][cw] = 1'b1;
         end
@@ -488,7 +582,8 @@ module tb_rrs;
               corr: '0,
               iters: '0,
               reads: 5'(reads[job][cw]),
-              code: TKN_CODE_NONE
+              code: TKN_CODE_NONE,
+              offsets: '0
           };
           expected_valid[job][cw] = 1'b1;
           given_up++;
@@ -514,6 +609,7 @@ module tb_rrs;
     record.iters = out_rrs_res_iters;
     record.decoder = out_rrs_res_decoded ? TKN_DEC_BF : TKN_DEC_NONE;
     record.code = TKN_CODE_NONE;
+    record.offsets = '0;
     case (out_rrs_res_kind)
       TKN_RES_WRITTEN: begin
         record.status = out_rrs_res_decoded ? TKN_ST_CORRECTED : TKN_ST_CLEAN;
@@ -616,8 +712,8 @@ module tb_rrs;
     return TKN_TAG_W'(random_word());
   endfunction
 
-  // Testbench step: sample this cycle's handshakes, update the model, drive the next cycle
-  always @(posedge clk) begin
+  // First-step model step: sample this cycle's handshakes, update the model, drive the next cycle
+  task automatic hard_step();
     bit job_fire;
     bit req_fire;
     bit rsp_fire;
@@ -635,6 +731,196 @@ module tb_rrs;
     logic [TKN_MASK_W-1:0] normal;
     logic [TKN_ROW_W-1:0] row;
     logic [TKN_RES_W-1:0] kind;
+    job_fire = reg_rrs_job_valid && rrs_reg_job_ready;
+    req_fire = m_req_valid && m_req_ready;
+    rsp_fire = s_rsp_valid && s_rsp_ready;
+    res_fire = out_rrs_res_valid && rrs_out_res_ready;
+    cpl_fire = rrs_reg_cpl_valid && reg_rrs_cpl_ready;
+
+    check_lookup();
+    sent_pulses += int'(rrs_read_sent);
+    fail_pulses += int'(rrs_read_fail);
+
+    // Delivery marks of this cycle
+    if (ing_rrs_dlv_valid) begin
+      tag = int'(ing_rrs_dlv_tag);
+      cw = int'(ing_rrs_dlv_cw);
+      tag_dlv[tag][cw] = 1'b1;
+      outcomes.push_back('{job: tag_job[tag], cw: cw, tag: tag, wait_cycles: pick(0, 20)});
+    end
+
+    // Response accepted last cycle, with this cycle's marks
+    if (process_valid) begin
+      process_response(process_tag, process_fail);
+      process_valid = 1'b0;
+    end
+
+    // Response accepted this cycle
+    late_driven = 1'b0;
+    if (rsp_fire) begin
+      tag = int'(s_rsp_tag);
+      if (!tag_open[tag]) fail_check($sformatf("response for tag %0d not open", tag));
+      tag_open[tag] = 1'b0;
+      foreach (open_reads[index]) begin
+        if (open_reads[index] == tag) begin
+          open_reads.delete(index);
+          break;
+        end
+      end
+      fail_responses += int'(s_rsp_fail);
+      process_valid = 1'b1;
+      process_tag = tag;
+      process_fail = s_rsp_fail;
+      if (tag_late_cw[tag] >= 0 && tag_late_mode[tag] == 1) begin
+        ing_rrs_dlv_valid <= 1'b1;
+        ing_rrs_dlv_tag <= TKN_TAG_W'(tag);
+        ing_rrs_dlv_cw <= TKN_CW_W'(tag_late_cw[tag]);
+        late_marks++;
+        late_driven = 1'b1;
+      end
+    end
+
+    if (req_fire) take_request();
+    if (job_fire) begin
+      admit(int'(reg_rrs_job_id), int'(reg_rrs_job_policy), reg_rrs_job_write, reg_rrs_job_mask);
+    end
+    if (res_fire) take_outcome();
+    if (cpl_fire) take_completion();
+
+    // Admission
+    if (!reg_rrs_job_valid || job_fire) begin
+      reg_rrs_job_valid <= 1'b0;
+      if (admissions.size() != 0 && free_jobs.size() != 0 && chance(p_job)) begin
+        next = admissions.pop_front();
+        slot = pick(0, free_jobs.size() - 1);
+        job = free_jobs[slot];
+        free_jobs.delete(slot);
+        row_serial++;
+        row = {19'(row_serial), 5'(job)};
+        table_die[job] <= TKN_DIE_W'(random_word());
+        table_row[job] <= row;
+        table_ptype[job] <= TKN_PTYPE_W'(random_word());
+        table_mask[job] <= next.mask;
+        table_policy[job] <= TKN_POLICY_W'(next.policy);
+        reg_rrs_job_valid <= 1'b1;
+        reg_rrs_job_id <= TKN_JOB_W'(job);
+        reg_rrs_job_write <= next.write;
+        reg_rrs_job_die <= TKN_DIE_W'(random_word());
+        reg_rrs_job_row <= row;
+        reg_rrs_job_ptype <= TKN_PTYPE_W'(random_word());
+        reg_rrs_job_mask <= next.mask;
+        reg_rrs_job_policy <= TKN_POLICY_W'(next.policy);
+        reg_rrs_job_lut <= TKN_LUT_W'(random_word());
+      end
+    end
+
+    // Reads whose planned marks are all given become ready to answer
+    foreach (open_reads[index]) begin
+      tag = open_reads[index];
+      normal = tag_plan[tag];
+      if (tag_late_cw[tag] >= 0) normal[tag_late_cw[tag]] = 1'b0;
+      if (!tag_rsp_queued[tag] && (tag_dlv[tag] & normal) == normal) begin
+        if (tag_rsp_wait[tag] == 0) begin
+          responses.push_back(tag);
+          tag_rsp_queued[tag] = 1'b1;
+        end else begin
+          tag_rsp_wait[tag]--;
+        end
+      end
+    end
+
+    // Responses. A late mark of the first kind goes out in the response's first cycle.
+    if (!s_rsp_valid || rsp_fire) begin
+      s_rsp_valid <= 1'b0;
+      if (responses.size() != 0 && (!hold_rsp || release_rsp > 0) && chance(p_rsp)) begin
+        slot = pick(0, responses.size() - 1);
+        tag = responses[slot];
+        responses.delete(slot);
+        if (hold_rsp) release_rsp--;
+        s_rsp_valid <= 1'b1;
+        s_rsp_tag <= TKN_TAG_W'(tag);
+        s_rsp_fail <= tag_fail[tag];
+        if (tag_late_cw[tag] >= 0 && tag_late_mode[tag] == 0 && !late_driven) begin
+          ing_rrs_dlv_valid <= 1'b1;
+          ing_rrs_dlv_tag <= TKN_TAG_W'(tag);
+          ing_rrs_dlv_cw <= TKN_CW_W'(tag_late_cw[tag]);
+          late_marks++;
+          late_driven = 1'b1;
+        end else if (tag_late_cw[tag] >= 0 && tag_late_mode[tag] == 0) begin
+          tag_late_mode[tag] = 1;
+        end
+      end
+    end
+
+    // Delivery marks of codewords that passed the stream checks
+    if (!late_driven) begin
+      ing_rrs_dlv_valid <= 1'b0;
+      if (open_reads.size() != 0 && chance(p_dlv)) begin
+        tag = open_reads[pick(0, open_reads.size() - 1)];
+        normal = tag_plan[tag] & ~tag_driven[tag];
+        if (tag_late_cw[tag] >= 0) normal[tag_late_cw[tag]] = 1'b0;
+        for (int index = 0; index < TKN_CWS; index++) begin
+          if (normal[index] && !late_driven) begin
+            ing_rrs_dlv_valid <= 1'b1;
+            ing_rrs_dlv_tag <= TKN_TAG_W'(tag);
+            ing_rrs_dlv_cw <= TKN_CW_W'(index);
+            tag_driven[tag][index] = 1'b1;
+            late_driven = 1'b1;
+          end
+        end
+      end
+    end
+
+    // Outcomes from the output unit
+    foreach (outcomes[index]) begin
+      if (outcomes[index].wait_cycles > 0) outcomes[index].wait_cycles--;
+    end
+    if (!out_rrs_res_valid || res_fire) begin
+      out_rrs_res_valid <= 1'b0;
+      if (outcomes.size() != 0 && outcomes[0].wait_cycles == 0 && chance(p_res)) begin
+        item = outcomes.pop_front();
+        choice = pick(0, 99);
+        if (choice < 25) begin
+          kind = TKN_RES_WRITTEN;
+          decoded = 1'b0;
+        end else if (choice < 50) begin
+          kind = TKN_RES_WRITTEN;
+          decoded = 1'b1;
+        end else if (choice < 62) begin
+          kind = TKN_RES_ERASED;
+          decoded = 1'b0;
+        end else if (choice < 80) begin
+          kind = TKN_RES_DEC_FAIL;
+          decoded = 1'b1;
+        end else begin
+          kind = TKN_RES_CRC_FAIL;
+          decoded = chance(50);
+        end
+        out_rrs_res_valid <= 1'b1;
+        out_rrs_res_kind <= kind;
+        out_rrs_res_job <= TKN_JOB_W'(item.job);
+        out_rrs_res_cw <= TKN_CW_W'(item.cw);
+        out_rrs_res_tag <= TKN_TAG_W'(item.tag);
+        out_rrs_res_code <= CODE_FIRST;
+        out_rrs_res_decoded <= decoded;
+        out_rrs_res_iters <= decoded ? TKN_ITER_W'(pick(1, 8)) : '0;
+        out_rrs_res_corr <= (decoded || kind == TKN_RES_CRC_FAIL) ? TKN_CORR_W'(pick(1, 900)) : '0;
+        out_rrs_res_bus_err <= (kind == TKN_RES_WRITTEN) && chance(10);
+        out_rrs_res_weight <= TKN_WEIGHT_W'(random_word());
+        out_rrs_res_ones <= TKN_ONES_W'(random_word());
+      end
+    end
+
+    // Ready signals and the next lookup
+    m_req_ready <= chance(p_req_ready);
+    reg_rrs_cpl_ready <= chance(p_cpl_ready);
+    ing_rrs_tag <= lookup_choice();
+  endtask
+
+`include "tb_rrs_ladder.svh"
+
+  // Testbench step, in the mode of the running case
+  always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
       if (m_req_valid || s_rsp_ready || rrs_reg_cpl_valid) begin
@@ -648,191 +934,12 @@ module tb_rrs;
       out_rrs_res_valid <= 1'b0;
       reg_rrs_cpl_ready <= 1'b0;
       ing_rrs_tag <= TKN_TAG_W'(random_word());
+      drive_idle();
+      script_reset_step();
     end else begin
-      job_fire = reg_rrs_job_valid && rrs_reg_job_ready;
-      req_fire = m_req_valid && m_req_ready;
-      rsp_fire = s_rsp_valid && s_rsp_ready;
-      res_fire = out_rrs_res_valid && rrs_out_res_ready;
-      cpl_fire = rrs_reg_cpl_valid && reg_rrs_cpl_ready;
-
-      check_lookup();
-      sent_pulses += int'(rrs_read_sent);
-      fail_pulses += int'(rrs_read_fail);
-
-      // Delivery marks of this cycle
-      if (ing_rrs_dlv_valid) begin
-        tag = int'(ing_rrs_dlv_tag);
-        cw = int'(ing_rrs_dlv_cw);
-        tag_dlv[tag][cw] = 1'b1;
-        outcomes.push_back('{job: tag_job[tag], cw: cw, tag: tag, wait_cycles: pick(0, 20)});
-      end
-
-      // Response accepted last cycle, with this cycle's marks
-      if (process_valid) begin
-        process_response(process_tag, process_fail);
-        process_valid = 1'b0;
-      end
-
-      // Response accepted this cycle
-      late_driven = 1'b0;
-      if (rsp_fire) begin
-        tag = int'(s_rsp_tag);
-        if (!tag_open[tag]) fail_check($sformatf("response for tag %0d not open", tag));
-        tag_open[tag] = 1'b0;
-        foreach (open_reads[index]) begin
-          if (open_reads[index] == tag) begin
-            open_reads.delete(index);
-            break;
-          end
-        end
-        fail_responses += int'(s_rsp_fail);
-        process_valid = 1'b1;
-        process_tag = tag;
-        process_fail = s_rsp_fail;
-        if (tag_late_cw[tag] >= 0 && tag_late_mode[tag] == 1) begin
-          ing_rrs_dlv_valid <= 1'b1;
-          ing_rrs_dlv_tag <= TKN_TAG_W'(tag);
-          ing_rrs_dlv_cw <= TKN_CW_W'(tag_late_cw[tag]);
-          late_marks++;
-          late_driven = 1'b1;
-        end
-      end
-
-      if (req_fire) take_request();
-      if (job_fire) begin
-        admit(int'(reg_rrs_job_id), int'(reg_rrs_job_policy), reg_rrs_job_write, reg_rrs_job_mask);
-      end
-      if (res_fire) take_outcome();
-      if (cpl_fire) take_completion();
-
-      // Admission
-      if (!reg_rrs_job_valid || job_fire) begin
-        reg_rrs_job_valid <= 1'b0;
-        if (admissions.size() != 0 && free_jobs.size() != 0 && chance(p_job)) begin
-          next = admissions.pop_front();
-          slot = pick(0, free_jobs.size() - 1);
-          job = free_jobs[slot];
-          free_jobs.delete(slot);
-          row_serial++;
-          row = {19'(row_serial), 5'(job)};
-          table_die[job] <= TKN_DIE_W'(random_word());
-          table_row[job] <= row;
-          table_ptype[job] <= TKN_PTYPE_W'(random_word());
-          table_mask[job] <= next.mask;
-          table_policy[job] <= TKN_POLICY_W'(next.policy);
-          reg_rrs_job_valid <= 1'b1;
-          reg_rrs_job_id <= TKN_JOB_W'(job);
-          reg_rrs_job_write <= next.write;
-          reg_rrs_job_die <= TKN_DIE_W'(random_word());
-          reg_rrs_job_row <= row;
-          reg_rrs_job_ptype <= TKN_PTYPE_W'(random_word());
-          reg_rrs_job_mask <= next.mask;
-          reg_rrs_job_policy <= TKN_POLICY_W'(next.policy);
-          reg_rrs_job_lut <= TKN_LUT_W'(random_word());
-        end
-      end
-
-      // Reads whose planned marks are all given become ready to answer
-      foreach (open_reads[index]) begin
-        tag = open_reads[index];
-        normal = tag_plan[tag];
-        if (tag_late_cw[tag] >= 0) normal[tag_late_cw[tag]] = 1'b0;
-        if (!tag_rsp_queued[tag] && (tag_dlv[tag] & normal) == normal) begin
-          if (tag_rsp_wait[tag] == 0) begin
-            responses.push_back(tag);
-            tag_rsp_queued[tag] = 1'b1;
-          end else begin
-            tag_rsp_wait[tag]--;
-          end
-        end
-      end
-
-      // Responses. A late mark of the first kind goes out in the response's first cycle.
-      if (!s_rsp_valid || rsp_fire) begin
-        s_rsp_valid <= 1'b0;
-        if (responses.size() != 0 && (!hold_rsp || release_rsp > 0) && chance(p_rsp)) begin
-          slot = pick(0, responses.size() - 1);
-          tag = responses[slot];
-          responses.delete(slot);
-          if (hold_rsp) release_rsp--;
-          s_rsp_valid <= 1'b1;
-          s_rsp_tag <= TKN_TAG_W'(tag);
-          s_rsp_fail <= tag_fail[tag];
-          if (tag_late_cw[tag] >= 0 && tag_late_mode[tag] == 0 && !late_driven) begin
-            ing_rrs_dlv_valid <= 1'b1;
-            ing_rrs_dlv_tag <= TKN_TAG_W'(tag);
-            ing_rrs_dlv_cw <= TKN_CW_W'(tag_late_cw[tag]);
-            late_marks++;
-            late_driven = 1'b1;
-          end else if (tag_late_cw[tag] >= 0 && tag_late_mode[tag] == 0) begin
-            tag_late_mode[tag] = 1;
-          end
-        end
-      end
-
-      // Delivery marks of codewords that passed the stream checks
-      if (!late_driven) begin
-        ing_rrs_dlv_valid <= 1'b0;
-        if (open_reads.size() != 0 && chance(p_dlv)) begin
-          tag = open_reads[pick(0, open_reads.size() - 1)];
-          normal = tag_plan[tag] & ~tag_driven[tag];
-          if (tag_late_cw[tag] >= 0) normal[tag_late_cw[tag]] = 1'b0;
-          for (int index = 0; index < TKN_CWS; index++) begin
-            if (normal[index] && !late_driven) begin
-              ing_rrs_dlv_valid <= 1'b1;
-              ing_rrs_dlv_tag <= TKN_TAG_W'(tag);
-              ing_rrs_dlv_cw <= TKN_CW_W'(index);
-              tag_driven[tag][index] = 1'b1;
-              late_driven = 1'b1;
-            end
-          end
-        end
-      end
-
-      // Outcomes from the output unit
-      foreach (outcomes[index]) begin
-        if (outcomes[index].wait_cycles > 0) outcomes[index].wait_cycles--;
-      end
-      if (!out_rrs_res_valid || res_fire) begin
-        out_rrs_res_valid <= 1'b0;
-        if (outcomes.size() != 0 && outcomes[0].wait_cycles == 0 && chance(p_res)) begin
-          item = outcomes.pop_front();
-          choice = pick(0, 99);
-          if (choice < 25) begin
-            kind = TKN_RES_WRITTEN;
-            decoded = 1'b0;
-          end else if (choice < 50) begin
-            kind = TKN_RES_WRITTEN;
-            decoded = 1'b1;
-          end else if (choice < 62) begin
-            kind = TKN_RES_ERASED;
-            decoded = 1'b0;
-          end else if (choice < 80) begin
-            kind = TKN_RES_DEC_FAIL;
-            decoded = 1'b1;
-          end else begin
-            kind = TKN_RES_CRC_FAIL;
-            decoded = chance(50);
-          end
-          out_rrs_res_valid <= 1'b1;
-          out_rrs_res_kind <= kind;
-          out_rrs_res_job <= TKN_JOB_W'(item.job);
-          out_rrs_res_cw <= TKN_CW_W'(item.cw);
-          out_rrs_res_tag <= TKN_TAG_W'(item.tag);
-          out_rrs_res_code <= CODE_FIRST;
-          out_rrs_res_decoded <= decoded;
-          out_rrs_res_iters <= decoded ? TKN_ITER_W'(pick(1, 8)) : '0;
-          out_rrs_res_corr <= (decoded || kind == TKN_RES_CRC_FAIL) ? TKN_CORR_W'(pick(1, 900)) : '0;
-          out_rrs_res_bus_err <= (kind == TKN_RES_WRITTEN) && chance(10);
-          out_rrs_res_weight <= TKN_WEIGHT_W'(random_word());
-          out_rrs_res_ones <= TKN_ONES_W'(random_word());
-        end
-      end
-
-      // Ready signals and the next lookup
-      m_req_ready <= chance(p_req_ready);
-      reg_rrs_cpl_ready <= chance(p_cpl_ready);
-      ing_rrs_tag <= lookup_choice();
+      drive_idle();
+      if (script_mode) script_step();
+      else hard_step();
     end
   end
 
@@ -869,13 +976,9 @@ module tb_rrs;
       int choice = pick(0, 99);
       item.mask = TKN_MASK_W'(random_word());
       if (item.mask == '0) item.mask = 8'h01;
-      if (choice < p_supported) begin
+      if (choice < p_supported || TB_SOFT != 0) begin
         item.write = 1'b0;
-        item.policy = chance(50) ? int'(TKN_POL_AUTO) : int'(TKN_POL_HARD);
-      end else if (chance(25)) begin
-        item.write = 1'b1;
-        item.mask = 8'hFF;
-        item.policy = pick(0, 4);
+        item.policy = int'(TKN_POL_HARD);
       end else begin
         item.write = 1'b0;
         item.policy = pick(int'(TKN_POL_SOFT1), int'(TKN_POL_SOFT3));
@@ -958,7 +1061,7 @@ module tb_rrs;
     end_case("ports closed in reset, no tag valid after it");
   endtask
 
-  // First hard reads of auto and hard jobs, every outcome kind
+  // First hard reads of hard jobs, every outcome kind
   task automatic case_first_read();
     begin_case("first_read", 2);
     apply_reset(4);
@@ -968,7 +1071,7 @@ module tb_rrs;
     end_case(stats());
   endtask
 
-  // Soft policies and write jobs complete unsupported without a request
+  // Soft policies complete unsupported without a request in the build without the soft path
   task automatic case_unsupported();
     begin_case("unsupported", 3);
     p_supported = 30;
@@ -1144,6 +1247,7 @@ module tb_rrs;
     out_rrs_res_valid = 1'b0;
     reg_rrs_cpl_ready = 1'b0;
     ing_rrs_tag = '0;
+    out_rrs_res_soft = 1'b0;
     for (int job = 0; job < TKN_JOBS; job++) begin
       table_die[job] = '0;
       table_row[job] = '0;
@@ -1153,10 +1257,13 @@ module tb_rrs;
     end
     set_knobs(0);
     model_reset();
+    script_clear();
+    registers_reset();
+    $display("[unit_rrs] build TKN_SOFT=%0d TKN_RLT=%0d", TB_SOFT, TB_RLT);
 
     case_reset_closed();
     case_first_read();
-    case_unsupported();
+    if (TB_SOFT == 0) case_unsupported();
     case_fail_repeat();
     case_fail_once();
     case_undelivered();
@@ -1167,6 +1274,22 @@ module tb_rrs;
     case_random(2);
     case_random(3);
     case_reset_traffic();
+
+    case_ladder_first();
+    case_ladder_track();
+    case_ladder_stale_track();
+    case_ladder_valley();
+    case_ladder_soft();
+    case_ladder_fail_twice();
+    case_ladder_caps();
+    case_ladder_two_pages();
+    case_ladder_soft_policy();
+    case_ladder_write();
+    case_ladder_undelivered();
+    case_ladder_all_busy();
+    case_ladder_random(1, 150, 1'b0);
+    case_ladder_random(2, 150, 1'b0);
+    case_ladder_random(3, 80, 1'b1);
 
     $display("[unit_rrs] %0d cycles", cycle);
     $display("%0d passed, %0d failed", passed, failed);

@@ -1,12 +1,23 @@
-# Recovery sequencer unit test
+# Recovery sequencer unit test, run in each of the three builds
 
 UNIT_TESTS += unit_rrs
 
 UNIT_RRS_BUILD = $(BUILD)/unit_rrs
-UNIT_RRS_SOURCES := -Irtl/include rtl/common/tkn_fifo.v -f rtl/rrs/rrs.f \
-  dv/checkers/tkn_fifo_chk.sv dv/checkers/tkn_rrs_chk.sv dv/unit/rrs/tb_rrs.sv
+# The soft sequence is replaced by its stand-in so that the ladder is tested alone
+UNIT_RRS_RTL := $(filter-out rtl/rrs/tkn_rrs_soft.v,$(shell cat rtl/rrs/rrs.f))
+UNIT_RRS_SOURCES := -Irtl/include -Idv/unit/rrs rtl/common/tkn_fifo.v $(UNIT_RRS_RTL) \
+  dv/unit/rrs/tb_rrs_soft.sv dv/checkers/tkn_fifo_chk.sv dv/checkers/tkn_rrs_chk.sv \
+  dv/unit/rrs/tb_rrs.sv
 
-.PHONY: test-unit_rrs
+.PHONY: test-unit_rrs test-unit_rrs-default test-unit_rrs-soft0 test-unit_rrs-rlt0
 
-test-unit_rrs:
-	$(call tkn_sim,$(UNIT_RRS_BUILD),tb_rrs,$(UNIT_RRS_SOURCES),)
+test-unit_rrs: test-unit_rrs-default test-unit_rrs-soft0 test-unit_rrs-rlt0
+
+test-unit_rrs-default:
+	$(call tkn_sim,$(UNIT_RRS_BUILD)/default,tb_rrs,$(UNIT_RRS_SOURCES),)
+
+test-unit_rrs-soft0:
+	$(call tkn_sim,$(UNIT_RRS_BUILD)/soft0,tb_rrs,$(UNIT_RRS_SOURCES) -GTB_SOFT=0,)
+
+test-unit_rrs-rlt0:
+	$(call tkn_sim,$(UNIT_RRS_BUILD)/rlt0,tb_rrs,$(UNIT_RRS_SOURCES) -GTB_RLT=0,)
