@@ -58,7 +58,11 @@ module tkn_rrs_chk (
     rrs_read_sent,
     rrs_read_fail,
     soft_lad_done_valid,
-    hold_valid
+    hold_valid,
+    lad_soft_valid,
+    soft_lad_ready,
+    lad_soft_ctx,
+    lad_soft_cw
 );
 
 `include "tkn_defs.vh"
@@ -124,6 +128,10 @@ module tkn_rrs_chk (
   input logic rrs_read_fail;
   input logic soft_lad_done_valid;
   input logic hold_valid;
+  input logic lad_soft_valid;
+  input logic soft_lad_ready;
+  input logic [2:0] lad_soft_ctx;
+  input logic [TKN_CW_W-1:0] lad_soft_cw;
 
   logic job_fire;
   logic req_fire;
@@ -464,6 +472,11 @@ module tkn_rrs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) soft_lad_done_valid |-> !hold_valid)
   else $error("tkn_rrs_chk: soft sequence ended while the previous record was held");
 
+  a_lad_soft_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lad_soft_valid && !soft_lad_ready |=> lad_soft_valid && $stable({lad_soft_ctx, lad_soft_cw}))
+  else $error("tkn_rrs_chk: soft sequence start withdrawn or changed before it was taken");
+
   c_tags_full :
   cover property (@(posedge clk) disable iff (!rst_n) outstanding == '1);
 
@@ -534,5 +547,9 @@ bind tkn_rrs tkn_rrs_chk u_rrs_chk (
     .rrs_read_sent      (rrs_read_sent),
     .rrs_read_fail      (rrs_read_fail),
     .soft_lad_done_valid(soft_lad_done_valid),
-    .hold_valid         (hold_valid)
+    .hold_valid         (hold_valid),
+    .lad_soft_valid     (lad_soft_valid),
+    .soft_lad_ready     (soft_lad_ready),
+    .lad_soft_ctx       (softq_head),
+    .lad_soft_cw        (lad_soft_cw)
 );

@@ -441,6 +441,7 @@ module tkn_rrs (
   wire [TKN_CW_W-1:0] lad_soft_cw;
   wire [TKN_READS_W-1:0] lad_soft_reads;
   reg [TKN_CODE_W-1:0] soft_tag_code;
+  reg soft_running;
   wire soft_req_valid;
   wire soft_req_ready;
   wire [TKN_DIE_W-1:0] soft_req_die;
@@ -971,9 +972,11 @@ module tkn_rrs (
       .count    (softq_count)
   );
 
-  // The head context offers its failing codewords one at a time; an ended
-  // sequence must leave the hold register before the next one starts
-  assign lad_soft_valid = softq_out_valid && ctx_soft_cw_valid[softq_head] && !hold_valid;
+  // The head context offers its failing codewords one at a time. A start is
+  // offered only while no sequence runs and the hold register is empty, so the
+  // end of a sequence can never withdraw an offered start.
+  assign lad_soft_valid = softq_out_valid && ctx_soft_cw_valid[softq_head] && !hold_valid &&
+      !soft_running;
   assign softq_out_ready = softq_out_valid && !ctx_soft_cw_valid[softq_head];
   assign lad_soft_cw = ctx_soft_cw[softq_head*TKN_CW_W+:TKN_CW_W];
   assign lad_soft_reads = ctx_reads[{softq_head, lad_soft_cw}*TKN_READS_W+:TKN_READS_W];
@@ -984,8 +987,15 @@ module tkn_rrs (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       soft_tag_code <= TKN_CODE_DEFAULT;
-    end else if (lad_soft_valid && soft_lad_ready) begin
-      soft_tag_code <= ctx_centre_code[softq_head*TKN_CODE_W+:TKN_CODE_W];
+      soft_running  <= 1'b0;
+    end else begin
+      if (lad_soft_valid && soft_lad_ready) begin
+        soft_tag_code <= ctx_centre_code[softq_head*TKN_CODE_W+:TKN_CODE_W];
+        soft_running  <= 1'b1;
+      end
+      if (soft_lad_done_valid) begin
+        soft_running <= 1'b0;
+      end
     end
   end
 
@@ -1278,7 +1288,8 @@ module tkn_rrs (
   end
 
   assign rrs_reg_busy = req_busy || hard_busy || first_out_valid || (|ctx_busy) || wr_busy ||
-      res_v || hold_valid || rrs_reg_cpl_valid || lu_busy || tbl_busy || upd_out_valid;
+      res_v || hold_valid || soft_running || rrs_reg_cpl_valid || lu_busy || tbl_busy ||
+      upd_out_valid;
 
   // Inputs that only the top-level units use, and queue levels
   wire unused_inputs;
