@@ -1226,7 +1226,8 @@ module tkn_rrs (
     end
   end
 
-  assign rrs_rlt_lu_valid = lu_valid_q;
+  // Without the tracking cache the lookup is tied off and the top feeds misses
+  assign rrs_rlt_lu_valid = (TKN_RLT != 0) && lu_valid_q;
   assign rrs_rlt_lu_die = lu_die_q;
   assign rrs_rlt_lu_row = lu_row_q;
 
@@ -1274,7 +1275,7 @@ module tkn_rrs (
     end
   end
 
-  assign rrs_rlt_up_valid = upd_out_valid;
+  assign rrs_rlt_up_valid = (TKN_RLT != 0) && upd_out_valid;
   assign rrs_rlt_up_die = upd_out_data[UPD_W-1-:TKN_DIE_W];
   assign rrs_rlt_up_row = upd_out_data[TKN_RLT_CODE_W+:TKN_ROW_W];
   assign rrs_rlt_up_code = upd_out_data[TKN_RLT_CODE_W-1:0];

@@ -1287,6 +1287,10 @@ module tb_rrs #(
     case_ladder_write();
     case_ladder_undelivered();
     case_ladder_all_busy();
+    case_ladder_commit();
+    case_ladder_commit_soft();
+    case_ladder_crc_end();
+    case_ladder_pilot_done();
     case_ladder_random(1, 150, 1'b0);
     case_ladder_random(2, 150, 1'b0);
     case_ladder_random(3, 80, 1'b1);

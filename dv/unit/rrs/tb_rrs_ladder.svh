@@ -25,6 +25,7 @@
     hard_out_t out[TKN_CWS];
     bit used;
     bit any_code;
+    bit commit;
   } step_t;
 
   // Decoder result of a soft sequence
@@ -145,6 +146,11 @@
   int s_completions;
   int max_ctx_busy;
 
+  // Retry-table commit made when the response of a step marked for it is accepted
+  int commit_entry;
+  logic [TKN_OFFSETS_W-1:0] commit_value;
+  int commits_done;
+
   // Offset sets of the specification
   function automatic logic [TKN_OFFSETS_W-1:0] uniform_set(input int value);
     logic [TKN_OFFSETS_W-1:0] result;
@@ -243,6 +249,7 @@
     item.deliver = deliver;
     item.used = 1'b0;
     item.any_code = 1'b0;
+    item.commit = 1'b0;
     for (int cw = 0; cw < TKN_CWS; cw++) item.out[cw] = dec_fail(100, 9000);
     steps.push_back(item);
     return steps.size() - 1;
@@ -351,6 +358,9 @@
     s_updates = 0;
     s_completions = 0;
     max_ctx_busy = 0;
+    commit_entry = 0;
+    commit_value = '0;
+    commits_done = 0;
   endfunction
 
   // Register values after reset
@@ -410,6 +420,7 @@
     item.pair = -1;
     item.any_code = 1'b1;
     item.used = 1'b0;
+    item.commit = 1'b0;
     item.fail = chance(s_p_fail);
     item.deliver = '0;
     for (int cw = 0; cw < TKN_CWS; cw++) begin
@@ -618,7 +629,13 @@
     if (busy_now > max_ctx_busy) max_ctx_busy = busy_now;
 
     // Handshakes of this cycle
+    reg_retry_commit <= 1'b0;
     if (ing_rrs_dlv_valid) s_tag_dlv[ing_rrs_dlv_tag][ing_rrs_dlv_cw] = 1'b1;
+    if (rsp_fire && tag_step[s_rsp_tag] >= 0 && steps[tag_step[s_rsp_tag]].commit) begin
+      reg_retry_act[TKN_OFFSETS_W*commit_entry+:TKN_OFFSETS_W] <= commit_value;
+      reg_retry_commit <= 1'b1;
+      commits_done++;
+    end
     if (rsp_fire) begin
       if (chan.size() == 0 || chan[0].tag != int'(s_rsp_tag)) begin
         fail_check($sformatf("response for tag %0d accepted out of turn", s_rsp_tag));
@@ -1329,6 +1346,145 @@
     if (job_requests[8] != 0) fail_check("the ninth page was read without a free context");
     if (job_requests[0] != 1) fail_check("the first page's first read was not sent");
     hold_channel = 1'b0;
+    script_finish(CASE_CYCLES);
+    script_end();
+  endtask
+
+  // Retry-table commit in the middle of the walk: the next retry read uses the new table
+  task automatic case_ladder_commit();
+    int index;
+    logic [TKN_OFFSETS_W-1:0] base;
+    logic [TKN_OFFSETS_W-1:0] valley;
+    script_begin("ladder_commit", 33);
+    reg_rr_split = 32'h00040202;
+    add_job(16, 1, 3, 8'h01, TKN_POL_AUTO, 3);
+    index = hard_read(16, 8'h01, '0, TKN_CODE_DEFAULT);
+    set_out(index, 0, dec_fail(300, 9000));
+    index = hard_read(16, 8'h01, retry_set(0, 3), 8'd0);
+    set_out(index, 0, dec_fail(100, 9100));
+    steps[index].commit = 1'b1;
+    commit_entry = 1;
+    commit_value = uniform_set(10);
+    index = hard_read(16, 8'h01, with_level('0, 4, 10), 8'd1);
+    set_out(index, 0, dec_fail(200, 9000));
+
+    // Base retry entry 0 (-2), which the commit left alone; points 9200, 9100, 9110
+    base = retry_set(0, 3);
+    index = hard_read(16, 8'h01, with_level(base, 4, -6), TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(150, 9200));
+    index = hard_read(16, 8'h01, with_level(base, 4, 2), TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(150, 9110));
+    valley = with_level(base, 4, 0);
+    index = hard_read(16, 8'h01, valley, TKN_CODE_LEARNED);
+    set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 2, 3, 60, 9100));
+    expect_record(16, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 3, 2, 6, TKN_CODE_LEARNED, valley);
+    expect_update(16, 16);
+    script_finish(CASE_CYCLES);
+    if (commits_done != 1) fail_check($sformatf("%0d commits made, expected 1", commits_done));
+    script_end();
+  endtask
+
+  // Retry-table commit during a soft sequence centred on a retry entry: the
+  // sequence keeps the centre it copied
+  task automatic case_ladder_commit_soft();
+    logic [TKN_OFFSETS_W-1:0] centre;
+    logic [TKN_CODE_W-1:0] code;
+    script_begin("ladder_commit_soft", 34);
+    add_job(18, 3, 0, 8'h02, TKN_POL_SOFT1, 4);
+    if (TB_SOFT == 0) begin
+      expect_record(18, 1, TKN_ST_UNCORR, flag(TKN_FL_UNSUPPORTED), TKN_DEC_NONE, 0, 0, 0,
+                    TKN_CODE_NONE, '0);
+    end else begin
+      if (TB_RLT != 0) begin
+        rlt_hit[18] = 1'b1;
+        rlt_code[18] = 5;
+        exp_lookups[18] = 1;
+        centre = retry_set(5, 0);
+        code = 8'd5;
+        expect_update(18, 5);
+      end else begin
+        centre = '0;
+        code = TKN_CODE_DEFAULT;
+      end
+      soft_reads(18, 1, 0, centre, code, 3, -1);
+      steps[steps.size()-3].commit = 1'b1;
+      commit_entry = 5;
+      commit_value = uniform_set(40);
+      soft_results[18][1] = '{kind: TKN_RES_WRITTEN, iters: 4, corr: 9, missing: 0, bus_err: 0};
+      expect_record(18, 1, TKN_ST_RECOVERED, '0, TKN_DEC_LSD, 9, 4, 3, code, centre);
+    end
+    script_finish(CASE_CYCLES);
+    script_end();
+  endtask
+
+  // Ladder ending in a CRC mismatch, with a soft read that is not delivered intact
+  task automatic case_ladder_crc_end();
+    int index;
+    int delta;
+    logic [TKN_OFFSETS_W-1:0] base;
+    logic [TKN_OFFSETS_W-1:0] valley;
+    script_begin("ladder_crc_end", 35);
+    reg_rr_split = 32'h00040201;
+    add_job(17, 6, 3, 8'h01, TKN_POL_AUTO, 1);
+    index = hard_read(17, 8'h01, '0, TKN_CODE_DEFAULT);
+    set_out(index, 0, dec_fail(400, 9000));
+    index = hard_read(17, 8'h01, retry_set(0, 3), 8'd0);
+    set_out(index, 0, outcome(TKN_RES_CRC_FAIL, 1'b1, 3, 0, 350, 9050));
+
+    // Base retry entry 0 (ones 9050): 9060 below, 9000 above, so the valley is -6 + 2
+    base = retry_set(0, 3);
+    index = hard_read(17, 8'h01, with_level(base, 4, -6), TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(360, 9060));
+    index = hard_read(17, 8'h01, with_level(base, 4, 2), TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(360, 9000));
+    valley = with_level(base, 4, -4);
+    index = hard_read(17, 8'h01, valley, TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(300, 9000));
+    if (TB_SOFT != 0) begin
+      for (int position = 0; position < 3; position++) begin
+        delta = (position == 0) ? 0 : soft_delta(1);
+        if (position == 1) delta = -delta;
+        index = add_step(17, TKN_SENSE_SOFT, 8'h01, soft_set(valley, 3, delta), TKN_CODE_LEARNED,
+                         1'b0, (position == 2) ? 8'h00 : 8'h01);
+        steps[index].pair = (position + 1) / 2;
+      end
+      soft_results[17][0] = '{kind: TKN_RES_CRC_FAIL, iters: 12, corr: 0, missing: 0, bus_err: 0};
+      expect_record(17, 0, TKN_ST_CRC_MISMATCH, flag(TKN_FL_READ_FAIL), TKN_DEC_LSD, 0, 12, 8,
+                    TKN_CODE_NONE, '0);
+    end else begin
+      expect_record(17, 0, TKN_ST_CRC_MISMATCH, '0, TKN_DEC_BF, 0, 8, 5, TKN_CODE_NONE, '0);
+    end
+    script_finish(CASE_CYCLES);
+    script_end();
+  endtask
+
+  // The pilot succeeds in its first probe. A completed codeword is never read
+  // again, so the later probes read the other codeword only and the pilot's
+  // points count as not delivered, which give their intervals the largest difference.
+  task automatic case_ladder_pilot_done();
+    int index;
+    logic [TKN_OFFSETS_W-1:0] probe;
+    logic [TKN_OFFSETS_W-1:0] valley;
+    script_begin("ladder_pilot_done", 36);
+    reg_rr_split = 32'h00040200;
+    add_job(19, 2, 2, 8'h03, TKN_POL_AUTO, 0);
+    index = hard_read(19, 8'h03, '0, TKN_CODE_DEFAULT);
+    set_out(index, 0, dec_fail(100, 9000));
+    set_out(index, 1, dec_fail(200, 8000));
+    probe = with_level('0, 3, -4);
+    index = hard_read(19, 8'h03, probe, TKN_CODE_LEARNED);
+    set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 4, 20, 90, 9500));
+    expect_record(19, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 20, 4, 2, TKN_CODE_LEARNED, probe);
+    expect_update(19, 16);
+    void'(hard_read(19, 8'h02, with_level('0, 3, 4), TKN_CODE_LEARNED));
+    void'(hard_read(19, 8'h02, with_level('0, 7, -4), TKN_CODE_LEARNED));
+    void'(hard_read(19, 8'h02, with_level('0, 7, 4), TKN_CODE_LEARNED));
+
+    // Level 3: 500 on [-4, 0], the largest on [0, +4]; level 7: the largest on both
+    valley = with_level(with_level('0, 3, -2), 7, -2);
+    index = hard_read(19, 8'h02, valley, TKN_CODE_LEARNED);
+    set_out(index, 1, outcome(TKN_RES_WRITTEN, 1'b1, 5, 30, 120, 8000));
+    expect_record(19, 1, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 30, 5, 6, TKN_CODE_LEARNED, valley);
     script_finish(CASE_CYCLES);
     script_end();
   endtask
