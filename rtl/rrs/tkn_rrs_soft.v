@@ -1,0 +1,409 @@
+// Soft read sequence of one codeword
+module tkn_rrs_soft (
+    clk,
+    rst_n,
+    lad_soft_valid,
+    soft_lad_ready,
+    lad_soft_ctx,
+    lad_soft_job,
+    lad_soft_cw,
+    lad_soft_die,
+    lad_soft_row,
+    lad_soft_ptype,
+    lad_soft_code,
+    lad_soft_offsets,
+    lad_soft_pairs,
+    lad_soft_lut,
+    lad_soft_reads,
+    soft_req_valid,
+    soft_req_ready,
+    soft_req_die,
+    soft_req_row,
+    soft_req_ptype,
+    soft_req_mask,
+    soft_req_offsets,
+    soft_req_pair,
+    soft_req_job,
+    soft_rsp_valid,
+    soft_rsp_fail,
+    soft_rsp_dlv,
+    rrs_cbm_sws_valid,
+    cbm_rrs_sws_ready,
+    rrs_cbm_sws_job,
+    rrs_cbm_sws_cw,
+    rrs_cbm_sws_code,
+    rrs_cbm_sws_release,
+    rrs_sfb_conv_valid,
+    sfb_rrs_conv_ready,
+    rrs_sfb_conv_lut,
+    soft_res_valid,
+    soft_res_kind,
+    soft_res_iters,
+    soft_res_bus_err,
+    sfb_rrs_rb_valid,
+    sfb_rrs_rb_corr,
+    sfb_rrs_rb_missing,
+    reg_soft_delta,
+    reg_page_levels,
+    soft_lad_done_valid,
+    soft_lad_done_ctx,
+    soft_lad_done_cw,
+    soft_lad_done_kind,
+    soft_lad_done_iters,
+    soft_lad_done_corr,
+    soft_lad_done_missing,
+    soft_lad_done_bus_err,
+    soft_lad_done_reads,
+    soft_lad_done_fail
+);
+
+`include "tkn_defs.vh"
+
+  localparam integer STATE_W = 3;
+  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+  localparam [STATE_W-1:0] ST_GRANT = 3'd1;
+  localparam [STATE_W-1:0] ST_ISSUE = 3'd2;
+  localparam [STATE_W-1:0] ST_REQ = 3'd3;
+  localparam [STATE_W-1:0] ST_RSP = 3'd4;
+  localparam [STATE_W-1:0] ST_CONV = 3'd5;
+  localparam [STATE_W-1:0] ST_RESULT = 3'd6;
+  localparam [STATE_W-1:0] ST_DONE = 3'd7;
+
+  localparam integer INDEX_W = 3;
+  localparam integer SUM_W = TKN_OFS_W + 2;
+  localparam integer TOTAL_W = TKN_READS_W + 1;
+  localparam integer DELTAS_W = 3 * TKN_OFS_W;
+  localparam integer SOFT_MAX_VALUE = TKN_SOFT_READS_MAX;
+  localparam integer READS_MAX_VALUE = TKN_READS_MAX;
+  localparam [INDEX_W-1:0] SOFT_MAX = SOFT_MAX_VALUE[INDEX_W-1:0];
+  localparam [TOTAL_W-1:0] READS_MAX = READS_MAX_VALUE[TOTAL_W-1:0];
+  localparam signed [SUM_W-1:0] OFS_MIN = -(1 << (TKN_OFS_W - 1));
+  localparam signed [SUM_W-1:0] OFS_MAX = (1 << (TKN_OFS_W - 1)) - 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire lad_soft_valid;
+  output wire soft_lad_ready;
+  input wire [2:0] lad_soft_ctx;
+  input wire [TKN_JOB_W-1:0] lad_soft_job;
+  input wire [TKN_CW_W-1:0] lad_soft_cw;
+  input wire [TKN_DIE_W-1:0] lad_soft_die;
+  input wire [TKN_ROW_W-1:0] lad_soft_row;
+  input wire [TKN_PTYPE_W-1:0] lad_soft_ptype;
+  input wire [TKN_CODE_W-1:0] lad_soft_code;
+  input wire [TKN_OFFSETS_W-1:0] lad_soft_offsets;
+  input wire [1:0] lad_soft_pairs;
+  input wire [TKN_LUT_W-1:0] lad_soft_lut;
+  input wire [TKN_READS_W-1:0] lad_soft_reads;
+
+  output reg soft_req_valid;
+  input wire soft_req_ready;
+  output wire [TKN_DIE_W-1:0] soft_req_die;
+  output wire [TKN_ROW_W-1:0] soft_req_row;
+  output wire [TKN_PTYPE_W-1:0] soft_req_ptype;
+  output wire [TKN_MASK_W-1:0] soft_req_mask;
+  output reg [TKN_OFFSETS_W-1:0] soft_req_offsets;
+  output reg [TKN_PAIR_W-1:0] soft_req_pair;
+  output wire [TKN_JOB_W-1:0] soft_req_job;
+  input wire soft_rsp_valid;
+  input wire soft_rsp_fail;
+  input wire soft_rsp_dlv;
+
+  output wire rrs_cbm_sws_valid;
+  input wire cbm_rrs_sws_ready;
+  output wire [TKN_JOB_W-1:0] rrs_cbm_sws_job;
+  output wire [TKN_CW_W-1:0] rrs_cbm_sws_cw;
+  output wire [TKN_CODE_W-1:0] rrs_cbm_sws_code;
+  output reg rrs_cbm_sws_release;
+
+  output wire rrs_sfb_conv_valid;
+  input wire sfb_rrs_conv_ready;
+  output wire [TKN_LUT_W-1:0] rrs_sfb_conv_lut;
+
+  input wire soft_res_valid;
+  input wire [TKN_RES_W-1:0] soft_res_kind;
+  input wire [TKN_ITER_W-1:0] soft_res_iters;
+  input wire soft_res_bus_err;
+
+  input wire sfb_rrs_rb_valid;
+  input wire [TKN_CORR_W-1:0] sfb_rrs_rb_corr;
+  input wire sfb_rrs_rb_missing;
+
+  input wire [31:0] reg_soft_delta;
+  input wire [31:0] reg_page_levels;
+
+  output reg soft_lad_done_valid;
+  output wire [2:0] soft_lad_done_ctx;
+  output wire [TKN_CW_W-1:0] soft_lad_done_cw;
+  output reg [TKN_SOFT_RES_W-1:0] soft_lad_done_kind;
+  output reg [TKN_ITER_W-1:0] soft_lad_done_iters;
+  output reg [TKN_CORR_W-1:0] soft_lad_done_corr;
+  output reg soft_lad_done_missing;
+  output reg soft_lad_done_bus_err;
+  output wire [TKN_READS_W-1:0] soft_lad_done_reads;
+  output reg soft_lad_done_fail;
+
+  reg [STATE_W-1:0] soft_state;
+
+  // Sequence parameters, held for the whole sequence
+  reg [2:0] soft_ctx;
+  reg [TKN_JOB_W-1:0] soft_job;
+  reg [TKN_CW_W-1:0] soft_cw;
+  reg [TKN_DIE_W-1:0] soft_die;
+  reg [TKN_ROW_W-1:0] soft_row;
+  reg [TKN_PTYPE_W-1:0] soft_ptype;
+  reg [TKN_CODE_W-1:0] soft_code;
+  reg [TKN_OFFSETS_W-1:0] soft_centre;
+  reg [DELTAS_W-1:0] soft_deltas;
+  reg [TKN_LEVELS-1:0] soft_levels;
+  reg [INDEX_W-1:0] soft_planned;
+  reg [TKN_LUT_W-1:0] soft_lut;
+  reg [TKN_READS_W-1:0] soft_prior_reads;
+
+  // Progress
+  reg [INDEX_W-1:0] soft_index;
+  reg [INDEX_W-1:0] soft_reads;
+  reg soft_rb_seen;
+  reg soft_res_written;
+
+  // Next read
+  wire [TOTAL_W-1:0] soft_total;
+  wire soft_cap_ok;
+  wire soft_more;
+  wire soft_centre_next;
+  wire [TKN_PAIR_W-1:0] soft_pair_next;
+  wire soft_minus_next;
+  wire [TKN_OFS_W-1:0] soft_delta_next;
+  reg [TKN_OFFSETS_W-1:0] soft_offsets_next;
+  reg signed [SUM_W-1:0] soft_sum;
+
+  wire start;
+  wire rsp_good;
+  wire res_written;
+
+  integer level;
+
+  assign start = lad_soft_valid && soft_lad_ready;
+  assign soft_lad_ready = (soft_state == ST_IDLE);
+
+  // Check the caps before every read
+  assign soft_total = {1'b0, soft_prior_reads} + {{(TOTAL_W - INDEX_W) {1'b0}}, soft_reads};
+  assign soft_cap_ok = (soft_reads < SOFT_MAX) && (soft_total < READS_MAX);
+  assign soft_more = (soft_index < soft_planned);
+
+  // Select the pair and direction of read index 1, 2, ...: C - D1, C + D1, C - D2 and so on
+  assign soft_centre_next = (soft_index == {INDEX_W{1'b0}});
+  assign soft_pair_next = soft_index[2:1] + {1'b0, soft_index[0]};
+  assign soft_minus_next = soft_index[0];
+  assign soft_delta_next = (soft_pair_next == 2'd3) ? soft_deltas[3*TKN_OFS_W-1:2*TKN_OFS_W] :
+      (soft_pair_next == 2'd2) ? soft_deltas[2*TKN_OFS_W-1:TKN_OFS_W] :
+      soft_deltas[TKN_OFS_W-1:0];
+
+  // Expand the offsets of the used levels, saturated to the signed offset range
+  always @(*) begin
+    soft_offsets_next = {TKN_OFFSETS_W{1'b0}};
+    soft_sum = {SUM_W{1'b0}};
+    for (level = 0; level < TKN_LEVELS; level = level + 1) begin
+      if (soft_centre_next) begin
+        soft_sum = {
+          {(SUM_W - TKN_OFS_W) {soft_centre[level*TKN_OFS_W+TKN_OFS_W-1]}},
+          soft_centre[level*TKN_OFS_W+:TKN_OFS_W]
+        };
+      end else if (soft_minus_next) begin
+        soft_sum = {{(SUM_W - TKN_OFS_W) {soft_centre[level*TKN_OFS_W+TKN_OFS_W-1]}},
+                    soft_centre[level*TKN_OFS_W+:TKN_OFS_W]} -
+            {{(SUM_W - TKN_OFS_W) {1'b0}}, soft_delta_next};
+      end else begin
+        soft_sum = {{(SUM_W - TKN_OFS_W) {soft_centre[level*TKN_OFS_W+TKN_OFS_W-1]}},
+                    soft_centre[level*TKN_OFS_W+:TKN_OFS_W]} +
+            {{(SUM_W - TKN_OFS_W) {1'b0}}, soft_delta_next};
+      end
+      if (soft_sum < OFS_MIN) begin
+        soft_sum = OFS_MIN;
+      end else if (soft_sum > OFS_MAX) begin
+        soft_sum = OFS_MAX;
+      end
+      if (soft_levels[level]) begin
+        soft_offsets_next[level*TKN_OFS_W+:TKN_OFS_W] = soft_sum[TKN_OFS_W-1:0];
+      end
+    end
+  end
+
+  assign rsp_good = !soft_rsp_fail && soft_rsp_dlv;
+  assign res_written = (soft_res_kind == TKN_RES_WRITTEN);
+
+  // Sequence control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_state            <= ST_IDLE;
+      soft_ctx              <= 3'd0;
+      soft_job              <= {TKN_JOB_W{1'b0}};
+      soft_cw               <= {TKN_CW_W{1'b0}};
+      soft_die              <= {TKN_DIE_W{1'b0}};
+      soft_row              <= {TKN_ROW_W{1'b0}};
+      soft_ptype            <= {TKN_PTYPE_W{1'b0}};
+      soft_code             <= {TKN_CODE_W{1'b0}};
+      soft_centre           <= {TKN_OFFSETS_W{1'b0}};
+      soft_deltas           <= {DELTAS_W{1'b0}};
+      soft_levels           <= {TKN_LEVELS{1'b0}};
+      soft_planned          <= {INDEX_W{1'b0}};
+      soft_lut              <= {TKN_LUT_W{1'b0}};
+      soft_prior_reads      <= {TKN_READS_W{1'b0}};
+      soft_index            <= {INDEX_W{1'b0}};
+      soft_reads            <= {INDEX_W{1'b0}};
+      soft_rb_seen          <= 1'b0;
+      soft_res_written      <= 1'b0;
+      soft_req_valid        <= 1'b0;
+      soft_req_offsets      <= {TKN_OFFSETS_W{1'b0}};
+      soft_req_pair         <= {TKN_PAIR_W{1'b0}};
+      rrs_cbm_sws_release   <= 1'b0;
+      soft_lad_done_valid   <= 1'b0;
+      soft_lad_done_kind    <= TKN_SOFT_NO_DECODE;
+      soft_lad_done_iters   <= {TKN_ITER_W{1'b0}};
+      soft_lad_done_corr    <= {TKN_CORR_W{1'b0}};
+      soft_lad_done_missing <= 1'b0;
+      soft_lad_done_bus_err <= 1'b0;
+      soft_lad_done_fail    <= 1'b0;
+    end else begin
+      rrs_cbm_sws_release <= 1'b0;
+      soft_lad_done_valid <= 1'b0;
+
+      // Collect the read-back result whenever it comes after the conversion
+      if (sfb_rrs_rb_valid && (soft_state == ST_RESULT)) begin
+        soft_rb_seen          <= 1'b1;
+        soft_lad_done_corr    <= sfb_rrs_rb_missing ? {TKN_CORR_W{1'b0}} : sfb_rrs_rb_corr;
+        soft_lad_done_missing <= sfb_rrs_rb_missing;
+      end
+
+      case (soft_state)
+        ST_IDLE: begin
+          if (start) begin
+            soft_ctx <= lad_soft_ctx;
+            soft_job <= lad_soft_job;
+            soft_cw <= lad_soft_cw;
+            soft_die <= lad_soft_die;
+            soft_row <= lad_soft_row;
+            soft_ptype <= lad_soft_ptype;
+            soft_code <= lad_soft_code;
+            soft_centre <= lad_soft_offsets;
+            soft_deltas <= reg_soft_delta[DELTAS_W-1:0];
+            soft_levels <= reg_page_levels[lad_soft_ptype*8+:TKN_LEVELS];
+            soft_planned <= {lad_soft_pairs, 1'b1};
+            soft_lut <= lad_soft_lut;
+            soft_prior_reads <= lad_soft_reads;
+            soft_index <= {INDEX_W{1'b0}};
+            soft_reads <= {INDEX_W{1'b0}};
+            soft_rb_seen <= 1'b0;
+            soft_res_written <= 1'b0;
+            soft_lad_done_kind <= TKN_SOFT_NO_DECODE;
+            soft_lad_done_iters <= {TKN_ITER_W{1'b0}};
+            soft_lad_done_corr <= {TKN_CORR_W{1'b0}};
+            soft_lad_done_missing <= 1'b0;
+            soft_lad_done_bus_err <= 1'b0;
+            soft_lad_done_fail <= 1'b0;
+            // Without cap for the centre read no decode can run, so the set is not taken
+            soft_state <= (lad_soft_reads < READS_MAX[TKN_READS_W-1:0]) ? ST_GRANT : ST_DONE;
+          end
+        end
+
+        ST_GRANT: begin
+          if (cbm_rrs_sws_ready) begin
+            soft_state <= ST_ISSUE;
+          end
+        end
+
+        ST_ISSUE: begin
+          if (soft_more && soft_cap_ok) begin
+            soft_req_valid   <= 1'b1;
+            soft_req_offsets <= soft_offsets_next;
+            soft_req_pair    <= soft_pair_next;
+            soft_state       <= ST_REQ;
+          end else if (soft_centre_next) begin
+            rrs_cbm_sws_release <= 1'b1;
+            soft_state          <= ST_DONE;
+          end else begin
+            soft_state <= ST_CONV;
+          end
+        end
+
+        ST_REQ: begin
+          if (soft_req_ready) begin
+            soft_req_valid <= 1'b0;
+            soft_reads     <= soft_reads + 1'b1;
+            soft_state     <= ST_RSP;
+          end
+        end
+
+        ST_RSP: begin
+          if (soft_rsp_valid) begin
+            soft_index <= soft_index + 1'b1;
+            if (!rsp_good) begin
+              soft_lad_done_fail <= 1'b1;
+            end
+            if (!rsp_good && soft_centre_next) begin
+              // Centre read lost: release the set without a decode
+              rrs_cbm_sws_release <= 1'b1;
+              soft_state          <= ST_DONE;
+            end else if (!rsp_good) begin
+              soft_state <= ST_CONV;
+            end else begin
+              soft_state <= ST_ISSUE;
+            end
+          end
+        end
+
+        ST_CONV: begin
+          if (sfb_rrs_conv_ready) begin
+            soft_state <= ST_RESULT;
+          end
+        end
+
+        ST_RESULT: begin
+          if (soft_res_valid) begin
+            soft_res_written <= res_written;
+            soft_lad_done_iters <= soft_res_iters;
+            soft_lad_done_bus_err <= soft_res_bus_err;
+            soft_lad_done_kind    <= res_written ? TKN_SOFT_WRITTEN :
+                (soft_res_kind == TKN_RES_CRC_FAIL) ? TKN_SOFT_CRC_FAIL : TKN_SOFT_DEC_FAIL;
+            if (!res_written) begin
+              soft_state <= ST_DONE;
+            end
+          end else if (soft_res_written && (soft_rb_seen || sfb_rrs_rb_valid)) begin
+            soft_state <= ST_DONE;
+          end
+        end
+
+        default: begin
+          soft_lad_done_valid <= 1'b1;
+          soft_state          <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Request fields held from the start
+  assign soft_req_die = soft_die;
+  assign soft_req_row = soft_row;
+  assign soft_req_ptype = soft_ptype;
+  assign soft_req_mask = {{(TKN_MASK_W - 1) {1'b0}}, 1'b1} << soft_cw;
+  assign soft_req_job = soft_job;
+
+  // Working set grant and conversion
+  assign rrs_cbm_sws_valid = (soft_state == ST_GRANT);
+  assign rrs_cbm_sws_job = soft_job;
+  assign rrs_cbm_sws_cw = soft_cw;
+  assign rrs_cbm_sws_code = soft_code;
+  assign rrs_sfb_conv_valid = (soft_state == ST_CONV);
+  assign rrs_sfb_conv_lut = soft_lut;
+
+  // End of the sequence
+  assign soft_lad_done_ctx = soft_ctx;
+  assign soft_lad_done_cw = soft_cw;
+  assign soft_lad_done_reads = {{(TKN_READS_W - INDEX_W) {1'b0}}, soft_reads};
+
+  // Unused part of the delta register
+  wire unused_soft;
+  assign unused_soft = ^reg_soft_delta[31:DELTAS_W];
+
+endmodule
