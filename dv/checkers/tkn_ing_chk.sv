@@ -17,12 +17,21 @@ module tkn_ing_chk #(
     input logic                ing_rrs_dlv_valid,
     input logic                ing_stream_err,
     input logic [SYN_BITS-1:0] ing_bfd_syn,
-    input logic [  BEAT_W-1:0] beat_q,
-    input logic                skip_q,
-    input logic                slot_q
+    input logic                ing_sfb_start,
+    input logic                ing_sfb_col_valid,
+    input logic [         7:0] ing_sfb_col,
+    input logic                ing_sfb_end,
+    input logic                ing_sfb_end_good,
+    input logic [  BEAT_W-1:0] ing_beat_q,
+    input logic                ing_skip_q,
+    input logic                ing_slot_q,
+    input logic                ing_open_q,
+    input logic                ing_soft_s1
 );
 
   localparam int SYN_HOLD = 4;
+  localparam int COLS = 145;
+  localparam int COL_GAP = 8;
 
   logic [1:0] slots_held;
   logic [1:0] good_pending;
@@ -42,7 +51,7 @@ module tkn_ing_chk #(
     if (!rst_n) begin
       good_pending <= '0;
     end else begin
-      good_pending <= good_pending + 2'(ing_rrs_dlv_valid) - 2'(ing_cbm_done_valid);
+      good_pending <= good_pending + 2'(ing_rrs_dlv_valid && !ing_soft_s1) - 2'(ing_cbm_done_valid);
     end
   end
 
@@ -57,6 +66,32 @@ module tkn_ing_chk #(
     end
   end
 
+  // Soft stream to the builder: open codeword, next column and spacing
+  logic sfb_open;
+  int   sfb_next_col;
+  int   sfb_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfb_open <= 1'b0;
+      sfb_next_col <= 0;
+      sfb_gap <= COL_GAP;
+    end else begin
+      if (ing_sfb_start) begin
+        sfb_open <= 1'b1;
+        sfb_next_col <= 0;
+      end else if (ing_sfb_end) begin
+        sfb_open <= 1'b0;
+      end
+      if (ing_sfb_col_valid) begin
+        sfb_next_col <= int'(ing_sfb_col) + 1;
+        sfb_gap <= 1;
+      end else if (sfb_gap < COL_GAP) begin
+        sfb_gap <= sfb_gap + 1;
+      end
+    end
+  end
+
   // Random initial state is cleared at the first clock edge in reset, because
   // a reset that is already low at time 0 gives no edge; check from the next one
   logic started = 1'b0;
@@ -67,11 +102,36 @@ module tkn_ing_chk #(
   assert property (@(posedge clk) started && !rst_n |-> !s_rd_tready)
   else $error("tkn_ing_chk: s_rd_tready high in reset");
 
-  // Inside a codeword, or holding a slot, the stream is never stalled
+  // The stream stalls only at the second beat of a hard codeword without a slot
   a_ready_inside :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (beat_q != '0 || skip_q || slot_q) |-> s_rd_tready)
-  else $error("tkn_ing_chk: s_rd_tready low inside a codeword");
+      ing_open_q && (ing_beat_q != BEAT_W'(1) || ing_skip_q || ing_slot_q || ing_soft_s1) |->
+          s_rd_tready)
+  else $error("tkn_ing_chk: s_rd_tready low outside a slot wait");
+
+  // Soft data never takes a hard slot or writes one
+  a_soft_no_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_cbm_take |-> !ing_soft_s1 && ing_beat_q == BEAT_W'(1))
+  else $error("tkn_ing_chk: slot taken for a soft read or away from the second beat");
+
+  // The builder sees whole codewords: start, columns in order, one end
+  a_sfb_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_sfb_start |-> !sfb_open && !ing_sfb_end && !ing_sfb_col_valid)
+  else $error("tkn_ing_chk: soft start inside an open soft codeword");
+
+  a_sfb_col :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_sfb_col_valid |-> sfb_open && int'(ing_sfb_col) == sfb_next_col &&
+          int'(ing_sfb_col) < COLS && sfb_gap >= COL_GAP)
+  else $error("tkn_ing_chk: soft column %0d out of order or too early", ing_sfb_col);
+
+  a_sfb_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_sfb_end |-> sfb_open && !ing_sfb_col_valid &&
+          (!ing_sfb_end_good || sfb_next_col == COLS))
+  else $error("tkn_ing_chk: soft end without a start, or good before the last column");
 
   // Ready drops only for lack of a slot
   a_ready_slot :
@@ -132,10 +192,16 @@ module tkn_ing_chk #(
   else $error("tkn_ing_chk: syndrome changed within %0d cycles of a done", SYN_HOLD);
 
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) ing_cbm_done_valid && beat_q != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) ing_cbm_done_valid && ing_beat_q != '0);
 
   c_stream_err :
   cover property (@(posedge clk) disable iff (!rst_n) ing_stream_err);
+
+  c_soft_good :
+  cover property (@(posedge clk) disable iff (!rst_n) ing_sfb_end && ing_sfb_end_good);
+
+  c_soft_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) ing_sfb_end && !ing_sfb_end_good);
 
 endmodule
 
@@ -156,7 +222,14 @@ bind tkn_ing tkn_ing_chk #(
     .ing_rrs_dlv_valid (ing_rrs_dlv_valid),
     .ing_stream_err    (ing_stream_err),
     .ing_bfd_syn       (ing_bfd_syn),
-    .beat_q            (beat_q),
-    .skip_q            (skip_q),
-    .slot_q            (slot_q)
+    .ing_sfb_start     (ing_sfb_start),
+    .ing_sfb_col_valid (ing_sfb_col_valid),
+    .ing_sfb_col       (ing_sfb_col),
+    .ing_sfb_end       (ing_sfb_end),
+    .ing_sfb_end_good  (ing_sfb_end_good),
+    .ing_beat_q        (ing_beat_q),
+    .ing_skip_q        (ing_skip_q),
+    .ing_slot_q        (ing_slot_q),
+    .ing_open_q        (ing_open_q),
+    .ing_soft_s1       (ing_soft_s1)
 );

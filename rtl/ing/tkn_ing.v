@@ -15,6 +15,7 @@ module tkn_ing (
     rrs_ing_tag_dlv,
     rrs_ing_tag_code,
     rrs_ing_tag_sense,
+    rrs_ing_tag_pair,
     ing_rrs_dlv_valid,
     ing_rrs_dlv_tag,
     ing_rrs_dlv_cw,
@@ -35,9 +36,18 @@ module tkn_ing (
     ing_cbm_done_weight,
     ing_cbm_done_ones,
     ing_bfd_syn,
+    ing_sfb_start,
+    ing_sfb_pair,
+    ing_sfb_col_valid,
+    ing_sfb_col,
+    ing_sfb_col_data,
+    ing_sfb_end,
+    ing_sfb_end_good,
     ing_reg_busy,
     ing_stream_err
 );
+
+  parameter integer TKN_SOFT = 1;
 
   `include "tkn_defs.vh"
 
@@ -49,6 +59,7 @@ module tkn_ing (
   localparam integer ERASE_SUM_W = TKN_ONES_W + 1;
 
   localparam [BEAT_W-1:0] FIRST_BEAT = 0;
+  localparam [BEAT_W-1:0] SLOT_BEAT = 1;
   localparam integer LAST_BEAT_INDEX = TKN_CW_BEATS - 1;
   localparam integer LAST_WORD_INDEX = TKN_BEATS_PER_COL - 1;
   localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_INDEX[BEAT_W-1:0];
@@ -74,6 +85,7 @@ module tkn_ing (
   input wire [TKN_MASK_W-1:0] rrs_ing_tag_dlv;
   input wire [TKN_CODE_W-1:0] rrs_ing_tag_code;
   input wire [1:0] rrs_ing_tag_sense;
+  input wire [TKN_PAIR_W-1:0] rrs_ing_tag_pair;
   output wire ing_rrs_dlv_valid;
   output wire [TKN_TAG_W-1:0] ing_rrs_dlv_tag;
   output wire [TKN_CW_W-1:0] ing_rrs_dlv_cw;
@@ -98,128 +110,152 @@ module tkn_ing (
   output wire [TKN_WEIGHT_W-1:0] ing_cbm_done_weight;
   output wire [TKN_ONES_W-1:0] ing_cbm_done_ones;
 
-  // Syndrome and status
+  // Syndrome
   output wire [TKN_SYN_BITS-1:0] ing_bfd_syn;
+
+  // Soft reads to the soft-information builder
+  output reg ing_sfb_start;
+  output reg [TKN_PAIR_W-1:0] ing_sfb_pair;
+  output wire ing_sfb_col_valid;
+  output wire [TKN_COL_W-1:0] ing_sfb_col;
+  output wire [TKN_Z-1:0] ing_sfb_col_data;
+  output reg ing_sfb_end;
+  output reg ing_sfb_end_good;
+
+  // Status
   output wire ing_reg_busy;
   output wire ing_stream_err;
 
   // Stream state
-  reg                     open_q;
-  reg  [      BEAT_W-1:0] beat_q;
-  reg                     skip_q;
-  reg                     slot_q;
-  reg                     bad_q;
-  reg  [   TKN_TAG_W-1:0] tag_q;
-  reg  [    TKN_CW_W-1:0] cw_q;
-  reg  [  TKN_ONES_W-1:0] thr_q;
+  reg                     ing_open_q;
+  reg  [      BEAT_W-1:0] ing_beat_q;
+  reg                     ing_skip_q;
+  reg                     ing_slot_q;
+  reg                     ing_bad_q;
+  reg                     ing_soft_q;
+  reg                     ing_fwd_q;
+  reg  [   TKN_TAG_W-1:0] ing_tag_q;
+  reg  [    TKN_CW_W-1:0] ing_cw_q;
+  reg  [  TKN_ONES_W-1:0] ing_thr_q;
 
   // Beat pipeline
-  reg                     valid_s1;
-  reg                     first_s1;
-  reg                     end_s1;
-  reg                     good_s1;
-  reg  [      WORD_W-1:0] data_s1;
-  reg                     valid_s2;
-  reg  [      BEAT_W-1:0] beat_s1;
-  reg  [      BEAT_W-1:0] beat_s2;
-  reg  [      WORD_W-1:0] data_s2;
-  reg  [TKN_Z-WORD_W-1:0] block_q;
+  reg                     ing_valid_s1;
+  reg                     ing_first_s1;
+  reg                     ing_end_s1;
+  reg                     ing_good_s1;
+  reg  [      WORD_W-1:0] ing_data_s1;
+  reg  [      BEAT_W-1:0] ing_beat_s1;
+  reg                     ing_valid_s2;
+  reg                     ing_first_s2;
+  reg                     ing_end_s2;
+  reg                     ing_good_s2;
+  reg                     ing_soft_s2;
+  reg                     ing_fwd_s2;
+  reg  [  TKN_PAIR_W-1:0] ing_pair_s2;
+  reg  [      BEAT_W-1:0] ing_beat_s2;
+  reg  [      WORD_W-1:0] ing_data_s2;
+  reg  [TKN_Z-WORD_W-1:0] ing_block_q;
 
   // Codeword fields and the finished codeword
-  reg  [   TKN_JOB_W-1:0] job_q;
-  reg  [  TKN_CODE_W-1:0] code_q;
-  reg  [  TKN_ONES_W-1:0] ones_q;
-  reg                     fin_q;
-  reg                     fin_erased_q;
-  reg  [   TKN_JOB_W-1:0] fin_job_q;
-  reg  [    TKN_CW_W-1:0] fin_cw_q;
-  reg  [   TKN_TAG_W-1:0] fin_tag_q;
-  reg  [  TKN_CODE_W-1:0] fin_code_q;
-  reg  [  TKN_ONES_W-1:0] fin_ones_q;
+  reg  [   TKN_JOB_W-1:0] ing_job_q;
+  reg  [  TKN_CODE_W-1:0] ing_code_q;
+  reg  [  TKN_ONES_W-1:0] ing_ones_q;
+  reg                     ing_fin_q;
+  reg                     ing_fin_erased_q;
+  reg  [   TKN_JOB_W-1:0] ing_fin_job_q;
+  reg  [    TKN_CW_W-1:0] ing_fin_cw_q;
+  reg  [   TKN_TAG_W-1:0] ing_fin_tag_q;
+  reg  [  TKN_CODE_W-1:0] ing_fin_code_q;
+  reg  [  TKN_ONES_W-1:0] ing_fin_ones_q;
 
-  wire                    need_slot;
-  wire                    accept;
-  wire                    beat_in;
-  wire                    first_in;
-  wire                    at_last;
-  wire                    end_in;
-  wire                    good_in;
-  wire                    long_in;
-  wire                    tag_ok;
-  wire [ WORD_ONES_W-1:0] word_ones;
-  wire [  TKN_ONES_W-1:0] ones_sum;
-  wire [ ERASE_SUM_W-1:0] erase_sum;
-  wire [      WORD_W-1:0] keystream;
-  wire [      WORD_W-1:0] word_clear;
-  wire [  WORD_SEL_W-1:0] word_sel;
-  wire                    col_valid;
-  wire [   TKN_COL_W-1:0] col_index;
-  wire [       TKN_Z-1:0] col_data;
-  wire                    blk_valid;
-  wire [   TKN_COL_W-1:0] blk_col;
-  wire [       TKN_Z-1:0] blk_data;
-  wire [TKN_WEIGHT_W-1:0] weight;
-  wire                    weight_done;
-  wire                    syn_busy;
-  wire                    done;
-  wire [             1:0] sense_unused;
+  wire                    ing_need_slot;
+  wire                    ing_accept;
+  wire                    ing_beat_in;
+  wire                    ing_first_in;
+  wire                    ing_at_last;
+  wire                    ing_end_in;
+  wire                    ing_good_in;
+  wire                    ing_long_in;
+  wire                    ing_tag_ok;
+  wire                    ing_tag_soft;
+  wire                    ing_soft_s1;
+  wire                    ing_fwd_s1;
+  wire [ WORD_ONES_W-1:0] ing_word_ones;
+  wire [  TKN_ONES_W-1:0] ing_ones_sum;
+  wire [ ERASE_SUM_W-1:0] ing_erase_sum;
+  wire [      WORD_W-1:0] ing_keystream;
+  wire [      WORD_W-1:0] ing_word_clear;
+  wire [  WORD_SEL_W-1:0] ing_word_sel;
+  wire                    ing_col_valid;
+  wire                    ing_hard_col_valid;
+  wire [   TKN_COL_W-1:0] ing_col_index;
+  wire [       TKN_Z-1:0] ing_col_data;
+  wire                    ing_blk_valid;
+  wire [   TKN_COL_W-1:0] ing_blk_col;
+  wire [       TKN_Z-1:0] ing_blk_data;
+  wire [TKN_WEIGHT_W-1:0] ing_weight;
+  wire                    ing_weight_done;
+  wire                    ing_syn_busy;
+  wire                    ing_done;
 
   // Open the stream one cycle after reset
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q <= 1'b0;
+      ing_open_q <= 1'b0;
     end else begin
-      open_q <= 1'b1;
+      ing_open_q <= 1'b1;
     end
   end
 
-  // A first beat needs a slot unless ingest kept one from a discarded codeword
-  assign need_slot = (beat_q == FIRST_BEAT) && !skip_q && !slot_q;
-  assign s_rd_tready = open_q && (!need_slot || cbm_ing_avail);
-  assign accept = s_rd_tvalid && s_rd_tready;
-  assign ing_cbm_take = accept && need_slot;
+  // A hard codeword takes its slot at its second beat, once its tag has been
+  // looked up; ready never depends on the tag beat itself. Soft codewords
+  // never take a slot, and a slot kept from a discarded codeword is reused.
+  assign ing_need_slot = (ing_beat_q == SLOT_BEAT) && !ing_skip_q && !ing_slot_q && !ing_soft_s1;
+  assign s_rd_tready = ing_open_q && (!ing_need_slot || cbm_ing_avail);
+  assign ing_accept = s_rd_tvalid && s_rd_tready;
+  assign ing_cbm_take = ing_accept && ing_need_slot;
 
   // Frame the codeword
-  assign beat_in = accept && !skip_q;
-  assign first_in = beat_in && (beat_q == FIRST_BEAT);
-  assign at_last = (beat_q == LAST_BEAT);
-  assign end_in = beat_in && (s_rd_tlast || at_last);
-  assign long_in = beat_in && at_last && !s_rd_tlast;
-  assign good_in = end_in && at_last && s_rd_tlast && !bad_q;
+  assign ing_beat_in = ing_accept && !ing_skip_q;
+  assign ing_first_in = ing_beat_in && (ing_beat_q == FIRST_BEAT);
+  assign ing_at_last = (ing_beat_q == LAST_BEAT);
+  assign ing_end_in = ing_beat_in && (s_rd_tlast || ing_at_last);
+  assign ing_long_in = ing_beat_in && ing_at_last && !s_rd_tlast;
+  assign ing_good_in = ing_end_in && ing_at_last && s_rd_tlast && !ing_bad_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_q <= FIRST_BEAT;
-      skip_q <= 1'b0;
-      slot_q <= 1'b0;
-      tag_q  <= {TKN_TAG_W{1'b0}};
-      cw_q   <= {TKN_CW_W{1'b0}};
-      thr_q  <= {TKN_ONES_W{1'b0}};
+      ing_beat_q <= FIRST_BEAT;
+      ing_skip_q <= 1'b0;
+      ing_slot_q <= 1'b0;
+      ing_tag_q  <= {TKN_TAG_W{1'b0}};
+      ing_cw_q   <= {TKN_CW_W{1'b0}};
+      ing_thr_q  <= {TKN_ONES_W{1'b0}};
     end else begin
-      if (beat_in) begin
-        beat_q <= end_in ? FIRST_BEAT : beat_q + 1'b1;
+      if (ing_beat_in) begin
+        ing_beat_q <= ing_end_in ? FIRST_BEAT : ing_beat_q + 1'b1;
       end
 
       // Discard a long codeword's beats up to and including its TLAST
-      if (long_in) begin
-        skip_q <= 1'b1;
-      end else if (accept && skip_q && s_rd_tlast) begin
-        skip_q <= 1'b0;
+      if (ing_long_in) begin
+        ing_skip_q <= 1'b1;
+      end else if (ing_accept && ing_skip_q && s_rd_tlast) begin
+        ing_skip_q <= 1'b0;
       end
 
       if (ing_cbm_take) begin
-        slot_q <= 1'b1;
-      end else if (good_in) begin
-        slot_q <= 1'b0;
+        ing_slot_q <= 1'b1;
+      end else if (ing_good_in && !ing_soft_q) begin
+        ing_slot_q <= 1'b0;
       end
 
-      if (first_in) begin
-        tag_q <= s_rd_tid;
-        cw_q  <= s_rd_tuser;
+      if (ing_first_in) begin
+        ing_tag_q <= s_rd_tid;
+        ing_cw_q  <= s_rd_tuser;
       end
 
-      if (end_in) begin
-        thr_q <= reg_erase_thr;
+      if (ing_end_in) begin
+        ing_thr_q <= reg_erase_thr;
       end
     end
   end
@@ -227,43 +263,54 @@ module tkn_ing (
   // Register the beat
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      first_s1 <= 1'b0;
-      end_s1   <= 1'b0;
-      good_s1  <= 1'b0;
-      beat_s1  <= FIRST_BEAT;
+      ing_valid_s1 <= 1'b0;
+      ing_first_s1 <= 1'b0;
+      ing_end_s1   <= 1'b0;
+      ing_good_s1  <= 1'b0;
+      ing_beat_s1  <= FIRST_BEAT;
     end else begin
-      valid_s1 <= beat_in;
-      if (beat_in) begin
-        first_s1 <= first_in;
-        end_s1   <= end_in;
-        good_s1  <= good_in;
-        beat_s1  <= beat_q;
+      ing_valid_s1 <= ing_beat_in;
+      if (ing_beat_in) begin
+        ing_first_s1 <= ing_first_in;
+        ing_end_s1   <= ing_end_in;
+        ing_good_s1  <= ing_good_in;
+        ing_beat_s1  <= ing_beat_q;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (beat_in) begin
-      data_s1 <= s_rd_tdata;
+    if (ing_beat_in) begin
+      ing_data_s1 <= s_rd_tdata;
     end
   end
 
-  // Look up the tag at the first beat
-  assign ing_rrs_tag = tag_q;
+  // Look up the tag one cycle after the first beat
+  assign ing_rrs_tag = ing_tag_q;
   assign ing_jt_id = rrs_ing_tag_job;
-  assign tag_ok = rrs_ing_tag_valid && rrs_ing_tag_mask[cw_q] && !rrs_ing_tag_dlv[cw_q];
-  assign sense_unused = rrs_ing_tag_sense;
+  assign ing_tag_ok = rrs_ing_tag_valid && rrs_ing_tag_mask[ing_cw_q] && !rrs_ing_tag_dlv[ing_cw_q];
+  assign ing_tag_soft = (TKN_SOFT != 0) && rrs_ing_tag_valid &&
+      (rrs_ing_tag_sense == TKN_SENSE_SOFT);
+
+  // Soft reads, and those forwarded to the builder, for the beat in stage 1.
+  // A codeword cut at its first beat carries no column and is not forwarded.
+  assign ing_soft_s1 = (ing_valid_s1 && ing_first_s1) ? ing_tag_soft : ing_soft_q;
+  assign ing_fwd_s1 = (ing_valid_s1 && ing_first_s1) ?
+      (ing_tag_soft && ing_tag_ok && !ing_end_s1) : ing_fwd_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bad_q  <= 1'b0;
-      job_q  <= {TKN_JOB_W{1'b0}};
-      code_q <= {TKN_CODE_W{1'b0}};
-    end else if (valid_s1 && first_s1) begin
-      bad_q  <= !tag_ok;
-      job_q  <= rrs_ing_tag_job;
-      code_q <= rrs_ing_tag_code;
+      ing_bad_q  <= 1'b0;
+      ing_soft_q <= 1'b0;
+      ing_fwd_q  <= 1'b0;
+      ing_job_q  <= {TKN_JOB_W{1'b0}};
+      ing_code_q <= {TKN_CODE_W{1'b0}};
+    end else if (ing_valid_s1 && ing_first_s1) begin
+      ing_bad_q  <= !ing_tag_ok;
+      ing_soft_q <= ing_tag_soft;
+      ing_fwd_q  <= ing_tag_soft && ing_tag_ok && !ing_end_s1;
+      ing_job_q  <= rrs_ing_tag_job;
+      ing_code_q <= rrs_ing_tag_code;
     end
   end
 
@@ -271,48 +318,48 @@ module tkn_ing (
   tkn_ing_pop #(
       .LEVELS(WORD_POP_LEVELS)
   ) u_word_pop (
-      .bits (data_s1),
-      .count(word_ones)
+      .ing_pop_bits (ing_data_s1),
+      .ing_pop_count(ing_word_ones)
   );
 
-  assign ones_sum = (first_s1 ? {TKN_ONES_W{1'b0}} : ones_q) +
-      {{(TKN_ONES_W - WORD_ONES_W) {1'b0}}, word_ones};
-  assign erase_sum = {1'b0, ones_sum} + {1'b0, thr_q};
+  assign ing_ones_sum = (ing_first_s1 ? {TKN_ONES_W{1'b0}} : ing_ones_q) +
+      {{(TKN_ONES_W - WORD_ONES_W) {1'b0}}, ing_word_ones};
+  assign ing_erase_sum = {1'b0, ing_ones_sum} + {1'b0, ing_thr_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ones_q <= {TKN_ONES_W{1'b0}};
-    end else if (valid_s1) begin
-      ones_q <= ones_sum;
+      ing_ones_q <= {TKN_ONES_W{1'b0}};
+    end else if (ing_valid_s1) begin
+      ing_ones_q <= ing_ones_sum;
     end
   end
 
   // Report the codeword's end
-  assign ing_rrs_dlv_valid = valid_s1 && end_s1 && good_s1;
-  assign ing_rrs_dlv_tag = tag_q;
-  assign ing_rrs_dlv_cw = cw_q;
-  assign ing_stream_err = valid_s1 && end_s1 && !good_s1;
+  assign ing_rrs_dlv_valid = ing_valid_s1 && ing_end_s1 && ing_good_s1;
+  assign ing_rrs_dlv_tag = ing_tag_q;
+  assign ing_rrs_dlv_cw = ing_cw_q;
+  assign ing_stream_err = ing_valid_s1 && ing_end_s1 && !ing_good_s1;
 
-  // Keep the finished codeword until its weight is known
+  // Keep a finished hard codeword until its weight is known
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fin_q        <= 1'b0;
-      fin_erased_q <= 1'b0;
-      fin_job_q    <= {TKN_JOB_W{1'b0}};
-      fin_cw_q     <= {TKN_CW_W{1'b0}};
-      fin_tag_q    <= {TKN_TAG_W{1'b0}};
-      fin_code_q   <= {TKN_CODE_W{1'b0}};
-      fin_ones_q   <= {TKN_ONES_W{1'b0}};
-    end else if (ing_rrs_dlv_valid) begin
-      fin_q        <= 1'b1;
-      fin_erased_q <= (erase_sum >= CW_BITS);
-      fin_job_q    <= job_q;
-      fin_cw_q     <= cw_q;
-      fin_tag_q    <= tag_q;
-      fin_code_q   <= code_q;
-      fin_ones_q   <= ones_sum;
-    end else if (done) begin
-      fin_q <= 1'b0;
+      ing_fin_q        <= 1'b0;
+      ing_fin_erased_q <= 1'b0;
+      ing_fin_job_q    <= {TKN_JOB_W{1'b0}};
+      ing_fin_cw_q     <= {TKN_CW_W{1'b0}};
+      ing_fin_tag_q    <= {TKN_TAG_W{1'b0}};
+      ing_fin_code_q   <= {TKN_CODE_W{1'b0}};
+      ing_fin_ones_q   <= {TKN_ONES_W{1'b0}};
+    end else if (ing_rrs_dlv_valid && !ing_soft_s1) begin
+      ing_fin_q        <= 1'b1;
+      ing_fin_erased_q <= (ing_erase_sum >= CW_BITS);
+      ing_fin_job_q    <= ing_job_q;
+      ing_fin_cw_q     <= ing_cw_q;
+      ing_fin_tag_q    <= ing_tag_q;
+      ing_fin_code_q   <= ing_code_q;
+      ing_fin_ones_q   <= ing_ones_sum;
+    end else if (ing_done) begin
+      ing_fin_q <= 1'b0;
     end
   end
 
@@ -320,84 +367,126 @@ module tkn_ing (
   tkn_scr_lfsr u_lfsr (
       .clk      (clk),
       .rst_n    (rst_n),
-      .load     (valid_s1 && first_s1),
-      .seed_cw  (cw_q),
+      .load     (ing_valid_s1 && ing_first_s1),
+      .seed_cw  (ing_cw_q),
       .seed_row (jt_ing_row),
-      .advance  (valid_s1 && !first_s1),
-      .keystream(keystream)
+      .advance  (ing_valid_s1 && !ing_first_s1),
+      .keystream(ing_keystream)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2 <= 1'b0;
-      beat_s2  <= FIRST_BEAT;
+      ing_valid_s2 <= 1'b0;
+      ing_first_s2 <= 1'b0;
+      ing_end_s2   <= 1'b0;
+      ing_good_s2  <= 1'b0;
+      ing_soft_s2  <= 1'b0;
+      ing_fwd_s2   <= 1'b0;
+      ing_pair_s2  <= {TKN_PAIR_W{1'b0}};
+      ing_beat_s2  <= FIRST_BEAT;
     end else begin
-      valid_s2 <= valid_s1;
-      if (valid_s1) begin
-        beat_s2 <= beat_s1;
+      ing_valid_s2 <= ing_valid_s1;
+      if (ing_valid_s1) begin
+        ing_first_s2 <= ing_first_s1;
+        ing_end_s2   <= ing_end_s1;
+        ing_good_s2  <= ing_good_s1;
+        ing_soft_s2  <= ing_soft_s1;
+        ing_fwd_s2   <= ing_fwd_s1;
+        ing_beat_s2  <= ing_beat_s1;
+      end
+      if (ing_valid_s1 && ing_first_s1) begin
+        ing_pair_s2 <= rrs_ing_tag_pair;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (valid_s1) begin
-      data_s2 <= data_s1;
+    if (ing_valid_s1) begin
+      ing_data_s2 <= ing_data_s1;
     end
   end
 
-  assign word_clear = data_s2 ^ keystream;
+  assign ing_word_clear = ing_data_s2 ^ ing_keystream;
 
   // Assemble eight words into a column block
-  assign word_sel   = beat_s2[WORD_SEL_W-1:0];
-  assign col_valid  = valid_s2 && (word_sel == LAST_WORD);
-  assign col_index  = beat_s2[BEAT_W-1:WORD_SEL_W];
-  assign col_data   = {word_clear, block_q};
+  assign ing_word_sel   = ing_beat_s2[WORD_SEL_W-1:0];
+  assign ing_col_valid  = ing_valid_s2 && (ing_word_sel == LAST_WORD);
+  assign ing_col_index  = ing_beat_s2[BEAT_W-1:WORD_SEL_W];
+  assign ing_col_data   = {ing_word_clear, ing_block_q};
 
   genvar word;
   generate
     for (word = 0; word < TKN_BEATS_PER_COL - 1; word = word + 1) begin : g_word
       always @(posedge clk) begin
-        if (valid_s2 && word_sel == word) begin
-          block_q[word*WORD_W+:WORD_W] <= word_clear;
+        if (ing_valid_s2 && ing_word_sel == word) begin
+          ing_block_q[word*WORD_W+:WORD_W] <= ing_word_clear;
         end
       end
     end
   endgenerate
 
-  // Syndrome and weight
+  // Forward soft column blocks; the builder takes one every 8 beats
+  assign ing_sfb_col_valid = ing_col_valid && ing_fwd_s2;
+  assign ing_sfb_col = ing_col_index;
+  assign ing_sfb_col_data = ing_col_data;
+
+  // Mark a forwarded codeword's start and end one stage after its column
+  // blocks, so that an end always follows its last block and precedes the
+  // next codeword's start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_sfb_start    <= 1'b0;
+      ing_sfb_pair     <= {TKN_PAIR_W{1'b0}};
+      ing_sfb_end      <= 1'b0;
+      ing_sfb_end_good <= 1'b0;
+    end else begin
+      ing_sfb_start <= ing_valid_s2 && ing_first_s2 && ing_fwd_s2;
+      ing_sfb_end   <= ing_valid_s2 && ing_end_s2 && ing_fwd_s2;
+      if (ing_valid_s2 && ing_first_s2) begin
+        ing_sfb_pair <= ing_pair_s2;
+      end
+      if (ing_valid_s2 && ing_end_s2) begin
+        ing_sfb_end_good <= ing_good_s2;
+      end
+    end
+  end
+
+  // Syndrome and weight of hard codewords only
+  assign ing_hard_col_valid = ing_col_valid && !ing_soft_s2;
+
   tkn_ing_syn u_syn (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .col_valid  (col_valid),
-      .col_index  (col_index),
-      .col_data   (col_data),
-      .blk_valid  (blk_valid),
-      .blk_col    (blk_col),
-      .blk_data   (blk_data),
-      .syn        (ing_bfd_syn),
-      .weight     (weight),
-      .weight_done(weight_done),
-      .busy       (syn_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ing_col_valid  (ing_hard_col_valid),
+      .ing_col_index  (ing_col_index),
+      .ing_col_data   (ing_col_data),
+      .ing_blk_valid  (ing_blk_valid),
+      .ing_blk_col    (ing_blk_col),
+      .ing_blk_data   (ing_blk_data),
+      .ing_syn        (ing_bfd_syn),
+      .ing_weight     (ing_weight),
+      .ing_weight_done(ing_weight_done),
+      .ing_syn_busy   (ing_syn_busy)
   );
 
   // Write the block to the slot
-  assign ing_cbm_wr_en = blk_valid;
-  assign ing_cbm_wr_col = blk_col;
-  assign ing_cbm_wr_data = blk_data;
+  assign ing_cbm_wr_en = ing_blk_valid;
+  assign ing_cbm_wr_col = ing_blk_col;
+  assign ing_cbm_wr_data = ing_blk_data;
 
   // Hand the codeword over once the last column is written and counted
-  assign done = fin_q && weight_done;
-  assign ing_cbm_done_valid = done;
-  assign ing_cbm_done_kind = fin_erased_q ? TKN_KIND_ERASED :
-      (weight == {TKN_WEIGHT_W{1'b0}}) ? TKN_KIND_CLEAN : TKN_KIND_DECODE;
-  assign ing_cbm_done_job = fin_job_q;
-  assign ing_cbm_done_cw = fin_cw_q;
-  assign ing_cbm_done_tag = fin_tag_q;
-  assign ing_cbm_done_code = fin_code_q;
-  assign ing_cbm_done_weight = weight;
-  assign ing_cbm_done_ones = fin_ones_q;
+  assign ing_done = ing_fin_q && ing_weight_done;
+  assign ing_cbm_done_valid = ing_done;
+  assign ing_cbm_done_kind = ing_fin_erased_q ? TKN_KIND_ERASED :
+      (ing_weight == {TKN_WEIGHT_W{1'b0}}) ? TKN_KIND_CLEAN : TKN_KIND_DECODE;
+  assign ing_cbm_done_job = ing_fin_job_q;
+  assign ing_cbm_done_cw = ing_fin_cw_q;
+  assign ing_cbm_done_tag = ing_fin_tag_q;
+  assign ing_cbm_done_code = ing_fin_code_q;
+  assign ing_cbm_done_weight = ing_weight;
+  assign ing_cbm_done_ones = ing_fin_ones_q;
 
-  assign ing_reg_busy = (beat_q != FIRST_BEAT) || skip_q || valid_s1 || valid_s2 || fin_q ||
-      syn_busy;
+  assign ing_reg_busy = (ing_beat_q != FIRST_BEAT) || ing_skip_q || ing_valid_s1 ||
+      ing_valid_s2 || ing_sfb_start || ing_sfb_end || ing_fin_q || ing_syn_busy;
 
 endmodule

@@ -2,16 +2,16 @@
 module tkn_ing_syn (
     clk,
     rst_n,
-    col_valid,
-    col_index,
-    col_data,
-    blk_valid,
-    blk_col,
-    blk_data,
-    syn,
-    weight,
-    weight_done,
-    busy
+    ing_col_valid,
+    ing_col_index,
+    ing_col_data,
+    ing_blk_valid,
+    ing_blk_col,
+    ing_blk_data,
+    ing_syn,
+    ing_weight,
+    ing_weight_done,
+    ing_syn_busy
 );
 
   `include "tkn_defs.vh"
@@ -40,16 +40,16 @@ module tkn_ing_syn (
 
   input wire clk;
   input wire rst_n;
-  input wire col_valid;
-  input wire [TKN_COL_W-1:0] col_index;
-  input wire [TKN_Z-1:0] col_data;
-  output wire blk_valid;
-  output wire [TKN_COL_W-1:0] blk_col;
-  output wire [TKN_Z-1:0] blk_data;
-  output wire [TKN_SYN_BITS-1:0] syn;
-  output wire [TKN_WEIGHT_W-1:0] weight;
-  output wire weight_done;
-  output wire busy;
+  input wire ing_col_valid;
+  input wire [TKN_COL_W-1:0] ing_col_index;
+  input wire [TKN_Z-1:0] ing_col_data;
+  output wire ing_blk_valid;
+  output wire [TKN_COL_W-1:0] ing_blk_col;
+  output wire [TKN_Z-1:0] ing_blk_data;
+  output wire [TKN_SYN_BITS-1:0] ing_syn;
+  output wire [TKN_WEIGHT_W-1:0] ing_weight;
+  output wire ing_weight_done;
+  output wire ing_syn_busy;
 
   // Code table accessors
   function integer code_weight;
@@ -119,90 +119,90 @@ module tkn_ing_syn (
 
   localparam [TKN_COLS*ENTRY_W-1:0] FOLD_TABLE = fold_table(0);
 
-  reg                     blk_valid_q;
-  reg  [   TKN_COL_W-1:0] blk_col_q;
-  reg  [       TKN_Z-1:0] blk_data_q;
-  reg  [     ENTRY_W-1:0] entry_q;
-  reg  [      STEP_W-1:0] step_q;
-  reg  [TKN_SYN_BITS-1:0] syn_q;
-  reg                     pop_go_q;
-  reg  [       TKN_Z-1:0] pop_data_q;
-  reg                     pop_valid_q;
-  reg  [       POP_W-1:0] pop_count_q;
-  reg  [TKN_WEIGHT_W-1:0] weight_q;
-  reg  [ ROW_COUNT_W-1:0] rows_q;
+  reg                     ing_blk_valid_q;
+  reg  [   TKN_COL_W-1:0] ing_blk_col_q;
+  reg  [       TKN_Z-1:0] ing_blk_data_q;
+  reg  [     ENTRY_W-1:0] ing_entry_q;
+  reg  [      STEP_W-1:0] ing_step_q;
+  reg  [TKN_SYN_BITS-1:0] ing_syn_q;
+  reg                     ing_pop_go_q;
+  reg  [       TKN_Z-1:0] ing_pop_data_q;
+  reg                     ing_pop_valid_q;
+  reg  [       POP_W-1:0] ing_pop_count_q;
+  reg  [TKN_WEIGHT_W-1:0] ing_weight_q;
+  reg  [ ROW_COUNT_W-1:0] ing_rows_q;
 
-  reg  [       TKN_Z-1:0] row_current;
-  reg  [      STEP_W-1:0] step_next;
-  wire [     ENTRY_W-1:0] entry_lookup;
-  wire                    fold_active;
-  wire [      STEP_W-1:0] step;
-  wire [      STEP_W-1:0] step_after;
-  wire [      EDGE_W-1:0] fold_edge;
-  wire [       ROW_W-1:0] fold_row;
-  wire [ TKN_SHIFT_W-1:0] fold_move;
-  wire                    fold_first;
-  wire                    fold_last;
-  wire [       TKN_Z-1:0] row_rotated;
-  wire [       TKN_Z-1:0] row_new;
-  wire [       POP_W-1:0] pop_count;
+  reg  [       TKN_Z-1:0] ing_row_current;
+  reg  [      STEP_W-1:0] ing_step_next;
+  wire [     ENTRY_W-1:0] ing_entry_lookup;
+  wire                    ing_fold_active;
+  wire [      STEP_W-1:0] ing_step;
+  wire [      STEP_W-1:0] ing_step_after;
+  wire [      EDGE_W-1:0] ing_fold_edge;
+  wire [       ROW_W-1:0] ing_fold_row;
+  wire [ TKN_SHIFT_W-1:0] ing_fold_move;
+  wire                    ing_fold_first;
+  wire                    ing_fold_last;
+  wire [       TKN_Z-1:0] ing_row_rotated;
+  wire [       TKN_Z-1:0] ing_row_new;
+  wire [       POP_W-1:0] ing_pop_count;
 
   // Look up the column's edges while its block is assembled
-  assign entry_lookup = FOLD_TABLE[col_index*ENTRY_W+:ENTRY_W];
+  assign ing_entry_lookup = FOLD_TABLE[ing_col_index*ENTRY_W+:ENTRY_W];
 
   // Hold the block and its edges for the fold
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      blk_valid_q <= 1'b0;
-      blk_col_q   <= {TKN_COL_W{1'b0}};
-      entry_q     <= {ENTRY_W{1'b0}};
+      ing_blk_valid_q <= 1'b0;
+      ing_blk_col_q   <= {TKN_COL_W{1'b0}};
+      ing_entry_q     <= {ENTRY_W{1'b0}};
     end else begin
-      blk_valid_q <= col_valid;
-      if (col_valid) begin
-        blk_col_q <= col_index;
-        entry_q   <= entry_lookup;
+      ing_blk_valid_q <= ing_col_valid;
+      if (ing_col_valid) begin
+        ing_blk_col_q <= ing_col_index;
+        ing_entry_q   <= ing_entry_lookup;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (col_valid) begin
-      blk_data_q <= col_data;
+    if (ing_col_valid) begin
+      ing_blk_data_q <= ing_col_data;
     end
   end
 
   // Walk the column's edges, one row per cycle
-  assign fold_active = blk_valid_q || (step_q != {STEP_W{1'b0}});
-  assign step = blk_valid_q ? {STEP_W{1'b0}} : step_q;
-  assign fold_edge = entry_q[step*EDGE_W+:EDGE_W];
-  assign fold_row = fold_edge[E_ROW+:ROW_W];
-  assign fold_move = fold_edge[E_MOVE+:TKN_SHIFT_W];
-  assign fold_first = fold_edge[E_FIRST];
-  assign fold_last = fold_edge[E_LAST];
+  assign ing_fold_active = ing_blk_valid_q || (ing_step_q != {STEP_W{1'b0}});
+  assign ing_step = ing_blk_valid_q ? {STEP_W{1'b0}} : ing_step_q;
+  assign ing_fold_edge = ing_entry_q[ing_step*EDGE_W+:EDGE_W];
+  assign ing_fold_row = ing_fold_edge[E_ROW+:ROW_W];
+  assign ing_fold_move = ing_fold_edge[E_MOVE+:TKN_SHIFT_W];
+  assign ing_fold_first = ing_fold_edge[E_FIRST];
+  assign ing_fold_last = ing_fold_edge[E_LAST];
 
-  assign step_after = step + 1'b1;
+  assign ing_step_after = ing_step + 1'b1;
 
   always @(*) begin
-    step_next = {STEP_W{1'b0}};
-    if (fold_active && step != LAST_STEP && entry_q[step_after*EDGE_W+E_VALID]) begin
-      step_next = step_after;
+    ing_step_next = {STEP_W{1'b0}};
+    if (ing_fold_active && ing_step != LAST_STEP && ing_entry_q[ing_step_after*EDGE_W+E_VALID]) begin
+      ing_step_next = ing_step_after;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_q <= {STEP_W{1'b0}};
+      ing_step_q <= {STEP_W{1'b0}};
     end else begin
-      step_q <= step_next;
+      ing_step_q <= ing_step_next;
     end
   end
 
   // Select the row of this step
   integer row;
   always @(*) begin
-    row_current = {TKN_Z{1'b0}};
+    ing_row_current = {TKN_Z{1'b0}};
     for (row = 0; row < TKN_ROWS; row = row + 1) begin
-      row_current = row_current | ({TKN_Z{fold_row == row[ROW_W-1:0]}} & syn_q[row*TKN_Z+:TKN_Z]);
+      ing_row_current = ing_row_current | ({TKN_Z{ing_fold_row == row[ROW_W-1:0]}} & ing_syn_q[row*TKN_Z+:TKN_Z]);
     end
   end
 
@@ -212,19 +212,19 @@ module tkn_ing_syn (
       .WIDTH  (TKN_Z),
       .SHIFT_W(TKN_SHIFT_W)
   ) u_rot (
-      .in   (row_current),
-      .shift(fold_move),
-      .out  (row_rotated)
+      .in   (ing_row_current),
+      .shift(ing_fold_move),
+      .out  (ing_row_rotated)
   );
 
-  assign row_new = fold_first ? blk_data_q : (row_rotated ^ blk_data_q);
+  assign ing_row_new = ing_fold_first ? ing_blk_data_q : (ing_row_rotated ^ ing_blk_data_q);
 
   genvar row_index;
   generate
     for (row_index = 0; row_index < TKN_ROWS; row_index = row_index + 1) begin : g_row
       always @(posedge clk) begin
-        if (fold_active && fold_row == row_index) begin
-          syn_q[row_index*TKN_Z+:TKN_Z] <= row_new;
+        if (ing_fold_active && ing_fold_row == row_index) begin
+          ing_syn_q[row_index*TKN_Z+:TKN_Z] <= ing_row_new;
         end
       end
     end
@@ -233,33 +233,33 @@ module tkn_ing_syn (
   // Count each row once it is final
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pop_go_q <= 1'b0;
+      ing_pop_go_q <= 1'b0;
     end else begin
-      pop_go_q <= fold_active && fold_last;
+      ing_pop_go_q <= ing_fold_active && ing_fold_last;
     end
   end
 
   always @(posedge clk) begin
-    if (fold_active && fold_last) begin
-      pop_data_q <= row_new;
+    if (ing_fold_active && ing_fold_last) begin
+      ing_pop_data_q <= ing_row_new;
     end
   end
 
   tkn_ing_pop #(
       .LEVELS(POP_LEVELS)
   ) u_pop (
-      .bits (pop_data_q),
-      .count(pop_count)
+      .ing_pop_bits (ing_pop_data_q),
+      .ing_pop_count(ing_pop_count)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pop_valid_q <= 1'b0;
-      pop_count_q <= {POP_W{1'b0}};
+      ing_pop_valid_q <= 1'b0;
+      ing_pop_count_q <= {POP_W{1'b0}};
     end else begin
-      pop_valid_q <= pop_go_q;
-      if (pop_go_q) begin
-        pop_count_q <= pop_count;
+      ing_pop_valid_q <= ing_pop_go_q;
+      if (ing_pop_go_q) begin
+        ing_pop_count_q <= ing_pop_count;
       end
     end
   end
@@ -267,23 +267,23 @@ module tkn_ing_syn (
   // Accumulate the weight, restarting at column 0
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      weight_q <= {TKN_WEIGHT_W{1'b0}};
-      rows_q   <= {ROW_COUNT_W{1'b0}};
-    end else if (blk_valid_q && blk_col_q == FIRST_COL) begin
-      weight_q <= {TKN_WEIGHT_W{1'b0}};
-      rows_q   <= {ROW_COUNT_W{1'b0}};
-    end else if (pop_valid_q) begin
-      weight_q <= weight_q + {{(TKN_WEIGHT_W - POP_W) {1'b0}}, pop_count_q};
-      rows_q   <= rows_q + 1'b1;
+      ing_weight_q <= {TKN_WEIGHT_W{1'b0}};
+      ing_rows_q   <= {ROW_COUNT_W{1'b0}};
+    end else if (ing_blk_valid_q && ing_blk_col_q == FIRST_COL) begin
+      ing_weight_q <= {TKN_WEIGHT_W{1'b0}};
+      ing_rows_q   <= {ROW_COUNT_W{1'b0}};
+    end else if (ing_pop_valid_q) begin
+      ing_weight_q <= ing_weight_q + {{(TKN_WEIGHT_W - POP_W) {1'b0}}, ing_pop_count_q};
+      ing_rows_q   <= ing_rows_q + 1'b1;
     end
   end
 
-  assign blk_valid = blk_valid_q;
-  assign blk_col = blk_col_q;
-  assign blk_data = blk_data_q;
-  assign syn = syn_q;
-  assign weight = weight_q;
-  assign weight_done = (rows_q == ALL_ROWS);
-  assign busy = fold_active || pop_go_q || pop_valid_q;
+  assign ing_blk_valid = ing_blk_valid_q;
+  assign ing_blk_col = ing_blk_col_q;
+  assign ing_blk_data = ing_blk_data_q;
+  assign ing_syn = ing_syn_q;
+  assign ing_weight = ing_weight_q;
+  assign ing_weight_done = (ing_rows_q == ALL_ROWS);
+  assign ing_syn_busy = ing_fold_active || ing_pop_go_q || ing_pop_valid_q;
 
 endmodule

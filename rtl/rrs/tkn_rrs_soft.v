@@ -57,7 +57,7 @@ module tkn_rrs_soft (
     soft_lad_done_fail
 );
 
-`include "tkn_defs.vh"
+  `include "tkn_defs.vh"
 
   localparam integer STATE_W = 3;
   localparam [STATE_W-1:0] ST_IDLE = 3'd0;

@@ -41,6 +41,9 @@ package tkn_ing_tb_pkg;
     bit [1:0] kind;
     bit [4:0] job;
     bit [7:0] code;
+    bit is_soft;
+    bit fwd;
+    bit [1:0] pair;
 
     function new(string name, int tag, int cw, int job, int code, int thr_early, int thr_last);
       this.name = name;
@@ -175,6 +178,7 @@ module tkn_ing_tb;
   logic [TKN_MASK_W-1:0] rrs_ing_tag_dlv;
   logic [TKN_CODE_W-1:0] rrs_ing_tag_code;
   logic [1:0] rrs_ing_tag_sense;
+  logic [TKN_PAIR_W-1:0] rrs_ing_tag_pair;
   logic ing_rrs_dlv_valid;
   logic [TKN_TAG_W-1:0] ing_rrs_dlv_tag;
   logic [TKN_CW_W-1:0] ing_rrs_dlv_cw;
@@ -197,6 +201,13 @@ module tkn_ing_tb;
   logic [TKN_WEIGHT_W-1:0] ing_cbm_done_weight;
   logic [TKN_ONES_W-1:0] ing_cbm_done_ones;
   logic [TKN_SYN_BITS-1:0] ing_bfd_syn;
+  logic ing_sfb_start;
+  logic [TKN_PAIR_W-1:0] ing_sfb_pair;
+  logic ing_sfb_col_valid;
+  logic [TKN_COL_W-1:0] ing_sfb_col;
+  logic [TKN_Z-1:0] ing_sfb_col_data;
+  logic ing_sfb_end;
+  logic ing_sfb_end_good;
   logic ing_reg_busy;
   logic ing_stream_err;
 
@@ -216,6 +227,7 @@ module tkn_ing_tb;
       .rrs_ing_tag_dlv    (rrs_ing_tag_dlv),
       .rrs_ing_tag_code   (rrs_ing_tag_code),
       .rrs_ing_tag_sense  (rrs_ing_tag_sense),
+      .rrs_ing_tag_pair   (rrs_ing_tag_pair),
       .ing_rrs_dlv_valid  (ing_rrs_dlv_valid),
       .ing_rrs_dlv_tag    (ing_rrs_dlv_tag),
       .ing_rrs_dlv_cw     (ing_rrs_dlv_cw),
@@ -236,6 +248,13 @@ module tkn_ing_tb;
       .ing_cbm_done_weight(ing_cbm_done_weight),
       .ing_cbm_done_ones  (ing_cbm_done_ones),
       .ing_bfd_syn        (ing_bfd_syn),
+      .ing_sfb_start      (ing_sfb_start),
+      .ing_sfb_pair       (ing_sfb_pair),
+      .ing_sfb_col_valid  (ing_sfb_col_valid),
+      .ing_sfb_col        (ing_sfb_col),
+      .ing_sfb_col_data   (ing_sfb_col_data),
+      .ing_sfb_end        (ing_sfb_end),
+      .ing_sfb_end_good   (ing_sfb_end_good),
       .ing_reg_busy       (ing_reg_busy),
       .ing_stream_err     (ing_stream_err)
   );
@@ -248,6 +267,7 @@ module tkn_ing_tb;
   bit [TKN_MASK_W-1:0] tag_dlv[32];
   bit [TKN_CODE_W-1:0] tag_code[32];
   bit [1:0] tag_sense[32];
+  bit [TKN_PAIR_W-1:0] tag_pair[32];
   bit [TKN_ROW_W-1:0] job_row[32];
 
   assign rrs_ing_tag_valid = tag_valid[ing_rrs_tag];
@@ -256,6 +276,7 @@ module tkn_ing_tb;
   assign rrs_ing_tag_dlv = tag_dlv[ing_rrs_tag];
   assign rrs_ing_tag_code = tag_code[ing_rrs_tag];
   assign rrs_ing_tag_sense = tag_sense[ing_rrs_tag];
+  assign rrs_ing_tag_pair = tag_pair[ing_rrs_tag];
   assign jt_ing_row = job_row[ing_jt_id];
 
   always @(posedge clk) begin
@@ -287,6 +308,11 @@ module tkn_ing_tb;
   // Scoreboard
   cw_item dlv_q[$];
   cw_item done_q[$];
+  cw_item sfb_q[$];
+  cw_item sfb_item;
+  int sfb_cols = 0;
+  int soft_good = 0;
+  int soft_cut = 0;
   int errors = 0;
   int stream_errs = 0;
   int expected_stream_errs = 0;
@@ -299,6 +325,8 @@ module tkn_ing_tb;
   int beat_index = 0;
   bit slot_held = 1'b0;
   bit drive_first = 1'b0;
+  bit drive_second = 1'b0;
+  bit drive_soft = 1'b0;
   bit [127:0] image[145];
   bit [TKN_SYN_BITS-1:0] syn_expect;
   int syn_hold = 0;
@@ -315,7 +343,7 @@ module tkn_ing_tb;
       // Stalls, and stalls inside a codeword
       if (s_rd_tvalid && !s_rd_tready) begin
         stalls++;
-        if (beat_index != 0) begin
+        if (beat_index > 1) begin
           inner_stalls++;
         end
       end
@@ -354,18 +382,78 @@ module tkn_ing_tb;
                  dlv_q[0].cw
                  ));
           end
-          done_q.push_back(dlv_q.pop_front());
+          if (dlv_q[0].is_soft) begin
+            void'(dlv_q.pop_front());
+          end else begin
+            done_q.push_back(dlv_q.pop_front());
+            slot_held = 1'b0;
+          end
         end
-        slot_held = 1'b0;
       end
 
-      // Slot takes: exactly at a first beat while no slot is held
-      if (s_rd_tvalid && s_rd_tready && drive_first) begin
+      // Soft stream: start, every column of a good codeword, end
+      if (ing_sfb_start) begin
+        if (sfb_q.size() == 0) begin
+          fail("soft start without a forwarded codeword");
+          sfb_item = null;
+        end else begin
+          sfb_item = sfb_q.pop_front();
+          if (ing_sfb_pair != sfb_item.pair) begin
+            fail($sformatf("%s: pair %0d, expected %0d", sfb_item.name, ing_sfb_pair, sfb_item.pair
+                 ));
+          end
+        end
+        sfb_cols = 0;
+      end
+      if (ing_sfb_col_valid) begin
+        if (sfb_item == null) begin
+          fail("soft column outside a codeword");
+        end else begin
+          if (int'(ing_sfb_col) != sfb_cols) begin
+            fail($sformatf("%s: soft column %0d, expected %0d", sfb_item.name, ing_sfb_col, sfb_cols
+                 ));
+          end else if (sfb_item.good && ing_sfb_col_data != sfb_item.data[ing_sfb_col]) begin
+            fail($sformatf("%s: soft column %0d data differs", sfb_item.name, ing_sfb_col));
+          end
+          sfb_cols++;
+        end
+      end
+      if (ing_sfb_end) begin
+        if (sfb_item == null) begin
+          fail("soft end outside a codeword");
+        end else begin
+          if (ing_sfb_end_good != sfb_item.good) begin
+            fail($sformatf(
+                 "%s: soft end good %0d, expected %0d",
+                 sfb_item.name,
+                 ing_sfb_end_good,
+                 sfb_item.good
+                 ));
+          end
+          if (sfb_item.good && sfb_cols != COLS) begin
+            fail($sformatf("%s: %0d soft columns", sfb_item.name, sfb_cols));
+          end
+          if (sfb_item.good) begin
+            soft_good++;
+          end else begin
+            soft_cut++;
+          end
+        end
+        sfb_item = null;
+      end
+
+      // Soft reads never wait
+      if (s_rd_tvalid && !s_rd_tready && drive_soft) begin
+        fail("s_rd_tready low for a soft read");
+      end
+
+      // Slot takes: exactly at the second beat of a hard read while no slot is held
+      if (s_rd_tvalid && s_rd_tready && drive_second && !drive_soft) begin
         if (ing_cbm_take != !slot_held) begin
-          fail($sformatf("take %0d at a first beat with slot held %0d", ing_cbm_take, slot_held));
+          fail($sformatf("take %0d at a second beat with slot held %0d", ing_cbm_take, slot_held));
         end
       end else if (ing_cbm_take) begin
-        fail("take outside a first beat");
+        fail("take outside the second beat of a hard read");
       end
       if (ing_cbm_take) begin
         takes++;
@@ -444,6 +532,18 @@ module tkn_ing_tb;
 
   task automatic send_item(cw_item item);
     int length = item.words.size();
+    bit delivered = tag_dlv[item.tag][item.cw];
+    foreach (dlv_q[i]) begin
+      if (dlv_q[i].tag == item.tag && dlv_q[i].cw == item.cw) begin
+        delivered = 1'b1;
+      end
+    end
+    item.is_soft = tag_valid[item.tag] && tag_sense[item.tag] == TKN_SENSE_SOFT;
+    item.pair = tag_pair[item.tag];
+    item.fwd = item.is_soft && length > 1 && tag_mask[item.tag][item.cw] && !delivered;
+    if (item.fwd) begin
+      sfb_q.push_back(item);
+    end
     if (item.good) begin
       dlv_q.push_back(item);
     end else begin
@@ -467,6 +567,8 @@ module tkn_ing_tb;
       reg_erase_thr = (b == length - 1) ? item.thr_last[TKN_ONES_W-1:0] :
           item.thr_early[TKN_ONES_W-1:0];
       drive_first = (b == 0);
+      drive_second = (b == 1);
+      drive_soft = item.is_soft;
       beat_index = b;
       #1;
       while (!s_rd_tready && !drive_abort) begin
@@ -480,9 +582,11 @@ module tkn_ing_tb;
     // Let the next codeword follow at once. Ready was sampled at the edge,
     // so valid can drop just after it.
     #1;
-    s_rd_tvalid = 1'b0;
-    drive_first = 1'b0;
-    beat_index  = 0;
+    s_rd_tvalid  = 1'b0;
+    drive_first  = 1'b0;
+    drive_second = 1'b0;
+    drive_soft   = 1'b0;
+    beat_index   = 0;
   endtask
 
   // Prepare the tags of a test
@@ -493,13 +597,15 @@ module tkn_ing_tb;
       tag_mask[t]  = 8'hFF;
       tag_dlv[t]   = 8'h00;
       tag_code[t]  = 8'(t + 3);
-      tag_sense[t] = 2'd0;
+      tag_sense[t] = TKN_SENSE_HARD;
+      tag_pair[t]  = 2'(t % 4);
     end
   endtask
 
   task automatic wait_idle();
     int timeout = 0;
-    while ((dlv_q.size() != 0 || done_q.size() != 0 || ing_reg_busy) && timeout < 200) begin
+    while ((dlv_q.size() != 0 || done_q.size() != 0 || sfb_q.size() != 0 || sfb_item != null ||
+            ing_reg_busy) && timeout < 200) begin
       @(posedge clk);
       timeout++;
     end
@@ -508,6 +614,11 @@ module tkn_ing_tb;
       fail($sformatf("%0d codewords not delivered, %0d without done", dlv_q.size(), done_q.size()));
       dlv_q.delete();
       done_q.delete();
+    end
+    if (sfb_q.size() != 0 || sfb_item != null) begin
+      fail($sformatf("%0d soft codewords not forwarded", sfb_q.size()));
+      sfb_q.delete();
+      sfb_item = null;
     end
     if (stream_errs != expected_stream_errs) begin
       fail($sformatf("%0d stream errors, expected %0d", stream_errs, expected_stream_errs));
@@ -555,6 +666,8 @@ module tkn_ing_tb;
     slot_held = 1'b0;
     dlv_q.delete();
     done_q.delete();
+    sfb_q.delete();
+    sfb_item = null;
     syn_hold = 0;
     @(posedge clk);
     #1;
@@ -698,9 +811,11 @@ module tkn_ing_tb;
     int length;
     string name;
     begin_test("random_mix");
+    soft_good = 0;
+    soft_cut  = 0;
     for (int t = 0; t < 32; t++) begin
       next_cw[t]   = 0;
-      tag_sense[t] = 2'(t % 2);
+      tag_sense[t] = (t % 3 == 0) ? TKN_SENSE_SOFT : TKN_SENSE_HARD;
     end
     tag_valid[31] = 1'b0;
     mix_running   = 1'b1;
@@ -747,6 +862,68 @@ module tkn_ing_tb;
     cbm_ing_avail = 1'b1;
     if (inner_stalls != 0) begin
       fail($sformatf("%0d stalls inside a codeword", inner_stalls));
+    end
+    wait_idle();
+    $display("[unit_ing]      %0d soft codewords forwarded whole, %0d cut", soft_good, soft_cut);
+    end_test();
+  endtask
+
+  // Soft reads: no slot, no stall, every column to the builder, stream
+  // checks as for hard reads, and hard reads in between
+  task automatic test_soft_reads();
+    begin_test("soft_reads");
+    soft_good = 0;
+    soft_cut = 0;
+    gap_percent = 0;
+    for (int t = 12; t < 16; t++) begin
+      tag_sense[t] = TKN_SENSE_SOFT;
+    end
+    tag_mask[15]  = 8'h24;
+
+    // No slot is offered while the soft codewords stream
+    cbm_ing_avail = 1'b0;
+    send_item(make_codeword("soft_centre", 12, 2, 30, 700));
+    send_item(make_codeword("soft_pair1", 13, 2, 45, 701));
+    send_item(make_codeword("soft_pair3", 15, 5, 60, 702));
+    if (stalls != 0 || takes != 0) begin
+      fail($sformatf("%0d stalls and %0d takes for soft reads", stalls, takes));
+    end
+
+    // Hard and soft alternate back to back
+    cbm_ing_avail = 1'b1;
+    send_item(make_codeword("hard_a", 3, 0, 5, 703));
+    send_item(make_codeword("soft_b", 14, 1, 7, 704));
+    send_item(make_codeword("hard_c", 3, 1, 0, 705));
+    send_item(make_codeword("soft_d", 14, 2, 0, 706));
+    if (gaps != 0) begin
+      fail($sformatf("%0d idle cycles between hard and soft codewords", gaps));
+    end
+
+    // Stream errors on soft reads reach the builder as cut codewords
+    gap_percent = 10;
+    send_item(make_bad("soft_short", 13, 3, 500));
+    send_item(make_bad("soft_long", 13, 4, BEATS + 9));
+    send_item(make_bad("soft_one_beat", 13, 5, 1));
+    send_item(make_bad("soft_repeated", 12, 2, BEATS));
+    send_item(make_bad("soft_not_in_mask", 15, 0, BEATS));
+    send_item(make_codeword("soft_after_errors", 13, 3, 9, 707));
+
+    // A slot kept from a discarded hard codeword stays for the next hard one
+    cbm_ing_avail = 1'b1;
+    send_item(make_bad("hard_short", 4, 0, 100));
+    cbm_ing_avail = 1'b0;
+    send_item(make_codeword("soft_between", 14, 3, 3, 708));
+    stalls = 0;
+    send_item(make_codeword("hard_kept_slot", 4, 0, 2, 709));
+    if (stalls != 0) begin
+      fail($sformatf("%0d stalls although the kept slot was held", stalls));
+    end
+    cbm_ing_avail = 1'b1;
+    wait_idle();
+    $display("[unit_ing]      %0d soft codewords forwarded whole, %0d cut", soft_good, soft_cut);
+    if (soft_good != 7 || soft_cut != 2) begin
+      fail($sformatf("%0d whole and %0d cut soft codewords, expected 7 and 2", soft_good, soft_cut
+           ));
     end
     end_test();
   endtask
@@ -803,6 +980,7 @@ module tkn_ing_tb;
     test_stream_errors();
     test_slot_backpressure();
     test_random_mix();
+    test_soft_reads();
     test_reset_mid_traffic();
 
     $display("%0d passed, %0d failed", passed, failed);
