@@ -11,27 +11,27 @@ module tkn_cbm_chk #(
 ) (
     input logic                    clk,
     input logic                    rst_n,
-    input logic [ SLOTS*OWN_W-1:0] owner_q,
-    input logic [             1:0] ing_count_q,
-    input logic [      SLOT_W-1:0] ing_head_q,
-    input logic [      SLOT_W-1:0] ing_tail_q,
-    input logic [      SLOT_W-1:0] ing_wr_slot,
-    input logic [     COUNT_W-1:0] wait_count,
-    input logic                    wait_valid,
-    input logic [      SLOT_W-1:0] wait_head,
-    input logic                    dec_busy_q,
-    input logic [      SLOT_W-1:0] rx_slot_q,
-    input logic [      SLOT_W-1:0] dec_slot_q,
-    input logic [SLOTS*SLOT_W-1:0] outq_q,
-    input logic [     COUNT_W-1:0] outq_count_q,
-    input logic [     COUNT_W-1:0] outq_count_next,
-    input logic                    out_busy_q,
-    input logic [      SLOT_W-1:0] out_slot_q,
-    input logic [       SLOTS-1:0] free_mask,
-    input logic [     COUNT_W-1:0] free_count,
-    input logic [      SLOT_W-1:0] free_low,
-    input logic [      SLOT_W-1:0] free_high,
-    input logic                    open_q,
+    input logic [ SLOTS*OWN_W-1:0] cbm_owner_q,
+    input logic [             1:0] cbm_ing_count_q,
+    input logic [      SLOT_W-1:0] cbm_ing_head_q,
+    input logic [      SLOT_W-1:0] cbm_ing_tail_q,
+    input logic [      SLOT_W-1:0] cbm_ing_wr_slot,
+    input logic [     COUNT_W-1:0] cbm_wait_count,
+    input logic                    cbm_wait_valid,
+    input logic [      SLOT_W-1:0] cbm_wait_head,
+    input logic                    cbm_dec_busy_q,
+    input logic [      SLOT_W-1:0] cbm_rx_slot_q,
+    input logic [      SLOT_W-1:0] cbm_dec_slot_q,
+    input logic [SLOTS*SLOT_W-1:0] cbm_outq_q,
+    input logic [     COUNT_W-1:0] cbm_outq_count_q,
+    input logic [     COUNT_W-1:0] cbm_outq_count_next,
+    input logic                    cbm_out_busy_q,
+    input logic [      SLOT_W-1:0] cbm_out_slot_q,
+    input logic [       SLOTS-1:0] cbm_free_mask,
+    input logic [     COUNT_W-1:0] cbm_free_count,
+    input logic [      SLOT_W-1:0] cbm_free_low,
+    input logic [      SLOT_W-1:0] cbm_free_high,
+    input logic                    cbm_open_q,
     input logic                    cbm_ing_avail,
     input logic                    ing_cbm_take,
     input logic                    ing_cbm_wr_en,
@@ -48,9 +48,23 @@ module tkn_cbm_chk #(
     input logic                    bfd_cbm_done,
     input logic                    cbm_out_valid,
     input logic                    out_cbm_ready,
-    input logic [      META_W-1:0] head_meta,
+    input logic                    cbm_out_soft,
+    input logic [      META_W-1:0] cbm_out_bundle,
     input logic                    out_cbm_rd_en,
-    input logic                    out_cbm_free
+    input logic                    out_cbm_free,
+    input logic                    out_cbm_free_rb,
+    input logic [             2:0] cbm_sws_owner,
+    input logic                    cbm_sws_held,
+    input logic                    cbm_sws_pending,
+    input logic                    rrs_cbm_sws_valid,
+    input logic                    cbm_rrs_sws_ready,
+    input logic                    rrs_cbm_sws_release,
+    input logic                    sfb_cbm_conv_done,
+    input logic                    cbm_lsd_start,
+    input logic                    lsd_cbm_done,
+    input logic                    cbm_lsd_rd_en,
+    input logic                    cbm_sfb_rb_start,
+    input logic                    sfb_cbm_rb_done
 );
 
   localparam logic [OWN_W-1:0] OWN_FREE = 3'd0;
@@ -60,6 +74,12 @@ module tkn_cbm_chk #(
   localparam logic [OWN_W-1:0] OWN_BFD_DEC = 3'd4;
   localparam logic [OWN_W-1:0] OWN_OUTQ = 3'd5;
   localparam logic [OWN_W-1:0] OWN_OUT = 3'd6;
+
+  localparam logic [2:0] SWS_FREE = 3'd0;
+  localparam logic [2:0] SWS_BUILD = 3'd1;
+  localparam logic [2:0] SWS_DECODE = 3'd2;
+  localparam logic [2:0] SWS_OUTPUT = 3'd3;
+  localparam logic [2:0] SWS_READBACK = 3'd4;
 
   int count_free;
   int count_ing;
@@ -84,15 +104,15 @@ module tkn_cbm_chk #(
   logic [OWN_W-1:0] own_free_high;
 
   // Owners of the slots the queues and ports name
-  assign own_ing_head = owner_q[ing_head_q*OWN_W+:OWN_W];
-  assign own_ing_tail = owner_q[ing_tail_q*OWN_W+:OWN_W];
-  assign own_ing_wr = owner_q[ing_wr_slot*OWN_W+:OWN_W];
-  assign own_wait_head = owner_q[wait_head*OWN_W+:OWN_W];
-  assign own_rx = owner_q[rx_slot_q*OWN_W+:OWN_W];
-  assign own_dec = owner_q[dec_slot_q*OWN_W+:OWN_W];
-  assign own_out = owner_q[out_slot_q*OWN_W+:OWN_W];
-  assign own_free_low = owner_q[free_low*OWN_W+:OWN_W];
-  assign own_free_high = owner_q[free_high*OWN_W+:OWN_W];
+  assign own_ing_head = cbm_owner_q[cbm_ing_head_q*OWN_W+:OWN_W];
+  assign own_ing_tail = cbm_owner_q[cbm_ing_tail_q*OWN_W+:OWN_W];
+  assign own_ing_wr = cbm_owner_q[cbm_ing_wr_slot*OWN_W+:OWN_W];
+  assign own_wait_head = cbm_owner_q[cbm_wait_head*OWN_W+:OWN_W];
+  assign own_rx = cbm_owner_q[cbm_rx_slot_q*OWN_W+:OWN_W];
+  assign own_dec = cbm_owner_q[cbm_dec_slot_q*OWN_W+:OWN_W];
+  assign own_out = cbm_owner_q[cbm_out_slot_q*OWN_W+:OWN_W];
+  assign own_free_low = cbm_owner_q[cbm_free_low*OWN_W+:OWN_W];
+  assign own_free_high = cbm_owner_q[cbm_free_high*OWN_W+:OWN_W];
 
   // Count the slots of every owner
   always_comb begin
@@ -105,7 +125,7 @@ module tkn_cbm_chk #(
     count_out  = 0;
     count_bad  = 0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      case (owner_q[slot*OWN_W+:OWN_W])
+      case (cbm_owner_q[slot*OWN_W+:OWN_W])
         OWN_FREE: count_free++;
         OWN_ING: count_ing++;
         OWN_WAIT: count_wait++;
@@ -123,12 +143,12 @@ module tkn_cbm_chk #(
     outq_owned = 1'b1;
     outq_distinct = 1'b1;
     for (int entry = 0; entry < SLOTS; entry++) begin
-      if (entry < int'(outq_count_q)) begin
-        if (owner_q[outq_q[entry*SLOT_W+:SLOT_W]*OWN_W+:OWN_W] != OWN_OUTQ) begin
+      if (entry < int'(cbm_outq_count_q)) begin
+        if (cbm_owner_q[cbm_outq_q[entry*SLOT_W+:SLOT_W]*OWN_W+:OWN_W] != OWN_OUTQ) begin
           outq_owned = 1'b0;
         end
         for (int other = 0; other < entry; other++) begin
-          if (outq_q[other*SLOT_W+:SLOT_W] == outq_q[entry*SLOT_W+:SLOT_W]) begin
+          if (cbm_outq_q[other*SLOT_W+:SLOT_W] == cbm_outq_q[entry*SLOT_W+:SLOT_W]) begin
             outq_distinct = 1'b0;
           end
         end
@@ -140,11 +160,24 @@ module tkn_cbm_chk #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dispatch_wait <= '0;
-    end else if (open_q && wait_valid && !dec_busy_q && !bfd_busy && free_mask != '0 &&
+    end else if (cbm_open_q && cbm_wait_valid && !cbm_dec_busy_q && !bfd_busy && cbm_free_mask != '0 &&
                  !cbm_bfd_start) begin
       dispatch_wait <= dispatch_wait + 8'd1;
     end else begin
       dispatch_wait <= '0;
+    end
+  end
+
+  // Hard codewords output takes while the soft working set waits for it
+  logic [1:0] hard_ahead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hard_ahead <= '0;
+    end else if (!cbm_sws_pending) begin
+      hard_ahead <= '0;
+    end else if (cbm_out_valid && out_cbm_ready && !cbm_out_soft && hard_ahead != 2'd3) begin
+      hard_ahead <= hard_ahead + 2'd1;
     end
   end
 
@@ -164,51 +197,51 @@ module tkn_cbm_chk #(
   else $error("tkn_cbm_chk: slots lost");
 
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) count_free == int'(free_count))
-  else $error("tkn_cbm_chk: free count %0d, owners say %0d", free_count, count_free);
+  assert property (@(posedge clk) disable iff (!rst_n) count_free == int'(cbm_free_count))
+  else $error("tkn_cbm_chk: free count %0d, owners say %0d", cbm_free_count, count_free);
 
   a_ing_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_ing == int'(ing_count_q) &&
-      (ing_count_q == '0 || (own_ing_head == OWN_ING && own_ing_tail == OWN_ING)))
+      count_ing == int'(cbm_ing_count_q) &&
+      (cbm_ing_count_q == '0 || (own_ing_head == OWN_ING && own_ing_tail == OWN_ING)))
   else $error("tkn_cbm_chk: ingest slots and owners disagree");
 
   a_ing_two_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_count_q == 2'd2 |-> ing_head_q != ing_tail_q)
+      cbm_ing_count_q == 2'd2 |-> cbm_ing_head_q != cbm_ing_tail_q)
   else $error("tkn_cbm_chk: ingest holds one slot twice");
 
   a_wait_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_wait == int'(wait_count) && (!wait_valid || own_wait_head == OWN_WAIT))
+      count_wait == int'(cbm_wait_count) && (!cbm_wait_valid || own_wait_head == OWN_WAIT))
   else $error("tkn_cbm_chk: waiting slots and owners disagree");
 
   a_dec_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_rx == int'(dec_busy_q) && count_dec == int'(dec_busy_q) &&
-      (!dec_busy_q || (own_rx == OWN_BFD_RX && own_dec == OWN_BFD_DEC)))
+      count_rx == int'(cbm_dec_busy_q) && count_dec == int'(cbm_dec_busy_q) &&
+      (!cbm_dec_busy_q || (own_rx == OWN_BFD_RX && own_dec == OWN_BFD_DEC)))
   else $error("tkn_cbm_chk: decoder slots and owners disagree");
 
   a_outq_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_outq == int'(outq_count_q) && outq_owned && outq_distinct)
+      count_outq == int'(cbm_outq_count_q) && outq_owned && outq_distinct)
   else $error("tkn_cbm_chk: output queue and owners disagree");
 
   a_out_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_out == int'(out_busy_q) && (!out_busy_q || own_out == OWN_OUT))
+      count_out == int'(cbm_out_busy_q) && (!cbm_out_busy_q || own_out == OWN_OUT))
   else $error("tkn_cbm_chk: output slot and owner disagree");
 
   // The output queue never overflows
   a_outq_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      outq_count_q <= COUNT_W'(SLOTS) && outq_count_next <= COUNT_W'(SLOTS))
+      cbm_outq_count_q <= COUNT_W'(SLOTS) && cbm_outq_count_next <= COUNT_W'(SLOTS))
   else $error("tkn_cbm_chk: output queue overflow");
 
   // A slot is written only by its owner
   a_ing_write_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_cbm_wr_en |-> ing_count_q != '0 && own_ing_wr == OWN_ING)
+      ing_cbm_wr_en |-> cbm_ing_count_q != '0 && own_ing_wr == OWN_ING)
   else $error("tkn_cbm_chk: ingest wrote a slot it does not own");
 
   a_ing_col0_apart :
@@ -218,7 +251,7 @@ module tkn_cbm_chk #(
 
   a_dec_port_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (bfd_cbm_rx_rd_en || bfd_cbm_dec_rd_en || bfd_cbm_dec_wr_en) |-> dec_busy_q || cbm_bfd_start)
+      (bfd_cbm_rx_rd_en || bfd_cbm_dec_rd_en || bfd_cbm_dec_wr_en) |-> cbm_dec_busy_q || cbm_bfd_start)
   else $error("tkn_cbm_chk: decoder used a slot port while it holds no slots");
 
   a_dec_same_column :
@@ -228,7 +261,8 @@ module tkn_cbm_chk #(
 
   a_out_port_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (out_cbm_rd_en || out_cbm_free) |-> out_busy_q || (cbm_out_valid && out_cbm_ready))
+      (out_cbm_rd_en || out_cbm_free) |-> cbm_out_busy_q || cbm_sws_held ||
+          (cbm_out_valid && out_cbm_ready))
   else $error("tkn_cbm_chk: output used a slot it does not hold");
 
   // Slots are offered and handed over as the protocol says
@@ -242,22 +276,22 @@ module tkn_cbm_chk #(
 
   a_take_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_cbm_take |-> own_free_high == OWN_FREE && ing_count_q != 2'd2)
+      ing_cbm_take |-> own_free_high == OWN_FREE && cbm_ing_count_q != 2'd2)
   else $error("tkn_cbm_chk: ingest given a slot that is not free");
 
   a_done_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_cbm_done_valid |-> ing_count_q != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) ing_cbm_done_valid |-> cbm_ing_count_q != '0)
   else $error("tkn_cbm_chk: ingest done without a slot");
 
   a_start_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbm_bfd_start |-> wait_valid && own_wait_head == OWN_WAIT && own_free_low == OWN_FREE &&
-          !bfd_busy && !dec_busy_q)
+      cbm_bfd_start |-> cbm_wait_valid && own_wait_head == OWN_WAIT && own_free_low == OWN_FREE &&
+          !bfd_busy && !cbm_dec_busy_q)
   else $error("tkn_cbm_chk: decoder started without a waiting and a free slot");
 
   a_start_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbm_bfd_start && ing_cbm_take |-> free_low != free_high)
+      cbm_bfd_start && ing_cbm_take |-> cbm_free_low != cbm_free_high)
   else $error("tkn_cbm_chk: decoder and ingest given the same slot");
 
   a_copy_start :
@@ -265,14 +299,14 @@ module tkn_cbm_chk #(
   else $error("tkn_cbm_chk: copy without a start");
 
   a_bfd_done_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) bfd_cbm_done |-> dec_busy_q)
+  assert property (@(posedge clk) disable iff (!rst_n) bfd_cbm_done |-> cbm_dec_busy_q)
   else $error("tkn_cbm_chk: decoder done without a codeword");
 
   // Priority: the last free slot is not given to ingest while a codeword
   // waits for an idle decoder
   a_priority :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_cbm_take && wait_valid && !dec_busy_q |-> free_count >= COUNT_W'(2))
+      ing_cbm_take && cbm_wait_valid && !cbm_dec_busy_q |-> cbm_free_count >= COUNT_W'(2))
   else $error("tkn_cbm_chk: last free slot given to ingest ahead of a waiting codeword");
 
   // Progress: a waiting codeword is dispatched within the bound once the
@@ -285,18 +319,87 @@ module tkn_cbm_chk #(
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       cbm_out_valid && !out_cbm_ready |=> cbm_out_valid && $stable(
-      head_meta
+      {cbm_out_soft, cbm_out_bundle}
   ))
   else $error("tkn_cbm_chk: output offer dropped or changed before it was taken");
 
   a_out_one_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbm_out_valid && out_cbm_ready |-> !out_busy_q || out_cbm_free)
+      cbm_out_valid && out_cbm_ready |-> !cbm_out_busy_q && !cbm_sws_held)
   else $error("tkn_cbm_chk: output took a second slot");
+
+  // Soft working set: exactly one owner, entered only from the state before it
+  a_sws_owner_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) cbm_sws_owner <= SWS_READBACK)
+  else $error("tkn_cbm_chk: soft working set with an undefined owner");
+
+  a_sws_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrs_cbm_sws_valid && cbm_rrs_sws_ready |-> cbm_sws_owner == SWS_FREE ##1
+          cbm_sws_owner == SWS_BUILD)
+  else $error("tkn_cbm_chk: working set granted while owned");
+
+  a_sws_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbm_rrs_sws_ready |-> cbm_sws_owner == SWS_FREE)
+  else $error("tkn_cbm_chk: working set offered while owned");
+
+  a_sws_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrs_cbm_sws_release |-> cbm_sws_owner == SWS_BUILD ##1 cbm_sws_owner == SWS_FREE)
+  else $error("tkn_cbm_chk: working set released outside BUILD");
+
+  a_sws_conv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sfb_cbm_conv_done |-> cbm_sws_owner == SWS_BUILD ##1 cbm_sws_owner == SWS_DECODE &&
+          cbm_lsd_start)
+  else $error("tkn_cbm_chk: conversion done outside BUILD, or no decoder start");
+
+  a_sws_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbm_lsd_start |-> cbm_sws_owner == SWS_DECODE)
+  else $error("tkn_cbm_chk: decoder started outside DECODE");
+
+  a_sws_decode_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsd_cbm_done |-> cbm_sws_owner == SWS_DECODE ##1 cbm_sws_owner == SWS_OUTPUT)
+  else $error("tkn_cbm_chk: decoder done outside DECODE");
+
+  a_sws_rd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbm_lsd_rd_en |-> cbm_sws_owner == SWS_OUTPUT && !cbm_out_busy_q &&
+          (cbm_sws_held || (cbm_out_valid && out_cbm_ready && cbm_out_soft)))
+  else $error("tkn_cbm_chk: working set read while output does not hold it");
+
+  a_sws_free_rb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_cbm_free && out_cbm_free_rb |-> cbm_sws_held ##1
+          cbm_sws_owner == SWS_READBACK && cbm_sfb_rb_start)
+  else $error("tkn_cbm_chk: read-back asked for a hard slot or not started");
+
+  a_sws_rb_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbm_sfb_rb_start |-> cbm_sws_owner == SWS_READBACK)
+  else $error("tkn_cbm_chk: read-back started outside READBACK");
+
+  a_sws_rb_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sfb_cbm_rb_done |-> cbm_sws_owner == SWS_READBACK ##1 cbm_sws_owner == SWS_FREE)
+  else $error("tkn_cbm_chk: read-back done outside READBACK");
+
+  a_sws_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbm_sws_held |-> cbm_sws_owner == SWS_OUTPUT && !cbm_out_busy_q)
+  else $error("tkn_cbm_chk: output holds the working set outside OUTPUT");
+
+  // The working set waits for at most the one hard codeword already offered
+  a_sws_first :
+  assert property (@(posedge clk) disable iff (!rst_n) hard_ahead <= 2'd1)
+  else $error("tkn_cbm_chk: hard codewords served ahead of the soft working set");
 
   c_priority_hold :
   cover property (@(posedge clk) disable iff (!rst_n)
-      wait_valid && !dec_busy_q && free_count == COUNT_W'(1) && !cbm_ing_avail);
+      cbm_wait_valid && !cbm_dec_busy_q && cbm_free_count == COUNT_W'(1) && !cbm_ing_avail);
 
   c_copy :
   cover property (@(posedge clk) disable iff (!rst_n) cbm_bfd_copy);
@@ -305,7 +408,14 @@ module tkn_cbm_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) cbm_bfd_start && !cbm_bfd_copy);
 
   c_all_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) free_count == '0);
+  cover property (@(posedge clk) disable iff (!rst_n) cbm_free_count == '0);
+
+  c_sws_over_hard :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cbm_out_valid && out_cbm_ready && cbm_out_soft && cbm_outq_count_q != '0);
+
+  c_sws_release :
+  cover property (@(posedge clk) disable iff (!rst_n) rrs_cbm_sws_release);
 
 endmodule
 
@@ -317,46 +427,71 @@ bind tkn_cbm tkn_cbm_chk #(
     .COL_W  (TKN_COL_W),
     .META_W (META_W)
 ) u_cbm_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .owner_q           (owner_q),
-    .ing_count_q       (ing_count_q),
-    .ing_head_q        (ing_head_q),
-    .ing_tail_q        (ing_tail_q),
-    .ing_wr_slot       (ing_wr_slot),
-    .wait_count        (wait_count_unused),
-    .wait_valid        (wait_valid),
-    .wait_head         (wait_head),
-    .dec_busy_q        (dec_busy_q),
-    .rx_slot_q         (rx_slot_q),
-    .dec_slot_q        (dec_slot_q),
-    .outq_q            (outq_q),
-    .outq_count_q      (outq_count_q),
-    .outq_count_next   (outq_count_next),
-    .out_busy_q        (out_busy_q),
-    .out_slot_q        (out_slot_q),
-    .free_mask         (free_mask),
-    .free_count        (free_count),
-    .free_low          (free_low),
-    .free_high         (free_high),
-    .open_q            (open_q),
-    .cbm_ing_avail     (cbm_ing_avail),
-    .ing_cbm_take      (ing_cbm_take),
-    .ing_cbm_wr_en     (ing_cbm_wr_en),
-    .ing_cbm_wr_col    (ing_cbm_wr_col),
+    .clk(clk),
+    .rst_n(rst_n),
+    .cbm_owner_q(cbm_owner_q),
+    .cbm_ing_count_q(cbm_ing_count_q),
+    .cbm_ing_head_q(cbm_ing_head_q),
+    .cbm_ing_tail_q(cbm_ing_tail_q),
+    .cbm_ing_wr_slot(cbm_ing_wr_slot),
+    .cbm_wait_count(cbm_wait_count),
+    .cbm_wait_valid(cbm_wait_valid),
+    .cbm_wait_head(cbm_wait_head),
+    .cbm_dec_busy_q(cbm_dec_busy_q),
+    .cbm_rx_slot_q(cbm_rx_slot_q),
+    .cbm_dec_slot_q(cbm_dec_slot_q),
+    .cbm_outq_q(cbm_outq_q),
+    .cbm_outq_count_q(cbm_outq_count_q),
+    .cbm_outq_count_next(cbm_outq_count_next),
+    .cbm_out_busy_q(cbm_out_busy_q),
+    .cbm_out_slot_q(cbm_out_slot_q),
+    .cbm_free_mask(cbm_free_mask),
+    .cbm_free_count(cbm_free_count),
+    .cbm_free_low(cbm_free_low),
+    .cbm_free_high(cbm_free_high),
+    .cbm_open_q(cbm_open_q),
+    .cbm_ing_avail(cbm_ing_avail),
+    .ing_cbm_take(ing_cbm_take),
+    .ing_cbm_wr_en(ing_cbm_wr_en),
+    .ing_cbm_wr_col(ing_cbm_wr_col),
     .ing_cbm_done_valid(ing_cbm_done_valid),
-    .cbm_bfd_start     (cbm_bfd_start),
-    .cbm_bfd_copy      (cbm_bfd_copy),
-    .bfd_busy          (bfd_busy),
-    .bfd_cbm_rx_rd_en  (bfd_cbm_rx_rd_en),
-    .bfd_cbm_dec_rd_en (bfd_cbm_dec_rd_en),
-    .bfd_cbm_dec_wr_en (bfd_cbm_dec_wr_en),
+    .cbm_bfd_start(cbm_bfd_start),
+    .cbm_bfd_copy(cbm_bfd_copy),
+    .bfd_busy(bfd_busy),
+    .bfd_cbm_rx_rd_en(bfd_cbm_rx_rd_en),
+    .bfd_cbm_dec_rd_en(bfd_cbm_dec_rd_en),
+    .bfd_cbm_dec_wr_en(bfd_cbm_dec_wr_en),
     .bfd_cbm_dec_rd_col(bfd_cbm_dec_rd_col),
     .bfd_cbm_dec_wr_col(bfd_cbm_dec_wr_col),
-    .bfd_cbm_done      (bfd_cbm_done),
-    .cbm_out_valid     (cbm_out_valid),
-    .out_cbm_ready     (out_cbm_ready),
-    .head_meta         (head_meta),
-    .out_cbm_rd_en     (out_cbm_rd_en),
-    .out_cbm_free      (out_cbm_free)
+    .bfd_cbm_done(bfd_cbm_done),
+    .cbm_out_valid(cbm_out_valid),
+    .out_cbm_ready(out_cbm_ready),
+    .cbm_out_soft(cbm_out_soft),
+    .cbm_out_bundle({
+      cbm_out_kind,
+      cbm_out_dec_ok,
+      cbm_out_job,
+      cbm_out_cw,
+      cbm_out_tag,
+      cbm_out_code,
+      cbm_out_iters,
+      cbm_out_corr,
+      cbm_out_weight,
+      cbm_out_ones
+    }),
+    .out_cbm_rd_en(out_cbm_rd_en),
+    .out_cbm_free(out_cbm_free),
+    .out_cbm_free_rb(out_cbm_free_rb),
+    .cbm_sws_owner(cbm_sws_owner),
+    .cbm_sws_held(cbm_sws_held),
+    .cbm_sws_pending(cbm_sws_pending),
+    .rrs_cbm_sws_valid(rrs_cbm_sws_valid),
+    .cbm_rrs_sws_ready(cbm_rrs_sws_ready),
+    .rrs_cbm_sws_release(rrs_cbm_sws_release),
+    .sfb_cbm_conv_done(sfb_cbm_conv_done),
+    .cbm_lsd_start(cbm_lsd_start),
+    .lsd_cbm_done(lsd_cbm_done),
+    .cbm_lsd_rd_en(cbm_lsd_rd_en),
+    .cbm_sfb_rb_start(cbm_sfb_rb_start),
+    .sfb_cbm_rb_done(sfb_cbm_rb_done)
 );

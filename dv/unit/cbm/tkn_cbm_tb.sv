@@ -69,6 +69,27 @@ module tkn_cbm_tb;
   logic [TKN_COL_W-1:0] out_cbm_rd_col = '0;
   logic [TKN_Z-1:0] cbm_out_rd_data;
   logic out_cbm_free = 1'b0;
+  logic out_cbm_free_rb = 1'b0;
+  logic cbm_out_soft;
+
+  // Soft working set side
+  logic rrs_cbm_sws_valid = 1'b0;
+  logic cbm_rrs_sws_ready;
+  logic [TKN_JOB_W-1:0] rrs_cbm_sws_job = '0;
+  logic [TKN_CW_W-1:0] rrs_cbm_sws_cw = '0;
+  logic [TKN_CODE_W-1:0] rrs_cbm_sws_code = '0;
+  logic rrs_cbm_sws_release = 1'b0;
+  logic sfb_cbm_conv_done = 1'b0;
+  logic cbm_lsd_start;
+  logic lsd_cbm_done = 1'b0;
+  logic lsd_cbm_done_ok = 1'b0;
+  logic [TKN_ITER_W-1:0] lsd_cbm_done_iters = '0;
+  logic cbm_lsd_rd_en;
+  logic [TKN_COL_W-1:0] cbm_lsd_rd_col;
+  logic [TKN_Z-1:0] lsd_cbm_rd_sign = '0;
+  logic cbm_sfb_rb_start;
+  logic sfb_cbm_rb_done = 1'b0;
+  logic [TKN_SWS_W-1:0] cbm_sws_owner;
 
   tkn_cbm u_dut (
       .clk                (clk),
@@ -103,8 +124,26 @@ module tkn_cbm_tb;
       .bfd_cbm_done_ok    (bfd_cbm_done_ok),
       .bfd_cbm_done_iters (bfd_cbm_done_iters),
       .bfd_cbm_done_corr  (bfd_cbm_done_corr),
+      .rrs_cbm_sws_valid  (rrs_cbm_sws_valid),
+      .cbm_rrs_sws_ready  (cbm_rrs_sws_ready),
+      .rrs_cbm_sws_job    (rrs_cbm_sws_job),
+      .rrs_cbm_sws_cw     (rrs_cbm_sws_cw),
+      .rrs_cbm_sws_code   (rrs_cbm_sws_code),
+      .rrs_cbm_sws_release(rrs_cbm_sws_release),
+      .sfb_cbm_conv_done  (sfb_cbm_conv_done),
+      .cbm_lsd_start      (cbm_lsd_start),
+      .lsd_cbm_done       (lsd_cbm_done),
+      .lsd_cbm_done_ok    (lsd_cbm_done_ok),
+      .lsd_cbm_done_iters (lsd_cbm_done_iters),
+      .cbm_lsd_rd_en      (cbm_lsd_rd_en),
+      .cbm_lsd_rd_col     (cbm_lsd_rd_col),
+      .lsd_cbm_rd_sign    (lsd_cbm_rd_sign),
+      .cbm_sfb_rb_start   (cbm_sfb_rb_start),
+      .sfb_cbm_rb_done    (sfb_cbm_rb_done),
+      .cbm_sws_owner      (cbm_sws_owner),
       .cbm_out_valid      (cbm_out_valid),
       .out_cbm_ready      (out_cbm_ready),
+      .cbm_out_soft       (cbm_out_soft),
       .cbm_out_kind       (cbm_out_kind),
       .cbm_out_dec_ok     (cbm_out_dec_ok),
       .cbm_out_job        (cbm_out_job),
@@ -118,7 +157,8 @@ module tkn_cbm_tb;
       .out_cbm_rd_en      (out_cbm_rd_en),
       .out_cbm_rd_col     (out_cbm_rd_col),
       .cbm_out_rd_data    (cbm_out_rd_data),
-      .out_cbm_free       (out_cbm_free)
+      .out_cbm_free       (out_cbm_free),
+      .out_cbm_free_rb    (out_cbm_free_rb)
   );
 
   // Codeword contents: the received word and the decoder's decision word
@@ -134,8 +174,16 @@ module tkn_cbm_tb;
     return received(id, col) ^ {mixed, ~mixed, mixed, 32'h5A5A_0000 | 32'(col)};
   endfunction
 
+  // Hard decisions of a soft decode
+  function automatic bit [127:0] soft_sign(int id, int col);
+    bit [31:0] mixed;
+    mixed = 32'(id + 91) * 32'h165667B1 ^ 32'(col) * 32'hD3A2646C;
+    return {mixed, 32'(col), ~mixed, 32'(id)};
+  endfunction
+
   class cw_rec;
     int id;
+    bit is_soft;
     bit [TKN_KIND_W-1:0] kind;
     int weight;
     int ones;
@@ -159,6 +207,11 @@ module tkn_cbm_tb;
   int out_hold_min = 0;
   int out_hold_max = 0;
   int out_bubble_percent = 0;
+  int soft_goal = 0;
+  int soft_rate = 0;
+  int soft_build_max = 2000;
+  int soft_decode_max = 3000;
+  int soft_release_percent = 15;
 
   // Scoreboard
   int errors = 0;
@@ -171,6 +224,13 @@ module tkn_cbm_tb;
   int take_wait_max = 0;
   cw_rec wait_exp[$];
   cw_rec out_exp[$];
+  int soft_started = 0;
+  int soft_finished = 0;
+  int soft_served = 0;
+  int soft_ahead = 0;
+  int hard_ahead = 0;
+  bit soft_out_pending = 1'b0;
+  cw_rec soft_rec;
 
   task automatic fail(string message);
     errors++;
@@ -399,7 +459,8 @@ module tkn_cbm_tb;
 
   always @(negedge clk) begin
     out_cbm_rd_en = 1'b0;
-    out_cbm_free  = 1'b0;
+    out_cbm_free = 1'b0;
+    out_cbm_free_rb = 1'b0;
     if (!rst_n) begin
       out_cbm_ready = 1'b0;
       out_phase = 0;
@@ -426,8 +487,11 @@ module tkn_cbm_tb;
             out_wait--;
           end else begin
             out_cbm_free = 1'b1;
+            out_cbm_free_rb = out_rec.is_soft && out_rec.ok && ($urandom_range(99) < 80);
             out_phase = 0;
-            consumed++;
+            if (!out_rec.is_soft) begin
+              consumed++;
+            end
           end
         end
         default: begin
@@ -438,10 +502,148 @@ module tkn_cbm_tb;
     end
   end
 
+  // Soft sequence model: take the working set, build, then release it or
+  // convert; decode; wait for output and, when asked, read the bins back
+  int soft_phase = 0;
+  int soft_wait = 0;
+  bit soft_granted = 1'b0;
+  bit soft_started_seen = 1'b0;
+  bit soft_freed = 1'b0;
+  bit soft_freed_rb = 1'b0;
+  bit soft_rb_seen = 1'b0;
+
+  always @(negedge clk) begin
+    sfb_cbm_conv_done = 1'b0;
+    lsd_cbm_done = 1'b0;
+    rrs_cbm_sws_release = 1'b0;
+    sfb_cbm_rb_done = 1'b0;
+    if (!rst_n) begin
+      rrs_cbm_sws_valid = 1'b0;
+      soft_phase = 0;
+    end else begin
+      case (soft_phase)
+        0: begin
+          if (soft_started < soft_goal && $urandom_range(999) < soft_rate) begin
+            soft_rec = new();
+            soft_rec.id = 4096 + soft_started;
+            soft_rec.is_soft = 1'b1;
+            soft_rec.kind = TKN_KIND_DECODE;
+            soft_rec.decoded = 1'b1;
+            rrs_cbm_sws_valid = 1'b1;
+            rrs_cbm_sws_job = 5'(soft_rec.id);
+            rrs_cbm_sws_cw = 3'(soft_rec.id >> 5);
+            rrs_cbm_sws_code = 8'(soft_rec.id >> 8);
+            soft_granted = 1'b0;
+            soft_phase = 1;
+            soft_started++;
+          end
+        end
+        1: begin
+          if (soft_granted) begin
+            rrs_cbm_sws_valid = 1'b0;
+            soft_wait = $urandom_range(soft_build_max);
+            soft_phase = 2;
+          end
+        end
+        2: begin
+          if (soft_wait != 0) begin
+            soft_wait--;
+          end else if ($urandom_range(99) < soft_release_percent) begin
+            rrs_cbm_sws_release = 1'b1;
+            soft_finished++;
+            soft_phase = 0;
+          end else begin
+            sfb_cbm_conv_done = 1'b1;
+            soft_started_seen = 1'b0;
+            soft_phase = 3;
+          end
+        end
+        3: begin
+          if (soft_started_seen) begin
+            soft_wait  = $urandom_range(soft_decode_max);
+            soft_phase = 4;
+          end
+        end
+        4: begin
+          if (soft_wait != 0) begin
+            soft_wait--;
+          end else begin
+            soft_rec.ok = 1'($urandom);
+            soft_rec.iters = 1 + $urandom_range(19);
+            lsd_cbm_done = 1'b1;
+            lsd_cbm_done_ok = soft_rec.ok;
+            lsd_cbm_done_iters = 5'(soft_rec.iters);
+            soft_freed = 1'b0;
+            soft_phase = 5;
+          end
+        end
+        5: begin
+          if (soft_freed) begin
+            soft_rb_seen = 1'b0;
+            if (soft_freed_rb) begin
+              soft_phase = 6;
+            end else begin
+              soft_finished++;
+              soft_phase = 0;
+            end
+          end
+        end
+        6: begin
+          if (soft_rb_seen) begin
+            soft_wait  = $urandom_range(900);
+            soft_phase = 7;
+          end
+        end
+        7: begin
+          if (soft_wait != 0) begin
+            soft_wait--;
+          end else begin
+            sfb_cbm_rb_done = 1'b1;
+            soft_finished++;
+            soft_phase = 0;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Hard decisions of the working set, two cycles after each read
+  logic lsd_rd_s1 = 1'b0;
+  logic [TKN_COL_W-1:0] lsd_col_s1 = '0;
+
+  always @(posedge clk) begin
+    lsd_rd_s1  <= cbm_lsd_rd_en;
+    lsd_col_s1 <= cbm_lsd_rd_col;
+    if (lsd_rd_s1) begin
+      lsd_cbm_rd_sign <= soft_sign(soft_rec.id, int'(lsd_col_s1));
+    end
+  end
+
   // Monitor
   always @(posedge clk) begin
     if (rst_n) begin
       mon_cycle++;
+
+      // Soft working set handshakes
+      if (rrs_cbm_sws_valid && cbm_rrs_sws_ready) begin
+        soft_granted = 1'b1;
+      end
+      if (cbm_lsd_start) begin
+        soft_started_seen = 1'b1;
+      end
+      if (lsd_cbm_done) begin
+        soft_out_pending = 1'b1;
+        hard_ahead = 0;
+      end
+      if (cbm_sfb_rb_start) begin
+        soft_rb_seen = 1'b1;
+      end
+      if (out_cbm_free && out_rec != null && out_rec.is_soft) begin
+        soft_freed = 1'b1;
+        soft_freed_rb = out_cbm_free_rb;
+      end
 
       // Arrivals at output: a decoder result first, then ingest
       if (bfd_cbm_done) begin
@@ -506,8 +708,8 @@ module tkn_cbm_tb;
       end
       if (out_due.size() != 0 && out_due[0] == mon_cycle) begin
         bit [127:0] expect_data;
-        expect_data = out_rec.decoded ? decision(out_rec.id, out_col_due[0]) :
-            received(out_rec.id, out_col_due[0]);
+        expect_data = out_rec.is_soft ? soft_sign(out_rec.id, out_col_due[0]) : out_rec.decoded ?
+            decision(out_rec.id, out_col_due[0]) : received(out_rec.id, out_col_due[0]);
         if (cbm_out_rd_data != expect_data) begin
           fail($sformatf("codeword %0d: output column %0d wrong", out_rec.id, out_col_due[0]));
         end
@@ -527,8 +729,33 @@ module tkn_cbm_tb;
         out_col_due.push_back(out_cbm_rd_col);
       end
 
-      // Output handshake in arrival order
-      if (cbm_out_valid && out_cbm_ready) begin
+      // Output handshake: the soft working set first, then slots in arrival order
+      if (cbm_out_valid && out_cbm_ready && cbm_out_soft) begin
+        if (!soft_out_pending) begin
+          fail("soft working set offered before its decode finished");
+        end else begin
+          out_rec = soft_rec;
+          soft_out_pending = 1'b0;
+          soft_served++;
+          if (hard_ahead != 0) begin
+            soft_ahead++;
+          end
+          if (cbm_out_job != 5'(out_rec.id) || cbm_out_cw != 3'(out_rec.id >> 5) ||
+              cbm_out_code != 8'(out_rec.id >> 8) || cbm_out_tag != 0 ||
+              cbm_out_kind != TKN_KIND_DECODE || cbm_out_dec_ok != out_rec.ok ||
+              cbm_out_iters != 5'(out_rec.iters) || cbm_out_corr != 0 || cbm_out_weight != 0 ||
+              cbm_out_ones != 0) begin
+            fail($sformatf("soft codeword %0d: output fields wrong", out_rec.id));
+          end
+          out_take_seen = 1'b1;
+        end
+      end else if (cbm_out_valid && out_cbm_ready) begin
+        if (soft_out_pending) begin
+          hard_ahead++;
+          if (hard_ahead > 1) begin
+            fail("second hard codeword served while the soft working set waits");
+          end
+        end
         if (out_exp.size() == 0) begin
           fail("output offered a slot nobody queued");
         end else begin
@@ -571,12 +798,19 @@ module tkn_cbm_tb;
     copies = 0;
     recomputes = 0;
     take_wait_max = 0;
+    soft_goal = 0;
+    soft_rate = 0;
+    soft_started = 0;
+    soft_finished = 0;
+    soft_served = 0;
+    soft_ahead = 0;
     $display("[unit_cbm] RUN  %s (%0d codewords)", name, codewords);
   endtask
 
   task automatic finish_test(int watchdog);
     int waited = 0;
-    while ((produced < goal || consumed < goal || fin || filling) && waited < watchdog) begin
+    while ((produced < goal || consumed < goal || fin || filling || soft_finished < soft_started ||
+            soft_phase != 0) && waited < watchdog) begin
       @(posedge clk);
       waited++;
     end
@@ -588,6 +822,14 @@ module tkn_cbm_tb;
     if (wait_exp.size() != 0 || out_exp.size() != 0 || bfd_phase != 0 || out_phase != 0) begin
       fail("work left over at the end");
     end
+    if (soft_finished != soft_started || soft_phase != 0 || cbm_sws_owner != TKN_SWS_FREE) begin
+      fail($sformatf(
+           "%0d of %0d soft sequences finished, working set owner %0d",
+           soft_finished,
+           soft_started,
+           cbm_sws_owner
+           ));
+    end
   endtask
 
   task automatic end_test();
@@ -595,6 +837,10 @@ module tkn_cbm_tb;
       passed++;
       $display("[unit_cbm] PASS %s (%0d copy starts, %0d recompute starts, longest slot wait %0d)",
                test_name, copies, recomputes, take_wait_max);
+      if (soft_started != 0) begin
+        $display("[unit_cbm]      %0d soft sequences, %0d reached output, %0d after a hard offer",
+                 soft_started, soft_served, soft_ahead);
+      end
     end else begin
       failed++;
       $display("[unit_cbm] FAIL %s (%0d errors)", test_name, errors - errors_before);
@@ -690,6 +936,53 @@ module tkn_cbm_tb;
     end_test();
   endtask
 
+  // Soft sequences while hard traffic runs at full rate, and with slow output
+  task automatic test_soft_working_set();
+    begin_test("soft_working_set", 400);
+    decode_percent = 60;
+    bad_percent = 5;
+    col_gap_min = 1;
+    col_gap_max = 2;
+    idle_max = 3;
+    bfd_latency_max = 300;
+    bfd_bubble_percent = 10;
+    out_ready_percent = 70;
+    out_hold_min = 0;
+    out_hold_max = 300;
+    out_bubble_percent = 10;
+    soft_goal = 40;
+    soft_rate = 20;
+    soft_build_max = 2000;
+    soft_decode_max = 3000;
+    soft_release_percent = 15;
+    finish_test(20000000);
+    if (soft_started != 40 || soft_served == 0) begin
+      fail($sformatf("%0d soft sequences started, %0d served", soft_started, soft_served));
+    end
+    end_test();
+
+    begin_test("soft_slow_output", 150);
+    decode_percent = 90;
+    bad_percent = 0;
+    col_gap_max = 2;
+    idle_max = 2;
+    bfd_latency_max = 300;
+    out_ready_percent = 100;
+    out_hold_min = 1500;
+    out_hold_max = 3000;
+    out_bubble_percent = 0;
+    soft_goal = 15;
+    soft_rate = 50;
+    soft_build_max = 100;
+    soft_decode_max = 200;
+    soft_release_percent = 0;
+    finish_test(20000000);
+    if (soft_served != 15) begin
+      fail($sformatf("%0d of 15 soft codewords served", soft_served));
+    end
+    end_test();
+  endtask
+
   task automatic test_reset_mid_traffic();
     begin_test("reset_mid_traffic", 1000);
     col_gap_min = 1;
@@ -701,6 +994,10 @@ module tkn_cbm_tb;
     out_ready_percent = 80;
     out_hold_min = 0;
     out_hold_max = 300;
+    soft_goal = 1000;
+    soft_rate = 30;
+    soft_build_max = 500;
+    soft_decode_max = 500;
     repeat (20000) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b0;
@@ -723,7 +1020,10 @@ module tkn_cbm_tb;
     out_due.delete();
     out_col_due.delete();
     mon_cycle = 0;
-    if (cbm_ing_avail || cbm_out_valid || cbm_bfd_start) begin
+    out_rec = null;
+    soft_out_pending = 1'b0;
+    if (cbm_ing_avail || cbm_out_valid || cbm_bfd_start || cbm_rrs_sws_ready ||
+        cbm_lsd_start || cbm_sfb_rb_start || cbm_lsd_rd_en || cbm_sws_owner != TKN_SWS_FREE) begin
       fail("ports open in reset");
     end
     @(posedge clk);
@@ -733,6 +1033,10 @@ module tkn_cbm_tb;
     started = 0;
     produced = 0;
     consumed = 0;
+    soft_goal = 6;
+    soft_started = 0;
+    soft_finished = 0;
+    soft_served = 0;
     finish_test(2000000);
     end_test();
   endtask
@@ -744,6 +1048,7 @@ module tkn_cbm_tb;
     test_copy_and_recompute();
     test_random_timing();
     test_slow_output();
+    test_soft_working_set();
     test_reset_mid_traffic();
     $display("%0d passed, %0d failed", passed, failed);
     $finish(0);
