@@ -7,6 +7,7 @@ module tkn_out_chk (
     colq_room,
     cbm_out_valid,
     out_cbm_ready,
+    cbm_out_soft,
     cbm_out_kind,
     cbm_out_dec_ok,
     cbm_out_job,
@@ -14,6 +15,7 @@ module tkn_out_chk (
     out_cbm_rd_en,
     out_cbm_rd_col,
     out_cbm_free,
+    out_cbm_free_rb,
     out_jt_id,
     jt_out_desc_addr,
     out_reg_ar_valid,
@@ -47,12 +49,13 @@ module tkn_out_chk (
     out_rrs_res_decoded,
     out_rrs_res_bus_err,
     out_rrs_res_weight,
-    out_rrs_res_ones
+    out_rrs_res_ones,
+    out_rrs_res_soft
 );
 
   parameter integer TKN_ADDR_W = 40;
 
-`include "tkn_defs.vh"
+  `include "tkn_defs.vh"
 
   localparam int AW = TKN_ADDR_W;
   localparam int HELD = 4;
@@ -66,6 +69,7 @@ module tkn_out_chk (
   input logic rst_n;
   input logic cbm_out_valid;
   input logic out_cbm_ready;
+  input logic cbm_out_soft;
   input logic [TKN_KIND_W-1:0] cbm_out_kind;
   input logic cbm_out_dec_ok;
   input logic [TKN_JOB_W-1:0] cbm_out_job;
@@ -73,6 +77,7 @@ module tkn_out_chk (
   input logic out_cbm_rd_en;
   input logic [TKN_COL_W-1:0] out_cbm_rd_col;
   input logic out_cbm_free;
+  input logic out_cbm_free_rb;
   input logic [TKN_JOB_W-1:0] out_jt_id;
   input logic [AW-1:0] jt_out_desc_addr;
   input logic out_reg_ar_valid;
@@ -107,6 +112,7 @@ module tkn_out_chk (
   input logic out_rrs_res_bus_err;
   input logic [TKN_WEIGHT_W-1:0] out_rrs_res_weight;
   input logic [TKN_ONES_W-1:0] out_rrs_res_ones;
+  input logic out_rrs_res_soft;
   input logic colq_push;
   input logic colq_room;
 
@@ -121,7 +127,9 @@ module tkn_out_chk (
     logic [TKN_CW_W-1:0] cw;
     logic [TKN_KIND_W-1:0] kind;
     logic dec_ok;
+    logic is_soft;
     logic freed;
+    logic freed_rb;
     logic [3:0] slot_reads;
     logic [3:0] ar_count;
     logic [3:0] r_beats;
@@ -196,17 +204,19 @@ module tkn_out_chk (
       end
       if (out_cbm_free && unfreed != 0) begin
         held[(head+count-unfreed)%HELD].freed <= 1'b1;
+        held[(head+count-unfreed)%HELD].freed_rb <= out_cbm_free_rb;
       end
       if (res_fire && count != 0) begin
-        next_head = (head + 1) % HELD;
+        next_head  = (head + 1) % HELD;
         next_count = next_count - 1;
       end
       if (take && count < HELD) begin
-        held[(head + count) % HELD] <= '{
+        held[(head+count)%HELD] <= '{
             job: cbm_out_job,
             cw: cbm_out_cw,
             kind: cbm_out_kind,
             dec_ok: cbm_out_dec_ok,
+            is_soft: cbm_out_soft,
             default: '0
         };
         next_count = next_count + 1;
@@ -227,7 +237,7 @@ module tkn_out_chk (
       burst_mismatch <= 1'b0;
       for (int index = 0; index < BURSTS; index++) begin
         aw_len_by_burst[index] <= '0;
-        w_len_by_burst[index] <= '0;
+        w_len_by_burst[index]  <= '0;
       end
     end else begin
       if (aw_fire) begin
@@ -306,7 +316,7 @@ module tkn_out_chk (
       out_rrs_res_valid && !rrs_out_res_ready |=> out_rrs_res_valid && $stable(
       {out_rrs_res_kind, out_rrs_res_job, out_rrs_res_cw, out_rrs_res_tag, out_rrs_res_code,
        out_rrs_res_iters, out_rrs_res_corr, out_rrs_res_decoded, out_rrs_res_bus_err,
-       out_rrs_res_weight, out_rrs_res_ones}
+       out_rrs_res_weight, out_rrs_res_ones, out_rrs_res_soft}
   ))
   else $error("tkn_out_chk: outcome dropped or changed before it was taken");
 
@@ -324,6 +334,13 @@ module tkn_out_chk (
   a_free_held :
   assert property (@(posedge clk) disable iff (!rst_n) out_cbm_free |-> unfreed != 0)
   else $error("tkn_out_chk: slot freed twice or without a take");
+
+  // The read-back is asked for only with a free of a decoded soft codeword
+  a_free_rb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_cbm_free_rb |-> out_cbm_free && unfreed != 0 &&
+          held[(head+count-unfreed)%HELD].is_soft && held[(head+count-unfreed)%HELD].dec_ok)
+  else $error("tkn_out_chk: read-back asked for other than a decoded soft codeword");
 
   // Descriptor re-read: words 2 and 3 of the oldest codeword's descriptor
   a_ar_desc :
@@ -353,8 +370,12 @@ module tkn_out_chk (
   a_aw_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_reg_aw_valid |-> out_reg_aw_addr[2:0] == 3'd0 && int'(aw_end) <= PAGE_BYTES)
-  else $error("tkn_out_chk: AW at %h, %0d beats, crosses 4 KB or is unaligned", out_reg_aw_addr,
-              int'(out_reg_aw_len) + 1);
+  else
+    $error(
+        "tkn_out_chk: AW at %h, %0d beats, crosses 4 KB or is unaligned",
+        out_reg_aw_addr,
+        int'(out_reg_aw_len) + 1
+    );
 
   a_w_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -375,7 +396,7 @@ module tkn_out_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       out_rrs_res_valid |-> oldest_valid && out_rrs_res_job == oldest.job &&
           out_rrs_res_cw == oldest.cw && out_rrs_res_decoded == (oldest.kind == TKN_KIND_DECODE) &&
-          res_kind_ok)
+          out_rrs_res_soft == oldest.is_soft && res_kind_ok)
   else $error("tkn_out_chk: outcome does not match the oldest codeword taken");
 
   a_res_freed :
@@ -405,6 +426,23 @@ module tkn_out_chk (
               (int'(oldest.aw_beats) == WRITE_BEATS && int'(oldest.w_beats) == WRITE_BEATS)))
   else $error("tkn_out_chk: WRITTEN before every write and response, or with a wrong bus error");
 
+  // A soft codeword goes to the read-back exactly when its outcome is WRITTEN,
+  // a failed descriptor re-read after a matching CRC included
+  a_soft_rb_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_rrs_res_valid && oldest.is_soft && oldest.freed |->
+          oldest.freed_rb == (out_rrs_res_kind == TKN_RES_WRITTEN))
+  else $error("tkn_out_chk: soft outcome and read-back request disagree");
+
+  a_hard_no_rb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_rrs_res_valid && !oldest.is_soft && oldest.freed |-> !oldest.freed_rb)
+  else $error("tkn_out_chk: read-back asked for a hard slot");
+
+  c_soft_written :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      res_fire && out_rrs_res_soft && out_rrs_res_kind == TKN_RES_WRITTEN);
+
   c_crc_fail :
   cover property (@(posedge clk) disable iff (!rst_n)
       res_fire && out_rrs_res_kind == TKN_RES_CRC_FAIL);
@@ -424,10 +462,11 @@ bind tkn_out tkn_out_chk #(
 ) u_out_chk (
     .clk                (clk),
     .rst_n              (rst_n),
-    .colq_push          (colq_in_valid),
-    .colq_room          (colq_in_ready),
+    .colq_push          (out_colq_in_valid),
+    .colq_room          (out_colq_in_ready),
     .cbm_out_valid      (cbm_out_valid),
     .out_cbm_ready      (out_cbm_ready),
+    .cbm_out_soft       (cbm_out_soft),
     .cbm_out_kind       (cbm_out_kind),
     .cbm_out_dec_ok     (cbm_out_dec_ok),
     .cbm_out_job        (cbm_out_job),
@@ -435,6 +474,7 @@ bind tkn_out tkn_out_chk #(
     .out_cbm_rd_en      (out_cbm_rd_en),
     .out_cbm_rd_col     (out_cbm_rd_col),
     .out_cbm_free       (out_cbm_free),
+    .out_cbm_free_rb    (out_cbm_free_rb),
     .out_jt_id          (out_jt_id),
     .jt_out_desc_addr   (jt_out_desc_addr),
     .out_reg_ar_valid   (out_reg_ar_valid),
@@ -468,5 +508,6 @@ bind tkn_out tkn_out_chk #(
     .out_rrs_res_decoded(out_rrs_res_decoded),
     .out_rrs_res_bus_err(out_rrs_res_bus_err),
     .out_rrs_res_weight (out_rrs_res_weight),
-    .out_rrs_res_ones   (out_rrs_res_ones)
+    .out_rrs_res_ones   (out_rrs_res_ones),
+    .out_rrs_res_soft   (out_rrs_res_soft)
 );

@@ -2,16 +2,16 @@
 module tkn_out_crc (
     clk,
     rst_n,
-    term_en,
-    term_tail,
-    data,
-    fold_en,
-    fold_tail,
-    init,
-    crc_state
+    out_crc_term_en,
+    out_crc_term_tail,
+    out_crc_data,
+    out_crc_fold_en,
+    out_crc_fold_tail,
+    out_crc_init,
+    out_crc_state
 );
 
-`include "tkn_defs.vh"
+  `include "tkn_defs.vh"
 
   localparam integer CRC_W = 32;
   localparam integer DATA_W = TKN_Z;
@@ -22,13 +22,13 @@ module tkn_out_crc (
 
   input wire clk;
   input wire rst_n;
-  input wire term_en;
-  input wire term_tail;
-  input wire [DATA_W-1:0] data;
-  input wire fold_en;
-  input wire fold_tail;
-  input wire init;
-  output reg [CRC_W-1:0] crc_state;
+  input wire out_crc_term_en;
+  input wire out_crc_term_tail;
+  input wire [DATA_W-1:0] out_crc_data;
+  input wire out_crc_fold_en;
+  input wire out_crc_fold_tail;
+  input wire out_crc_init;
+  output reg [CRC_W-1:0] out_crc_state;
 
   // Advance a reflected CRC over bits, least significant bit first
   function [CRC_W-1:0] crc_bits;
@@ -89,9 +89,9 @@ module tkn_out_crc (
   localparam [CRC_W*DATA_W-1:0] DATA_FULL = data_matrix(FULL_BYTES);
   localparam [CRC_W*DATA_W-1:0] DATA_TAIL = data_matrix(TAIL_BYTES);
 
-  reg [CRC_W-1:0] term;
-  reg [CRC_W-1:0] term_q;
-  reg [CRC_W-1:0] carry;
+  reg [CRC_W-1:0] out_crc_term;
+  reg [CRC_W-1:0] out_crc_term_q;
+  reg [CRC_W-1:0] out_crc_carry;
 
   integer term_row;
   integer carry_row;
@@ -99,31 +99,31 @@ module tkn_out_crc (
   // Column term from a zero state, registered before the loop
   always @(*) begin
     for (term_row = 0; term_row < CRC_W; term_row = term_row + 1) begin
-      term[term_row] = term_tail ? ^(DATA_TAIL[term_row*DATA_W+:DATA_W] & data) :
-          ^(DATA_FULL[term_row*DATA_W+:DATA_W] & data);
+      out_crc_term[term_row] = out_crc_term_tail ? ^(DATA_TAIL[term_row*DATA_W+:DATA_W] & out_crc_data) :
+          ^(DATA_FULL[term_row*DATA_W+:DATA_W] & out_crc_data);
     end
   end
 
   // State carried over the column's bytes
   always @(*) begin
     for (carry_row = 0; carry_row < CRC_W; carry_row = carry_row + 1) begin
-      carry[carry_row] = fold_tail ? ^(STATE_TAIL[carry_row*CRC_W+:CRC_W] & crc_state) :
-          ^(STATE_FULL[carry_row*CRC_W+:CRC_W] & crc_state);
+      out_crc_carry[carry_row] = out_crc_fold_tail ? ^(STATE_TAIL[carry_row*CRC_W+:CRC_W] & out_crc_state) :
+          ^(STATE_FULL[carry_row*CRC_W+:CRC_W] & out_crc_state);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      term_q    <= {CRC_W{1'b0}};
-      crc_state <= CRC_INIT;
+      out_crc_term_q <= {CRC_W{1'b0}};
+      out_crc_state  <= CRC_INIT;
     end else begin
-      if (term_en) begin
-        term_q <= term;
+      if (out_crc_term_en) begin
+        out_crc_term_q <= out_crc_term;
       end
-      if (init) begin
-        crc_state <= CRC_INIT;
-      end else if (fold_en) begin
-        crc_state <= carry ^ term_q;
+      if (out_crc_init) begin
+        out_crc_state <= CRC_INIT;
+      end else if (out_crc_fold_en) begin
+        out_crc_state <= out_crc_carry ^ out_crc_term_q;
       end
     end
   end

@@ -8,7 +8,7 @@ import "DPI-C" function int unsigned tb_out_crc32(
 
 module tb_out;
 
-`include "tkn_defs.vh"
+  `include "tkn_defs.vh"
 
   localparam int AW = 40;
   localparam int CLK_HALF = 5;
@@ -27,6 +27,7 @@ module tb_out;
   // Codeword in a slot with its job's buffer addresses
   class codeword;
     int serial;
+    bit is_soft;
     logic [TKN_KIND_W-1:0] kind;
     bit dec_ok;
     bit crc_ok;
@@ -67,8 +68,8 @@ module tb_out;
   } response_t;
 
   // Clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b1;
   longint cycle = 0;
 
   always #CLK_HALF clk = ~clk;
@@ -76,6 +77,7 @@ module tb_out;
   // Output queue of the buffer manager
   logic cbm_out_valid;
   wire out_cbm_ready;
+  logic cbm_out_soft;
   logic [TKN_KIND_W-1:0] cbm_out_kind;
   logic cbm_out_dec_ok;
   logic [TKN_JOB_W-1:0] cbm_out_job;
@@ -90,6 +92,7 @@ module tb_out;
   wire [TKN_COL_W-1:0] out_cbm_rd_col;
   logic [TKN_Z-1:0] cbm_out_rd_data;
   wire out_cbm_free;
+  wire out_cbm_free_rb;
 
   // Job table stand-in
   wire [TKN_JOB_W-1:0] out_jt_id;
@@ -131,6 +134,7 @@ module tb_out;
   wire out_rrs_res_bus_err;
   wire [TKN_WEIGHT_W-1:0] out_rrs_res_weight;
   wire [TKN_ONES_W-1:0] out_rrs_res_ones;
+  wire out_rrs_res_soft;
 
   // Statistics
   logic reg_out_stats_clear;
@@ -144,6 +148,8 @@ module tb_out;
   logic rrs_read_fail;
   logic bfd_cbm_done;
   logic [TKN_ITER_W-1:0] bfd_cbm_done_iters;
+  logic lsd_cbm_done;
+  logic [TKN_ITER_W-1:0] lsd_cbm_done_iters;
 
   tkn_out #(
       .TKN_ADDR_W(AW)
@@ -152,6 +158,7 @@ module tb_out;
       .rst_n              (rst_n),
       .cbm_out_valid      (cbm_out_valid),
       .out_cbm_ready      (out_cbm_ready),
+      .cbm_out_soft       (cbm_out_soft),
       .cbm_out_kind       (cbm_out_kind),
       .cbm_out_dec_ok     (cbm_out_dec_ok),
       .cbm_out_job        (cbm_out_job),
@@ -166,6 +173,7 @@ module tb_out;
       .out_cbm_rd_col     (out_cbm_rd_col),
       .cbm_out_rd_data    (cbm_out_rd_data),
       .out_cbm_free       (out_cbm_free),
+      .out_cbm_free_rb    (out_cbm_free_rb),
       .out_jt_id          (out_jt_id),
       .jt_out_desc_addr   (jt_out_desc_addr),
       .out_reg_ar_valid   (out_reg_ar_valid),
@@ -201,6 +209,7 @@ module tb_out;
       .out_rrs_res_bus_err(out_rrs_res_bus_err),
       .out_rrs_res_weight (out_rrs_res_weight),
       .out_rrs_res_ones   (out_rrs_res_ones),
+      .out_rrs_res_soft   (out_rrs_res_soft),
       .reg_out_stats_clear(reg_out_stats_clear),
       .reg_out_cnt_idx    (reg_out_cnt_idx),
       .out_reg_cnt_data   (out_reg_cnt_data),
@@ -211,7 +220,9 @@ module tb_out;
       .rrs_read_sent      (rrs_read_sent),
       .rrs_read_fail      (rrs_read_fail),
       .bfd_cbm_done       (bfd_cbm_done),
-      .bfd_cbm_done_iters (bfd_cbm_done_iters)
+      .bfd_cbm_done_iters (bfd_cbm_done_iters),
+      .lsd_cbm_done       (lsd_cbm_done),
+      .lsd_cbm_done_iters (lsd_cbm_done_iters)
   );
 
   // Case knobs, in percent
@@ -269,6 +280,7 @@ module tb_out;
   codeword offers[$];
   codeword current;
   bit slot_held;
+  bit freed_rb;
   int codeword_count;
   bit read_valid_s1;
   bit read_owned_s1;
@@ -294,6 +306,8 @@ module tb_out;
   int count_crc_fail;
   int count_erased;
   int count_dec_fail;
+  int count_soft;
+  int count_soft_rb;
   int count_short_bursts;
   int count_bursts;
   int stats_reads;
@@ -315,6 +329,8 @@ module tb_out;
     count_crc_fail = 0;
     count_erased = 0;
     count_dec_fail = 0;
+    count_soft = 0;
+    count_soft_rb = 0;
     count_short_bursts = 0;
     count_bursts = 0;
     stats_reads = 0;
@@ -327,6 +343,7 @@ module tb_out;
     r_err_seen = 1'b0;
     r_beats = 0;
     b_err_seen = 1'b0;
+    freed_rb = 1'b0;
     slot_reads = 0;
     beats_written = 0;
     for (int beat = 0; beat < WRITE_BEATS; beat++) written[beat] = 1'b0;
@@ -368,7 +385,8 @@ module tb_out;
     end
     crc = 0;
     for (int col = 0; col <= CRC_COLUMN; col++) begin
-      crc = tb_out_crc32(crc, word.column[col], col == CRC_COLUMN ? CRC_COVER - 16 * CRC_COLUMN : 16);
+      crc =
+          tb_out_crc32(crc, word.column[col], col == CRC_COLUMN ? CRC_COVER - 16 * CRC_COLUMN : 16);
     end
     word.column[CRC_COLUMN][127:96] = crc;
     if (!crc_ok) begin
@@ -385,6 +403,20 @@ module tb_out;
     offers.push_back(make_codeword(kind, dec_ok, crc_ok, address_mode));
   endfunction
 
+  // The soft working set: decisions from the APP signs, no tag, and the
+  // corrected-bit count left to the read-back
+  function automatic void queue_soft(input bit dec_ok, input bit crc_ok, input int address_mode);
+    codeword word;
+    word = make_codeword(TKN_KIND_DECODE, dec_ok, crc_ok, address_mode);
+    word.is_soft = 1'b1;
+    word.tag = 0;
+    word.iters = pick(1, 20);
+    word.corr = 0;
+    word.weight = 0;
+    word.ones = 0;
+    offers.push_back(word);
+  endfunction
+
   function automatic void queue_mix(input int count, input int address_mode);
     for (int index = 0; index < count; index++) begin
       int choice = pick(0, 99);
@@ -393,7 +425,8 @@ module tb_out;
       else if (choice < 30) queue_codeword(TKN_KIND_CLEAN, 1'b0, 1'b0, address_mode);
       else if (choice < 38) queue_codeword(TKN_KIND_DECODE, 1'b1, 1'b0, address_mode);
       else if (choice < 70) queue_codeword(TKN_KIND_CLEAN, chance(50), 1'b1, address_mode);
-      else queue_codeword(TKN_KIND_DECODE, 1'b1, 1'b1, address_mode);
+      else if (choice < 90) queue_codeword(TKN_KIND_DECODE, 1'b1, 1'b1, address_mode);
+      else queue_soft(chance(80), chance(85), address_mode);
     end
   endfunction
 
@@ -402,7 +435,8 @@ module tb_out;
     logic [AW-1:0] offset;
     int job;
     int word;
-    if (addr < JQ_BASE || addr >= JQ_BASE + AW'(32 * TKN_JOBS)) return {random_word(), random_word()};
+    if (addr < JQ_BASE || addr >= JQ_BASE + AW'(32 * TKN_JOBS))
+      return {random_word(), random_word()};
     offset = addr - JQ_BASE;
     job = int'(offset / 32);
     word = int'((offset % 32) / 8);
@@ -425,14 +459,19 @@ module tb_out;
     data_base = current.data_addr + AW'(SECTOR_BYTES * current.cw);
     meta_base = current.meta_addr + AW'(META_BYTES * current.cw);
     if (addr >= data_base && addr < data_base + AW'(SECTOR_BYTES)) begin
-      beat = int'((addr - data_base) / 8);
+      beat  = int'((addr - data_base) / 8);
       first = 8 * beat;
     end else if (addr >= meta_base && addr < meta_base + AW'(META_BYTES)) begin
-      beat = DATA_BEATS + int'((addr - meta_base) / 8);
+      beat  = DATA_BEATS + int'((addr - meta_base) / 8);
       first = SECTOR_BYTES + 8 * (beat - DATA_BEATS);
     end else begin
-      fail_check($sformatf("write at %h outside sector %h and metadata %h of codeword %0d", addr,
-                           data_base, meta_base, current.serial));
+      fail_check($sformatf(
+                 "write at %h outside sector %h and metadata %h of codeword %0d",
+                 addr,
+                 data_base,
+                 meta_base,
+                 current.serial
+                 ));
       return;
     end
     for (int index = 0; index < 8; index++) want[8*index+:8] = current.byte_at(first + index);
@@ -464,17 +503,31 @@ module tb_out;
         int'(out_rrs_res_tag) != current.tag || int'(out_rrs_res_code) != current.code ||
         int'(out_rrs_res_iters) != current.iters || int'(out_rrs_res_corr) != current.corr ||
         int'(out_rrs_res_weight) != current.weight || int'(out_rrs_res_ones) != current.ones ||
-        out_rrs_res_decoded != (current.kind == TKN_KIND_DECODE)) begin
+        out_rrs_res_decoded != (current.kind == TKN_KIND_DECODE) ||
+        out_rrs_res_soft != current.is_soft) begin
       fail_check($sformatf(
-          "codeword %0d: outcome kind %0d bus_err %0d job %0d cw %0d decoded %0d, expected %0d %0d %0d %0d %0d (or a pass-through field differs)",
-          current.serial, out_rrs_res_kind, out_rrs_res_bus_err, out_rrs_res_job, out_rrs_res_cw,
-          out_rrs_res_decoded, want_kind, want_bus_err, current.job, current.cw,
-          current.kind == TKN_KIND_DECODE));
+                 "codeword %0d: outcome kind %0d bus_err %0d job %0d cw %0d decoded %0d, expected %0d %0d %0d %0d %0d (or a pass-through field differs)",
+                 current.serial,
+                 out_rrs_res_kind,
+                 out_rrs_res_bus_err,
+                 out_rrs_res_job,
+                 out_rrs_res_cw,
+                 out_rrs_res_decoded,
+                 want_kind,
+                 want_bus_err,
+                 current.job,
+                 current.cw,
+                 current.kind == TKN_KIND_DECODE
+                 ));
     end
     if (want_kind == TKN_RES_ERASED || want_kind == TKN_RES_DEC_FAIL) begin
       if (slot_reads != 0 || ar_count != 0) begin
-        fail_check($sformatf("codeword %0d: %0d slot reads and %0d descriptor reads without a zero syndrome",
-                             current.serial, slot_reads, ar_count));
+        fail_check($sformatf(
+                   "codeword %0d: %0d slot reads and %0d descriptor reads without a zero syndrome",
+                   current.serial,
+                   slot_reads,
+                   ar_count
+                   ));
       end
     end
     if (want_kind == TKN_RES_WRITTEN && ar_count != 1) begin
@@ -482,16 +535,37 @@ module tb_out;
     end
     if (want_kind != TKN_RES_WRITTEN || r_err_seen) begin
       if (beats_written != 0 || write_bursts.size() != 0) begin
-        fail_check($sformatf("codeword %0d: %0d beats written for outcome %0d, re-read error %0d",
-                             current.serial, beats_written, want_kind, r_err_seen));
+        fail_check($sformatf(
+                   "codeword %0d: %0d beats written for outcome %0d, re-read error %0d",
+                   current.serial,
+                   beats_written,
+                   want_kind,
+                   r_err_seen
+                   ));
       end
     end else if (beats_written != WRITE_BEATS) begin
-      fail_check($sformatf("codeword %0d: %0d of %0d beats written", current.serial, beats_written,
-                           WRITE_BEATS));
+      fail_check(
+          $sformatf(
+          "codeword %0d: %0d of %0d beats written", current.serial, beats_written, WRITE_BEATS));
+    end
+    if (freed_rb != (current.is_soft && want_kind == TKN_RES_WRITTEN)) begin
+      fail_check($sformatf(
+                 "codeword %0d: soft %0d, outcome %0d, read-back asked %0d",
+                 current.serial,
+                 current.is_soft,
+                 want_kind,
+                 freed_rb
+                 ));
+    end
+    if (current.is_soft) begin
+      count_soft++;
+      count_soft_rb += int'(freed_rb);
     end
     if (bursts_open != 0 || write_responses.size() != 0) begin
-      fail_check($sformatf("codeword %0d: outcome with %0d write responses outstanding",
-                           current.serial, bursts_open));
+      fail_check(
+          $sformatf(
+          "codeword %0d: outcome with %0d write responses outstanding", current.serial, bursts_open
+          ));
     end
     case (want_kind)
       TKN_RES_WRITTEN: begin
@@ -523,7 +597,11 @@ module tb_out;
     end
     if (bfd_cbm_done) begin
       step[TKN_CNT_BF_DECODES] = 1;
-      step[TKN_CNT_BF_ITERS] = longint'(bfd_cbm_done_iters);
+      step[TKN_CNT_BF_ITERS]   = longint'(bfd_cbm_done_iters);
+    end
+    if (lsd_cbm_done) begin
+      step[TKN_CNT_SOFT_DECODES] = 1;
+      step[TKN_CNT_SOFT_ITERS]   = longint'(lsd_cbm_done_iters);
     end
     step[TKN_CNT_READS] = longint'(rrs_read_sent);
     step[TKN_CNT_STREAM_ERR] = longint'(ing_stream_err);
@@ -568,6 +646,7 @@ module tb_out;
       rrs_read_sent <= 1'b0;
       rrs_read_fail <= 1'b0;
       bfd_cbm_done <= 1'b0;
+      lsd_cbm_done <= 1'b0;
       cbm_out_rd_data <= {random_word(), random_word(), random_word(), random_word()};
     end else begin
       take = cbm_out_valid && out_cbm_ready;
@@ -580,26 +659,35 @@ module tb_out;
 
       // Statistics read port shows the counters before this cycle's events
       if (out_reg_cnt_data != 32'(counter[reg_out_cnt_idx])) begin
-        fail_check($sformatf("counter %0d reads %0d, expected %0d", reg_out_cnt_idx,
-                             out_reg_cnt_data, counter[reg_out_cnt_idx]));
+        fail_check($sformatf(
+                   "counter %0d reads %0d, expected %0d",
+                   reg_out_cnt_idx,
+                   out_reg_cnt_data,
+                   counter[reg_out_cnt_idx]
+                   ));
       end
       stats_reads++;
       stats_step();
 
       // Slot reads return two cycles later, and reads of a slot not held return noise
-      cbm_out_rd_data <= (read_valid_s1 && read_owned_s1) ? offers_column(read_col_s1) :
-          {random_word(), random_word(), random_word(), random_word()};
+      cbm_out_rd_data <= (read_valid_s1 && read_owned_s1) ? offers_column(
+          read_col_s1
+      ) : {random_word(), random_word(), random_word(), random_word()};
       read_valid_s1 = out_cbm_rd_en;
       read_owned_s1 = slot_held;
-      read_col_s1 = int'(out_cbm_rd_col);
+      read_col_s1   = int'(out_cbm_rd_col);
       if (out_cbm_rd_en) begin
         slot_reads++;
-        if (!slot_held) fail_check($sformatf("slot read of column %0d without a slot", out_cbm_rd_col));
+        if (!slot_held)
+          fail_check($sformatf("slot read of column %0d without a slot", out_cbm_rd_col));
         if (int'(out_cbm_rd_col) >= TKN_COLS) fail_check("slot read past the last column");
       end
       if (out_cbm_free) begin
         if (!slot_held) fail_check("slot freed without a slot held");
         slot_held = 1'b0;
+        freed_rb  = out_cbm_free_rb;
+      end else if (out_cbm_free_rb) begin
+        fail_check("read-back asked without a free");
       end
 
       // Descriptor re-read
@@ -607,8 +695,11 @@ module tb_out;
         ar_count++;
         if (current == null || int'(out_jt_id) != current.job ||
             out_reg_ar_addr != JQ_BASE + AW'(32 * current.job + 16) || out_reg_ar_len != 4'd1) begin
-          fail_check($sformatf("AR at %h, %0d beats, not words 2 and 3 of the codeword's descriptor",
-                               out_reg_ar_addr, int'(out_reg_ar_len) + 1));
+          fail_check($sformatf(
+                     "AR at %h, %0d beats, not words 2 and 3 of the codeword's descriptor",
+                     out_reg_ar_addr,
+                     int'(out_reg_ar_len) + 1
+                     ));
         end
         read_burst.addr = out_reg_ar_addr;
         read_burst.beats = int'(out_reg_ar_len) + 1;
@@ -629,16 +720,19 @@ module tb_out;
         count_bursts++;
         if (out_reg_aw_addr[2:0] != 3'd0 ||
             int'(out_reg_aw_addr[11:0]) + 8 * (int'(out_reg_aw_len) + 1) > PAGE) begin
-          fail_check($sformatf("AW at %h with %0d beats crosses 4 KB or is unaligned",
-                               out_reg_aw_addr, int'(out_reg_aw_len) + 1));
+          fail_check($sformatf(
+                     "AW at %h with %0d beats crosses 4 KB or is unaligned",
+                     out_reg_aw_addr,
+                     int'(out_reg_aw_len) + 1
+                     ));
         end
         if (int'(out_reg_aw_addr[11:0]) + 8 * (int'(out_reg_aw_len) + 1) == PAGE &&
             out_reg_aw_len != 4'd15) begin
           count_short_bursts++;
         end
-        write_burst.addr = out_reg_aw_addr;
+        write_burst.addr  = out_reg_aw_addr;
         write_burst.beats = int'(out_reg_aw_len) + 1;
-        write_burst.beat = 0;
+        write_burst.beat  = 0;
         write_bursts.push_back(write_burst);
         bursts_open++;
       end
@@ -650,8 +744,12 @@ module tb_out;
           check_beat(beat_addr, out_reg_w_data);
           write_bursts[0].beat++;
           if (out_reg_w_last != (write_bursts[0].beat == write_bursts[0].beats)) begin
-            fail_check($sformatf("WLAST %0d on beat %0d of a %0d-beat burst", out_reg_w_last,
-                                 write_bursts[0].beat, write_bursts[0].beats));
+            fail_check($sformatf(
+                       "WLAST %0d on beat %0d of a %0d-beat burst",
+                       out_reg_w_last,
+                       write_bursts[0].beat,
+                       write_bursts[0].beats
+                       ));
           end
           if (write_bursts[0].beat == write_bursts[0].beats) begin
             void'(write_bursts.pop_front());
@@ -671,7 +769,7 @@ module tb_out;
       if (take) begin
         if (slot_held) fail_check("second slot taken");
         if (current != null) fail_check("codeword taken before the previous outcome");
-        current = offers.pop_front();
+        current   = offers.pop_front();
         slot_held = 1'b1;
         start_codeword();
       end
@@ -684,6 +782,7 @@ module tb_out;
           desc_data[offer.job] <= offer.data_addr;
           desc_meta[offer.job] <= offer.meta_addr;
           cbm_out_valid <= 1'b1;
+          cbm_out_soft <= offer.is_soft;
           cbm_out_kind <= offer.kind;
           cbm_out_dec_ok <= offer.dec_ok;
           cbm_out_job <= TKN_JOB_W'(offer.job);
@@ -703,9 +802,9 @@ module tb_out;
         reg_out_r_valid <= 1'b0;
         if (read_bursts.size() != 0 && read_bursts[0].wait_cycles == 0 && chance(p_r)) begin
           reg_out_r_valid <= 1'b1;
-          reg_out_r_data <= ring_word(read_bursts[0].addr + AW'(8 * read_bursts[0].beat));
-          reg_out_r_err <= read_bursts[0].beat == read_bursts[0].err_beat;
-          reg_out_r_last <= read_bursts[0].beat == read_bursts[0].beats - 1;
+          reg_out_r_data  <= ring_word(read_bursts[0].addr + AW'(8 * read_bursts[0].beat));
+          reg_out_r_err   <= read_bursts[0].beat == read_bursts[0].err_beat;
+          reg_out_r_last  <= read_bursts[0].beat == read_bursts[0].beats - 1;
         end
       end
 
@@ -718,18 +817,18 @@ module tb_out;
         if (write_responses.size() != 0 && write_responses[0].wait_cycles == 0 && chance(p_b)) begin
           response = write_responses.pop_front();
           reg_out_b_valid <= 1'b1;
-          reg_out_b_err <= response.err;
+          reg_out_b_err   <= response.err;
         end
       end
 
       // Ready signals, with W taken only behind an accepted AW
-      reg_out_ar_ready <= chance(p_ar_ready);
-      reg_out_aw_ready <= chance(p_aw_ready);
-      reg_out_w_ready <= chance(p_w_ready) && (write_bursts.size() != 0 || aw_fire);
+      reg_out_ar_ready  <= chance(p_ar_ready);
+      reg_out_aw_ready  <= chance(p_aw_ready);
+      reg_out_w_ready   <= chance(p_w_ready) && (write_bursts.size() != 0 || aw_fire);
       rrs_out_res_ready <= chance(p_res_ready);
 
       // Statistics events
-      reg_out_cnt_idx <= TKN_CNT_IDX_W'(pick(0, TKN_CNT_N - 1));
+      reg_out_cnt_idx   <= TKN_CNT_IDX_W'(pick(0, TKN_CNT_N - 1));
       if (stats_saturate) begin
         reg_out_stats_clear <= 1'b0;
         reg_out_cpl_event <= 1'b1;
@@ -739,6 +838,8 @@ module tb_out;
         rrs_read_sent <= 1'b0;
         rrs_read_fail <= 1'b0;
         bfd_cbm_done <= 1'b0;
+        lsd_cbm_done <= 1'b1;
+        lsd_cbm_done_iters <= 5'd20;
       end else if (stats_active) begin
         reg_out_stats_clear <= chance(2);
         reg_out_cpl_event <= chance(40);
@@ -749,6 +850,8 @@ module tb_out;
         rrs_read_fail <= chance(10);
         bfd_cbm_done <= chance(25);
         bfd_cbm_done_iters <= TKN_ITER_W'(pick(1, 8));
+        lsd_cbm_done <= chance(10);
+        lsd_cbm_done_iters <= TKN_ITER_W'(pick(1, 20));
       end else begin
         reg_out_stats_clear <= 1'b0;
         reg_out_cpl_event <= 1'b0;
@@ -756,12 +859,14 @@ module tb_out;
         rrs_read_sent <= 1'b0;
         rrs_read_fail <= 1'b0;
         bfd_cbm_done <= 1'b0;
+        lsd_cbm_done <= 1'b0;
       end
     end
   end
 
   function automatic logic [TKN_Z-1:0] offers_column(input int col);
-    if (current == null || col >= TKN_COLS) return {random_word(), random_word(), random_word(), random_word()};
+    if (current == null || col >= TKN_COLS)
+      return {random_word(), random_word(), random_word(), random_word()};
     return current.column[col];
   endfunction
 
@@ -797,8 +902,8 @@ module tb_out;
       waited++;
     end
     if (waited >= budget) begin
-      fail_check($sformatf("timeout with %0d codewords queued, %0d outcomes", offers.size(),
-                           outcomes));
+      fail_check($sformatf(
+                 "timeout with %0d codewords queued, %0d outcomes", offers.size(), outcomes));
     end
     repeat (8) @(negedge clk);
     if (slot_held) fail_check("slot still held when idle");
@@ -808,7 +913,7 @@ module tb_out;
   endtask
 
   task automatic begin_case(input string name, input int seed);
-    case_name = name;
+    case_name   = name;
     case_errors = 0;
     set_knobs(seed);
     $display("[unit_out] case %s: start", name);
@@ -826,9 +931,18 @@ module tb_out;
 
   function automatic string stats();
     return $sformatf(
-        "%0d outcomes: %0d written (%0d with bus error), %0d CRC fail, %0d erased, %0d decode fail; %0d bursts, %0d ending on 4 KB",
-        outcomes, count_written, count_bus_err, count_crc_fail, count_erased, count_dec_fail,
-        count_bursts, count_short_bursts);
+        "%0d outcomes: %0d written (%0d with bus error), %0d CRC fail, %0d erased, %0d decode fail, %0d soft (%0d read back); %0d bursts, %0d ending on 4 KB",
+        outcomes,
+        count_written,
+        count_bus_err,
+        count_crc_fail,
+        count_erased,
+        count_dec_fail,
+        count_soft,
+        count_soft_rb,
+        count_bursts,
+        count_short_bursts
+    );
   endfunction
 
   // Reset: outputs quiet in reset, counters zero after it
@@ -866,7 +980,7 @@ module tb_out;
   task automatic case_near_4k();
     begin_case("near_4k", 3);
     p_aw_ready = 70;
-    p_w_ready = 80;
+    p_w_ready  = 80;
     apply_reset(4);
     for (int index = 0; index < 40; index++) begin
       queue_codeword(chance(50) ? TKN_KIND_CLEAN : TKN_KIND_DECODE, 1'b1, 1'b1, 1);
@@ -895,8 +1009,8 @@ module tb_out;
   // Error responses on the descriptor re-read and on writes
   task automatic case_axi_errors();
     begin_case("axi_errors", 5);
-    p_r_err = 35;
-    p_b_err = 3;
+    p_r_err   = 35;
+    p_b_err   = 3;
     p_w_ready = 70;
     apply_reset(4);
     for (int index = 0; index < 50; index++) begin
@@ -933,11 +1047,38 @@ module tb_out;
     repeat (131100) @(negedge clk);
     stats_saturate = 1'b0;
     repeat (2 * TKN_CNT_N) @(negedge clk);
-    if (counter[TKN_CNT_CORR_BITS] != COUNT_MAX) fail_check("corrected-bit counter did not saturate");
+    if (counter[TKN_CNT_CORR_BITS] != COUNT_MAX)
+      fail_check("corrected-bit counter did not saturate");
     stats_active = 1'b1;
     repeat (2000) @(negedge clk);
     stats_active = 1'b0;
     end_case($sformatf("%0d counter reads", stats_reads));
+  endtask
+
+  // Soft working set entries among hard slots: failed decode, CRC mismatch,
+  // written, and written after a failed descriptor re-read
+  task automatic case_soft();
+    begin_case("soft", 8);
+    p_r_err = 10;
+    p_w_ready = 60;
+    p_res_ready = 50;
+    apply_reset(4);
+    queue_soft(1'b0, 1'b1, 0);
+    queue_soft(1'b1, 1'b0, 0);
+    queue_soft(1'b1, 1'b1, 0);
+    queue_codeword(TKN_KIND_DECODE, 1'b1, 1'b1, 0);
+    queue_soft(1'b1, 1'b1, 1);
+    queue_codeword(TKN_KIND_CLEAN, 1'b0, 1'b1, 2);
+    for (int index = 0; index < 30; index++) begin
+      if (chance(50)) queue_soft(chance(80), chance(80), pick(0, 2));
+      else
+        queue_codeword(chance(50) ? TKN_KIND_CLEAN : TKN_KIND_DECODE, 1'b1, chance(85), pick(0, 2));
+    end
+    wait_idle(CASE_CYCLES);
+    if (count_soft < 10 || count_soft_rb == 0 || count_soft_rb == count_soft) begin
+      fail_check($sformatf("%0d soft outcomes with %0d read-backs", count_soft, count_soft_rb));
+    end
+    end_case(stats());
   endtask
 
   // Random traffic with backpressure and errors
@@ -1010,6 +1151,9 @@ module tb_out;
     rrs_read_fail = 1'b0;
     bfd_cbm_done = 1'b0;
     bfd_cbm_done_iters = '0;
+    lsd_cbm_done = 1'b0;
+    lsd_cbm_done_iters = '0;
+    cbm_out_soft = 1'b0;
     codeword_count = 0;
     for (int job = 0; job < TKN_JOBS; job++) begin
       desc_data[job] = '0;
@@ -1024,6 +1168,7 @@ module tb_out;
     case_backpressure();
     case_axi_errors();
     case_slow_reread();
+    case_soft();
     case_stats();
     case_random(1);
     case_random(2);
