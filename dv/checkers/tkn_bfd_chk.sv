@@ -5,6 +5,7 @@ module tkn_bfd_chk (
     input logic rst_n,
     input logic cbm_bfd_start,
     input logic cbm_bfd_copy,
+    input logic [1919:0] ing_bfd_syn,
     input logic bfd_busy,
     input logic bfd_cbm_rx_rd_en,
     input logic [7:0] bfd_cbm_rx_rd_col,
@@ -58,6 +59,25 @@ module tkn_bfd_chk (
 
   busy_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) cbm_bfd_start |=> bfd_busy);
+
+  // The start is registered, so the first slot read follows it by two cycles
+  first_read_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbm_bfd_start |=> !bfd_cbm_rx_rd_en ##1 bfd_cbm_rx_rd_en && bfd_cbm_rx_rd_col == 8'd0);
+
+  // A copy start loads the syndrome in the next cycle, so it must still be offered
+  copy_syndrome_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cbm_bfd_start && cbm_bfd_copy |=> $stable(
+      ing_bfd_syn
+  ));
+
+  // Every row register takes the start in the cycle after it
+  rows_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) cbm_bfd_start |=> ##1 bfd_syn == ($past(
+      cbm_bfd_copy, 2
+  ) ? $past(
+      ing_bfd_syn
+  ) : '0));
 
   busy_until_done :
   assert property (@(posedge clk) disable iff (!rst_n) bfd_busy && !bfd_cbm_done |=> bfd_busy);
@@ -127,6 +147,7 @@ bind tkn_bfd tkn_bfd_chk u_bfd_chk (
     .rst_n             (rst_n),
     .cbm_bfd_start     (cbm_bfd_start),
     .cbm_bfd_copy      (cbm_bfd_copy),
+    .ing_bfd_syn       (ing_bfd_syn),
     .bfd_busy          (bfd_busy),
     .bfd_cbm_rx_rd_en  (bfd_cbm_rx_rd_en),
     .bfd_cbm_rx_rd_col (bfd_cbm_rx_rd_col),

@@ -56,6 +56,7 @@ module tkn_bfd (
   localparam [2:0] ST_WAIT = 3'd2;
   localparam [2:0] ST_DRAIN = 3'd3;
   localparam [2:0] ST_DONE = 3'd4;
+  localparam [2:0] ST_LOAD = 3'd5;
 
   input wire clk;
   input wire rst_n;
@@ -98,6 +99,7 @@ module tkn_bfd (
   reg [2:0] bfd_state_q;
   reg bfd_busy_q;
   reg bfd_copy_q;
+  reg [TKN_WEIGHT_W-1:0] bfd_init_weight_q;
   reg bfd_stop_q;
   reg [PASS_W-1:0] bfd_stop_iter_q;
   reg bfd_select_q;
@@ -162,9 +164,7 @@ module tkn_bfd (
   reg [TKN_Z-1:0] bfd_diff_s3;
 
   wire bfd_start;
-  wire bfd_load;
-  wire bfd_clear;
-  wire [TKN_WEIGHT_W-1:0] bfd_init_weight;
+  wire bfd_start_s1;
   wire bfd_rx_dec_s0;
   wire bfd_last_col_s0;
   wire [PASS_W-1:0] bfd_next_iter_s0;
@@ -192,10 +192,13 @@ module tkn_bfd (
   genvar row;
 
   // Accept a start
+  //
+  // The start is registered before it reaches the syndrome rows and the
+  // pipeline, so the decoder loads the ingest syndrome one cycle after the
+  // start. Ingest holds its syndrome until it folds the next codeword's first
+  // column block, which is later than that cycle.
   assign bfd_start = cbm_bfd_start && (bfd_state_q == ST_IDLE);
-  assign bfd_load = bfd_start && cbm_bfd_copy;
-  assign bfd_clear = bfd_start && !cbm_bfd_copy;
-  assign bfd_init_weight = cbm_bfd_copy ? cbm_bfd_weight : {TKN_WEIGHT_W{1'b0}};
+  assign bfd_start_s1 = (bfd_state_q == ST_LOAD);
 
   // Plan the next read
   //
@@ -213,14 +216,15 @@ module tkn_bfd (
   // Sequence the passes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bfd_state_q  <= ST_IDLE;
-      bfd_busy_q   <= 1'b0;
-      bfd_copy_q   <= 1'b0;
+      bfd_state_q <= ST_IDLE;
+      bfd_busy_q <= 1'b0;
+      bfd_copy_q <= 1'b0;
+      bfd_init_weight_q <= {TKN_WEIGHT_W{1'b0}};
       bfd_valid_s0 <= 1'b0;
-      bfd_col_s0   <= FIRST_COL;
-      bfd_iter_s0  <= FOLD_PASS;
+      bfd_col_s0 <= FIRST_COL;
+      bfd_iter_s0 <= FOLD_PASS;
       bfd_select_q <= 1'b0;
-      bfd_done_q   <= 1'b0;
+      bfd_done_q <= 1'b0;
     end else begin
       bfd_select_q <= 1'b0;
       bfd_done_q   <= 1'b0;
@@ -228,14 +232,19 @@ module tkn_bfd (
       case (bfd_state_q)
         ST_IDLE: begin
           if (bfd_start) begin
-            bfd_state_q  <= ST_RUN;
-            bfd_busy_q   <= 1'b1;
-            bfd_copy_q   <= cbm_bfd_copy;
-            bfd_select_q <= cbm_bfd_copy;
-            bfd_valid_s0 <= 1'b1;
-            bfd_col_s0   <= FIRST_COL;
-            bfd_iter_s0  <= cbm_bfd_copy ? FIRST_ITER : FOLD_PASS;
+            bfd_state_q <= ST_LOAD;
+            bfd_busy_q <= 1'b1;
+            bfd_copy_q <= cbm_bfd_copy;
+            bfd_init_weight_q <= cbm_bfd_copy ? cbm_bfd_weight : {TKN_WEIGHT_W{1'b0}};
           end
+        end
+
+        ST_LOAD: begin
+          bfd_state_q  <= ST_RUN;
+          bfd_select_q <= bfd_copy_q;
+          bfd_valid_s0 <= 1'b1;
+          bfd_col_s0   <= FIRST_COL;
+          bfd_iter_s0  <= bfd_copy_q ? FIRST_ITER : FOLD_PASS;
         end
 
         ST_RUN: begin
@@ -407,8 +416,9 @@ module tkn_bfd (
   // Syndrome loop
   tkn_bfd_loop u_loop (
       .clk             (clk),
-      .bfd_load        (bfd_load),
-      .bfd_clear       (bfd_clear),
+      .rst_n           (rst_n),
+      .bfd_start       (bfd_start),
+      .bfd_copy        (cbm_bfd_copy),
       .ing_bfd_syn     (ing_bfd_syn),
       .bfd_sel_s3      (bfd_sel_s3),
       .bfd_shift_s3    (bfd_shifts_s3),
@@ -448,8 +458,8 @@ module tkn_bfd (
   tkn_bfd_count u_count (
       .clk              (clk),
       .rst_n            (rst_n),
-      .bfd_init         (bfd_start),
-      .bfd_init_weight  (bfd_init_weight),
+      .bfd_init         (bfd_start_s1),
+      .bfd_init_weight  (bfd_init_weight_q),
       .bfd_valid_s4     (bfd_valid_s4),
       .bfd_fold_s4      (bfd_fold_s4),
       .bfd_col_weight_s4(bfd_col_weight_s4),
@@ -506,7 +516,7 @@ module tkn_bfd (
     if (!rst_n) begin
       bfd_stop_q <= 1'b0;
       bfd_stop_iter_q <= FOLD_PASS;
-    end else if (bfd_start) begin
+    end else if (bfd_start_s1) begin
       bfd_stop_q <= 1'b0;
       bfd_stop_iter_q <= FOLD_PASS;
     end else if (bfd_zero_s8 && !bfd_stop_q) begin

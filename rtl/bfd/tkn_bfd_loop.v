@@ -2,8 +2,9 @@
 
 module tkn_bfd_loop (
     clk,
-    bfd_load,
-    bfd_clear,
+    rst_n,
+    bfd_start,
+    bfd_copy,
     ing_bfd_syn,
     bfd_sel_s3,
     bfd_shift_s3,
@@ -30,8 +31,9 @@ module tkn_bfd_loop (
   localparam integer TREE_ROWS = 16;
 
   input wire clk;
-  input wire bfd_load;
-  input wire bfd_clear;
+  input wire rst_n;
+  input wire bfd_start;
+  input wire bfd_copy;
   input wire [TKN_SYN_BITS-1:0] ing_bfd_syn;
   input wire [SEL_W-1:0] bfd_sel_s3;
   input wire [LANES*TKN_SHIFT_W-1:0] bfd_shift_s3;
@@ -86,7 +88,7 @@ module tkn_bfd_loop (
     end
   endfunction
 
-  reg  [TKN_SYN_BITS-1:0] bfd_syn_q;
+  wire [TKN_SYN_BITS-1:0] bfd_syn_q;
 
   wire [ LANES*TKN_Z-1:0] bfd_lane_turned;
   wire [ LANES*TKN_Z-1:0] bfd_lane_next;
@@ -205,15 +207,16 @@ module tkn_bfd_loop (
       assign merged = (offered[0*TKN_Z+:TKN_Z] | offered[1*TKN_Z+:TKN_Z]) |
           (offered[2*TKN_Z+:TKN_Z] | offered[3*TKN_Z+:TKN_Z]);
 
-      always @(posedge clk) begin
-        if (bfd_load) begin
-          bfd_syn_q[row*TKN_Z+:TKN_Z] <= ing_bfd_syn[row*TKN_Z+:TKN_Z];
-        end else if (bfd_clear) begin
-          bfd_syn_q[row*TKN_Z+:TKN_Z] <= {TKN_Z{1'b0}};
-        end else if (|hit) begin
-          bfd_syn_q[row*TKN_Z+:TKN_Z] <= merged;
-        end
-      end
+      tkn_bfd_row u_row (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .bfd_start  (bfd_start),
+          .bfd_copy   (bfd_copy),
+          .ing_bfd_row(ing_bfd_syn[row*TKN_Z+:TKN_Z]),
+          .bfd_hit    (|hit),
+          .bfd_merged (merged),
+          .bfd_row_q  (bfd_syn_q[row*TKN_Z+:TKN_Z])
+      );
     end
   endgenerate
 

@@ -397,7 +397,8 @@ module tb_bfd;
           $sformatf("testbench weight %0d, model %0d", $countones(job.framed), job.weight));
   endfunction
 
-  // Drive one start; the syndrome source changes right after it
+  // Drive one start. The copy flag and the weight change right after it, and
+  // the syndrome source one cycle later, as ingest holds it.
   task automatic start_job(job_t job, bit slot);
     bank <= slot;
     start <= 1'b1;
@@ -408,8 +409,9 @@ module tb_bfd;
     @(posedge clk);
     start <= 1'b0;
     copy <= 1'b0;
-    syn_source <= {60{$urandom}};
     start_weight <= TKN_WEIGHT_W'($urandom);
+    @(posedge clk);
+    syn_source <= {60{$urandom}};
   endtask
 
   task automatic wait_done(output int cycles);
