@@ -765,6 +765,453 @@ static void test_tlc(void)
     tkn_model_tlc_reset();
 }
 
+/*
+ * Gaussian soft channel for the layered decoder: the sent bit maps to +1 or
+ * -1, noise of the given sigma is added, and the value is cut into the eight
+ * bins of the reset LLR table (level by |y| against 0.2, 0.4 and 0.7).
+ */
+static void make_soft(uint64_t *state, double sigma, uint8_t *cw, int8_t *llr, int *errors)
+{
+    static uint8_t info[TKN_MODEL_K];
+    static const int magnitude[4] = {1, 3, 5, 7};
+
+    random_info(state, info);
+    tkn_model_encode_bits(info, cw);
+    *errors = 0;
+    for (int n = 0; n < TKN_MODEL_N; n++) {
+        double y = (cw[n] ? -1.0 : 1.0) + sigma * tkn_model_gauss_hash(tkn_model_next(state));
+        double a = y < 0 ? -y : y;
+        int level = a < 0.2 ? 0 : a < 0.4 ? 1 : a < 0.7 ? 2 : 3;
+        int h = y < 0;
+        *errors += h != cw[n];
+        llr[n] = (int8_t)(h ? -magnitude[level] : magnitude[level]);
+    }
+}
+
+/*
+ * Slow layered min-sum for comparison. It keeps every message in a table
+ * indexed by check and bit, evaluates the flags from full syndromes of each
+ * layer, and compares every decision before and after a layer.
+ */
+static int ref_lms_layer_ok(const int8_t *app, int row)
+{
+    static uint8_t bits[TKN_MODEL_N];
+    static uint8_t syn[TKN_MODEL_M];
+
+    for (int n = 0; n < TKN_MODEL_N; n++)
+        bits[n] = app[n] < 0;
+    tkn_code_syndrome(&tkn_model_code_lib, bits, syn);
+    for (int r = 0; r < TKN_MODEL_Z; r++)
+        if (syn[TKN_MODEL_Z * row + r])
+            return 0;
+    return 1;
+}
+
+static int ref_lms(const int8_t *llr, uint8_t *decision, int *iterations, int *layers_run)
+{
+    static int8_t app[TKN_MODEL_N];
+    static int8_t before[TKN_MODEL_N];
+    static int8_t msg[TKN_MODEL_M][40];
+    const tkn_code_t *lib = &tkn_model_code_lib;
+    int flags[TKN_MODEL_ROWS] = {0};
+    int success = 0;
+
+    memset(msg, 0, sizeof msg);
+    memcpy(app, llr, TKN_MODEL_N);
+    *layers_run = 0;
+    for (int it = 1; it <= 20 && !success; it++) {
+        *iterations = it;
+        for (int p = 0; p < TKN_MODEL_ROWS && !success; p++) {
+            int row = lib->layer_order[p];
+            int start = lib->layer_start[p];
+            int deg = lib->layer_deg[p];
+            int all = 1;
+            memcpy(before, app, TKN_MODEL_N);
+            flags[p] = ref_lms_layer_ok(app, row);
+            for (int r = 0; r < TKN_MODEL_Z; r++) {
+                int c = TKN_MODEL_Z * row + r;
+                int q[40] = {0};
+                int v[40];
+                int sorted[40] = {0};
+                int sign = 0;
+                for (int e = 0; e < deg; e++) {
+                    int col = lib->layer_edge_col[start + e];
+                    v[e] = TKN_MODEL_Z * col + (r + lib->shift[row][col]) % TKN_MODEL_Z;
+                    q[e] = app[v[e]] - msg[c][e];
+                    q[e] = q[e] > 31 ? 31 : q[e] < -31 ? -31 : q[e];
+                    sorted[e] = abs(q[e]);
+                    sign ^= q[e] < 0;
+                }
+                /* Sort the magnitudes; the first smallest in edge order is idx */
+                for (int a = 0; a < deg; a++)
+                    for (int b = a + 1; b < deg; b++)
+                        if (sorted[b] < sorted[a]) {
+                            int t = sorted[a];
+                            sorted[a] = sorted[b];
+                            sorted[b] = t;
+                        }
+                int idx = 0;
+                while (abs(q[idx]) != sorted[0])
+                    idx++;
+                for (int e = 0; e < deg; e++) {
+                    int m = (3 * (e == idx ? sorted[1] : sorted[0])) / 4;
+                    if (m > 15)
+                        m = 15;
+                    int out = (sign ^ (q[e] < 0)) ? -m : m;
+                    int value = q[e] + out;
+                    msg[c][e] = (int8_t)out;
+                    app[v[e]] = (int8_t)(value > 63 ? 63 : value < -63 ? -63 : value);
+                }
+            }
+            for (int n = 0; n < TKN_MODEL_N; n++) {
+                if ((app[n] < 0) == (before[n] < 0))
+                    continue;
+                for (int k = 0; k < tkn_model_code.weight[n / TKN_MODEL_Z]; k++)
+                    flags[lib->row_layer[tkn_model_code.row[n / TKN_MODEL_Z][k]]] = 0;
+            }
+            (*layers_run)++;
+            for (int l = 0; l < TKN_MODEL_ROWS; l++)
+                all &= flags[l];
+            success = all;
+        }
+    }
+    for (int n = 0; n < TKN_MODEL_N; n++)
+        decision[n] = app[n] < 0;
+    if (!success) {
+        static uint8_t syn[TKN_MODEL_M];
+        tkn_code_syndrome(&tkn_model_code_lib, decision, syn);
+        success = tkn_model_weight(syn) == 0;
+    }
+    return success;
+}
+
+/* Check the bit-exact layered min-sum decoder */
+static void test_lms(void)
+{
+    static uint8_t cw[TKN_MODEL_N];
+    static uint8_t d[TKN_MODEL_N];
+    static uint8_t d_ref[TKN_MODEL_N];
+    static int8_t llr[TKN_MODEL_N];
+    static char llr_dpi[TKN_MODEL_N];
+    static char app[TKN_MODEL_N];
+    static svBitVecVal dec[4 * TKN_MODEL_COLS];
+    static uint8_t dec_bits[TKN_MODEL_N];
+    char detail[200];
+    uint64_t state = 4242;
+    tkn_model_lms_t result;
+    int info[8];
+    int errors;
+    int ok;
+
+    check(tkn_model_layers_derive() == 0, "lms_layers", "the layer tables do not match the code");
+
+    /* Decode a noiseless word in the first pass, one more flag per layer */
+    make_soft(&state, 0.0, cw, llr, &errors);
+    tkn_model_lms_run(llr, d, &result);
+    ok = result.success && result.iterations == 1 && result.layers == TKN_MODEL_ROWS &&
+         !result.final_check && result.weight == 0 && memcmp(d, cw, TKN_MODEL_N) == 0;
+    for (int p = 0; p < TKN_MODEL_ROWS; p++)
+        ok &= result.flag_trace[p] == (1u << (p + 1)) - 1u;
+    snprintf(detail, sizeof detail, "success %d iterations %d layers %d flags after layer 14 %04X",
+             result.success, result.iterations, result.layers, result.flag_trace[14]);
+    check(ok, "lms_noiseless", detail);
+
+    /* Run the same word through the DPI wrapper */
+    for (int n = 0; n < TKN_MODEL_N; n++)
+        llr_dpi[n] = (char)llr[n];
+    ok = tkn_model_lms_decode(llr_dpi, dec, info) == 1 && info[0] == 1 && info[1] == 1 &&
+         info[2] == 15 && info[3] == 0 && info[4] == 0 && info[7] == 0;
+    tkn_model_blocks_to_bits(dec, dec_bits);
+    tkn_model_lms_app(app);
+    ok &= memcmp(dec_bits, cw, TKN_MODEL_N) == 0;
+    for (int n = 0; n < TKN_MODEL_N; n++)
+        ok &= (app[n] < 0) == cw[n] && app[n] != 0 && app[n] >= -63 && app[n] <= 63;
+    check(ok, "lms_dpi_wrapper", "the DPI decode differs from the direct decode");
+
+    /* Correct a noisy word in more than one iteration */
+    make_soft(&state, 0.42, cw, llr, &errors);
+    tkn_model_lms_run(llr, d, &result);
+    snprintf(detail, sizeof detail, "%d hard errors: success %d iterations %d layers %d", errors,
+             result.success, result.iterations, result.layers);
+    printf("  noisy word: %s\n", detail);
+    check(result.success && result.iterations > 1 && !result.final_check &&
+          memcmp(d, cw, TKN_MODEL_N) == 0 && errors > 100, "lms_noisy_corrects", detail);
+
+    /* Fail a word after 20 iterations and the final check */
+    make_soft(&state, 0.75, cw, llr, &errors);
+    tkn_model_lms_run(llr, d, &result);
+    snprintf(detail, sizeof detail, "%d hard errors: success %d iterations %d layers %d weight %d",
+             errors, result.success, result.iterations, result.layers, result.weight);
+    printf("  failing word: %s\n", detail);
+    check(!result.success && result.iterations == 20 && result.layers == 300 &&
+          result.final_check && result.weight > 0, "lms_fails_after_20", detail);
+
+    /*
+     * Succeed by the final check alone: this word reaches a codeword late in
+     * iteration 20, before all flags could be set again.
+     */
+    {
+        uint64_t late = 1249;
+        int iterations;
+        int layers;
+        int success;
+        make_soft(&late, 0.48, cw, llr, &errors);
+        tkn_model_lms_run(llr, d, &result);
+        success = ref_lms(llr, d_ref, &iterations, &layers);
+        snprintf(detail, sizeof detail,
+                 "%d hard errors: success %d iterations %d layers %d final check %d flags %04X",
+                 errors, result.success, result.iterations, result.layers, result.final_check,
+                 result.flag_trace[TKN_MODEL_LMS_ITERATIONS * TKN_MODEL_ROWS - 1]);
+        printf("  late word: %s\n", detail);
+        check(result.success && result.final_check && result.iterations == 20 &&
+              result.layers == 300 && result.weight == 0 &&
+              result.flag_trace[TKN_MODEL_LMS_ITERATIONS * TKN_MODEL_ROWS - 1] != 0x7FFF &&
+              memcmp(d, cw, TKN_MODEL_N) == 0 && success && iterations == 20 &&
+              memcmp(d, d_ref, TKN_MODEL_N) == 0, "lms_final_check", detail);
+    }
+
+    /* Compare with the slow decoder over several noise levels */
+    {
+        static const double sigmas[] = {0.3, 0.45, 0.46, 0.47, 0.48, 0.48, 0.5, 0.6};
+        int outcomes[2] = {0, 0};
+        ok = 1;
+        detail[0] = '\0';
+        for (size_t i = 0; i < sizeof sigmas / sizeof sigmas[0]; i++) {
+            int iterations;
+            int layers;
+            int success;
+            make_soft(&state, sigmas[i], cw, llr, &errors);
+            /* Stretch one word to the APP limits and give another zero LLRs */
+            for (int n = 0; n < TKN_MODEL_N && i == 2; n++)
+                llr[n] = (int8_t)(9 * llr[n]);
+            for (int n = 0; n < TKN_MODEL_N && i == 3; n++)
+                llr[n] = (int8_t)(llr[n] == 1 || llr[n] == -1 ? 0 : llr[n]);
+            tkn_model_lms_run(llr, d, &result);
+            success = ref_lms(llr, d_ref, &iterations, &layers);
+            outcomes[result.success]++;
+            if (success != result.success || iterations != result.iterations ||
+                layers != result.layers || memcmp(d, d_ref, TKN_MODEL_N) != 0) {
+                ok = 0;
+                snprintf(detail, sizeof detail, "sigma %.2f: success %d/%d iterations %d/%d layers %d/%d",
+                         sigmas[i], result.success, success, result.iterations, iterations,
+                         result.layers, layers);
+            }
+        }
+        printf("  compared %d words with the slow decoder: %d decoded, %d failed\n",
+               outcomes[0] + outcomes[1], outcomes[1], outcomes[0]);
+        check(ok, "lms_matches_slow_decoder", detail);
+    }
+}
+
+/* Check the soft-information builder */
+static void test_sfb(void)
+{
+    static uint8_t centre[TKN_MODEL_N];
+    static uint8_t reads[6][TKN_MODEL_N];
+    static uint8_t junk[TKN_MODEL_N];
+    static uint8_t bins[TKN_MODEL_N];
+    static uint8_t again[TKN_MODEL_N];
+    static uint8_t expect[TKN_MODEL_N];
+    static uint8_t decision[TKN_MODEL_N];
+    static svBitVecVal blocks[4 * TKN_MODEL_COLS];
+    static char bins_dpi[TKN_MODEL_N];
+    static char llr_dpi[TKN_MODEL_N];
+    static int8_t llr[TKN_MODEL_N];
+    static uint64_t beats[TKN_MODEL_SPILL_BEATS];
+    static unsigned long long beats_dpi[TKN_MODEL_SPILL_BEATS];
+    static const int reset_llr[8] = {1, 3, 5, 7, -1, -3, -5, -7};
+    char detail[200] = "";
+    uint64_t state = 777;
+    int bits[8];
+    int flips[8];
+    int expect_bits[8] = {0};
+    int expect_flips[8] = {0};
+    int expect_corrected = 0;
+    int ok;
+
+    /* Build random reads; each offset read disagrees with h on some bits */
+    for (int n = 0; n < TKN_MODEL_N; n++) {
+        int level = 3;
+        centre[n] = (uint8_t)(tkn_model_next(&state) >> 63);
+        junk[n] = (uint8_t)(tkn_model_next(&state) >> 63);
+        for (int r = 0; r < 6; r++) {
+            int disagree = (tkn_model_next(&state) >> 60) < 3;
+            reads[r][n] = (uint8_t)(centre[n] ^ disagree);
+            if (disagree && level > r / 2)
+                level = r / 2;
+        }
+        expect[n] = (uint8_t)(4 * centre[n] + level);
+    }
+    tkn_model_sfb_start();
+    tkn_model_sfb_read_bits(0, centre, 1);
+    for (int r = 0; r < 6; r++)
+        tkn_model_sfb_read_bits(1 + r / 2, reads[r], 1);
+    tkn_model_sfb_bin_values(bins);
+    ok = memcmp(bins, expect, TKN_MODEL_N) == 0;
+    {
+        int seen[8] = {0};
+        int all = 1;
+        for (int n = 0; n < TKN_MODEL_N; n++)
+            seen[bins[n]] = 1;
+        for (int b = 0; b < 8; b++)
+            all &= seen[b];
+        ok &= all;
+    }
+    check(ok, "sfb_bins", "bins differ from 4*h + level");
+
+    /* Merge the pairs in reverse order and insert malformed reads */
+    tkn_model_sfb_start();
+    tkn_model_sfb_read_bits(2, junk, 0);
+    tkn_model_sfb_read_bits(0, centre, 1);
+    for (int r = 5; r >= 0; r--) {
+        tkn_model_sfb_read_bits(1 + r / 2, junk, 0);
+        tkn_model_sfb_read_bits(1 + r / 2, reads[r], 1);
+    }
+    tkn_model_sfb_read_bits(0, junk, 0);
+    tkn_model_sfb_bin_values(again);
+    check(memcmp(again, expect, TKN_MODEL_N) == 0, "sfb_malformed_no_trace",
+          "a read that was not delivered intact changed the bins");
+
+    /* Pass the same sequence through the DPI functions */
+    tkn_model_sfb_start();
+    tkn_model_bits_to_blocks(centre, blocks);
+    tkn_model_sfb_read(0, blocks, 1);
+    tkn_model_bits_to_blocks(junk, blocks);
+    tkn_model_sfb_read(1, blocks, 0);
+    for (int r = 0; r < 6; r++) {
+        tkn_model_bits_to_blocks(reads[r], blocks);
+        tkn_model_sfb_read(1 + r / 2, blocks, 1);
+    }
+    tkn_model_sfb_bins(bins_dpi);
+    ok = 1;
+    for (int n = 0; n < TKN_MODEL_N; n++)
+        ok &= bins_dpi[n] == (char)expect[n];
+    check(ok, "sfb_dpi_bins", "the DPI bins differ from the expected bins");
+
+    /* Convert through the reset table and one with negative zero */
+    tkn_model_sfb_llr(0xFDB97531u, llr_dpi);
+    tkn_model_sfb_llr_values(0x8F0E7531u, llr);
+    ok = 1;
+    for (int n = 0; n < TKN_MODEL_N; n++) {
+        static const int other[8] = {1, 3, 5, 7, -6, 0, -7, 0};
+        ok &= llr_dpi[n] == reset_llr[expect[n]];
+        ok &= llr[n] == other[expect[n]];
+    }
+    for (int b = 0; b < 8; b++)
+        ok &= tkn_model_sfb_table_llr(0xFDB97531u, b) == reset_llr[b];
+    check(ok, "sfb_llr", "an LLR differs from the table nibble");
+
+    /* Count bits and flips per bin against a random decision */
+    for (int n = 0; n < TKN_MODEL_N; n++) {
+        decision[n] = (uint8_t)(centre[n] ^ ((tkn_model_next(&state) >> 61) == 0));
+        expect_bits[expect[n]]++;
+        if (decision[n] != centre[n]) {
+            expect_flips[expect[n]]++;
+            expect_corrected++;
+        }
+    }
+    tkn_model_bits_to_blocks(decision, blocks);
+    ok = tkn_model_sfb_stats(blocks, bits, flips) == expect_corrected;
+    for (int b = 0; b < 8; b++)
+        ok &= bits[b] == expect_bits[b] && flips[b] == expect_flips[b];
+    snprintf(detail, sizeof detail, "corrected %d, bin 7 bits %d flips %d", expect_corrected, bits[7],
+             flips[7]);
+    check(ok, "sfb_stats", detail);
+
+    /* Place bins in the spill image, including the bin across beats 0 and 1 */
+    tkn_model_sfb_spill_beats(beats);
+    tkn_model_sfb_spill(beats_dpi);
+    ok = memcmp(beats, beats_dpi, sizeof beats) == 0;
+    for (int n = 0; n < TKN_MODEL_N; n++) {
+        int j = n / TKN_MODEL_Z;
+        int k = n % TKN_MODEL_Z;
+        int bin = 0;
+        for (int t = 0; t < 3; t++) {
+            int position = 3 * k + t;
+            bin |= (int)((beats[6 * j + position / 64] >> (position % 64)) & 1u) << t;
+        }
+        ok &= bin == expect[n];
+    }
+    {
+        int n = TKN_MODEL_Z * 7 + 21;
+        int bin = expect[n];
+        ok &= ((beats[42] >> 63) & 1u) == (uint64_t)(bin & 1) &&
+              (beats[43] & 3u) == (uint64_t)(bin >> 1);
+        n = TKN_MODEL_Z * 144 + 127;
+        ok &= (beats[869] >> 61) == (uint64_t)expect[n];
+    }
+    check(ok, "sfb_spill", "a bin is not where the spill layout puts it");
+}
+
+/*
+ * Soft-decode a TLC page codeword that bit flipping cannot correct: the
+ * centre read at the default levels and three pairs at 2, 4 and 8 steps.
+ */
+static void test_soft_tlc(void)
+{
+    static unsigned short page[TKN_MODEL_PAGE_WORDS];
+    static unsigned short words[TKN_MODEL_WORDS];
+    static unsigned char sector[TKN_MODEL_SECTOR];
+    static uint8_t sent[TKN_MODEL_N];
+    static uint8_t raw[TKN_MODEL_N];
+    static uint8_t key[TKN_MODEL_N];
+    static uint8_t bits[TKN_MODEL_N];
+    static uint8_t decision[TKN_MODEL_N];
+    static uint8_t info_bits[TKN_MODEL_K];
+    static int8_t llr[TKN_MODEL_N];
+    static const int deltas[3] = {2, 4, 8};
+    const int die = 6;
+    const int row = 0x1F000;
+    const int ptype = 1;
+    const int cw = 2;
+    char detail[200];
+    tkn_model_lms_t result;
+    tkn_model_bf_t bf;
+    int counts[8];
+    int flips[8];
+    int errors;
+    int corrected;
+    int differ = 0;
+
+    tkn_model_tlc_reset();
+    tkn_model_tlc_config(0.0, 0.0, 21);
+    tkn_model_tlc_set_rber(6e-3);
+    for (int p = 0; p < 3; p++)
+        program_page(die, row, p, 6000 + 10 * (unsigned int)p, page);
+    tkn_model_make_sector(6000 + 10 * ptype + cw, sector);
+    tkn_model_sector_to_info(sector, info_bits);
+    tkn_model_encode_bits(info_bits, sent);
+    tkn_model_keystream(row, cw, key);
+
+    tkn_model_sfb_start();
+    for (int read = 0; read < 7; read++) {
+        char offsets[7] = {0};
+        int pair = (read + 1) / 2;
+        for (int l = 0; l < 7 && read > 0; l++)
+            if ((TKN_PAGE_LEVELS_RESET >> (8 * ptype + l)) & 1)
+                offsets[l] = (char)(read % 2 ? -deltas[pair - 1] : deltas[pair - 1]);
+        errors = tkn_model_tlc_read(die, row, ptype, offsets, cw, words);
+        tkn_model_words_to_bits(words, raw);
+        for (int n = 0; n < TKN_MODEL_N; n++)
+            bits[n] = raw[n] ^ key[n];
+        tkn_model_sfb_read_bits(pair, bits, 1);
+        if (read == 0)
+            tkn_model_bf_decode(bits, decision, &tkn_model_reg[TKN_BF_THR(0) >> 2], &bf);
+    }
+    tkn_model_sfb_llr_values(TKN_LLR_RESET, llr);
+    tkn_model_lms_run(llr, decision, &result);
+    corrected = tkn_model_sfb_stat_counts(decision, counts, flips);
+    for (int n = 0; n < TKN_MODEL_N; n++)
+        differ += tkn_model_sfb_centre()[n] != sent[n];
+    snprintf(detail, sizeof detail,
+             "%d centre errors, bit flipping kind %d; soft success %d in %d iterations, %d corrected",
+             differ, bf.kind, result.success, result.iterations, corrected);
+    printf("  %s\n", detail);
+    check(bf.kind == TKN_MODEL_BF_FAIL && result.success && memcmp(decision, sent, TKN_MODEL_N) == 0 &&
+          corrected == differ && errors >= 0, "soft_tlc_decode", detail);
+    tkn_model_tlc_reset();
+}
+
 /* Measure the bit-flipping success rate at BSC RBER 1e-3 */
 static int bf_rate(int codewords, const uint32_t *table, const char *name, int report_iterations)
 {
@@ -872,6 +1319,9 @@ int main(int argc, char **argv)
         test_erased();
         test_wrappers();
         test_tlc();
+        test_lms();
+        test_sfb();
+        test_soft_tlc();
     }
 
     printf("%d passed, %d failed\n", passed, failed);
