@@ -1,0 +1,1658 @@
+/* Takin-ECC recovery-policy model */
+
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include "tkn_model_int.h"
+#include "tkn_model_rec.h"
+#include "tkn_regs.h"
+
+/*
+ * Each page under policy auto or a soft policy is followed from its first
+ * request to its last record. Where the specification leaves a choice open
+ * (the exact cycle in which a table change or a tracking sweep is seen, the
+ * order of the probes of one level, which failing codeword is decoded softly
+ * first, ties of the valley base, the meaning of "moves to its next step"),
+ * a page keeps every state that the choices allow, and each request of the
+ * design keeps only the states that could have issued it.
+ */
+
+#define REC_MAX_STATES  32
+#define REC_MAX_ALTS    256
+#define REC_MAX_TRIED   24
+#define REC_LEVELS      7
+#define REC_CWS         8
+#define REC_CODE_LEARNED 16
+#define REC_CODE_DEFAULT 17
+#define REC_CODE_NONE   0xFF
+#define REC_CODE_ANY    (-2)
+#define REC_LARGE       0x7FFFFFFF
+
+/* Cycles in which an earlier table value or a running sweep may still be seen */
+#define REC_TABLE_WINDOW 32
+#define REC_SWEEP_WINDOW 4096
+
+enum { S_FIRST, S_REPEAT, S_TRACK, S_RETRY, S_VALLEY, S_PROBE, S_FINAL, S_RREPEAT,
+       S_SOFT_START, S_SOFT, S_END, S_DONE, S_WAIT };
+enum { K_FIRST, K_REPEAT1, K_TRACK, K_RETRY, K_PROBE, K_FINAL, K_SOFT };
+enum { CW_OFF, CW_FIRST, CW_FAILING, CW_FINAL };
+
+typedef struct {
+    int status;
+    int flags;
+    int decoder;
+    int corr;
+    int iters;
+    int reads;
+    int code;
+    int written;
+    int soft_ok;
+    uint64_t offsets;
+} rec_record_t;
+
+typedef struct {
+    int phase;
+    int reads;
+    int hard;
+    int soft;
+    int first_reads;
+    int read_fail;
+    int crc_seen;
+    int last_decoder;
+    int last_iters;
+    int got;
+    int soft_done;
+    int decode_due;
+    rec_record_t rec;
+} rec_cw_t;
+
+typedef struct {
+    uint64_t offsets;
+    uint64_t full;
+    int code;
+    int have[REC_CWS];
+    int weight[REC_CWS];
+    int ones[REC_CWS];
+} rec_tried_t;
+
+typedef struct {
+    int step;
+    rec_cw_t cw[REC_CWS];
+
+    /* Open read */
+    int kind;
+    int tag;
+    int mask;
+    int sense;
+    int code;
+    int repeat;
+    int rep_mask;
+    uint64_t offsets;
+    int cur_tried;
+
+    /* Tried sets */
+    int ntried;
+    rec_tried_t tried[REC_MAX_TRIED];
+
+    /* Retry walk */
+    int retry_next;
+
+    /* Valley search */
+    int valley_ran;
+    int pilot;
+    int nlev;
+    int levels[REC_LEVELS];
+    int lev_i;
+    int probes;
+    int step_size;
+    uint64_t base;
+    uint64_t work;
+    uint64_t base_full;
+    uint64_t work_full;
+    int probe_m;
+    int probe_done;
+    int probe_have[5];
+    int probe_ones[5];
+    int learned_pending;
+
+    /* Soft sequence */
+    int soft_cw;
+    int soft_pos;
+    int centre_code;
+    uint64_t centre;
+} rec_state_t;
+
+typedef struct {
+    int die;
+    int row;
+    int ptype;
+    int mask;
+    int policy;
+    int lut;
+    int pairs;
+    int desync;
+    int in_recovery;
+    int published;
+    int track_pending[REC_CWS];
+    long long track_begun[REC_CWS];
+    int nstates;
+    rec_state_t states[REC_MAX_STATES];
+} rec_page_t;
+
+typedef struct {
+    int end;
+    int sense;
+    int mask;
+    uint64_t offsets;
+    rec_state_t st;
+} rec_alt_t;
+
+typedef struct {
+    uint64_t cur;
+    uint64_t prev;
+    long long at;
+} rec_ver_t;
+
+/* Tracking-cache possibilities: young code c in bit c, old code c in bit 18 + c */
+#define RLT_ENTRIES    1024
+#define RLT_GROUPS     128
+#define RLT_CODES      18
+#define RLT_YOUNG(c)   (1ull << (c))
+#define RLT_OLD(c)     (1ull << (RLT_CODES + (c)))
+#define RLT_INVALID    (1ull << (2 * RLT_CODES))
+#define RLT_ANY        (1ull << (2 * RLT_CODES + 1))
+#define RLT_YOUNG_ALL  ((1ull << RLT_CODES) - 1)
+#define RLT_RETRY_ALL  ((1ull << 16) - 1)
+
+static struct {
+    int has_soft;
+    int has_rlt;
+    long long now;
+    long long since;
+    rec_page_t **pages;
+    int capacity;
+    rec_ver_t retry[16];
+    rec_ver_t learned[8];
+    rec_ver_t learned_full[8];
+    uint64_t rlt[RLT_ENTRIES];
+    int rlt_pending[RLT_ENTRIES];
+    long long rlt_sweep_at[RLT_ENTRIES];
+    long long sweep_at;
+    int age_period;
+    long long age_since;
+    char msg[4096];
+} rec;
+
+static rec_alt_t alt_buf[REC_MAX_ALTS];
+static int alt_count;
+
+static void rec_msg(const char *fmt, ...)
+{
+    va_list args;
+    size_t used = strlen(rec.msg);
+
+    if (used >= sizeof rec.msg - 2)
+        return;
+    va_start(args, fmt);
+    vsnprintf(rec.msg + used, sizeof rec.msg - used, fmt, args);
+    va_end(args);
+}
+
+const char *tkn_rec_message(void)
+{
+    return rec.msg;
+}
+
+
+/* Registers from the model's mirror */
+static uint32_t reg(uint32_t addr)
+{
+    return (uint32_t)tkn_model_get_reg((int)addr);
+}
+
+static int level_mask(int ptype)
+{
+    return (int)((reg(TKN_PAGE_LEVELS) >> (8 * (ptype & 3))) & 0x7Fu);
+}
+
+static int off_get(uint64_t offsets, int level)
+{
+    return (int)(int8_t)(uint8_t)(offsets >> (8 * level));
+}
+
+static uint64_t off_set(uint64_t offsets, int level, int value)
+{
+    offsets &= ~(0xFFull << (8 * level));
+    return offsets | ((uint64_t)(uint8_t)value << (8 * level));
+}
+
+static int sat8(int value)
+{
+    return value < -128 ? -128 : value > 127 ? 127 : value;
+}
+
+static uint64_t off_mask(uint64_t offsets, int ptype)
+{
+    int levels = level_mask(ptype);
+
+    for (int l = 0; l < REC_LEVELS; l++)
+        if (!((levels >> l) & 1))
+            offsets = off_set(offsets, l, 0);
+    return offsets & 0x00FFFFFFFFFFFFFFull;
+}
+
+static uint64_t retry_active(int entry)
+{
+    uint64_t lo = reg(TKN_RETRY_ACT_LO(entry));
+    uint64_t hi = reg(TKN_RETRY_ACT_HI(entry)) & 0xFFFFFFu;
+
+    return lo | (hi << 32);
+}
+
+/* Values a versioned table entry may have for a request valid since rec.since */
+static int ver_values(const rec_ver_t *ver, uint64_t *out)
+{
+    out[0] = ver->cur;
+    if (ver->prev != ver->cur && ver->at >= rec.since - REC_TABLE_WINDOW) {
+        out[1] = ver->prev;
+        return 2;
+    }
+    return 1;
+}
+
+static int code_values(int die, int code, uint64_t *out)
+{
+    if (code == REC_CODE_DEFAULT) {
+        out[0] = 0;
+        return 1;
+    }
+    if (code == REC_CODE_LEARNED) {
+        /* The learned set may keep the base's offsets of levels the page does not use */
+        uint64_t more[2];
+        int n = ver_values(&rec.learned[die & 7], out);
+        int m = ver_values(&rec.learned_full[die & 7], more);
+        for (int i = 0; i < m; i++) {
+            int dup = 0;
+            for (int j = 0; j < n; j++)
+                dup |= out[j] == more[i];
+            if (!dup)
+                out[n++] = more[i];
+        }
+        return n;
+    }
+    return ver_values(&rec.retry[code & 15], out);
+}
+
+static void ver_write(rec_ver_t *ver, uint64_t value)
+{
+    if (ver->cur == value)
+        return;
+    ver->prev = ver->cur;
+    ver->cur = value;
+    ver->at = rec.now;
+}
+
+/* Tracking cache */
+static int rlt_index(int die, int row)
+{
+    int shift = (int)(reg(TKN_RLT_CFG) & TKN_RLT_CFG_SHIFT_MASK);
+    int group = (int)(((uint32_t)row >> shift) % RLT_GROUPS);
+
+    return (die & 7) * RLT_GROUPS + group;
+}
+
+static uint64_t rlt_age_of(uint64_t p)
+{
+    uint64_t young = p & RLT_YOUNG_ALL;
+    uint64_t old = (p >> RLT_CODES) & RLT_YOUNG_ALL;
+    uint64_t out = p & (RLT_INVALID | RLT_ANY);
+
+    out |= young << RLT_CODES;
+    if (old)
+        out |= RLT_INVALID;
+    return out;
+}
+
+static uint64_t rlt_commit_of(uint64_t p)
+{
+    uint64_t keep = ~(RLT_RETRY_ALL | (RLT_RETRY_ALL << RLT_CODES));
+    uint64_t out = p & keep;
+
+    if (p & ~keep)
+        out |= RLT_INVALID;
+    return out;
+}
+
+/* Apply a sweep to one entry, or keep both outcomes where its timing is open */
+static void rlt_sweep(int index, uint64_t (*op)(uint64_t), int maybe)
+{
+    uint64_t before = rec.rlt[index];
+    uint64_t after = op ? op(before) : ((before & RLT_ANY) | RLT_INVALID);
+
+    if (maybe || rec.rlt_pending[index] > 0 || rec.now - rec.sweep_at < REC_SWEEP_WINDOW)
+        rec.rlt[index] = before | after;
+    else
+        rec.rlt[index] = after;
+    rec.rlt_sweep_at[index] = rec.now;
+}
+
+static void rlt_update_begin(int die, int row, int code)
+{
+    int index = rlt_index(die, row);
+
+    if (!rec.has_rlt)
+        return;
+    rec.rlt_pending[index]++;
+    if (code == REC_CODE_ANY)
+        rec.rlt[index] |= RLT_ANY;
+    else
+        rec.rlt[index] |= RLT_YOUNG(code);
+}
+
+static void rlt_update_end(int die, int row, int code, long long begun)
+{
+    int index = rlt_index(die, row);
+
+    if (!rec.has_rlt)
+        return;
+    if (rec.rlt_pending[index] > 0)
+        rec.rlt_pending[index]--;
+    if (code == REC_CODE_ANY)
+        return;
+    if (rec.rlt_pending[index] == 0 && rec.rlt_sweep_at[index] < begun - REC_SWEEP_WINDOW &&
+        rec.sweep_at < begun - REC_SWEEP_WINDOW &&
+        rec.age_period == 0)
+        rec.rlt[index] = RLT_YOUNG(code);
+}
+
+/* Possible lookup results: codes 0..17, RLT_CODES for a miss, -1 for anything */
+static int rlt_lookup(int die, int row, int *out)
+{
+    int index = rlt_index(die, row);
+    uint64_t p = rec.rlt[index];
+    int n = 0;
+
+    if (rec.age_period > 0)
+        p |= rlt_age_of(p) | rlt_age_of(rlt_age_of(p));
+    if (rec.since - rec.sweep_at < REC_SWEEP_WINDOW ||
+        rec.since - rec.rlt_sweep_at[index] < REC_SWEEP_WINDOW)
+        p |= RLT_INVALID;
+    if (p & RLT_ANY) {
+        out[n++] = -1;
+        return n;
+    }
+    for (int c = 0; c < RLT_CODES; c++)
+        if (p & (RLT_YOUNG(c) | RLT_OLD(c)))
+            out[n++] = c;
+    if ((p & RLT_INVALID) || n == 0)
+        out[n++] = RLT_CODES;
+    return n;
+}
+
+void tkn_rec_rlt_flush(int die)
+{
+    int maybe = rec.now - rec.sweep_at < REC_SWEEP_WINDOW;
+
+    for (int g = 0; g < RLT_GROUPS; g++)
+        rlt_sweep((die & 7) * RLT_GROUPS + g, NULL, maybe);
+    rec.sweep_at = rec.now;
+}
+
+void tkn_rec_rlt_age(void)
+{
+    int maybe = rec.now - rec.sweep_at < REC_SWEEP_WINDOW;
+
+    for (int i = 0; i < RLT_ENTRIES; i++)
+        rlt_sweep(i, rlt_age_of, maybe);
+    rec.sweep_at = rec.now;
+}
+
+void tkn_rec_rlt_period(int period)
+{
+    rec.age_period = period;
+    rec.age_since = rec.now;
+}
+
+void tkn_rec_retry_commit(void)
+{
+    int maybe = rec.now - rec.sweep_at < REC_SWEEP_WINDOW;
+
+    for (int e = 0; e < 16; e++)
+        ver_write(&rec.retry[e], retry_active(e));
+    for (int i = 0; i < RLT_ENTRIES; i++)
+        rlt_sweep(i, rlt_commit_of, maybe);
+    rec.sweep_at = rec.now;
+}
+
+int tkn_rec_rlt_state(int die, int row)
+{
+    uint64_t p = rec.rlt[rlt_index(die, row)];
+    int code = -1;
+
+    if (p & RLT_ANY)
+        return -2;
+    for (int c = 0; c < RLT_CODES; c++) {
+        if (p & (RLT_YOUNG(c) | RLT_OLD(c))) {
+            if (code >= 0)
+                return -2;
+            code = c;
+        }
+    }
+    if (p & RLT_INVALID)
+        return code >= 0 ? -2 : -1;
+    return code;
+}
+
+long long tkn_rec_learned(int die)
+{
+    return (long long)rec.learned[die & 7].cur;
+}
+
+long long tkn_rec_learned_full(int die)
+{
+    return (long long)rec.learned_full[die & 7].cur;
+}
+
+int tkn_rec_learned_sure(int die)
+{
+    const rec_ver_t *ver = &rec.learned[die & 7];
+
+    return ver->cur == ver->prev || ver->at < rec.now - REC_TABLE_WINDOW;
+}
+
+/* Pages */
+static rec_page_t *page_of(int job)
+{
+    if (job < 0 || job >= rec.capacity)
+        return NULL;
+    return rec.pages[job];
+}
+
+static void page_free(int job)
+{
+    if (job >= 0 && job < rec.capacity) {
+        free(rec.pages[job]);
+        rec.pages[job] = NULL;
+    }
+}
+
+void tkn_rec_reset(int has_soft, int has_rlt)
+{
+    for (int j = 0; j < rec.capacity; j++)
+        free(rec.pages[j]);
+    free(rec.pages);
+    memset(&rec, 0, sizeof rec);
+    rec.has_soft = has_soft;
+    rec.has_rlt = has_rlt;
+    rec.sweep_at = -(1ll << 40);
+    rec.age_since = 0;
+    for (int e = 0; e < 16; e++) {
+        rec.retry[e].cur = retry_active(e);
+        rec.retry[e].prev = rec.retry[e].cur;
+        rec.retry[e].at = -(1ll << 40);
+    }
+    for (int d = 0; d < 8; d++) {
+        rec.learned[d].at = -(1ll << 40);
+        rec.learned_full[d].at = -(1ll << 40);
+    }
+    for (int i = 0; i < RLT_ENTRIES; i++) {
+        rec.rlt[i] = RLT_INVALID;
+        rec.rlt_sweep_at[i] = -(1ll << 40);
+    }
+}
+
+void tkn_rec_time(long long cycle)
+{
+    rec.now = cycle;
+    rec.since = cycle;
+}
+
+static void state_init(rec_state_t *s, int mask, int policy)
+{
+    memset(s, 0, sizeof *s);
+    s->cur_tried = -1;
+    s->soft_cw = -1;
+    s->pilot = -1;
+    for (int c = 0; c < REC_CWS; c++) {
+        if (!((mask >> c) & 1))
+            continue;
+        s->cw[c].phase = policy == TKN_POLICY_AUTO ? CW_FIRST : CW_FAILING;
+        s->cw[c].decode_due = 0;
+    }
+    s->step = policy == TKN_POLICY_AUTO ? S_FIRST : S_SOFT_START;
+}
+
+int tkn_rec_job(int job, int die, int row, int ptype, int mask, int policy, int lut)
+{
+    rec_page_t *page;
+
+    rec.msg[0] = 0;
+    if (job < 0)
+        return -1;
+    if (job >= rec.capacity) {
+        int capacity = rec.capacity ? rec.capacity : 64;
+        while (capacity <= job)
+            capacity *= 2;
+        rec.pages = (rec_page_t **)realloc(rec.pages, sizeof(rec_page_t *) * (size_t)capacity);
+        if (!rec.pages)
+            abort();
+        for (int j = rec.capacity; j < capacity; j++)
+            rec.pages[j] = NULL;
+        rec.capacity = capacity;
+    }
+    page_free(job);
+    page = (rec_page_t *)calloc(1, sizeof *page);
+    if (!page)
+        abort();
+    page->die = die & 7;
+    page->row = row & 0xFFFFFF;
+    page->ptype = ptype & 3;
+    page->mask = mask & 0xFF;
+    page->policy = policy;
+    page->lut = lut & 7;
+    page->pairs = policy == TKN_POLICY_AUTO ? 3 : policy - TKN_POLICY_SOFT1 + 1;
+    page->nstates = 1;
+    state_init(&page->states[0], page->mask, policy);
+    rec.pages[job] = page;
+    return 0;
+}
+
+/* Codewords of a state by phase */
+static int phase_mask(const rec_state_t *s, int phase)
+{
+    int mask = 0;
+
+    for (int c = 0; c < REC_CWS; c++)
+        if (s->cw[c].phase == phase)
+            mask |= 1 << c;
+    return mask;
+}
+
+static int hard_room(const rec_state_t *s, int mask)
+{
+    int out = 0;
+
+    for (int c = 0; c < REC_CWS; c++)
+        if (((mask >> c) & 1) && s->cw[c].hard < TKN_REC_HARD_CAP)
+            out |= 1 << c;
+    return out;
+}
+
+static int tried_find(const rec_state_t *s, uint64_t offsets)
+{
+    for (int t = 0; t < s->ntried; t++)
+        if (s->tried[t].offsets == offsets)
+            return t;
+    return -1;
+}
+
+static void push_alt(const rec_state_t *s, int end, int sense, int mask, uint64_t offsets)
+{
+    rec_alt_t *alt;
+
+    if (alt_count >= REC_MAX_ALTS)
+        return;
+    alt = &alt_buf[alt_count++];
+    alt->end = end;
+    alt->sense = sense;
+    alt->mask = mask;
+    alt->offsets = offsets;
+    memcpy(&alt->st, s, sizeof *s);
+}
+
+static void gen(const rec_page_t *page, const rec_state_t *in);
+
+/* Emit a hard read; returns 0 when no codeword has room */
+static int emit_hard(const rec_page_t *page, const rec_state_t *s, int kind, int code,
+                     uint64_t offsets, int candidates)
+{
+    static rec_state_t t;
+    int mask = kind == K_FIRST ? candidates : hard_room(s, candidates);
+
+    if (mask == 0)
+        return 0;
+    memcpy(&t, s, sizeof t);
+    t.step = S_WAIT;
+    t.kind = kind;
+    t.code = code;
+    t.sense = 0;
+    t.mask = mask;
+    t.offsets = off_mask(offsets, page->ptype);
+    for (int c = 0; c < REC_CWS; c++) {
+        if (!((mask >> c) & 1))
+            continue;
+        t.cw[c].reads++;
+        t.cw[c].got = 0;
+        if (kind != K_FIRST)
+            t.cw[c].hard++;
+        if (kind == K_FIRST || kind == K_REPEAT1)
+            t.cw[c].first_reads++;
+    }
+    if (!s->repeat && (kind == K_FIRST || kind == K_TRACK || kind == K_RETRY)) {
+        int index = tried_find(&t, t.offsets);
+        if (index < 0 && t.ntried < REC_MAX_TRIED) {
+            index = t.ntried++;
+            memset(&t.tried[index], 0, sizeof t.tried[index]);
+            t.tried[index].offsets = t.offsets;
+            t.tried[index].full = offsets & 0x00FFFFFFFFFFFFFFull;
+            t.tried[index].code = code;
+        }
+        t.cur_tried = index;
+    } else if (kind == K_PROBE || kind == K_FINAL) {
+        t.cur_tried = -1;
+    }
+    push_alt(&t, 0, 0, mask, t.offsets);
+    return 1;
+}
+
+static void emit_soft(const rec_page_t *page, const rec_state_t *s, int cw)
+{
+    static rec_state_t t;
+    uint32_t deltas = reg(TKN_SOFT_DELTA);
+    int levels = level_mask(page->ptype);
+    uint64_t offsets = 0;
+    int pos = s->soft_pos;
+
+    memcpy(&t, s, sizeof t);
+    if (pos > 0) {
+        int pair = (pos + 1) / 2;
+        int delta = (int)((deltas >> (8 * (pair - 1))) & 0xFFu);
+        int sign = (pos & 1) ? -1 : 1;
+        for (int l = 0; l < REC_LEVELS; l++)
+            if ((levels >> l) & 1)
+                offsets = off_set(offsets, l, sat8(off_get(s->centre, l) + sign * delta));
+    } else {
+        offsets = s->centre;
+    }
+    t.step = S_WAIT;
+    t.kind = K_SOFT;
+    t.code = s->centre_code;
+    t.sense = 1;
+    t.mask = 1 << cw;
+    t.offsets = off_mask(offsets, page->ptype);
+    t.cw[cw].reads++;
+    t.cw[cw].soft++;
+    t.cw[cw].got = 0;
+    push_alt(&t, 0, 1, t.mask, t.offsets);
+}
+
+/* Final record of a codeword that no later step can save */
+static void finalize_fail(rec_state_t *s, int c)
+{
+    rec_cw_t *cw = &s->cw[c];
+
+    cw->phase = CW_FINAL;
+    memset(&cw->rec, 0, sizeof cw->rec);
+    cw->rec.status = cw->crc_seen ? TKN_ST_CRC_MISMATCH : TKN_ST_UNCORRECTABLE;
+    cw->rec.flags = cw->read_fail ? TKN_FL_READ_FAIL : 0;
+    cw->rec.decoder = cw->last_decoder;
+    cw->rec.iters = cw->last_iters;
+    cw->rec.reads = cw->reads;
+    cw->rec.code = REC_CODE_NONE;
+}
+
+/* Pick the valley interval; returns the index of its lower point */
+int tkn_rec_valley_pick(int probes, const int *ones, const int *have)
+{
+    int best = 0;
+    long best_diff = -1;
+
+    for (int i = 0; i < probes; i++) {
+        long diff;
+        if (!have[i] || !have[i + 1]) {
+            diff = REC_LARGE;
+        } else {
+            diff = (long)ones[i + 1] - (long)ones[i];
+            if (diff < 0)
+                diff = -diff;
+        }
+        if (best_diff < 0 || diff < best_diff) {
+            best_diff = diff;
+            best = i;
+        }
+    }
+    return best;
+}
+
+static int probe_offset(const rec_state_t *s, int level, int index)
+{
+    int m = index - s->probes / 2;
+
+    return sat8(off_get(s->base, level) + m * s->step_size);
+}
+
+static void valley_level_done(rec_state_t *s)
+{
+    int level = s->levels[s->lev_i];
+    int index = tkn_rec_valley_pick(s->probes, s->probe_ones, s->probe_have);
+    int value = sat8(probe_offset(s, level, index) + s->step_size / 2);
+
+    s->work = off_set(s->work, level, value);
+    s->work_full = off_set(s->work_full, level, value);
+    s->lev_i++;
+    s->probe_done = 0;
+    memset(s->probe_have, 0, sizeof s->probe_have);
+    memset(s->probe_ones, 0, sizeof s->probe_ones);
+}
+
+static void start_level(rec_state_t *s)
+{
+    int centre = s->probes / 2;
+
+    s->probe_done = 1 << centre;
+    s->probe_have[centre] = 1;
+    s->probe_ones[centre] = s->tried[tried_find(s, s->base)].ones[s->pilot];
+}
+
+/* Soft centre when valley search did not run: tried sets with the lowest pilot weight */
+static int fallback_centres(const rec_state_t *s, int *indices)
+{
+    int best = REC_LARGE;
+    int n = 0;
+    int pilot = s->pilot;
+
+    if (pilot < 0) {
+        for (int c = 0; c < REC_CWS; c++) {
+            if (s->cw[c].phase == CW_FAILING) {
+                pilot = c;
+                break;
+            }
+        }
+    }
+    if (pilot < 0)
+        return 0;
+    for (int t = 0; t < s->ntried; t++)
+        if (s->tried[t].have[pilot] && s->tried[t].weight[pilot] < best)
+            best = s->tried[t].weight[pilot];
+    for (int t = 0; t < s->ntried; t++)
+        if (s->tried[t].have[pilot] && s->tried[t].weight[pilot] == best)
+            indices[n++] = t;
+    return n;
+}
+
+/* Walk the ladder from a state with no open read and emit every possible next request */
+static void gen(const rec_page_t *page, const rec_state_t *in)
+{
+    static int depth;
+    rec_state_t *s = (rec_state_t *)malloc(sizeof *s);
+    uint32_t split = reg(TKN_RR_SPLIT);
+    int retry_max = (int)(split & TKN_RR_SPLIT_RETRY_MAX_MASK);
+
+    if (!s)
+        abort();
+    memcpy(s, in, sizeof *s);
+    depth++;
+    if (depth > 64) {
+        rec_msg("ladder model recursion too deep; ");
+        goto out;
+    }
+
+    for (;;) {
+        switch (s->step) {
+        case S_WAIT:
+        case S_DONE:
+            goto out;
+
+        case S_FIRST:
+            emit_hard(page, s, K_FIRST, REC_CODE_DEFAULT, 0, page->mask);
+            goto out;
+
+        case S_REPEAT:
+            if (!emit_hard(page, s, K_REPEAT1, REC_CODE_DEFAULT, 0, s->rep_mask)) {
+                for (int c = 0; c < REC_CWS; c++)
+                    if ((s->rep_mask >> c) & 1)
+                        s->cw[c].phase = CW_FAILING;
+                s->step = phase_mask(s, CW_FAILING) ? S_TRACK : S_END;
+                continue;
+            }
+            goto out;
+
+        case S_TRACK: {
+            int codes[RLT_CODES + 2];
+            int n;
+            if (!rec.has_rlt || !(split & TKN_RR_SPLIT_TRACK_EN)) {
+                s->step = S_RETRY;
+                s->retry_next = 0;
+                continue;
+            }
+            n = rlt_lookup(page->die, page->row, codes);
+            for (int i = 0; i < n; i++) {
+                if (codes[i] == RLT_CODES || codes[i] < 0) {
+                    /* A miss, or an entry that may hold anything: the walk starts */
+                    static rec_state_t t;
+                    memcpy(&t, s, sizeof t);
+                    t.step = S_RETRY;
+                    t.retry_next = 0;
+                    gen(page, &t);
+                }
+                if (codes[i] >= 0 && codes[i] < RLT_CODES) {
+                    uint64_t values[4];
+                    int nv = code_values(page->die, codes[i], values);
+                    for (int v = 0; v < nv; v++) {
+                        if (!emit_hard(page, s, K_TRACK, codes[i], values[v], phase_mask(s, CW_FAILING))) {
+                            static rec_state_t t;
+                            memcpy(&t, s, sizeof t);
+                            t.step = S_RETRY;
+                            t.retry_next = 0;
+                            gen(page, &t);
+                        }
+                    }
+                }
+                if (codes[i] < 0) {
+                    /* An unknown entry may name any code; accept a tracking read at any tried-looking set */
+                    for (int c = 0; c < RLT_CODES; c++) {
+                        uint64_t values[4];
+                        int nv = code_values(page->die, c, values);
+                        for (int v = 0; v < nv; v++)
+                            emit_hard(page, s, K_TRACK, c, values[v], phase_mask(s, CW_FAILING));
+                    }
+                }
+            }
+            goto out;
+        }
+
+        case S_RETRY: {
+            int entry = s->retry_next;
+            uint64_t values[4];
+            int nv;
+            int emitted = 0;
+            if (entry >= retry_max || entry >= 16) {
+                s->step = S_VALLEY;
+                continue;
+            }
+            nv = code_values(page->die, entry, values);
+            for (int v = 0; v < nv; v++) {
+                static rec_state_t t;
+                memcpy(&t, s, sizeof t);
+                t.retry_next = entry + 1;
+                if (tried_find(&t, off_mask(values[v], page->ptype)) >= 0) {
+                    gen(page, &t);
+                } else if (!emit_hard(page, &t, K_RETRY, entry, values[v], phase_mask(s, CW_FAILING))) {
+                    t.step = S_VALLEY;
+                    gen(page, &t);
+                }
+                emitted = 1;
+            }
+            if (emitted)
+                goto out;
+            s->step = S_VALLEY;
+            continue;
+        }
+
+        case S_VALLEY: {
+            int best = REC_LARGE;
+            int levels = level_mask(page->ptype);
+            int probes = (int)((split & TKN_RR_SPLIT_PROBES_MASK) >> TKN_RR_SPLIT_PROBES_SHIFT);
+            s->pilot = -1;
+            for (int c = 0; c < REC_CWS; c++) {
+                if (s->cw[c].phase == CW_FAILING) {
+                    s->pilot = c;
+                    break;
+                }
+            }
+            if (s->pilot < 0) {
+                s->step = S_END;
+                continue;
+            }
+            for (int t = 0; t < s->ntried; t++)
+                if (s->tried[t].have[s->pilot] && s->tried[t].weight[s->pilot] < best)
+                    best = s->tried[t].weight[s->pilot];
+            if (best == REC_LARGE) {
+                s->step = S_SOFT_START;
+                continue;
+            }
+            s->probes = probes == 4 ? 4 : 2;
+            s->step_size = (int)((split & TKN_RR_SPLIT_STEP_MASK) >> TKN_RR_SPLIT_STEP_SHIFT);
+            s->nlev = 0;
+            for (int l = 0; l < REC_LEVELS; l++)
+                if ((levels >> l) & 1)
+                    s->levels[s->nlev++] = l;
+            s->lev_i = 0;
+            for (int t = 0; t < s->ntried; t++) {
+                static rec_state_t u;
+                if (!s->tried[t].have[s->pilot] || s->tried[t].weight[s->pilot] != best)
+                    continue;
+                memcpy(&u, s, sizeof u);
+                u.base = s->tried[t].offsets;
+                u.work = u.base;
+                u.base_full = s->tried[t].full;
+                u.work_full = u.base_full;
+                u.step = S_PROBE;
+                if (u.nlev > 0)
+                    start_level(&u);
+                gen(page, &u);
+            }
+            goto out;
+        }
+
+        case S_PROBE: {
+            int all = (1 << (s->probes + 1)) - 1;
+            int emitted = 0;
+            if (s->lev_i >= s->nlev) {
+                s->step = S_FINAL;
+                continue;
+            }
+            if (s->probe_done == all) {
+                valley_level_done(s);
+                if (s->lev_i < s->nlev)
+                    start_level(s);
+                continue;
+            }
+            for (int i = 0; i <= s->probes; i++) {
+                static rec_state_t t;
+                int level = s->levels[s->lev_i];
+                uint64_t offsets;
+                if ((s->probe_done >> i) & 1)
+                    continue;
+                memcpy(&t, s, sizeof t);
+                t.probe_m = i;
+                t.probe_done |= 1 << i;
+                offsets = off_set(s->base, level, probe_offset(s, level, i));
+                if (!emit_hard(page, &t, K_PROBE, REC_CODE_ANY, offsets,
+                               phase_mask(s, CW_FAILING) | (1 << s->pilot))) {
+                    t.probe_have[i] = 0;
+                    gen(page, &t);
+                }
+                emitted = 1;
+            }
+            if (emitted)
+                goto out;
+            s->step = S_FINAL;
+            continue;
+        }
+
+        case S_FINAL:
+            s->valley_ran = 1;
+            s->learned_pending = 1;
+            if (!emit_hard(page, s, K_FINAL, REC_CODE_LEARNED, s->work, phase_mask(s, CW_FAILING))) {
+                s->step = S_SOFT_START;
+                continue;
+            }
+            goto out;
+
+        case S_RREPEAT: {
+            int candidates = s->rep_mask;
+            int kind = s->kind;
+            s->repeat = 1;
+            if (!emit_hard(page, s, kind, s->code, s->offsets, candidates)) {
+                s->repeat = 0;
+                s->step = S_END;
+                rec_msg("repeat with no room reached the generator; ");
+            }
+            goto out;
+        }
+
+        case S_SOFT_START: {
+            int candidates = 0;
+            int centres[REC_MAX_TRIED];
+            int ncentres = 0;
+            if (!rec.has_soft) {
+                s->step = S_END;
+                continue;
+            }
+            for (int c = 0; c < REC_CWS; c++)
+                if (s->cw[c].phase == CW_FAILING && !s->cw[c].soft_done && !s->cw[c].decode_due &&
+                    s->cw[c].soft < TKN_REC_SOFT_CAP)
+                    candidates |= 1 << c;
+            if (!candidates) {
+                s->step = S_END;
+                continue;
+            }
+            for (int c = 0; c < REC_CWS; c++) {
+                if (!((candidates >> c) & 1))
+                    continue;
+                if (page->policy != TKN_POLICY_AUTO) {
+                    /* Soft policies centre on the tracking entry or the default levels */
+                    int codes[RLT_CODES + 2];
+                    int n = rec.has_rlt ? rlt_lookup(page->die, page->row, codes) : 0;
+                    if (n == 0)
+                        codes[n++] = RLT_CODES;
+                    for (int i = 0; i < n; i++) {
+                        int first = codes[i] < 0 ? 0 : codes[i];
+                        int last = codes[i] < 0 ? RLT_CODES : codes[i];
+                        for (int code = first; code <= last; code++) {
+                            int use = code == RLT_CODES ? REC_CODE_DEFAULT : code;
+                            uint64_t values[4];
+                            int nv = code_values(page->die, use, values);
+                            for (int v = 0; v < nv; v++) {
+                                static rec_state_t t;
+                                memcpy(&t, s, sizeof t);
+                                t.step = S_SOFT;
+                                t.soft_cw = c;
+                                t.soft_pos = 0;
+                                t.centre = off_mask(values[v], page->ptype);
+                                t.centre_code = use;
+                                t.cw[c].soft_done = 1;
+                                emit_soft(page, &t, c);
+                            }
+                        }
+                    }
+                } else if (s->valley_ran) {
+                    static rec_state_t t;
+                    memcpy(&t, s, sizeof t);
+                    t.step = S_SOFT;
+                    t.soft_cw = c;
+                    t.soft_pos = 0;
+                    t.centre = off_mask(s->work, page->ptype);
+                    t.centre_code = REC_CODE_LEARNED;
+                    t.cw[c].soft_done = 1;
+                    emit_soft(page, &t, c);
+                } else {
+                    if (ncentres == 0)
+                        ncentres = fallback_centres(s, centres);
+                    if (ncentres == 0) {
+                        static rec_state_t t;
+                        memcpy(&t, s, sizeof t);
+                        t.step = S_SOFT;
+                        t.soft_cw = c;
+                        t.soft_pos = 0;
+                        t.centre = 0;
+                        t.centre_code = REC_CODE_DEFAULT;
+                        t.cw[c].soft_done = 1;
+                        emit_soft(page, &t, c);
+                    }
+                    for (int i = 0; i < ncentres; i++) {
+                        static rec_state_t t;
+                        memcpy(&t, s, sizeof t);
+                        t.step = S_SOFT;
+                        t.soft_cw = c;
+                        t.soft_pos = 0;
+                        t.centre = s->tried[centres[i]].offsets;
+                        t.centre_code = s->tried[centres[i]].code;
+                        t.cw[c].soft_done = 1;
+                        emit_soft(page, &t, c);
+                    }
+                }
+            }
+            goto out;
+        }
+
+        case S_SOFT:
+            if (s->cw[s->soft_cw].soft >= TKN_REC_SOFT_CAP) {
+                s->cw[s->soft_cw].decode_due = 1;
+                s->step = S_SOFT_START;
+                continue;
+            }
+            emit_soft(page, s, s->soft_cw);
+            goto out;
+
+        case S_END:
+            for (int c = 0; c < REC_CWS; c++)
+                if (s->cw[c].phase == CW_FAILING && !s->cw[c].decode_due)
+                    finalize_fail(s, c);
+            s->step = phase_mask(s, CW_FAILING) ? S_END : S_DONE;
+            push_alt(s, 1, -1, 0, 0);
+            goto out;
+
+        default:
+            rec_msg("ladder model in an unknown step %d; ", s->step);
+            goto out;
+        }
+    }
+out:
+    depth--;
+    free(s);
+}
+
+static void learned_write(const rec_page_t *page, const rec_state_t *s)
+{
+    ver_write(&rec.learned[page->die], off_mask(s->work, page->ptype));
+    ver_write(&rec.learned_full[page->die], s->work_full);
+}
+
+/* Alternatives of every state of a page */
+static int page_alts(const rec_page_t *page)
+{
+    alt_count = 0;
+    for (int i = 0; i < page->nstates; i++)
+        gen(page, &page->states[i]);
+    return alt_count;
+}
+
+static int state_add(rec_state_t *set, int n, const rec_state_t *s)
+{
+    for (int i = 0; i < n; i++)
+        if (memcmp(&set[i], s, sizeof *s) == 0)
+            return n;
+    if (n >= REC_MAX_STATES) {
+        rec_msg("more than %d open interpretations of one page; ", REC_MAX_STATES);
+        return n;
+    }
+    memcpy(&set[n], s, sizeof *s);
+    return n + 1;
+}
+
+/* Settle a page after an event: states that end without a further read finish */
+static void settle(rec_page_t *page)
+{
+    static rec_state_t next[REC_MAX_STATES];
+    int n = 0;
+
+    for (int i = 0; i < page->nstates; i++) {
+        rec_state_t *s = &page->states[i];
+        int has_request = 0;
+        alt_count = 0;
+        gen(page, s);
+        for (int a = 0; a < alt_count; a++) {
+            if (alt_buf[a].end) {
+                rec_state_t *e = &alt_buf[a].st;
+                if (e->learned_pending) {
+                    learned_write(page, e);
+                    e->learned_pending = 0;
+                }
+                n = state_add(next, n, e);
+            } else {
+                has_request = 1;
+            }
+        }
+        if (has_request || alt_count == 0)
+            n = state_add(next, n, s);
+    }
+    memcpy(page->states, next, sizeof(rec_state_t) * (size_t)n);
+    page->nstates = n;
+}
+
+static void describe_alt(const rec_alt_t *alt)
+{
+    const char *kinds[] = {"first", "repeat", "tracking", "retry", "probe", "valley", "soft"};
+
+    if (alt->end) {
+        rec_msg("[no further read] ");
+        return;
+    }
+    rec_msg("[%s sense %d mask 0x%02x offsets 0x%014llx] ", kinds[alt->st.kind], alt->sense,
+            alt->mask, (unsigned long long)alt->offsets);
+}
+
+int tkn_rec_request(int job, int tag, int sense, int mask, long long offsets,
+                    long long valid_since)
+{
+    static rec_state_t next[REC_MAX_STATES];
+    rec_page_t *page = page_of(job);
+    uint64_t got = (uint64_t)offsets & 0x00FFFFFFFFFFFFFFull;
+    int n = 0;
+    int shown = 0;
+
+    rec.msg[0] = 0;
+    if (!page) {
+        rec_msg("request for a job the recovery model does not follow");
+        return -1;
+    }
+    if (page->desync)
+        return 0;
+    rec.since = valid_since < rec.now ? valid_since : rec.now;
+    page_alts(page);
+    for (int a = 0; a < alt_count; a++) {
+        rec_alt_t *alt = &alt_buf[a];
+        if (alt->end || alt->sense != sense || alt->mask != mask || alt->offsets != got)
+            continue;
+        alt->st.tag = tag;
+        if (alt->st.kind == K_FINAL && alt->st.learned_pending) {
+            learned_write(page, &alt->st);
+            alt->st.learned_pending = 0;
+        } else if (alt->st.learned_pending && alt->st.kind == K_SOFT) {
+            learned_write(page, &alt->st);
+            alt->st.learned_pending = 0;
+        }
+        if (alt->st.kind != K_FIRST && alt->st.kind != K_REPEAT1)
+            page->in_recovery = 1;
+        n = state_add(next, n, &alt->st);
+    }
+    rec.since = rec.now;
+    if (n == 0) {
+        rec_msg("request sense %d mask 0x%02x offsets 0x%014llx does not follow the policy; "
+                "expected one of: ", sense, mask, (unsigned long long)got);
+        for (int a = 0; a < alt_count && shown < 6; a++, shown++)
+            describe_alt(&alt_buf[a]);
+        if (alt_count == 0)
+            rec_msg("no read at all");
+        page->desync = 1;
+        return 1;
+    }
+    memcpy(page->states, next, sizeof(rec_state_t) * (size_t)n);
+    page->nstates = n;
+    return 0;
+}
+
+/* First request the policy allows next, for drivers that play the design's part */
+int tkn_rec_next(int job, int *sense, int *mask, long long *offsets)
+{
+    rec_page_t *page = page_of(job);
+
+    if (!page || page->desync)
+        return 0;
+    page_alts(page);
+    for (int a = 0; a < alt_count; a++) {
+        if (alt_buf[a].end)
+            continue;
+        *sense = alt_buf[a].sense;
+        *mask = alt_buf[a].mask;
+        *offsets = (long long)alt_buf[a].offsets;
+        return 1;
+    }
+    return 0;
+}
+
+int tkn_rec_soft_pair(int job)
+{
+    rec_page_t *page = page_of(job);
+
+    if (!page || page->nstates == 0 || page->states[0].kind != K_SOFT)
+        return -1;
+    return (page->states[0].soft_pos + 1) / 2;
+}
+
+int tkn_rec_soft_cw(int job)
+{
+    rec_page_t *page = page_of(job);
+
+    if (!page || page->nstates == 0 || page->states[0].kind != K_SOFT)
+        return -1;
+    return page->states[0].soft_cw;
+}
+
+/* Outcome of one hard read of a codeword in one state */
+static void hard_outcome(rec_page_t *page, rec_state_t *s, int c, const int *info)
+{
+    rec_cw_t *cw = &s->cw[c];
+    int kind = info[0];
+    int success = (kind == TKN_MODEL_CLEAN || kind == TKN_MODEL_BF_OK) && info[1];
+    int recovery = s->kind != K_FIRST && s->kind != K_REPEAT1;
+
+    cw->got = 1;
+    if (s->cur_tried >= 0) {
+        rec_tried_t *t = &s->tried[s->cur_tried];
+        t->have[c] = 1;
+        t->weight[c] = info[5];
+        t->ones[c] = info[4];
+    }
+    if (s->kind == K_PROBE && c == s->pilot) {
+        s->probe_have[s->probe_m] = 1;
+        s->probe_ones[s->probe_m] = info[4];
+    }
+    if (cw->phase == CW_FINAL)
+        return;
+
+    if (kind == TKN_MODEL_ERASED || success) {
+        cw->phase = CW_FINAL;
+        memset(&cw->rec, 0, sizeof cw->rec);
+        cw->rec.reads = cw->reads;
+        cw->rec.code = s->kind == K_PROBE ? REC_CODE_ANY : s->code;
+        cw->rec.offsets = s->offsets;
+        if (kind == TKN_MODEL_ERASED) {
+            cw->rec.status = TKN_ST_ERASED;
+        } else {
+            cw->rec.status = recovery ? TKN_ST_RECOVERED :
+                             kind == TKN_MODEL_CLEAN ? TKN_ST_CLEAN : TKN_ST_CORRECTED;
+            cw->rec.decoder = kind == TKN_MODEL_CLEAN ? TKN_DEC_NONE : TKN_DEC_BF;
+            cw->rec.iters = info[2];
+            cw->rec.corr = info[3];
+            cw->rec.written = 1;
+        }
+        return;
+    }
+    cw->last_decoder = kind == TKN_MODEL_CLEAN ? TKN_DEC_NONE : TKN_DEC_BF;
+    cw->last_iters = info[2];
+    if (kind != TKN_MODEL_BF_FAIL && !info[1])
+        cw->crc_seen = 1;
+    if (cw->phase == CW_FIRST)
+        cw->phase = CW_FAILING;
+    (void)page;
+}
+
+void tkn_rec_hard_outcome(int job, int tag, int cw, const int *info)
+{
+    rec_page_t *page = page_of(job);
+    int success = (info[0] == TKN_MODEL_CLEAN || info[0] == TKN_MODEL_BF_OK) && info[1];
+    int updated = 0;
+
+    rec.msg[0] = 0;
+    if (!page || page->desync || cw < 0 || cw >= REC_CWS)
+        return;
+    for (int i = 0; i < page->nstates; i++) {
+        rec_state_t *s = &page->states[i];
+        int was_final = s->cw[cw].phase == CW_FINAL;
+        if (s->step != S_WAIT || s->tag != tag || s->sense != 0 || !((s->mask >> cw) & 1))
+            continue;
+        hard_outcome(page, s, cw, info);
+        if (success && !was_final && !updated && page->track_pending[cw] == 0) {
+            if (s->kind == K_TRACK || s->kind == K_RETRY || s->kind == K_PROBE || s->kind == K_FINAL) {
+                int code = s->kind == K_PROBE ? REC_CODE_ANY : s->code;
+                rlt_update_begin(page->die, page->row, code);
+                page->track_pending[cw] = code == REC_CODE_ANY ? 100 : code + 1;
+                page->track_begun[cw] = rec.now;
+                updated = 1;
+            } else if (s->kind == K_REPEAT1 && rec.has_rlt) {
+                /* Whether a first-step repeat counts as a re-read that updates the cache is open */
+                rec.rlt[rlt_index(page->die, page->row)] |= RLT_YOUNG(REC_CODE_DEFAULT);
+            }
+        }
+    }
+}
+
+void tkn_rec_soft_delivered(int job, int tag, int cw)
+{
+    rec_page_t *page = page_of(job);
+
+    if (!page || page->desync || cw < 0 || cw >= REC_CWS)
+        return;
+    for (int i = 0; i < page->nstates; i++) {
+        rec_state_t *s = &page->states[i];
+        if (s->step == S_WAIT && s->tag == tag && s->kind == K_SOFT && s->soft_cw == cw)
+            s->cw[cw].got = 1;
+    }
+}
+
+/* Response of the open read in one state; may fork into two states */
+static int response_state(const rec_page_t *page, const rec_state_t *in, int fail,
+                          rec_state_t *out)
+{
+    rec_state_t *s = &out[0];
+    int undelivered = 0;
+    int n = 1;
+
+    memcpy(s, in, sizeof *s);
+    for (int c = 0; c < REC_CWS; c++) {
+        if (!((s->mask >> c) & 1))
+            continue;
+        if (fail || !s->cw[c].got) {
+            undelivered |= 1 << c;
+            s->cw[c].read_fail = 1;
+        }
+    }
+
+    if (s->kind == K_SOFT) {
+        int c = s->soft_cw;
+        int last = 1 + 2 * page->pairs;
+        if (undelivered) {
+            if (s->soft_pos == 0) {
+                finalize_fail(s, c);
+            } else {
+                s->cw[c].decode_due = 1;
+            }
+            s->step = S_SOFT_START;
+        } else {
+            s->soft_pos++;
+            if (s->soft_pos >= last) {
+                s->cw[c].decode_due = 1;
+                s->step = S_SOFT_START;
+            } else {
+                s->step = S_SOFT;
+            }
+        }
+        return n;
+    }
+
+    if (s->kind == K_FIRST || s->kind == K_REPEAT1) {
+        int repeat = 0;
+        for (int c = 0; c < REC_CWS; c++) {
+            if (!((undelivered >> c) & 1) || s->cw[c].phase == CW_FINAL)
+                continue;
+            if (s->cw[c].first_reads < 2)
+                repeat |= 1 << c;
+            else
+                s->cw[c].phase = CW_FAILING;
+        }
+        if (repeat) {
+            s->rep_mask = repeat;
+            s->step = S_REPEAT;
+        } else {
+            s->step = phase_mask(s, CW_FAILING) ? S_TRACK : S_END;
+        }
+        return n;
+    }
+
+    /* Hard recovery reads */
+    {
+        int open = undelivered;
+        int kind = s->kind;
+        int pilot_bit = kind == K_PROBE && s->pilot >= 0 ? 1 << s->pilot : 0;
+        for (int c = 0; c < REC_CWS; c++)
+            if (((open >> c) & 1) && s->cw[c].phase != CW_FAILING && !(((pilot_bit >> c) & 1)))
+                open &= ~(1 << c);
+        if (!s->repeat && hard_room(s, open)) {
+            s->rep_mask = open;
+            s->step = S_RREPEAT;
+            return n;
+        }
+        s->repeat = 0;
+
+        /* Continue the walk */
+        switch (kind) {
+        case K_TRACK:
+            s->step = S_RETRY;
+            s->retry_next = 0;
+            break;
+        case K_RETRY:
+            s->step = S_RETRY;
+            break;
+        case K_PROBE:
+            s->step = S_PROBE;
+            break;
+        default:
+            s->step = S_SOFT_START;
+            break;
+        }
+
+        /* A read that failed twice may also move the ladder to its next numbered step */
+        if (fail && (kind == K_RETRY || kind == K_PROBE)) {
+            rec_state_t *t = &out[1];
+            memcpy(t, s, sizeof *t);
+            if (kind == K_RETRY) {
+                t->step = S_VALLEY;
+            } else {
+                t->step = S_SOFT_START;
+                t->valley_ran = 0;
+            }
+            n = 2;
+        }
+    }
+    return n;
+}
+
+int tkn_rec_response(int job, int tag, int fail)
+{
+    static rec_state_t next[REC_MAX_STATES];
+    rec_state_t forks[2];
+    rec_page_t *page = page_of(job);
+    int n = 0;
+    int result = 0;
+
+    rec.msg[0] = 0;
+    if (!page)
+        return -1;
+    if (page->desync)
+        return 0;
+    for (int i = 0; i < page->nstates; i++) {
+        rec_state_t *s = &page->states[i];
+        int count;
+        if (s->step != S_WAIT || s->tag != tag) {
+            if (s->step == S_WAIT)
+                continue;
+            n = state_add(next, n, s);
+            continue;
+        }
+        count = response_state(page, s, fail, forks);
+        for (int f = 0; f < count; f++) {
+            if (forks[f].kind == K_SOFT && forks[f].cw[forks[f].soft_cw].decode_due)
+                result = TKN_REC_RSP_DECODE | forks[f].soft_cw;
+            n = state_add(next, n, &forks[f]);
+        }
+    }
+    if (n == 0) {
+        rec_msg("response for tag %d matches no open read of the page", tag);
+        page->desync = 1;
+        return -1;
+    }
+    memcpy(page->states, next, sizeof(rec_state_t) * (size_t)n);
+    page->nstates = n;
+    settle(page);
+    return result;
+}
+
+void tkn_rec_soft_result(int job, int cw, int ok, int crc_ok, int iters, int corr)
+{
+    rec_page_t *page = page_of(job);
+    int updated = 0;
+
+    if (!page || page->desync || cw < 0 || cw >= REC_CWS)
+        return;
+    for (int i = 0; i < page->nstates; i++) {
+        rec_state_t *s = &page->states[i];
+        rec_cw_t *w = &s->cw[cw];
+        if (!w->decode_due)
+            continue;
+        w->decode_due = 0;
+        w->last_decoder = TKN_DEC_LSD;
+        w->last_iters = iters;
+        if (ok && crc_ok) {
+            w->phase = CW_FINAL;
+            memset(&w->rec, 0, sizeof w->rec);
+            w->rec.status = TKN_ST_RECOVERED;
+            w->rec.decoder = TKN_DEC_LSD;
+            w->rec.iters = iters;
+            w->rec.corr = corr;
+            w->rec.reads = w->reads;
+            w->rec.code = s->centre_code;
+            w->rec.offsets = s->centre;
+            w->rec.written = 1;
+            w->rec.soft_ok = 1;
+            if (!updated && page->track_pending[cw] == 0) {
+                rlt_update_begin(page->die, page->row, s->centre_code);
+                page->track_pending[cw] = s->centre_code + 1;
+                page->track_begun[cw] = rec.now;
+                updated = 1;
+            }
+        } else {
+            if (ok)
+                w->crc_seen = 1;
+            finalize_fail(s, cw);
+        }
+    }
+    settle(page);
+}
+
+static int record_equal(const rec_record_t *a, const rec_record_t *b)
+{
+    return memcmp(a, b, sizeof *a) == 0;
+}
+
+int tkn_rec_record(int job, int cw, int *fields)
+{
+    rec_page_t *page = page_of(job);
+    rec_record_t seen[REC_MAX_STATES];
+    int n = 0;
+    int want = fields[0];
+
+    if (!page || cw < 0 || cw >= REC_CWS)
+        return 0;
+    for (int i = 0; i < page->nstates; i++) {
+        const rec_cw_t *w = &page->states[i].cw[cw];
+        int dup = 0;
+        if (w->phase != CW_FINAL)
+            continue;
+        for (int j = 0; j < n; j++)
+            dup |= record_equal(&seen[j], &w->rec);
+        if (!dup)
+            seen[n++] = w->rec;
+    }
+    if (n == 0)
+        return 0;
+    if (want < 0 || want >= n)
+        want = 0;
+    fields[TKN_REC_F_STATUS] = seen[want].status;
+    fields[TKN_REC_F_FLAGS] = seen[want].flags;
+    fields[TKN_REC_F_DECODER] = seen[want].decoder;
+    fields[TKN_REC_F_CORR] = seen[want].corr;
+    fields[TKN_REC_F_ITERS] = seen[want].iters;
+    fields[TKN_REC_F_READS] = seen[want].reads;
+    fields[TKN_REC_F_CODE] = seen[want].code == REC_CODE_ANY ? 0 : seen[want].code;
+    fields[TKN_REC_F_OFF_LO] = (int)(uint32_t)seen[want].offsets;
+    fields[TKN_REC_F_OFF_HI] = (int)(uint32_t)(seen[want].offsets >> 32);
+    fields[TKN_REC_F_WRITTEN] = seen[want].written;
+    fields[TKN_REC_F_SOFT] = seen[want].soft_ok;
+    fields[TKN_REC_F_ANY_CODE] = seen[want].code == REC_CODE_ANY;
+    return n;
+}
+
+/* A record was published: keep the states that agree with it */
+void tkn_rec_published(int job, int cw)
+{
+    rec_page_t *page = page_of(job);
+    int code;
+
+    if (!page || cw < 0 || cw >= REC_CWS)
+        return;
+    code = page->track_pending[cw];
+    if (code > 0) {
+        rlt_update_end(page->die, page->row, code == 100 ? REC_CODE_ANY : code - 1,
+                       page->track_begun[cw]);
+        page->track_pending[cw] = -1;
+    }
+    page->published |= 1 << cw;
+    if (page->published == page->mask)
+        page_free(job);
+}
+
+/* Keep only the states whose record of a codeword matches the published one */
+void tkn_rec_keep(int job, int cw, int status, int reads, int code)
+{
+    rec_page_t *page = page_of(job);
+    int n = 0;
+
+    if (!page || cw < 0 || cw >= REC_CWS)
+        return;
+    for (int i = 0; i < page->nstates; i++) {
+        const rec_cw_t *w = &page->states[i].cw[cw];
+        if (w->phase == CW_FINAL && w->rec.status == status && w->rec.reads == reads &&
+            (w->rec.code == code || w->rec.code == REC_CODE_ANY)) {
+            if (n != i)
+                memcpy(&page->states[n], &page->states[i], sizeof page->states[0]);
+            n++;
+        }
+    }
+    if (n > 0)
+        page->nstates = n;
+}
+
+int tkn_rec_in_recovery(int job)
+{
+    rec_page_t *page = page_of(job);
+
+    if (!page)
+        return 0;
+    for (int i = 0; i < page->nstates; i++)
+        if (page->states[i].step != S_DONE)
+            return page->in_recovery;
+    return 0;
+}
+
+int tkn_rec_step_of(int job, int cw)
+{
+    rec_page_t *page = page_of(job);
+
+    if (!page || page->nstates == 0 || cw < 0 || cw >= REC_CWS)
+        return -1;
+    return page->states[0].cw[cw].phase;
+}
+
+void tkn_rec_descramble(const unsigned short *words, int row, int cw, svBitVecVal *cols)
+{
+    static uint8_t key[TKN_MODEL_N];
+    static uint8_t bits[TKN_MODEL_N];
+
+    tkn_model_keystream(row, cw, key);
+    tkn_model_words_to_bits(words, bits);
+    for (int j = 0; j < TKN_MODEL_COLS; j++) {
+        for (int q = 0; q < 4; q++) {
+            svBitVecVal word = 0;
+            for (int b = 0; b < 32; b++) {
+                int n = TKN_MODEL_Z * j + 32 * q + b;
+                word |= (svBitVecVal)((bits[n] ^ key[n]) & 1u) << b;
+            }
+            cols[4 * j + q] = word;
+        }
+    }
+}
