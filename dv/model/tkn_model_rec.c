@@ -1656,3 +1656,45 @@ void tkn_rec_descramble(const unsigned short *words, int row, int cw, svBitVecVa
         }
     }
 }
+
+/* Merge one soft read, given as stream words, into the soft-builder model */
+void tkn_rec_soft_read(const unsigned short *words, int row, int cw, int pair)
+{
+    static svBitVecVal cols[4 * TKN_MODEL_COLS];
+
+    tkn_rec_descramble(words, row, cw, cols);
+    tkn_model_sfb_read(pair, cols, 1);
+}
+
+/*
+ * Decode the merged bins with one LLR table: result [0] success, [1] CRC
+ * match, [2] iterations, [3] corrected bits, [4..11] bits per bin and
+ * [12..19] flips per bin of a success, [20] final syndrome weight.
+ */
+void tkn_rec_soft_decode(unsigned int table_word, int *result, unsigned char *sector,
+                         unsigned long long *spill)
+{
+    static char llr[TKN_MODEL_N];
+    static svBitVecVal dec[4 * TKN_MODEL_COLS];
+    static uint8_t bits[TKN_MODEL_N];
+    int info[8];
+    int counts[8];
+    int flips[8];
+
+    tkn_model_sfb_spill(spill);
+    tkn_model_sfb_llr(table_word, llr);
+    memset(info, 0, sizeof info);
+    result[0] = tkn_model_lms_decode(llr, dec, info) != 0;
+    result[2] = info[1];
+    result[20] = info[3];
+    for (int j = 0; j < TKN_MODEL_COLS; j++)
+        for (int k = 0; k < TKN_MODEL_Z; k++)
+            bits[TKN_MODEL_Z * j + k] = (uint8_t)((dec[4 * j + k / 32] >> (k % 32)) & 1u);
+    tkn_model_info_to_sector(bits, sector);
+    result[1] = result[0] && tkn_model_sector_crc_ok(sector);
+    result[3] = tkn_model_sfb_stats(dec, counts, flips);
+    for (int b = 0; b < 8; b++) {
+        result[4 + b] = counts[b];
+        result[12 + b] = flips[b];
+    }
+}

@@ -71,6 +71,12 @@ int tkn_rec_valley_pick(int probes, const int *ones, const int *have);
 /* Descrambled column blocks of one codeword from its stream words */
 void tkn_rec_descramble(const unsigned short *words, int row, int cw, svBitVecVal *cols);
 
+/* Soft reads and the soft decode of the merged bins */
+#define TKN_REC_SOFT_RESULT 21
+void tkn_rec_soft_read(const unsigned short *words, int row, int cw, int pair);
+void tkn_rec_soft_decode(unsigned int table_word, int *result, unsigned char *sector,
+                         unsigned long long *spill);
+
 #ifdef __cplusplus
 }
 #endif

@@ -35,8 +35,9 @@ TOP_TESTS += $(foreach config,$(TB_CONFIGS),$(addprefix test-,$(TB_TESTS_$(confi
 # Every checker file binds its checker
 TB_CHECKERS = $(wildcard dv/checkers/*.sv)
 TB_MODEL_SRCS = $(or $(MODEL_SRCS),$(filter-out %selftest.c,$(wildcard dv/model/*.c)))
-TB_SV := dv/tb/tkn_tb_if.sv dv/tb/tkn_tb_pkg.sv dv/tb/tkn_tb_axi.sv dv/tb/tkn_tb_chan.sv dv/tb/tkn_tb.sv
-TB_DEPS = $(TB_SV) dv/tb/tkn_tb_host.svh dv/tb/tkn_tb_tests.svh $(wildcard dv/checkers/*.sv) \
+TB_SV := dv/tb/tkn_tb_if.sv dv/tb/tkn_tb_pkg.sv dv/tb/tkn_tb_axi.sv dv/tb/tkn_tb_chan.sv \
+  dv/tb/tkn_tb_host_stream.sv dv/tb/tkn_tb.sv
+TB_DEPS = $(TB_SV) $(wildcard dv/tb/*.svh) $(wildcard dv/checkers/*.sv) \
   $(TB_MODEL_SRCS) $(wildcard dv/model/*.h dv/model/*.svh sw/*.h) $(TKN_F) \
   $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/include/*.vh)
 
@@ -48,10 +49,12 @@ test-top:
 # The C side is compiled as C, since the simulator build compiles sources as C++
 TB_CC ?= gcc
 TB_CFLAGS = -std=gnu99 -O2 -I sw -I dv/model -I $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
-TB_C_SRCS = dv/tb/tkn_tb_regs.c $(TB_MODEL_SRCS)
+# The recovery-policy model is the testbench's own and links beside the model team's sources
+TB_REC_SRCS := dv/model/tkn_model_rec.c
+TB_C_SRCS = dv/tb/tkn_tb_regs.c $(TB_MODEL_SRCS) $(filter-out $(TB_MODEL_SRCS),$(TB_REC_SRCS))
 TB_C_LIB = $(TB_BUILD)/libtkn_tb_c.a
 
-$(TB_C_LIB): $(TB_C_SRCS) $(wildcard dv/model/*.h sw/*.h)
+$(TB_C_LIB): $(TB_C_SRCS) $(wildcard dv/model/*.h sw/*.h) dv/tb/tb.mk
 	@mkdir -p $(TB_BUILD)/c
 	@rm -f $@
 	@for source in $(TB_C_SRCS); do \

@@ -230,10 +230,14 @@ module tkn_tb #(
       .m_wr_tid     (m_wr_tid)
   );
 
-  // Host write stream stays idle until write jobs are tested
-  assign s_host_tvalid = 1'b0;
-  assign s_host_tdata = '0;
-  assign s_host_tlast = 1'b0;
+  tkn_tb_host_stream u_host (
+      .clk          (clk),
+      .rst_n        (u_bus.rst_n),
+      .s_host_tvalid(s_host_tvalid),
+      .s_host_tready(s_host_tready),
+      .s_host_tdata (s_host_tdata),
+      .s_host_tlast (s_host_tlast)
+  );
 
   // Cycle count, watchdog and stream measurement
   always @(posedge clk) begin
@@ -277,6 +281,7 @@ module tkn_tb #(
       tb_error($sformatf("reference model could not load %s", code_path));
       finish_run(seed);
     end
+    tkn_rec_reset(TKN_SOFT, TKN_RLT);
     test = new(u_bus, TKN_SOFT, TKN_RLT, TKN_ADDR_W, code_path);
     test.pulse_reset(8);
     test.wait_cycles(2);

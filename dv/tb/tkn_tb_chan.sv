@@ -45,6 +45,9 @@ module tkn_tb_chan (
   int gap_left;
   int codewords_sent;
   int page_reads[bit [31:0]];
+  longint unsigned req_since;
+  bit req_waiting;
+  shortint unsigned program_words[8*CW_WORDS];
 
   // Statistics for the tests
   int requests;
@@ -101,7 +104,7 @@ module tkn_tb_chan (
         tb_fault_kind kind = env.chan.take(req.key, req.read_number, k);
         tb_xfer xfer = new_xfer(req, k);
         if (kind == F_NONE && rng.chance(env.chan.stream_err_pm)) kind = kinds[rng.below(kinds.size())];
-        env.read_words(req.die, req.row, req.ptype, req.offsets, k, xfer.words);
+        env.read_words(req.die, req.row, req.ptype, req.offsets, k, xfer.words, req.sense);
         if ((kind == F_BADIDX || kind == F_EXTRA_BADIDX) && index_outside(req.mask) < 0)
           kind = kind == F_BADIDX ? F_SHORT : F_REPEAT;
         case (kind)
@@ -214,6 +217,7 @@ module tkn_tb_chan (
       beat = 0;
       outstanding = '0;
       hold_for_tag = 0;
+      req_waiting = 0;
       gap_left = 0;
       m_req_ready <= 1'b0;
       s_rsp_valid <= 1'b0;
@@ -241,6 +245,12 @@ module tkn_tb_chan (
         last_progress = cycle;
       end
 
+      // Note the cycle in which each request was first offered
+      if (m_req_valid && !req_waiting) begin
+        req_waiting = 1;
+        req_since = cycle;
+      end
+
       // Accept a request
       if (m_req_valid && m_req_ready) begin
         automatic tb_req req = new;
@@ -258,8 +268,9 @@ module tkn_tb_chan (
         req.ready_at = cycle + longint'(rng.range(env.chan.latency_min, env.chan.latency_max));
         outstanding[req.tag] = 1'b1;
         requests++;
+        req_waiting = 0;
         env.sb.on_request(req.tag, req.op, req.die, req.row, req.ptype, req.offsets, req.sense,
-                          req.mask);
+                          req.mask, req_since);
         if (req.op == 1) begin
           programs.push_back(req);
         end else begin
@@ -285,9 +296,13 @@ module tkn_tb_chan (
             tb_error($sformatf("write stream tag %0d, program tag %0d", m_wr_tid, req.tag));
           if (m_wr_tlast != (position == CW_LAST))
             tb_error($sformatf("write stream TLAST %0d on beat %0d", m_wr_tlast, position));
+          env.sb.on_program_beat(req.tag, req.program_beats, m_wr_tdata);
+          program_words[req.program_beats] = m_wr_tdata;
           req.program_beats++;
           if (req.program_beats == 8 * CW_WORDS) begin
-            queue_response(req.tag, env.chan.take(req.key, req.read_number, -1) == F_FAIL, 1);
+            automatic bit fail = env.chan.take(req.key, req.read_number, -1) == F_FAIL;
+            if (!fail) env.store_page(req.die, req.row, req.ptype, program_words);
+            queue_response(req.tag, fail, 1);
             void'(programs.pop_front());
           end
         end

@@ -27,6 +27,7 @@
     int next_job_id;
     int next_row;
     bit [63:0] alloc_next;
+    bit [63:0] scratch_base;
 
     string ring_regs[] = '{
         "TKN_JQ_BASE_LO", "TKN_JQ_BASE_HI", "TKN_JQ_SIZE", "TKN_JQ_HEAD", "TKN_JQ_TAIL",
@@ -58,7 +59,8 @@
 
     // Registers the reference model mirrors
     function bit model_register(int unsigned addr);
-      return addr == reg_addr("TKN_ERASE_THR") || (addr >= reg_addr("TKN_SOFT_DELTA") &&
+      return addr == reg_addr("TKN_ERASE_THR") || addr == reg_addr("TKN_RLT_CFG") ||
+          (addr >= reg_addr("TKN_SOFT_DELTA") &&
           addr <= reg_addr("TKN_BF_THR", 7)) || (addr >= reg_addr("TKN_RETRY_LO") &&
           addr <= reg_addr("TKN_TABLE_COMMIT"));
     endfunction
@@ -90,7 +92,36 @@
       apb_access(1, addr, data, 4'hF, unused, err);
       if (err) tb_error($sformatf("APB write to 0x%03h answered with PSLVERR", addr));
       if (model_register(addr)) tkn_model_set_reg(int'(addr), int'(data));
+      model_event(addr, data);
     endtask
+
+    // Register writes that act on the recovery model or the expected counters
+    function void model_event(int unsigned addr, bit [31:0] data);
+      tkn_rec_time(longint'(cycle));
+      if (addr == reg_addr("TKN_TABLE_COMMIT") && data[0]) tkn_rec_retry_commit();
+      if (addr == reg_addr("TKN_RLT_FLUSH")) tkn_rec_rlt_flush(int'(data[2:0]));
+      if (addr == reg_addr("TKN_RLT_AGE_NOW")) tkn_rec_rlt_age();
+      if (addr == reg_addr("TKN_RLT_AGE")) tkn_rec_rlt_period(int'(data));
+      if (addr == reg_addr("TKN_SCRATCH_LO")) env.sb.scratch[31:0] = {data[31:3], 3'b000};
+      if (addr == reg_addr("TKN_SCRATCH_HI")) env.sb.scratch[63:32] = data;
+      if (addr == reg_addr("TKN_STATS_CLEAR") && data[0]) begin
+        foreach (env.sb.cnt_status[i]) env.sb.cnt_status[i] = 0;
+        env.sb.cnt_corr_bits = 0;
+        env.sb.cnt_bf_decodes = 0;
+        env.sb.cnt_bf_iters = 0;
+        env.sb.cnt_reads = 0;
+        env.sb.cnt_stream_err = 0;
+        env.sb.cnt_read_fail = 0;
+        env.sb.cnt_soft_decodes = 0;
+        env.sb.cnt_soft_iters = 0;
+      end
+      if (addr == reg_addr("TKN_STATS_CLEAR") && data[1]) begin
+        foreach (env.sb.bin_bits[i]) begin
+          env.sb.bin_bits[i] = 0;
+          env.sb.bin_flips[i] = 0;
+        end
+      end
+    endfunction
 
     task apb_read(int unsigned addr, output bit [31:0] data);
       bit err;
@@ -143,6 +174,51 @@
       return job;
     endfunction
 
+    // Write job of eight host sectors; a length other than 260 beats misframes a sector
+    function tb_job new_write(int die, int row, int ptype, int lengths[8] = '{default: 260});
+      tb_job job = new;
+      job.id = next_job_id++;
+      job.tag = (job.id * 37 + 5) & 32'hFFFF;
+      job.op = OP_WRITE;
+      job.die = die;
+      job.row = row;
+      job.ptype = ptype;
+      job.mask = 8'hFF;
+      job.policy = int'(env.rng.below(16));
+      job.lut = int'(env.rng.below(8));
+      job.desc[0] = 64'(tkn_tb_desc_word0(job.op, job.die, job.row, job.ptype, job.mask, job.policy,
+                                          job.lut));
+      job.desc[1] = 64'(job.tag);
+      job.desc[2] = {env.rng.next(), env.rng.next()};
+      job.desc[3] = {env.rng.next(), env.rng.next()};
+      for (int k = 0; k < 8; k++) begin
+        byte unsigned host[SECTOR_BYTES];
+        byte unsigned framed[SECTOR_BYTES];
+        int beats = lengths[k];
+        int unsigned crc;
+        job.cw[k] = new;
+        job.cw[k].job = job;
+        job.cw[k].index = k;
+        job.cw[k].host_beats = beats;
+        tkn_model_make_sector(env.rng.next(), host);
+        // Send junk where the CRC goes, since the block must insert its own
+        for (int b = SECTOR_BYTES - 4; b < SECTOR_BYTES; b++) host[b] = 8'(env.rng.next());
+        foreach (framed[b]) framed[b] = b < 8 * beats ? host[b] : 8'h00;
+        crc = tkn_model_crc32(framed, SECTOR_BYTES - 4);
+        if (beats != 260) crc = ~crc;
+        for (int i = 0; i < 4; i++) framed[SECTOR_BYTES - 4 + i] = 8'(crc >> (8 * i));
+        job.cw[k].sector = framed;
+        job.cw[k].prog = new;
+        tkn_model_encode(framed, row, k, job.cw[k].prog.words);
+        for (int b = 0; b < beats; b++) begin
+          bit [63:0] data;
+          for (int i = 0; i < 8; i++) data[8*i+:8] = 8 * b + i < SECTOR_BYTES ? host[8*b+i] : 8'(env.rng.next());
+          job.host_beats.push_back({b == beats - 1, data});
+        end
+      end
+      return job;
+    endfunction
+
     function int fresh_row();
       next_row += 1 + int'(env.rng.below(97));
       return next_row & 32'hFF_FFFF;
@@ -162,14 +238,23 @@
       job.tag = int'(job.desc[1][15:0]);
       job.data_addr = job.desc[2];
       job.meta_addr = job.desc[3];
-      job.invalid = !(job.op == OP_READ || job.op == OP_WRITE) || job.policy > POL_SOFT3 ||
+      job.invalid = !(job.op == OP_READ || job.op == OP_WRITE) ||
+          (job.op == OP_READ && job.policy > POL_SOFT3) ||
           job.mask == 0 || (job.op == OP_WRITE && job.mask != 32'hFF) ||
           (job.op == OP_READ && (job.data_addr[2:0] != 0 || job.meta_addr[2:0] != 0 ||
           (job.data_addr & high_bits) != 0 || (job.meta_addr & high_bits) != 0));
       job.unsupported = !job.invalid && job.op == OP_READ && has_soft == 0 && job.policy >= POL_SOFT1;
-      if (!job.invalid && job.op == OP_WRITE) tb_error("write jobs are outside these tests");
-      if (!job.invalid && job.op == OP_READ && job.policy >= POL_SOFT1 && has_soft != 0)
-        tb_error("soft policies are outside these tests");
+      if (!job.invalid && job.op == OP_READ) begin
+        bit [31:0] key = page_key(job.die, job.row, job.ptype);
+        if (env.pages.exists(key)) begin
+          for (int k = 0; k < 8; k++) begin
+            if (job.mask[k] && env.pages[key].have_sector[k]) begin
+              if (job.cw[k] == null) job.cw[k] = new;
+              job.cw[k].sector = env.pages[key].sector[k];
+            end
+          end
+        end
+      end
     endfunction
 
     // Codeword images
@@ -255,15 +340,17 @@
       for (int ptype = 0; ptype < 3; ptype++) begin
         shortint unsigned page_words[8*CW_WORDS];
         bit [31:0] key = page_key(die, row, ptype);
+        env.pages[key] = new;
         for (int k = 0; k < 8; k++) begin
           byte unsigned sector[SECTOR_BYTES];
           shortint unsigned words[CW_WORDS];
           tkn_model_make_sector(env.rng.next(), sector);
           tkn_model_encode(sector, row, k, words);
           for (int w = 0; w < CW_WORDS; w++) page_words[k*CW_WORDS+w] = words[w];
+          env.pages[key].sector[k] = sector;
+          env.pages[key].have_sector[k] = 1;
         end
         tkn_model_tlc_program(die, row, ptype, page_words);
-        env.pages[key] = new;
         env.pages[key].die = die;
         env.pages[key].row = row;
         env.pages[key].ptype = ptype;
@@ -271,8 +358,10 @@
       end
     endfunction
 
+    // Queue a job; a write job's sectors go to the host stream in job order
     function void post(tb_job job);
       post_q.push_back(job);
+      foreach (job.host_beats[i]) env.host_beats.push_back(job.host_beats[i]);
     endfunction
 
     // Host processes
@@ -393,6 +482,9 @@
         reg_write("TKN_BF_THR", tb_const("TKN_BF_THR1_RESET"), 1);
         for (int e = 2; e < 8; e++) reg_write("TKN_BF_THR", tb_const("TKN_BF_THRN_RESET"), e);
       end
+      scratch_base = 64'h0034_5670_0000 + 64'(8 * env.rng.below(4096));
+      reg_write("TKN_SCRATCH_LO", scratch_base[31:0]);
+      reg_write("TKN_SCRATCH_HI", scratch_base[63:32]);
       reg_write("TKN_IRQ_ENABLE", tb_const("TKN_IRQ_CQ_POST"));
       reg_write("TKN_CTRL", tb_const("TKN_CTRL_ENABLE"));
       consume_enable = 1;
@@ -429,8 +521,30 @@
       reg_expect("TKN_CNT_READS", env.sb.cnt_reads);
       reg_expect("TKN_CNT_STREAM_ERR", env.sb.cnt_stream_err);
       reg_expect("TKN_CNT_READ_FAIL", env.sb.cnt_read_fail);
-      reg_expect("TKN_CNT_SOFT_DECODES", 0);
-      reg_expect("TKN_CNT_SOFT_ITERS", 0);
+      reg_expect("TKN_CNT_SOFT_DECODES", env.sb.cnt_soft_decodes);
+      reg_expect("TKN_CNT_SOFT_ITERS", 32'(env.sb.cnt_soft_iters));
+      for (int b = 0; b < 8; b++) begin
+        reg_expect("TKN_BIN_BITS", 32'(env.sb.bin_bits[b]), b);
+        reg_expect("TKN_BIN_FLIPS", 32'(env.sb.bin_flips[b]), b);
+      end
+      check_learned();
+    endtask
+
+    // Learned sets of every die against the recovery model
+    task check_learned();
+      for (int d = 0; d < 8; d++) begin
+        bit [31:0] lo;
+        bit [31:0] hi;
+        bit [55:0] seen;
+        bit [55:0] masked = 56'(tkn_rec_learned(d));
+        bit [55:0] full = 56'(tkn_rec_learned_full(d));
+        reg_read("TKN_LEARNED_LO", lo, d);
+        reg_read("TKN_LEARNED_HI", hi, d);
+        seen = {hi[23:0], lo};
+        if (hi[31:24] != 0) tb_error($sformatf("LEARNED_HI[%0d] 0x%08h has bits 31:24 set", d, hi));
+        if (tkn_rec_learned_sure(d) && seen != masked && seen != full)
+          tb_error($sformatf("LEARNED[%0d] is 0x%014h, the recovery model wrote 0x%014h", d, seen, masked));
+      end
     endtask
 
     // Check that every job completed and that the block and its peers are idle

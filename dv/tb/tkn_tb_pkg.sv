@@ -3,6 +3,7 @@
 package tkn_tb_pkg;
 
 `include "tkn_model_dpi.svh"
+`include "tkn_tb_rec_dpi.svh"
 
   import "DPI-C" function int tkn_tb_reg(input string name, input int index);
   import "DPI-C" function int tkn_tb_const(input string name);
@@ -191,6 +192,10 @@ package tkn_tb_pkg;
     int ptype;
     bit tlc;
     tb_image image[8];
+    byte unsigned sector[8][SECTOR_BYTES];
+    bit have_sector[8];
+    // Extra flips on every soft read and offset read of an image page
+    real soft_noise;
   endclass
 
   // Planned channel faults
@@ -384,6 +389,22 @@ package tkn_tb_pkg;
     int writes;
     int recovery_reads;
     int last_status;
+
+    // Soft decode of the codeword, with its spill and read-back
+    bit soft_decoded;
+    int soft_result[21];
+    byte unsigned soft_sector[SECTOR_BYTES];
+    bit soft_spill_err;
+    int soft_spill_beats;
+    int soft_rb_rounds;
+    bit soft_rb_err[3];
+    int soft_rb_beats;
+
+    // Write jobs: host sector framing and the expected program stream
+    int host_beats;
+    tb_image prog;
+    bit prog_done;
+    bit prog_fail;
   endclass
 
   class tb_job;
@@ -413,6 +434,8 @@ package tkn_tb_pkg;
     int reread_errs;
     bit started;
     bit done;
+    bit rec;
+    bit [64:0] host_beats[$];
   endclass
 
   class tb_read;
@@ -420,6 +443,10 @@ package tkn_tb_pkg;
     tb_job job;
     int mask;
     int delivered;
+    int sense;
+    int pair;
+    bit is_program;
+    int program_beats;
   endclass
 
   typedef struct {
@@ -473,6 +500,25 @@ package tkn_tb_pkg;
     int flags_seen[5];
     int cq_record_writes;
 
+    // Soft path and statistics
+    int cnt_soft_decodes;
+    longint cnt_soft_iters;
+    longint bin_bits[8];
+    longint bin_flips[8];
+    int soft_seen;
+    int soft_ok_seen;
+    int soft_iters_worst;
+    int soft_missing_seen;
+    bit [63:0] scratch;
+    tb_cw soft_owner;
+    longint unsigned spill_expect[870];
+    int spill_mismatches;
+    int records_by_decoder[4];
+    int recovered_by_code[256];
+    int rec_desync;
+    int program_mismatches;
+    int programs_done;
+
     function new(tb_mem memory);
       mem = memory;
       erased_code = -1;
@@ -506,6 +552,19 @@ package tkn_tb_pkg;
       cnt_read_fail = 0;
       finished_bf = 0;
       cq_record_writes = 0;
+      cnt_soft_decodes = 0;
+      cnt_soft_iters = 0;
+      foreach (bin_bits[i]) begin
+        bin_bits[i] = 0;
+        bin_flips[i] = 0;
+      end
+      soft_seen = 0;
+      soft_ok_seen = 0;
+      soft_iters_worst = 0;
+      soft_missing_seen = 0;
+      foreach (records_by_decoder[i]) records_by_decoder[i] = 0;
+      foreach (recovered_by_code[i]) recovered_by_code[i] = 0;
+      programs_done = 0;
       for (int i = 0; i < 8; i++) for (int j = 0; j < 32; j++) iters_seen[i][j] = 0;
       foreach (flags_seen[i]) flags_seen[i] = 0;
     endfunction
@@ -549,12 +608,15 @@ package tkn_tb_pkg;
           end
         end
       end
+      job.rec = job.op == OP_READ && !job.invalid && !job.unsupported && job.policy != POL_HARD;
+      if (job.rec)
+        void'(tkn_rec_job(job.id, job.die, job.row, job.ptype, job.mask, job.policy, job.lut));
       if (!job.invalid && !job.unsupported) begin
         bit [31:0] key = page_key(job.die, job.row, job.ptype);
         if (by_page.exists(key)) tb_error($sformatf("test reuses page of job %0d", job.id));
         by_page[key] = job;
         for (int k = 0; k < 8; k++) begin
-          if (job.mask[k]) begin
+          if (job.mask[k] && job.op == OP_READ) begin
             for (int w = 0; w < DATA_BYTES / 8; w++)
               region[(job.data_addr >> 3) + 64'(k * 256 + w)] = job.id * 16 + k * 2;
             for (int w = 0; w < META_BYTES / 8; w++)
@@ -568,9 +630,17 @@ package tkn_tb_pkg;
     endfunction
 
     // AXI read burst accepted by the slave
+    function bit in_scratch(bit [63:0] addr);
+      return scratch != 0 && addr >= scratch && addr < scratch + 6960;
+    endfunction
+
     function void on_mem_read(bit [63:0] addr, int bytes, bit err);
       int entry;
       tb_job job;
+      if (in_scratch(addr)) begin
+        on_readback(addr, bytes, err);
+        return;
+      end
       if (!in_jq(addr) || !in_jq(addr + 64'(bytes) - 1)) begin
         tb_error($sformatf("AXI read outside the job ring: addr 0x%0h, %0d bytes", addr, bytes));
         return;
@@ -600,6 +670,10 @@ package tkn_tb_pkg;
       bit [63:0] index = addr >> 3;
       int code;
       tb_cw entry_cw;
+      if (in_scratch(addr)) begin
+        on_spill(addr, data);
+        return;
+      end
       if (in_cq(addr)) begin
         int entry = int'((addr - cq_base) >> 4);
         int distance = (entry - cq_head + cq_entries) % cq_entries;
@@ -630,6 +704,15 @@ package tkn_tb_pkg;
     function void on_write_error(bit [63:0] addr, int bytes);
       bit [63:0] index = addr >> 3;
       int code;
+      if (in_scratch(addr)) begin
+        if (soft_owner == null) begin
+          tb_error($sformatf("spill write error at 0x%0h with no soft decode", addr));
+        end else begin
+          soft_owner.soft_spill_err = 1;
+          soft_owner.soft_spill_beats += bytes / 8;
+        end
+        return;
+      end
       if (in_cq(addr)) begin
         cq_write_errors++;
         return;
@@ -645,7 +728,7 @@ package tkn_tb_pkg;
 
     // Request accepted by the channel controller
     function void on_request(int tag, int op, int die, int row, int ptype, bit [55:0] offsets,
-                             int sense, int mask);
+                             int sense, int mask, longint unsigned since = 0);
       bit [31:0] key = page_key(die, row, ptype);
       tb_job job;
       tb_read read;
@@ -660,13 +743,23 @@ package tkn_tb_pkg;
       job.started = 1;
       if (block_from_id >= 0 && job.id >= block_from_id)
         tb_error($sformatf("job %0d started after the drain", job.id));
-      if (op != 0) tb_error($sformatf("job %0d: program request for a read job", job.id));
       read = new;
       read.tag = tag;
       read.job = job;
       read.mask = mask;
+      read.sense = sense;
+      read.pair = -1;
       open_reads[tag] = read;
+      if (job.op == OP_WRITE) begin
+        program_request(read, op, offsets, sense, mask);
+        return;
+      end
+      if (op != 0) tb_error($sformatf("job %0d: program request for a read job", job.id));
       recovery = 0;
+      if (job.rec) begin
+        rec_request(read, offsets, since);
+        return;
+      end
       if (!job.first_sent) begin
         if (mask != job.mask)
           tb_error($sformatf("job %0d: first read mask 0x%02h, expected 0x%02h", job.id, mask, job.mask));
@@ -718,6 +811,10 @@ package tkn_tb_pkg;
       read.delivered |= 1 << index;
       entry = read.job.cw[index];
       if (entry == null) return;
+      if (read.job.rec) begin
+        rec_deliver(read, index, words);
+        return;
+      end
       kind = tkn_model_read_outcome(words, read.job.row, index, decoded, info);
       entry.have_outcome = 1;
       entry.info = info;
@@ -751,6 +848,14 @@ package tkn_tb_pkg;
       open_reads.delete(tag);
       job = read.job;
       if (fail) cnt_read_fail++;
+      if (read.is_program) begin
+        program_response(read, fail);
+        return;
+      end
+      if (job.rec) begin
+        rec_response(read, fail);
+        return;
+      end
       for (int k = 0; k < 8; k++) begin
         if (read.mask[k] && job.cw[k] != null && (fail || !read.delivered[k])) begin
           tb_cw entry = job.cw[k];
@@ -766,6 +871,307 @@ package tkn_tb_pkg;
           end
         end
       end
+    endfunction
+
+    // Requests of pages that the recovery-policy model follows
+    function void rec_request(tb_read read, bit [55:0] offsets, longint unsigned since);
+      tb_job job = read.job;
+      tkn_rec_time(longint'(cycle));
+      if (tkn_rec_request(job.id, read.tag, read.sense, read.mask, longint'(offsets),
+                          longint'(since == 0 ? cycle : since)) != 0) begin
+        rec_desync++;
+        tb_error($sformatf("job %0d die %0d row 0x%0h type %0d: %s", job.id, job.die, job.row,
+                           job.ptype, tkn_rec_message()));
+      end
+      if (read.sense == 1) begin
+        read.pair = tkn_rec_soft_pair(job.id);
+        if (read.pair == 0) tkn_model_sfb_start();
+      end else if (read.sense != 0) begin
+        tb_error($sformatf("job %0d: read request with sense %0d", job.id, read.sense));
+      end
+      for (int k = 0; k < 8; k++) begin
+        if (read.mask[k]) begin
+          if (job.cw[k] == null || !job.mask[k]) begin
+            tb_error($sformatf("job %0d: read asks for codeword %0d outside the mask", job.id, k));
+          end else begin
+            job.cw[k].reads++;
+            if (job.cw[k].completed)
+              tb_error($sformatf("job %0d cw %0d read after its completion", job.id, k));
+            if (job.cw[k].reads > 24)
+              tb_error($sformatf("job %0d cw %0d read %0d times, above the cap of 1 + 16 + 7", job.id,
+                                 k, job.cw[k].reads));
+          end
+        end
+      end
+      tb_debug($sformatf("job %0d: request tag %0d sense %0d mask 0x%02h offsets 0x%014h pair %0d",
+                         job.id, read.tag, read.sense, read.mask, offsets, read.pair));
+    endfunction
+
+    function void rec_deliver(tb_read read, int index, shortint unsigned words[CW_WORDS]);
+      tb_job job = read.job;
+      tb_cw entry = job.cw[index];
+      int info[8];
+      byte unsigned decoded[SECTOR_BYTES];
+      int kind;
+      if (read.sense == 1) begin
+        tkn_rec_soft_read(words, job.row, index, read.pair);
+        tkn_rec_soft_delivered(job.id, read.tag, index);
+        return;
+      end
+      kind = tkn_model_read_outcome(words, job.row, index, decoded, info);
+      if (kind == 2 || kind == 3) begin
+        cnt_bf_decodes++;
+        cnt_bf_iters += info[2];
+      end
+      entry.have_outcome = 1;
+      entry.info = info;
+      if ((kind == 1 || kind == 2) && info[1] != 0) entry.decoded = decoded;
+      tkn_rec_hard_outcome(job.id, read.tag, index, info);
+      tb_debug($sformatf("job %0d cw %0d delivered: kind %0d crc %0d iters %0d corr %0d weight %0d ones %0d",
+                         job.id, index, info[0], info[1], info[2], info[3], info[5], info[4]));
+    endfunction
+
+    function void rec_response(tb_read read, bit fail);
+      int result;
+      tkn_rec_time(longint'(cycle));
+      result = tkn_rec_response(read.job.id, read.tag, fail);
+      if (result < 0) begin
+        rec_desync++;
+        tb_error($sformatf("job %0d: %s", read.job.id, tkn_rec_message()));
+      end else if ((result & REC_RSP_DECODE) != 0) begin
+        soft_decode(read.job, result & 7);
+      end
+    endfunction
+
+    // Soft decode of the merged reads with the job's active LLR table
+    function void soft_decode(tb_job job, int index);
+      int result[21];
+      byte unsigned sector[SECTOR_BYTES];
+      longint unsigned spill[870];
+      tb_cw entry = job.cw[index];
+      int unsigned table_word = tkn_model_get_reg(int'(reg_addr("TKN_LLR_ACT", job.lut)));
+      tkn_rec_soft_decode(table_word, result, sector, spill);
+      entry.soft_decoded = 1;
+      entry.soft_result = result;
+      entry.soft_sector = sector;
+      entry.soft_spill_err = 0;
+      entry.soft_spill_beats = 0;
+      entry.soft_rb_rounds = 0;
+      entry.soft_rb_err = '{default: 0};
+      entry.soft_rb_beats = 0;
+      spill_expect = spill;
+      soft_owner = entry;
+      cnt_soft_decodes++;
+      cnt_soft_iters += result[2];
+      soft_seen++;
+      if (result[0] != 0 && result[1] != 0) soft_ok_seen++;
+      if (result[2] > soft_iters_worst) soft_iters_worst = result[2];
+      tkn_rec_soft_result(job.id, index, result[0], result[1], result[2], result[3]);
+      tb_info($sformatf("job %0d cw %0d: soft decode with table 0x%08h: success %0d, CRC %0d, %0d iterations, %0d corrected",
+                        job.id, index, table_word, result[0], result[1], result[2], result[3]));
+    endfunction
+
+    // Bin spill writes, compared beat by beat with the model's bins
+    function void on_spill(bit [63:0] addr, bit [63:0] data);
+      int beat = int'((addr - scratch) >> 3);
+      if (soft_owner == null) begin
+        tb_error($sformatf("spill write at 0x%0h with no soft decode", addr));
+        return;
+      end
+      soft_owner.soft_spill_beats++;
+      if (data != spill_expect[beat]) begin
+        spill_mismatches++;
+        if (spill_mismatches <= 5)
+          tb_error($sformatf("job %0d cw %0d: spill beat %0d is 0x%016h, the model's bins give 0x%016h",
+                             soft_owner.job.id, soft_owner.index, beat, data, spill_expect[beat]));
+      end
+    endfunction
+
+    function void on_readback(bit [63:0] addr, int bytes, bit err);
+      if (soft_owner == null) begin
+        tb_error($sformatf("read-back at 0x%0h with no soft decode", addr));
+        return;
+      end
+      if (soft_owner.soft_spill_err)
+        tb_error($sformatf("job %0d cw %0d: bins read back after a spill write error", soft_owner.job.id,
+                           soft_owner.index));
+      if (addr == scratch) soft_owner.soft_rb_rounds++;
+      if (soft_owner.soft_rb_rounds > 2)
+        tb_error($sformatf("job %0d cw %0d: read-back started a third time", soft_owner.job.id,
+                           soft_owner.index));
+      if (err && soft_owner.soft_rb_rounds <= 2) soft_owner.soft_rb_err[soft_owner.soft_rb_rounds] = 1;
+      soft_owner.soft_rb_beats += bytes / 8;
+    endfunction
+
+    // Expected statistics-missing flag of a soft success
+    function bit stats_missing(tb_cw entry);
+      return entry.soft_spill_err || (entry.soft_rb_err[1] && entry.soft_rb_err[2]);
+    endfunction
+
+    function string rec_diff(tb_cw expected, int want[12], int fields[16], bit [63:0] w1, bit missing);
+      string diff = "";
+      int flags = want[REC_F_FLAGS];
+      int corr = want[REC_F_CORR];
+      bit [55:0] offsets = {want[REC_F_OFF_HI][23:0], want[REC_F_OFF_LO]};
+      if (expected.bus_err || expected.reread_err) flags |= FL_BUS_ERR;
+      if (want[REC_F_SOFT] != 0 && missing) begin
+        flags |= FL_STATS_MISSING;
+        corr = 0;
+      end
+      if (fields[2] != want[REC_F_STATUS])
+        diff = {diff, $sformatf(" STATUS %s (expected %s)", status_name(fields[2]), status_name(want[REC_F_STATUS]))};
+      if (fields[3] != flags) diff = {diff, $sformatf(" FLAGS 0x%02h (expected 0x%02h)", fields[3], flags)};
+      if (fields[4] != want[REC_F_DECODER])
+        diff = {diff, $sformatf(" DECODER %0d (expected %0d)", fields[4], want[REC_F_DECODER])};
+      if (fields[5] != corr) diff = {diff, $sformatf(" CORR_BITS %0d (expected %0d)", fields[5], corr)};
+      if (fields[6] != want[REC_F_ITERS])
+        diff = {diff, $sformatf(" ITERS %0d (expected %0d)", fields[6], want[REC_F_ITERS])};
+      if (fields[7] != want[REC_F_READS])
+        diff = {diff, $sformatf(" READS %0d (expected %0d)", fields[7], want[REC_F_READS])};
+      if (want[REC_F_ANY_CODE] == 0 && fields[8] != want[REC_F_CODE])
+        diff = {diff, $sformatf(" LEVEL_CODE 0x%02h (expected 0x%02h)", fields[8], want[REC_F_CODE])};
+      if (w1[63:8] != offsets)
+        diff = {diff, $sformatf(" LEVEL_OFFSETS 0x%014h (expected 0x%014h)", w1[63:8], offsets)};
+      return diff;
+    endfunction
+
+    // Record of a page that the recovery-policy model follows
+    function void rec_record(tb_cw expected, int fields[16], bit [63:0] w0, bit [63:0] w1, string where);
+      tb_job job = expected.job;
+      int want[12];
+      int count;
+      int matched = -1;
+      string first_diff = "";
+      bit missing = 0;
+      want = '{default: 0};
+      count = tkn_rec_record(job.id, expected.index, want);
+      if (count == 0) begin
+        tb_error($sformatf("%s: %s completion before the recovery policy decided the codeword", where,
+                           status_name(fields[2])));
+        return;
+      end
+      if (expected.soft_decoded && expected.soft_result[0] != 0 && expected.soft_result[1] != 0) begin
+        missing = stats_missing(expected);
+        if (expected.soft_spill_beats != 870)
+          tb_error($sformatf("%s: %0d spill beats, expected 870", where, expected.soft_spill_beats));
+        if (!expected.soft_spill_err && expected.soft_rb_rounds == 0)
+          tb_error($sformatf("%s: soft success completed without a read-back of the bins", where));
+        if (expected.soft_rb_err[1] && expected.soft_rb_rounds < 2)
+          tb_error($sformatf("%s: read-back error not followed by a second read-back", where));
+      end
+      if ((fields[3] & FL_BUS_ERR) != 0 && !expected.bus_err && job.reread_errs > 0) begin
+        job.reread_errs--;
+        expected.reread_err = 1;
+      end
+      for (int c = 0; c < count && matched < 0; c++) begin
+        string diff;
+        want = '{default: 0};
+        want[0] = c;
+        void'(tkn_rec_record(job.id, expected.index, want));
+        diff = rec_diff(expected, want, fields, w1, missing);
+        if (diff == "") matched = c;
+        else if (c == 0) first_diff = diff;
+      end
+      if (matched < 0) begin
+        tb_error($sformatf("%s:%s%s", where, first_diff,
+                           count > 1 ? $sformatf(" (none of %0d allowed records match)", count) : ""));
+        want = '{default: 0};
+        void'(tkn_rec_record(job.id, expected.index, want));
+      end
+      tb_debug($sformatf("%s: %s flags 0x%02h decoder %0d iters %0d corr %0d reads %0d code 0x%02h",
+                         where, status_name(fields[2]), fields[3], fields[4], fields[6], fields[5], fields[7],
+                         fields[8]));
+      tkn_rec_keep(job.id, expected.index, fields[2], fields[7], fields[8]);
+      tkn_rec_published(job.id, expected.index);
+      if (want[REC_F_SOFT] != 0 && !missing && fields[2] == ST_RECOVERED) begin
+        for (int b = 0; b < 8; b++) begin
+          bin_bits[b] += expected.soft_result[4 + b];
+          bin_flips[b] += expected.soft_result[12 + b];
+        end
+      end
+      if (missing && fields[2] == ST_RECOVERED) soft_missing_seen++;
+      if (expected.bus_err) begin
+        // The data is not valid after a write error
+      end else if (expected.reread_err) begin
+        if (expected.writes != 0)
+          tb_error($sformatf("%s: %0d buffer beats written after a descriptor re-read error", where,
+                             expected.writes));
+      end else if (want[REC_F_WRITTEN] != 0 && (fields[3] & FL_BUS_ERR) == 0) begin
+        check_data(expected, where, fields[2] == ST_RECOVERED);
+      end else if (want[REC_F_WRITTEN] == 0 && expected.writes != 0) begin
+        tb_error($sformatf("%s: %0d buffer beats written for a %s completion", where, expected.writes,
+                           status_name(fields[2])));
+      end
+    endfunction
+
+    // Write jobs
+    function void program_request(tb_read read, int op, bit [55:0] offsets, int sense, int mask);
+      tb_job job = read.job;
+      read.is_program = 1;
+      if (op != 1) tb_error($sformatf("job %0d: read request for a write job", job.id));
+      if (sense != 2) tb_error($sformatf("job %0d: program request with sense %0d", job.id, sense));
+      if (mask != 8'hFF) tb_error($sformatf("job %0d: program request with mask 0x%02h", job.id, mask));
+      if (offsets != 0) tb_error($sformatf("job %0d: program request with offsets 0x%014h", job.id, offsets));
+      if (job.first_sent) tb_error($sformatf("job %0d: second program request", job.id));
+      job.first_sent = 1;
+      for (int k = 0; k < 8; k++) job.cw[k].reads++;
+    endfunction
+
+    // One beat of the channel write stream
+    function void on_program_beat(int tag, int position, shortint unsigned data);
+      tb_read read;
+      tb_cw entry;
+      int word = position % CW_WORDS;
+      if (!open_reads.exists(tag) || !open_reads[tag].is_program) begin
+        tb_error($sformatf("channel write stream beat for tag %0d, which has no open program", tag));
+        return;
+      end
+      read = open_reads[tag];
+      entry = read.job.cw[position / CW_WORDS];
+      if (data != entry.prog.words[word]) begin
+        program_mismatches++;
+        if (program_mismatches <= 5)
+          tb_error($sformatf("job %0d cw %0d: write stream word %0d is 0x%04h, the model encodes 0x%04h",
+                             read.job.id, position / CW_WORDS, word, data, entry.prog.words[word]));
+      end
+      read.program_beats++;
+    endfunction
+
+    function void program_response(tb_read read, bit fail);
+      tb_job job = read.job;
+      if (read.program_beats != 8 * CW_WORDS)
+        tb_error($sformatf("job %0d: program response after %0d of %0d write stream beats", job.id,
+                           read.program_beats, 8 * CW_WORDS));
+      for (int k = 0; k < 8; k++) begin
+        job.cw[k].prog_done = 1;
+        job.cw[k].prog_fail = fail;
+        job.cw[k].decided = 1;
+      end
+      programs_done++;
+    endfunction
+
+    function void write_record(tb_cw expected, int fields[16], bit [63:0] w0, bit [63:0] w1, string where);
+      int status = ST_CLEAN;
+      int flags = 0;
+      string diff = "";
+      if (!expected.prog_done) begin
+        tb_error($sformatf("%s: write completion before the program response", where));
+        return;
+      end
+      if (expected.prog_fail) flags |= FL_READ_FAIL;
+      if (expected.host_beats != 260) flags |= FL_INVALID;
+      if (flags != 0) status = ST_UNCORR;
+      if (fields[2] != status)
+        diff = {diff, $sformatf(" STATUS %s (expected %s)", status_name(fields[2]), status_name(status))};
+      if (fields[3] != flags) diff = {diff, $sformatf(" FLAGS 0x%02h (expected 0x%02h)", fields[3], flags)};
+      if (fields[4] != DEC_NONE) diff = {diff, $sformatf(" DECODER %0d (expected 0)", fields[4])};
+      if (fields[5] != 0) diff = {diff, $sformatf(" CORR_BITS %0d (expected 0)", fields[5])};
+      if (fields[6] != 0) diff = {diff, $sformatf(" ITERS %0d (expected 0)", fields[6])};
+      if (fields[7] != 1) diff = {diff, $sformatf(" READS %0d (expected 1)", fields[7])};
+      if (fields[8] != CODE_NONE) diff = {diff, $sformatf(" LEVEL_CODE 0x%02h (expected 0xff)", fields[8])};
+      if (w1[63:8] != 0) diff = {diff, $sformatf(" LEVEL_OFFSETS 0x%014h (expected 0)", w1[63:8])};
+      if (diff != "") tb_error($sformatf("%s:%s", where, diff));
+      tb_debug($sformatf("%s: write %s flags 0x%02h", where, status_name(fields[2]), fields[3]));
     endfunction
 
     function void predict(tb_cw entry, output tb_pred_t pred);
@@ -852,6 +1258,17 @@ package tkn_tb_pkg;
       end
       if (w0[19] || w0[31] || w0[47] || w0[55:53] != 0 || w0[63:61] != 0)
         tb_error($sformatf("%s: reserved record bits set, word 0 0x%016h", where, w0));
+      if (fields[4] < 4) records_by_decoder[fields[4]]++;
+      if (fields[2] == ST_RECOVERED) recovered_by_code[fields[8] & 255]++;
+      if (job.op == OP_WRITE || job.rec) begin
+        if (job.op == OP_WRITE) write_record(expected, fields, w0, w1, where);
+        else rec_record(expected, fields, w0, w1, where);
+        expected.completed = 1;
+        expected.last_status = fields[2] & 7;
+        job.records_left--;
+        if (job.records_left == 0) retire(job);
+        return;
+      end
       if (!expected.decided)
         tb_error($sformatf("%s: completed while its first-step reads were still open", where));
       predict(expected, pred);
@@ -981,6 +1398,15 @@ package tkn_tb_pkg;
     int axi_busy;
     int axi_write_pending;
 
+    // Host write stream: beats with TLAST in bit 64
+    bit [64:0] host_beats[$];
+    int host_gap_pm;
+    bit host_hold;
+    int host_taken;
+
+    // Pages programmed through the channel go to the cell model when listed here
+    bit store_tlc[bit [31:0]];
+
     function new(int unsigned run_seed);
       seed = run_seed;
       rng = new(run_seed);
@@ -990,9 +1416,30 @@ package tkn_tb_pkg;
       chan = new;
     endfunction
 
+    // Keep a programmed page for later reads
+    function void store_page(int die, int row, int ptype, shortint unsigned words[8*CW_WORDS]);
+      bit [31:0] key = page_key(die, row, ptype);
+      if (!pages.exists(key)) begin
+        pages[key] = new;
+        pages[key].die = die;
+        pages[key].row = row;
+        pages[key].ptype = ptype;
+      end
+      if (store_tlc.exists(key)) begin
+        tkn_model_tlc_program(die, row, ptype, words);
+        pages[key].tlc = 1;
+        return;
+      end
+      pages[key].tlc = 0;
+      for (int k = 0; k < 8; k++) begin
+        pages[key].image[k] = new;
+        for (int w = 0; w < CW_WORDS; w++) pages[key].image[k].words[w] = words[k*CW_WORDS+w];
+      end
+    endfunction
+
     // Raw read of one codeword as the channel returns it
     function void read_words(int die, int row, int ptype, bit [55:0] offsets, int cw,
-                             output shortint unsigned words[CW_WORDS]);
+                             output shortint unsigned words[CW_WORDS], input int sense = 0);
       bit [31:0] key = page_key(die, row, ptype);
       tb_page page;
       if (pages.exists(key)) begin
@@ -1005,6 +1452,7 @@ package tkn_tb_pkg;
         end
         if (page.image[cw] != null) begin
           words = page.image[cw].words;
+          if (page.soft_noise > 0.0 && (offsets != 0 || sense == 1)) void'(tkn_model_bsc(rng.next(), page.soft_noise, words));
           return;
         end
       end

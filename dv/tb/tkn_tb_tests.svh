@@ -609,10 +609,14 @@
 
     task after_reset();
       env.sb.clear();
+      env.sb.scratch = 0;
+      env.sb.soft_owner = null;
       post_q.delete();
       env.chan.faults.delete();
       env.axi.rules.delete();
+      env.host_beats.delete();
       if (tkn_model_init(code_path) != 0) tb_error("reference model reload failed");
+      tkn_rec_reset(has_soft, has_rlt);
       check_reset_values();
     endtask
 

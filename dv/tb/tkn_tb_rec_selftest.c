@@ -1,0 +1,332 @@
+/* Recovery-policy model self-test */
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include "tkn_model.h"
+#include "tkn_model_rec.h"
+#include "tkn_regs.h"
+
+static int failures;
+static int checks;
+static int verbose = 0;
+
+static void check(int condition, const char *what)
+{
+    checks++;
+    if (!condition) {
+        failures++;
+        printf("FAIL %s\n", what);
+    }
+}
+
+/* Planned FAIL responses: read numbers of one page, counted from 0 */
+typedef struct {
+    int fail_reads[8];
+    int nfail;
+    int miss_read;
+    int miss_cw;
+} plan_t;
+
+typedef struct {
+    int reads;
+    int hard[8];
+    int soft[8];
+    int total[8];
+    int status[8];
+    int code[8];
+    int decoder[8];
+    long long offsets[8];
+    long long last_offsets;
+    int error;
+} run_t;
+
+static int planned_fail(const plan_t *plan, int read)
+{
+    for (int i = 0; plan && i < plan->nfail; i++)
+        if (plan->fail_reads[i] == read)
+            return 1;
+    return 0;
+}
+
+/* Play the design's part for one page: take the first request the policy allows */
+static void run_page(int job, int die, int row, int ptype, int mask, int policy, int lut,
+                     const plan_t *plan, run_t *run)
+{
+    int sense;
+    int req_mask;
+    long long offsets;
+    int tag = job & 31;
+    long long cycle = 0;
+
+    memset(run, 0, sizeof *run);
+    tkn_rec_job(job, die, row, ptype, mask, policy, lut);
+    while (tkn_rec_next(job, &sense, &req_mask, &offsets)) {
+        char levels[7];
+        int fail = planned_fail(plan, run->reads);
+        int response;
+
+        cycle += 20000;
+        tkn_rec_time(cycle);
+        if (tkn_rec_request(job, tag, sense, req_mask, offsets, cycle) != 0) {
+            printf("request refused: %s\n", tkn_rec_message());
+            run->error = 1;
+            return;
+        }
+        for (int l = 0; l < 7; l++)
+            levels[l] = (char)(offsets >> (8 * l));
+        if (verbose)
+            printf("  read %2d sense %d mask 0x%02x offsets 0x%014llx%s\n", run->reads, sense,
+                   req_mask, (unsigned long long)offsets, fail ? " FAIL" : "");
+        for (int c = 0; c < 8 && !fail; c++) {
+            unsigned short words[TKN_MODEL_WORDS];
+            unsigned char sector[TKN_MODEL_SECTOR];
+            int info[8];
+            if (!((req_mask >> c) & 1))
+                continue;
+            if (plan && plan->miss_read == run->reads && plan->miss_cw == c)
+                continue;
+            tkn_model_tlc_read(die, row, ptype, levels, c, words);
+            if (sense == 1) {
+                tkn_rec_soft_read(words, row, c, tkn_rec_soft_pair(job));
+                tkn_rec_soft_delivered(job, tag, c);
+            } else {
+                tkn_model_read_outcome(words, row, c, sector, info);
+                if (verbose)
+                    printf("    cw %d kind %d crc %d iters %d weight %d ones %d\n", c, info[0],
+                           info[1], info[2], info[5], info[4]);
+                tkn_rec_hard_outcome(job, tag, c, info);
+            }
+        }
+        for (int c = 0; c < 8; c++) {
+            if ((req_mask >> c) & 1) {
+                run->total[c]++;
+                if (sense == 1)
+                    run->soft[c]++;
+                else if (run->total[c] > 1)
+                    run->hard[c]++;
+            }
+        }
+        run->last_offsets = offsets;
+        response = tkn_rec_response(job, tag, fail);
+        if (response < 0) {
+            printf("response refused: %s\n", tkn_rec_message());
+            run->error = 1;
+            return;
+        }
+        if (response & TKN_REC_RSP_DECODE) {
+            int result[TKN_REC_SOFT_RESULT];
+            unsigned char sector[TKN_MODEL_SECTOR];
+            unsigned long long spill[TKN_MODEL_SPILL_BEATS];
+            int cw = response & 7;
+            unsigned int table = (unsigned int)tkn_model_get_reg((int)TKN_LLR_ACT(lut));
+            tkn_rec_soft_decode(table, result, sector, spill);
+            if (verbose)
+                printf("    soft decode cw %d: ok %d crc %d iters %d corr %d\n", cw, result[0],
+                       result[1], result[2], result[3]);
+            tkn_rec_soft_result(job, cw, result[0], result[1], result[2], result[3]);
+        }
+        tag = (tag + 1) & 31;
+        run->reads++;
+        if (run->reads > 200)
+            break;
+    }
+    for (int c = 0; c < 8; c++) {
+        int fields[TKN_REC_FIELDS];
+        if (!((mask >> c) & 1))
+            continue;
+        fields[0] = 0;
+        if (tkn_rec_record(job, c, fields) == 0) {
+            printf("job %d cw %d has no final record\n", job, c);
+            run->error = 1;
+            continue;
+        }
+        run->status[c] = fields[TKN_REC_F_STATUS];
+        run->code[c] = fields[TKN_REC_F_ANY_CODE] ? -2 : fields[TKN_REC_F_CODE];
+        run->decoder[c] = fields[TKN_REC_F_DECODER];
+        run->offsets[c] = (long long)(((unsigned long long)(unsigned int)fields[TKN_REC_F_OFF_HI] << 32) |
+                                      (unsigned int)fields[TKN_REC_F_OFF_LO]);
+        if (verbose)
+            printf("  cw %d status %d code %d decoder %d iters %d corr %d reads %d flags 0x%x\n", c,
+                   run->status[c], run->code[c], run->decoder[c], fields[TKN_REC_F_ITERS],
+                   fields[TKN_REC_F_CORR], fields[TKN_REC_F_READS], fields[TKN_REC_F_FLAGS]);
+        if (fields[TKN_REC_F_READS] != run->total[c] &&
+            !(run->status[c] == TKN_ST_RECOVERED && run->code[c] == -2))
+            printf("job %d cw %d: record READS %d, reads issued %d\n", job, c,
+                   fields[TKN_REC_F_READS], run->total[c]);
+        check(fields[TKN_REC_F_READS] == run->total[c] ||
+                  (run->status[c] == TKN_ST_RECOVERED && run->code[c] == -2),
+              "record READS equals the reads issued");
+        tkn_rec_keep(job, c, fields[TKN_REC_F_STATUS], fields[TKN_REC_F_READS], fields[TKN_REC_F_CODE]);
+        tkn_rec_published(job, c);
+    }
+}
+
+static int caps_ok(const run_t *run)
+{
+    for (int c = 0; c < 8; c++)
+        if (run->hard[c] > TKN_REC_HARD_CAP || run->soft[c] > TKN_REC_SOFT_CAP ||
+            run->total[c] > 1 + TKN_REC_HARD_CAP + TKN_REC_SOFT_CAP)
+            return 0;
+    return 1;
+}
+
+/* Valley interval choice, ties and missing probes */
+static void test_valley_pick(void)
+{
+    int ones_a[3] = {100, 140, 150};
+    int have_a[3] = {1, 1, 1};
+    int ones_b[5] = {300, 200, 150, 140, 160};
+    int have_b[5] = {1, 1, 1, 1, 1};
+    int ones_c[5] = {300, 200, 190, 180, 170};
+    int have_c[5] = {1, 0, 1, 1, 1};
+    int ones_d[3] = {100, 110, 120};
+    int have_d[3] = {1, 1, 1};
+    int have_e[3] = {0, 1, 0};
+
+    printf("valley arithmetic\n");
+    check(tkn_rec_valley_pick(2, ones_a, have_a) == 1, "smaller difference in the upper interval");
+    check(tkn_rec_valley_pick(4, ones_b, have_b) == 2, "smallest of four differences");
+    check(tkn_rec_valley_pick(4, ones_c, have_c) == 2, "a missing probe gives both intervals the largest difference");
+    check(tkn_rec_valley_pick(2, ones_d, have_d) == 0, "a tie takes the first interval");
+    check(tkn_rec_valley_pick(2, ones_d, have_e) == 0, "every probe missing takes the first interval");
+}
+
+/*
+ * For each page type, with drift, valley search from the default levels
+ * must land near the lowest error rate that the retry step grid can reach.
+ */
+static void test_valley_per_type(void)
+{
+    const char *names[4] = {"lower", "middle", "upper", "SLC"};
+
+    printf("valley search per page type\n");
+    for (int ptype = 0; ptype < 4; ptype++) {
+        run_t run;
+        char zero[7] = {0};
+        char learned[7];
+        double rber_default;
+        double rber_valley;
+        double rber_best = 1.0;
+        int row = 0x2000 + ptype;
+        int die = ptype;
+        char text[160];
+
+        /* No retry entries, four probes, a wider step on SLC */
+        tkn_model_set_reg((int)TKN_RR_SPLIT, ptype == 3 ? 0x01100400 : 0x01080400);
+        tkn_model_tlc_config(ptype == 3 ? 4.0 : 2.5, 0.0, 5u + (unsigned int)ptype);
+        if (ptype == 3) {
+            static unsigned short page[TKN_MODEL_PAGE_WORDS];
+            for (int c = 0; c < 8; c++) {
+                unsigned char sector[TKN_MODEL_SECTOR];
+                tkn_model_make_sector(77u + (unsigned int)c, sector);
+                tkn_model_encode(sector, row, c, page + c * TKN_MODEL_WORDS);
+            }
+            tkn_model_tlc_program(die, row, ptype, page);
+        } else {
+            tkn_model_tlc_fill_row(die, row, 41u);
+        }
+        rber_default = tkn_model_tlc_expected_rber(ptype, zero);
+        run_page(100 + ptype, die, row, ptype, 0x01, TKN_POLICY_AUTO, 0, NULL, &run);
+        for (int l = 0; l < 7; l++)
+            learned[l] = (char)(tkn_rec_learned(die) >> (8 * l));
+        rber_valley = tkn_model_tlc_expected_rber(ptype, learned);
+        for (int o = -40; o <= 10; o++) {
+            char levels[7];
+            double rber;
+            for (int l = 0; l < 7; l++)
+                levels[l] = (char)o;
+            rber = tkn_model_tlc_expected_rber(ptype, levels);
+            if (rber < rber_best)
+                rber_best = rber;
+        }
+        printf("  %s page: default %.2e, valley set 0x%014llx %.2e, best common offset %.2e\n",
+               names[ptype], rber_default, (unsigned long long)tkn_rec_learned(die), rber_valley,
+               rber_best);
+        snprintf(text, sizeof text, "%s page: valley set well below the default error rate", names[ptype]);
+        check(rber_valley < 0.5 * rber_default, text);
+        /* The SLC valley is wide and reaches past the probes, so there it must only be decodable */
+        snprintf(text, sizeof text, "%s page: valley set within 3x of the best common offset", names[ptype]);
+        check(rber_valley <= 3.0 * rber_best || rber_valley < 5e-4, text);
+        check(!run.error && caps_ok(&run), "valley run within caps");
+    }
+    tkn_model_set_reg((int)TKN_RR_SPLIT, (int)TKN_RR_SPLIT_RESET);
+}
+
+/* Caps and FAIL rules over many ladder runs with random settings */
+static void test_caps(void)
+{
+    unsigned int seed = 12345;
+    int runs = 0;
+    int recovered = 0;
+
+    printf("caps and FAIL rules over random ladders\n");
+    for (int i = 0; i < 60; i++) {
+        run_t run;
+        plan_t plan;
+        int ptype = i % 3;
+        int row = 0x3000 + i;
+        int die = i % 8;
+        int split;
+        seed = seed * 1103515245u + 12345u;
+        split = (int)((seed >> 8) & 0xF) | ((((seed >> 12) & 1) ? 4 : 2) << 8) |
+                ((int)(2 + ((seed >> 14) & 7)) << 16) | (((seed >> 18) & 1) << 24);
+        tkn_model_set_reg((int)TKN_RR_SPLIT, split);
+        memset(&plan, 0, sizeof plan);
+        plan.nfail = (int)((seed >> 20) % 4);
+        for (int f = 0; f < plan.nfail; f++)
+            plan.fail_reads[f] = (int)((seed >> (22 + f)) % 24);
+        plan.miss_read = (int)((seed >> 26) % 20);
+        plan.miss_cw = (int)((seed >> 29) % 2);
+        tkn_model_tlc_config(2.5 + 0.02 * i, 40.0, seed);
+        tkn_model_tlc_fill_row(die, row, seed);
+        run_page(200 + i, die, row, ptype, 0x03, i % 4 == 0 ? TKN_POLICY_SOFT3 : TKN_POLICY_AUTO,
+                 i % 8, &plan, &run);
+        check(!run.error, "ladder run completes");
+        check(caps_ok(&run), "reads within 1 + 16 + 7, hard within 16, soft within 7");
+        runs++;
+        recovered += run.status[0] == TKN_ST_RECOVERED;
+    }
+    printf("  %d runs, %d pilot codewords recovered\n", runs, recovered);
+    tkn_model_set_reg((int)TKN_RR_SPLIT, (int)TKN_RR_SPLIT_RESET);
+}
+
+/* One page through the whole ladder with its steps printed, for tuning tests */
+static void explore(int argc, char **argv)
+{
+    double retention = argc > 2 ? atof(argv[2]) : 2.0;
+    double dose = argc > 3 ? atof(argv[3]) : 0.0;
+    int ptype = argc > 4 ? atoi(argv[4]) : 1;
+    int policy = argc > 5 ? atoi(argv[5]) : (int)TKN_POLICY_AUTO;
+    unsigned int seed = argc > 6 ? (unsigned int)atoi(argv[6]) : 1u;
+    char zero[7] = {0};
+    run_t run;
+
+    verbose = 1;
+    tkn_model_tlc_config(retention, dose, seed);
+    tkn_model_tlc_fill_row(0, 0x500, seed);
+    printf("retention %.2f dose %.1f page type %d: default RBER %.2e\n", retention, dose, ptype,
+           tkn_model_tlc_rber(0, 0x500, ptype, zero));
+    run_page(1, 0, 0x500, ptype, 0x0F, policy, 0, NULL, &run);
+}
+
+int main(int argc, char **argv)
+{
+    const char *code = argc > 1 ? argv[1] : "rtl/include/tkn_code.vh";
+
+    if (tkn_model_init(code) != 0) {
+        printf("cannot load the code from %s\n", code);
+        return 1;
+    }
+    tkn_rec_reset(1, 1);
+    if (argc > 2 && strcmp(argv[2], "--explore") == 0) {
+        explore(argc - 1, argv + 1);
+        return 0;
+    }
+    test_valley_pick();
+    test_valley_per_type();
+    test_caps();
+    printf("%d passed, %d failed\n", checks - failures, failures);
+    return failures != 0;
+}
