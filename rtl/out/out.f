@@ -1,3 +1,2 @@
 rtl/out/tkn_out.v
-rtl/out/tkn_out_crc.v
 rtl/out/tkn_out_stats.v

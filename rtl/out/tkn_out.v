@@ -444,16 +444,16 @@ module tkn_out (
     end
   end
 
-  tkn_out_crc u_crc (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .out_crc_term_en  (out_crc_vld_s2),
-      .out_crc_term_tail(out_crc_last_s2),
-      .out_crc_data     (cbm_out_rd_data),
-      .out_crc_fold_en  (out_crc_vld_s3),
-      .out_crc_fold_tail(out_crc_last_s3),
-      .out_crc_init     (out_take),
-      .out_crc_state    (out_crc_state)
+  tkn_crc32 u_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .term_en  (out_crc_vld_s2),
+      .term_tail(out_crc_last_s2),
+      .data     (cbm_out_rd_data),
+      .fold_en  (out_crc_vld_s3),
+      .fold_tail(out_crc_last_s3),
+      .init     (out_take),
+      .crc_state(out_crc_state)
   );
 
   assign out_crc_match = (~out_crc_state == out_crc_stored);
