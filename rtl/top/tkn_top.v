@@ -85,10 +85,12 @@ module tkn_top (
   parameter integer TKN_RLT = 1;
   parameter integer TKN_ADDR_W = 40;
 
-`include "tkn_defs.vh"
+  `include "tkn_defs.vh"
 
   localparam integer AW = TKN_ADDR_W;
   localparam integer THR_TABLE_W = TKN_THR_ENTRIES * TKN_THR_ENTRY_W;
+  localparam integer RLT_PERIOD_W = 32;
+
 
   input wire clk;
   input wire rst_n;
@@ -254,6 +256,22 @@ module tkn_top (
   wire [3:0] reg_out_cpl_status;
   wire [TKN_CORR_W-1:0] reg_out_cpl_corr;
 
+  // Tables and settings of recovery and the soft path
+  wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
+  wire reg_retry_commit;
+  wire [31:0] reg_rr_split;
+  wire [31:0] reg_page_levels;
+  wire [31:0] reg_soft_delta;
+  wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
+
+  // Tracking cache control
+  wire [TKN_RLT_SHIFT_W-1:0] reg_rlt_shift;
+  wire reg_rlt_flush;
+  wire [TKN_DIE_W-1:0] reg_rlt_flush_die;
+  wire [RLT_PERIOD_W-1:0] reg_rlt_age_period;
+  wire reg_rlt_age_now;
+  wire rlt_reg_busy;
+
   // Unit activity
   wire rrs_reg_busy;
   wire [3:0] rrs_reg_rctx_busy;
@@ -270,6 +288,7 @@ module tkn_top (
   wire [TKN_MASK_W-1:0] rrs_ing_tag_dlv;
   wire [TKN_CODE_W-1:0] rrs_ing_tag_code;
   wire [1:0] rrs_ing_tag_sense;
+  wire [TKN_PAIR_W-1:0] rrs_ing_tag_pair;
   wire ing_rrs_dlv_valid;
   wire [TKN_TAG_W-1:0] ing_rrs_dlv_tag;
   wire [TKN_CW_W-1:0] ing_rrs_dlv_cw;
@@ -289,6 +308,15 @@ module tkn_top (
   wire [TKN_WEIGHT_W-1:0] ing_cbm_done_weight;
   wire [TKN_ONES_W-1:0] ing_cbm_done_ones;
   wire [TKN_SYN_BITS-1:0] ing_bfd_syn;
+
+  // Soft reads from ingest to the soft-information builder
+  wire ing_sfb_start;
+  wire [TKN_PAIR_W-1:0] ing_sfb_pair;
+  wire ing_sfb_col_valid;
+  wire [TKN_COL_W-1:0] ing_sfb_col;
+  wire [TKN_Z-1:0] ing_sfb_col_data;
+  wire ing_sfb_end;
+  wire ing_sfb_end_good;
 
   // Buffer manager and bit-flipping decoder
   wire cbm_bfd_start;
@@ -312,6 +340,7 @@ module tkn_top (
   // Buffer manager and output
   wire cbm_out_valid;
   wire out_cbm_ready;
+  wire cbm_out_soft;
   wire [TKN_KIND_W-1:0] cbm_out_kind;
   wire cbm_out_dec_ok;
   wire [TKN_JOB_W-1:0] cbm_out_job;
@@ -326,6 +355,7 @@ module tkn_top (
   wire [TKN_COL_W-1:0] out_cbm_rd_col;
   wire [TKN_Z-1:0] cbm_out_rd_data;
   wire out_cbm_free;
+  wire out_cbm_free_rb;
 
   // Outcomes from output to the recovery sequencer
   wire out_rrs_res_valid;
@@ -341,6 +371,66 @@ module tkn_top (
   wire out_rrs_res_bus_err;
   wire [TKN_WEIGHT_W-1:0] out_rrs_res_weight;
   wire [TKN_ONES_W-1:0] out_rrs_res_ones;
+  wire out_rrs_res_soft;
+
+  // Soft working set
+  wire [TKN_SWS_W-1:0] cbm_sws_owner;
+  wire rrs_cbm_sws_valid;
+  wire cbm_rrs_sws_ready;
+  wire [TKN_JOB_W-1:0] rrs_cbm_sws_job;
+  wire [TKN_CW_W-1:0] rrs_cbm_sws_cw;
+  wire [TKN_CODE_W-1:0] rrs_cbm_sws_code;
+  wire rrs_cbm_sws_release;
+  wire cbm_lsd_start;
+  wire lsd_cbm_done;
+  wire lsd_cbm_done_ok;
+  wire [TKN_ITER_W-1:0] lsd_cbm_done_iters;
+  wire cbm_lsd_rd_en;
+  wire [TKN_COL_W-1:0] cbm_lsd_rd_col;
+  wire [TKN_Z-1:0] lsd_cbm_rd_sign;
+
+  // Soft-information builder: builder port, conversion and read-back
+  wire sfb_lsd_app_rd_en;
+  wire [TKN_COL_W-1:0] sfb_lsd_app_rd_col;
+  wire [TKN_APP_ROW_W-1:0] lsd_sfb_app_rd_data;
+  wire sfb_lsd_app_wr_en;
+  wire [TKN_COL_W-1:0] sfb_lsd_app_wr_col;
+  wire [TKN_APP_ROW_W-1:0] sfb_lsd_app_wr_data;
+  wire rrs_sfb_conv_valid;
+  wire sfb_rrs_conv_ready;
+  wire [TKN_LUT_W-1:0] rrs_sfb_conv_lut;
+  wire sfb_cbm_conv_done;
+  wire cbm_sfb_rb_start;
+  wire sfb_cbm_rb_done;
+  wire sfb_rrs_rb_valid;
+  wire [TKN_CORR_W-1:0] sfb_rrs_rb_corr;
+  wire sfb_rrs_rb_missing;
+
+  // Tracking cache. The cache carries whole offset codes and the sequencer
+  // the codes that fit its entries, which name at most the default levels.
+  wire rrs_rlt_lu_valid;
+  wire rlt_rrs_lu_ready;
+  wire [TKN_DIE_W-1:0] rrs_rlt_lu_die;
+  wire [TKN_ROW_W-1:0] rrs_rlt_lu_row;
+  wire rlt_rrs_lu_resp;
+  wire rlt_rrs_lu_hit;
+  wire [TKN_CODE_W-1:0] rlt_rrs_lu_code;
+  wire rrs_rlt_up_valid;
+  wire rlt_rrs_up_ready;
+  wire [TKN_DIE_W-1:0] rrs_rlt_up_die;
+  wire [TKN_ROW_W-1:0] rrs_rlt_up_row;
+  wire [TKN_RLT_CODE_W-1:0] rrs_rlt_up_code;
+
+  // Write path
+  wire rrs_enc_valid;
+  wire enc_rrs_ready;
+  wire [TKN_JOB_W-1:0] rrs_enc_job;
+  wire [TKN_TAG_W-1:0] rrs_enc_tag;
+  wire [TKN_ROW_W-1:0] rrs_enc_row;
+  wire enc_rrs_done_valid;
+  wire [TKN_JOB_W-1:0] enc_rrs_done_job;
+  wire [TKN_MASK_W-1:0] enc_rrs_done_bad;
+  wire enc_reg_host_err;
 
   // Reset release
   tkn_rst_sync u_rst_sync (
@@ -355,395 +445,637 @@ module tkn_top (
       .TKN_RLT   (TKN_RLT),
       .TKN_ADDR_W(TKN_ADDR_W)
   ) u_reg (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .paddr               (paddr),
-      .psel                (psel),
-      .penable             (penable),
-      .pwrite              (pwrite),
-      .pwdata              (pwdata),
-      .pstrb               (pstrb),
-      .pprot               (pprot),
-      .prdata              (prdata),
-      .pready              (pready),
-      .pslverr             (pslverr),
-      .irq                 (irq),
-      .m_axi_awid          (m_axi_awid),
-      .m_axi_awaddr        (m_axi_awaddr),
-      .m_axi_awlen         (m_axi_awlen),
-      .m_axi_awsize        (m_axi_awsize),
-      .m_axi_awburst       (m_axi_awburst),
-      .m_axi_awcache       (m_axi_awcache),
-      .m_axi_awprot        (m_axi_awprot),
-      .m_axi_awlock        (m_axi_awlock),
-      .m_axi_awqos         (m_axi_awqos),
-      .m_axi_awvalid       (m_axi_awvalid),
-      .m_axi_awready       (m_axi_awready),
-      .m_axi_wdata         (m_axi_wdata),
-      .m_axi_wstrb         (m_axi_wstrb),
-      .m_axi_wlast         (m_axi_wlast),
-      .m_axi_wvalid        (m_axi_wvalid),
-      .m_axi_wready        (m_axi_wready),
-      .m_axi_bid           (m_axi_bid),
-      .m_axi_bresp         (m_axi_bresp),
-      .m_axi_bvalid        (m_axi_bvalid),
-      .m_axi_bready        (m_axi_bready),
-      .m_axi_arid          (m_axi_arid),
-      .m_axi_araddr        (m_axi_araddr),
-      .m_axi_arlen         (m_axi_arlen),
-      .m_axi_arsize        (m_axi_arsize),
-      .m_axi_arburst       (m_axi_arburst),
-      .m_axi_arcache       (m_axi_arcache),
-      .m_axi_arprot        (m_axi_arprot),
-      .m_axi_arlock        (m_axi_arlock),
-      .m_axi_arqos         (m_axi_arqos),
-      .m_axi_arvalid       (m_axi_arvalid),
-      .m_axi_arready       (m_axi_arready),
-      .m_axi_rid           (m_axi_rid),
-      .m_axi_rdata         (m_axi_rdata),
-      .m_axi_rresp         (m_axi_rresp),
-      .m_axi_rlast         (m_axi_rlast),
-      .m_axi_rvalid        (m_axi_rvalid),
-      .m_axi_rready        (m_axi_rready),
-      .reg_rrs_job_valid   (reg_rrs_job_valid),
-      .rrs_reg_job_ready   (rrs_reg_job_ready),
-      .reg_rrs_job_id      (reg_rrs_job_id),
-      .reg_rrs_job_write   (reg_rrs_job_write),
-      .reg_rrs_job_die     (reg_rrs_job_die),
-      .reg_rrs_job_row     (reg_rrs_job_row),
-      .reg_rrs_job_ptype   (reg_rrs_job_ptype),
-      .reg_rrs_job_mask    (reg_rrs_job_mask),
-      .reg_rrs_job_policy  (reg_rrs_job_policy),
-      .reg_rrs_job_lut     (reg_rrs_job_lut),
-      .rrs_jt_id           (rrs_jt_id),
-      .jt_rrs_die          (jt_rrs_die),
-      .jt_rrs_row          (jt_rrs_row),
-      .jt_rrs_ptype        (jt_rrs_ptype),
-      .jt_rrs_mask         (jt_rrs_mask),
-      .jt_rrs_policy       (jt_rrs_policy),
-      .ing_jt_id           (ing_jt_id),
-      .jt_ing_row          (jt_ing_row),
-      .out_jt_id           (out_jt_id),
-      .jt_out_desc_addr    (jt_out_desc_addr),
-      .rrs_reg_cpl_valid   (rrs_reg_cpl_valid),
-      .reg_rrs_cpl_ready   (reg_rrs_cpl_ready),
-      .rrs_reg_cpl_job     (rrs_reg_cpl_job),
-      .rrs_reg_cpl_cw      (rrs_reg_cpl_cw),
-      .rrs_reg_cpl_status  (rrs_reg_cpl_status),
-      .rrs_reg_cpl_flags   (rrs_reg_cpl_flags),
-      .rrs_reg_cpl_decoder (rrs_reg_cpl_decoder),
-      .rrs_reg_cpl_corr    (rrs_reg_cpl_corr),
-      .rrs_reg_cpl_iters   (rrs_reg_cpl_iters),
-      .rrs_reg_cpl_reads   (rrs_reg_cpl_reads),
-      .rrs_reg_cpl_code    (rrs_reg_cpl_code),
-      .rrs_reg_cpl_offsets (rrs_reg_cpl_offsets),
-      .out_reg_ar_valid    (out_reg_ar_valid),
-      .reg_out_ar_ready    (reg_out_ar_ready),
-      .out_reg_ar_addr     (out_reg_ar_addr),
-      .out_reg_ar_len      (out_reg_ar_len),
-      .reg_out_r_valid     (reg_out_r_valid),
-      .out_reg_r_ready     (out_reg_r_ready),
-      .reg_out_r_data      (reg_out_r_data),
-      .reg_out_r_err       (reg_out_r_err),
-      .reg_out_r_last      (reg_out_r_last),
-      .out_reg_aw_valid    (out_reg_aw_valid),
-      .reg_out_aw_ready    (reg_out_aw_ready),
-      .out_reg_aw_addr     (out_reg_aw_addr),
-      .out_reg_aw_len      (out_reg_aw_len),
-      .out_reg_w_valid     (out_reg_w_valid),
-      .reg_out_w_ready     (reg_out_w_ready),
-      .out_reg_w_data      (out_reg_w_data),
-      .out_reg_w_last      (out_reg_w_last),
-      .reg_out_b_valid     (reg_out_b_valid),
-      .out_reg_b_ready     (out_reg_b_ready),
-      .reg_out_b_err       (reg_out_b_err),
-      .reg_erase_thr       (reg_erase_thr),
-      .reg_bf_thr          (reg_bf_thr),
-      .reg_out_stats_clear (reg_out_stats_clear),
-      .reg_out_cnt_idx     (reg_out_cnt_idx),
-      .out_reg_cnt_data    (out_reg_cnt_data),
-      .reg_out_cpl_event   (reg_out_cpl_event),
-      .reg_out_cpl_status  (reg_out_cpl_status),
-      .reg_out_cpl_corr    (reg_out_cpl_corr),
-      .rrs_reg_busy        (rrs_reg_busy),
-      .rrs_reg_rctx_busy   (rrs_reg_rctx_busy),
-      .ing_reg_busy        (ing_reg_busy),
-      .ing_stream_err      (ing_stream_err)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .paddr              (paddr),
+      .psel               (psel),
+      .penable            (penable),
+      .pwrite             (pwrite),
+      .pwdata             (pwdata),
+      .pstrb              (pstrb),
+      .pprot              (pprot),
+      .prdata             (prdata),
+      .pready             (pready),
+      .pslverr            (pslverr),
+      .irq                (irq),
+      .m_axi_awid         (m_axi_awid),
+      .m_axi_awaddr       (m_axi_awaddr),
+      .m_axi_awlen        (m_axi_awlen),
+      .m_axi_awsize       (m_axi_awsize),
+      .m_axi_awburst      (m_axi_awburst),
+      .m_axi_awcache      (m_axi_awcache),
+      .m_axi_awprot       (m_axi_awprot),
+      .m_axi_awlock       (m_axi_awlock),
+      .m_axi_awqos        (m_axi_awqos),
+      .m_axi_awvalid      (m_axi_awvalid),
+      .m_axi_awready      (m_axi_awready),
+      .m_axi_wdata        (m_axi_wdata),
+      .m_axi_wstrb        (m_axi_wstrb),
+      .m_axi_wlast        (m_axi_wlast),
+      .m_axi_wvalid       (m_axi_wvalid),
+      .m_axi_wready       (m_axi_wready),
+      .m_axi_bid          (m_axi_bid),
+      .m_axi_bresp        (m_axi_bresp),
+      .m_axi_bvalid       (m_axi_bvalid),
+      .m_axi_bready       (m_axi_bready),
+      .m_axi_arid         (m_axi_arid),
+      .m_axi_araddr       (m_axi_araddr),
+      .m_axi_arlen        (m_axi_arlen),
+      .m_axi_arsize       (m_axi_arsize),
+      .m_axi_arburst      (m_axi_arburst),
+      .m_axi_arcache      (m_axi_arcache),
+      .m_axi_arprot       (m_axi_arprot),
+      .m_axi_arlock       (m_axi_arlock),
+      .m_axi_arqos        (m_axi_arqos),
+      .m_axi_arvalid      (m_axi_arvalid),
+      .m_axi_arready      (m_axi_arready),
+      .m_axi_rid          (m_axi_rid),
+      .m_axi_rdata        (m_axi_rdata),
+      .m_axi_rresp        (m_axi_rresp),
+      .m_axi_rlast        (m_axi_rlast),
+      .m_axi_rvalid       (m_axi_rvalid),
+      .m_axi_rready       (m_axi_rready),
+      .reg_rrs_job_valid  (reg_rrs_job_valid),
+      .rrs_reg_job_ready  (rrs_reg_job_ready),
+      .reg_rrs_job_id     (reg_rrs_job_id),
+      .reg_rrs_job_write  (reg_rrs_job_write),
+      .reg_rrs_job_die    (reg_rrs_job_die),
+      .reg_rrs_job_row    (reg_rrs_job_row),
+      .reg_rrs_job_ptype  (reg_rrs_job_ptype),
+      .reg_rrs_job_mask   (reg_rrs_job_mask),
+      .reg_rrs_job_policy (reg_rrs_job_policy),
+      .reg_rrs_job_lut    (reg_rrs_job_lut),
+      .rrs_jt_id          (rrs_jt_id),
+      .jt_rrs_die         (jt_rrs_die),
+      .jt_rrs_row         (jt_rrs_row),
+      .jt_rrs_ptype       (jt_rrs_ptype),
+      .jt_rrs_mask        (jt_rrs_mask),
+      .jt_rrs_policy      (jt_rrs_policy),
+      .ing_jt_id          (ing_jt_id),
+      .jt_ing_row         (jt_ing_row),
+      .out_jt_id          (out_jt_id),
+      .jt_out_desc_addr   (jt_out_desc_addr),
+      .rrs_reg_cpl_valid  (rrs_reg_cpl_valid),
+      .reg_rrs_cpl_ready  (reg_rrs_cpl_ready),
+      .rrs_reg_cpl_job    (rrs_reg_cpl_job),
+      .rrs_reg_cpl_cw     (rrs_reg_cpl_cw),
+      .rrs_reg_cpl_status (rrs_reg_cpl_status),
+      .rrs_reg_cpl_flags  (rrs_reg_cpl_flags),
+      .rrs_reg_cpl_decoder(rrs_reg_cpl_decoder),
+      .rrs_reg_cpl_corr   (rrs_reg_cpl_corr),
+      .rrs_reg_cpl_iters  (rrs_reg_cpl_iters),
+      .rrs_reg_cpl_reads  (rrs_reg_cpl_reads),
+      .rrs_reg_cpl_code   (rrs_reg_cpl_code),
+      .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
+      .out_reg_ar_valid   (out_reg_ar_valid),
+      .reg_out_ar_ready   (reg_out_ar_ready),
+      .out_reg_ar_addr    (out_reg_ar_addr),
+      .out_reg_ar_len     (out_reg_ar_len),
+      .reg_out_r_valid    (reg_out_r_valid),
+      .out_reg_r_ready    (out_reg_r_ready),
+      .reg_out_r_data     (reg_out_r_data),
+      .reg_out_r_err      (reg_out_r_err),
+      .reg_out_r_last     (reg_out_r_last),
+      .out_reg_aw_valid   (out_reg_aw_valid),
+      .reg_out_aw_ready   (reg_out_aw_ready),
+      .out_reg_aw_addr    (out_reg_aw_addr),
+      .out_reg_aw_len     (out_reg_aw_len),
+      .out_reg_w_valid    (out_reg_w_valid),
+      .reg_out_w_ready    (reg_out_w_ready),
+      .out_reg_w_data     (out_reg_w_data),
+      .out_reg_w_last     (out_reg_w_last),
+      .reg_out_b_valid    (reg_out_b_valid),
+      .out_reg_b_ready    (out_reg_b_ready),
+      .reg_out_b_err      (reg_out_b_err),
+      .reg_erase_thr      (reg_erase_thr),
+      .reg_bf_thr         (reg_bf_thr),
+      .reg_out_stats_clear(reg_out_stats_clear),
+      .reg_out_cnt_idx    (reg_out_cnt_idx),
+      .out_reg_cnt_data   (out_reg_cnt_data),
+      .reg_out_cpl_event  (reg_out_cpl_event),
+      .reg_out_cpl_status (reg_out_cpl_status),
+      .reg_out_cpl_corr   (reg_out_cpl_corr),
+      .rrs_reg_busy       (rrs_reg_busy),
+      .rrs_reg_rctx_busy  (rrs_reg_rctx_busy),
+      .ing_reg_busy       (ing_reg_busy),
+      .ing_stream_err     (ing_stream_err)
   );
 
-  // Request port, tags and completion decisions
+  // Recovery and tracking settings at their register reset values
+  genvar retry_entry;
+  generate
+    for (
+        retry_entry = 0; retry_entry < TKN_RETRY_ENTRIES; retry_entry = retry_entry + 1
+    ) begin : g_retry_reset
+      localparam integer MAGNITUDE = 2 * ((retry_entry >> 1) + 1);
+      localparam integer SIGNED_OFFSET = (retry_entry % 2 == 1) ? MAGNITUDE : 256 - MAGNITUDE;
+      localparam [TKN_OFS_W-1:0] OFFSET = SIGNED_OFFSET[TKN_OFS_W-1:0];
+
+      assign reg_retry_act[retry_entry*TKN_OFFSETS_W+:TKN_OFFSETS_W] = {TKN_LEVELS{OFFSET}};
+    end
+  endgenerate
+  assign reg_retry_commit = 1'b0;
+  assign reg_rr_split = TKN_RR_SPLIT_RESET;
+  assign reg_page_levels = TKN_PAGE_LEVELS_RESET;
+  assign reg_soft_delta = TKN_SOFT_DELTA_RESET;
+  assign reg_rlt_shift = TKN_RLT_CFG_RESET[TKN_RLT_SHIFT_W-1:0];
+  assign reg_rlt_flush = 1'b0;
+  assign reg_rlt_flush_die = {TKN_DIE_W{1'b0}};
+  assign reg_rlt_age_period = {RLT_PERIOD_W{1'b0}};
+  assign reg_rlt_age_now = 1'b0;
+
+  // Request port, tags, recovery ladder and completion decisions
   tkn_rrs #(
       .TKN_SOFT(TKN_SOFT),
       .TKN_RLT (TKN_RLT)
   ) u_rrs (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .reg_rrs_job_valid   (reg_rrs_job_valid),
-      .rrs_reg_job_ready   (rrs_reg_job_ready),
-      .reg_rrs_job_id      (reg_rrs_job_id),
-      .reg_rrs_job_write   (reg_rrs_job_write),
-      .reg_rrs_job_die     (reg_rrs_job_die),
-      .reg_rrs_job_row     (reg_rrs_job_row),
-      .reg_rrs_job_ptype   (reg_rrs_job_ptype),
-      .reg_rrs_job_mask    (reg_rrs_job_mask),
-      .reg_rrs_job_policy  (reg_rrs_job_policy),
-      .reg_rrs_job_lut     (reg_rrs_job_lut),
-      .rrs_jt_id           (rrs_jt_id),
-      .jt_rrs_die          (jt_rrs_die),
-      .jt_rrs_row          (jt_rrs_row),
-      .jt_rrs_ptype        (jt_rrs_ptype),
-      .jt_rrs_mask         (jt_rrs_mask),
-      .jt_rrs_policy       (jt_rrs_policy),
-      .m_req_valid         (m_req_valid),
-      .m_req_ready         (m_req_ready),
-      .m_req_tag           (m_req_tag),
-      .m_req_op            (m_req_op),
-      .m_req_die           (m_req_die),
-      .m_req_row           (m_req_row),
-      .m_req_ptype         (m_req_ptype),
-      .m_req_offsets       (m_req_offsets),
-      .m_req_sense         (m_req_sense),
-      .m_req_mask          (m_req_mask),
-      .s_rsp_valid         (s_rsp_valid),
-      .s_rsp_ready         (s_rsp_ready),
-      .s_rsp_tag           (s_rsp_tag),
-      .s_rsp_fail          (s_rsp_fail),
-      .ing_rrs_tag         (ing_rrs_tag),
-      .rrs_ing_tag_valid   (rrs_ing_tag_valid),
-      .rrs_ing_tag_job     (rrs_ing_tag_job),
-      .rrs_ing_tag_mask    (rrs_ing_tag_mask),
-      .rrs_ing_tag_dlv     (rrs_ing_tag_dlv),
-      .rrs_ing_tag_code    (rrs_ing_tag_code),
-      .rrs_ing_tag_sense   (rrs_ing_tag_sense),
-      .ing_rrs_dlv_valid   (ing_rrs_dlv_valid),
-      .ing_rrs_dlv_tag     (ing_rrs_dlv_tag),
-      .ing_rrs_dlv_cw      (ing_rrs_dlv_cw),
-      .out_rrs_res_valid   (out_rrs_res_valid),
-      .rrs_out_res_ready   (rrs_out_res_ready),
-      .out_rrs_res_kind    (out_rrs_res_kind),
-      .out_rrs_res_job     (out_rrs_res_job),
-      .out_rrs_res_cw      (out_rrs_res_cw),
-      .out_rrs_res_tag     (out_rrs_res_tag),
-      .out_rrs_res_code    (out_rrs_res_code),
-      .out_rrs_res_iters   (out_rrs_res_iters),
-      .out_rrs_res_corr    (out_rrs_res_corr),
-      .out_rrs_res_decoded (out_rrs_res_decoded),
-      .out_rrs_res_bus_err (out_rrs_res_bus_err),
-      .out_rrs_res_weight  (out_rrs_res_weight),
-      .out_rrs_res_ones    (out_rrs_res_ones),
-      .rrs_reg_cpl_valid   (rrs_reg_cpl_valid),
-      .reg_rrs_cpl_ready   (reg_rrs_cpl_ready),
-      .rrs_reg_cpl_job     (rrs_reg_cpl_job),
-      .rrs_reg_cpl_cw      (rrs_reg_cpl_cw),
-      .rrs_reg_cpl_status  (rrs_reg_cpl_status),
-      .rrs_reg_cpl_flags   (rrs_reg_cpl_flags),
-      .rrs_reg_cpl_decoder (rrs_reg_cpl_decoder),
-      .rrs_reg_cpl_corr    (rrs_reg_cpl_corr),
-      .rrs_reg_cpl_iters   (rrs_reg_cpl_iters),
-      .rrs_reg_cpl_reads   (rrs_reg_cpl_reads),
-      .rrs_reg_cpl_code    (rrs_reg_cpl_code),
-      .rrs_reg_cpl_offsets (rrs_reg_cpl_offsets),
-      .rrs_reg_busy        (rrs_reg_busy),
-      .rrs_reg_rctx_busy   (rrs_reg_rctx_busy),
-      .rrs_read_sent       (rrs_read_sent),
-      .rrs_read_fail       (rrs_read_fail)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .reg_rrs_job_valid  (reg_rrs_job_valid),
+      .rrs_reg_job_ready  (rrs_reg_job_ready),
+      .reg_rrs_job_id     (reg_rrs_job_id),
+      .reg_rrs_job_write  (reg_rrs_job_write),
+      .reg_rrs_job_die    (reg_rrs_job_die),
+      .reg_rrs_job_row    (reg_rrs_job_row),
+      .reg_rrs_job_ptype  (reg_rrs_job_ptype),
+      .reg_rrs_job_mask   (reg_rrs_job_mask),
+      .reg_rrs_job_policy (reg_rrs_job_policy),
+      .reg_rrs_job_lut    (reg_rrs_job_lut),
+      .rrs_jt_id          (rrs_jt_id),
+      .jt_rrs_die         (jt_rrs_die),
+      .jt_rrs_row         (jt_rrs_row),
+      .jt_rrs_ptype       (jt_rrs_ptype),
+      .jt_rrs_mask        (jt_rrs_mask),
+      .jt_rrs_policy      (jt_rrs_policy),
+      .m_req_valid        (m_req_valid),
+      .m_req_ready        (m_req_ready),
+      .m_req_tag          (m_req_tag),
+      .m_req_op           (m_req_op),
+      .m_req_die          (m_req_die),
+      .m_req_row          (m_req_row),
+      .m_req_ptype        (m_req_ptype),
+      .m_req_offsets      (m_req_offsets),
+      .m_req_sense        (m_req_sense),
+      .m_req_mask         (m_req_mask),
+      .s_rsp_valid        (s_rsp_valid),
+      .s_rsp_ready        (s_rsp_ready),
+      .s_rsp_tag          (s_rsp_tag),
+      .s_rsp_fail         (s_rsp_fail),
+      .ing_rrs_tag        (ing_rrs_tag),
+      .rrs_ing_tag_valid  (rrs_ing_tag_valid),
+      .rrs_ing_tag_job    (rrs_ing_tag_job),
+      .rrs_ing_tag_mask   (rrs_ing_tag_mask),
+      .rrs_ing_tag_dlv    (rrs_ing_tag_dlv),
+      .rrs_ing_tag_code   (rrs_ing_tag_code),
+      .rrs_ing_tag_sense  (rrs_ing_tag_sense),
+      .rrs_ing_tag_pair   (rrs_ing_tag_pair),
+      .ing_rrs_dlv_valid  (ing_rrs_dlv_valid),
+      .ing_rrs_dlv_tag    (ing_rrs_dlv_tag),
+      .ing_rrs_dlv_cw     (ing_rrs_dlv_cw),
+      .out_rrs_res_valid  (out_rrs_res_valid),
+      .rrs_out_res_ready  (rrs_out_res_ready),
+      .out_rrs_res_kind   (out_rrs_res_kind),
+      .out_rrs_res_job    (out_rrs_res_job),
+      .out_rrs_res_cw     (out_rrs_res_cw),
+      .out_rrs_res_tag    (out_rrs_res_tag),
+      .out_rrs_res_code   (out_rrs_res_code),
+      .out_rrs_res_iters  (out_rrs_res_iters),
+      .out_rrs_res_corr   (out_rrs_res_corr),
+      .out_rrs_res_decoded(out_rrs_res_decoded),
+      .out_rrs_res_bus_err(out_rrs_res_bus_err),
+      .out_rrs_res_weight (out_rrs_res_weight),
+      .out_rrs_res_ones   (out_rrs_res_ones),
+      .out_rrs_res_soft   (out_rrs_res_soft),
+      .rrs_reg_cpl_valid  (rrs_reg_cpl_valid),
+      .reg_rrs_cpl_ready  (reg_rrs_cpl_ready),
+      .rrs_reg_cpl_job    (rrs_reg_cpl_job),
+      .rrs_reg_cpl_cw     (rrs_reg_cpl_cw),
+      .rrs_reg_cpl_status (rrs_reg_cpl_status),
+      .rrs_reg_cpl_flags  (rrs_reg_cpl_flags),
+      .rrs_reg_cpl_decoder(rrs_reg_cpl_decoder),
+      .rrs_reg_cpl_corr   (rrs_reg_cpl_corr),
+      .rrs_reg_cpl_iters  (rrs_reg_cpl_iters),
+      .rrs_reg_cpl_reads  (rrs_reg_cpl_reads),
+      .rrs_reg_cpl_code   (rrs_reg_cpl_code),
+      .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
+      .reg_retry_act      (reg_retry_act),
+      .reg_retry_commit   (reg_retry_commit),
+      .reg_rr_split       (reg_rr_split),
+      .reg_page_levels    (reg_page_levels),
+      .reg_soft_delta     (reg_soft_delta),
+      .rrs_reg_learned    (rrs_reg_learned),
+      .rrs_rlt_lu_valid   (rrs_rlt_lu_valid),
+      .rlt_rrs_lu_ready   (rlt_rrs_lu_ready),
+      .rrs_rlt_lu_die     (rrs_rlt_lu_die),
+      .rrs_rlt_lu_row     (rrs_rlt_lu_row),
+      .rlt_rrs_lu_resp    (rlt_rrs_lu_resp),
+      .rlt_rrs_lu_hit     (rlt_rrs_lu_hit),
+      .rlt_rrs_lu_code    (rlt_rrs_lu_code[TKN_RLT_CODE_W-1:0]),
+      .rrs_rlt_up_valid   (rrs_rlt_up_valid),
+      .rlt_rrs_up_ready   (rlt_rrs_up_ready),
+      .rrs_rlt_up_die     (rrs_rlt_up_die),
+      .rrs_rlt_up_row     (rrs_rlt_up_row),
+      .rrs_rlt_up_code    (rrs_rlt_up_code),
+      .rrs_enc_valid      (rrs_enc_valid),
+      .enc_rrs_ready      (enc_rrs_ready),
+      .rrs_enc_job        (rrs_enc_job),
+      .rrs_enc_tag        (rrs_enc_tag),
+      .rrs_enc_row        (rrs_enc_row),
+      .enc_rrs_done_valid (enc_rrs_done_valid),
+      .enc_rrs_done_job   (enc_rrs_done_job),
+      .enc_rrs_done_bad   (enc_rrs_done_bad),
+      .rrs_cbm_sws_valid  (rrs_cbm_sws_valid),
+      .cbm_rrs_sws_ready  (cbm_rrs_sws_ready),
+      .rrs_cbm_sws_job    (rrs_cbm_sws_job),
+      .rrs_cbm_sws_cw     (rrs_cbm_sws_cw),
+      .rrs_cbm_sws_code   (rrs_cbm_sws_code),
+      .rrs_cbm_sws_release(rrs_cbm_sws_release),
+      .rrs_sfb_conv_valid (rrs_sfb_conv_valid),
+      .sfb_rrs_conv_ready (sfb_rrs_conv_ready),
+      .rrs_sfb_conv_lut   (rrs_sfb_conv_lut),
+      .sfb_rrs_rb_valid   (sfb_rrs_rb_valid),
+      .sfb_rrs_rb_corr    (sfb_rrs_rb_corr),
+      .sfb_rrs_rb_missing (sfb_rrs_rb_missing),
+      .rrs_reg_busy       (rrs_reg_busy),
+      .rrs_reg_rctx_busy  (rrs_reg_rctx_busy),
+      .rrs_read_sent      (rrs_read_sent),
+      .rrs_read_fail      (rrs_read_fail)
   );
 
   // Channel read stream ingest
-  tkn_ing u_ing (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .s_rd_tvalid         (s_rd_tvalid),
-      .s_rd_tready         (s_rd_tready),
-      .s_rd_tdata          (s_rd_tdata),
-      .s_rd_tlast          (s_rd_tlast),
-      .s_rd_tid            (s_rd_tid),
-      .s_rd_tuser          (s_rd_tuser),
-      .ing_rrs_tag         (ing_rrs_tag),
-      .rrs_ing_tag_valid   (rrs_ing_tag_valid),
-      .rrs_ing_tag_job     (rrs_ing_tag_job),
-      .rrs_ing_tag_mask    (rrs_ing_tag_mask),
-      .rrs_ing_tag_dlv     (rrs_ing_tag_dlv),
-      .rrs_ing_tag_code    (rrs_ing_tag_code),
-      .rrs_ing_tag_sense   (rrs_ing_tag_sense),
-      .ing_rrs_dlv_valid   (ing_rrs_dlv_valid),
-      .ing_rrs_dlv_tag     (ing_rrs_dlv_tag),
-      .ing_rrs_dlv_cw      (ing_rrs_dlv_cw),
-      .ing_jt_id           (ing_jt_id),
-      .jt_ing_row          (jt_ing_row),
-      .reg_erase_thr       (reg_erase_thr),
-      .cbm_ing_avail       (cbm_ing_avail),
-      .ing_cbm_take        (ing_cbm_take),
-      .ing_cbm_wr_en       (ing_cbm_wr_en),
-      .ing_cbm_wr_col      (ing_cbm_wr_col),
-      .ing_cbm_wr_data     (ing_cbm_wr_data),
-      .ing_cbm_done_valid  (ing_cbm_done_valid),
-      .ing_cbm_done_kind   (ing_cbm_done_kind),
-      .ing_cbm_done_job    (ing_cbm_done_job),
-      .ing_cbm_done_cw     (ing_cbm_done_cw),
-      .ing_cbm_done_tag    (ing_cbm_done_tag),
-      .ing_cbm_done_code   (ing_cbm_done_code),
-      .ing_cbm_done_weight (ing_cbm_done_weight),
-      .ing_cbm_done_ones   (ing_cbm_done_ones),
-      .ing_bfd_syn         (ing_bfd_syn),
-      .ing_reg_busy        (ing_reg_busy),
-      .ing_stream_err      (ing_stream_err)
+  tkn_ing #(
+      .TKN_SOFT(TKN_SOFT)
+  ) u_ing (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .s_rd_tvalid        (s_rd_tvalid),
+      .s_rd_tready        (s_rd_tready),
+      .s_rd_tdata         (s_rd_tdata),
+      .s_rd_tlast         (s_rd_tlast),
+      .s_rd_tid           (s_rd_tid),
+      .s_rd_tuser         (s_rd_tuser),
+      .ing_rrs_tag        (ing_rrs_tag),
+      .rrs_ing_tag_valid  (rrs_ing_tag_valid),
+      .rrs_ing_tag_job    (rrs_ing_tag_job),
+      .rrs_ing_tag_mask   (rrs_ing_tag_mask),
+      .rrs_ing_tag_dlv    (rrs_ing_tag_dlv),
+      .rrs_ing_tag_code   (rrs_ing_tag_code),
+      .rrs_ing_tag_sense  (rrs_ing_tag_sense),
+      .rrs_ing_tag_pair   (rrs_ing_tag_pair),
+      .ing_rrs_dlv_valid  (ing_rrs_dlv_valid),
+      .ing_rrs_dlv_tag    (ing_rrs_dlv_tag),
+      .ing_rrs_dlv_cw     (ing_rrs_dlv_cw),
+      .ing_jt_id          (ing_jt_id),
+      .jt_ing_row         (jt_ing_row),
+      .reg_erase_thr      (reg_erase_thr),
+      .cbm_ing_avail      (cbm_ing_avail),
+      .ing_cbm_take       (ing_cbm_take),
+      .ing_cbm_wr_en      (ing_cbm_wr_en),
+      .ing_cbm_wr_col     (ing_cbm_wr_col),
+      .ing_cbm_wr_data    (ing_cbm_wr_data),
+      .ing_cbm_done_valid (ing_cbm_done_valid),
+      .ing_cbm_done_kind  (ing_cbm_done_kind),
+      .ing_cbm_done_job   (ing_cbm_done_job),
+      .ing_cbm_done_cw    (ing_cbm_done_cw),
+      .ing_cbm_done_tag   (ing_cbm_done_tag),
+      .ing_cbm_done_code  (ing_cbm_done_code),
+      .ing_cbm_done_weight(ing_cbm_done_weight),
+      .ing_cbm_done_ones  (ing_cbm_done_ones),
+      .ing_bfd_syn        (ing_bfd_syn),
+      .ing_sfb_start      (ing_sfb_start),
+      .ing_sfb_pair       (ing_sfb_pair),
+      .ing_sfb_col_valid  (ing_sfb_col_valid),
+      .ing_sfb_col        (ing_sfb_col),
+      .ing_sfb_col_data   (ing_sfb_col_data),
+      .ing_sfb_end        (ing_sfb_end),
+      .ing_sfb_end_good   (ing_sfb_end_good),
+      .ing_reg_busy       (ing_reg_busy),
+      .ing_stream_err     (ing_stream_err)
   );
 
-  // Hard slots and their ownership
-  tkn_cbm u_cbm (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .cbm_ing_avail       (cbm_ing_avail),
-      .ing_cbm_take        (ing_cbm_take),
-      .ing_cbm_wr_en       (ing_cbm_wr_en),
-      .ing_cbm_wr_col      (ing_cbm_wr_col),
-      .ing_cbm_wr_data     (ing_cbm_wr_data),
-      .ing_cbm_done_valid  (ing_cbm_done_valid),
-      .ing_cbm_done_kind   (ing_cbm_done_kind),
-      .ing_cbm_done_job    (ing_cbm_done_job),
-      .ing_cbm_done_cw     (ing_cbm_done_cw),
-      .ing_cbm_done_tag    (ing_cbm_done_tag),
-      .ing_cbm_done_code   (ing_cbm_done_code),
-      .ing_cbm_done_weight (ing_cbm_done_weight),
-      .ing_cbm_done_ones   (ing_cbm_done_ones),
-      .cbm_bfd_start       (cbm_bfd_start),
-      .cbm_bfd_copy        (cbm_bfd_copy),
-      .cbm_bfd_weight      (cbm_bfd_weight),
-      .bfd_busy            (bfd_busy),
-      .bfd_cbm_rx_rd_en    (bfd_cbm_rx_rd_en),
-      .bfd_cbm_rx_rd_col   (bfd_cbm_rx_rd_col),
-      .cbm_bfd_rx_rd_data  (cbm_bfd_rx_rd_data),
-      .bfd_cbm_dec_rd_en   (bfd_cbm_dec_rd_en),
-      .bfd_cbm_dec_rd_col  (bfd_cbm_dec_rd_col),
-      .cbm_bfd_dec_rd_data (cbm_bfd_dec_rd_data),
-      .bfd_cbm_dec_wr_en   (bfd_cbm_dec_wr_en),
-      .bfd_cbm_dec_wr_col  (bfd_cbm_dec_wr_col),
-      .bfd_cbm_dec_wr_data (bfd_cbm_dec_wr_data),
-      .bfd_cbm_done        (bfd_cbm_done),
-      .bfd_cbm_done_ok     (bfd_cbm_done_ok),
-      .bfd_cbm_done_iters  (bfd_cbm_done_iters),
-      .bfd_cbm_done_corr   (bfd_cbm_done_corr),
-      .cbm_out_valid       (cbm_out_valid),
-      .out_cbm_ready       (out_cbm_ready),
-      .cbm_out_kind        (cbm_out_kind),
-      .cbm_out_dec_ok      (cbm_out_dec_ok),
-      .cbm_out_job         (cbm_out_job),
-      .cbm_out_cw          (cbm_out_cw),
-      .cbm_out_tag         (cbm_out_tag),
-      .cbm_out_code        (cbm_out_code),
-      .cbm_out_iters       (cbm_out_iters),
-      .cbm_out_corr        (cbm_out_corr),
-      .cbm_out_weight      (cbm_out_weight),
-      .cbm_out_ones        (cbm_out_ones),
-      .out_cbm_rd_en       (out_cbm_rd_en),
-      .out_cbm_rd_col      (out_cbm_rd_col),
-      .cbm_out_rd_data     (cbm_out_rd_data),
-      .out_cbm_free        (out_cbm_free)
+  // Hard slots, the soft working set and their ownership
+  tkn_cbm #(
+      .TKN_SOFT(TKN_SOFT)
+  ) u_cbm (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .cbm_ing_avail      (cbm_ing_avail),
+      .ing_cbm_take       (ing_cbm_take),
+      .ing_cbm_wr_en      (ing_cbm_wr_en),
+      .ing_cbm_wr_col     (ing_cbm_wr_col),
+      .ing_cbm_wr_data    (ing_cbm_wr_data),
+      .ing_cbm_done_valid (ing_cbm_done_valid),
+      .ing_cbm_done_kind  (ing_cbm_done_kind),
+      .ing_cbm_done_job   (ing_cbm_done_job),
+      .ing_cbm_done_cw    (ing_cbm_done_cw),
+      .ing_cbm_done_tag   (ing_cbm_done_tag),
+      .ing_cbm_done_code  (ing_cbm_done_code),
+      .ing_cbm_done_weight(ing_cbm_done_weight),
+      .ing_cbm_done_ones  (ing_cbm_done_ones),
+      .cbm_bfd_start      (cbm_bfd_start),
+      .cbm_bfd_copy       (cbm_bfd_copy),
+      .cbm_bfd_weight     (cbm_bfd_weight),
+      .bfd_busy           (bfd_busy),
+      .bfd_cbm_rx_rd_en   (bfd_cbm_rx_rd_en),
+      .bfd_cbm_rx_rd_col  (bfd_cbm_rx_rd_col),
+      .cbm_bfd_rx_rd_data (cbm_bfd_rx_rd_data),
+      .bfd_cbm_dec_rd_en  (bfd_cbm_dec_rd_en),
+      .bfd_cbm_dec_rd_col (bfd_cbm_dec_rd_col),
+      .cbm_bfd_dec_rd_data(cbm_bfd_dec_rd_data),
+      .bfd_cbm_dec_wr_en  (bfd_cbm_dec_wr_en),
+      .bfd_cbm_dec_wr_col (bfd_cbm_dec_wr_col),
+      .bfd_cbm_dec_wr_data(bfd_cbm_dec_wr_data),
+      .bfd_cbm_done       (bfd_cbm_done),
+      .bfd_cbm_done_ok    (bfd_cbm_done_ok),
+      .bfd_cbm_done_iters (bfd_cbm_done_iters),
+      .bfd_cbm_done_corr  (bfd_cbm_done_corr),
+      .rrs_cbm_sws_valid  (rrs_cbm_sws_valid),
+      .cbm_rrs_sws_ready  (cbm_rrs_sws_ready),
+      .rrs_cbm_sws_job    (rrs_cbm_sws_job),
+      .rrs_cbm_sws_cw     (rrs_cbm_sws_cw),
+      .rrs_cbm_sws_code   (rrs_cbm_sws_code),
+      .rrs_cbm_sws_release(rrs_cbm_sws_release),
+      .sfb_cbm_conv_done  (sfb_cbm_conv_done),
+      .cbm_lsd_start      (cbm_lsd_start),
+      .lsd_cbm_done       (lsd_cbm_done),
+      .lsd_cbm_done_ok    (lsd_cbm_done_ok),
+      .lsd_cbm_done_iters (lsd_cbm_done_iters),
+      .cbm_lsd_rd_en      (cbm_lsd_rd_en),
+      .cbm_lsd_rd_col     (cbm_lsd_rd_col),
+      .lsd_cbm_rd_sign    (lsd_cbm_rd_sign),
+      .cbm_sfb_rb_start   (cbm_sfb_rb_start),
+      .sfb_cbm_rb_done    (sfb_cbm_rb_done),
+      .cbm_sws_owner      (cbm_sws_owner),
+      .cbm_out_valid      (cbm_out_valid),
+      .out_cbm_ready      (out_cbm_ready),
+      .cbm_out_soft       (cbm_out_soft),
+      .cbm_out_kind       (cbm_out_kind),
+      .cbm_out_dec_ok     (cbm_out_dec_ok),
+      .cbm_out_job        (cbm_out_job),
+      .cbm_out_cw         (cbm_out_cw),
+      .cbm_out_tag        (cbm_out_tag),
+      .cbm_out_code       (cbm_out_code),
+      .cbm_out_iters      (cbm_out_iters),
+      .cbm_out_corr       (cbm_out_corr),
+      .cbm_out_weight     (cbm_out_weight),
+      .cbm_out_ones       (cbm_out_ones),
+      .out_cbm_rd_en      (out_cbm_rd_en),
+      .out_cbm_rd_col     (out_cbm_rd_col),
+      .cbm_out_rd_data    (cbm_out_rd_data),
+      .out_cbm_free       (out_cbm_free),
+      .out_cbm_free_rb    (out_cbm_free_rb)
   );
 
   // Bit-flipping decoder
   tkn_bfd u_bfd (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .cbm_bfd_start       (cbm_bfd_start),
-      .cbm_bfd_copy        (cbm_bfd_copy),
-      .cbm_bfd_weight      (cbm_bfd_weight),
-      .ing_bfd_syn         (ing_bfd_syn),
-      .reg_bf_thr          (reg_bf_thr),
-      .bfd_busy            (bfd_busy),
-      .bfd_cbm_rx_rd_en    (bfd_cbm_rx_rd_en),
-      .bfd_cbm_rx_rd_col   (bfd_cbm_rx_rd_col),
-      .cbm_bfd_rx_rd_data  (cbm_bfd_rx_rd_data),
-      .bfd_cbm_dec_rd_en   (bfd_cbm_dec_rd_en),
-      .bfd_cbm_dec_rd_col  (bfd_cbm_dec_rd_col),
-      .cbm_bfd_dec_rd_data (cbm_bfd_dec_rd_data),
-      .bfd_cbm_dec_wr_en   (bfd_cbm_dec_wr_en),
-      .bfd_cbm_dec_wr_col  (bfd_cbm_dec_wr_col),
-      .bfd_cbm_dec_wr_data (bfd_cbm_dec_wr_data),
-      .bfd_cbm_done        (bfd_cbm_done),
-      .bfd_cbm_done_ok     (bfd_cbm_done_ok),
-      .bfd_cbm_done_iters  (bfd_cbm_done_iters),
-      .bfd_cbm_done_corr   (bfd_cbm_done_corr)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .cbm_bfd_start      (cbm_bfd_start),
+      .cbm_bfd_copy       (cbm_bfd_copy),
+      .cbm_bfd_weight     (cbm_bfd_weight),
+      .ing_bfd_syn        (ing_bfd_syn),
+      .reg_bf_thr         (reg_bf_thr),
+      .bfd_busy           (bfd_busy),
+      .bfd_cbm_rx_rd_en   (bfd_cbm_rx_rd_en),
+      .bfd_cbm_rx_rd_col  (bfd_cbm_rx_rd_col),
+      .cbm_bfd_rx_rd_data (cbm_bfd_rx_rd_data),
+      .bfd_cbm_dec_rd_en  (bfd_cbm_dec_rd_en),
+      .bfd_cbm_dec_rd_col (bfd_cbm_dec_rd_col),
+      .cbm_bfd_dec_rd_data(cbm_bfd_dec_rd_data),
+      .bfd_cbm_dec_wr_en  (bfd_cbm_dec_wr_en),
+      .bfd_cbm_dec_wr_col (bfd_cbm_dec_wr_col),
+      .bfd_cbm_dec_wr_data(bfd_cbm_dec_wr_data),
+      .bfd_cbm_done       (bfd_cbm_done),
+      .bfd_cbm_done_ok    (bfd_cbm_done_ok),
+      .bfd_cbm_done_iters (bfd_cbm_done_iters),
+      .bfd_cbm_done_corr  (bfd_cbm_done_corr)
   );
 
   // CRC check, buffer writes and statistics
   tkn_out #(
+      .TKN_SOFT  (TKN_SOFT),
       .TKN_ADDR_W(TKN_ADDR_W)
   ) u_out (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .cbm_out_valid       (cbm_out_valid),
-      .out_cbm_ready       (out_cbm_ready),
-      .cbm_out_kind        (cbm_out_kind),
-      .cbm_out_dec_ok      (cbm_out_dec_ok),
-      .cbm_out_job         (cbm_out_job),
-      .cbm_out_cw          (cbm_out_cw),
-      .cbm_out_tag         (cbm_out_tag),
-      .cbm_out_code        (cbm_out_code),
-      .cbm_out_iters       (cbm_out_iters),
-      .cbm_out_corr        (cbm_out_corr),
-      .cbm_out_weight      (cbm_out_weight),
-      .cbm_out_ones        (cbm_out_ones),
-      .out_cbm_rd_en       (out_cbm_rd_en),
-      .out_cbm_rd_col      (out_cbm_rd_col),
-      .cbm_out_rd_data     (cbm_out_rd_data),
-      .out_cbm_free        (out_cbm_free),
-      .out_jt_id           (out_jt_id),
-      .jt_out_desc_addr    (jt_out_desc_addr),
-      .out_reg_ar_valid    (out_reg_ar_valid),
-      .reg_out_ar_ready    (reg_out_ar_ready),
-      .out_reg_ar_addr     (out_reg_ar_addr),
-      .out_reg_ar_len      (out_reg_ar_len),
-      .reg_out_r_valid     (reg_out_r_valid),
-      .out_reg_r_ready     (out_reg_r_ready),
-      .reg_out_r_data      (reg_out_r_data),
-      .reg_out_r_err       (reg_out_r_err),
-      .reg_out_r_last      (reg_out_r_last),
-      .out_reg_aw_valid    (out_reg_aw_valid),
-      .reg_out_aw_ready    (reg_out_aw_ready),
-      .out_reg_aw_addr     (out_reg_aw_addr),
-      .out_reg_aw_len      (out_reg_aw_len),
-      .out_reg_w_valid     (out_reg_w_valid),
-      .reg_out_w_ready     (reg_out_w_ready),
-      .out_reg_w_data      (out_reg_w_data),
-      .out_reg_w_last      (out_reg_w_last),
-      .reg_out_b_valid     (reg_out_b_valid),
-      .out_reg_b_ready     (out_reg_b_ready),
-      .reg_out_b_err       (reg_out_b_err),
-      .out_rrs_res_valid   (out_rrs_res_valid),
-      .rrs_out_res_ready   (rrs_out_res_ready),
-      .out_rrs_res_kind    (out_rrs_res_kind),
-      .out_rrs_res_job     (out_rrs_res_job),
-      .out_rrs_res_cw      (out_rrs_res_cw),
-      .out_rrs_res_tag     (out_rrs_res_tag),
-      .out_rrs_res_code    (out_rrs_res_code),
-      .out_rrs_res_iters   (out_rrs_res_iters),
-      .out_rrs_res_corr    (out_rrs_res_corr),
-      .out_rrs_res_decoded (out_rrs_res_decoded),
-      .out_rrs_res_bus_err (out_rrs_res_bus_err),
-      .out_rrs_res_weight  (out_rrs_res_weight),
-      .out_rrs_res_ones    (out_rrs_res_ones),
-      .reg_out_stats_clear (reg_out_stats_clear),
-      .reg_out_cnt_idx     (reg_out_cnt_idx),
-      .out_reg_cnt_data    (out_reg_cnt_data),
-      .reg_out_cpl_event   (reg_out_cpl_event),
-      .reg_out_cpl_status  (reg_out_cpl_status),
-      .reg_out_cpl_corr    (reg_out_cpl_corr),
-      .ing_stream_err      (ing_stream_err),
-      .rrs_read_sent       (rrs_read_sent),
-      .rrs_read_fail       (rrs_read_fail),
-      .bfd_cbm_done        (bfd_cbm_done),
-      .bfd_cbm_done_iters  (bfd_cbm_done_iters)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .cbm_out_valid      (cbm_out_valid),
+      .out_cbm_ready      (out_cbm_ready),
+      .cbm_out_soft       (cbm_out_soft),
+      .cbm_out_kind       (cbm_out_kind),
+      .cbm_out_dec_ok     (cbm_out_dec_ok),
+      .cbm_out_job        (cbm_out_job),
+      .cbm_out_cw         (cbm_out_cw),
+      .cbm_out_tag        (cbm_out_tag),
+      .cbm_out_code       (cbm_out_code),
+      .cbm_out_iters      (cbm_out_iters),
+      .cbm_out_corr       (cbm_out_corr),
+      .cbm_out_weight     (cbm_out_weight),
+      .cbm_out_ones       (cbm_out_ones),
+      .out_cbm_rd_en      (out_cbm_rd_en),
+      .out_cbm_rd_col     (out_cbm_rd_col),
+      .cbm_out_rd_data    (cbm_out_rd_data),
+      .out_cbm_free       (out_cbm_free),
+      .out_cbm_free_rb    (out_cbm_free_rb),
+      .out_jt_id          (out_jt_id),
+      .jt_out_desc_addr   (jt_out_desc_addr),
+      .out_reg_ar_valid   (out_reg_ar_valid),
+      .reg_out_ar_ready   (reg_out_ar_ready),
+      .out_reg_ar_addr    (out_reg_ar_addr),
+      .out_reg_ar_len     (out_reg_ar_len),
+      .reg_out_r_valid    (reg_out_r_valid),
+      .out_reg_r_ready    (out_reg_r_ready),
+      .reg_out_r_data     (reg_out_r_data),
+      .reg_out_r_err      (reg_out_r_err),
+      .reg_out_r_last     (reg_out_r_last),
+      .out_reg_aw_valid   (out_reg_aw_valid),
+      .reg_out_aw_ready   (reg_out_aw_ready),
+      .out_reg_aw_addr    (out_reg_aw_addr),
+      .out_reg_aw_len     (out_reg_aw_len),
+      .out_reg_w_valid    (out_reg_w_valid),
+      .reg_out_w_ready    (reg_out_w_ready),
+      .out_reg_w_data     (out_reg_w_data),
+      .out_reg_w_last     (out_reg_w_last),
+      .reg_out_b_valid    (reg_out_b_valid),
+      .out_reg_b_ready    (out_reg_b_ready),
+      .reg_out_b_err      (reg_out_b_err),
+      .out_rrs_res_valid  (out_rrs_res_valid),
+      .rrs_out_res_ready  (rrs_out_res_ready),
+      .out_rrs_res_kind   (out_rrs_res_kind),
+      .out_rrs_res_job    (out_rrs_res_job),
+      .out_rrs_res_cw     (out_rrs_res_cw),
+      .out_rrs_res_tag    (out_rrs_res_tag),
+      .out_rrs_res_code   (out_rrs_res_code),
+      .out_rrs_res_iters  (out_rrs_res_iters),
+      .out_rrs_res_corr   (out_rrs_res_corr),
+      .out_rrs_res_decoded(out_rrs_res_decoded),
+      .out_rrs_res_bus_err(out_rrs_res_bus_err),
+      .out_rrs_res_weight (out_rrs_res_weight),
+      .out_rrs_res_ones   (out_rrs_res_ones),
+      .out_rrs_res_soft   (out_rrs_res_soft),
+      .reg_out_stats_clear(reg_out_stats_clear),
+      .reg_out_cnt_idx    (reg_out_cnt_idx),
+      .out_reg_cnt_data   (out_reg_cnt_data),
+      .reg_out_cpl_event  (reg_out_cpl_event),
+      .reg_out_cpl_status (reg_out_cpl_status),
+      .reg_out_cpl_corr   (reg_out_cpl_corr),
+      .ing_stream_err     (ing_stream_err),
+      .rrs_read_sent      (rrs_read_sent),
+      .rrs_read_fail      (rrs_read_fail),
+      .bfd_cbm_done       (bfd_cbm_done),
+      .bfd_cbm_done_iters (bfd_cbm_done_iters),
+      .lsd_cbm_done       (lsd_cbm_done),
+      .lsd_cbm_done_iters (lsd_cbm_done_iters)
   );
 
-  // Write path not yet present: host stream held off, channel write stream idle
-  wire unused_write_path;
-  assign unused_write_path = ^{s_host_tvalid, s_host_tdata, s_host_tlast, m_wr_tready};
-  assign s_host_tready = 1'b0;
-  assign m_wr_tvalid   = 1'b0;
-  assign m_wr_tdata    = 16'd0;
-  assign m_wr_tlast    = 1'b0;
-  assign m_wr_tid      = {TKN_TAG_W{1'b0}};
+  // Soft path: layered decoder with its check lanes, and the builder
+  generate
+    if (TKN_SOFT != 0) begin : g_soft
+      tkn_lsd u_lsd (
+          .clk                (clk),
+          .rst_n              (rst_sync_n),
+          .cbm_sws_owner      (cbm_sws_owner),
+          .cbm_lsd_start      (cbm_lsd_start),
+          .lsd_cbm_done       (lsd_cbm_done),
+          .lsd_cbm_done_ok    (lsd_cbm_done_ok),
+          .lsd_cbm_done_iters (lsd_cbm_done_iters),
+          .sfb_lsd_app_rd_en  (sfb_lsd_app_rd_en),
+          .sfb_lsd_app_rd_col (sfb_lsd_app_rd_col),
+          .lsd_sfb_app_rd_data(lsd_sfb_app_rd_data),
+          .sfb_lsd_app_wr_en  (sfb_lsd_app_wr_en),
+          .sfb_lsd_app_wr_col (sfb_lsd_app_wr_col),
+          .sfb_lsd_app_wr_data(sfb_lsd_app_wr_data),
+          .cbm_lsd_rd_en      (cbm_lsd_rd_en),
+          .cbm_lsd_rd_col     (cbm_lsd_rd_col),
+          .lsd_cbm_rd_sign    (lsd_cbm_rd_sign)
+      );
+
+      // Builder absent: the conversion is never accepted
+      wire unused_sfb;
+      assign unused_sfb = ^{ing_sfb_start, ing_sfb_pair, ing_sfb_col_valid, ing_sfb_col,
+                            ing_sfb_col_data, ing_sfb_end, ing_sfb_end_good, rrs_sfb_conv_valid,
+                            rrs_sfb_conv_lut, cbm_sfb_rb_start, lsd_sfb_app_rd_data};
+      assign sfb_lsd_app_rd_en = 1'b0;
+      assign sfb_lsd_app_rd_col = {TKN_COL_W{1'b0}};
+      assign sfb_lsd_app_wr_en = 1'b0;
+      assign sfb_lsd_app_wr_col = {TKN_COL_W{1'b0}};
+      assign sfb_lsd_app_wr_data = {TKN_APP_ROW_W{1'b0}};
+      assign sfb_rrs_conv_ready = 1'b0;
+      assign sfb_cbm_conv_done = 1'b0;
+      assign sfb_cbm_rb_done = 1'b0;
+      assign sfb_rrs_rb_valid = 1'b0;
+      assign sfb_rrs_rb_corr = {TKN_CORR_W{1'b0}};
+      assign sfb_rrs_rb_missing = 1'b0;
+    end else begin : g_no_soft
+      // Hard decoding only: the soft units are idle and never answer
+      wire unused_soft;
+      assign unused_soft = ^{ing_sfb_start, ing_sfb_pair, ing_sfb_col_valid, ing_sfb_col,
+                             ing_sfb_col_data, ing_sfb_end, ing_sfb_end_good, rrs_sfb_conv_valid,
+                             rrs_sfb_conv_lut, cbm_sfb_rb_start, cbm_sws_owner, cbm_lsd_start,
+                             cbm_lsd_rd_en, cbm_lsd_rd_col, lsd_sfb_app_rd_data,
+                             sfb_lsd_app_rd_en, sfb_lsd_app_rd_col, sfb_lsd_app_wr_en,
+                             sfb_lsd_app_wr_col, sfb_lsd_app_wr_data};
+      assign lsd_cbm_done = 1'b0;
+      assign lsd_cbm_done_ok = 1'b0;
+      assign lsd_cbm_done_iters = {TKN_ITER_W{1'b0}};
+      assign lsd_cbm_rd_sign = {TKN_Z{1'b0}};
+      assign lsd_sfb_app_rd_data = {TKN_APP_ROW_W{1'b0}};
+      assign sfb_lsd_app_rd_en = 1'b0;
+      assign sfb_lsd_app_rd_col = {TKN_COL_W{1'b0}};
+      assign sfb_lsd_app_wr_en = 1'b0;
+      assign sfb_lsd_app_wr_col = {TKN_COL_W{1'b0}};
+      assign sfb_lsd_app_wr_data = {TKN_APP_ROW_W{1'b0}};
+      assign sfb_rrs_conv_ready = 1'b0;
+      assign sfb_cbm_conv_done = 1'b0;
+      assign sfb_cbm_rb_done = 1'b0;
+      assign sfb_rrs_rb_valid = 1'b0;
+      assign sfb_rrs_rb_corr = {TKN_CORR_W{1'b0}};
+      assign sfb_rrs_rb_missing = 1'b0;
+    end
+  endgenerate
+
+  // Read-level tracking cache
+  generate
+    if (TKN_RLT != 0) begin : g_rlt
+      wire [TKN_CODE_W-1:0] rrs_rlt_up_code_full;
+
+      assign rrs_rlt_up_code_full = {{(TKN_CODE_W - TKN_RLT_CODE_W) {1'b0}}, rrs_rlt_up_code};
+
+      tkn_rlt u_rlt (
+          .clk               (clk),
+          .rst_n             (rst_sync_n),
+          .rrs_rlt_lu_valid  (rrs_rlt_lu_valid),
+          .rlt_rrs_lu_ready  (rlt_rrs_lu_ready),
+          .rrs_rlt_lu_die    (rrs_rlt_lu_die),
+          .rrs_rlt_lu_row    (rrs_rlt_lu_row),
+          .rlt_rrs_lu_resp   (rlt_rrs_lu_resp),
+          .rlt_rrs_lu_hit    (rlt_rrs_lu_hit),
+          .rlt_rrs_lu_code   (rlt_rrs_lu_code),
+          .rrs_rlt_up_valid  (rrs_rlt_up_valid),
+          .rlt_rrs_up_ready  (rlt_rrs_up_ready),
+          .rrs_rlt_up_die    (rrs_rlt_up_die),
+          .rrs_rlt_up_row    (rrs_rlt_up_row),
+          .rrs_rlt_up_code   (rrs_rlt_up_code_full),
+          .reg_rlt_shift     (reg_rlt_shift),
+          .reg_rlt_flush     (reg_rlt_flush),
+          .reg_rlt_flush_die (reg_rlt_flush_die),
+          .reg_rlt_age_period(reg_rlt_age_period),
+          .reg_rlt_age_now   (reg_rlt_age_now),
+          .reg_retry_commit  (reg_retry_commit),
+          .rlt_reg_busy      (rlt_reg_busy)
+      );
+    end else begin : g_no_rlt
+      // Without the cache every lookup misses one cycle after it is taken
+      // and every update is dropped
+      reg rlt_miss_q;
+
+      always @(posedge clk or negedge rst_sync_n) begin
+        if (!rst_sync_n) begin
+          rlt_miss_q <= 1'b0;
+        end else begin
+          rlt_miss_q <= rrs_rlt_lu_valid;
+        end
+      end
+
+      wire unused_rlt;
+      assign unused_rlt = ^{rrs_rlt_lu_die, rrs_rlt_lu_row, rrs_rlt_up_valid, rrs_rlt_up_die,
+                            rrs_rlt_up_row, rrs_rlt_up_code, reg_rlt_shift, reg_rlt_flush,
+                            reg_rlt_flush_die, reg_rlt_age_period, reg_rlt_age_now};
+      assign rlt_rrs_lu_ready = 1'b1;
+      assign rlt_rrs_lu_resp = rlt_miss_q;
+      assign rlt_rrs_lu_hit = 1'b0;
+      assign rlt_rrs_lu_code = TKN_CODE_NONE;
+      assign rlt_rrs_up_ready = 1'b1;
+      assign rlt_reg_busy = 1'b0;
+    end
+  endgenerate
+
+  // Write path encoder
+  tkn_enc u_enc (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .s_host_tvalid     (s_host_tvalid),
+      .s_host_tready     (s_host_tready),
+      .s_host_tdata      (s_host_tdata),
+      .s_host_tlast      (s_host_tlast),
+      .m_wr_tvalid       (m_wr_tvalid),
+      .m_wr_tready       (m_wr_tready),
+      .m_wr_tdata        (m_wr_tdata),
+      .m_wr_tlast        (m_wr_tlast),
+      .m_wr_tid          (m_wr_tid),
+      .rrs_enc_valid     (rrs_enc_valid),
+      .enc_rrs_ready     (enc_rrs_ready),
+      .rrs_enc_job       (rrs_enc_job),
+      .rrs_enc_tag       (rrs_enc_tag),
+      .rrs_enc_row       (rrs_enc_row),
+      .enc_rrs_done_valid(enc_rrs_done_valid),
+      .enc_rrs_done_job  (enc_rrs_done_job),
+      .enc_rrs_done_bad  (enc_rrs_done_bad),
+      .enc_reg_host_err  (enc_reg_host_err)
+  );
+
+  // Signals the register unit does not take yet
+  wire unused_reg;
+  assign unused_reg = ^{rrs_reg_learned, rlt_reg_busy, enc_reg_host_err,
+                        rlt_rrs_lu_code[TKN_CODE_W-1:TKN_RLT_CODE_W]};
 
 endmodule
