@@ -81,7 +81,20 @@ module tkn_top_chk #(
     input logic                  m_wr_tready,
     input logic [          15:0] m_wr_tdata,
     input logic                  m_wr_tlast,
-    input logic [           4:0] m_wr_tid
+    input logic [           4:0] m_wr_tid,
+    input logic [           2:0] cbm_sws_owner,
+    input logic                  rrs_cbm_sws_valid,
+    input logic                  cbm_rrs_sws_ready,
+    input logic                  sfb_lsd_app_rd_en,
+    input logic                  sfb_lsd_app_wr_en,
+    input logic                  cbm_lsd_start,
+    input logic                  lsd_cbm_done,
+    input logic                  cbm_lsd_rd_en,
+    input logic                  ing_sfb_start,
+    input logic                  ing_sfb_col_valid,
+    input logic                  ing_sfb_end,
+    input logic                  ing_sfb_end_good,
+    input logic                  ing_cbm_wr_en
 );
 
   localparam int BURST_MAX = 16;
@@ -143,8 +156,8 @@ module tkn_top_chk #(
       end
       wlast_bad <= 1'b0;
       w_overrun <= 1'b0;
-      b_orphan <= 1'b0;
-      r_orphan <= 1'b0;
+      b_orphan  <= 1'b0;
+      r_orphan  <= 1'b0;
       rlast_bad <= 1'b0;
     end else begin
       logic wlast_seen_bad;
@@ -199,8 +212,8 @@ module tkn_top_chk #(
 
       wlast_bad <= wlast_seen_bad;
       w_overrun <= w_count > BURST_MAX;
-      b_orphan <= orphan_b;
-      r_orphan <= orphan_r;
+      b_orphan  <= orphan_b;
+      r_orphan  <= orphan_r;
       rlast_bad <= bad_rlast;
     end
   end
@@ -237,8 +250,12 @@ module tkn_top_chk #(
   else
     $error(
         "valid or ready high in reset or on the first two edges after it: valids %b readys %b",
-        {m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_req_valid, m_wr_tvalid},
-        {m_axi_bready, m_axi_rready, s_rd_tready, s_rsp_ready, s_host_tready, pready}
+        {
+          m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_req_valid, m_wr_tvalid
+        },
+        {
+          m_axi_bready, m_axi_rready, s_rd_tready, s_rsp_ready, s_host_tready, pready
+        }
     );
 
   // AXI write address
@@ -246,7 +263,8 @@ module tkn_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache,
-       m_axi_awprot, m_axi_awlock, m_axi_awqos}))
+       m_axi_awprot, m_axi_awlock, m_axi_awqos}
+  ))
   else $error("AW changed or dropped while waiting for AWREADY");
 
   a_aw_fixed :
@@ -259,14 +277,19 @@ module tkn_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_awvalid |-> m_axi_awlen < 8'(BURST_MAX) && m_axi_awaddr[2:0] == 3'd0 &&
       {1'b0, m_axi_awaddr[11:0]} + 13'((int'(m_axi_awlen) + 1) * 8) <= 13'd4096)
-  else $error("AW burst longer than 16 beats, unaligned or crossing 4 KB: addr 0x%0h len %0d",
-               m_axi_awaddr, m_axi_awlen);
+  else
+    $error(
+        "AW burst longer than 16 beats, unaligned or crossing 4 KB: addr 0x%0h len %0d",
+        m_axi_awaddr,
+        m_axi_awlen
+    );
 
   // AXI write data
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
-      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}))
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ))
   else $error("W changed or dropped while waiting for WREADY");
 
   a_w_strobe :
@@ -280,7 +303,9 @@ module tkn_top_chk #(
   // AXI write response
   a_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable({m_axi_bid, m_axi_bresp}))
+      m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
+      {m_axi_bid, m_axi_bresp}
+  ))
   else $error("B changed or dropped while waiting for BREADY");
 
   a_b_orphan :
@@ -292,7 +317,8 @@ module tkn_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arcache,
-       m_axi_arprot, m_axi_arlock, m_axi_arqos}))
+       m_axi_arprot, m_axi_arlock, m_axi_arqos}
+  ))
   else $error("AR changed or dropped while waiting for ARREADY");
 
   a_ar_fixed :
@@ -305,13 +331,18 @@ module tkn_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid |-> m_axi_arlen < 8'(BURST_MAX) && m_axi_araddr[2:0] == 3'd0 &&
       {1'b0, m_axi_araddr[11:0]} + 13'((int'(m_axi_arlen) + 1) * 8) <= 13'd4096)
-  else $error("AR burst longer than 16 beats, unaligned or crossing 4 KB: addr 0x%0h len %0d",
-               m_axi_araddr, m_axi_arlen);
+  else
+    $error(
+        "AR burst longer than 16 beats, unaligned or crossing 4 KB: addr 0x%0h len %0d",
+        m_axi_araddr,
+        m_axi_arlen
+    );
 
   a_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid && $stable(
-      {m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}))
+      {m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}
+  ))
   else $error("R changed or dropped while waiting for RREADY");
 
   a_r_orphan :
@@ -321,12 +352,16 @@ module tkn_top_chk #(
   // APB
   a_apb_setup :
   assert property (@(posedge clk) disable iff (!rst_n)
-      psel && !penable |=> psel && penable && $stable({paddr, pwrite, pwdata, pstrb}))
+      psel && !penable |=> psel && penable && $stable(
+      {paddr, pwrite, pwdata, pstrb}
+  ))
   else $error("APB setup phase not followed by its access phase");
 
   a_apb_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      psel && penable && !pready |=> psel && penable && $stable({paddr, pwrite, pwdata, pstrb}))
+      psel && penable && !pready |=> psel && penable && $stable(
+      {paddr, pwrite, pwdata, pstrb}
+  ))
   else $error("APB access changed while PREADY low");
 
   a_apb_no_wait :
@@ -337,7 +372,8 @@ module tkn_top_chk #(
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_rd_tvalid && !s_rd_tready |=> s_rd_tvalid && $stable(
-      {s_rd_tdata, s_rd_tlast, s_rd_tid, s_rd_tuser}))
+      {s_rd_tdata, s_rd_tlast, s_rd_tid, s_rd_tuser}
+  ))
   else $error("read stream changed or dropped while waiting for TREADY");
 
   // Request and response ports
@@ -345,7 +381,8 @@ module tkn_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_req_valid && !m_req_ready |=> m_req_valid && $stable(
       {m_req_tag, m_req_op, m_req_die, m_req_row, m_req_ptype, m_req_offsets, m_req_sense,
-       m_req_mask}))
+       m_req_mask}
+  ))
   else $error("request changed or dropped while waiting for ready");
 
   a_req_fields :
@@ -362,7 +399,9 @@ module tkn_top_chk #(
 
   a_rsp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_rsp_valid && !s_rsp_ready |=> s_rsp_valid && $stable({s_rsp_tag, s_rsp_fail}))
+      s_rsp_valid && !s_rsp_ready |=> s_rsp_valid && $stable(
+      {s_rsp_tag, s_rsp_fail}
+  ))
   else $error("response changed or dropped while waiting for ready");
 
   a_rsp_tag :
@@ -372,22 +411,76 @@ module tkn_top_chk #(
   // Host and channel write streams
   a_host_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_host_tvalid && !s_host_tready |=> s_host_tvalid && $stable({s_host_tdata, s_host_tlast}))
+      s_host_tvalid && !s_host_tready |=> s_host_tvalid && $stable(
+      {s_host_tdata, s_host_tlast}
+  ))
   else $error("host stream changed or dropped while waiting for TREADY");
 
   a_wr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_wr_tvalid && !m_wr_tready |=> m_wr_tvalid && $stable({m_wr_tdata, m_wr_tlast, m_wr_tid}))
+      m_wr_tvalid && !m_wr_tready |=> m_wr_tvalid && $stable(
+      {m_wr_tdata, m_wr_tlast, m_wr_tid}
+  ))
   else $error("write stream changed or dropped while waiting for TREADY");
 
   a_wr_tag :
   assert property (@(posedge clk) disable iff (!rst_n) m_wr_tvalid |-> program_tags[m_wr_tid])
   else $error("write stream tag %0d has no outstanding program request", m_wr_tid);
 
+  // Soft working set: one owner at a time, and every port used only by it
+  localparam logic [2:0] SWS_FREE = 3'd0;
+  localparam logic [2:0] SWS_BUILD = 3'd1;
+  localparam logic [2:0] SWS_DECODE = 3'd2;
+  localparam logic [2:0] SWS_OUTPUT = 3'd3;
+  localparam logic [2:0] SWS_READBACK = 3'd4;
+
+  a_sws_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) cbm_sws_owner <= SWS_READBACK)
+  else $error("soft working set owner %0d undefined", cbm_sws_owner);
+
+  a_sws_builder_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sfb_lsd_app_rd_en || sfb_lsd_app_wr_en) |->
+          (cbm_sws_owner == SWS_BUILD || cbm_sws_owner == SWS_READBACK))
+  else $error("builder port used while the working set is owned by %0d", cbm_sws_owner);
+
+  a_sws_decoder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cbm_lsd_start || lsd_cbm_done) |-> cbm_sws_owner == SWS_DECODE)
+  else $error("layered decoder active while the working set is owned by %0d", cbm_sws_owner);
+
+  a_sws_output_port :
+  assert property (@(posedge clk) disable iff (!rst_n) cbm_lsd_rd_en |-> cbm_sws_owner == SWS_OUTPUT)
+  else $error("output read the working set while it is owned by %0d", cbm_sws_owner);
+
+  a_sws_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrs_cbm_sws_valid && cbm_rrs_sws_ready |-> cbm_sws_owner == SWS_FREE)
+  else $error("working set granted while owned by %0d", cbm_sws_owner);
+
+  // Soft reads go out, and their data arrives, only while their codeword
+  // holds the working set, so soft data can always be taken
+  a_soft_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_req_valid && m_req_op == 2'd0 && m_req_sense == 2'd1 |-> cbm_sws_owner == SWS_BUILD)
+  else $error("soft read requested while the working set is owned by %0d", cbm_sws_owner);
+
+  a_soft_data_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ing_sfb_start || ing_sfb_col_valid || ing_sfb_end) |-> cbm_sws_owner == SWS_BUILD)
+  else $error("soft data forwarded while the working set is owned by %0d", cbm_sws_owner);
+
+  // Soft data never lands in a hard slot; ingest checks that no slot is taken for it
+  a_soft_no_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_sfb_col_valid |-> !ing_cbm_wr_en)
+  else $error("hard slot written with a soft column");
+
+  c_sws_decode :
+  cover property (@(posedge clk) disable iff (!rst_n) lsd_cbm_done);
+
+  c_soft_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) ing_sfb_end && !ing_sfb_end_good);
+
 endmodule
 
-bind tkn_top tkn_top_chk #(
-    .TKN_ADDR_W(TKN_ADDR_W)
-) u_tkn_top_chk (
-    .*
-);
+bind tkn_top tkn_top_chk #(.TKN_ADDR_W(TKN_ADDR_W)) u_tkn_top_chk (.*);
