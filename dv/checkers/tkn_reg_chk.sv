@@ -78,6 +78,34 @@ module tkn_reg_chk #(
     input logic out_reg_b_ready,
     input logic reg_out_b_err,
 
+    // Soft-information builder client
+    input logic sfb_reg_ar_valid,
+    input logic reg_sfb_ar_ready,
+    input logic [TKN_ADDR_W-1:0] sfb_reg_ar_addr,
+    input logic [3:0] sfb_reg_ar_len,
+    input logic reg_sfb_r_valid,
+    input logic sfb_reg_r_ready,
+    input logic [63:0] reg_sfb_r_data,
+    input logic reg_sfb_r_err,
+    input logic reg_sfb_r_last,
+    input logic sfb_reg_aw_valid,
+    input logic reg_sfb_aw_ready,
+    input logic [TKN_ADDR_W-1:0] sfb_reg_aw_addr,
+    input logic [3:0] sfb_reg_aw_len,
+    input logic sfb_reg_w_valid,
+    input logic reg_sfb_w_ready,
+    input logic [63:0] sfb_reg_w_data,
+    input logic sfb_reg_w_last,
+    input logic reg_sfb_b_valid,
+    input logic sfb_reg_b_ready,
+    input logic reg_sfb_b_err,
+
+    // Statistics and settings
+    input logic [14:0] rrs_reg_cpl_corr,
+    input logic reg_out_cpl_event,
+    input logic [895:0] reg_retry_act,
+    input logic reg_retry_commit,
+
     // Internal
     input logic jt_admit,
     input logic [4:0] jt_alloc_id,
@@ -120,7 +148,8 @@ module tkn_reg_chk #(
       assert (!m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_rready &&
               !m_axi_bready && !pready && !reg_rrs_job_valid && !reg_rrs_cpl_ready &&
               !reg_out_ar_ready && !reg_out_aw_ready && !reg_out_w_ready && !reg_out_r_valid &&
-              !reg_out_b_valid);
+              !reg_out_b_valid && !reg_sfb_ar_ready && !reg_sfb_aw_ready && !reg_sfb_w_ready &&
+              !reg_sfb_r_valid && !reg_sfb_b_valid && !reg_out_cpl_event && !reg_retry_commit);
     end
   end
 
@@ -224,6 +253,53 @@ module tkn_reg_chk #(
   assert property (out_reg_aw_valid |->
                    out_reg_aw_addr[2:0] == 3'd0 &&
                    ({1'b0, out_reg_aw_addr[11:3]} + {6'd0, out_reg_aw_len}) < 10'd512);
+  a_sfb_r_stable :
+  assert property (reg_sfb_r_valid && !sfb_reg_r_ready |=> reg_sfb_r_valid && $stable(
+      {reg_sfb_r_data, reg_sfb_r_err, reg_sfb_r_last}
+  ));
+  a_sfb_b_stable :
+  assert property (reg_sfb_b_valid && !sfb_reg_b_ready |=> reg_sfb_b_valid && $stable(
+      reg_sfb_b_err
+  ));
+  a_sfb_ar_stable :
+  assert property (sfb_reg_ar_valid && !reg_sfb_ar_ready |=> sfb_reg_ar_valid && $stable(
+      {sfb_reg_ar_addr, sfb_reg_ar_len}
+  ));
+  a_sfb_aw_stable :
+  assert property (sfb_reg_aw_valid && !reg_sfb_aw_ready |=> sfb_reg_aw_valid && $stable(
+      {sfb_reg_aw_addr, sfb_reg_aw_len}
+  ));
+  a_sfb_w_stable :
+  assert property (sfb_reg_w_valid && !reg_sfb_w_ready |=> sfb_reg_w_valid && $stable(
+      {sfb_reg_w_data, sfb_reg_w_last}
+  ));
+  a_sfb_aw_shape :
+  assert property (sfb_reg_aw_valid |->
+                   sfb_reg_aw_addr[2:0] == 3'd0 &&
+                   ({1'b0, sfb_reg_aw_addr[11:3]} + {6'd0, sfb_reg_aw_len}) < 10'd512);
+  a_sfb_ar_shape :
+  assert property (sfb_reg_ar_valid |->
+                   sfb_reg_ar_addr[2:0] == 3'd0 &&
+                   ({1'b0, sfb_reg_ar_addr[11:3]} + {6'd0, sfb_reg_ar_len}) < 10'd512);
+
+  // A record carries corrected bits only for a successful decode, never more
+  // than the bits of a codeword; the statistics store relies on both
+  a_cpl_status_range :
+  assert property (rrs_reg_cpl_valid |-> rrs_reg_cpl_status <= 4'd5);
+  a_cpl_corr_range :
+  assert property (rrs_reg_cpl_valid |-> int'(rrs_reg_cpl_corr) <= 18560);
+  a_cpl_corr_decoded :
+  assert property (rrs_reg_cpl_valid && rrs_reg_cpl_status != 4'd1 && rrs_reg_cpl_status != 4'd2
+                   |-> rrs_reg_cpl_corr == '0);
+
+  // Count each record in the cycle after CQ_TAIL passes it
+  a_count_at_publication :
+  assert property (reg_out_cpl_event == $past(cq_post_event));
+
+  // The active retry table changes only with its commit pulse
+  a_retry_commit :
+  assert property (!reg_retry_commit |-> $stable(reg_retry_act));
+
   a_out_ar_shape :
   assert property (out_reg_ar_valid |->
                    out_reg_ar_addr[2:0] == 3'd0 &&
@@ -372,6 +448,30 @@ bind tkn_reg tkn_reg_chk #(
     .reg_out_b_valid    (reg_out_b_valid),
     .out_reg_b_ready    (out_reg_b_ready),
     .reg_out_b_err      (reg_out_b_err),
+    .sfb_reg_ar_valid   (sfb_reg_ar_valid),
+    .reg_sfb_ar_ready   (reg_sfb_ar_ready),
+    .sfb_reg_ar_addr    (sfb_reg_ar_addr),
+    .sfb_reg_ar_len     (sfb_reg_ar_len),
+    .reg_sfb_r_valid    (reg_sfb_r_valid),
+    .sfb_reg_r_ready    (sfb_reg_r_ready),
+    .reg_sfb_r_data     (reg_sfb_r_data),
+    .reg_sfb_r_err      (reg_sfb_r_err),
+    .reg_sfb_r_last     (reg_sfb_r_last),
+    .sfb_reg_aw_valid   (sfb_reg_aw_valid),
+    .reg_sfb_aw_ready   (reg_sfb_aw_ready),
+    .sfb_reg_aw_addr    (sfb_reg_aw_addr),
+    .sfb_reg_aw_len     (sfb_reg_aw_len),
+    .sfb_reg_w_valid    (sfb_reg_w_valid),
+    .reg_sfb_w_ready    (reg_sfb_w_ready),
+    .sfb_reg_w_data     (sfb_reg_w_data),
+    .sfb_reg_w_last     (sfb_reg_w_last),
+    .reg_sfb_b_valid    (reg_sfb_b_valid),
+    .sfb_reg_b_ready    (sfb_reg_b_ready),
+    .reg_sfb_b_err      (reg_sfb_b_err),
+    .rrs_reg_cpl_corr   (rrs_reg_cpl_corr),
+    .reg_out_cpl_event  (reg_out_cpl_event),
+    .reg_retry_act      (reg_retry_act),
+    .reg_retry_commit   (reg_retry_commit),
     .jt_admit           (jt_admit),
     .jt_alloc_id        (jt_alloc_id),
     .jt_admit_mask      (jt_admit_mask),

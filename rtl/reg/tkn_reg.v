@@ -103,6 +103,26 @@ module tkn_reg (
     reg_out_b_valid,
     out_reg_b_ready,
     reg_out_b_err,
+    sfb_reg_ar_valid,
+    reg_sfb_ar_ready,
+    sfb_reg_ar_addr,
+    sfb_reg_ar_len,
+    reg_sfb_r_valid,
+    sfb_reg_r_ready,
+    reg_sfb_r_data,
+    reg_sfb_r_err,
+    reg_sfb_r_last,
+    sfb_reg_aw_valid,
+    reg_sfb_aw_ready,
+    sfb_reg_aw_addr,
+    sfb_reg_aw_len,
+    sfb_reg_w_valid,
+    reg_sfb_w_ready,
+    sfb_reg_w_data,
+    sfb_reg_w_last,
+    reg_sfb_b_valid,
+    sfb_reg_b_ready,
+    reg_sfb_b_err,
     reg_erase_thr,
     reg_bf_thr,
     reg_out_stats_clear,
@@ -114,7 +134,25 @@ module tkn_reg (
     rrs_reg_busy,
     rrs_reg_rctx_busy,
     ing_reg_busy,
-    ing_stream_err
+    ing_stream_err,
+    enc_reg_host_err,
+    reg_retry_act,
+    reg_retry_commit,
+    reg_rr_split,
+    reg_page_levels,
+    reg_soft_delta,
+    reg_llr_act,
+    reg_scratch_addr,
+    reg_sfb_bin_clear,
+    reg_sfb_bin_idx,
+    sfb_reg_bin_data,
+    reg_rlt_shift,
+    reg_rlt_flush,
+    reg_rlt_flush_die,
+    reg_rlt_age_period,
+    reg_rlt_age_now,
+    rlt_reg_busy,
+    rrs_reg_learned
 );
 
   parameter integer TKN_SOFT = 1;
@@ -134,6 +172,8 @@ module tkn_reg (
   localparam integer CLIENT_OWN = 0;
   localparam integer CLIENT_OUT = 1;
   localparam integer CLIENT_SOFT = 2;
+  localparam integer BIN_IDX_W = 4;
+  localparam integer RLT_SHIFT_W = 5;
 
   input wire clk;
   input wire rst_n;
@@ -250,6 +290,28 @@ module tkn_reg (
   input wire out_reg_b_ready;
   output wire reg_out_b_err;
 
+  // Soft-information builder AXI client
+  input wire sfb_reg_ar_valid;
+  output wire reg_sfb_ar_ready;
+  input wire [AW-1:0] sfb_reg_ar_addr;
+  input wire [LENW-1:0] sfb_reg_ar_len;
+  output wire reg_sfb_r_valid;
+  input wire sfb_reg_r_ready;
+  output wire [DW-1:0] reg_sfb_r_data;
+  output wire reg_sfb_r_err;
+  output wire reg_sfb_r_last;
+  input wire sfb_reg_aw_valid;
+  output wire reg_sfb_aw_ready;
+  input wire [AW-1:0] sfb_reg_aw_addr;
+  input wire [LENW-1:0] sfb_reg_aw_len;
+  input wire sfb_reg_w_valid;
+  output wire reg_sfb_w_ready;
+  input wire [DW-1:0] sfb_reg_w_data;
+  input wire sfb_reg_w_last;
+  output wire reg_sfb_b_valid;
+  input wire sfb_reg_b_ready;
+  output wire reg_sfb_b_err;
+
   // Settings, statistics and activity
   output wire [TKN_ONES_W-1:0] reg_erase_thr;
   output wire [THR_TABLE_W-1:0] reg_bf_thr;
@@ -263,6 +325,26 @@ module tkn_reg (
   input wire [3:0] rrs_reg_rctx_busy;
   input wire ing_reg_busy;
   input wire ing_stream_err;
+  input wire enc_reg_host_err;
+
+  // Soft path, recovery and tracking settings
+  output wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
+  output wire reg_retry_commit;
+  output wire [31:0] reg_rr_split;
+  output wire [31:0] reg_page_levels;
+  output wire [31:0] reg_soft_delta;
+  output wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
+  output wire [AW-1:0] reg_scratch_addr;
+  output wire reg_sfb_bin_clear;
+  output wire [BIN_IDX_W-1:0] reg_sfb_bin_idx;
+  input wire [31:0] sfb_reg_bin_data;
+  output wire [RLT_SHIFT_W-1:0] reg_rlt_shift;
+  output wire reg_rlt_flush;
+  output wire [TKN_DIE_W-1:0] reg_rlt_flush_die;
+  output wire [31:0] reg_rlt_age_period;
+  output wire reg_rlt_age_now;
+  input wire rlt_reg_busy;
+  input wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
 
   // Register file
   wire apb_wr_en;
@@ -362,38 +444,6 @@ module tkn_reg (
   wire client_b_err;
   wire axi_busy;
 
-  // Soft path clients, idle until the soft path drives them
-  wire soft_ar_valid;
-  wire [AW-1:0] soft_ar_addr;
-  wire [LENW-1:0] soft_ar_len;
-  wire soft_r_ready;
-  wire soft_aw_valid;
-  wire [AW-1:0] soft_aw_addr;
-  wire [LENW-1:0] soft_aw_len;
-  wire soft_w_valid;
-  wire [DW-1:0] soft_w_data;
-  wire soft_w_last;
-  wire soft_b_ready;
-  wire [3:0] soft_grant_unused;
-
-  assign soft_ar_valid = 1'b0;
-  assign soft_ar_addr = {AW{1'b0}};
-  assign soft_ar_len = {LENW{1'b0}};
-  assign soft_r_ready = 1'b1;
-  assign soft_aw_valid = 1'b0;
-  assign soft_aw_addr = {AW{1'b0}};
-  assign soft_aw_len = {LENW{1'b0}};
-  assign soft_w_valid = 1'b0;
-  assign soft_w_data = {DW{1'b0}};
-  assign soft_w_last = 1'b0;
-  assign soft_b_ready = 1'b1;
-  assign soft_grant_unused = {
-    client_ar_ready[CLIENT_SOFT],
-    client_r_valid[CLIENT_SOFT],
-    client_aw_ready[CLIENT_SOFT] | client_w_ready[CLIENT_SOFT],
-    client_b_valid[CLIENT_SOFT]
-  };
-
   // Register file
   tkn_reg_apb #(
       .TKN_SOFT  (TKN_SOFT),
@@ -445,23 +495,41 @@ module tkn_reg (
       .cq_err_event       (cq_err_event),
       .cq_post_event      (cq_post_event),
       .ing_stream_err     (ing_stream_err),
+      .enc_reg_host_err   (enc_reg_host_err),
       .reg_erase_thr      (reg_erase_thr),
       .reg_out_stats_clear(reg_out_stats_clear),
       .reg_out_cnt_idx    (reg_out_cnt_idx),
-      .out_reg_cnt_data   (out_reg_cnt_data)
+      .out_reg_cnt_data   (out_reg_cnt_data),
+      .reg_rr_split       (reg_rr_split),
+      .reg_page_levels    (reg_page_levels),
+      .reg_soft_delta     (reg_soft_delta),
+      .reg_scratch_addr   (reg_scratch_addr),
+      .reg_sfb_bin_clear  (reg_sfb_bin_clear),
+      .reg_sfb_bin_idx    (reg_sfb_bin_idx),
+      .sfb_reg_bin_data   (sfb_reg_bin_data),
+      .reg_rlt_shift      (reg_rlt_shift),
+      .reg_rlt_flush      (reg_rlt_flush),
+      .reg_rlt_flush_die  (reg_rlt_flush_die),
+      .reg_rlt_age_period (reg_rlt_age_period),
+      .reg_rlt_age_now    (reg_rlt_age_now),
+      .rlt_reg_busy       (rlt_reg_busy),
+      .rrs_reg_learned    (rrs_reg_learned)
   );
 
   // Shadowed tables and thresholds
   tkn_reg_tables u_tables (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .apb_wr_en    (apb_wr_en),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .table_rd_data(table_rd_data),
-      .table_hit    (table_hit),
-      .reg_bf_thr   (reg_bf_thr)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .apb_wr_en       (apb_wr_en),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .table_rd_data   (table_rd_data),
+      .table_hit       (table_hit),
+      .reg_bf_thr      (reg_bf_thr),
+      .reg_retry_act   (reg_retry_act),
+      .reg_retry_commit(reg_retry_commit),
+      .reg_llr_act     (reg_llr_act)
   );
 
   // Descriptor fetch and admission
@@ -619,17 +687,17 @@ module tkn_reg (
   );
 
   // Connect the arbiter clients
-  assign client_ar_valid = {soft_ar_valid, out_reg_ar_valid, jq_ar_valid};
-  assign client_ar_addr = {soft_ar_addr, out_reg_ar_addr, jq_ar_addr};
-  assign client_ar_len = {soft_ar_len, out_reg_ar_len, jq_ar_len};
-  assign client_r_ready = {soft_r_ready, out_reg_r_ready, jq_r_ready};
-  assign client_aw_valid = {soft_aw_valid, out_reg_aw_valid, cq_aw_valid};
-  assign client_aw_addr = {soft_aw_addr, out_reg_aw_addr, cq_aw_addr};
-  assign client_aw_len = {soft_aw_len, out_reg_aw_len, cq_aw_len};
-  assign client_w_valid = {soft_w_valid, out_reg_w_valid, cq_w_valid};
-  assign client_w_data = {soft_w_data, out_reg_w_data, cq_w_data};
-  assign client_w_last = {soft_w_last, out_reg_w_last, cq_w_last};
-  assign client_b_ready = {soft_b_ready, out_reg_b_ready, cq_b_ready};
+  assign client_ar_valid = {sfb_reg_ar_valid, out_reg_ar_valid, jq_ar_valid};
+  assign client_ar_addr = {sfb_reg_ar_addr, out_reg_ar_addr, jq_ar_addr};
+  assign client_ar_len = {sfb_reg_ar_len, out_reg_ar_len, jq_ar_len};
+  assign client_r_ready = {sfb_reg_r_ready, out_reg_r_ready, jq_r_ready};
+  assign client_aw_valid = {sfb_reg_aw_valid, out_reg_aw_valid, cq_aw_valid};
+  assign client_aw_addr = {sfb_reg_aw_addr, out_reg_aw_addr, cq_aw_addr};
+  assign client_aw_len = {sfb_reg_aw_len, out_reg_aw_len, cq_aw_len};
+  assign client_w_valid = {sfb_reg_w_valid, out_reg_w_valid, cq_w_valid};
+  assign client_w_data = {sfb_reg_w_data, out_reg_w_data, cq_w_data};
+  assign client_w_last = {sfb_reg_w_last, out_reg_w_last, cq_w_last};
+  assign client_b_ready = {sfb_reg_b_ready, out_reg_b_ready, cq_b_ready};
 
   assign jq_ar_ready = client_ar_ready[CLIENT_OWN];
   assign jq_r_valid = client_r_valid[CLIENT_OWN];
@@ -646,6 +714,16 @@ module tkn_reg (
   assign reg_out_w_ready = client_w_ready[CLIENT_OUT];
   assign reg_out_b_valid = client_b_valid[CLIENT_OUT];
   assign reg_out_b_err = client_b_err;
+
+  assign reg_sfb_ar_ready = client_ar_ready[CLIENT_SOFT];
+  assign reg_sfb_r_valid = client_r_valid[CLIENT_SOFT];
+  assign reg_sfb_r_data = client_r_data;
+  assign reg_sfb_r_err = client_r_err;
+  assign reg_sfb_r_last = client_r_last;
+  assign reg_sfb_aw_ready = client_aw_ready[CLIENT_SOFT];
+  assign reg_sfb_w_ready = client_w_ready[CLIENT_SOFT];
+  assign reg_sfb_b_valid = client_b_valid[CLIENT_SOFT];
+  assign reg_sfb_b_err = client_b_err;
 
   // AXI master and arbiter
   tkn_reg_axi #(

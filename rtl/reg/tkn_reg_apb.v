@@ -46,10 +46,25 @@ module tkn_reg_apb (
     cq_err_event,
     cq_post_event,
     ing_stream_err,
+    enc_reg_host_err,
     reg_erase_thr,
     reg_out_stats_clear,
     reg_out_cnt_idx,
-    out_reg_cnt_data
+    out_reg_cnt_data,
+    reg_rr_split,
+    reg_page_levels,
+    reg_soft_delta,
+    reg_scratch_addr,
+    reg_sfb_bin_clear,
+    reg_sfb_bin_idx,
+    sfb_reg_bin_data,
+    reg_rlt_shift,
+    reg_rlt_flush,
+    reg_rlt_flush_die,
+    reg_rlt_age_period,
+    reg_rlt_age_now,
+    rlt_reg_busy,
+    rrs_reg_learned
 );
 
   parameter integer TKN_SOFT = 1;
@@ -74,6 +89,7 @@ module tkn_reg_apb (
   localparam integer CTRL_JQ_RESUME = 8;
   localparam integer CTRL_CQ_RESUME = 9;
   localparam integer STATS_CLEAR_COUNTERS = 0;
+  localparam integer STATS_CLEAR_BINS = 1;
   localparam integer RLT_FLUSH_BUSY = 31;
 
   // Recovery split fields
@@ -87,11 +103,16 @@ module tkn_reg_apb (
   localparam integer PAGE_TYPES = 4;
   localparam integer DELTA_W = 24;
 
-  // Address windows (bytes) read as zero for now
+  // Address windows (bytes)
   localparam integer CNT_END_BYTE = {20'd0, TKN_R_CNT} + 4 * TKN_CNT_N;
   localparam [11:0] CNT_END = CNT_END_BYTE[11:0];
   localparam [11:0] LEARNED_END = TKN_R_LEARNED + 12'h040;
   localparam [11:0] BIN_END = TKN_R_BIN_BITS + 12'h040;
+
+  // Learned sets, 56 bits per die: levels 1 to 4 in the low word
+  localparam integer LEARNED_LO_W = 32;
+  localparam integer LEARNED_HI_W = TKN_OFFSETS_W - LEARNED_LO_W;
+  localparam integer BIN_IDX_W = 4;
 
   // Build description
   localparam [5:0] BUILD_TAGS = TKN_TAGS[5:0];
@@ -153,10 +174,27 @@ module tkn_reg_apb (
   input wire cq_post_event;
   input wire ing_stream_err;
 
+  input wire enc_reg_host_err;
+
   output wire [TKN_ONES_W-1:0] reg_erase_thr;
   output wire reg_out_stats_clear;
   output wire [TKN_CNT_IDX_W-1:0] reg_out_cnt_idx;
   input wire [31:0] out_reg_cnt_data;
+
+  output wire [31:0] reg_rr_split;
+  output wire [31:0] reg_page_levels;
+  output wire [31:0] reg_soft_delta;
+  output wire [AW-1:0] reg_scratch_addr;
+  output wire reg_sfb_bin_clear;
+  output wire [BIN_IDX_W-1:0] reg_sfb_bin_idx;
+  input wire [31:0] sfb_reg_bin_data;
+  output wire [RLT_SHIFT_W-1:0] reg_rlt_shift;
+  output wire reg_rlt_flush;
+  output wire [TKN_DIE_W-1:0] reg_rlt_flush_die;
+  output wire [31:0] reg_rlt_age_period;
+  output wire reg_rlt_age_now;
+  input wire rlt_reg_busy;
+  input wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
 
   // Byte lanes of a partial write
   function [31:0] merge;
@@ -208,6 +246,11 @@ module tkn_reg_apb (
   reg split_track_q;
   reg [PAGE_TYPES*LEVEL_MASK_W-1:0] page_levels_q;
   reg stats_clear_q;
+  reg bin_clear_q;
+  reg rlt_flush_q;
+  reg [TKN_DIE_W-1:0] rlt_flush_die_q;
+  reg rlt_age_now_q;
+  reg pready_q;
   reg idle_q;
   reg drain_idle_q;
 
@@ -234,17 +277,18 @@ module tkn_reg_apb (
   wire [1:0] paddr_byte_unused;
   wire [63:0] jq_base_full;
   wire [63:0] cq_base_full;
-  wire rlt_sweep_busy;
+  wire [63:0] scratch_full;
+  wire [2:0] learned_die;
+  wire [TKN_OFFSETS_W-1:0] learned_set;
+  wire [31:0] learned_value;
 
   assign pprot_unused = pprot;
   assign paddr_byte_unused = paddr[1:0];
 
-  // No tracking cache yet, so no sweep ever runs
-  assign rlt_sweep_busy = 1'b0;
-
   // Ring bases keep every written bit, and the address uses the low ones
   assign jq_base_full = {jq_base_hi_q, jq_base_lo_q, {JQ_BASE_LSB{1'b0}}};
   assign cq_base_full = {cq_base_hi_q, cq_base_lo_q, {CQ_BASE_LSB{1'b0}}};
+  assign scratch_full = {scratch_hi_q, scratch_lo_q, {SCRATCH_LSB{1'b0}}};
 
   // Decode the access
   assign offset = {paddr[11:2], 2'b00};
@@ -258,11 +302,30 @@ module tkn_reg_apb (
   assign write_value = merge(read_value, pwdata, pstrb);
   assign ring_config_open = !ctrl_enable_q && idle_q;
 
-  // The slave has no wait states and is ready as soon as reset is released
-  assign pready = rst_n;
+  // Open the slave on the first edge after reset. PREADY comes from a flop of
+  // its own, so its timing does not depend on the reset tree.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready_q <= 1'b0;
+    end else begin
+      pready_q <= 1'b1;
+    end
+  end
+
+  assign pready = pready_q;
   assign pslverr = access && !read_hit;
   assign prdata = read_access ? read_value : 32'd0;
   assign reg_out_cnt_idx = paddr[TKN_CNT_IDX_W+1:2];
+
+  // Index the counters of the soft builder: BIN_BITS[b] is b, BIN_FLIPS[b] is 8 + b
+  assign reg_sfb_bin_idx = paddr[BIN_IDX_W+1:2];
+
+  // Pick the learned set of a die, levels 5 to 7 in the odd word
+  assign learned_die = paddr[5:3];
+  assign learned_set = rrs_reg_learned[learned_die*TKN_OFFSETS_W+:TKN_OFFSETS_W];
+  assign learned_value = paddr[2] ?
+      {{(32 - LEARNED_HI_W) {1'b0}}, learned_set[TKN_OFFSETS_W-1:LEARNED_LO_W]} :
+      learned_set[LEARNED_LO_W-1:0];
 
   // Assemble packed registers
   assign page_levels_value = {
@@ -290,8 +353,10 @@ module tkn_reg_apb (
       read_value = table_rd_data;
     end else if (counter_hit) begin
       read_value = out_reg_cnt_data;
-    end else if (learned_hit || bin_hit) begin
-      read_value = 32'd0;
+    end else if (learned_hit) begin
+      read_value = learned_value;
+    end else if (bin_hit) begin
+      read_value = sfb_reg_bin_data;
     end else begin
       case (offset)
         TKN_R_ID: read_value = TKN_ID_VALUE;
@@ -316,7 +381,7 @@ module tkn_reg_apb (
         TKN_R_SCRATCH_HI: read_value = scratch_hi_q;
         TKN_R_ERASE_THR: read_value = {{(32 - TKN_ONES_W) {1'b0}}, erase_thr_q};
         TKN_R_RLT_CFG: read_value = {{(32 - RLT_SHIFT_W) {1'b0}}, rlt_shift_q};
-        TKN_R_RLT_FLUSH: read_value[RLT_FLUSH_BUSY] = rlt_sweep_busy;
+        TKN_R_RLT_FLUSH: read_value[RLT_FLUSH_BUSY] = rlt_reg_busy;
         TKN_R_RLT_AGE: read_value = rlt_age_q;
         TKN_R_RLT_AGE_NOW: read_value = 32'd0;
         TKN_R_SOFT_DELTA: read_value = {{(32 - DELTA_W) {1'b0}}, soft_delta_q};
@@ -456,13 +521,23 @@ module tkn_reg_apb (
     end
   end
 
-  // Clear the statistics one cycle after the write
+  // Pulse the statistics clears and tracking requests one cycle after the write
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stats_clear_q <= 1'b0;
+      bin_clear_q <= 1'b0;
+      rlt_flush_q <= 1'b0;
+      rlt_flush_die_q <= {TKN_DIE_W{1'b0}};
+      rlt_age_now_q <= 1'b0;
     end else begin
       stats_clear_q <= write && (offset == TKN_R_STATS_CLEAR) && pstrb[0] &&
           pwdata[STATS_CLEAR_COUNTERS];
+      bin_clear_q <= write && (offset == TKN_R_STATS_CLEAR) && pstrb[0] && pwdata[STATS_CLEAR_BINS];
+      rlt_flush_q <= write && (offset == TKN_R_RLT_FLUSH);
+      rlt_age_now_q <= write && (offset == TKN_R_RLT_AGE_NOW);
+      if (write && (offset == TKN_R_RLT_FLUSH)) begin
+        rlt_flush_die_q <= write_value[TKN_DIE_W-1:0];
+      end
     end
   end
 
@@ -485,7 +560,7 @@ module tkn_reg_apb (
   // Set and clear the interrupt status. An event wins over a clear in the same
   // cycle.
   assign irq_events = {
-    1'b0, drained_event, ing_stream_err, cq_err_event, jq_err_event, cq_post_event
+    enc_reg_host_err, drained_event, ing_stream_err, cq_err_event, jq_err_event, cq_post_event
   };
   assign irq_clear = (write && (offset == TKN_R_IRQ_STATUS) && pstrb[0]) ?
       pwdata[TKN_IRQ_W-1:0] : {TKN_IRQ_W{1'b0}};
@@ -509,7 +584,7 @@ module tkn_reg_apb (
     if (AW < 64) begin : g_base_high
       wire [63-AW:0] base_high_unused;
 
-      assign base_high_unused = jq_base_full[63:AW] ^ cq_base_full[63:AW];
+      assign base_high_unused = jq_base_full[63:AW] ^ cq_base_full[63:AW] ^ scratch_full[63:AW];
     end
   endgenerate
 
@@ -520,5 +595,17 @@ module tkn_reg_apb (
   assign cq_head = cq_head_q;
   assign reg_erase_thr = erase_thr_q;
   assign reg_out_stats_clear = stats_clear_q;
+
+  // Drive the soft path, recovery and tracking settings
+  assign reg_rr_split = split_value;
+  assign reg_page_levels = page_levels_value;
+  assign reg_soft_delta = {{(32 - DELTA_W) {1'b0}}, soft_delta_q};
+  assign reg_scratch_addr = scratch_full[AW-1:0];
+  assign reg_sfb_bin_clear = bin_clear_q;
+  assign reg_rlt_shift = rlt_shift_q;
+  assign reg_rlt_flush = rlt_flush_q;
+  assign reg_rlt_flush_die = rlt_flush_die_q;
+  assign reg_rlt_age_period = rlt_age_q;
+  assign reg_rlt_age_now = rlt_age_now_q;
 
 endmodule

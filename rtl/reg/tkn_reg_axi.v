@@ -207,6 +207,17 @@ module tkn_reg_axi (
   assign m_axi_arlock  = 1'b0;
   assign m_axi_arqos   = 4'd0;
 
+  // Take no request until the first cycle after reset
+  reg axi_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_open_q <= 1'b0;
+    end else begin
+      axi_open_q <= 1'b1;
+    end
+  end
+
   // Register the read address
   reg                 ar_valid_q;
   reg  [      AW-1:0] ar_addr_q;
@@ -221,7 +232,7 @@ module tkn_reg_axi (
   assign ar_free = !ar_valid_q || m_axi_arready;
   assign ar_grant = rr_grant(client_ar_valid, ar_last_q);
   assign ar_index = grant_index(ar_grant);
-  assign ar_load = ar_free && (|client_ar_valid);
+  assign ar_load = axi_open_q && ar_free && (|client_ar_valid);
   assign client_ar_ready = ar_load ? ar_grant : {CLIENTS{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -322,7 +333,7 @@ module tkn_reg_axi (
   assign aw_free = !aw_valid_q || m_axi_awready;
   assign aw_grant = rr_grant(client_aw_valid, aw_last_q);
   assign aw_index = grant_index(aw_grant);
-  assign aw_load = aw_free && (|client_aw_valid) && worder_in_ready;
+  assign aw_load = axi_open_q && aw_free && (|client_aw_valid) && worder_in_ready;
   assign client_aw_ready = aw_load ? aw_grant : {CLIENTS{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin

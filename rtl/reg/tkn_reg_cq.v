@@ -83,6 +83,16 @@ module tkn_reg_cq (
   localparam integer DONE_BITS = TKN_JOBS * TKN_CWS;
   localparam integer DONE_W = TKN_JOB_W + RANK_W;
 
+  // Statistics of a reserved record: a successful decode keeps its
+  // corrected-bit count, which never exceeds the 18,560 bits of a codeword,
+  // with the top bit set for RECOVERED. Every other status has no corrected
+  // bits and is kept as a count no decode reaches, with the status in the low
+  // bits.
+  localparam integer STAT_W = TKN_CORR_W + 1;
+  localparam integer STAT_STATUS_W = 3;
+  localparam integer STAT_MARK_W = TKN_CORR_W - STAT_STATUS_W;
+  localparam [STAT_MARK_W-1:0] STAT_MARK = {STAT_MARK_W{1'b1}};
+
   input wire clk;
   input wire rst_n;
 
@@ -169,6 +179,45 @@ module tkn_reg_cq (
     end
   endfunction
 
+  // Pack and unpack the statistics of a record
+  function [STAT_W-1:0] stat_pack;
+    input [3:0] status;
+    input [TKN_CORR_W-1:0] corr;
+    begin
+      if (status == TKN_ST_CORRECTED) begin
+        stat_pack = {1'b0, corr};
+      end else if (status == TKN_ST_RECOVERED) begin
+        stat_pack = {1'b1, corr};
+      end else begin
+        stat_pack = {1'b0, STAT_MARK, status[STAT_STATUS_W-1:0]};
+      end
+    end
+  endfunction
+
+  function [3:0] stat_status;
+    input [STAT_W-1:0] stat;
+    begin
+      if (stat[STAT_W-1]) begin
+        stat_status = TKN_ST_RECOVERED;
+      end else if (stat[TKN_CORR_W-1:STAT_STATUS_W] == STAT_MARK) begin
+        stat_status = {1'b0, stat[STAT_STATUS_W-1:0]};
+      end else begin
+        stat_status = TKN_ST_CORRECTED;
+      end
+    end
+  endfunction
+
+  function [TKN_CORR_W-1:0] stat_corr;
+    input [STAT_W-1:0] stat;
+    begin
+      if (!stat[STAT_W-1] && stat[TKN_CORR_W-1:STAT_STATUS_W] == STAT_MARK) begin
+        stat_corr = {TKN_CORR_W{1'b0}};
+      end else begin
+        stat_corr = stat[TKN_CORR_W-1:0];
+      end
+    end
+  endfunction
+
   // Lowest slot in a given state
   function [SLOT_W:0] find_slot;
     input [SLOTS*SLOT_STATE_W-1:0] states;
@@ -195,6 +244,7 @@ module tkn_reg_cq (
   reg [IDX_W-1:0] resv_q;
   reg halted_q;
   reg [DONE_BITS-1:0] done_q;
+  reg [STAT_W-1:0] stat_q[0:DONE_BITS-1];
   reg [RANK_W-1:0] publish_rank_q;
 
   reg aw_valid_q;
@@ -399,16 +449,20 @@ module tkn_reg_cq (
     end
   end
 
-  // Count the record for the statistics once it is in memory
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_out_cpl_event  <= 1'b0;
-      reg_out_cpl_status <= 4'd0;
-      reg_out_cpl_corr   <= {TKN_CORR_W{1'b0}};
-    end else begin
-      reg_out_cpl_event  <= resp_ok;
-      reg_out_cpl_status <= slot_word0[resp_slot*DW+TKN_C0_STATUS_LSB+:4];
-      reg_out_cpl_corr   <= slot_word0[resp_slot*DW+TKN_C0_CORR_LSB+:TKN_CORR_W];
+  // Keep the statistics of every accepted record until it is published
+  wire [DONE_W-1:0] take_index;
+  wire [STAT_W-1:0] take_stat;
+
+  assign take_index = {cq_jt_id, take_rank};
+  assign take_stat = inv_valid ? stat_pack(
+      TKN_ST_UNCORR, {TKN_CORR_W{1'b0}}
+  ) : stat_pack(
+      rrs_reg_cpl_status, rrs_reg_cpl_corr
+  );
+
+  always @(posedge clk) begin
+    if (take) begin
+      stat_q[take_index] <= take_stat;
     end
   end
 
@@ -460,6 +514,25 @@ module tkn_reg_cq (
       end
       if (jt_admit) begin
         resv_q <= (resv_q + {{(IDX_W - RECORDS_W) {1'b0}}, jt_admit_records}) & cq_mask;
+      end
+    end
+  end
+
+  // Count each record for the statistics as CQ_TAIL passes it
+  wire [STAT_W-1:0] publish_stat;
+
+  assign publish_stat = stat_q[publish_index];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_out_cpl_event  <= 1'b0;
+      reg_out_cpl_status <= 4'd0;
+      reg_out_cpl_corr   <= {TKN_CORR_W{1'b0}};
+    end else begin
+      reg_out_cpl_event <= publish;
+      if (publish) begin
+        reg_out_cpl_status <= stat_status(publish_stat);
+        reg_out_cpl_corr   <= stat_corr(publish_stat);
       end
     end
   end

@@ -9,7 +9,10 @@ module tkn_reg_tables (
     pstrb,
     table_rd_data,
     table_hit,
-    reg_bf_thr
+    reg_bf_thr,
+    reg_retry_act,
+    reg_retry_commit,
+    reg_llr_act
 );
 
   `include "tkn_defs.vh"
@@ -41,6 +44,9 @@ module tkn_reg_tables (
   output reg [31:0] table_rd_data;
   output reg table_hit;
   output wire [THR_TABLE_W-1:0] reg_bf_thr;
+  output wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
+  output wire reg_retry_commit;
+  output wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
 
   // Byte lanes of a partial write
   function [31:0] merge;
@@ -67,6 +73,9 @@ module tkn_reg_tables (
   wire commit_hit;
   wire retry_act_hit;
   wire llr_act_hit;
+  wire retry_commit;
+  wire llr_commit;
+  reg retry_commit_q;
 
   assign offset = {paddr[11:2], 2'b00};
   assign bf_hit = (offset >= TKN_R_BF_THR) && (offset < BF_THR_END);
@@ -75,6 +84,8 @@ module tkn_reg_tables (
   assign commit_hit = (offset == TKN_R_TABLE_COMMIT);
   assign retry_act_hit = (offset >= TKN_R_RETRY_ACT) && (offset < RETRY_ACT_END);
   assign llr_act_hit = (offset >= TKN_R_LLR_ACT) && (offset < LLR_ACT_END);
+  assign retry_commit = apb_wr_en && commit_hit && pstrb[0] && pwdata[COMMIT_RETRY];
+  assign llr_commit = apb_wr_en && commit_hit && pstrb[0] && pwdata[COMMIT_LLR];
 
   // The windows are aligned to their size except BF_THR, whose index wraps
   localparam [2:0] BF_BASE_INDEX = TKN_R_BF_THR[4:2];
@@ -191,15 +202,26 @@ module tkn_reg_tables (
       if (llr_hit) begin
         llr[llr_index*32+:32] <= llr_merged;
       end
-      if (commit_hit && pstrb[0] && pwdata[COMMIT_RETRY]) begin
+      if (retry_commit) begin
         retry_act_lo <= retry_lo;
         retry_act_hi <= retry_hi;
       end
-      if (commit_hit && pstrb[0] && pwdata[COMMIT_LLR]) begin
+      if (llr_commit) begin
         llr_act <= llr;
       end
     end
   end
+
+  // Mark the first cycle of a new active retry table
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_commit_q <= 1'b0;
+    end else begin
+      retry_commit_q <= retry_commit;
+    end
+  end
+
+  assign reg_retry_commit = retry_commit_q;
 
   // Select the read data
   always @(*) begin
@@ -221,6 +243,20 @@ module tkn_reg_tables (
       table_hit = 1'b0;
     end
   end
+
+  // Pack the active retry entries for the sequencer, level 1 in the low byte
+  generate
+    for (
+        retry_entry = 0; retry_entry < RETRY_ENTRIES; retry_entry = retry_entry + 1
+    ) begin : g_retry_act
+      assign reg_retry_act[retry_entry*TKN_OFFSETS_W+:TKN_OFFSETS_W] = {
+        retry_act_hi[retry_entry*RETRY_HI_W+:RETRY_HI_W],
+        retry_act_lo[retry_entry*RETRY_LO_W+:RETRY_LO_W]
+      };
+    end
+  endgenerate
+
+  assign reg_llr_act = llr_act;
 
   // Pack the threshold entries for the decoder, {SWEEP, THR, WMAX} each
   genvar thr_entry;

@@ -44,6 +44,7 @@ module tb_reg;
   localparam logic [11:0] R_CNT = 12'h300;
   localparam logic [11:0] R_STATS_CLEAR = 12'h340;
   localparam logic [11:0] R_BIN = 12'h380;
+  localparam logic [11:0] R_BIN_FLIPS = 12'h3A0;
 
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
   localparam logic [31:0] CTRL_DRAIN = 32'h2;
@@ -54,11 +55,14 @@ module tb_reg;
   localparam int IRQ_CQ_ERR = 2;
   localparam int IRQ_STREAM_ERR = 3;
   localparam int IRQ_DRAINED = 4;
+  localparam int IRQ_HOST_ERR = 5;
 
   localparam logic [AW-1:0] JQ_BASE_ADDR = 40'hA5_0123_4560;
   localparam logic [AW-1:0] CQ_BASE_ADDR = 40'h7F_0010_0FF0;
   localparam logic [AW-1:0] DATA_REGION = 40'h20_0000_0000;
   localparam logic [AW-1:0] META_REGION = 40'h30_0000_0000;
+  localparam logic [AW-1:0] SCRATCH_REGION = 40'h40_0000_0000;
+  localparam int CODEWORD_BITS = 18560;
 
   // Clock, reset and cycle count
   logic   clk = 1'b0;
@@ -186,6 +190,50 @@ module tb_reg;
   logic [3:0] rrs_reg_rctx_busy = '0;
   logic ing_reg_busy = 1'b0;
   logic ing_stream_err = 1'b0;
+  logic enc_reg_host_err = 1'b0;
+
+  logic sfb_reg_ar_valid = 1'b0;
+  wire reg_sfb_ar_ready;
+  logic [AW-1:0] sfb_reg_ar_addr = '0;
+  logic [3:0] sfb_reg_ar_len = '0;
+  wire reg_sfb_r_valid;
+  logic sfb_reg_r_ready = 1'b0;
+  wire [63:0] reg_sfb_r_data;
+  wire reg_sfb_r_err;
+  wire reg_sfb_r_last;
+  logic sfb_reg_aw_valid = 1'b0;
+  wire reg_sfb_aw_ready;
+  logic [AW-1:0] sfb_reg_aw_addr = '0;
+  logic [3:0] sfb_reg_aw_len = '0;
+  logic sfb_reg_w_valid = 1'b0;
+  wire reg_sfb_w_ready;
+  logic [63:0] sfb_reg_w_data = '0;
+  logic sfb_reg_w_last = 1'b0;
+  wire reg_sfb_b_valid;
+  logic sfb_reg_b_ready = 1'b0;
+  wire reg_sfb_b_err;
+
+  wire [895:0] reg_retry_act;
+  wire reg_retry_commit;
+  wire [31:0] reg_rr_split;
+  wire [31:0] reg_page_levels;
+  wire [31:0] reg_soft_delta;
+  wire [255:0] reg_llr_act;
+  wire [AW-1:0] reg_scratch_addr;
+  wire reg_sfb_bin_clear;
+  wire [3:0] reg_sfb_bin_idx;
+  wire [31:0] sfb_reg_bin_data;
+  wire [4:0] reg_rlt_shift;
+  wire reg_rlt_flush;
+  wire [2:0] reg_rlt_flush_die;
+  wire [31:0] reg_rlt_age_period;
+  wire reg_rlt_age_now;
+  logic rlt_reg_busy = 1'b0;
+  logic [447:0] rrs_reg_learned = '0;
+
+  // Bin counter read port stand-in: a recognizable value per index, zero when off
+  bit bin_data_on = 1'b0;
+  assign sfb_reg_bin_data = bin_data_on ? {16'hB1B0, 12'd0, reg_sfb_bin_idx} : 32'd0;
 
   // Counter read port stand-in: a recognizable value per index
   assign out_reg_cnt_data = {16'hC0DE, 12'd0, reg_out_cnt_idx};
@@ -308,7 +356,45 @@ module tb_reg;
       .rrs_reg_busy       (rrs_reg_busy),
       .rrs_reg_rctx_busy  (rrs_reg_rctx_busy),
       .ing_reg_busy       (ing_reg_busy),
-      .ing_stream_err     (ing_stream_err)
+      .ing_stream_err     (ing_stream_err),
+      .sfb_reg_ar_valid   (sfb_reg_ar_valid),
+      .reg_sfb_ar_ready   (reg_sfb_ar_ready),
+      .sfb_reg_ar_addr    (sfb_reg_ar_addr),
+      .sfb_reg_ar_len     (sfb_reg_ar_len),
+      .reg_sfb_r_valid    (reg_sfb_r_valid),
+      .sfb_reg_r_ready    (sfb_reg_r_ready),
+      .reg_sfb_r_data     (reg_sfb_r_data),
+      .reg_sfb_r_err      (reg_sfb_r_err),
+      .reg_sfb_r_last     (reg_sfb_r_last),
+      .sfb_reg_aw_valid   (sfb_reg_aw_valid),
+      .reg_sfb_aw_ready   (reg_sfb_aw_ready),
+      .sfb_reg_aw_addr    (sfb_reg_aw_addr),
+      .sfb_reg_aw_len     (sfb_reg_aw_len),
+      .sfb_reg_w_valid    (sfb_reg_w_valid),
+      .reg_sfb_w_ready    (reg_sfb_w_ready),
+      .sfb_reg_w_data     (sfb_reg_w_data),
+      .sfb_reg_w_last     (sfb_reg_w_last),
+      .reg_sfb_b_valid    (reg_sfb_b_valid),
+      .sfb_reg_b_ready    (sfb_reg_b_ready),
+      .reg_sfb_b_err      (reg_sfb_b_err),
+      .enc_reg_host_err   (enc_reg_host_err),
+      .reg_retry_act      (reg_retry_act),
+      .reg_retry_commit   (reg_retry_commit),
+      .reg_rr_split       (reg_rr_split),
+      .reg_page_levels    (reg_page_levels),
+      .reg_soft_delta     (reg_soft_delta),
+      .reg_llr_act        (reg_llr_act),
+      .reg_scratch_addr   (reg_scratch_addr),
+      .reg_sfb_bin_clear  (reg_sfb_bin_clear),
+      .reg_sfb_bin_idx    (reg_sfb_bin_idx),
+      .sfb_reg_bin_data   (sfb_reg_bin_data),
+      .reg_rlt_shift      (reg_rlt_shift),
+      .reg_rlt_flush      (reg_rlt_flush),
+      .reg_rlt_flush_die  (reg_rlt_flush_die),
+      .reg_rlt_age_period (reg_rlt_age_period),
+      .reg_rlt_age_now    (reg_rlt_age_now),
+      .rlt_reg_busy       (rlt_reg_busy),
+      .rrs_reg_learned    (rrs_reg_learned)
   );
 
   // Results
@@ -780,7 +866,17 @@ module tb_reg;
     status = 4'($urandom_range(5));
     flags = 5'($urandom);
     decoder = 2'($urandom_range(2));
-    corr = 15'($urandom);
+    corr = 15'(0);
+    if (status == 4'd1 || status == 4'd2) begin
+      case ($urandom_range(
+          7
+      ))
+        0: corr = 15'(CODEWORD_BITS);
+        1: corr = 15'(status == 4'd2 ? 0 : 1);
+        2: corr = 15'($urandom_range(CODEWORD_BITS));
+        default: corr = 15'($urandom_range(300, 1));
+      endcase
+    end
     iters = 5'($urandom);
     reads = 5'($urandom);
     code = 8'($urandom);
@@ -895,7 +991,7 @@ module tb_reg;
   // Completion port driver
   always @(posedge clk) begin
     if (!rst_n) begin
-      rrs_reg_cpl_valid <= 1'b0;
+      rrs_reg_cpl_valid <= reset_probe;
       cpl_active = 1'b0;
     end else begin
       if (rrs_reg_cpl_valid && reg_rrs_cpl_ready) begin
@@ -982,11 +1078,11 @@ module tb_reg;
     if (!rst_n) begin
       out_state = OUT_IDLE;
       out_busy  = 1'b0;
-      out_reg_ar_valid <= 1'b0;
-      out_reg_aw_valid <= 1'b0;
-      out_reg_w_valid  <= 1'b0;
-      out_reg_r_ready  <= 1'b0;
-      out_reg_b_ready  <= 1'b0;
+      out_reg_ar_valid <= reset_probe;
+      out_reg_aw_valid <= reset_probe;
+      out_reg_w_valid  <= reset_probe;
+      out_reg_r_ready  <= reset_probe;
+      out_reg_b_ready  <= reset_probe;
     end else begin
       case (out_state)
         OUT_IDLE: begin
@@ -1068,11 +1164,224 @@ module tb_reg;
     end
   end
 
+  // Stand-ins offer every request while this is set in reset
+  bit reset_probe = 1'b0;
+
+  // Soft-information builder stand-in: spill bursts to the scratch area, then
+  // read them back, with several bursts in flight on each channel
+
+  typedef struct {
+    logic [AW-1:0] addr;
+    int beats;
+    bit err;
+  } sfb_burst_t;
+
+  sfb_burst_t sfb_aw_todo[$];
+  sfb_burst_t sfb_w_todo[$];
+  sfb_burst_t sfb_b_todo[$];
+  sfb_burst_t sfb_ar_todo[$];
+  sfb_burst_t sfb_r_todo[$];
+  logic [63:0] sfb_image[logic [AW-1:0]];
+  logic [AW-1:0] sfb_next_addr = SCRATCH_REGION;
+  int sfb_valid_pct = 70;
+  int sfb_ready_pct = 70;
+  int sfb_w_beat = 0;
+  int sfb_r_beat = 0;
+  int sfb_writes_done = 0;
+  int sfb_reads_done = 0;
+  int sfb_write_errors = 0;
+  int sfb_read_errors = 0;
+
+  function automatic logic [63:0] sfb_pattern(logic [AW-1:0] address);
+    return {8'h5F, 16'(address >> 3) ^ 16'hA55A, address};
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sfb_aw_todo.delete();
+      sfb_w_todo.delete();
+      sfb_b_todo.delete();
+      sfb_ar_todo.delete();
+      sfb_r_todo.delete();
+      sfb_w_beat = 0;
+      sfb_r_beat = 0;
+      sfb_reg_aw_valid <= reset_probe;
+      sfb_reg_w_valid  <= reset_probe;
+      sfb_reg_b_ready  <= reset_probe;
+      sfb_reg_ar_valid <= reset_probe;
+      sfb_reg_r_ready  <= reset_probe;
+    end else begin
+      // Write addresses
+      if (sfb_reg_aw_valid && reg_sfb_aw_ready) begin
+        sfb_w_todo.push_back(sfb_aw_todo.pop_front());
+        sfb_reg_aw_valid <= 1'b0;
+      end
+      if (!(sfb_reg_aw_valid && !reg_sfb_aw_ready) && sfb_aw_todo.size() > 0 && $urandom_range(
+              99
+          ) < sfb_valid_pct) begin
+        sfb_reg_aw_valid <= 1'b1;
+        sfb_reg_aw_addr  <= sfb_aw_todo[0].addr;
+        sfb_reg_aw_len   <= 4'(sfb_aw_todo[0].beats - 1);
+      end
+
+      // Write data of the bursts whose address was taken
+      if (sfb_reg_w_valid && reg_sfb_w_ready) begin
+        sfb_w_beat++;
+        sfb_reg_w_valid <= 1'b0;
+        if (sfb_w_beat == sfb_w_todo[0].beats) begin
+          sfb_b_todo.push_back(sfb_w_todo.pop_front());
+          sfb_w_beat = 0;
+        end
+      end
+      if (!(sfb_reg_w_valid && !reg_sfb_w_ready) && sfb_w_todo.size() > 0 && $urandom_range(
+              99
+          ) < sfb_valid_pct) begin
+        automatic logic [AW-1:0] address = sfb_w_todo[0].addr + AW'(8 * sfb_w_beat);
+        sfb_reg_w_valid <= 1'b1;
+        sfb_reg_w_data  <= sfb_pattern(address);
+        sfb_reg_w_last  <= (sfb_w_beat == sfb_w_todo[0].beats - 1);
+      end
+
+      // Write responses, in order for the one ID
+      if (reg_sfb_b_valid && sfb_reg_b_ready) begin
+        if (sfb_b_todo.size() == 0) begin
+          fail("write response for the soft builder with no burst outstanding");
+        end else begin
+          automatic sfb_burst_t burst = sfb_b_todo.pop_front();
+          expect_eq($sformatf("soft builder write response error at 0x%0h", burst.addr),
+                    reg_sfb_b_err, burst.err);
+          if (reg_sfb_b_err) sfb_write_errors++;
+          for (int beat = 0; beat < burst.beats; beat++) begin
+            automatic logic [AW-1:0] address = burst.addr + AW'(8 * beat);
+            if (!burst.err) sfb_image[address] = sfb_pattern(address);
+          end
+          sfb_writes_done++;
+        end
+      end
+      sfb_reg_b_ready <= ($urandom_range(99) < sfb_ready_pct);
+
+      // Read addresses
+      if (sfb_reg_ar_valid && reg_sfb_ar_ready) begin
+        sfb_r_todo.push_back(sfb_ar_todo.pop_front());
+        sfb_reg_ar_valid <= 1'b0;
+      end
+      if (!(sfb_reg_ar_valid && !reg_sfb_ar_ready) && sfb_ar_todo.size() > 0 && $urandom_range(
+              99
+          ) < sfb_valid_pct) begin
+        sfb_reg_ar_valid <= 1'b1;
+        sfb_reg_ar_addr  <= sfb_ar_todo[0].addr;
+        sfb_reg_ar_len   <= 4'(sfb_ar_todo[0].beats - 1);
+      end
+
+      // Read data, checked against what the spill left in memory
+      if (reg_sfb_r_valid && sfb_reg_r_ready) begin
+        if (sfb_r_todo.size() == 0) begin
+          fail("read data for the soft builder with no burst outstanding");
+        end else begin
+          automatic sfb_burst_t burst = sfb_r_todo[0];
+          automatic logic [AW-1:0] address = burst.addr + AW'(8 * sfb_r_beat);
+          expect_eq($sformatf("soft builder read error at 0x%0h", address), reg_sfb_r_err,
+                    burst.err);
+          expect_eq($sformatf("soft builder read last at 0x%0h", address), reg_sfb_r_last,
+                    sfb_r_beat == burst.beats - 1);
+          if (!burst.err) begin
+            expect_eq($sformatf("soft builder read data at 0x%0h", address), reg_sfb_r_data,
+                      sfb_image.exists(address) ? sfb_image[address] : 64'd0);
+          end else if (sfb_r_beat == 0) begin
+            sfb_read_errors++;
+          end
+          sfb_r_beat++;
+          if (sfb_r_beat == burst.beats) begin
+            void'(sfb_r_todo.pop_front());
+            sfb_r_beat = 0;
+            sfb_reads_done++;
+          end
+        end
+      end
+      sfb_reg_r_ready <= ($urandom_range(99) < sfb_ready_pct);
+    end
+  end
+
+  // Cut a scratch area of a number of beats into bursts of at most 16 beats
+  // that never cross 4 KB
+  function automatic void sfb_plan(int beats, ref sfb_burst_t bursts[$]);
+    logic [AW-1:0] address = sfb_next_addr;
+    bursts.delete();
+    while (beats > 0) begin
+      sfb_burst_t burst;
+      int room = int'((13'h1000 - {1'b0, address[11:0]}) >> 3);
+      burst.addr  = address;
+      burst.beats = $urandom_range(16, 1);
+      if (burst.beats > beats) burst.beats = beats;
+      if (burst.beats > room) burst.beats = room;
+      burst.err = 1'b0;
+      bursts.push_back(burst);
+      address += AW'(8 * burst.beats);
+      beats -= burst.beats;
+    end
+    sfb_next_addr = address + AW'(8 * $urandom_range(64));
+  endfunction
+
+  // Spill an area and read it back. A write error leaves its beats at zero.
+  task automatic sfb_spill(int beats, int write_err_burst, int read_err_burst);
+    sfb_burst_t bursts[$];
+    int writes_before = sfb_writes_done;
+    int reads_before = sfb_reads_done;
+    longint deadline;
+    sfb_plan(beats, bursts);
+    foreach (bursts[index]) begin
+      automatic sfb_burst_t burst = bursts[index];
+      if (index == write_err_burst) begin
+        burst.err = 1'b1;
+        wr_err_addr = burst.addr;
+        wr_err_count = 1;
+      end
+      sfb_aw_todo.push_back(burst);
+    end
+    deadline = cycle + 200000;
+    while (sfb_writes_done - writes_before < bursts.size() && cycle < deadline) @(posedge clk);
+    expect_eq("soft builder write bursts answered", sfb_writes_done - writes_before, bursts.size());
+    foreach (bursts[index]) begin
+      automatic sfb_burst_t burst = bursts[index];
+      burst.err = (index == read_err_burst);
+      if (burst.err) begin
+        rd_err_addr = burst.addr;
+        rd_err_on   = 1'b1;
+      end
+      sfb_ar_todo.push_back(burst);
+    end
+    while (sfb_reads_done - reads_before < bursts.size() && cycle < deadline) @(posedge clk);
+    expect_eq("soft builder read bursts returned", sfb_reads_done - reads_before, bursts.size());
+    rd_err_on = 1'b0;
+  endtask
+
+  // Settings pulse monitors
+  int retry_commit_pulses = 0;
+  logic [895:0] retry_act_at_commit;
+  int rlt_flush_pulses = 0;
+  logic [2:0] rlt_flush_die_seen;
+  int rlt_age_now_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && reg_retry_commit) begin
+      retry_commit_pulses++;
+      retry_act_at_commit = reg_retry_act;
+    end
+    if (rst_n && reg_rlt_flush) begin
+      rlt_flush_pulses++;
+      rlt_flush_die_seen = reg_rlt_flush_die;
+    end
+    if (rst_n && reg_rlt_age_now) rlt_age_now_pulses++;
+  end
+
   // Event monitors
 
   int stats_clear_pulses = 0;
+  int bin_clear_pulses = 0;
   int cpl_events[16];
   longint cpl_corr_sum = 0;
+  int events_seen = 0;
+  int posts_seen = 0;
 
   int record_writes = 0;
 
@@ -1082,10 +1391,31 @@ module tb_reg;
       record_writes++;
     end
     if (rst_n && reg_out_stats_clear) stats_clear_pulses++;
+    if (rst_n && reg_sfb_bin_clear) bin_clear_pulses++;
+
+    // Count every record as CQ_TAIL publishes it, in ring order
     if (rst_n && reg_out_cpl_event) begin
+      logic [127:0] wanted;
       cpl_events[reg_out_cpl_status]++;
       cpl_corr_sum += longint'(reg_out_cpl_corr);
+      if (events_seen >= posts_seen) begin
+        fail($sformatf("completion event %0d before CQ_TAIL published it", events_seen));
+      end else if (events_seen < exp_seq.size()) begin
+        wanted = record_at(events_seen);
+        if (reg_out_cpl_status !== wanted[23:20] || reg_out_cpl_corr !== wanted[46:32]) begin
+          fail($sformatf(
+               "completion event %0d: status %0d corr %0d, record holds status %0d corr %0d",
+               events_seen,
+               reg_out_cpl_status,
+               reg_out_cpl_corr,
+               wanted[23:20],
+               wanted[46:32]
+               ));
+        end
+      end
+      events_seen++;
     end
+    if (rst_n && dut.cq_post_event) posts_seen++;
   end
 
   // Host that posts descriptors and consumes records through the rings
@@ -1146,6 +1476,15 @@ module tb_reg;
         end
       end
     end
+  endfunction
+
+  // The record expected at a position of the completion order
+  function automatic logic [127:0] record_at(int position);
+    int seq = exp_seq[position];
+    int cw = exp_cw[position];
+    if (!descs[seq].valid) return invalid_record(descs[seq], cw);
+    if (rrs_records.exists(longint'(seq) * 8 + cw)) return rrs_records[longint'(seq)*8+cw];
+    return 'x;
   endfunction
 
   function automatic void host_check_record(int entry);
@@ -1364,6 +1703,8 @@ module tb_reg;
     out_written.delete();
     foreach (cpl_events[status]) cpl_events[status] = 0;
     cpl_corr_sum = 0;
+    events_seen = 0;
+    posts_seen = 0;
     posted = 0;
     consumed = 0;
     expected_records = 0;
@@ -1597,6 +1938,39 @@ module tb_reg;
     expect_eq("STATUS at the end", data, 32'h1);
   endtask
 
+  // Release reset at a clock edge. PREADY and every ready stay low in the
+  // first cycle after the release, and PREADY is high from the next edge.
+  task automatic release_reset();
+    rst_n <= 1'b1;
+    #1;
+    expect_eq("pready in the first cycle after reset", pready, 0);
+    expect_eq("completion ready in the first cycle after reset", reg_rrs_cpl_ready, 0);
+    expect_eq("AXI read ready in the first cycle after reset", m_axi_rready, 0);
+    expect_eq("AXI write response ready in the first cycle after reset", m_axi_bready, 0);
+    @(posedge clk);
+    #1;
+    expect_eq("pready from the first edge after reset", pready, 1);
+  endtask
+
+  // Offer every request in reset and check that none is taken
+  task automatic probe_reset();
+    reset_probe = 1'b1;
+    wait_cycles(3);
+    expect_eq("pready in reset", pready, 0);
+    expect_eq("completion ready in reset", reg_rrs_cpl_ready, 0);
+    expect_eq("output read address ready in reset", reg_out_ar_ready, 0);
+    expect_eq("output write address ready in reset", reg_out_aw_ready, 0);
+    expect_eq("output write data ready in reset", reg_out_w_ready, 0);
+    expect_eq("builder read address ready in reset", reg_sfb_ar_ready, 0);
+    expect_eq("builder write address ready in reset", reg_sfb_aw_ready, 0);
+    expect_eq("builder write data ready in reset", reg_sfb_w_ready, 0);
+    expect_eq("AXI read ready in reset", m_axi_rready, 0);
+    expect_eq("AXI write response ready in reset", m_axi_bready, 0);
+    expect_eq("AXI address valids in reset", {m_axi_arvalid, m_axi_awvalid, m_axi_wvalid}, 0);
+    reset_probe = 1'b0;
+    wait_cycles(2);
+  endtask
+
   task automatic start_traffic(int jq_log, int cq_log);
     ring_steps(jq_log, cq_log);
     step_wr(R_IRQ_ENABLE, 32'h1 << IRQ_CQ_POST);
@@ -1790,6 +2164,7 @@ module tb_reg;
     wait_cycles(1);
     reset_model();
     wait_cycles(2);
+    probe_reset();
     expect_eq("pready in reset", pready, 0);
     expect_eq("job valid in reset", reg_rrs_job_valid, 0);
     expect_eq("irq in reset", irq, 0);
@@ -1808,7 +2183,8 @@ module tb_reg;
     psel <= 1'b0;
     penable <= 1'b0;
 
-    // Again with the setup phase inside reset and the access right after it
+    // Again with the setup phase inside reset and the access phase in the
+    // first cycle after it, which waits one cycle for PREADY
     rst_n <= 1'b0;
     wait_cycles(3);
     psel <= 1'b1;
@@ -1818,7 +2194,9 @@ module tb_reg;
     penable <= 1'b1;
     rst_n   <= 1'b1;
     @(posedge clk);
-    expect_eq("pready right after reset", pready, 1);
+    expect_eq("pready in the first cycle after reset", pready, 0);
+    @(posedge clk);
+    expect_eq("pready on the second edge after reset", pready, 1);
     expect_eq("ERASE_THR right after reset", prdata, 128);
     psel <= 1'b0;
     penable <= 1'b0;
@@ -1841,6 +2219,252 @@ module tb_reg;
     finish_traffic();
   endtask
 
+
+  // The active retry table as the register map gives it, entry e in bits 56e+55..56e
+  function automatic logic [895:0] retry_table(logic [31:0] low[16], logic [31:0] high[16]);
+    logic [895:0] value;
+    for (int entry = 0; entry < 16; entry++) value[56*entry+:56] = {high[entry][23:0], low[entry]};
+    return value;
+  endfunction
+
+  task automatic test_soft_regs();
+    logic [31:0] low[16];
+    logic [31:0] high[16];
+    logic [31:0] llr_value[8];
+    logic [31:0] data;
+    logic [895:0] table_before;
+
+    $display("[%0t] active tables at reset", $time);
+    for (int entry = 0; entry < 16; entry++) begin
+      logic [7:0] offset = retry_reset_offset(entry);
+      low[entry]  = {4{offset}};
+      high[entry] = {8'd0, {3{offset}}};
+    end
+    expect_eq("retry table output at reset", reg_retry_act == retry_table(low, high), 1);
+    expect_eq("LLR table output at reset", reg_llr_act, {8{32'hFDB97531}});
+    expect_eq("split output at reset", reg_rr_split, 32'h01040208);
+    expect_eq("page levels output at reset", reg_page_levels, 32'h08442A11);
+    expect_eq("soft deltas output at reset", reg_soft_delta, 32'h00080402);
+    expect_eq("scratch output at reset", reg_scratch_addr, 0);
+    expect_eq("tracking shift output at reset", reg_rlt_shift, 16);
+    expect_eq("aging period output at reset", reg_rlt_age_period, 0);
+
+    // Shadow writes leave the active table alone until the commit
+    $display("[%0t] retry table commit", $time);
+    for (int entry = 0; entry < 16; entry++) begin
+      low[entry]  = $urandom;
+      high[entry] = {8'd0, 24'($urandom)};
+      step_wr(R_RETRY + 12'(8 * entry), low[entry]);
+      step_wr(R_RETRY + 12'(8 * entry + 4), high[entry] | 32'hAB000000);
+    end
+    run_steps();
+    table_before = reg_retry_act;
+    wait_cycles(4);
+    expect_eq("retry table output before the commit", reg_retry_act == table_before, 1);
+    expect_eq("commit pulses before the commit", retry_commit_pulses, 0);
+    wr(R_TABLE_COMMIT, 32'h2);
+    wait_cycles(4);
+    expect_eq("retry commit pulses on an LLR commit", retry_commit_pulses, 0);
+    wr(R_TABLE_COMMIT, 32'h1);
+    wait_cycles(4);
+    expect_eq("retry commit pulses", retry_commit_pulses, 1);
+    expect_eq("retry table output in the commit cycle", retry_act_at_commit == retry_table(low, high
+              ), 1);
+    expect_eq("retry table output after the commit", reg_retry_act == retry_table(low, high), 1);
+    for (int entry = 0; entry < 16; entry++) begin
+      step_rd(R_RETRY_ACT + 12'(8 * entry), low[entry]);
+      step_rd(R_RETRY_ACT + 12'(8 * entry + 4), high[entry]);
+    end
+    run_steps();
+    wr(R_TABLE_COMMIT, 32'h3);
+    wait_cycles(4);
+    expect_eq("retry commit pulses after a second commit", retry_commit_pulses, 2);
+
+    $display("[%0t] LLR table commit", $time);
+    for (int table_index = 0; table_index < 8; table_index++) begin
+      llr_value[table_index] = $urandom;
+      step_wr(R_LLR + 12'(4 * table_index), llr_value[table_index]);
+    end
+    run_steps();
+    expect_eq("LLR table output before the commit", reg_llr_act, {8{32'hFDB97531}});
+    wr(R_TABLE_COMMIT, 32'h2);
+    wait_cycles(2);
+    for (int table_index = 0; table_index < 8; table_index++) begin
+      expect_eq($sformatf("LLR table %0d output", table_index), reg_llr_act[32*table_index+:32],
+                llr_value[table_index]);
+      step_rd(R_LLR_ACT + 12'(4 * table_index), llr_value[table_index]);
+    end
+    run_steps();
+
+    $display("[%0t] recovery and soft settings", $time);
+    wr(R_RR_SPLIT, 32'hFFFFFFFF);
+    wr(R_PAGE_LEVELS, 32'h12345678);
+    wr(R_SOFT_DELTA, 32'hA1B2C3D4);
+    wr(R_SCRATCH_LO, 32'h89ABCDEF);
+    wr(R_SCRATCH_HI, 32'hFFFFFF5A);
+    wait_cycles(1);
+    expect_eq("split output", reg_rr_split, 32'h01FF070F);
+    expect_eq("page levels output", reg_page_levels, 32'h12345678 & 32'h7F7F7F7F);
+    expect_eq("soft deltas output", reg_soft_delta, 32'h00B2C3D4);
+    expect_eq("scratch output", reg_scratch_addr, 40'h5A_89AB_CDE8);
+
+    $display("[%0t] bin counters and clears", $time);
+    bin_data_on = 1'b1;
+    for (int bin = 0; bin < 8; bin++) begin
+      step_rd(R_BIN + 12'(4 * bin), {16'hB1B0, 12'd0, 4'(bin)});
+      step_rd(R_BIN_FLIPS + 12'(4 * bin), {16'hB1B0, 12'd0, 4'(8 + bin)});
+    end
+    run_steps();
+    stats_clear_pulses = 0;
+    bin_clear_pulses   = 0;
+    wr(R_STATS_CLEAR, 32'h2);
+    wait_cycles(2);
+    expect_eq("bin clear pulses", bin_clear_pulses, 1);
+    expect_eq("counter clear pulses on a bin clear", stats_clear_pulses, 0);
+    wr(R_STATS_CLEAR, 32'h1);
+    wait_cycles(2);
+    expect_eq("bin clear pulses on a counter clear", bin_clear_pulses, 1);
+    expect_eq("counter clear pulses", stats_clear_pulses, 1);
+    wr(R_STATS_CLEAR, 32'h3);
+    wait_cycles(2);
+    expect_eq("bin clear pulses on both", bin_clear_pulses, 2);
+    expect_eq("counter clear pulses on both", stats_clear_pulses, 2);
+    step_wr(R_STATS_CLEAR, 32'h2, 4'b0010);
+    run_steps();
+    wait_cycles(2);
+    expect_eq("bin clear pulses without the byte strobe", bin_clear_pulses, 2);
+
+    $display("[%0t] learned sets", $time);
+    rrs_reg_learned = {
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom
+    };
+    for (int die = 0; die < 8; die++) begin
+      logic [55:0] learned = rrs_reg_learned[56*die+:56];
+      step_rd(R_LEARNED + 12'(8 * die), learned[31:0]);
+      step_rd(R_LEARNED + 12'(8 * die + 4), {8'd0, learned[55:32]});
+    end
+    step_wr(R_LEARNED + 12'h00C, 32'hFFFFFFFF);
+    step_rd(R_LEARNED + 12'h00C, {8'd0, rrs_reg_learned[56+32+:24]});
+    run_steps();
+
+    $display("[%0t] tracking cache controls", $time);
+    wr(R_RLT_CFG, 32'h0000000B);
+    wait_cycles(1);
+    expect_eq("tracking shift output", reg_rlt_shift, 5'h0B);
+    wr(R_RLT_AGE, 32'h00123456);
+    wait_cycles(1);
+    expect_eq("aging period output", reg_rlt_age_period, 32'h00123456);
+    wr(R_RLT_FLUSH, 32'hFFFFFFF5);
+    wait_cycles(2);
+    expect_eq("flush pulses", rlt_flush_pulses, 1);
+    expect_eq("flush die", rlt_flush_die_seen, 5);
+    wr(R_RLT_FLUSH, 32'h2);
+    wait_cycles(2);
+    expect_eq("flush pulses after a second flush", rlt_flush_pulses, 2);
+    expect_eq("second flush die", rlt_flush_die_seen, 2);
+    rlt_reg_busy = 1'b1;
+    rd(R_RLT_FLUSH, data);
+    expect_eq("RLT_FLUSH while a sweep runs", data, 32'h80000000);
+    rlt_reg_busy = 1'b0;
+    rd(R_RLT_FLUSH, data);
+    expect_eq("RLT_FLUSH without a sweep", data, 0);
+    wr(R_RLT_AGE_NOW, 32'h0);
+    wr(R_RLT_AGE_NOW, 32'h1);
+    wait_cycles(2);
+    expect_eq("aging ticks", rlt_age_now_pulses, 2);
+    expect_eq("flush pulses after the aging ticks", rlt_flush_pulses, 2);
+
+    $display("[%0t] host error interrupt", $time);
+    wr(R_IRQ_ENABLE, 32'h1 << IRQ_HOST_ERR);
+    rd(R_IRQ_STATUS, data);
+    expect_eq("IRQ_STATUS before a host error", data, 0);
+    @(posedge clk);
+    enc_reg_host_err <= 1'b1;
+    @(posedge clk);
+    enc_reg_host_err <= 1'b0;
+    wait_cycles(2);
+    rd(R_IRQ_STATUS, data);
+    expect_eq("HOST_ERR", data, 32'h1 << IRQ_HOST_ERR);
+    expect_eq("irq on HOST_ERR", irq, 1);
+    wr(R_IRQ_STATUS, 32'h1 << IRQ_HOST_ERR);
+    rd(R_IRQ_STATUS, data);
+    expect_eq("IRQ_STATUS after clearing HOST_ERR", data, 0);
+    expect_eq("irq after clearing HOST_ERR", irq, 0);
+  endtask
+
+  // Spill and read back through the soft builder's client while jobs run
+  task automatic test_sfb();
+    start_traffic(4, 6);
+    fork
+      host_run(600000, 24, 10, 10, 8);
+      begin
+        $display("[%0t] clean spill and read-back", $time);
+        sfb_spill(870, -1, -1);
+        $display("[%0t] spill with a write error", $time);
+        sfb_spill(200, 3, -1);
+        expect_eq("soft builder write errors", sfb_write_errors, 1);
+        $display("[%0t] read-back with a read error", $time);
+        sfb_spill(200, -1, 5);
+        expect_eq("soft builder read errors", sfb_read_errors, 1);
+        sfb_valid_pct = 100;
+        sfb_ready_pct = 100;
+        $display("[%0t] spill at full rate", $time);
+        sfb_spill(870, -1, -1);
+      end
+    join
+    finish_traffic();
+  endtask
+
+  // Records written behind a failed one are counted only when CQ_TAIL passes them
+  task automatic test_cq_halt();
+    logic [31:0] data;
+    int done_behind;
+    start_traffic(4, 6);
+    out_share_pct = 0;
+    hold = 1'b1;
+    wr_err_addr = CQ_BASE_ADDR + AW'(16 * 2);
+    wr_err_count = 1;
+    fork
+      host_run(300000, 6, 0, 0, 8);
+      begin
+        while (jobs_accepted < 6) wait_cycles(1);
+        wait_cycles(20);
+        reverse_release = 1'b1;
+        hold = 1'b0;
+        wait_status(2, 50000);
+        wait_cycles(2000);
+        rd(R_CQ_TAIL, data);
+        done_behind = $countones(dut.u_cq.done_q);
+        $display("[%0t] halted with CQ_TAIL %0d, %0d records written behind the failed one", $time,
+                 data, done_behind);
+        if (data > 2) fail($sformatf("CQ_TAIL %0d passed the failed record", data));
+        if (done_behind == 0) fail("no record was written behind the failed one");
+        expect_eq("completion events while halted", events_seen, data);
+        expect_eq("publications while halted", posts_seen, data);
+        wait_cycles(3000);
+        expect_eq("completion events still held", events_seen, data);
+        step_wr(R_IRQ_STATUS, 32'h1 << IRQ_CQ_ERR);
+        step_wr(R_CTRL, CTRL_ENABLE | CTRL_CQ_RESUME);
+        run_steps();
+      end
+    join
+    finish_traffic();
+    expect_eq("completion events after resume", events_seen, expected_records);
+  endtask
+
   task automatic test_random(int seed);
     int jq_log = $urandom_range(6, 2);
     int cq_log = $urandom_range(8, 4);
@@ -1858,6 +2482,8 @@ module tb_reg;
     $display("[%0t] seed %0d: rings %0d/%0d, consume gap %0d", $time, seed, jq_log, cq_log,
              consume_gap);
     start_traffic(jq_log, cq_log);
+    sfb_valid_pct = $urandom_range(100, 20);
+    sfb_ready_pct = $urandom_range(100, 20);
     fork
       host_run(3000000, 80, 15, 15, 8);
       begin
@@ -1869,6 +2495,13 @@ module tb_reg;
           @(posedge clk);
           ing_stream_err <= 1'b0;
           ing_reg_busy   <= 1'b0;
+        end
+      end
+      begin
+        wait_cycles(10);
+        while (host_running) begin
+          sfb_spill($urandom_range(870, 1), -1, -1);
+          wait_cycles($urandom_range(2000));
         end
       end
     join
@@ -1885,10 +2518,10 @@ module tb_reg;
     $display("[%0t] test %s seed %0d", $time, test_name, seed);
     reset_model();
     rst_n <= 1'b0;
-    wait_cycles(5);
-    expect_eq("pready in reset", pready, 0);
-    rst_n <= 1'b1;
-    wait_cycles(3);
+    wait_cycles(2);
+    probe_reset();
+    release_reset();
+    wait_cycles(2);
     case (test_name)
       "regs": test_regs();
       "basic": test_basic();
@@ -1901,6 +2534,9 @@ module tb_reg;
       "drain": test_drain();
       "reset": test_reset();
       "random": test_random(seed);
+      "soft_regs": test_soft_regs();
+      "sfb": test_sfb();
+      "cq_halt": test_cq_halt();
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(10);
