@@ -60,10 +60,10 @@ module tkn_bfd_chk (
   busy_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) cbm_bfd_start |=> bfd_busy);
 
-  // The start is registered, so the first slot read follows it by two cycles
+  // The first slot read follows the start by one cycle
   first_read_after_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbm_bfd_start |=> !bfd_cbm_rx_rd_en ##1 bfd_cbm_rx_rd_en && bfd_cbm_rx_rd_col == 8'd0);
+      cbm_bfd_start |=> bfd_cbm_rx_rd_en && bfd_cbm_rx_rd_col == 8'd0);
 
   // A copy start loads the syndrome in the next cycle, so it must still be offered
   copy_syndrome_held :

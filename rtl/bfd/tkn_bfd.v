@@ -56,7 +56,6 @@ module tkn_bfd (
   localparam [2:0] ST_WAIT = 3'd2;
   localparam [2:0] ST_DRAIN = 3'd3;
   localparam [2:0] ST_DONE = 3'd4;
-  localparam [2:0] ST_LOAD = 3'd5;
 
   input wire clk;
   input wire rst_n;
@@ -99,7 +98,6 @@ module tkn_bfd (
   reg [2:0] bfd_state_q;
   reg bfd_busy_q;
   reg bfd_copy_q;
-  reg [TKN_WEIGHT_W-1:0] bfd_init_weight_q;
   reg bfd_stop_q;
   reg [PASS_W-1:0] bfd_stop_iter_q;
   reg bfd_select_q;
@@ -164,7 +162,7 @@ module tkn_bfd (
   reg [TKN_Z-1:0] bfd_diff_s3;
 
   wire bfd_start;
-  wire bfd_start_s1;
+  wire [TKN_WEIGHT_W-1:0] bfd_init_weight;
   wire bfd_rx_dec_s0;
   wire bfd_last_col_s0;
   wire [PASS_W-1:0] bfd_next_iter_s0;
@@ -193,12 +191,11 @@ module tkn_bfd (
 
   // Accept a start
   //
-  // The start is registered before it reaches the syndrome rows and the
-  // pipeline, so the decoder loads the ingest syndrome one cycle after the
-  // start. Ingest holds its syndrome until it folds the next codeword's first
-  // column block, which is later than that cycle.
+  // Each syndrome row registers the start for itself and loads or clears one
+  // cycle later, so the ingest syndrome is sampled in the cycle after the
+  // start. The first column reaches the loop three cycles after that.
   assign bfd_start = cbm_bfd_start && (bfd_state_q == ST_IDLE);
-  assign bfd_start_s1 = (bfd_state_q == ST_LOAD);
+  assign bfd_init_weight = cbm_bfd_copy ? cbm_bfd_weight : {TKN_WEIGHT_W{1'b0}};
 
   // Plan the next read
   //
@@ -216,15 +213,14 @@ module tkn_bfd (
   // Sequence the passes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bfd_state_q <= ST_IDLE;
-      bfd_busy_q <= 1'b0;
-      bfd_copy_q <= 1'b0;
-      bfd_init_weight_q <= {TKN_WEIGHT_W{1'b0}};
+      bfd_state_q  <= ST_IDLE;
+      bfd_busy_q   <= 1'b0;
+      bfd_copy_q   <= 1'b0;
       bfd_valid_s0 <= 1'b0;
-      bfd_col_s0 <= FIRST_COL;
-      bfd_iter_s0 <= FOLD_PASS;
+      bfd_col_s0   <= FIRST_COL;
+      bfd_iter_s0  <= FOLD_PASS;
       bfd_select_q <= 1'b0;
-      bfd_done_q <= 1'b0;
+      bfd_done_q   <= 1'b0;
     end else begin
       bfd_select_q <= 1'b0;
       bfd_done_q   <= 1'b0;
@@ -232,19 +228,14 @@ module tkn_bfd (
       case (bfd_state_q)
         ST_IDLE: begin
           if (bfd_start) begin
-            bfd_state_q <= ST_LOAD;
-            bfd_busy_q <= 1'b1;
-            bfd_copy_q <= cbm_bfd_copy;
-            bfd_init_weight_q <= cbm_bfd_copy ? cbm_bfd_weight : {TKN_WEIGHT_W{1'b0}};
+            bfd_state_q  <= ST_RUN;
+            bfd_busy_q   <= 1'b1;
+            bfd_copy_q   <= cbm_bfd_copy;
+            bfd_select_q <= cbm_bfd_copy;
+            bfd_valid_s0 <= 1'b1;
+            bfd_col_s0   <= FIRST_COL;
+            bfd_iter_s0  <= cbm_bfd_copy ? FIRST_ITER : FOLD_PASS;
           end
-        end
-
-        ST_LOAD: begin
-          bfd_state_q  <= ST_RUN;
-          bfd_select_q <= bfd_copy_q;
-          bfd_valid_s0 <= 1'b1;
-          bfd_col_s0   <= FIRST_COL;
-          bfd_iter_s0  <= bfd_copy_q ? FIRST_ITER : FOLD_PASS;
         end
 
         ST_RUN: begin
@@ -458,8 +449,8 @@ module tkn_bfd (
   tkn_bfd_count u_count (
       .clk              (clk),
       .rst_n            (rst_n),
-      .bfd_init         (bfd_start_s1),
-      .bfd_init_weight  (bfd_init_weight_q),
+      .bfd_init         (bfd_start),
+      .bfd_init_weight  (bfd_init_weight),
       .bfd_valid_s4     (bfd_valid_s4),
       .bfd_fold_s4      (bfd_fold_s4),
       .bfd_col_weight_s4(bfd_col_weight_s4),
@@ -516,7 +507,7 @@ module tkn_bfd (
     if (!rst_n) begin
       bfd_stop_q <= 1'b0;
       bfd_stop_iter_q <= FOLD_PASS;
-    end else if (bfd_start_s1) begin
+    end else if (bfd_start) begin
       bfd_stop_q <= 1'b0;
       bfd_stop_iter_q <= FOLD_PASS;
     end else if (bfd_zero_s8 && !bfd_stop_q) begin
