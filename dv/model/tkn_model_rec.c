@@ -411,6 +411,10 @@ void tkn_rec_rlt_age(void)
 
 void tkn_rec_rlt_period(int period)
 {
+    /* Ticks of the old period may have aged any entry */
+    if (rec.age_period > 0)
+        for (int i = 0; i < RLT_ENTRIES; i++)
+            rec.rlt[i] |= rlt_age_of(rec.rlt[i]) | rlt_age_of(rlt_age_of(rec.rlt[i])) | RLT_INVALID;
     rec.age_period = period;
     rec.age_since = rec.now;
 }

@@ -20,14 +20,24 @@ TB_TESTS_default := top_clean_page top_corrected_page top_hard_fail top_erased_p
   top_ring_wrap top_cq_full top_jobs_in_flight top_drain top_reset_traffic top_axi_backpressure \
   top_iter1_clear top_slow_codewords top_random top_throughput top_slot_collisions \
   top_recovery_contexts_full
-TB_TESTS_soft0 := top_soft0_smoke
-TB_TESTS_rlt0 := top_rlt0_smoke
+TB_TESTS_default += top_soft_luts top_soft_mask top_soft_read_fail top_soft_stream_error \
+  top_soft_wrong_codeword top_soft_order top_soft_hard_traffic top_soft_spill_backpressure \
+  top_soft3_stats top_soft_last_iteration top_soft_reset
+TB_TESTS_default += top_recovery_track top_recovery_retry top_recovery_valley top_recovery_soft \
+  top_recovery_stale_track top_recovery_two_pages top_recovery_commit top_recovery_read_fail \
+  top_recovery_caps top_recovery_order top_recovery_contexts_busy top_recovery_erased \
+  top_recovery_wrong_codeword top_rlt_sweeps top_recovery_reset top_recovery_random
+TB_TESTS_default += top_write_page top_enc_framing top_write_backpressure top_write_reset \
+  top_write_mixed top_write_fail top_stats
+TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs
+TB_TESTS_rlt0 := top_rlt0_smoke top_rlt0_ladder top_rlt0_regs
 
 # Extra simulator arguments, for example +VERBOSE
 TB_RUN_FLAGS ?=
 
-# Seeds per test, three for top_random
+# Seeds per test, three for the random tests
 TB_SEEDS_top_random := 11 12 13
+TB_SEEDS_top_recovery_random := 21 22 23
 tb_seeds = $(or $(TB_SEEDS_$(1)),1)
 
 TOP_TESTS += $(foreach config,$(TB_CONFIGS),$(addprefix test-,$(TB_TESTS_$(config))))
@@ -92,3 +102,31 @@ endef
 
 $(foreach config,$(TB_CONFIGS),$(foreach test,$(TB_TESTS_$(config)),\
   $(eval $(call tb_test_rule,$(test),$(config)))))
+
+# Worst cycles per soft iteration that the layered decoder's checker saw in the
+# soft tests, against the 700-cycle target
+TB_LATENCY_TESTS := top_soft_luts top_soft_last_iteration top_soft_hard_traffic top_recovery_soft
+TB_SOFT_ITER_TARGET := 700
+
+.PHONY: soft-latency test-rec_selftest
+
+soft-latency: $(addprefix test-,$(TB_LATENCY_TESTS))
+	@worst=$$(cat $(foreach test,$(TB_LATENCY_TESTS),$(TB_BUILD)/logs/$(test)-*.log) \
+	  | sed -n 's/.*lsd: worst iteration \([0-9][0-9]*\) cycles.*/\1/p' | sort -n | tail -1); \
+	if [ -z "$$worst" ]; then echo "soft-latency: no layered-decoder checker line in the soft test logs"; exit 1; fi; \
+	grep -h "lsd: worst iteration" $(foreach test,$(TB_LATENCY_TESTS),$(TB_BUILD)/logs/$(test)-*.log); \
+	echo "soft-latency: worst $$worst cycles per soft iteration, target at most $(TB_SOFT_ITER_TARGET)"; \
+	[ $$worst -le $(TB_SOFT_ITER_TARGET) ]
+
+# Recovery-policy model self-test: valley arithmetic, valley per page type, caps
+TB_REC_SELFTEST := $(TB_BUILD)/rec_selftest
+
+$(TB_REC_SELFTEST): dv/tb/tkn_tb_rec_selftest.c $(TB_MODEL_SRCS) $(TB_REC_SRCS) $(wildcard dv/model/*.h sw/*.h)
+	@mkdir -p $(TB_BUILD)
+	$(TB_CC) $(TB_CFLAGS) -Wall -Wextra -o $@ dv/tb/tkn_tb_rec_selftest.c \
+	  $(filter-out %_open.c,$(TB_MODEL_SRCS)) $(filter-out $(TB_MODEL_SRCS),$(TB_REC_SRCS)) -lz -lm
+
+test-rec_selftest: $(TB_REC_SELFTEST)
+	$(TB_REC_SELFTEST) $(or $(MODEL_CODE_VH),rtl/include/tkn_code.vh)
+
+MODEL_TESTS += test-rec_selftest

@@ -57,6 +57,11 @@ module tkn_tb_chan (
   int tready_low_first;
   int tready_low_inside;
 
+  // Idle cycles of the write stream inside a page while the channel is ready
+  int wr_gap_now;
+  int wr_gap_between_max;
+  int wr_gap_inside_max;
+
   function automatic int busy();
     return reads.size() + programs.size() + responses.size() + (current != null ? 1 : 0);
   endfunction
@@ -284,6 +289,20 @@ module tkn_tb_chan (
                            req.fail ? " (will fail)" : ""));
         last_progress = cycle;
       end
+
+      // Measure write stream gaps inside a page
+      if (programs.size() > 0 && programs[0].program_beats > 0 && !m_wr_tvalid && m_wr_tready)
+        wr_gap_now++;
+      if (m_wr_tvalid && m_wr_tready && programs.size() > 0 && programs[0].program_beats > 0) begin
+        if (programs[0].program_beats % CW_WORDS == 0) begin
+          if (wr_gap_now > wr_gap_between_max) wr_gap_between_max = wr_gap_now;
+        end else if (wr_gap_now > wr_gap_inside_max) begin
+          wr_gap_inside_max = wr_gap_now;
+        end
+        env.wr_gap_between_max = wr_gap_between_max;
+        env.wr_gap_inside_max = wr_gap_inside_max;
+      end
+      if (m_wr_tvalid && m_wr_tready) wr_gap_now = 0;
 
       // Collect program data
       if (m_wr_tvalid && m_wr_tready) begin

@@ -400,6 +400,8 @@ package tkn_tb_pkg;
     bit soft_rb_err[3];
     int soft_rb_beats;
 
+    longint unsigned record_cycle;
+
     // Write jobs: host sector framing and the expected program stream
     int host_beats;
     tb_image prog;
@@ -436,6 +438,11 @@ package tkn_tb_pkg;
     bit done;
     bit rec;
     bit [64:0] host_beats[$];
+    // Requests of the job: cycle, sense and mask in one word, and offsets
+    longint unsigned req_cycle[$];
+    int req_sense[$];
+    int req_mask[$];
+    bit [55:0] req_offsets[$];
   endclass
 
   class tb_read;
@@ -518,6 +525,7 @@ package tkn_tb_pkg;
     int rec_desync;
     int program_mismatches;
     int programs_done;
+    longint unsigned cq_write_cycle[int];
 
     function new(tb_mem memory);
       mem = memory;
@@ -685,6 +693,7 @@ package tkn_tb_pkg;
             tb_error($sformatf("completion entry %0d written twice", entry));
           cq_ok_writes[entry] = cq_ok_writes.exists(entry) ? cq_ok_writes[entry] + 1 : 1;
           cq_record_writes++;
+          cq_write_cycle[entry] = cycle;
         end
         return;
       end
@@ -750,6 +759,10 @@ package tkn_tb_pkg;
       read.sense = sense;
       read.pair = -1;
       open_reads[tag] = read;
+      job.req_cycle.push_back(cycle);
+      job.req_sense.push_back(sense);
+      job.req_mask.push_back(mask);
+      job.req_offsets.push_back(offsets);
       if (job.op == OP_WRITE) begin
         program_request(read, op, offsets, sense, mask);
         return;
@@ -1250,6 +1263,7 @@ package tkn_tb_pkg;
       end
       expected = expect_q.pop_front();
       job = expected.job;
+      expected.record_cycle = cq_write_cycle.exists(entry) ? cq_write_cycle[entry] : cycle;
       where = $sformatf("entry %0d job %0d cw %0d", entry, job.id, expected.index);
       if (fields[0] != (job.tag & 16'hFFFF) || fields[1] != expected.index) begin
         tb_error($sformatf("%s: record is for tag %0d cw %0d, expected tag %0d cw %0d (job order)",
@@ -1403,6 +1417,8 @@ package tkn_tb_pkg;
     int host_gap_pm;
     bit host_hold;
     int host_taken;
+    int wr_gap_between_max;
+    int wr_gap_inside_max;
 
     // Pages programmed through the channel go to the cell model when listed here
     bit store_tlc[bit [31:0]];
@@ -1464,5 +1480,8 @@ package tkn_tb_pkg;
 
 `include "tkn_tb_host.svh"
 `include "tkn_tb_tests.svh"
+`include "tkn_tb_soft_tests.svh"
+`include "tkn_tb_rec_tests.svh"
+`include "tkn_tb_write_tests.svh"
 
 endpackage

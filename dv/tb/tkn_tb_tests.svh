@@ -869,6 +869,8 @@
       real share;
       real rber_sum = 0.0;
       byte levels[7] = '{default: 0};
+      real target = 1e-3;
+      real realized = 0.0;
       setup(7, 10);
       env.chan.latency_min = 20;
       env.chan.latency_max = 60;
@@ -878,22 +880,33 @@
       env.axi.b_latency_min = 0;
       env.axi.b_latency_max = 1;
       tkn_model_tlc_config(0.0, 0.0, env.seed);
-      if (tkn_model_tlc_set_rber(1e-3) != 0) tb_error("cell model could not reach RBER 1e-3");
       for (int die = 0; die < 8; die++) for (int r = 0; r < 3; r++) tlc_row(die, 24'h100 + 16 * r + die);
+      // Raise the model's target until the 64 pages as read reach RBER 1e-3
+      for (int attempt = 0; attempt < 8 && realized < 1e-3; attempt++) begin
+        if (tkn_model_tlc_set_rber(target) != 0) tb_error($sformatf("cell model could not reach RBER %0.3e", target));
+        rber_sum = 0.0;
+        for (int i = 0; i < pages; i++) begin
+          int page = i / 8;
+          rber_sum += tkn_model_tlc_rber(i % 8, 24'h100 + 16 * (page / 3) + i % 8, page % 3, levels);
+        end
+        realized = rber_sum / pages;
+        tb_info($sformatf("cell model target RBER %0.3e gives %0.3e over the 64 pages", target, realized));
+        if (realized < 1e-3) target = target * 1.02e-3 / realized;
+      end
+      if (realized < 1e-3) tb_error("the 64 pages never reached RBER 1e-3");
       for (int i = 0; i < pages; i++) begin
         int die = i % 8;
         int page = i / 8;
         int row = 24'h100 + 16 * (page / 3) + die;
         job = new_read(die, row, page % 3, 8'hFF, POL_AUTO);
-        rber_sum += tkn_model_tlc_rber(die, row, page % 3, levels);
         post(job);
       end
       measure_tready = 1;
       tready_drops = 0;
       finish_checks();
       share = real'(env.sb.finished_bf) / real'(env.sb.records_done);
-      $display("THROUGHPUT pages %0d, codewords %0d, model RBER %0.2e", pages, env.sb.records_done,
-               rber_sum / pages);
+      $display("THROUGHPUT pages %0d, codewords %0d, cell model target RBER %0.3e, realized RBER %0.3e",
+               pages, env.sb.records_done, target, realized);
       if (tready_drops != 0)
         $display("THROUGHPUT s_rd_tready dropped while s_rd_tvalid high: yes (%0d cycles)", tready_drops);
       else

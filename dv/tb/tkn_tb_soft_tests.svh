@@ -1,0 +1,398 @@
+// Soft-path tests
+
+  class tb_soft_tests extends tb_tests;
+
+    // Magnitudes of levels 0 to 3 for the eight LLR tables of the table test
+    int lut_mags[8][4] = '{
+        '{1, 3, 5, 7}, '{1, 2, 4, 7}, '{2, 3, 5, 6}, '{1, 2, 3, 4},
+        '{1, 4, 6, 7}, '{2, 4, 6, 7}, '{1, 1, 3, 7}, '{3, 4, 5, 7}
+    };
+
+    function new(virtual tkn_tb_if bus, int soft_build, int rlt_build, int address_width,
+                 string code_file);
+      super.new(bus, soft_build, rlt_build, address_width, code_file);
+    endfunction
+
+    function bit [31:0] lut_word(int table_index);
+      bit [31:0] word = 0;
+      for (int b = 0; b < 4; b++) begin
+        word[4*b+:4] = 4'(lut_mags[table_index][b]);
+        word[4*(b+4)+:4] = 4'(8 | lut_mags[table_index][b]);
+      end
+      return word;
+    endfunction
+
+    // Load every LLR table and commit them together
+    task load_luts();
+      for (int t = 0; t < 8; t++) reg_write("TKN_LLR", lut_word(t), t);
+      reg_write("TKN_TABLE_COMMIT", tb_const("TKN_TABLE_COMMIT_LLR"));
+      for (int t = 0; t < 8; t++) reg_expect("TKN_LLR_ACT", lut_word(t), t);
+    endtask
+
+    function void set_lut(tb_job job, int lut);
+      job.lut = lut;
+      job.desc[0] = 64'(tkn_tb_desc_word0(job.op, job.die, job.row, job.ptype, job.mask, job.policy,
+                                          job.lut));
+    endfunction
+
+    // Cell model with the drift of a well-aged part, and the rows the tests read
+    function void tlc_drift(real retention, real dose = 0.0);
+      tkn_model_tlc_config(retention, dose, env.seed);
+    endfunction
+
+    function int tlc_fresh_row(int die);
+      int row = fresh_row();
+      tlc_row(die, row);
+      return row;
+    endfunction
+
+    // Soft job on a fresh TLC row
+    function tb_job soft_job(int die, int ptype, int mask, int policy, int lut);
+      tb_job job = new_read(die, tlc_fresh_row(die), ptype, mask, policy);
+      set_lut(job, lut);
+      return job;
+    endfunction
+
+    // Soft job on an image page, all of whose reads see the same word unless noise is added
+    function tb_job soft_image_job(int die, int mask, int policy, real rber, real noise = 0.0,
+                                   bit wrong_crc = 0);
+      tb_job job = new_read(die, fresh_row(), 1, mask, policy);
+      for (int k = 0; k < 8; k++) if (mask[k]) cw_noisy(job, k, rber, wrong_crc);
+      env.pages[page_key(job.die, job.row, job.ptype)].soft_noise = noise;
+      return job;
+    endfunction
+
+    function int soft_reads_of(tb_job job);
+      int count = 0;
+      foreach (job.req_sense[i]) count += job.req_sense[i] == 1;
+      return count;
+    endfunction
+
+    function void report_soft();
+      tb_info($sformatf("soft decodes %0d, %0d successful with a matching CRC, worst %0d iterations, %0d records with missing statistics",
+                        env.sb.soft_seen, env.sb.soft_ok_seen, env.sb.soft_iters_worst, env.sb.soft_missing_seen));
+    endfunction
+
+    // soft1, soft2 and soft3 with every LLR table
+    task test_soft_luts();
+      tb_job job;
+      setup(6, 8);
+      load_luts();
+      tlc_drift(2.0);
+      for (int policy = POL_SOFT1; policy <= POL_SOFT3; policy++) begin
+        for (int lut = 0; lut < 8; lut++) begin
+          job = soft_job(lut, 1, 8'h01 << ((lut + policy) % 8), policy, lut);
+          post(job);
+        end
+      end
+      finish_checks();
+      report_soft();
+      require(env.sb.soft_seen == 24, "24 soft decodes");
+      require(env.sb.soft_ok_seen >= 12, "at least 12 successful soft decodes");
+      require(env.sb.records_by_decoder[DEC_LSD] == 24, "24 completions from the layered decoder");
+    endtask
+
+    // Codewords 2 and 5 of a page with LLR table 2, under each soft policy
+    task test_soft_mask();
+      tb_job job;
+      setup(5, 8);
+      load_luts();
+      tlc_drift(2.0);
+      for (int policy = POL_SOFT1; policy <= POL_SOFT3; policy++) begin
+        job = soft_job(policy, policy - POL_SOFT1, 8'h24, policy, 2);
+        post(job);
+      end
+      finish_checks();
+      report_soft();
+      require(env.sb.soft_seen == 6, "six soft decodes of codewords 2 and 5");
+      require(seen(ST_RECOVERED) >= 4, "at least four recovered codewords");
+    endtask
+
+    // A FAIL at every soft read position, on soft policies and during auto recovery
+    task test_soft_read_fail();
+      tb_job job;
+      tb_job auto_job;
+      setup(5, 8);
+      tlc_drift(2.0);
+      for (int position = 1; position <= 7; position++) begin
+        job = soft_job(position % 8, position % 3, 8'h01 << position, POL_SOFT3, 0);
+        env.chan.add_fault(job.die, job.row, job.ptype, position, -1, F_FAIL);
+        post(job);
+      end
+      // Auto recovery that reaches its soft reads: no retry entries, a short valley
+      reg_write("TKN_RR_SPLIT", 32'h0002_0200);
+      auto_job = new_read(0, tlc_fresh_row(0), 1, 8'h01, POL_AUTO);
+      env.chan.add_fault(auto_job.die, auto_job.row, auto_job.ptype, 1 + 7 + 1 + 3, -1, F_FAIL);
+      post(auto_job);
+      finish_checks();
+      report_soft();
+      require(env.sb.cnt_read_fail == 8, "eight FAIL responses");
+      require(env.sb.soft_seen == 6 + 1, "six soft decodes after offset-read FAILs and one in recovery");
+      require(env.sb.flags_seen[0] >= 1, "a centre-read FAIL completed with the read-failure flag");
+    endtask
+
+    // Malformed soft reads, among them a truncated read after a good one
+    task test_soft_stream_error();
+      tb_job job;
+      tb_fault_kind kinds[5] = '{F_SHORT, F_SHORT, F_LONG, F_REPEAT, F_BADTAG};
+      int positions[5] = '{3, 6, 2, 4, 5};
+      setup(5, 8);
+      tlc_drift(2.0);
+      env.chan.gap_pm = 30;
+      foreach (kinds[i]) begin
+        job = soft_job(i, 1, 8'h01 << (i + 1), POL_SOFT3, 0);
+        env.chan.add_fault(job.die, job.row, job.ptype, positions[i], i + 1, kinds[i]);
+        post(job);
+      end
+      job = soft_job(6, 1, 8'h40, POL_SOFT2, 0);
+      env.chan.add_fault(job.die, job.row, job.ptype, 1, 6, F_SHORT);
+      post(job);
+      finish_checks();
+      report_soft();
+      require(env.sb.cnt_stream_err == 6, "six discarded soft codewords");
+      require(env.sb.soft_seen == 5, "five soft decodes on the reads merged before the fault");
+    endtask
+
+    // Soft decodes that converge to a valid codeword whose CRC does not match
+    task test_soft_wrong_codeword();
+      tb_job job;
+      setup(5, 8);
+      job = soft_image_job(0, 8'h05, POL_SOFT3, 4e-3, 0.0, 1);
+      post(job);
+      job = soft_image_job(1, 8'h30, POL_SOFT1, 3e-3, 1e-3, 1);
+      post(job);
+      job = new_read(2, fresh_row(), 2, 8'h03, POL_AUTO);
+      cw_noisy(job, 0, 6e-3, 1);
+      cw_noisy(job, 1, 0.0);
+      post(job);
+      finish_checks();
+      report_soft();
+      require(seen(ST_CRC) >= 4, "at least four CRC mismatches after soft decoding");
+      require(env.sb.iters_seen[ST_CRC][0] == 0, "every CRC mismatch after a decode");
+    endtask
+
+    // A codeword in soft decoding while later codewords and the next job finish
+    task test_soft_order();
+      tb_job slow;
+      tb_job later;
+      setup(5, 8);
+      tlc_drift(2.0);
+      slow = soft_job(0, 1, 8'h01, POL_SOFT3, 0);
+      post(slow);
+      later = new_read(1, fresh_row(), 0, 8'h03, POL_HARD);
+      page_noisy(later, 1e-3);
+      post(later);
+      for (int i = 0; i < 2; i++) begin
+        tb_job job = new_read(2 + i, fresh_row(), 2, 8'h0F, POL_AUTO);
+        page_noisy(job, 5e-4);
+        post(job);
+      end
+      finish_checks();
+      report_soft();
+      require(later.cw[1].record_cycle < slow.cw[0].record_cycle,
+              "the next job's records written before the soft codeword's record");
+    endtask
+
+    // Hard pages at full stream rate while codewords decode softly
+    task test_soft_hard_traffic();
+      tb_job soft_pages[3];
+      longint unsigned soft_start;
+      longint unsigned soft_end;
+      int during = 0;
+      setup(6, 9);
+      tlc_drift(2.0);
+      env.chan.latency_min = 5;
+      env.chan.latency_max = 20;
+      foreach (soft_pages[i]) begin
+        soft_pages[i] = soft_job(i, 1, 8'h03 << (2 * i), POL_SOFT3, 0);
+        post(soft_pages[i]);
+      end
+      for (int p = 0; p < 12; p++) begin
+        tb_job job = new_read(3 + p % 5, fresh_row(), p % 3, 8'hFF, POL_HARD);
+        page_noisy(job, 1e-3);
+        post(job);
+      end
+      measure_tready = 1;
+      tready_drops = 0;
+      finish_checks();
+      report_soft();
+      soft_start = soft_pages[0].req_cycle[0];
+      soft_end = 0;
+      foreach (soft_pages[i])
+        for (int k = 0; k < 8; k++)
+          if (soft_pages[i].cw[k] != null && soft_pages[i].cw[k].record_cycle > soft_end) soft_end = soft_pages[i].cw[k].record_cycle;
+      foreach (env.sb.jobs[j]) begin
+        tb_job job = env.sb.jobs[j];
+        if (job.policy == POL_HARD && job.cw[7].record_cycle > soft_start && job.cw[7].record_cycle < soft_end)
+          during++;
+      end
+      tb_info($sformatf("%0d hard pages completed during the soft decodes; s_rd_tready low for %0d cycles",
+                        during, tready_drops));
+      if (tready_drops != 0) tb_error("s_rd_tready dropped while hard pages streamed during soft decoding");
+      require(during >= 4, "at least four hard pages completed while soft decodes ran");
+    endtask
+
+    // Backpressure and error responses on the bin spill and the read-back
+    task test_soft_spill_backpressure();
+      tb_job job;
+      setup(5, 8);
+      tlc_drift(2.0);
+      env.axi.w_ready_pm = 250;
+      env.axi.aw_ready_pm = 400;
+      env.axi.b_latency_min = 20;
+      env.axi.b_latency_max = 200;
+      env.axi.ar_ready_pm = 300;
+      env.axi.rd_latency_max = 80;
+      env.axi.r_gap_pm = 200;
+      env.axi.reorder = 1;
+      for (int i = 0; i < 4; i++) begin
+        job = soft_job(i, 1, 8'h01 << i, POL_SOFT3, 0);
+        post(job);
+        wait_done();
+      end
+      tb_info("error response on a spill write");
+      job = soft_job(4, 1, 8'h10, POL_SOFT3, 0);
+      env.axi.add_rule(1, scratch_base + 2000, scratch_base + 2008, 0, 1);
+      post(job);
+      wait_done();
+      tb_info("one error response on the read-back");
+      job = soft_job(5, 1, 8'h20, POL_SOFT3, 0);
+      env.axi.add_rule(0, scratch_base + 3000, scratch_base + 3008, 0, 1);
+      post(job);
+      wait_done();
+      tb_info("error responses on the read-back and on its repeat");
+      job = soft_job(6, 1, 8'h40, POL_SOFT3, 0);
+      env.axi.add_rule(0, scratch_base, scratch_base + 8, 0, 2);
+      post(job);
+      finish_checks();
+      report_soft();
+      require(env.sb.soft_missing_seen == 2, "two soft successes with missing statistics");
+      require(env.sb.soft_ok_seen >= 6, "at least six soft successes");
+    endtask
+
+    // Per-bin statistics over many decodes, with a clear of the bin counters between them
+    task test_soft3_stats();
+      tb_job job;
+      setup(5, 8);
+      load_luts();
+      tlc_drift(2.0);
+      for (int i = 0; i < 4; i++) begin
+        job = soft_job(i, i % 3, 8'h11 << (i % 4), POL_SOFT3, i);
+        post(job);
+      end
+      wait_done();
+      check_counters();
+      tb_info("clearing the bin counters");
+      reg_write("TKN_STATS_CLEAR", tb_const("TKN_STATS_CLEAR_BINS"));
+      check_counters();
+      for (int i = 0; i < 3; i++) begin
+        job = soft_job(4 + i, 1, 8'h81, i == 0 ? POL_SOFT1 : POL_SOFT3, 7 - i);
+        post(job);
+      end
+      wait_done();
+      check_counters();
+      tb_info("clearing every counter");
+      reg_write("TKN_STATS_CLEAR", tb_const("TKN_STATS_CLEAR_COUNTERS") | tb_const("TKN_STATS_CLEAR_BINS"));
+      job = soft_job(7, 2, 8'h06, POL_SOFT2, 1);
+      post(job);
+      finish_checks();
+      report_soft();
+      require(env.sb.soft_ok_seen >= 8, "at least eight soft successes counted");
+    endtask
+
+    // Codewords that converge in the last soft iteration or fail after it
+    task test_soft_last_iteration();
+      tb_job job;
+      tb_job chosen[$];
+      int found = 0;
+      setup(5, 8);
+      // Search image pages whose soft decode ends late, with the model
+      for (int attempt = 0; attempt < 400 && found < 3; attempt++) begin
+        byte unsigned sector[SECTOR_BYTES];
+        shortint unsigned words[CW_WORDS];
+        int result[21];
+        byte unsigned decoded[SECTOR_BYTES];
+        longint unsigned spill[870];
+        int row = fresh_row();
+        real rber = 4.5e-3 + 1e-4 * real'(env.rng.below(30));
+        tkn_model_make_sector(env.rng.next(), sector);
+        tkn_model_encode(sector, row, 0, words);
+        void'(tkn_model_bsc(env.rng.next(), rber, words));
+        tkn_model_sfb_start();
+        tkn_rec_soft_read(words, row, 0, 0);
+        tkn_rec_soft_decode(tb_const("TKN_LLR_RESET"), result, decoded, spill);
+        if (result[2] >= 17) begin
+          tb_image image;
+          job = new_read(found, row, 1, 8'h01, POL_SOFT1);
+          image = image_for(job, 0);
+          image.words = words;
+          job.cw[0].sector = sector;
+          tb_info($sformatf("row 0x%0h at RBER %0.2e: model decode ends after %0d iterations, success %0d",
+                            row, rber, result[2], result[0]));
+          chosen.push_back(job);
+          found++;
+        end
+      end
+      tkn_model_sfb_start();
+      foreach (chosen[i]) post(chosen[i]);
+      require(found == 3, "three codewords that end in iterations 17 to 20");
+      finish_checks();
+      report_soft();
+      require(env.sb.soft_iters_worst >= 17, "a soft decode of at least 17 iterations");
+    endtask
+
+    // Reset while a codeword decodes softly, with an access in the first cycle after it
+    task test_soft_reset();
+      tb_job job;
+      int waited = 0;
+      setup(5, 8);
+      tlc_drift(2.0);
+      for (int i = 0; i < 3; i++) begin
+        job = soft_job(i, 1, 8'h07, POL_SOFT3, 0);
+        post(job);
+      end
+      while (env.sb.soft_seen == 0 && waited < 400000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      require(env.sb.soft_seen != 0, "a soft decode started before the reset");
+      while ((env.sb.soft_owner == null || env.sb.soft_owner.soft_spill_beats < 300) && waited < 400000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      wait_cycles(400);
+      stop_host();
+      tb_info("reset during a soft decode");
+      reset_with_access();
+      after_reset();
+      setup(5, 8);
+      tlc_drift(2.0);
+      for (int i = 0; i < 2; i++) begin
+        job = soft_job(3 + i, 1, 8'h03, POL_SOFT3, 0);
+        post(job);
+      end
+      job = new_read(5, fresh_row(), 0, 8'hFF, POL_HARD);
+      page_noisy(job, 1e-3);
+      post(job);
+      finish_checks();
+      report_soft();
+      require(env.sb.soft_seen == 4, "four soft decodes after the reset");
+    endtask
+
+    task run(string name);
+      case (name)
+        "top_soft_luts": test_soft_luts();
+        "top_soft_mask": test_soft_mask();
+        "top_soft_read_fail": test_soft_read_fail();
+        "top_soft_stream_error": test_soft_stream_error();
+        "top_soft_wrong_codeword": test_soft_wrong_codeword();
+        "top_soft_order": test_soft_order();
+        "top_soft_hard_traffic": test_soft_hard_traffic();
+        "top_soft_spill_backpressure": test_soft_spill_backpressure();
+        "top_soft3_stats": test_soft3_stats();
+        "top_soft_last_iteration": test_soft_last_iteration();
+        "top_soft_reset": test_soft_reset();
+        default: super.run(name);
+      endcase
+    endtask
+  endclass
