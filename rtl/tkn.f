@@ -8,6 +8,7 @@
 -f rtl/bfd/bfd.f
 -f rtl/cnu/cnu.f
 -f rtl/lsd/lsd.f
+-f rtl/sfb/sfb.f
 -f rtl/out/out.f
 -f rtl/enc/enc.f
 rtl/top/tkn_top.v

@@ -89,7 +89,6 @@ module tkn_top (
 
   localparam integer AW = TKN_ADDR_W;
   localparam integer THR_TABLE_W = TKN_THR_ENTRIES * TKN_THR_ENTRY_W;
-  localparam integer RLT_PERIOD_W = 32;
 
 
   input wire clk;
@@ -246,6 +245,28 @@ module tkn_top (
   wire out_reg_b_ready;
   wire reg_out_b_err;
 
+  // Soft-information builder AXI client
+  wire sfb_reg_ar_valid;
+  wire reg_sfb_ar_ready;
+  wire [AW-1:0] sfb_reg_ar_addr;
+  wire [TKN_AXI_LEN_W-1:0] sfb_reg_ar_len;
+  wire reg_sfb_r_valid;
+  wire sfb_reg_r_ready;
+  wire [TKN_AXI_DATA_W-1:0] reg_sfb_r_data;
+  wire reg_sfb_r_err;
+  wire reg_sfb_r_last;
+  wire sfb_reg_aw_valid;
+  wire reg_sfb_aw_ready;
+  wire [AW-1:0] sfb_reg_aw_addr;
+  wire [TKN_AXI_LEN_W-1:0] sfb_reg_aw_len;
+  wire sfb_reg_w_valid;
+  wire reg_sfb_w_ready;
+  wire [TKN_AXI_DATA_W-1:0] sfb_reg_w_data;
+  wire sfb_reg_w_last;
+  wire reg_sfb_b_valid;
+  wire sfb_reg_b_ready;
+  wire reg_sfb_b_err;
+
   // Settings and statistics
   wire [TKN_ONES_W-1:0] reg_erase_thr;
   wire [THR_TABLE_W-1:0] reg_bf_thr;
@@ -263,12 +284,17 @@ module tkn_top (
   wire [31:0] reg_page_levels;
   wire [31:0] reg_soft_delta;
   wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
+  wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
+  wire [AW-1:0] reg_scratch_addr;
+  wire reg_sfb_bin_clear;
+  wire [TKN_BIN_IDX_W-1:0] reg_sfb_bin_idx;
+  wire [31:0] sfb_reg_bin_data;
 
   // Tracking cache control
   wire [TKN_RLT_SHIFT_W-1:0] reg_rlt_shift;
   wire reg_rlt_flush;
   wire [TKN_DIE_W-1:0] reg_rlt_flush_die;
-  wire [RLT_PERIOD_W-1:0] reg_rlt_age_period;
+  wire [31:0] reg_rlt_age_period;
   wire reg_rlt_age_now;
   wire rlt_reg_busy;
 
@@ -547,6 +573,26 @@ module tkn_top (
       .reg_out_b_valid    (reg_out_b_valid),
       .out_reg_b_ready    (out_reg_b_ready),
       .reg_out_b_err      (reg_out_b_err),
+      .sfb_reg_ar_valid   (sfb_reg_ar_valid),
+      .reg_sfb_ar_ready   (reg_sfb_ar_ready),
+      .sfb_reg_ar_addr    (sfb_reg_ar_addr),
+      .sfb_reg_ar_len     (sfb_reg_ar_len),
+      .reg_sfb_r_valid    (reg_sfb_r_valid),
+      .sfb_reg_r_ready    (sfb_reg_r_ready),
+      .reg_sfb_r_data     (reg_sfb_r_data),
+      .reg_sfb_r_err      (reg_sfb_r_err),
+      .reg_sfb_r_last     (reg_sfb_r_last),
+      .sfb_reg_aw_valid   (sfb_reg_aw_valid),
+      .reg_sfb_aw_ready   (reg_sfb_aw_ready),
+      .sfb_reg_aw_addr    (sfb_reg_aw_addr),
+      .sfb_reg_aw_len     (sfb_reg_aw_len),
+      .sfb_reg_w_valid    (sfb_reg_w_valid),
+      .reg_sfb_w_ready    (reg_sfb_w_ready),
+      .sfb_reg_w_data     (sfb_reg_w_data),
+      .sfb_reg_w_last     (sfb_reg_w_last),
+      .reg_sfb_b_valid    (reg_sfb_b_valid),
+      .sfb_reg_b_ready    (sfb_reg_b_ready),
+      .reg_sfb_b_err      (reg_sfb_b_err),
       .reg_erase_thr      (reg_erase_thr),
       .reg_bf_thr         (reg_bf_thr),
       .reg_out_stats_clear(reg_out_stats_clear),
@@ -558,31 +604,26 @@ module tkn_top (
       .rrs_reg_busy       (rrs_reg_busy),
       .rrs_reg_rctx_busy  (rrs_reg_rctx_busy),
       .ing_reg_busy       (ing_reg_busy),
-      .ing_stream_err     (ing_stream_err)
+      .ing_stream_err     (ing_stream_err),
+      .enc_reg_host_err   (enc_reg_host_err),
+      .reg_retry_act      (reg_retry_act),
+      .reg_retry_commit   (reg_retry_commit),
+      .reg_rr_split       (reg_rr_split),
+      .reg_page_levels    (reg_page_levels),
+      .reg_soft_delta     (reg_soft_delta),
+      .reg_llr_act        (reg_llr_act),
+      .reg_scratch_addr   (reg_scratch_addr),
+      .reg_sfb_bin_clear  (reg_sfb_bin_clear),
+      .reg_sfb_bin_idx    (reg_sfb_bin_idx),
+      .sfb_reg_bin_data   (sfb_reg_bin_data),
+      .reg_rlt_shift      (reg_rlt_shift),
+      .reg_rlt_flush      (reg_rlt_flush),
+      .reg_rlt_flush_die  (reg_rlt_flush_die),
+      .reg_rlt_age_period (reg_rlt_age_period),
+      .reg_rlt_age_now    (reg_rlt_age_now),
+      .rlt_reg_busy       (rlt_reg_busy),
+      .rrs_reg_learned    (rrs_reg_learned)
   );
-
-  // Recovery and tracking settings at their register reset values
-  genvar retry_entry;
-  generate
-    for (
-        retry_entry = 0; retry_entry < TKN_RETRY_ENTRIES; retry_entry = retry_entry + 1
-    ) begin : g_retry_reset
-      localparam integer MAGNITUDE = 2 * ((retry_entry >> 1) + 1);
-      localparam integer SIGNED_OFFSET = (retry_entry % 2 == 1) ? MAGNITUDE : 256 - MAGNITUDE;
-      localparam [TKN_OFS_W-1:0] OFFSET = SIGNED_OFFSET[TKN_OFS_W-1:0];
-
-      assign reg_retry_act[retry_entry*TKN_OFFSETS_W+:TKN_OFFSETS_W] = {TKN_LEVELS{OFFSET}};
-    end
-  endgenerate
-  assign reg_retry_commit = 1'b0;
-  assign reg_rr_split = TKN_RR_SPLIT_RESET;
-  assign reg_page_levels = TKN_PAGE_LEVELS_RESET;
-  assign reg_soft_delta = TKN_SOFT_DELTA_RESET;
-  assign reg_rlt_shift = TKN_RLT_CFG_RESET[TKN_RLT_SHIFT_W-1:0];
-  assign reg_rlt_flush = 1'b0;
-  assign reg_rlt_flush_die = {TKN_DIE_W{1'b0}};
-  assign reg_rlt_age_period = {RLT_PERIOD_W{1'b0}};
-  assign reg_rlt_age_now = 1'b0;
 
   // Request port, tags, recovery ladder and completion decisions
   tkn_rrs #(
@@ -949,22 +990,60 @@ module tkn_top (
           .lsd_cbm_rd_sign    (lsd_cbm_rd_sign)
       );
 
-      // Builder absent: the conversion is never accepted
-      wire unused_sfb;
-      assign unused_sfb = ^{ing_sfb_start, ing_sfb_pair, ing_sfb_col_valid, ing_sfb_col,
-                            ing_sfb_col_data, ing_sfb_end, ing_sfb_end_good, rrs_sfb_conv_valid,
-                            rrs_sfb_conv_lut, cbm_sfb_rb_start, lsd_sfb_app_rd_data};
-      assign sfb_lsd_app_rd_en = 1'b0;
-      assign sfb_lsd_app_rd_col = {TKN_COL_W{1'b0}};
-      assign sfb_lsd_app_wr_en = 1'b0;
-      assign sfb_lsd_app_wr_col = {TKN_COL_W{1'b0}};
-      assign sfb_lsd_app_wr_data = {TKN_APP_ROW_W{1'b0}};
-      assign sfb_rrs_conv_ready = 1'b0;
-      assign sfb_cbm_conv_done = 1'b0;
-      assign sfb_cbm_rb_done = 1'b0;
-      assign sfb_rrs_rb_valid = 1'b0;
-      assign sfb_rrs_rb_corr = {TKN_CORR_W{1'b0}};
-      assign sfb_rrs_rb_missing = 1'b0;
+      tkn_sfb #(
+          .TKN_ADDR_W(TKN_ADDR_W)
+      ) u_sfb (
+          .clk                (clk),
+          .rst_n              (rst_sync_n),
+          .cbm_sws_owner      (cbm_sws_owner),
+          .ing_sfb_start      (ing_sfb_start),
+          .ing_sfb_pair       (ing_sfb_pair),
+          .ing_sfb_col_valid  (ing_sfb_col_valid),
+          .ing_sfb_col        (ing_sfb_col),
+          .ing_sfb_col_data   (ing_sfb_col_data),
+          .ing_sfb_end        (ing_sfb_end),
+          .ing_sfb_end_good   (ing_sfb_end_good),
+          .sfb_lsd_app_rd_en  (sfb_lsd_app_rd_en),
+          .sfb_lsd_app_rd_col (sfb_lsd_app_rd_col),
+          .lsd_sfb_app_rd_data(lsd_sfb_app_rd_data),
+          .sfb_lsd_app_wr_en  (sfb_lsd_app_wr_en),
+          .sfb_lsd_app_wr_col (sfb_lsd_app_wr_col),
+          .sfb_lsd_app_wr_data(sfb_lsd_app_wr_data),
+          .rrs_sfb_conv_valid (rrs_sfb_conv_valid),
+          .sfb_rrs_conv_ready (sfb_rrs_conv_ready),
+          .rrs_sfb_conv_lut   (rrs_sfb_conv_lut),
+          .sfb_cbm_conv_done  (sfb_cbm_conv_done),
+          .cbm_sfb_rb_start   (cbm_sfb_rb_start),
+          .sfb_cbm_rb_done    (sfb_cbm_rb_done),
+          .sfb_rrs_rb_valid   (sfb_rrs_rb_valid),
+          .sfb_rrs_rb_corr    (sfb_rrs_rb_corr),
+          .sfb_rrs_rb_missing (sfb_rrs_rb_missing),
+          .sfb_reg_aw_valid   (sfb_reg_aw_valid),
+          .reg_sfb_aw_ready   (reg_sfb_aw_ready),
+          .sfb_reg_aw_addr    (sfb_reg_aw_addr),
+          .sfb_reg_aw_len     (sfb_reg_aw_len),
+          .sfb_reg_w_valid    (sfb_reg_w_valid),
+          .reg_sfb_w_ready    (reg_sfb_w_ready),
+          .sfb_reg_w_data     (sfb_reg_w_data),
+          .sfb_reg_w_last     (sfb_reg_w_last),
+          .reg_sfb_b_valid    (reg_sfb_b_valid),
+          .sfb_reg_b_ready    (sfb_reg_b_ready),
+          .reg_sfb_b_err      (reg_sfb_b_err),
+          .sfb_reg_ar_valid   (sfb_reg_ar_valid),
+          .reg_sfb_ar_ready   (reg_sfb_ar_ready),
+          .sfb_reg_ar_addr    (sfb_reg_ar_addr),
+          .sfb_reg_ar_len     (sfb_reg_ar_len),
+          .reg_sfb_r_valid    (reg_sfb_r_valid),
+          .sfb_reg_r_ready    (sfb_reg_r_ready),
+          .reg_sfb_r_data     (reg_sfb_r_data),
+          .reg_sfb_r_err      (reg_sfb_r_err),
+          .reg_sfb_r_last     (reg_sfb_r_last),
+          .reg_scratch_addr   (reg_scratch_addr),
+          .reg_llr_act        (reg_llr_act),
+          .reg_sfb_bin_clear  (reg_sfb_bin_clear),
+          .reg_sfb_bin_idx    (reg_sfb_bin_idx),
+          .sfb_reg_bin_data   (sfb_reg_bin_data)
+      );
     end else begin : g_no_soft
       // Hard decoding only: the soft units are idle and never answer
       wire unused_soft;
@@ -973,7 +1052,10 @@ module tkn_top (
                              rrs_sfb_conv_lut, cbm_sfb_rb_start, cbm_sws_owner, cbm_lsd_start,
                              cbm_lsd_rd_en, cbm_lsd_rd_col, lsd_sfb_app_rd_data,
                              sfb_lsd_app_rd_en, sfb_lsd_app_rd_col, sfb_lsd_app_wr_en,
-                             sfb_lsd_app_wr_col, sfb_lsd_app_wr_data};
+                             sfb_lsd_app_wr_col, sfb_lsd_app_wr_data, reg_sfb_ar_ready,
+                             reg_sfb_r_valid, reg_sfb_r_data, reg_sfb_r_err, reg_sfb_r_last,
+                             reg_sfb_aw_ready, reg_sfb_w_ready, reg_sfb_b_valid, reg_sfb_b_err,
+                             reg_scratch_addr, reg_llr_act, reg_sfb_bin_clear, reg_sfb_bin_idx};
       assign lsd_cbm_done = 1'b0;
       assign lsd_cbm_done_ok = 1'b0;
       assign lsd_cbm_done_iters = {TKN_ITER_W{1'b0}};
@@ -990,6 +1072,18 @@ module tkn_top (
       assign sfb_rrs_rb_valid = 1'b0;
       assign sfb_rrs_rb_corr = {TKN_CORR_W{1'b0}};
       assign sfb_rrs_rb_missing = 1'b0;
+      assign sfb_reg_ar_valid = 1'b0;
+      assign sfb_reg_ar_addr = {AW{1'b0}};
+      assign sfb_reg_ar_len = {TKN_AXI_LEN_W{1'b0}};
+      assign sfb_reg_r_ready = 1'b1;
+      assign sfb_reg_aw_valid = 1'b0;
+      assign sfb_reg_aw_addr = {AW{1'b0}};
+      assign sfb_reg_aw_len = {TKN_AXI_LEN_W{1'b0}};
+      assign sfb_reg_w_valid = 1'b0;
+      assign sfb_reg_w_data = {TKN_AXI_DATA_W{1'b0}};
+      assign sfb_reg_w_last = 1'b0;
+      assign sfb_reg_b_ready = 1'b1;
+      assign sfb_reg_bin_data = 32'd0;
     end
   endgenerate
 
@@ -1073,9 +1167,8 @@ module tkn_top (
       .enc_reg_host_err  (enc_reg_host_err)
   );
 
-  // Signals the register unit does not take yet
-  wire unused_reg;
-  assign unused_reg = ^{rrs_reg_learned, rlt_reg_busy, enc_reg_host_err,
-                        rlt_rrs_lu_code[TKN_CODE_W-1:TKN_RLT_CODE_W]};
+  // Tracking codes wider than the sequencer's entries
+  wire unused_code;
+  assign unused_code = ^rlt_rrs_lu_code[TKN_CODE_W-1:TKN_RLT_CODE_W];
 
 endmodule
