@@ -3,11 +3,8 @@
 UNIT_TESTS += unit_rrs
 
 UNIT_RRS_BUILD = $(BUILD)/unit_rrs
-# The soft sequence is replaced by its stand-in so that the ladder is tested alone
-UNIT_RRS_RTL := $(filter-out rtl/rrs/tkn_rrs_soft.v,$(shell cat rtl/rrs/rrs.f))
-UNIT_RRS_SOURCES := -Irtl/include -Idv/unit/rrs rtl/common/tkn_fifo.v $(UNIT_RRS_RTL) \
-  dv/unit/rrs/tb_rrs_soft.sv dv/checkers/tkn_fifo_chk.sv dv/checkers/tkn_rrs_chk.sv \
-  dv/unit/rrs/tb_rrs.sv
+UNIT_RRS_SOURCES := -Irtl/include -Idv/unit/rrs rtl/common/tkn_fifo.v -f rtl/rrs/rrs.f \
+  dv/checkers/tkn_fifo_chk.sv dv/checkers/tkn_rrs_chk.sv dv/unit/rrs/tb_rrs.sv
 
 .PHONY: test-unit_rrs test-unit_rrs-default test-unit_rrs-soft0 test-unit_rrs-rlt0
 
