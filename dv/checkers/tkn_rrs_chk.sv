@@ -507,7 +507,7 @@ bind tkn_rrs tkn_rrs_chk u_rrs_chk (
     .m_req_offsets      (m_req_offsets),
     .m_req_sense        (m_req_sense),
     .m_req_mask         (m_req_mask),
-    .req_job            (req_job),
+    .req_job            (rrs_req_job),
     .s_rsp_valid        (s_rsp_valid),
     .s_rsp_ready        (s_rsp_ready),
     .s_rsp_tag          (s_rsp_tag),
@@ -547,9 +547,9 @@ bind tkn_rrs tkn_rrs_chk u_rrs_chk (
     .rrs_read_sent      (rrs_read_sent),
     .rrs_read_fail      (rrs_read_fail),
     .soft_lad_done_valid(soft_lad_done_valid),
-    .hold_valid         (hold_valid),
+    .hold_valid         (rrs_hold_valid),
     .lad_soft_valid     (lad_soft_valid),
     .soft_lad_ready     (soft_lad_ready),
-    .lad_soft_ctx       (softq_head),
+    .lad_soft_ctx       (rrs_softq_head),
     .lad_soft_cw        (lad_soft_cw)
 );

@@ -19,7 +19,7 @@ module tkn_rrs_cpl (
     rrs_reg_cpl_offsets
 );
 
-`include "tkn_defs.vh"
+  `include "tkn_defs.vh"
 
   // Completion record: {job, cw, status, flags, decoder, corr, iters, reads, code, offsets}
   localparam integer CPL_W = TKN_JOB_W + TKN_CW_W + 4 + TKN_FL_W + 2 + TKN_CORR_W + TKN_ITER_W +
@@ -58,49 +58,49 @@ module tkn_rrs_cpl (
   output wire [TKN_CODE_W-1:0] rrs_reg_cpl_code;
   output wire [TKN_OFFSETS_W-1:0] rrs_reg_cpl_offsets;
 
-  reg [CPL_W-1:0] record;
-  reg [SRC_W-1:0] last;
-  wire slot_open;
-  reg [SRC_N-1:0] above;
-  reg found;
-  reg [SRC_W-1:0] pick;
+  reg [CPL_W-1:0] rrs_record;
+  reg [SRC_W-1:0] rrs_last;
+  wire rrs_slot_open;
+  reg [SRC_N-1:0] rrs_above;
+  reg rrs_found;
+  reg [SRC_W-1:0] rrs_pick;
 
   integer index;
 
   // Rotating priority: sources above the last one served go first
-  assign slot_open = !rrs_reg_cpl_valid || reg_rrs_cpl_ready;
+  assign rrs_slot_open = !rrs_reg_cpl_valid || reg_rrs_cpl_ready;
   always @(*) begin
     for (index = 0; index < SRC_N; index = index + 1) begin
-      above[index] = src_valid[index] && (index[SRC_W-1:0] > last);
+      rrs_above[index] = src_valid[index] && (index[SRC_W-1:0] > rrs_last);
     end
   end
 
   always @(*) begin
-    found = 1'b0;
-    pick = {SRC_W{1'b0}};
+    rrs_found = 1'b0;
+    rrs_pick  = {SRC_W{1'b0}};
     for (index = SRC_N - 1; index >= 0; index = index - 1) begin
       if (src_valid[index]) begin
-        found = 1'b1;
-        pick = index[SRC_W-1:0];
+        rrs_found = 1'b1;
+        rrs_pick  = index[SRC_W-1:0];
       end
     end
     for (index = SRC_N - 1; index >= 0; index = index - 1) begin
-      if (above[index]) begin
-        pick = index[SRC_W-1:0];
+      if (rrs_above[index]) begin
+        rrs_pick = index[SRC_W-1:0];
       end
     end
   end
 
-  assign src_take = (slot_open && found) ? (5'd1 << pick) : {SRC_N{1'b0}};
+  assign src_take = (rrs_slot_open && rrs_found) ? (5'd1 << rrs_pick) : {SRC_N{1'b0}};
 
   // Completion register
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rrs_reg_cpl_valid <= 1'b0;
-      last <= {SRC_W{1'b0}};
-    end else if (slot_open && found) begin
+      rrs_last <= {SRC_W{1'b0}};
+    end else if (rrs_slot_open && rrs_found) begin
       rrs_reg_cpl_valid <= 1'b1;
-      last <= pick;
+      rrs_last <= rrs_pick;
     end else if (reg_rrs_cpl_ready) begin
       rrs_reg_cpl_valid <= 1'b0;
     end
@@ -108,21 +108,21 @@ module tkn_rrs_cpl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      record <= {CPL_W{1'b0}};
-    end else if (slot_open && found) begin
-      record <= src_record[pick*CPL_W+:CPL_W];
+      rrs_record <= {CPL_W{1'b0}};
+    end else if (rrs_slot_open && rrs_found) begin
+      rrs_record <= src_record[rrs_pick*CPL_W+:CPL_W];
     end
   end
 
-  assign rrs_reg_cpl_job = record[R_JOB+:TKN_JOB_W];
-  assign rrs_reg_cpl_cw = record[R_CW+:TKN_CW_W];
-  assign rrs_reg_cpl_status = record[R_STATUS+:4];
-  assign rrs_reg_cpl_flags = record[R_FLAGS+:TKN_FL_W];
-  assign rrs_reg_cpl_decoder = record[R_DECODER+:2];
-  assign rrs_reg_cpl_corr = record[R_CORR+:TKN_CORR_W];
-  assign rrs_reg_cpl_iters = record[R_ITERS+:TKN_ITER_W];
-  assign rrs_reg_cpl_reads = record[R_READS+:TKN_READS_W];
-  assign rrs_reg_cpl_code = record[R_CODE+:TKN_CODE_W];
-  assign rrs_reg_cpl_offsets = record[R_OFFSETS+:TKN_OFFSETS_W];
+  assign rrs_reg_cpl_job = rrs_record[R_JOB+:TKN_JOB_W];
+  assign rrs_reg_cpl_cw = rrs_record[R_CW+:TKN_CW_W];
+  assign rrs_reg_cpl_status = rrs_record[R_STATUS+:4];
+  assign rrs_reg_cpl_flags = rrs_record[R_FLAGS+:TKN_FL_W];
+  assign rrs_reg_cpl_decoder = rrs_record[R_DECODER+:2];
+  assign rrs_reg_cpl_corr = rrs_record[R_CORR+:TKN_CORR_W];
+  assign rrs_reg_cpl_iters = rrs_record[R_ITERS+:TKN_ITER_W];
+  assign rrs_reg_cpl_reads = rrs_record[R_READS+:TKN_READS_W];
+  assign rrs_reg_cpl_code = rrs_record[R_CODE+:TKN_CODE_W];
+  assign rrs_reg_cpl_offsets = rrs_record[R_OFFSETS+:TKN_OFFSETS_W];
 
 endmodule

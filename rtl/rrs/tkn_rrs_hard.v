@@ -33,7 +33,7 @@ module tkn_rrs_hard (
     hard_busy
 );
 
-`include "tkn_defs.vh"
+  `include "tkn_defs.vh"
 
   // Completion record: {job, cw, status, flags, decoder, corr, iters, reads, code, offsets}
   localparam integer CPL_W = TKN_JOB_W + TKN_CW_W + 4 + TKN_FL_W + 2 + TKN_CORR_W + TKN_ITER_W +
@@ -87,97 +87,97 @@ module tkn_rrs_hard (
   output wire hard_busy;
 
   // First-step state per job and codeword
-  reg [STEP_BITS-1:0] step_repeat;
-  reg [STEP_BITS-1:0] step_failed;
+  reg [STEP_BITS-1:0] rrs_step_repeat;
+  reg [STEP_BITS-1:0] rrs_step_failed;
 
-  wire rsp_here;
-  wire [TKN_MASK_W-1:0] rsp_missing;
-  reg [TKN_MASK_W-1:0] rsp_repeat_used;
-  wire [TKN_MASK_W-1:0] rsp_again;
-  wire [TKN_MASK_W-1:0] rsp_given_up;
-  wire rsp_go;
+  wire rrs_rsp_here;
+  wire [TKN_MASK_W-1:0] rrs_rsp_missing;
+  reg [TKN_MASK_W-1:0] rrs_rsp_repeat_used;
+  wire [TKN_MASK_W-1:0] rrs_rsp_again;
+  wire [TKN_MASK_W-1:0] rrs_rsp_given_up;
+  wire rrs_rsp_go;
 
-  wire repeat_in_valid;
-  wire repeat_in_ready;
-  wire [REPEAT_W-1:0] repeat_in_data;
-  wire [REPEAT_W-1:0] repeat_out_data;
-  wire [REPEAT_CNT_W-1:0] repeat_count;
-  wire batch_in_valid;
-  wire batch_in_ready;
-  wire [BATCH_W-1:0] batch_in_data;
-  wire batch_out_valid;
-  wire batch_out_ready;
-  wire [BATCH_W-1:0] batch_out_data;
-  wire [BATCH_CNT_W-1:0] batch_count;
+  wire rrs_repeat_in_valid;
+  wire rrs_repeat_in_ready;
+  wire [REPEAT_W-1:0] rrs_repeat_in_data;
+  wire [REPEAT_W-1:0] rrs_repeat_out_data;
+  wire [REPEAT_CNT_W-1:0] rrs_repeat_count;
+  wire rrs_batch_in_valid;
+  wire rrs_batch_in_ready;
+  wire [BATCH_W-1:0] rrs_batch_in_data;
+  wire rrs_batch_out_valid;
+  wire rrs_batch_out_ready;
+  wire [BATCH_W-1:0] rrs_batch_out_data;
+  wire [BATCH_CNT_W-1:0] rrs_batch_count;
 
-  wire batch_given_up;
-  wire [TKN_JOB_W-1:0] batch_job;
-  wire [TKN_MASK_W-1:0] batch_mask;
-  reg [TKN_MASK_W-1:0] batch_done;
-  wire [TKN_MASK_W-1:0] batch_left;
-  reg [TKN_CW_W-1:0] batch_cw;
-  wire [TKN_MASK_W-1:0] batch_left_after;
-  wire bat_repeat;
-  wire [TKN_FL_W-1:0] bat_flags;
-  wire [TKN_READS_W-1:0] bat_reads;
+  wire rrs_batch_given_up;
+  wire [TKN_JOB_W-1:0] rrs_batch_job;
+  wire [TKN_MASK_W-1:0] rrs_batch_mask;
+  reg [TKN_MASK_W-1:0] rrs_batch_done;
+  wire [TKN_MASK_W-1:0] rrs_batch_left;
+  reg [TKN_CW_W-1:0] rrs_batch_cw;
+  wire [TKN_MASK_W-1:0] rrs_batch_left_after;
+  wire rrs_bat_repeat;
+  wire [TKN_FL_W-1:0] rrs_bat_flags;
+  wire [TKN_READS_W-1:0] rrs_bat_reads;
 
-  wire res_success;
-  wire res_repeat;
-  wire res_failed;
-  reg [3:0] res_status;
-  wire [TKN_FL_W-1:0] res_flags;
-  wire [1:0] res_decoder;
-  wire [TKN_CORR_W-1:0] res_corr_out;
-  wire [TKN_CODE_W-1:0] res_code_out;
+  wire rrs_res_success;
+  wire rrs_res_repeat;
+  wire rrs_res_failed;
+  reg [3:0] rrs_res_status;
+  wire [TKN_FL_W-1:0] rrs_res_flags;
+  wire [1:0] rrs_res_decoder;
+  wire [TKN_CORR_W-1:0] rrs_res_corr_out;
+  wire [TKN_CODE_W-1:0] rrs_res_code_out;
 
   integer index;
 
   // Codewords of the read that must be read again or given up
-  assign rsp_here = rsp_valid_s1 && rsp_hard_s1;
-  assign rsp_missing = rsp_mask_s1 & ~rsp_dlv_s1;
+  assign rrs_rsp_here = rsp_valid_s1 && rsp_hard_s1;
+  assign rrs_rsp_missing = rsp_mask_s1 & ~rsp_dlv_s1;
 
   always @(*) begin
     for (index = 0; index < TKN_CWS; index = index + 1) begin
-      rsp_repeat_used[index] = step_repeat[{rsp_job_s1, index[TKN_CW_W-1:0]}];
+      rrs_rsp_repeat_used[index] = rrs_step_repeat[{rsp_job_s1, index[TKN_CW_W-1:0]}];
     end
   end
 
-  assign rsp_again = rsp_missing & ~rsp_repeat_used;
-  assign rsp_given_up = rsp_missing & rsp_repeat_used;
-  assign rsp_stall = rsp_here &&
-      (((|rsp_given_up) && !batch_in_ready) || ((|rsp_again) && !repeat_in_ready));
-  assign rsp_go = rsp_here && !rsp_stall;
+  assign rrs_rsp_again = rrs_rsp_missing & ~rrs_rsp_repeat_used;
+  assign rrs_rsp_given_up = rrs_rsp_missing & rrs_rsp_repeat_used;
+  assign rsp_stall = rrs_rsp_here &&
+      (((|rrs_rsp_given_up) && !rrs_batch_in_ready) || ((|rrs_rsp_again) && !rrs_repeat_in_ready));
+  assign rrs_rsp_go = rrs_rsp_here && !rsp_stall;
 
   // Admission waits while a response may push the batch queue in the same cycle
-  assign adm_ready = batch_in_ready && !rsp_here;
+  assign adm_ready = rrs_batch_in_ready && !rrs_rsp_here;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_repeat <= {STEP_BITS{1'b0}};
-      step_failed <= {STEP_BITS{1'b0}};
+      rrs_step_repeat <= {STEP_BITS{1'b0}};
+      rrs_step_failed <= {STEP_BITS{1'b0}};
     end else begin
-      if (rsp_go) begin
+      if (rrs_rsp_go) begin
         for (index = 0; index < TKN_CWS; index = index + 1) begin
-          if (rsp_again[index]) begin
-            step_repeat[{rsp_job_s1, index[TKN_CW_W-1:0]}] <= 1'b1;
+          if (rrs_rsp_again[index]) begin
+            rrs_step_repeat[{rsp_job_s1, index[TKN_CW_W-1:0]}] <= 1'b1;
           end
-          if (rsp_missing[index]) begin
-            step_failed[{rsp_job_s1, index[TKN_CW_W-1:0]}] <= 1'b1;
+          if (rrs_rsp_missing[index]) begin
+            rrs_step_failed[{rsp_job_s1, index[TKN_CW_W-1:0]}] <= 1'b1;
           end
         end
       end
       if (adm_valid && adm_ready) begin
         for (index = 0; index < TKN_CWS; index = index + 1) begin
-          step_repeat[{adm_job, index[TKN_CW_W-1:0]}] <= 1'b0;
-          step_failed[{adm_job, index[TKN_CW_W-1:0]}] <= 1'b0;
+          rrs_step_repeat[{adm_job, index[TKN_CW_W-1:0]}] <= 1'b0;
+          rrs_step_failed[{adm_job, index[TKN_CW_W-1:0]}] <= 1'b0;
         end
       end
     end
   end
 
   // Repeats, one request per response
-  assign repeat_in_valid = rsp_go && (|rsp_again);
-  assign repeat_in_data = {rsp_job_s1, rsp_again};
+  assign rrs_repeat_in_valid = rrs_rsp_go && (|rrs_rsp_again);
+  assign rrs_repeat_in_data  = {rsp_job_s1, rrs_rsp_again};
 
   tkn_fifo #(
       .WIDTH(REPEAT_W),
@@ -185,23 +185,23 @@ module tkn_rrs_hard (
   ) u_repeat_q (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (repeat_in_valid),
-      .in_ready (repeat_in_ready),
-      .in_data  (repeat_in_data),
+      .in_valid (rrs_repeat_in_valid),
+      .in_ready (rrs_repeat_in_ready),
+      .in_data  (rrs_repeat_in_data),
       .out_valid(rep_valid),
       .out_ready(rep_ready),
-      .out_data (repeat_out_data),
-      .count    (repeat_count)
+      .out_data (rrs_repeat_out_data),
+      .count    (rrs_repeat_count)
   );
 
-  assign rep_job = repeat_out_data[REPEAT_W-1:TKN_MASK_W];
-  assign rep_mask = repeat_out_data[TKN_MASK_W-1:0];
+  assign rep_job = rrs_repeat_out_data[REPEAT_W-1:TKN_MASK_W];
+  assign rep_mask = rrs_repeat_out_data[TKN_MASK_W-1:0];
 
   // Codewords completed without a decode: unsupported jobs and given-up reads
-  assign batch_in_valid = (adm_valid && adm_ready && adm_unsupported) ||
-      (rsp_go && (|rsp_given_up));
-  assign batch_in_data = (adm_valid && adm_ready && adm_unsupported) ?
-      {1'b0, adm_job, adm_mask} : {1'b1, rsp_job_s1, rsp_given_up};
+  assign rrs_batch_in_valid = (adm_valid && adm_ready && adm_unsupported) ||
+      (rrs_rsp_go && (|rrs_rsp_given_up));
+  assign rrs_batch_in_data = (adm_valid && adm_ready && adm_unsupported) ?
+      {1'b0, adm_job, adm_mask} : {1'b1, rsp_job_s1, rrs_rsp_given_up};
 
   tkn_fifo #(
       .WIDTH(BATCH_W),
@@ -209,98 +209,98 @@ module tkn_rrs_hard (
   ) u_batch_q (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (batch_in_valid),
-      .in_ready (batch_in_ready),
-      .in_data  (batch_in_data),
-      .out_valid(batch_out_valid),
-      .out_ready(batch_out_ready),
-      .out_data (batch_out_data),
-      .count    (batch_count)
+      .in_valid (rrs_batch_in_valid),
+      .in_ready (rrs_batch_in_ready),
+      .in_data  (rrs_batch_in_data),
+      .out_valid(rrs_batch_out_valid),
+      .out_ready(rrs_batch_out_ready),
+      .out_data (rrs_batch_out_data),
+      .count    (rrs_batch_count)
   );
 
   // Walk the batch mask, lowest codeword first
-  assign batch_given_up = batch_out_data[BATCH_W-1];
-  assign batch_job = batch_out_data[BATCH_W-2:TKN_MASK_W];
-  assign batch_mask = batch_out_data[TKN_MASK_W-1:0];
-  assign batch_left = batch_mask & ~batch_done;
+  assign rrs_batch_given_up = rrs_batch_out_data[BATCH_W-1];
+  assign rrs_batch_job = rrs_batch_out_data[BATCH_W-2:TKN_MASK_W];
+  assign rrs_batch_mask = rrs_batch_out_data[TKN_MASK_W-1:0];
+  assign rrs_batch_left = rrs_batch_mask & ~rrs_batch_done;
 
   always @(*) begin
-    batch_cw = {TKN_CW_W{1'b0}};
+    rrs_batch_cw = {TKN_CW_W{1'b0}};
     for (index = TKN_CWS - 1; index >= 0; index = index - 1) begin
-      if (batch_left[index]) begin
-        batch_cw = index[TKN_CW_W-1:0];
+      if (rrs_batch_left[index]) begin
+        rrs_batch_cw = index[TKN_CW_W-1:0];
       end
     end
   end
 
-  assign batch_left_after = batch_left & ~(8'd1 << batch_cw);
-  assign batch_out_ready = bat_take && (batch_left_after == {TKN_MASK_W{1'b0}});
+  assign rrs_batch_left_after = rrs_batch_left & ~(8'd1 << rrs_batch_cw);
+  assign rrs_batch_out_ready  = bat_take && (rrs_batch_left_after == {TKN_MASK_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      batch_done <= {TKN_MASK_W{1'b0}};
+      rrs_batch_done <= {TKN_MASK_W{1'b0}};
     end else if (bat_take) begin
-      if (batch_out_ready) begin
-        batch_done <= {TKN_MASK_W{1'b0}};
+      if (rrs_batch_out_ready) begin
+        rrs_batch_done <= {TKN_MASK_W{1'b0}};
       end else begin
-        batch_done <= batch_done | (8'd1 << batch_cw);
+        rrs_batch_done <= rrs_batch_done | (8'd1 << rrs_batch_cw);
       end
     end
   end
 
-  assign bat_valid = batch_out_valid;
-  assign bat_repeat = step_repeat[{batch_job, batch_cw}];
-  assign bat_flags = batch_given_up ? (5'd1 << TKN_FL_READ_FAIL) : (5'd1 << TKN_FL_UNSUPPORTED);
-  assign bat_reads = !batch_given_up ? READS_NONE : (bat_repeat ? READS_REPEAT : READS_FIRST);
+  assign bat_valid = rrs_batch_out_valid;
+  assign rrs_bat_repeat = rrs_step_repeat[{rrs_batch_job, rrs_batch_cw}];
+  assign rrs_bat_flags = rrs_batch_given_up ? (5'd1 << TKN_FL_READ_FAIL) : (5'd1 << TKN_FL_UNSUPPORTED);
+  assign rrs_bat_reads = !rrs_batch_given_up ? READS_NONE : (rrs_bat_repeat ? READS_REPEAT : READS_FIRST);
   assign bat_record = {
-    batch_job,
-    batch_cw,
+    rrs_batch_job,
+    rrs_batch_cw,
     TKN_ST_UNCORR,
-    bat_flags,
+    rrs_bat_flags,
     TKN_DEC_NONE,
     {TKN_CORR_W{1'b0}},
     {TKN_ITER_W{1'b0}},
-    bat_reads,
+    rrs_bat_reads,
     TKN_CODE_NONE,
     {TKN_OFFSETS_W{1'b0}}
   };
 
   // Status of a decoded or erased codeword
-  assign res_success = (res_kind == TKN_RES_WRITTEN) || (res_kind == TKN_RES_ERASED);
-  assign res_repeat = step_repeat[{res_job, res_cw}];
-  assign res_failed = step_failed[{res_job, res_cw}];
+  assign rrs_res_success = (res_kind == TKN_RES_WRITTEN) || (res_kind == TKN_RES_ERASED);
+  assign rrs_res_repeat = rrs_step_repeat[{res_job, res_cw}];
+  assign rrs_res_failed = rrs_step_failed[{res_job, res_cw}];
 
   always @(*) begin
     case (res_kind)
-      TKN_RES_WRITTEN: res_status = res_decoded ? TKN_ST_CORRECTED : TKN_ST_CLEAN;
-      TKN_RES_ERASED: res_status = TKN_ST_ERASED;
-      TKN_RES_DEC_FAIL: res_status = TKN_ST_UNCORR;
-      default: res_status = TKN_ST_CRC_MISMATCH;
+      TKN_RES_WRITTEN: rrs_res_status = res_decoded ? TKN_ST_CORRECTED : TKN_ST_CLEAN;
+      TKN_RES_ERASED: rrs_res_status = TKN_ST_ERASED;
+      TKN_RES_DEC_FAIL: rrs_res_status = TKN_ST_UNCORR;
+      default: rrs_res_status = TKN_ST_CRC_MISMATCH;
     endcase
   end
 
-  assign res_flags = {
-    {(TKN_FL_W - 2) {1'b0}}, res_bus_err, (!res_success && res_failed)
+  assign rrs_res_flags = {
+    {(TKN_FL_W - 2) {1'b0}}, res_bus_err, (!rrs_res_success && rrs_res_failed)
   };
-  assign res_decoder = res_decoded ? TKN_DEC_BF : TKN_DEC_NONE;
-  assign res_corr_out = (res_kind == TKN_RES_WRITTEN) ? res_corr : {TKN_CORR_W{1'b0}};
-  assign res_code_out = res_success ? res_code : TKN_CODE_NONE;
+  assign rrs_res_decoder = res_decoded ? TKN_DEC_BF : TKN_DEC_NONE;
+  assign rrs_res_corr_out = (res_kind == TKN_RES_WRITTEN) ? res_corr : {TKN_CORR_W{1'b0}};
+  assign rrs_res_code_out = rrs_res_success ? res_code : TKN_CODE_NONE;
   assign res_record = {
     res_job,
     res_cw,
-    res_status,
-    res_flags,
-    res_decoder,
-    res_corr_out,
+    rrs_res_status,
+    rrs_res_flags,
+    rrs_res_decoder,
+    rrs_res_corr_out,
     res_iters,
-    res_repeat ? READS_REPEAT : READS_FIRST,
-    res_code_out,
+    rrs_res_repeat ? READS_REPEAT : READS_FIRST,
+    rrs_res_code_out,
     {TKN_OFFSETS_W{1'b0}}
   };
 
-  wire unused_counts;
-  assign unused_counts = ^{repeat_count, batch_count, res_valid};
+  wire rrs_unused_counts;
+  assign rrs_unused_counts = ^{rrs_repeat_count, rrs_batch_count, res_valid};
 
-  assign hard_busy = rep_valid || batch_out_valid;
+  assign hard_busy = rep_valid || rrs_batch_out_valid;
 
 endmodule

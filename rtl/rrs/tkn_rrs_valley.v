@@ -15,7 +15,7 @@ module tkn_rrs_valley (
     val_result
 );
 
-`include "tkn_defs.vh"
+  `include "tkn_defs.vh"
 
   // Offsets of the points: base plus up to twice STEP either way
   localparam integer WIDE_W = TKN_OFS_W + 3;
@@ -40,23 +40,23 @@ module tkn_rrs_valley (
   output wire [TKN_OFS_W-1:0] val_result;
 
   // Point index in offset order, the base being point P/2
-  reg [POINT_W-1:0] point;
-  reg [TKN_ONES_W-1:0] prev_ones;
-  reg prev_known;
-  reg signed [WIDE_W-1:0] prev_offset;
-  reg [DIFF_W-1:0] best_diff;
-  reg signed [WIDE_W-1:0] best_lower;
+  reg [POINT_W-1:0] rrs_point;
+  reg [TKN_ONES_W-1:0] rrs_prev_ones;
+  reg rrs_prev_known;
+  reg signed [WIDE_W-1:0] rrs_prev_offset;
+  reg [DIFF_W-1:0] rrs_best_diff;
+  reg signed [WIDE_W-1:0] rrs_best_lower;
 
-  wire [POINT_W-1:0] base_point;
-  wire [POINT_W-1:0] last_point;
-  wire signed [WIDE_W-1:0] base_wide;
-  wire signed [WIDE_W-1:0] step_wide;
-  reg signed [WIDE_W-1:0] point_offset;
-  wire [TKN_ONES_W-1:0] diff_magnitude;
-  wire [DIFF_W-1:0] diff;
-  wire take_interval;
-  wire signed [WIDE_W-1:0] lower_next;
-  wire signed [WIDE_W-1:0] result_wide;
+  wire [POINT_W-1:0] rrs_base_point;
+  wire [POINT_W-1:0] rrs_last_point;
+  wire signed [WIDE_W-1:0] rrs_base_wide;
+  wire signed [WIDE_W-1:0] rrs_step_wide;
+  reg signed [WIDE_W-1:0] rrs_point_offset;
+  wire [TKN_ONES_W-1:0] rrs_diff_magnitude;
+  wire [DIFF_W-1:0] rrs_diff;
+  wire rrs_take_interval;
+  wire signed [WIDE_W-1:0] rrs_lower_next;
+  wire signed [WIDE_W-1:0] rrs_result_wide;
 
   // Saturate to a signed 8-bit offset
   function [TKN_OFS_W-1:0] saturate;
@@ -72,57 +72,58 @@ module tkn_rrs_valley (
     end
   endfunction
 
-  assign base_point = val_p4 ? 3'd2 : 3'd1;
-  assign last_point = val_p4 ? 3'd4 : 3'd2;
-  assign base_wide = {{(WIDE_W - TKN_OFS_W) {val_base[TKN_OFS_W-1]}}, val_base};
-  assign step_wide = {{(WIDE_W - TKN_OFS_W) {1'b0}}, val_step};
+  assign rrs_base_point = val_p4 ? 3'd2 : 3'd1;
+  assign rrs_last_point = val_p4 ? 3'd4 : 3'd2;
+  assign rrs_base_wide  = {{(WIDE_W - TKN_OFS_W) {val_base[TKN_OFS_W-1]}}, val_base};
+  assign rrs_step_wide  = {{(WIDE_W - TKN_OFS_W) {1'b0}}, val_step};
 
   // Offset of the current point: base + (point - P/2) * STEP
   always @(*) begin
-    case (point)
-      3'd0: point_offset = val_p4 ? base_wide - (step_wide <<< 1) : base_wide - step_wide;
-      3'd1: point_offset = val_p4 ? base_wide - step_wide : base_wide;
-      3'd2: point_offset = val_p4 ? base_wide : base_wide + step_wide;
-      3'd3: point_offset = base_wide + step_wide;
-      default: point_offset = base_wide + (step_wide <<< 1);
+    case (rrs_point)
+      3'd0:
+      rrs_point_offset = val_p4 ? rrs_base_wide - (rrs_step_wide <<< 1) : rrs_base_wide - rrs_step_wide;
+      3'd1: rrs_point_offset = val_p4 ? rrs_base_wide - rrs_step_wide : rrs_base_wide;
+      3'd2: rrs_point_offset = val_p4 ? rrs_base_wide : rrs_base_wide + rrs_step_wide;
+      3'd3: rrs_point_offset = rrs_base_wide + rrs_step_wide;
+      default: rrs_point_offset = rrs_base_wide + (rrs_step_wide <<< 1);
     endcase
   end
 
   // Interval below the current point; an unknown end gives the largest difference
-  assign diff_magnitude = (prev_ones > val_cur_ones) ? prev_ones - val_cur_ones :
-      val_cur_ones - prev_ones;
-  assign diff = (prev_known && val_cur_known) ? {1'b0, diff_magnitude} : DIFF_LARGEST;
-  assign take_interval = (point == 3'd1) || (diff < best_diff);
-  assign lower_next = take_interval ? prev_offset : best_lower;
-  assign result_wide = lower_next + (step_wide >>> 1);
+  assign rrs_diff_magnitude = (rrs_prev_ones > val_cur_ones) ? rrs_prev_ones - val_cur_ones :
+      val_cur_ones - rrs_prev_ones;
+  assign rrs_diff = (rrs_prev_known && val_cur_known) ? {1'b0, rrs_diff_magnitude} : DIFF_LARGEST;
+  assign rrs_take_interval = (rrs_point == 3'd1) || (rrs_diff < rrs_best_diff);
+  assign rrs_lower_next = rrs_take_interval ? rrs_prev_offset : rrs_best_lower;
+  assign rrs_result_wide = rrs_lower_next + (rrs_step_wide >>> 1);
 
   // Point counter
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      point <= {POINT_W{1'b0}};
+      rrs_point <= {POINT_W{1'b0}};
     end else if (val_begin) begin
-      point <= {POINT_W{1'b0}};
+      rrs_point <= {POINT_W{1'b0}};
     end else if (val_apply) begin
-      point <= point + 1'b1;
+      rrs_point <= rrs_point + 1'b1;
     end
   end
 
   // Previous point and the best interval so far
   always @(posedge clk) begin
     if (val_apply) begin
-      prev_ones <= val_cur_ones;
-      prev_known <= val_cur_known;
-      prev_offset <= point_offset;
-      if (point != 3'd0 && take_interval) begin
-        best_diff  <= diff;
-        best_lower <= prev_offset;
+      rrs_prev_ones   <= val_cur_ones;
+      rrs_prev_known  <= val_cur_known;
+      rrs_prev_offset <= rrs_point_offset;
+      if (rrs_point != 3'd0 && rrs_take_interval) begin
+        rrs_best_diff  <= rrs_diff;
+        rrs_best_lower <= rrs_prev_offset;
       end
     end
   end
 
-  assign val_point_base = (point == base_point);
-  assign val_point_last = (point == last_point);
-  assign val_probe_offset = saturate(point_offset);
-  assign val_result = saturate(result_wide);
+  assign val_point_base = (rrs_point == rrs_base_point);
+  assign val_point_last = (rrs_point == rrs_last_point);
+  assign val_probe_offset = saturate(rrs_point_offset);
+  assign val_result = saturate(rrs_result_wide);
 
 endmodule

@@ -27,7 +27,7 @@ module tkn_rrs_wr (
     wr_busy
 );
 
-`include "tkn_defs.vh"
+  `include "tkn_defs.vh"
 
   // Completion record: {job, cw, status, flags, decoder, corr, iters, reads, code, offsets}
   localparam integer CPL_W = TKN_JOB_W + TKN_CW_W + 4 + TKN_FL_W + 2 + TKN_CORR_W + TKN_ITER_W +
@@ -68,130 +68,130 @@ module tkn_rrs_wr (
   output wire wr_busy;
 
   // Slots are used as a ring in admission order
-  reg [SLOTS-1:0] slot_valid;
-  reg [SLOTS-1:0] slot_sent;
-  reg [SLOTS-1:0] slot_handed;
-  reg [SLOTS-1:0] slot_rsp;
-  reg [SLOTS-1:0] slot_fail;
-  reg [SLOTS-1:0] slot_done;
-  reg [TKN_MASK_W-1:0] slot_bad[0:SLOTS-1];
-  reg [TKN_JOB_W-1:0] slot_job[0:SLOTS-1];
-  reg [TKN_TAG_W-1:0] slot_tag[0:SLOTS-1];
-  reg [TKN_ROW_W-1:0] slot_row[0:SLOTS-1];
-  reg [SLOT_W-1:0] alloc_ptr;
-  reg [SLOT_W-1:0] hand_ptr;
-  reg [SLOT_W-1:0] cpl_ptr;
-  reg [TKN_CW_W-1:0] cpl_cw;
+  reg [SLOTS-1:0] rrs_slot_valid;
+  reg [SLOTS-1:0] rrs_slot_sent;
+  reg [SLOTS-1:0] rrs_slot_handed;
+  reg [SLOTS-1:0] rrs_slot_rsp;
+  reg [SLOTS-1:0] rrs_slot_fail;
+  reg [SLOTS-1:0] rrs_slot_done;
+  reg [TKN_MASK_W-1:0] rrs_slot_bad[0:SLOTS-1];
+  reg [TKN_JOB_W-1:0] rrs_slot_job[0:SLOTS-1];
+  reg [TKN_TAG_W-1:0] rrs_slot_tag[0:SLOTS-1];
+  reg [TKN_ROW_W-1:0] rrs_slot_row[0:SLOTS-1];
+  reg [SLOT_W-1:0] rrs_alloc_ptr;
+  reg [SLOT_W-1:0] rrs_hand_ptr;
+  reg [SLOT_W-1:0] rrs_cpl_ptr;
+  reg [TKN_CW_W-1:0] rrs_cpl_cw;
 
-  wire hand_valid;
-  wire [SLOT_W-1:0] rsp_slot;
-  wire cpl_fail;
-  wire cpl_bad;
-  wire [3:0] cpl_status;
-  wire [TKN_FL_W-1:0] cpl_flags;
+  wire rrs_hand_valid;
+  wire [SLOT_W-1:0] rrs_rsp_slot;
+  wire rrs_cpl_fail;
+  wire rrs_cpl_bad;
+  wire [3:0] rrs_cpl_status;
+  wire [TKN_FL_W-1:0] rrs_cpl_flags;
 
   integer index;
 
-  assign wr_free = !slot_valid[alloc_ptr];
-  assign wr_slot = {1'b0, alloc_ptr};
-  assign rsp_slot = wr_rsp_idx[SLOT_W-1:0];
+  assign wr_free = !rrs_slot_valid[rrs_alloc_ptr];
+  assign wr_slot = {1'b0, rrs_alloc_ptr};
+  assign rrs_rsp_slot = wr_rsp_idx[SLOT_W-1:0];
 
   // Slot indices travel in the tag table's context-index field
-  wire unused_idx;
-  assign unused_idx = wr_rsp_idx[IDX_W-1];
+  wire rrs_unused_idx;
+  assign rrs_unused_idx = wr_rsp_idx[IDX_W-1];
 
   // Hand pages to the encoder in order, each once its program request was taken
-  assign hand_valid = slot_valid[hand_ptr] && slot_sent[hand_ptr] && !slot_handed[hand_ptr];
-  assign rrs_enc_valid = hand_valid;
-  assign rrs_enc_job = slot_job[hand_ptr];
-  assign rrs_enc_tag = slot_tag[hand_ptr];
-  assign rrs_enc_row = slot_row[hand_ptr];
+  assign rrs_hand_valid = rrs_slot_valid[rrs_hand_ptr] && rrs_slot_sent[rrs_hand_ptr] && !rrs_slot_handed[rrs_hand_ptr];
+  assign rrs_enc_valid = rrs_hand_valid;
+  assign rrs_enc_job = rrs_slot_job[rrs_hand_ptr];
+  assign rrs_enc_tag = rrs_slot_tag[rrs_hand_ptr];
+  assign rrs_enc_row = rrs_slot_row[rrs_hand_ptr];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid  <= {SLOTS{1'b0}};
-      slot_sent   <= {SLOTS{1'b0}};
-      slot_handed <= {SLOTS{1'b0}};
-      slot_rsp    <= {SLOTS{1'b0}};
-      slot_fail   <= {SLOTS{1'b0}};
-      slot_done   <= {SLOTS{1'b0}};
-      alloc_ptr   <= {SLOT_W{1'b0}};
-      hand_ptr    <= {SLOT_W{1'b0}};
-      cpl_ptr     <= {SLOT_W{1'b0}};
-      cpl_cw      <= {TKN_CW_W{1'b0}};
+      rrs_slot_valid  <= {SLOTS{1'b0}};
+      rrs_slot_sent   <= {SLOTS{1'b0}};
+      rrs_slot_handed <= {SLOTS{1'b0}};
+      rrs_slot_rsp    <= {SLOTS{1'b0}};
+      rrs_slot_fail   <= {SLOTS{1'b0}};
+      rrs_slot_done   <= {SLOTS{1'b0}};
+      rrs_alloc_ptr   <= {SLOT_W{1'b0}};
+      rrs_hand_ptr    <= {SLOT_W{1'b0}};
+      rrs_cpl_ptr     <= {SLOT_W{1'b0}};
+      rrs_cpl_cw      <= {TKN_CW_W{1'b0}};
       for (index = 0; index < SLOTS; index = index + 1) begin
-        slot_bad[index] <= {TKN_MASK_W{1'b0}};
-        slot_job[index] <= {TKN_JOB_W{1'b0}};
-        slot_tag[index] <= {TKN_TAG_W{1'b0}};
-        slot_row[index] <= {TKN_ROW_W{1'b0}};
+        rrs_slot_bad[index] <= {TKN_MASK_W{1'b0}};
+        rrs_slot_job[index] <= {TKN_JOB_W{1'b0}};
+        rrs_slot_tag[index] <= {TKN_TAG_W{1'b0}};
+        rrs_slot_row[index] <= {TKN_ROW_W{1'b0}};
       end
     end else begin
       // Program request sent
       if (wr_alloc_valid) begin
-        slot_valid[alloc_ptr]  <= 1'b1;
-        slot_sent[alloc_ptr]   <= 1'b0;
-        slot_handed[alloc_ptr] <= 1'b0;
-        slot_rsp[alloc_ptr]    <= 1'b0;
-        slot_done[alloc_ptr]   <= 1'b0;
-        slot_job[alloc_ptr]    <= wr_alloc_job;
-        slot_tag[alloc_ptr]    <= wr_alloc_tag;
-        slot_row[alloc_ptr]    <= wr_alloc_row;
-        alloc_ptr              <= alloc_ptr + 1'b1;
+        rrs_slot_valid[rrs_alloc_ptr]  <= 1'b1;
+        rrs_slot_sent[rrs_alloc_ptr]   <= 1'b0;
+        rrs_slot_handed[rrs_alloc_ptr] <= 1'b0;
+        rrs_slot_rsp[rrs_alloc_ptr]    <= 1'b0;
+        rrs_slot_done[rrs_alloc_ptr]   <= 1'b0;
+        rrs_slot_job[rrs_alloc_ptr]    <= wr_alloc_job;
+        rrs_slot_tag[rrs_alloc_ptr]    <= wr_alloc_tag;
+        rrs_slot_row[rrs_alloc_ptr]    <= wr_alloc_row;
+        rrs_alloc_ptr                  <= rrs_alloc_ptr + 1'b1;
       end
 
       // Program request taken on the request port
       if (wr_sent_valid) begin
         for (index = 0; index < SLOTS; index = index + 1) begin
-          if (slot_valid[index] && !slot_sent[index] && (slot_tag[index] == wr_sent_tag)) begin
-            slot_sent[index] <= 1'b1;
+          if (rrs_slot_valid[index] && !rrs_slot_sent[index] && (rrs_slot_tag[index] == wr_sent_tag)) begin
+            rrs_slot_sent[index] <= 1'b1;
           end
         end
       end
 
       // Page taken by the encoder
-      if (hand_valid && enc_rrs_ready) begin
-        slot_handed[hand_ptr] <= 1'b1;
-        hand_ptr <= hand_ptr + 1'b1;
+      if (rrs_hand_valid && enc_rrs_ready) begin
+        rrs_slot_handed[rrs_hand_ptr] <= 1'b1;
+        rrs_hand_ptr <= rrs_hand_ptr + 1'b1;
       end
 
       // Page streamed, and the program response, in either order
       if (enc_rrs_done_valid) begin
         for (index = 0; index < SLOTS; index = index + 1) begin
-          if (slot_valid[index] && slot_handed[index] && !slot_done[index] &&
-              (slot_job[index] == enc_rrs_done_job)) begin
-            slot_done[index] <= 1'b1;
-            slot_bad[index]  <= enc_rrs_done_bad;
+          if (rrs_slot_valid[index] && rrs_slot_handed[index] && !rrs_slot_done[index] &&
+              (rrs_slot_job[index] == enc_rrs_done_job)) begin
+            rrs_slot_done[index] <= 1'b1;
+            rrs_slot_bad[index]  <= enc_rrs_done_bad;
           end
         end
       end
       if (wr_rsp_valid) begin
-        slot_rsp[rsp_slot]  <= 1'b1;
-        slot_fail[rsp_slot] <= wr_rsp_fail;
+        rrs_slot_rsp[rrs_rsp_slot]  <= 1'b1;
+        rrs_slot_fail[rrs_rsp_slot] <= wr_rsp_fail;
       end
 
       // Eight completions in codeword order, then the slot is free
       if (wr_cpl_take) begin
-        cpl_cw <= cpl_cw + 1'b1;
-        if (cpl_cw == {TKN_CW_W{1'b1}}) begin
-          slot_valid[cpl_ptr] <= 1'b0;
-          cpl_ptr <= cpl_ptr + 1'b1;
+        rrs_cpl_cw <= rrs_cpl_cw + 1'b1;
+        if (rrs_cpl_cw == {TKN_CW_W{1'b1}}) begin
+          rrs_slot_valid[rrs_cpl_ptr] <= 1'b0;
+          rrs_cpl_ptr <= rrs_cpl_ptr + 1'b1;
         end
       end
     end
   end
 
-  assign wr_cpl_valid = slot_valid[cpl_ptr] && slot_rsp[cpl_ptr] && slot_done[cpl_ptr];
-  assign cpl_fail = slot_fail[cpl_ptr];
-  assign cpl_bad = slot_bad[cpl_ptr][cpl_cw];
-  assign cpl_status = (cpl_fail || cpl_bad) ? TKN_ST_UNCORR : TKN_ST_CLEAN;
-  assign cpl_flags = {
-    {(TKN_FL_W - TKN_FL_INVALID - 1) {1'b0}}, cpl_bad, 1'b0, cpl_fail
+  assign wr_cpl_valid = rrs_slot_valid[rrs_cpl_ptr] && rrs_slot_rsp[rrs_cpl_ptr] && rrs_slot_done[rrs_cpl_ptr];
+  assign rrs_cpl_fail = rrs_slot_fail[rrs_cpl_ptr];
+  assign rrs_cpl_bad = rrs_slot_bad[rrs_cpl_ptr][rrs_cpl_cw];
+  assign rrs_cpl_status = (rrs_cpl_fail || rrs_cpl_bad) ? TKN_ST_UNCORR : TKN_ST_CLEAN;
+  assign rrs_cpl_flags = {
+    {(TKN_FL_W - TKN_FL_INVALID - 1) {1'b0}}, rrs_cpl_bad, 1'b0, rrs_cpl_fail
   };
   assign wr_cpl_record = {
-    slot_job[cpl_ptr],
-    cpl_cw,
-    cpl_status,
-    cpl_flags,
+    rrs_slot_job[rrs_cpl_ptr],
+    rrs_cpl_cw,
+    rrs_cpl_status,
+    rrs_cpl_flags,
     TKN_DEC_NONE,
     {TKN_CORR_W{1'b0}},
     {TKN_ITER_W{1'b0}},
@@ -200,6 +200,6 @@ module tkn_rrs_wr (
     {TKN_OFFSETS_W{1'b0}}
   };
 
-  assign wr_busy = |slot_valid;
+  assign wr_busy = |rrs_slot_valid;
 
 endmodule
