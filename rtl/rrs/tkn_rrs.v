@@ -350,7 +350,7 @@ module tkn_rrs (
   wire [TKN_RCTX*TKN_CWS*TKN_READS_W-1:0] rrs_ctx_reads;
   wire [TKN_RCTX*TKN_MASK_W-1:0] rrs_ctx_rfail;
   wire [TKN_RCTX*TKN_MASK_W-1:0] rrs_ctx_crcmis;
-  wire [TKN_RCTX*TKN_CWS*2-1:0] rrs_ctx_last_dec;
+  wire [TKN_RCTX*TKN_MASK_W-1:0] rrs_ctx_last_bf;
   wire [TKN_RCTX*TKN_CWS*TKN_ITER_W-1:0] rrs_ctx_last_iters;
   wire [TKN_RCTX*TKN_CODE_W-1:0] rrs_ctx_centre_code;
   wire [TKN_RCTX*TKN_OFFSETS_W-1:0] rrs_ctx_centre_offsets;
@@ -734,7 +734,7 @@ module tkn_rrs (
           .ctx_reads         (rrs_ctx_reads[ctx_index*TKN_CWS*TKN_READS_W+:TKN_CWS*TKN_READS_W]),
           .ctx_rfail         (rrs_ctx_rfail[ctx_index*TKN_MASK_W+:TKN_MASK_W]),
           .ctx_crcmis        (rrs_ctx_crcmis[ctx_index*TKN_MASK_W+:TKN_MASK_W]),
-          .ctx_last_dec      (rrs_ctx_last_dec[ctx_index*TKN_CWS*2+:TKN_CWS*2]),
+          .ctx_last_bf       (rrs_ctx_last_bf[ctx_index*TKN_MASK_W+:TKN_MASK_W]),
           .ctx_last_iters    (rrs_ctx_last_iters[ctx_index*TKN_CWS*TKN_ITER_W+:TKN_CWS*TKN_ITER_W]),
           .ctx_centre_code   (rrs_ctx_centre_code[ctx_index*TKN_CODE_W+:TKN_CODE_W]),
           .ctx_centre_offsets(rrs_ctx_centre_offsets[ctx_index*TKN_OFFSETS_W+:TKN_OFFSETS_W]),
@@ -904,7 +904,7 @@ module tkn_rrs (
     rrs_fin_cw,
     rrs_ctx_crcmis[{rrs_fin_idx, rrs_fin_cw}] ? TKN_ST_CRC_MISMATCH : TKN_ST_UNCORR,
     {{(TKN_FL_W - 1) {1'b0}}, rrs_ctx_rfail[{rrs_fin_idx, rrs_fin_cw}]},
-    rrs_ctx_last_dec[{rrs_fin_idx, rrs_fin_cw}*2+:2],
+    rrs_ctx_last_bf[{rrs_fin_idx, rrs_fin_cw}] ? TKN_DEC_BF : TKN_DEC_NONE,
     {TKN_CORR_W{1'b0}},
     rrs_ctx_last_iters[{rrs_fin_idx, rrs_fin_cw}*TKN_ITER_W+:TKN_ITER_W],
     rrs_ctx_reads[{rrs_fin_idx, rrs_fin_cw}*TKN_READS_W+:TKN_READS_W],
@@ -1102,7 +1102,8 @@ module tkn_rrs (
       soft_lad_done_fail;
   assign rrs_done_crcmis = rrs_ctx_crcmis[{soft_lad_done_ctx, soft_lad_done_cw}] ||
       (soft_lad_done_kind == TKN_SOFT_CRC_FAIL);
-  assign rrs_done_dec = rrs_ctx_last_dec[{soft_lad_done_ctx, soft_lad_done_cw}*2+:2];
+  assign rrs_done_dec = rrs_ctx_last_bf[{soft_lad_done_ctx, soft_lad_done_cw}] ? TKN_DEC_BF :
+      TKN_DEC_NONE;
   assign rrs_done_iters = rrs_ctx_last_iters[{soft_lad_done_ctx, soft_lad_done_cw}*TKN_ITER_W+:TKN_ITER_W];
   assign rrs_done_ok = (soft_lad_done_kind == TKN_SOFT_WRITTEN);
 

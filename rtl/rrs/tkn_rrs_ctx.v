@@ -41,7 +41,7 @@ module tkn_rrs_ctx (
     ctx_reads,
     ctx_rfail,
     ctx_crcmis,
-    ctx_last_dec,
+    ctx_last_bf,
     ctx_last_iters,
     ctx_centre_code,
     ctx_centre_offsets,
@@ -171,7 +171,7 @@ module tkn_rrs_ctx (
   output reg [TKN_CWS*TKN_READS_W-1:0] ctx_reads;
   output reg [TKN_MASK_W-1:0] ctx_rfail;
   output reg [TKN_MASK_W-1:0] ctx_crcmis;
-  output reg [TKN_CWS*2-1:0] ctx_last_dec;
+  output reg [TKN_MASK_W-1:0] ctx_last_bf;
   output reg [TKN_CWS*TKN_ITER_W-1:0] ctx_last_iters;
   output reg [TKN_CODE_W-1:0] ctx_centre_code;
   output wire [TKN_OFFSETS_W-1:0] ctx_centre_offsets;
@@ -438,7 +438,7 @@ module tkn_rrs_ctx (
       ctx_reads       <= {(TKN_CWS * TKN_READS_W) {1'b0}};
       ctx_rfail       <= {TKN_MASK_W{1'b0}};
       ctx_crcmis      <= {TKN_MASK_W{1'b0}};
-      ctx_last_dec    <= {(TKN_CWS * 2) {1'b0}};
+      ctx_last_bf     <= {TKN_MASK_W{1'b0}};
       ctx_last_iters  <= {(TKN_CWS * TKN_ITER_W) {1'b0}};
       ctx_centre_code <= TKN_CODE_DEFAULT;
       ctx_tbl_op      <= TBL_EXPAND;
@@ -479,7 +479,7 @@ module tkn_rrs_ctx (
         end
         if (rrs_res_failing) begin
           ctx_last_iters[ctx_res_cw*TKN_ITER_W+:TKN_ITER_W] <= ctx_res_iters;
-          ctx_last_dec[ctx_res_cw*2+:2] <= ctx_res_decoded ? TKN_DEC_BF : TKN_DEC_NONE;
+          ctx_last_bf[ctx_res_cw] <= ctx_res_decoded;
           if (ctx_res_kind == TKN_RES_CRC_FAIL) begin
             ctx_crcmis[ctx_res_cw] <= 1'b1;
           end
@@ -801,7 +801,7 @@ module tkn_rrs_ctx (
         ctx_fail        <= alloc_mask;
         ctx_rfail       <= {TKN_MASK_W{1'b0}};
         ctx_crcmis      <= {TKN_MASK_W{1'b0}};
-        ctx_last_dec    <= {(TKN_CWS * 2) {1'b0}};
+        ctx_last_bf     <= {TKN_MASK_W{1'b0}};
         ctx_last_iters  <= {(TKN_CWS * TKN_ITER_W) {1'b0}};
         ctx_centre_code <= TKN_CODE_DEFAULT;
         rrs_best_known  <= {TKN_MASK_W{1'b0}};

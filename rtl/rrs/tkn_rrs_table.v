@@ -62,7 +62,6 @@ module tkn_rrs_table (
   reg [TKN_OFFSETS_W-1:0] rrs_op_set;
   reg [SET_W-1:0] rrs_cand_index;
   reg [3:0] rrs_cmp_index;
-  reg [TKN_OFFSETS_W-1:0] rrs_cand;
 
   reg rrs_pick_valid;
   reg [CTX_W-1:0] rrs_pick;
@@ -171,7 +170,7 @@ module tkn_rrs_table (
           end
         end
         default: begin
-          if (rrs_entry_masked == rrs_cand) begin
+          if (rrs_entry_masked == tbl_offsets) begin
             rrs_cand_index <= rrs_cand_index + 1'b1;
             rrs_eng <= ENG_CAND;
           end else if (rrs_cmp_index + 1'b1 == rrs_cand_index[3:0]) begin
@@ -187,7 +186,7 @@ module tkn_rrs_table (
     end
   end
 
-  // Operands and results
+  // Operands and results; during the walk the candidate waits in tbl_offsets
   always @(posedge clk) begin
     if ((rrs_eng == ENG_IDLE) && rrs_pick_valid) begin
       rrs_level_mask <= rrs_pick_mask;
@@ -201,7 +200,6 @@ module tkn_rrs_table (
       end
     end
     if (rrs_eng == ENG_CAND) begin
-      rrs_cand <= rrs_entry_masked;
       tbl_offsets <= rrs_entry_masked;
     end
   end
