@@ -70,8 +70,8 @@ module tkn_reg_cq (
   localparam [LENW-1:0] RECORD_LEN = 4'd1;
 
   // Record slots between acceptance and the write response
-  localparam integer SLOTS = 4;
-  localparam integer SLOT_W = 2;
+  localparam integer SLOTS = 2;
+  localparam integer SLOT_W = 1;
   localparam integer QUEUE_PTR_W = SLOT_W + 1;
   localparam integer SLOT_STATE_W = 2;
   localparam [SLOT_STATE_W-1:0] SLOT_FREE = 2'd0;
