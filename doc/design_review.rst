@@ -52,8 +52,8 @@ costs time or correction power within it.
      - serious
      - Valley search probes one read level at a time with the others at the
        base, and keeps its results per die in a learned offset set.
-     - Valley check per page type in ``model_selftest`` (not yet written),
-       ``top_recovery_valley`` (not yet written)
+     - Valley landing near the lowest error rate on every page type in
+       ``test-rec_selftest``, ``top_recovery_valley`` on every page type
    * - 4
      - In-place bin conversion and the bin spill share the APP memory read
        port. The spill falls behind after about 24 words, so later words
@@ -62,8 +62,8 @@ costs time or correction power within it.
      - Conversion reads a word, queues its bins for the spill and only then
        writes the LLRs. It stalls on a full spill queue, so it takes at least
        the 870 beats of the spill.
-     - ``top_soft_spill_backpressure`` (not yet written), comparing the
-       corrected-bit count and bin counters with the model
+     - ``top_soft_spill_backpressure``, comparing every spill beat, the
+       corrected-bit count and the bin counters with the model
    * - 5
      - A soft codeword's record is written before ``tkn_sfb`` reads the bins
        back, so the corrected-bit count is missing, and an AXI error would
@@ -72,8 +72,9 @@ costs time or correction power within it.
      - The record is written only after the read-back. A failed read-back is
        repeated once before the record goes out with the statistics-missing
        flag.
-     - ``top_soft3_stats`` (not yet written), with an AXI error on the
-       read-back
+     - ``top_soft3_stats``; ``top_soft_spill_backpressure`` with an AXI
+       error on a spill write, on one read-back and on a read-back and its
+       repeat
    * - 6
      - A stream error is treated as a failed read and the whole mask is read
        again, so codewords already written complete twice. A missing TLAST
@@ -107,9 +108,10 @@ costs time or correction power within it.
        offset read ends the soft reads and the decoder runs on what was
        merged. A FAIL on the centre read, or no cap left, ends the codeword
        as uncorrectable with the read-failure flag.
-     - ``top_read_fail_cap`` for hard reads, ``top_recovery_soft_fail``
-       (not yet written) with a FAIL at every soft read position,
-       ``a_cpl_legal`` in the ``tkn_rrs`` checker
+     - ``top_read_fail_cap`` for hard reads, ``top_soft_read_fail`` with a
+       FAIL at every soft read position, ``top_recovery_read_fail``,
+       ``top_recovery_caps`` and the read caps of the recovery-policy model
+       on every request, ``a_cpl_legal`` in the ``tkn_rrs`` checker
    * - 9
      - A tracking read and a walk of all 16 retry entries use up the 16 hard
        re-reads, so valley search never runs and the soft centre has no
@@ -119,8 +121,8 @@ costs time or correction power within it.
        retry walk, the probes and the final valley read, with defaults that
        leave room for valley search. Without a valley result the soft centre
        is the tried set with the lowest syndrome weight.
-     - ``top_recovery_stale_track`` (not yet written), a stale tracking
-       entry with every retry entry failing
+     - ``top_recovery_stale_track``, a stale tracking entry with every
+       retry entry failing
    * - 10
      - Early stop needs the old APP sign in the write phase, and no budgeted
        array holds it.
@@ -128,7 +130,8 @@ costs time or correction power within it.
      - The V2C FIFO word carries the old APP sign, 7 bits per lane. Tracking
        entries shrink to 8 bits to keep the RAM total.
      - ``make synth`` RAM table (not yet written), soft iteration counts
-       compared with the model in ``top_soft*`` (not yet written)
+       compared with the model on every soft decode of the ``top_soft*`` and
+       ``top_recovery*`` tests
    * - 11
      - RAM is counted at its declared size, but the IHP macros hold far more
        than the declared bits.
@@ -158,30 +161,30 @@ costs time or correction power within it.
      - Each layer has a flag that a satisfied check sets and a sign change of
        any of its variables clears. Decoding stops when every flag is set,
        and a read-only check pass follows iteration 20.
-     - ``top_soft_last_iteration`` (not yet written), iteration counts
-       compared with the model
+     - ``top_soft_last_iteration``, iteration counts compared with the
+       model
    * - 14
      - A retry-table commit changes what cached offset codes mean, and a
        commit in the middle of a walk moves the valley base.
      - minor
      - A commit affects only reads issued after it. A sweep invalidates the
        tracking entries that name a retry entry.
-     - ``top_recovery_commit`` (not yet written), a commit during an active
-       recovery
+     - ``top_recovery_commit``, a commit during a retry walk and during a
+       soft sequence
    * - 15
      - A malformed soft read has already lowered bin levels by
        read-modify-write, which cannot be undone.
      - minor
      - A read's disagreement goes to a staging bit and is folded into the
        level only after the codeword passes the stream checks.
-     - ``top_soft_stream_error`` (not yet written)
+     - ``top_soft_stream_error``
    * - 16
      - The V2C FIFO would need the layer degree plus the finalize latency,
        more than its 38 entries.
      - minor
      - The next layer's read phase stalls while the FIFO is full.
-     - Soft iteration of at most 700 cycles, measured in ``top_soft*`` (not
-       yet written)
+     - Soft iteration of at most 700 cycles, measured over the soft tests
+       by ``make soft-latency``
    * - 17
      - The next iteration's threshold needs the syndrome weight, whose count
        cannot fit in the single-cycle loop, so iterations would need a
@@ -207,7 +210,7 @@ costs time or correction power within it.
        padded. Its codeword is programmed with the metadata CRC inverted and
        completes uncorrectable with the invalid flag, so misframed data is
        never programmed as good.
-     - ``top_enc_framing`` (not yet written)
+     - ``top_enc_framing``, ``top_write_reset``
    * - 20
      - Two recoveries on one die overwrite each other's read levels in
        mid-sequence, through the shared learned set or a retry-table commit
@@ -216,7 +219,7 @@ costs time or correction power within it.
      - Every recovery context copies the seven working offsets when a valley
        search or soft sequence starts, and uses only its copy for its reads
        and its completion record.
-     - ``top_recovery_two_pages`` (not yet written)
+     - ``top_recovery_two_pages``, ``top_recovery_commit``
    * - 21
      - The hard path has no way down from its estimated 50% of the area to
        the required 40%.
@@ -244,7 +247,7 @@ costs time or correction power within it.
        overwritten since the last good read. The next pass or the conversion
        discards the staging bits up to that column and folds in the rest
        with the good read's index.
-     - ``top_soft_stream_error`` (not yet written)
+     - ``top_soft_stream_error``, a read cut short after a good one
    * - 24
      - With one energy threshold for every column, a single error in a
        weight-2 parity column makes its neighbour flip first, and the error
