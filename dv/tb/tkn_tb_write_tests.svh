@@ -24,8 +24,12 @@
             job.cw[k].last_status != ST_RECOVERED) begin
           tb_error($sformatf("job %0d cw %0d: written sector read back as %s", job.id, k,
                              status_name(job.cw[k].last_status)));
-        end else if (job.cw[k].last_status != ST_RECOVERED && job.cw[k].decoded != written.cw[k].sector) begin
-          tb_error($sformatf("job %0d cw %0d: read-back sector differs from the sector written", job.id, k));
+        end else if (job.cw[k].last_status != ST_RECOVERED) begin
+          int differ = 0;
+          for (int b = 0; b < SECTOR_BYTES; b++) differ += job.cw[k].decoded[b] != written.cw[k].sector[b];
+          if (differ != 0)
+            tb_error($sformatf("job %0d cw %0d: %0d bytes of the read-back sector differ from the sector written",
+                               job.id, k, differ));
         end
       end
     endfunction
