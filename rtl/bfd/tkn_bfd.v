@@ -162,8 +162,6 @@ module tkn_bfd (
   reg [TKN_Z-1:0] bfd_diff_s3;
 
   wire bfd_start;
-  wire bfd_load;
-  wire bfd_clear;
   wire [TKN_WEIGHT_W-1:0] bfd_init_weight;
   wire bfd_rx_dec_s0;
   wire bfd_last_col_s0;
@@ -192,9 +190,11 @@ module tkn_bfd (
   genvar row;
 
   // Accept a start
+  //
+  // Each syndrome row registers the start for itself and loads or clears one
+  // cycle later, so the ingest syndrome is sampled in the cycle after the
+  // start. The first column reaches the loop three cycles after that.
   assign bfd_start = cbm_bfd_start && (bfd_state_q == ST_IDLE);
-  assign bfd_load = bfd_start && cbm_bfd_copy;
-  assign bfd_clear = bfd_start && !cbm_bfd_copy;
   assign bfd_init_weight = cbm_bfd_copy ? cbm_bfd_weight : {TKN_WEIGHT_W{1'b0}};
 
   // Plan the next read
@@ -407,8 +407,9 @@ module tkn_bfd (
   // Syndrome loop
   tkn_bfd_loop u_loop (
       .clk             (clk),
-      .bfd_load        (bfd_load),
-      .bfd_clear       (bfd_clear),
+      .rst_n           (rst_n),
+      .bfd_start       (bfd_start),
+      .bfd_copy        (cbm_bfd_copy),
       .ing_bfd_syn     (ing_bfd_syn),
       .bfd_sel_s3      (bfd_sel_s3),
       .bfd_shift_s3    (bfd_shifts_s3),

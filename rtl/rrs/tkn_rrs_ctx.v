@@ -1,0 +1,880 @@
+// Recovery context of one page
+module tkn_rrs_ctx (
+    clk,
+    rst_n,
+    alloc_valid,
+    alloc_first,
+    alloc_job,
+    alloc_die,
+    alloc_row,
+    alloc_ptype,
+    alloc_mask,
+    alloc_lut,
+    alloc_pairs,
+    alloc_levels,
+    reg_rr_split,
+    ctx_busy,
+    ctx_job,
+    ctx_die,
+    ctx_row,
+    ctx_ptype,
+    ctx_lut,
+    ctx_pairs,
+    ctx_levels,
+    ctx_req_valid,
+    ctx_req_grant,
+    ctx_req_mask,
+    ctx_cur_offsets,
+    ctx_cur_code,
+    ctx_first,
+    ctx_rsp_valid,
+    ctx_rsp_fail,
+    ctx_rsp_dlv,
+    ctx_res_valid,
+    ctx_res_kind,
+    ctx_res_cw,
+    ctx_res_decoded,
+    ctx_res_iters,
+    ctx_res_weight,
+    ctx_res_ones,
+    ctx_fail,
+    ctx_reads,
+    ctx_rfail,
+    ctx_crcmis,
+    ctx_last_bf,
+    ctx_last_iters,
+    ctx_centre_code,
+    ctx_centre_offsets,
+    ctx_lu_valid,
+    ctx_lu_grant,
+    ctx_lu_done,
+    ctx_lu_hit,
+    ctx_lu_code,
+    ctx_tbl_valid,
+    ctx_tbl_grant,
+    ctx_tbl_op,
+    ctx_tbl_code,
+    ctx_tbl_trk,
+    ctx_tbl_set,
+    ctx_tbl_done,
+    tbl_found,
+    tbl_index,
+    tbl_offsets,
+    ctx_soft_join,
+    ctx_soft_joined,
+    ctx_soft_cw_valid,
+    ctx_soft_cw,
+    ctx_soft_start,
+    ctx_soft_done,
+    ctx_soft_done_cw,
+    ctx_fin_valid,
+    ctx_fin_cw,
+    ctx_fin_take
+);
+
+  parameter integer TKN_SOFT = 1;
+  parameter integer TKN_RLT = 1;
+
+  `include "tkn_defs.vh"
+
+  // Context states
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_READ = 3'd1;
+  localparam [2:0] ST_DECIDE = 3'd2;
+  localparam [2:0] ST_LOOKUP = 3'd3;
+  localparam [2:0] ST_TABLE = 3'd4;
+  localparam [2:0] ST_SOFT = 3'd5;
+  localparam [2:0] ST_FINAL = 3'd6;
+
+  // Ladder positions, taken in ST_DECIDE
+  localparam [3:0] STEP_FIRST = 4'd0;
+  localparam [3:0] STEP_TRACK = 4'd1;
+  localparam [3:0] STEP_TRACK_READ = 4'd2;
+  localparam [3:0] STEP_RETRY = 4'd3;
+  localparam [3:0] STEP_RETRY_READ = 4'd4;
+  localparam [3:0] STEP_VALLEY = 4'd5;
+  localparam [3:0] STEP_VALLEY_INIT = 4'd6;
+  localparam [3:0] STEP_PROBE = 4'd7;
+  localparam [3:0] STEP_FINAL_READ = 4'd8;
+  localparam [3:0] STEP_OVER = 4'd9;
+  localparam [3:0] STEP_SOFT_LOOKUP = 4'd10;
+
+  // Kinds of hard read
+  localparam [2:0] KIND_FIRST = 3'd0;
+  localparam [2:0] KIND_TRACK = 3'd1;
+  localparam [2:0] KIND_RETRY = 3'd2;
+  localparam [2:0] KIND_PROBE = 3'd3;
+  localparam [2:0] KIND_FINAL = 3'd4;
+
+  // Table unit operations and what their results are for
+  localparam integer TBL_OP_W = 2;
+  localparam [1:0] TBL_EXPAND = 2'd0;
+  localparam [1:0] TBL_SCAN = 2'd1;
+  localparam [1:0] TBL_WRITE = 2'd2;
+  localparam [2:0] PUR_TRACK = 3'd0;
+  localparam [2:0] PUR_SCAN = 3'd1;
+  localparam [2:0] PUR_BASE = 3'd2;
+  localparam [2:0] PUR_CENTRE = 3'd3;
+  localparam [2:0] PUR_LEARN = 3'd4;
+
+  // Tried sets: retry entries 0 to 15, the tracking read and the first read
+  localparam integer SET_W = 5;
+  localparam [SET_W-1:0] SET_TRACK = 5'd16;
+  localparam [SET_W-1:0] SET_FIRST = 5'd17;
+  localparam [TKN_READS_W-1:0] HARD_READS_MAX = 5'd17;
+  localparam integer LVL_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire alloc_valid;
+  input wire alloc_first;
+  input wire [TKN_JOB_W-1:0] alloc_job;
+  input wire [TKN_DIE_W-1:0] alloc_die;
+  input wire [TKN_ROW_W-1:0] alloc_row;
+  input wire [TKN_PTYPE_W-1:0] alloc_ptype;
+  input wire [TKN_MASK_W-1:0] alloc_mask;
+  input wire [TKN_LUT_W-1:0] alloc_lut;
+  input wire [1:0] alloc_pairs;
+  input wire [TKN_LEVELS-1:0] alloc_levels;
+  input wire [31:0] reg_rr_split;
+
+  output reg ctx_busy;
+  output reg [TKN_JOB_W-1:0] ctx_job;
+  output reg [TKN_DIE_W-1:0] ctx_die;
+  output reg [TKN_ROW_W-1:0] ctx_row;
+  output reg [TKN_PTYPE_W-1:0] ctx_ptype;
+  output reg [TKN_LUT_W-1:0] ctx_lut;
+  output reg [1:0] ctx_pairs;
+  output reg [TKN_LEVELS-1:0] ctx_levels;
+
+  output wire ctx_req_valid;
+  input wire ctx_req_grant;
+  output wire [TKN_MASK_W-1:0] ctx_req_mask;
+  output reg [TKN_OFFSETS_W-1:0] ctx_cur_offsets;
+  output reg [TKN_CODE_W-1:0] ctx_cur_code;
+  output wire ctx_first;
+
+  input wire ctx_rsp_valid;
+  input wire ctx_rsp_fail;
+  input wire [TKN_MASK_W-1:0] ctx_rsp_dlv;
+
+  input wire ctx_res_valid;
+  input wire [TKN_RES_W-1:0] ctx_res_kind;
+  input wire [TKN_CW_W-1:0] ctx_res_cw;
+  input wire ctx_res_decoded;
+  input wire [TKN_ITER_W-1:0] ctx_res_iters;
+  input wire [TKN_WEIGHT_W-1:0] ctx_res_weight;
+  input wire [TKN_ONES_W-1:0] ctx_res_ones;
+
+  output reg [TKN_MASK_W-1:0] ctx_fail;
+  output reg [TKN_CWS*TKN_READS_W-1:0] ctx_reads;
+  output reg [TKN_MASK_W-1:0] ctx_rfail;
+  output reg [TKN_MASK_W-1:0] ctx_crcmis;
+  output reg [TKN_MASK_W-1:0] ctx_last_bf;
+  output reg [TKN_CWS*TKN_ITER_W-1:0] ctx_last_iters;
+  output reg [TKN_CODE_W-1:0] ctx_centre_code;
+  output wire [TKN_OFFSETS_W-1:0] ctx_centre_offsets;
+
+  output wire ctx_lu_valid;
+  input wire ctx_lu_grant;
+  input wire ctx_lu_done;
+  input wire ctx_lu_hit;
+  input wire [TKN_RLT_CODE_W-1:0] ctx_lu_code;
+
+  output wire ctx_tbl_valid;
+  input wire ctx_tbl_grant;
+  output reg [TBL_OP_W-1:0] ctx_tbl_op;
+  output reg [SET_W-1:0] ctx_tbl_code;
+  output wire ctx_tbl_trk;
+  output wire [TKN_OFFSETS_W-1:0] ctx_tbl_set;
+  input wire ctx_tbl_done;
+  input wire tbl_found;
+  input wire [3:0] tbl_index;
+  input wire [TKN_OFFSETS_W-1:0] tbl_offsets;
+
+  output wire ctx_soft_join;
+  input wire ctx_soft_joined;
+  output wire ctx_soft_cw_valid;
+  output wire [TKN_CW_W-1:0] ctx_soft_cw;
+  input wire ctx_soft_start;
+  input wire ctx_soft_done;
+  input wire [TKN_CW_W-1:0] ctx_soft_done_cw;
+
+  output wire ctx_fin_valid;
+  output wire [TKN_CW_W-1:0] ctx_fin_cw;
+  input wire ctx_fin_take;
+
+  // Lowest set bit of a codeword mask
+  function [TKN_CW_W-1:0] lowest_cw;
+    input [TKN_MASK_W-1:0] mask;
+    integer bit_index;
+    begin
+      lowest_cw = {TKN_CW_W{1'b0}};
+      for (bit_index = TKN_CWS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (mask[bit_index]) lowest_cw = bit_index[TKN_CW_W-1:0];
+      end
+    end
+  endfunction
+
+  // Lowest set bit of a level mask
+  function [LVL_W-1:0] lowest_level;
+    input [TKN_LEVELS-1:0] mask;
+    integer bit_index;
+    begin
+      lowest_level = {LVL_W{1'b0}};
+      for (bit_index = TKN_LEVELS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (mask[bit_index]) lowest_level = bit_index[LVL_W-1:0];
+      end
+    end
+  endfunction
+
+  // Control state
+  reg [2:0] rrs_state;
+  reg [3:0] rrs_step;
+  reg [2:0] rrs_rd_kind;
+  reg rrs_rd_att;
+  reg rrs_rd_wait;
+  reg [TKN_MASK_W-1:0] rrs_rd_mask;
+  reg rrs_rsp_done;
+  reg rrs_rsp_fail_q;
+  reg [TKN_MASK_W-1:0] rrs_dlv_q;
+  reg [TKN_MASK_W-1:0] rrs_got;
+  reg rrs_lu_sent;
+  reg rrs_tbl_sent;
+  reg [2:0] rrs_tbl_pur;
+  reg rrs_joined;
+  reg rrs_trk_made;
+  reg [TKN_CODE_W-1:0] rrs_trk_code;
+  reg [SET_W-1:0] rrs_retry_e;
+  reg rrs_val_started;
+  reg rrs_val_done;
+  reg rrs_val_p4;
+  reg [TKN_OFS_W-1:0] rrs_val_step;
+  reg [TKN_CW_W-1:0] rrs_pilot;
+  reg [TKN_CODE_W-1:0] rrs_base_code;
+  reg rrs_base_known;
+  reg rrs_probe_known;
+  reg [LVL_W-1:0] rrs_level;
+  reg rrs_level_valid;
+  reg [TKN_MASK_W-1:0] rrs_best_known;
+  reg [TKN_CWS*SET_W-1:0] rrs_best_set;
+
+  // Working sets and per-codeword data, written before they are read
+  reg [TKN_OFFSETS_W-1:0] rrs_work;
+  reg [TKN_OFFSETS_W-1:0] rrs_alt;
+  reg [TKN_CWS*TKN_WEIGHT_W-1:0] rrs_best_w;
+  reg [TKN_CWS*TKN_ONES_W-1:0] rrs_best_ones;
+  reg [TKN_ONES_W-1:0] rrs_base_ones;
+  reg [TKN_ONES_W-1:0] rrs_probe_ones;
+
+  // Room for a hard read, and the masks of each read kind
+  reg [TKN_MASK_W-1:0] rrs_room;
+  wire rrs_room_any;
+  wire [TKN_CW_W-1:0] rrs_fail_low;
+  wire [TKN_MASK_W-1:0] rrs_mask_plain;
+  wire [SET_W-1:0] rrs_fail_low_set;
+  wire [SET_W-1:0] rrs_read_set;
+
+  // Read attempt end
+  wire rrs_rd_complete;
+  wire [TKN_MASK_W-1:0] rrs_rd_missing;
+  wire [TKN_MASK_W-1:0] rrs_rd_relevant;
+  wire [TKN_MASK_W-1:0] rrs_rd_repeat;
+  wire rrs_rd_again;
+  wire rrs_rd_over;
+
+  // Outcome effects
+  wire rrs_res_success;
+  wire rrs_res_failing;
+  wire rrs_best_take;
+
+  // Levels and valley search
+  wire [TKN_LEVELS-1:0] rrs_levels_above;
+  wire [LVL_W-1:0] rrs_level_first;
+  wire [LVL_W-1:0] rrs_level_next;
+  wire rrs_val_begin;
+  wire rrs_val_apply;
+  wire [TKN_ONES_W-1:0] rrs_val_cur_ones;
+  wire rrs_val_cur_known;
+  wire rrs_val_point_base;
+  wire rrs_val_point_last;
+  wire [TKN_OFS_W-1:0] rrs_val_probe_offset;
+  wire [TKN_OFS_W-1:0] rrs_val_result;
+  wire [TKN_OFS_W-1:0] rrs_val_base;
+  reg [TKN_OFFSETS_W-1:0] rrs_probe_set;
+  wire rrs_probe_end;
+  wire rrs_base_apply;
+
+  integer cw_index;
+
+  // Room per codeword: first read plus 16 hard re-reads
+  always @(*) begin
+    for (cw_index = 0; cw_index < TKN_CWS; cw_index = cw_index + 1) begin
+      rrs_room[cw_index] = ctx_reads[cw_index*TKN_READS_W+:TKN_READS_W] < HARD_READS_MAX;
+    end
+  end
+
+  assign rrs_room_any = |(ctx_fail & rrs_room);
+  assign rrs_fail_low = lowest_cw(ctx_fail);
+  // A completed codeword is never read again, so a pilot that succeeded in a
+  // probe leaves the probe masks and its points count as not delivered
+  assign rrs_mask_plain = ctx_fail & rrs_room;
+  assign rrs_fail_low_set = rrs_best_set[rrs_fail_low*SET_W+:SET_W];
+
+  // Tried set of the read in flight
+  assign rrs_read_set = (rrs_rd_kind == KIND_FIRST) ? SET_FIRST :
+      (rrs_rd_kind == KIND_TRACK) ? SET_TRACK : rrs_retry_e;
+
+  // Levels of the page in increasing order
+  assign rrs_levels_above = ctx_levels & ~((7'd2 << rrs_level) - 7'd1);
+  assign rrs_level_first = lowest_level(ctx_levels);
+  assign rrs_level_next = lowest_level(rrs_levels_above);
+
+  // Offsets and code of the read in flight; the completion records use them too
+  assign rrs_val_base = rrs_work[rrs_level*TKN_OFS_W+:TKN_OFS_W];
+
+  always @(*) begin
+    rrs_probe_set = rrs_work;
+    rrs_probe_set[rrs_level*TKN_OFS_W+:TKN_OFS_W] = rrs_val_probe_offset;
+  end
+
+  always @(*) begin
+    case (rrs_rd_kind)
+      KIND_TRACK: begin
+        ctx_cur_offsets = rrs_work;
+        ctx_cur_code = rrs_trk_code;
+      end
+      KIND_RETRY: begin
+        ctx_cur_offsets = rrs_alt;
+        ctx_cur_code = {{(TKN_CODE_W - SET_W) {1'b0}}, rrs_retry_e};
+      end
+      KIND_PROBE: begin
+        ctx_cur_offsets = rrs_probe_set;
+        ctx_cur_code = TKN_CODE_LEARNED;
+      end
+      KIND_FINAL: begin
+        ctx_cur_offsets = rrs_alt;
+        ctx_cur_code = TKN_CODE_LEARNED;
+      end
+      default: begin
+        ctx_cur_offsets = {TKN_OFFSETS_W{1'b0}};
+        ctx_cur_code = TKN_CODE_DEFAULT;
+      end
+    endcase
+  end
+
+  assign ctx_first = (rrs_rd_kind == KIND_FIRST);
+  assign ctx_req_valid = (rrs_state == ST_READ) && !rrs_rd_wait;
+  assign ctx_req_mask = rrs_rd_mask;
+  assign ctx_centre_offsets = rrs_work;
+
+  // End of a read attempt: response in and every delivered codeword's outcome in
+  assign rrs_rd_complete = (rrs_state == ST_READ) && rrs_rd_wait && rrs_rsp_done && ((rrs_dlv_q & ~rrs_got) == 8'd0);
+  assign rrs_rd_missing = rrs_rd_mask & ~rrs_dlv_q;
+  assign rrs_rd_relevant = rrs_rd_missing & ctx_fail;
+  assign rrs_rd_repeat = rrs_rd_relevant & rrs_room;
+  assign rrs_rd_again = rrs_rd_complete && !rrs_rd_att && (rrs_rd_repeat != 8'd0);
+  assign rrs_rd_over = rrs_rd_complete && !rrs_rd_again;
+
+  // Outcome of a codeword of the read in flight
+  assign rrs_res_success = (ctx_res_kind == TKN_RES_WRITTEN) || (ctx_res_kind == TKN_RES_ERASED);
+  assign rrs_res_failing = ctx_res_valid && ctx_fail[ctx_res_cw] && !rrs_res_success;
+  assign rrs_best_take = rrs_res_failing && (rrs_rd_kind != KIND_PROBE) && (rrs_rd_kind != KIND_FINAL) &&
+      (!rrs_best_known[ctx_res_cw] ||
+       (ctx_res_weight < rrs_best_w[ctx_res_cw*TKN_WEIGHT_W+:TKN_WEIGHT_W]));
+
+  // Valley points: the base point needs no read, each probe point ends with its read
+  assign rrs_base_apply = (rrs_state == ST_DECIDE) && (ctx_fail != 8'd0) && (rrs_step == STEP_PROBE) &&
+      rrs_room_any && rrs_level_valid && rrs_val_point_base;
+  assign rrs_probe_end = rrs_rd_over && (rrs_rd_kind == KIND_PROBE) && !rrs_rsp_fail_q;
+  assign rrs_val_apply = rrs_base_apply || rrs_probe_end;
+  assign rrs_val_cur_ones = rrs_base_apply ? rrs_base_ones : rrs_probe_ones;
+  assign rrs_val_cur_known = rrs_base_apply ? rrs_base_known : rrs_probe_known;
+  assign rrs_val_begin = ((rrs_state == ST_DECIDE) && (ctx_fail != 8'd0) && (rrs_step == STEP_VALLEY_INIT)) ||
+      (rrs_probe_end && rrs_val_point_last);
+
+  tkn_rrs_valley u_valley (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .val_begin       (rrs_val_begin),
+      .val_apply       (rrs_val_apply),
+      .val_p4          (rrs_val_p4),
+      .val_step        (rrs_val_step),
+      .val_base        (rrs_val_base),
+      .val_cur_ones    (rrs_val_cur_ones),
+      .val_cur_known   (rrs_val_cur_known),
+      .val_point_base  (rrs_val_point_base),
+      .val_point_last  (rrs_val_point_last),
+      .val_probe_offset(rrs_val_probe_offset),
+      .val_result      (rrs_val_result)
+  );
+
+  // Lookups, table operations, soft sequences and failure completions
+  assign ctx_lu_valid = (rrs_state == ST_LOOKUP) && !rrs_lu_sent;
+  assign ctx_tbl_valid = (rrs_state == ST_TABLE) && !rrs_tbl_sent;
+  assign ctx_tbl_trk = rrs_trk_made;
+  assign ctx_tbl_set = (ctx_tbl_op == TBL_WRITE) ? rrs_alt : rrs_work;
+  assign ctx_soft_join = (rrs_state == ST_SOFT) && !rrs_joined;
+  assign ctx_soft_cw_valid = (rrs_state == ST_SOFT) && rrs_joined && ((ctx_fail & ~rrs_got) != 8'd0);
+  assign ctx_soft_cw = lowest_cw(ctx_fail & ~rrs_got);
+  assign ctx_fin_valid = (rrs_state == ST_FINAL) && (ctx_fail != 8'd0);
+  assign ctx_fin_cw = rrs_fail_low;
+
+  // Control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_state       <= ST_IDLE;
+      rrs_step        <= STEP_FIRST;
+      ctx_busy        <= 1'b0;
+      ctx_job         <= {TKN_JOB_W{1'b0}};
+      ctx_die         <= {TKN_DIE_W{1'b0}};
+      ctx_row         <= {TKN_ROW_W{1'b0}};
+      ctx_ptype       <= {TKN_PTYPE_W{1'b0}};
+      ctx_lut         <= {TKN_LUT_W{1'b0}};
+      ctx_pairs       <= 2'd0;
+      ctx_levels      <= {TKN_LEVELS{1'b0}};
+      ctx_fail        <= {TKN_MASK_W{1'b0}};
+      ctx_reads       <= {(TKN_CWS * TKN_READS_W) {1'b0}};
+      ctx_rfail       <= {TKN_MASK_W{1'b0}};
+      ctx_crcmis      <= {TKN_MASK_W{1'b0}};
+      ctx_last_bf     <= {TKN_MASK_W{1'b0}};
+      ctx_last_iters  <= {(TKN_CWS * TKN_ITER_W) {1'b0}};
+      ctx_centre_code <= TKN_CODE_DEFAULT;
+      ctx_tbl_op      <= TBL_EXPAND;
+      ctx_tbl_code    <= {SET_W{1'b0}};
+      rrs_rd_kind     <= KIND_FIRST;
+      rrs_rd_att      <= 1'b0;
+      rrs_rd_wait     <= 1'b0;
+      rrs_rd_mask     <= {TKN_MASK_W{1'b0}};
+      rrs_rsp_done    <= 1'b0;
+      rrs_rsp_fail_q  <= 1'b0;
+      rrs_dlv_q       <= {TKN_MASK_W{1'b0}};
+      rrs_got         <= {TKN_MASK_W{1'b0}};
+      rrs_lu_sent     <= 1'b0;
+      rrs_tbl_sent    <= 1'b0;
+      rrs_tbl_pur     <= PUR_TRACK;
+      rrs_joined      <= 1'b0;
+      rrs_trk_made    <= 1'b0;
+      rrs_trk_code    <= TKN_CODE_DEFAULT;
+      rrs_retry_e     <= {SET_W{1'b0}};
+      rrs_val_started <= 1'b0;
+      rrs_val_done    <= 1'b0;
+      rrs_val_p4      <= 1'b0;
+      rrs_val_step    <= {TKN_OFS_W{1'b0}};
+      rrs_pilot       <= {TKN_CW_W{1'b0}};
+      rrs_base_code   <= TKN_CODE_DEFAULT;
+      rrs_base_known  <= 1'b0;
+      rrs_probe_known <= 1'b0;
+      rrs_level       <= {LVL_W{1'b0}};
+      rrs_level_valid <= 1'b0;
+      rrs_best_known  <= {TKN_MASK_W{1'b0}};
+      rrs_best_set    <= {(TKN_CWS * SET_W) {1'b0}};
+    end else begin
+      // Outcomes of the read in flight
+      if (ctx_res_valid) begin
+        rrs_got[ctx_res_cw] <= 1'b1;
+        if (ctx_fail[ctx_res_cw] && rrs_res_success) begin
+          ctx_fail[ctx_res_cw] <= 1'b0;
+        end
+        if (rrs_res_failing) begin
+          ctx_last_iters[ctx_res_cw*TKN_ITER_W+:TKN_ITER_W] <= ctx_res_iters;
+          ctx_last_bf[ctx_res_cw] <= ctx_res_decoded;
+          if (ctx_res_kind == TKN_RES_CRC_FAIL) begin
+            ctx_crcmis[ctx_res_cw] <= 1'b1;
+          end
+        end
+        if (rrs_best_take) begin
+          rrs_best_known[ctx_res_cw] <= 1'b1;
+          rrs_best_set[ctx_res_cw*SET_W+:SET_W] <= rrs_read_set;
+        end
+        if ((rrs_rd_kind == KIND_PROBE) && (ctx_res_cw == rrs_pilot)) begin
+          rrs_probe_known <= 1'b1;
+        end
+      end
+
+      // Response of the read in flight
+      if (ctx_rsp_valid) begin
+        rrs_rsp_done   <= 1'b1;
+        rrs_rsp_fail_q <= ctx_rsp_fail;
+        rrs_dlv_q      <= ctx_rsp_fail ? 8'd0 : (ctx_rsp_dlv & rrs_rd_mask);
+      end
+
+      // Soft sequences started and ended, failure completions taken
+      if (ctx_soft_start) begin
+        rrs_got[ctx_soft_cw] <= 1'b1;
+      end
+      if (ctx_soft_joined) begin
+        rrs_joined <= 1'b1;
+      end
+      if (ctx_soft_done) begin
+        ctx_fail[ctx_soft_done_cw] <= 1'b0;
+      end
+      if (ctx_fin_take) begin
+        ctx_fail[rrs_fail_low] <= 1'b0;
+      end
+
+      case (rrs_state)
+        ST_READ: begin
+          // Request taken: count the read for every codeword of its mask
+          if (!rrs_rd_wait && ctx_req_grant) begin
+            rrs_rd_wait  <= 1'b1;
+            rrs_rsp_done <= 1'b0;
+            rrs_got      <= 8'd0;
+            if (!rrs_rd_att) begin
+              rrs_probe_known <= 1'b0;
+            end
+            for (cw_index = 0; cw_index < TKN_CWS; cw_index = cw_index + 1) begin
+              if (rrs_rd_mask[cw_index]) begin
+                ctx_reads[cw_index*TKN_READS_W+:TKN_READS_W] <=
+                    ctx_reads[cw_index*TKN_READS_W+:TKN_READS_W] + 1'b1;
+              end
+            end
+          end
+
+          // Attempt over: note the missing codewords, repeat once or move on
+          if (rrs_rd_complete) begin
+            ctx_rfail <= ctx_rfail | rrs_rd_missing;
+          end
+          if (rrs_rd_again) begin
+            rrs_rd_att  <= 1'b1;
+            rrs_rd_wait <= 1'b0;
+            rrs_rd_mask <= rrs_rd_repeat;
+          end
+          if (rrs_rd_over) begin
+            rrs_state <= ST_DECIDE;
+            case (rrs_rd_kind)
+              KIND_FIRST: rrs_step <= STEP_TRACK;
+              KIND_TRACK: begin
+                rrs_step    <= STEP_RETRY;
+                rrs_retry_e <= {SET_W{1'b0}};
+              end
+              KIND_RETRY: begin
+                if (rrs_rsp_fail_q) begin
+                  rrs_step <= STEP_VALLEY;
+                end else begin
+                  rrs_step    <= STEP_RETRY;
+                  rrs_retry_e <= rrs_retry_e + 1'b1;
+                end
+              end
+              KIND_PROBE: begin
+                if (rrs_rsp_fail_q) begin
+                  rrs_step <= STEP_OVER;
+                end else begin
+                  rrs_step <= STEP_PROBE;
+                  if (rrs_val_point_last) begin
+                    rrs_level       <= rrs_level_next;
+                    rrs_level_valid <= (rrs_levels_above != {TKN_LEVELS{1'b0}});
+                  end
+                end
+              end
+              default:    rrs_step <= STEP_OVER;
+            endcase
+          end
+        end
+
+        ST_DECIDE: begin
+          if (ctx_fail == 8'd0) begin
+            rrs_state <= ST_IDLE;
+            ctx_busy  <= 1'b0;
+          end else begin
+            case (rrs_step)
+              STEP_TRACK: begin
+                if ((TKN_RLT != 0) && reg_rr_split[TKN_RRS_TRACK_EN]) begin
+                  rrs_state   <= ST_LOOKUP;
+                  rrs_lu_sent <= 1'b0;
+                end else begin
+                  rrs_step    <= STEP_RETRY;
+                  rrs_retry_e <= {SET_W{1'b0}};
+                end
+              end
+              STEP_RETRY: begin
+                if (!rrs_room_any) begin
+                  rrs_step <= STEP_OVER;
+                end else if (rrs_retry_e[SET_W-1]) begin
+                  rrs_step <= STEP_VALLEY;
+                end else begin
+                  rrs_state    <= ST_TABLE;
+                  rrs_tbl_sent <= 1'b0;
+                  rrs_tbl_pur  <= PUR_SCAN;
+                  ctx_tbl_op   <= TBL_SCAN;
+                  ctx_tbl_code <= rrs_retry_e;
+                end
+              end
+              STEP_VALLEY: begin
+                if (!rrs_room_any) begin
+                  rrs_step <= STEP_OVER;
+                end else begin
+                  rrs_pilot       <= rrs_fail_low;
+                  rrs_base_known  <= rrs_best_known[rrs_fail_low];
+                  rrs_val_p4      <= (reg_rr_split[TKN_RRS_PROBES_LSB+:3] == 3'd4);
+                  rrs_val_step    <= reg_rr_split[TKN_RRS_STEP_LSB+:TKN_OFS_W];
+                  rrs_val_started <= 1'b1;
+                  if (rrs_fail_low_set == SET_TRACK) begin
+                    rrs_base_code <= rrs_trk_code;
+                    rrs_step      <= STEP_VALLEY_INIT;
+                  end else if (rrs_fail_low_set == SET_FIRST) begin
+                    rrs_base_code <= TKN_CODE_DEFAULT;
+                    rrs_step      <= STEP_VALLEY_INIT;
+                  end else begin
+                    rrs_base_code <= {{(TKN_CODE_W - SET_W) {1'b0}}, rrs_fail_low_set};
+                    rrs_state     <= ST_TABLE;
+                    rrs_tbl_sent  <= 1'b0;
+                    rrs_tbl_pur   <= PUR_BASE;
+                    ctx_tbl_op    <= TBL_EXPAND;
+                    ctx_tbl_code  <= rrs_fail_low_set;
+                  end
+                end
+              end
+              STEP_VALLEY_INIT: begin
+                rrs_level       <= rrs_level_first;
+                rrs_level_valid <= (ctx_levels != {TKN_LEVELS{1'b0}});
+                rrs_step        <= STEP_PROBE;
+              end
+              STEP_PROBE: begin
+                if (!rrs_room_any) begin
+                  rrs_step <= STEP_OVER;
+                end else if (!rrs_level_valid) begin
+                  rrs_state    <= ST_TABLE;
+                  rrs_tbl_sent <= 1'b0;
+                  rrs_tbl_pur  <= PUR_LEARN;
+                  ctx_tbl_op   <= TBL_WRITE;
+                end else if (!rrs_val_point_base) begin
+                  rrs_state   <= ST_READ;
+                  rrs_rd_kind <= KIND_PROBE;
+                  rrs_rd_att  <= 1'b0;
+                  rrs_rd_wait <= 1'b0;
+                  rrs_rd_mask <= rrs_mask_plain;
+                end
+              end
+              STEP_TRACK_READ, STEP_RETRY_READ, STEP_FINAL_READ: begin
+                if (!rrs_room_any) begin
+                  rrs_step <= STEP_OVER;
+                end else begin
+                  rrs_state <= ST_READ;
+                  rrs_rd_kind <= (rrs_step == STEP_TRACK_READ) ? KIND_TRACK :
+                      (rrs_step == STEP_RETRY_READ) ? KIND_RETRY : KIND_FINAL;
+                  rrs_rd_att <= 1'b0;
+                  rrs_rd_wait <= 1'b0;
+                  rrs_rd_mask <= rrs_mask_plain;
+                end
+              end
+              STEP_OVER: begin
+                if (TKN_SOFT == 0) begin
+                  rrs_state <= ST_FINAL;
+                end else if (rrs_val_done) begin
+                  ctx_centre_code <= TKN_CODE_LEARNED;
+                  rrs_state       <= ST_SOFT;
+                  rrs_joined      <= 1'b0;
+                  rrs_got         <= 8'd0;
+                end else if (rrs_val_started) begin
+                  ctx_centre_code <= rrs_base_code;
+                  rrs_state       <= ST_SOFT;
+                  rrs_joined      <= 1'b0;
+                  rrs_got         <= 8'd0;
+                end else if (rrs_fail_low_set == SET_TRACK) begin
+                  ctx_centre_code <= rrs_trk_code;
+                  rrs_state       <= ST_SOFT;
+                  rrs_joined      <= 1'b0;
+                  rrs_got         <= 8'd0;
+                end else if (rrs_fail_low_set == SET_FIRST) begin
+                  ctx_centre_code <= TKN_CODE_DEFAULT;
+                  rrs_state       <= ST_SOFT;
+                  rrs_joined      <= 1'b0;
+                  rrs_got         <= 8'd0;
+                end else begin
+                  ctx_centre_code <= {{(TKN_CODE_W - SET_W) {1'b0}}, rrs_fail_low_set};
+                  rrs_state       <= ST_TABLE;
+                  rrs_tbl_sent    <= 1'b0;
+                  rrs_tbl_pur     <= PUR_CENTRE;
+                  ctx_tbl_op      <= TBL_EXPAND;
+                  ctx_tbl_code    <= rrs_fail_low_set;
+                end
+              end
+              STEP_SOFT_LOOKUP: begin
+                if (TKN_RLT != 0) begin
+                  rrs_state   <= ST_LOOKUP;
+                  rrs_lu_sent <= 1'b0;
+                end else begin
+                  ctx_centre_code <= TKN_CODE_DEFAULT;
+                  rrs_state       <= ST_SOFT;
+                  rrs_joined      <= 1'b0;
+                  rrs_got         <= 8'd0;
+                end
+              end
+              default: begin
+                rrs_state <= ST_FINAL;
+              end
+            endcase
+          end
+        end
+
+        ST_LOOKUP: begin
+          if (ctx_lu_grant) begin
+            rrs_lu_sent <= 1'b1;
+          end
+          if (ctx_lu_done) begin
+            if (ctx_lu_hit && (ctx_lu_code <= TKN_CODE_DEFAULT[TKN_RLT_CODE_W-1:0])) begin
+              rrs_state    <= ST_TABLE;
+              rrs_tbl_sent <= 1'b0;
+              ctx_tbl_op   <= TBL_EXPAND;
+              ctx_tbl_code <= ctx_lu_code[SET_W-1:0];
+              if (rrs_step == STEP_SOFT_LOOKUP) begin
+                rrs_tbl_pur     <= PUR_CENTRE;
+                ctx_centre_code <= {{(TKN_CODE_W - TKN_RLT_CODE_W) {1'b0}}, ctx_lu_code};
+              end else begin
+                rrs_tbl_pur  <= PUR_TRACK;
+                rrs_trk_code <= {{(TKN_CODE_W - TKN_RLT_CODE_W) {1'b0}}, ctx_lu_code};
+              end
+            end else if (rrs_step == STEP_SOFT_LOOKUP) begin
+              ctx_centre_code <= TKN_CODE_DEFAULT;
+              rrs_state       <= ST_SOFT;
+              rrs_joined      <= 1'b0;
+              rrs_got         <= 8'd0;
+            end else begin
+              rrs_state   <= ST_DECIDE;
+              rrs_step    <= STEP_RETRY;
+              rrs_retry_e <= {SET_W{1'b0}};
+            end
+          end
+        end
+
+        ST_TABLE: begin
+          if (ctx_tbl_grant) begin
+            rrs_tbl_sent <= 1'b1;
+          end
+          if (ctx_tbl_done) begin
+            case (rrs_tbl_pur)
+              PUR_TRACK: begin
+                rrs_trk_made <= 1'b1;
+                rrs_state    <= ST_DECIDE;
+                rrs_step     <= STEP_TRACK_READ;
+              end
+              PUR_SCAN: begin
+                rrs_state <= ST_DECIDE;
+                if (tbl_found) begin
+                  rrs_retry_e <= {1'b0, tbl_index};
+                  rrs_step    <= STEP_RETRY_READ;
+                end else begin
+                  rrs_step <= STEP_VALLEY;
+                end
+              end
+              PUR_BASE: begin
+                rrs_state <= ST_DECIDE;
+                rrs_step  <= STEP_VALLEY_INIT;
+              end
+              PUR_CENTRE: begin
+                rrs_state  <= ST_SOFT;
+                rrs_joined <= 1'b0;
+                rrs_got    <= 8'd0;
+              end
+              default: begin
+                rrs_val_done <= 1'b1;
+                rrs_state    <= ST_DECIDE;
+                rrs_step     <= STEP_FINAL_READ;
+              end
+            endcase
+          end
+        end
+
+        ST_SOFT, ST_FINAL: begin
+          if (ctx_fail == 8'd0) begin
+            rrs_state <= ST_IDLE;
+            ctx_busy  <= 1'b0;
+          end
+        end
+
+        default: begin
+        end
+      endcase
+
+      // Allocation: the page's first read is already on its way, or a soft job starts
+      if (alloc_valid) begin
+        ctx_busy        <= 1'b1;
+        ctx_job         <= alloc_job;
+        ctx_die         <= alloc_die;
+        ctx_row         <= alloc_row;
+        ctx_ptype       <= alloc_ptype;
+        ctx_lut         <= alloc_lut;
+        ctx_pairs       <= alloc_pairs;
+        ctx_levels      <= alloc_levels;
+        ctx_fail        <= alloc_mask;
+        ctx_rfail       <= {TKN_MASK_W{1'b0}};
+        ctx_crcmis      <= {TKN_MASK_W{1'b0}};
+        ctx_last_bf     <= {TKN_MASK_W{1'b0}};
+        ctx_last_iters  <= {(TKN_CWS * TKN_ITER_W) {1'b0}};
+        ctx_centre_code <= TKN_CODE_DEFAULT;
+        rrs_best_known  <= {TKN_MASK_W{1'b0}};
+        rrs_trk_made    <= 1'b0;
+        rrs_trk_code    <= TKN_CODE_DEFAULT;
+        rrs_val_started <= 1'b0;
+        rrs_val_done    <= 1'b0;
+        rrs_joined      <= 1'b0;
+        rrs_got         <= {TKN_MASK_W{1'b0}};
+        rrs_rsp_done    <= 1'b0;
+        rrs_rd_att      <= 1'b0;
+        rrs_rd_kind     <= KIND_FIRST;
+        rrs_rd_mask     <= alloc_mask;
+        for (cw_index = 0; cw_index < TKN_CWS; cw_index = cw_index + 1) begin
+          ctx_reads[cw_index*TKN_READS_W+:TKN_READS_W] <=
+              (alloc_first && alloc_mask[cw_index]) ? 5'd1 : 5'd0;
+        end
+        if (alloc_first) begin
+          rrs_state   <= ST_READ;
+          rrs_step    <= STEP_FIRST;
+          rrs_rd_wait <= 1'b1;
+        end else begin
+          rrs_state   <= ST_DECIDE;
+          rrs_step    <= STEP_SOFT_LOOKUP;
+          rrs_rd_wait <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Data: best read per codeword, the pilot's points and the working sets
+  always @(posedge clk) begin
+    if (rrs_best_take) begin
+      rrs_best_w[ctx_res_cw*TKN_WEIGHT_W+:TKN_WEIGHT_W] <= ctx_res_weight;
+      rrs_best_ones[ctx_res_cw*TKN_ONES_W+:TKN_ONES_W]  <= ctx_res_ones;
+    end
+    if (ctx_res_valid && (rrs_rd_kind == KIND_PROBE) && (ctx_res_cw == rrs_pilot)) begin
+      rrs_probe_ones <= ctx_res_ones;
+    end
+    if ((rrs_state == ST_DECIDE) && (ctx_fail != 8'd0) && (rrs_step == STEP_VALLEY) && rrs_room_any) begin
+      rrs_base_ones <= rrs_best_ones[rrs_fail_low*TKN_ONES_W+:TKN_ONES_W];
+      if (rrs_fail_low_set == SET_FIRST) begin
+        rrs_work <= {TKN_OFFSETS_W{1'b0}};
+      end
+    end
+    if ((rrs_state == ST_DECIDE) && (ctx_fail != 8'd0) && (rrs_step == STEP_VALLEY_INIT)) begin
+      rrs_alt <= rrs_work;
+    end
+    if (rrs_probe_end && rrs_val_point_last) begin
+      rrs_alt[rrs_level*TKN_OFS_W+:TKN_OFS_W] <= rrs_val_result;
+    end
+    if ((rrs_state == ST_DECIDE) && (ctx_fail != 8'd0) && (rrs_step == STEP_OVER) && (TKN_SOFT != 0)) begin
+      if (rrs_val_done) begin
+        rrs_work <= rrs_alt;
+      end else if (!rrs_val_started && (rrs_fail_low_set == SET_FIRST)) begin
+        rrs_work <= {TKN_OFFSETS_W{1'b0}};
+      end
+    end
+    if ((rrs_state == ST_DECIDE) && (ctx_fail != 8'd0) && (rrs_step == STEP_SOFT_LOOKUP) && (TKN_RLT == 0)) begin
+      rrs_work <= {TKN_OFFSETS_W{1'b0}};
+    end
+    if ((rrs_state == ST_LOOKUP) && ctx_lu_done && (rrs_step == STEP_SOFT_LOOKUP) &&
+        !(ctx_lu_hit && (ctx_lu_code <= TKN_CODE_DEFAULT[TKN_RLT_CODE_W-1:0]))) begin
+      rrs_work <= {TKN_OFFSETS_W{1'b0}};
+    end
+    if ((rrs_state == ST_TABLE) && ctx_tbl_done) begin
+      if ((rrs_tbl_pur == PUR_TRACK) || (rrs_tbl_pur == PUR_BASE) || (rrs_tbl_pur == PUR_CENTRE)) begin
+        rrs_work <= tbl_offsets;
+      end
+      if ((rrs_tbl_pur == PUR_SCAN) && tbl_found) begin
+        rrs_alt <= tbl_offsets;
+      end
+    end
+  end
+
+endmodule
