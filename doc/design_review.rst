@@ -6,8 +6,10 @@ cases through it: operations that meet on the same state, full queues, and
 errors and resets in mid-operation. The budgets were recomputed. Every fault
 below was shown with a failing case, and the architecture was changed to fix
 it. Rows 1 to 18 come from the review of the first plan, rows 19 to 23
-from the review of the fixed plan, and row 24 from the model of the
-bit-flipping rule. Each row names the test or run that
+from the review of the fixed plan, row 24 from the model of the
+bit-flipping rule, and rows 25 to 38 from the review of the interfaces of
+the soft path, the recovery ladder, the tracking cache and the write path.
+Each row names the test or run that
 covers it. A test that does not exist yet is marked as not yet written.
 
 A serious fault breaks a requirement of the specification. A minor one
@@ -262,3 +264,117 @@ costs time or correction power within it.
        Information bits keep the threshold rule.
      - ``make bf-rate`` (99.80% of 2,000 codewords), ``unit_bfd`` against
        the model, ``top_throughput``
+   * - 25
+     - A valley-search probe asks for the pilot again after the pilot
+       succeeded on an earlier probe, so a published codeword is written a
+       second time and gets a second outcome.
+     - serious
+     - The pilot is fixed when valley search starts. If it succeeds, the
+       search ends at once with no further probe or final read, the learned
+       set is not changed, and the codewords still failing go on to the soft
+       step.
+     - ``top_recovery_pilot_success`` (not yet written)
+   * - 26
+     - The base of valley search is taken from the page's best read, which
+       can belong to another codeword, and the ones count of the base read
+       is not kept.
+     - serious
+     - Every failing codeword keeps its lowest syndrome weight with that
+       read's offset set and raw ones count. The pilot's best read is the
+       base and gives the base point.
+     - ``top_recovery_valley_base`` (not yet written)
+   * - 27
+     - With a valid tracking entry and eight retries, a middle page needs
+       all 16 hard re-reads, so a first-step repeat pushes the final valley
+       read past the cap, and with four probes no page type has room.
+     - serious
+     - The retry walk stops early when another retry read would leave the
+       pilot candidate fewer re-reads than valley search needs. Valley search
+       runs only when the pilot has room for all of its reads.
+     - ``top_recovery_caps`` for the first-step repeat and four probes (not yet written)
+   * - 28
+     - Both probes of a level fail, the tie picks the first interval, and
+       the level moves without any measurement. A large ``STEP`` leaves the
+       8-bit offset range.
+     - minor
+     - A level whose intervals all carry the largest difference keeps its
+       base offset. Probes are never repeated. Probe offsets and valley
+       results saturate.
+     - ``top_recovery_valley_fail`` (not yet written)
+   * - 29
+     - The soft decoder stops when the last flag is set by a read phase that
+       overlaps the previous layer's write phase, before a late write clears
+       another layer's flag.
+     - serious
+     - A layer's flag result is applied only after the previous layer's
+       last APP write, and all 15 flags are tested only then.
+     - ``unit_lsd`` (iteration count, stop layer and every APP value against the model, also with the edge order reversed)
+   * - 30
+     - With a short ``RLT_AGE`` period the sweeps run back to back, and a
+       waiting tracking update that each next sweep covers waits forever,
+       which stalls the sequencer's outcomes.
+     - serious
+     - A waiting update is written right after the sweep it waited for, so
+       it waits for one sweep at most. No outcome of the sequencer waits for
+       the cache.
+     - ``unit_rlt`` (``back_to_back``), ``a_update_wait`` in the tracking
+       cache checker
+   * - 31
+     - A retry read at entry 3 is sent, firmware commits a new table, and
+       the read's later success stores code 3, which now names offsets that
+       were never read.
+     - minor
+     - A success updates no tracking entry when its read was sent before a
+       commit and its code names a retry entry, or before a flush of its
+       die.
+     - ``top_recovery_commit`` for a read in flight (not yet written)
+   * - 32
+     - Two pages of one die in valley search write their whole valley sets
+       into the learned set, so the second overwrites levels that only the
+       first measured.
+     - minor
+     - Only the page type's levels are written to the learned set.
+     - ``top_recovery_two_pages`` with a lower and an upper page (not yet written)
+   * - 33
+     - ``SOFT_DELTA``, ``PAGE_LEVELS``, ``RR_SPLIT`` or ``SCRATCH`` written
+       in the middle of a soft sequence or a recovery step gives lopsided
+       pairs, mixed probe steps or a read-back of another area.
+     - minor
+     - The sequence, the step and the conversion latch the values they use
+       when they start.
+     - ``unit_sfb`` (table changed after the conversion handshake); the other registers (not yet written)
+   * - 34
+     - A soft decode fails its CRC while its last spill writes are still
+       open, the next conversion writes the same scratch beats, and a late
+       error is charged to the wrong decode.
+     - minor
+     - A conversion starts only after every spill write of the previous one
+       has been answered.
+     - ``unit_sfb`` (conversion waits for slow spill responses)
+   * - 35
+     - The tracking cache as one entry per word cannot sweep 1,024 entries
+       in the stated sweep times.
+     - minor
+     - The cache is kept as 256 words of four entries (one 256x32 macro).
+     - ``unit_rlt`` (sweep lengths), ``make synth`` mapping
+   * - 36
+     - The program response arrives one cycle after the last beat of a page
+       whose sector 7 was misframed, before the encoder reports it, and
+       codeword 7 completes ``CLEAN``.
+     - serious
+     - A write job completes only when both the program response and the
+       encoder's end of page have arrived.
+     - ``top_enc_framing`` with the response right after the last beat (not yet written)
+   * - 37
+     - The interface tables of the sequencer and of its soft sequence name
+       different signals, so a recovered codeword loses its bus-error flag.
+     - serious
+     - The architecture's tables list every port of the soft sequence.
+     - ``make lint`` (no unconnected port), ``top_soft3_stats`` with an error on the data write (not yet written)
+   * - 38
+     - A soft policy job is centred on a valid tracking entry although
+       ``RR_SPLIT.TRACK_EN`` is clear.
+     - minor
+     - Soft policies use the tracking entry only with ``TKN_RLT`` = 1,
+       ``TRACK_EN`` set and a valid entry.
+     - ``top_soft_policy_track`` (not yet written)
