@@ -505,6 +505,12 @@ module tkn_rrs (
   wire [TKN_RLT_CODE_W-1:0] rrs_upd_code;
 
   integer index;
+  integer busy_index;
+  integer update_index;
+  integer lookup_index;
+  integer join_index;
+  integer fin_index;
+  integer match_index;
 
   // Admission: hard, auto, write and soft jobs wait in order for their first action
   assign rrs_adm_soft = !reg_rrs_job_write && (TKN_SOFT != 0) &&
@@ -795,11 +801,11 @@ module tkn_rrs (
   always @(*) begin
     rrs_match_found = 1'b0;
     rrs_match_idx   = {CTX_W{1'b0}};
-    for (index = TKN_RCTX - 1; index >= 0; index = index - 1) begin
-      if (rrs_ctx_busy[index] && (rrs_ctx_fail[index*TKN_MASK_W+:TKN_MASK_W] != 8'd0) &&
-          (rrs_ctx_job[index*TKN_JOB_W+:TKN_JOB_W] == out_rrs_res_job)) begin
+    for (match_index = TKN_RCTX - 1; match_index >= 0; match_index = match_index - 1) begin
+      if (rrs_ctx_busy[match_index] && (rrs_ctx_fail[match_index*TKN_MASK_W+:TKN_MASK_W] != 8'd0) &&
+          (rrs_ctx_job[match_index*TKN_JOB_W+:TKN_JOB_W] == out_rrs_res_job)) begin
         rrs_match_found = 1'b1;
-        rrs_match_idx   = index[CTX_W-1:0];
+        rrs_match_idx   = match_index[CTX_W-1:0];
       end
     end
   end
@@ -890,10 +896,10 @@ module tkn_rrs (
   always @(*) begin
     rrs_fin_found = 1'b0;
     rrs_fin_idx   = {CTX_W{1'b0}};
-    for (index = TKN_RCTX - 1; index >= 0; index = index - 1) begin
-      if (rrs_ctx_fin_valid[index]) begin
+    for (fin_index = TKN_RCTX - 1; fin_index >= 0; fin_index = fin_index - 1) begin
+      if (rrs_ctx_fin_valid[fin_index]) begin
         rrs_fin_found = 1'b1;
-        rrs_fin_idx   = index[CTX_W-1:0];
+        rrs_fin_idx   = fin_index[CTX_W-1:0];
       end
     end
   end
@@ -946,10 +952,10 @@ module tkn_rrs (
   always @(*) begin
     rrs_join_found = 1'b0;
     rrs_join_idx   = {CTX_W{1'b0}};
-    for (index = TKN_RCTX - 1; index >= 0; index = index - 1) begin
-      if (rrs_ctx_soft_join[index]) begin
+    for (join_index = TKN_RCTX - 1; join_index >= 0; join_index = join_index - 1) begin
+      if (rrs_ctx_soft_join[join_index]) begin
         rrs_join_found = 1'b1;
-        rrs_join_idx   = index[CTX_W-1:0];
+        rrs_join_idx   = join_index[CTX_W-1:0];
       end
     end
     rrs_ctx_soft_joined = (rrs_join_found && rrs_softq_in_ready) ? (8'd1 << rrs_join_idx) : {TKN_RCTX{1'b0}};
@@ -1193,10 +1199,10 @@ module tkn_rrs (
   always @(*) begin
     rrs_lu_found = 1'b0;
     rrs_lu_pick  = {CTX_W{1'b0}};
-    for (index = TKN_RCTX - 1; index >= 0; index = index - 1) begin
-      if (rrs_ctx_lu_valid[index]) begin
+    for (lookup_index = TKN_RCTX - 1; lookup_index >= 0; lookup_index = lookup_index - 1) begin
+      if (rrs_ctx_lu_valid[lookup_index]) begin
         rrs_lu_found = 1'b1;
-        rrs_lu_pick  = index[CTX_W-1:0];
+        rrs_lu_pick  = lookup_index[CTX_W-1:0];
       end
     end
     rrs_ctx_lu_grant = ((TKN_RLT != 0) && !rrs_lu_busy && rrs_lu_found) ? (8'd1 << rrs_lu_pick) :
@@ -1271,9 +1277,9 @@ module tkn_rrs (
         rrs_upd_sent_valid[rrs_upd_ctx] <= 1'b1;
         rrs_upd_sent_code[rrs_upd_ctx*TKN_RLT_CODE_W+:TKN_RLT_CODE_W] <= rrs_upd_code;
       end
-      for (index = 0; index < TKN_RCTX; index = index + 1) begin
-        if (rrs_alloc_valid[index]) begin
-          rrs_upd_sent_valid[index] <= 1'b0;
+      for (update_index = 0; update_index < TKN_RCTX; update_index = update_index + 1) begin
+        if (rrs_alloc_valid[update_index]) begin
+          rrs_upd_sent_valid[update_index] <= 1'b0;
         end
       end
     end
@@ -1287,8 +1293,8 @@ module tkn_rrs (
   // Activity
   always @(*) begin
     rrs_reg_rctx_busy = 4'd0;
-    for (index = 0; index < TKN_RCTX; index = index + 1) begin
-      rrs_reg_rctx_busy = rrs_reg_rctx_busy + {3'd0, rrs_ctx_busy[index]};
+    for (busy_index = 0; busy_index < TKN_RCTX; busy_index = busy_index + 1) begin
+      rrs_reg_rctx_busy = rrs_reg_rctx_busy + {3'd0, rrs_ctx_busy[busy_index]};
     end
   end
 

@@ -66,6 +66,7 @@ module tkn_rrs_cpl (
   reg [SRC_W-1:0] rrs_pick;
 
   integer index;
+  integer pick_index;
 
   // Rotating priority: sources above the last one served go first
   assign rrs_slot_open = !rrs_reg_cpl_valid || reg_rrs_cpl_ready;
@@ -78,15 +79,15 @@ module tkn_rrs_cpl (
   always @(*) begin
     rrs_found = 1'b0;
     rrs_pick  = {SRC_W{1'b0}};
-    for (index = SRC_N - 1; index >= 0; index = index - 1) begin
-      if (src_valid[index]) begin
+    for (pick_index = SRC_N - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (src_valid[pick_index]) begin
         rrs_found = 1'b1;
-        rrs_pick  = index[SRC_W-1:0];
+        rrs_pick  = pick_index[SRC_W-1:0];
       end
     end
-    for (index = SRC_N - 1; index >= 0; index = index - 1) begin
-      if (rrs_above[index]) begin
-        rrs_pick = index[SRC_W-1:0];
+    for (pick_index = SRC_N - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (rrs_above[pick_index]) begin
+        rrs_pick = pick_index[SRC_W-1:0];
       end
     end
   end

@@ -307,6 +307,7 @@ module tkn_rrs_ctx (
   wire rrs_base_apply;
 
   integer cw_index;
+  integer cw_slot;
 
   // Room per codeword: first read plus 16 hard re-reads
   always @(*) begin
@@ -524,10 +525,10 @@ module tkn_rrs_ctx (
             if (!rrs_rd_att) begin
               rrs_probe_known <= 1'b0;
             end
-            for (cw_index = 0; cw_index < TKN_CWS; cw_index = cw_index + 1) begin
-              if (rrs_rd_mask[cw_index]) begin
-                ctx_reads[cw_index*TKN_READS_W+:TKN_READS_W] <=
-                    ctx_reads[cw_index*TKN_READS_W+:TKN_READS_W] + 1'b1;
+            for (cw_slot = 0; cw_slot < TKN_CWS; cw_slot = cw_slot + 1) begin
+              if (rrs_rd_mask[cw_slot]) begin
+                ctx_reads[cw_slot*TKN_READS_W+:TKN_READS_W] <=
+                    ctx_reads[cw_slot*TKN_READS_W+:TKN_READS_W] + 1'b1;
               end
             end
           end
@@ -815,9 +816,9 @@ module tkn_rrs_ctx (
         rrs_rd_att      <= 1'b0;
         rrs_rd_kind     <= KIND_FIRST;
         rrs_rd_mask     <= alloc_mask;
-        for (cw_index = 0; cw_index < TKN_CWS; cw_index = cw_index + 1) begin
-          ctx_reads[cw_index*TKN_READS_W+:TKN_READS_W] <=
-              (alloc_first && alloc_mask[cw_index]) ? 5'd1 : 5'd0;
+        for (cw_slot = 0; cw_slot < TKN_CWS; cw_slot = cw_slot + 1) begin
+          ctx_reads[cw_slot*TKN_READS_W+:TKN_READS_W] <=
+              (alloc_first && alloc_mask[cw_slot]) ? 5'd1 : 5'd0;
         end
         if (alloc_first) begin
           rrs_state   <= ST_READ;

@@ -131,6 +131,8 @@ module tkn_rrs_hard (
   wire [TKN_CODE_W-1:0] rrs_res_code_out;
 
   integer index;
+  integer batch_index;
+  integer step_index;
 
   // Codewords of the read that must be read again or given up
   assign rrs_rsp_here = rsp_valid_s1 && rsp_hard_s1;
@@ -157,19 +159,19 @@ module tkn_rrs_hard (
       rrs_step_failed <= {STEP_BITS{1'b0}};
     end else begin
       if (rrs_rsp_go) begin
-        for (index = 0; index < TKN_CWS; index = index + 1) begin
-          if (rrs_rsp_again[index]) begin
-            rrs_step_repeat[{rsp_job_s1, index[TKN_CW_W-1:0]}] <= 1'b1;
+        for (step_index = 0; step_index < TKN_CWS; step_index = step_index + 1) begin
+          if (rrs_rsp_again[step_index]) begin
+            rrs_step_repeat[{rsp_job_s1, step_index[TKN_CW_W-1:0]}] <= 1'b1;
           end
-          if (rrs_rsp_missing[index]) begin
-            rrs_step_failed[{rsp_job_s1, index[TKN_CW_W-1:0]}] <= 1'b1;
+          if (rrs_rsp_missing[step_index]) begin
+            rrs_step_failed[{rsp_job_s1, step_index[TKN_CW_W-1:0]}] <= 1'b1;
           end
         end
       end
       if (adm_valid && adm_ready) begin
-        for (index = 0; index < TKN_CWS; index = index + 1) begin
-          rrs_step_repeat[{adm_job, index[TKN_CW_W-1:0]}] <= 1'b0;
-          rrs_step_failed[{adm_job, index[TKN_CW_W-1:0]}] <= 1'b0;
+        for (step_index = 0; step_index < TKN_CWS; step_index = step_index + 1) begin
+          rrs_step_repeat[{adm_job, step_index[TKN_CW_W-1:0]}] <= 1'b0;
+          rrs_step_failed[{adm_job, step_index[TKN_CW_W-1:0]}] <= 1'b0;
         end
       end
     end
@@ -226,9 +228,9 @@ module tkn_rrs_hard (
 
   always @(*) begin
     rrs_batch_cw = {TKN_CW_W{1'b0}};
-    for (index = TKN_CWS - 1; index >= 0; index = index - 1) begin
-      if (rrs_batch_left[index]) begin
-        rrs_batch_cw = index[TKN_CW_W-1:0];
+    for (batch_index = TKN_CWS - 1; batch_index >= 0; batch_index = batch_index - 1) begin
+      if (rrs_batch_left[batch_index]) begin
+        rrs_batch_cw = batch_index[TKN_CW_W-1:0];
       end
     end
   end

@@ -208,6 +208,7 @@ module tkn_rrs_req (
 
   integer free_index;
   integer rec_index;
+  integer pick_index;
   integer table_index;
 
   // Lowest free tag
@@ -235,15 +236,15 @@ module tkn_rrs_req (
   always @(*) begin
     rrs_rec_found = 1'b0;
     rrs_rec_pick  = {REC_W{1'b0}};
-    for (rec_index = REC_N - 1; rec_index >= 0; rec_index = rec_index - 1) begin
-      if (rrs_rec_valid[rec_index]) begin
+    for (pick_index = REC_N - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (rrs_rec_valid[pick_index]) begin
         rrs_rec_found = 1'b1;
-        rrs_rec_pick  = rec_index[REC_W-1:0];
+        rrs_rec_pick  = pick_index[REC_W-1:0];
       end
     end
-    for (rec_index = REC_N - 1; rec_index >= 0; rec_index = rec_index - 1) begin
-      if (rrs_rec_above[rec_index]) begin
-        rrs_rec_pick = rec_index[REC_W-1:0];
+    for (pick_index = REC_N - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (rrs_rec_above[pick_index]) begin
+        rrs_rec_pick = pick_index[REC_W-1:0];
       end
     end
   end

@@ -75,6 +75,7 @@ module tkn_rrs_table (
   wire rrs_cand_dup;
 
   integer index;
+  integer level_index;
 
   // Lowest requesting context; each asks at most once per read, so none starves
   always @(*) begin
@@ -92,8 +93,8 @@ module tkn_rrs_table (
   assign rrs_pick_levels = ctx_levels[rrs_pick*TKN_LEVELS+:TKN_LEVELS];
 
   always @(*) begin
-    for (index = 0; index < TKN_LEVELS; index = index + 1) begin
-      rrs_pick_mask[index*TKN_OFS_W+:TKN_OFS_W] = {TKN_OFS_W{rrs_pick_levels[index]}};
+    for (level_index = 0; level_index < TKN_LEVELS; level_index = level_index + 1) begin
+      rrs_pick_mask[level_index*TKN_OFS_W+:TKN_OFS_W] = {TKN_OFS_W{rrs_pick_levels[level_index]}};
     end
   end
 
