@@ -3,6 +3,7 @@
 module tkn_reg (
     clk,
     rst_n,
+    rst_ready,
     paddr,
     psel,
     penable,
@@ -177,6 +178,7 @@ module tkn_reg (
 
   input wire clk;
   input wire rst_n;
+  input wire rst_ready;
 
   // APB4
   input wire [11:0] paddr;
@@ -452,6 +454,7 @@ module tkn_reg (
   ) u_apb (
       .clk                (clk),
       .rst_n              (rst_n),
+      .rst_ready          (rst_ready),
       .paddr              (paddr),
       .psel               (psel),
       .penable            (penable),

@@ -3,6 +3,7 @@
 module tkn_reg_apb (
     clk,
     rst_n,
+    rst_ready,
     paddr,
     psel,
     penable,
@@ -126,6 +127,7 @@ module tkn_reg_apb (
 
   input wire clk;
   input wire rst_n;
+  input wire rst_ready;
 
   input wire [11:0] paddr;
   input wire psel;
@@ -250,7 +252,6 @@ module tkn_reg_apb (
   reg rlt_flush_q;
   reg [TKN_DIE_W-1:0] rlt_flush_die_q;
   reg rlt_age_now_q;
-  reg pready_q;
   reg idle_q;
   reg drain_idle_q;
 
@@ -302,17 +303,9 @@ module tkn_reg_apb (
   assign write_value = merge(read_value, pwdata, pstrb);
   assign ring_config_open = !ctrl_enable_q && idle_q;
 
-  // Open the slave on the first edge after reset. PREADY comes from a flop of
-  // its own, so its timing does not depend on the reset tree.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pready_q <= 1'b0;
-    end else begin
-      pready_q <= 1'b1;
-    end
-  end
-
-  assign pready = pready_q;
+  // PREADY comes from the reset synchronizer's own copy of its last stage,
+  // so it rises with the internal release and not through the reset tree
+  assign pready = rst_ready;
   assign pslverr = access && !read_hit;
   assign prdata = read_access ? read_value : 32'd0;
   assign reg_out_cnt_idx = paddr[TKN_CNT_IDX_W+1:2];

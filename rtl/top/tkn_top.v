@@ -182,6 +182,7 @@ module tkn_top (
   output wire [TKN_TAG_W-1:0] m_wr_tid;
 
   wire rst_sync_n;
+  wire rst_ready;
 
   // Admission from the register unit to the recovery sequencer
   wire reg_rrs_job_valid;
@@ -460,9 +461,10 @@ module tkn_top (
 
   // Reset release
   tkn_rst_sync u_rst_sync (
-      .clk      (clk),
-      .rst_n_in (rst_n),
-      .rst_n_out(rst_sync_n)
+      .clk          (clk),
+      .rst_n_in     (rst_n),
+      .rst_n_out    (rst_sync_n),
+      .rst_ready_out(rst_ready)
   );
 
   // Registers, rings and AXI
@@ -473,6 +475,7 @@ module tkn_top (
   ) u_reg (
       .clk                (clk),
       .rst_n              (rst_sync_n),
+      .rst_ready           (rst_ready),
       .paddr              (paddr),
       .psel               (psel),
       .penable            (penable),

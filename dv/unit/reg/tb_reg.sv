@@ -245,6 +245,7 @@ module tb_reg;
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
+      .rst_ready          (rst_n),
       .paddr              (paddr),
       .psel               (psel),
       .penable            (penable),
@@ -1938,12 +1939,14 @@ module tb_reg;
     expect_eq("STATUS at the end", data, 32'h1);
   endtask
 
-  // Release reset at a clock edge. PREADY and every ready stay low in the
-  // first cycle after the release, and PREADY is high from the next edge.
+  // Release reset at a clock edge. Every ready but PREADY stays low in the
+  // first cycle after the release. PREADY follows the synchronizer's ready
+  // copy, which the testbench ties to the reset it drives, so it rises with
+  // the release and an access completes from the next edge on.
   task automatic release_reset();
     rst_n <= 1'b1;
     #1;
-    expect_eq("pready in the first cycle after reset", pready, 0);
+    expect_eq("pready in the first cycle after reset", pready, 1);
     expect_eq("completion ready in the first cycle after reset", reg_rrs_cpl_ready, 0);
     expect_eq("AXI read ready in the first cycle after reset", m_axi_rready, 0);
     expect_eq("AXI write response ready in the first cycle after reset", m_axi_bready, 0);
@@ -2184,7 +2187,7 @@ module tb_reg;
     penable <= 1'b0;
 
     // Again with the setup phase inside reset and the access phase in the
-    // first cycle after it, which waits one cycle for PREADY
+    // first cycle after it, which completes at once
     rst_n <= 1'b0;
     wait_cycles(3);
     psel <= 1'b1;
@@ -2194,9 +2197,7 @@ module tb_reg;
     penable <= 1'b1;
     rst_n   <= 1'b1;
     @(posedge clk);
-    expect_eq("pready in the first cycle after reset", pready, 0);
-    @(posedge clk);
-    expect_eq("pready on the second edge after reset", pready, 1);
+    expect_eq("pready in the first cycle after reset", pready, 1);
     expect_eq("ERASE_THR right after reset", prdata, 128);
     psel <= 1'b0;
     penable <= 1'b0;
