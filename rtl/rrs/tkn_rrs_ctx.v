@@ -253,7 +253,6 @@ module tkn_rrs_ctx (
   reg [TKN_OFS_W-1:0] rrs_val_step;
   reg [TKN_CW_W-1:0] rrs_pilot;
   reg [TKN_CODE_W-1:0] rrs_base_code;
-  reg rrs_base_known;
   reg rrs_probe_known;
   reg [LVL_W-1:0] rrs_level;
   reg rrs_level_valid;
@@ -274,6 +273,7 @@ module tkn_rrs_ctx (
   wire [TKN_CW_W-1:0] rrs_fail_low;
   wire [TKN_MASK_W-1:0] rrs_mask_plain;
   wire [SET_W-1:0] rrs_fail_low_set;
+  wire rrs_valley_go;
   wire [SET_W-1:0] rrs_read_set;
 
   // Read attempt end
@@ -320,7 +320,12 @@ module tkn_rrs_ctx (
   // A completed codeword is never read again, so a pilot that succeeded in a
   // probe leaves the probe masks and its points count as not delivered
   assign rrs_mask_plain = ctx_fail & rrs_room;
-  assign rrs_fail_low_set = rrs_best_set[rrs_fail_low*SET_W+:SET_W];
+  // A codeword that no read delivered has no best set; the default levels stand in
+  assign rrs_fail_low_set = rrs_best_known[rrs_fail_low] ? rrs_best_set[rrs_fail_low*SET_W+:SET_W] :
+      SET_FIRST;
+
+  // Valley search needs room and a pilot with a known best read
+  assign rrs_valley_go = rrs_room_any && rrs_best_known[rrs_fail_low];
 
   // Tried set of the read in flight
   assign rrs_read_set = (rrs_rd_kind == KIND_FIRST) ? SET_FIRST :
@@ -390,7 +395,7 @@ module tkn_rrs_ctx (
   assign rrs_probe_end = rrs_rd_over && (rrs_rd_kind == KIND_PROBE) && !rrs_rsp_fail_q;
   assign rrs_val_apply = rrs_base_apply || rrs_probe_end;
   assign rrs_val_cur_ones = rrs_base_apply ? rrs_base_ones : rrs_probe_ones;
-  assign rrs_val_cur_known = rrs_base_apply ? rrs_base_known : rrs_probe_known;
+  assign rrs_val_cur_known = rrs_base_apply || rrs_probe_known;
   assign rrs_val_begin = ((rrs_state == ST_DECIDE) && (ctx_fail != 8'd0) && (rrs_step == STEP_VALLEY_INIT)) ||
       (rrs_probe_end && rrs_val_point_last);
 
@@ -464,7 +469,6 @@ module tkn_rrs_ctx (
       rrs_val_step    <= {TKN_OFS_W{1'b0}};
       rrs_pilot       <= {TKN_CW_W{1'b0}};
       rrs_base_code   <= TKN_CODE_DEFAULT;
-      rrs_base_known  <= 1'b0;
       rrs_probe_known <= 1'b0;
       rrs_level       <= {LVL_W{1'b0}};
       rrs_level_valid <= 1'b0;
@@ -602,11 +606,10 @@ module tkn_rrs_ctx (
                 end
               end
               STEP_VALLEY: begin
-                if (!rrs_room_any) begin
+                if (!rrs_valley_go) begin
                   rrs_step <= STEP_OVER;
                 end else begin
                   rrs_pilot       <= rrs_fail_low;
-                  rrs_base_known  <= rrs_best_known[rrs_fail_low];
                   rrs_val_p4      <= (reg_rr_split[TKN_RRS_PROBES_LSB+:3] == 3'd4);
                   rrs_val_step    <= reg_rr_split[TKN_RRS_STEP_LSB+:TKN_OFS_W];
                   rrs_val_started <= 1'b1;
@@ -841,7 +844,7 @@ module tkn_rrs_ctx (
     if (ctx_res_valid && (rrs_rd_kind == KIND_PROBE) && (ctx_res_cw == rrs_pilot)) begin
       rrs_probe_ones <= ctx_res_ones;
     end
-    if ((rrs_state == ST_DECIDE) && (ctx_fail != 8'd0) && (rrs_step == STEP_VALLEY) && rrs_room_any) begin
+    if ((rrs_state == ST_DECIDE) && (ctx_fail != 8'd0) && (rrs_step == STEP_VALLEY) && rrs_valley_go) begin
       rrs_base_ones <= rrs_best_ones[rrs_fail_low*TKN_ONES_W+:TKN_ONES_W];
       if (rrs_fail_low_set == SET_FIRST) begin
         rrs_work <= {TKN_OFFSETS_W{1'b0}};

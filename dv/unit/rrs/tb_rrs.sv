@@ -1291,6 +1291,7 @@ module tb_rrs #(
     case_ladder_commit_soft();
     case_ladder_crc_end();
     case_ladder_pilot_done();
+    case_ladder_no_weight();
     case_ladder_random(1, 150, 1'b0);
     case_ladder_random(2, 150, 1'b0);
     case_ladder_random(3, 80, 1'b1);

@@ -1489,6 +1489,28 @@
     script_end();
   endtask
 
+  // No read ever delivers the pilot: valley search has no base and does not run,
+  // and the soft sequence centres on the default levels
+  task automatic case_ladder_no_weight();
+    script_begin("ladder_no_weight", 37);
+    reg_rr_split = 32'h00040201;
+    add_job(22, 5, 3, 8'h01, TKN_POL_AUTO, 2);
+    void'(add_step(22, TKN_SENSE_HARD, 8'h01, '0, TKN_CODE_DEFAULT, 1'b1, 8'h00));
+    void'(add_step(22, TKN_SENSE_HARD, 8'h01, '0, TKN_CODE_DEFAULT, 1'b1, 8'h00));
+    void'(add_step(22, TKN_SENSE_HARD, 8'h01, retry_set(0, 3), 8'd0, 1'b1, 8'h00));
+    void'(add_step(22, TKN_SENSE_HARD, 8'h01, retry_set(0, 3), 8'd0, 1'b1, 8'h00));
+    if (TB_SOFT != 0) begin
+      soft_reads(22, 0, 3, '0, TKN_CODE_DEFAULT, 1, 0);
+      expect_record(22, 0, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_NONE, 0, 0, 5,
+                    TKN_CODE_NONE, '0);
+    end else begin
+      expect_record(22, 0, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_NONE, 0, 0, 4,
+                    TKN_CODE_NONE, '0);
+    end
+    script_finish(CASE_CYCLES);
+    script_end();
+  endtask
+
   // Random mix of policies, FAILs and missing codewords, checked by invariants
   task automatic case_ladder_random(input int seed, input int count, input bit reset_midway);
     int job;
