@@ -76,6 +76,8 @@ $(TB_C_LIB): $(TB_C_SRCS) $(wildcard dv/model/*.h sw/*.h) dv/tb/tb.mk
 $(TB_BUILD)/%/obj/sim: $(TB_DEPS) $(TB_C_LIB)
 	@mkdir -p $(TB_BUILD)/$*
 	@echo "tb: building the $* configuration"
+	@# Verilator does not track the C library, so drop the old binary to force the link
+	@rm -f $@
 	@flock $(TB_BUILD)/$*.lock $(VERILATOR) $(TB_SIM_FLAGS) -Wno-fatal --timescale 1ns/1ps --top-module tkn_tb \
 	  -Mdir $(TB_BUILD)/$*/obj -o sim $(TB_PARAMS_$*) -f $(TKN_F) +incdir+dv/model +incdir+dv/tb \
 	  $(TB_CHECKERS) $(TB_SV) $(abspath $(TB_C_LIB)) -LDFLAGS -lz \
