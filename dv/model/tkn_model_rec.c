@@ -115,6 +115,8 @@ typedef struct {
     int probe_done;
     int probe_have[5];
     int probe_ones[5];
+    int probes_issued;
+    int probes_cut;
     int learned_pending;
 
     /* Soft sequence */
@@ -136,6 +138,8 @@ typedef struct {
     int in_recovery;
     int published;
     int track_pending[REC_CWS];
+    uint64_t rlt_open;
+    uint64_t rlt_hist_open;
     long long track_begun[REC_CWS];
     int nstates;
     rec_state_t states[REC_MAX_STATES];
@@ -177,6 +181,7 @@ static struct {
     rec_ver_t learned[8];
     rec_ver_t learned_full[8];
     uint64_t rlt[RLT_ENTRIES];
+    uint64_t rlt_hist[RLT_ENTRIES];
     int rlt_pending[RLT_ENTRIES];
     long long rlt_sweep_at[RLT_ENTRIES];
     long long sweep_at;
@@ -336,6 +341,7 @@ static void rlt_sweep(int index, uint64_t (*op)(uint64_t), int maybe)
     else
         rec.rlt[index] = after;
     rec.rlt_sweep_at[index] = rec.now;
+    rec.rlt_hist[index] |= rec.rlt[index];
 }
 
 static void rlt_update_begin(int die, int row, int code)
@@ -349,6 +355,7 @@ static void rlt_update_begin(int die, int row, int code)
         rec.rlt[index] |= RLT_ANY;
     else
         rec.rlt[index] |= RLT_YOUNG(code);
+    rec.rlt_hist[index] |= rec.rlt[index];
 }
 
 static void rlt_update_end(int die, int row, int code, long long begun)
@@ -368,10 +375,10 @@ static void rlt_update_end(int die, int row, int code, long long begun)
 }
 
 /* Possible lookup results: codes 0..17, RLT_CODES for a miss, -1 for anything */
-static int rlt_lookup(int die, int row, int *out)
+static int rlt_lookup_more(int die, int row, uint64_t more, int *out)
 {
     int index = rlt_index(die, row);
-    uint64_t p = rec.rlt[index];
+    uint64_t p = rec.rlt[index] | more;
     int n = 0;
 
     if (rec.age_period > 0)
@@ -389,6 +396,16 @@ static int rlt_lookup(int die, int row, int *out)
     if ((p & RLT_INVALID) || n == 0)
         out[n++] = RLT_CODES;
     return n;
+}
+
+static int rlt_lookup(int die, int row, int *out)
+{
+    return rlt_lookup_more(die, row, 0, out);
+}
+
+static uint64_t rlt_now(int die, int row)
+{
+    return rec.rlt[rlt_index(die, row)];
 }
 
 void tkn_rec_rlt_flush(int die)
@@ -503,6 +520,7 @@ void tkn_rec_reset(int has_soft, int has_rlt)
     }
     for (int i = 0; i < RLT_ENTRIES; i++) {
         rec.rlt[i] = RLT_INVALID;
+        rec.rlt_hist[i] = RLT_INVALID;
         rec.rlt_sweep_at[i] = -(1ll << 40);
     }
 }
@@ -558,6 +576,8 @@ int tkn_rec_job(int job, int die, int row, int ptype, int mask, int policy, int 
     page->lut = lut & 7;
     page->pairs = policy == TKN_POLICY_AUTO ? 3 : policy - TKN_POLICY_SOFT1 + 1;
     page->nstates = 1;
+    page->rlt_open = rlt_now(page->die, page->row);
+    page->rlt_hist_open = rec.rlt_hist[rlt_index(page->die, page->row)];
     state_init(&page->states[0], page->mask, policy);
     rec.pages[job] = page;
     return 0;
@@ -953,9 +973,12 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                 memcpy(&t, s, sizeof t);
                 t.probe_m = i;
                 t.probe_done |= 1 << i;
+                t.probes_issued++;
                 offsets = off_set(s->base, level, probe_offset(s, level, i));
                 if (!emit_hard(page, &t, K_PROBE, REC_CODE_ANY, offsets,
                                phase_mask(s, CW_FAILING) | (1 << s->pilot))) {
+                    t.probes_issued--;
+                    t.probes_cut++;
                     t.probe_have[i] = 0;
                     gen(page, &t);
                 }
@@ -968,6 +991,19 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
         }
 
         case S_FINAL:
+            /* Valley search runs only where the caps left room for a probe */
+            if (s->probes_issued == 0) {
+                s->step = S_SOFT_START;
+                continue;
+            }
+            if (s->probes_cut > 0) {
+                /* Whether a valley search cut short by the caps has a result is open */
+                static rec_state_t t;
+                memcpy(&t, s, sizeof t);
+                t.step = S_SOFT_START;
+                t.probes_cut = 0;
+                gen(page, &t);
+            }
             s->valley_ran = 1;
             s->learned_pending = 1;
             if (!emit_hard(page, s, K_FINAL, REC_CODE_LEARNED, s->work, phase_mask(s, CW_FAILING))) {
@@ -1008,9 +1044,14 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                 if (!((candidates >> c) & 1))
                     continue;
                 if (page->policy != TKN_POLICY_AUTO) {
-                    /* Soft policies centre on the tracking entry or the default levels */
+                    /*
+                     * Soft policies centre on the tracking entry or the default levels; the
+                     * entry may be looked up at any time from the job's admission on
+                     */
                     int codes[RLT_CODES + 2];
-                    int n = rec.has_rlt ? rlt_lookup(page->die, page->row, codes) : 0;
+                    uint64_t since_open = page->rlt_open |
+                                          (rec.rlt_hist[rlt_index(page->die, page->row)] & ~page->rlt_hist_open);
+                    int n = rec.has_rlt ? rlt_lookup_more(page->die, page->row, since_open, codes) : 0;
                     if (n == 0)
                         codes[n++] = RLT_CODES;
                     for (int i = 0; i < n; i++) {

@@ -1274,7 +1274,7 @@ package tkn_tb_pkg;
         tb_error($sformatf("%s: reserved record bits set, word 0 0x%016h", where, w0));
       if (fields[4] < 4) records_by_decoder[fields[4]]++;
       if (fields[2] == ST_RECOVERED) recovered_by_code[fields[8] & 255]++;
-      if (job.op == OP_WRITE || job.rec) begin
+      if ((job.op == OP_WRITE && !job.invalid) || job.rec) begin
         if (job.op == OP_WRITE) write_record(expected, fields, w0, w1, where);
         else rec_record(expected, fields, w0, w1, where);
         expected.completed = 1;

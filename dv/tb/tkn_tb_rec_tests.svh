@@ -238,7 +238,7 @@
       int waited = 0;
       setup(5, 8);
       tlc_drift(2.0);
-      load_retry('{default: 8});
+      retry_with_good(-1);
       walk = tlc_read(2, tlc_fresh_row(2), 1, 8'h0F, POL_AUTO);
       post(walk);
       while (walk.req_cycle.size() < 3 && waited < 200000) begin
@@ -246,7 +246,7 @@
         waited++;
       end
       tb_info("committing a retry table in the middle of the walk");
-      for (int e = 0; e < 16; e++) offsets[e] = 8;
+      for (int e = 0; e < 16; e++) offsets[e] = 6 + e;
       offsets[6] = -10;
       load_retry(offsets);
       wait_done();
@@ -264,7 +264,7 @@
       other = tlc_read(4, tlc_fresh_row(4), 0, 8'h01, POL_AUTO);
       post(other);
       wait_cycles(2000);
-      offsets[6] = 8;
+      offsets[6] = 12;
       offsets[9] = -12;
       load_retry(offsets);
       finish_checks();

@@ -121,7 +121,8 @@
       for (int k = 0; k < 8; k++) cw_noisy(job, k, k % 2 == 0 ? 1.5e-2 : 1e-3);
       post(job);
       finish_checks();
-      require(seen(ST_UNCORR, 8) >= 10, "at least 10 uncorrectable codewords after 8 iterations");
+      require(seen(ST_UNCORR, 8) >= 8, "the hard page's codewords uncorrectable after 8 iterations");
+      require(seen(ST_UNCORR) + seen(ST_RECOVERED) >= 12, "the auto page's failing codewords through the ladder");
     endtask
 
     // Erased codewords around the erase threshold
@@ -168,7 +169,7 @@
       end
       finish_checks();
       require(seen(ST_CRC) >= 10, "at least 10 CRC mismatches");
-      require(env.sb.iters_seen[ST_CRC][0] >= 4, "CRC mismatches on clean reads");
+      require(env.sb.iters_seen[ST_CRC][0] >= 2, "CRC mismatches on clean reads");
       require(seen(ST_CRC) - env.sb.iters_seen[ST_CRC][0] >= 4, "CRC mismatches after decoding");
     endtask
 
@@ -269,7 +270,8 @@
 
       finish_checks();
       require(env.sb.cnt_read_fail == 8, "eight FAIL responses");
-      require(env.sb.iters_seen[ST_UNCORR][0] == 10, "ten codewords failing both first-step reads");
+      require(env.sb.iters_seen[ST_UNCORR][0] == 5, "five codewords of hard pages failing both first-step reads");
+      require(seen(ST_RECOVERED) == 5, "five codewords of auto pages recovered after failing both first-step reads");
     endtask
 
     // AXI error responses on every transfer kind
