@@ -6,7 +6,7 @@ MUTANT_CI := yes
 
 # Survivors proved equivalent, as ID:OUTPUT=VALID,... with the outputs and
 # registers compared only under a valid
-MUTANT_EQUIVALENT := M04:ing_cbm_done_job=ing_cbm_done_valid,fin_job_q=fin_q M11 M13
+MUTANT_EQUIVALENT := M04:ing_cbm_done_job=ing_cbm_done_valid,ing_fin_job_q=ing_fin_q M11 M13
 
 # Survivors waived, at most two; doc/mutants.rst gives each one's reason
 MUTANT_WAIVED := M07 M25

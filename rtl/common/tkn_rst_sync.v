@@ -19,12 +19,12 @@ module tkn_rst_sync (
   // Assert at once, release after two clock edges
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
-      sync_s1  <= 1'b0;
-      sync_s2  <= 1'b0;
+      sync_s1 <= 1'b0;
+      sync_s2 <= 1'b0;
       ready_s2 <= 1'b0;
     end else begin
-      sync_s1  <= 1'b1;
-      sync_s2  <= sync_s1;
+      sync_s1 <= 1'b1;
+      sync_s2 <= sync_s1;
       ready_s2 <= sync_s1;
     end
   end

@@ -423,7 +423,10 @@ module tkn_sfb (
   // Conversion: a read is issued only when its bins will find room in the
   // spill queue, counting the reads still in flight
   assign conv_fire = rrs_sfb_conv_valid && sfb_rrs_conv_ready;
-  assign sfb_rrs_conv_ready = conv_ready_q;
+  // The registered ready is also gated by the owner and a starting read, so it
+  // drops in the cycle a release takes the working set away
+  assign sfb_rrs_conv_ready = conv_ready_q && (cbm_sws_owner == TKN_SWS_BUILD) && !read_active &&
+      !ing_sfb_start;
   assign conv_reserved = {1'b0, queue_count} + {2'b00, app_v_s1} + {2'b00, app_v_s2};
   assign conv_issue = (state == ST_CONV) && !conv_issue_done && (conv_reserved < QUEUE_DEPTH);
   assign queue_push = app_v_s2 && (app_kind_s2 == KIND_CONV);
