@@ -91,6 +91,8 @@ typedef struct {
     int rep_mask;
     uint64_t offsets;
     int cur_tried;
+    long long req_at;
+    long long centre_at;
 
     /* Tried sets */
     int ntried;
@@ -185,6 +187,8 @@ static struct {
     int rlt_pending[RLT_ENTRIES];
     long long rlt_sweep_at[RLT_ENTRIES];
     long long sweep_at;
+    long long commit_at;
+    long long flush_at[8];
     int age_period;
     long long age_since;
     char msg[4096];
@@ -344,18 +348,33 @@ static void rlt_sweep(int index, uint64_t (*op)(uint64_t), int maybe)
     rec.rlt_hist[index] |= rec.rlt[index];
 }
 
-static void rlt_update_begin(int die, int row, int code)
+/*
+ * An update is dropped when its read was sent before a commit (retry codes)
+ * or a flush of its die; near the change the outcome is kept open. Returns 0
+ * when no update is pending afterwards.
+ */
+static int rlt_update_begin(int die, int row, int code, long long sent)
 {
     int index = rlt_index(die, row);
+    long long changed = rec.flush_at[die & 7];
 
     if (!rec.has_rlt)
-        return;
+        return 0;
+    if (code >= 0 && code < 16 && rec.commit_at > changed)
+        changed = rec.commit_at;
+    if (changed >= sent - REC_TABLE_WINDOW) {
+        if (changed <= sent + REC_TABLE_WINDOW && code >= 0)
+            rec.rlt[index] |= RLT_YOUNG(code);
+        rec.rlt_hist[index] |= rec.rlt[index];
+        return 0;
+    }
     rec.rlt_pending[index]++;
     if (code == REC_CODE_ANY)
         rec.rlt[index] |= RLT_ANY;
     else
         rec.rlt[index] |= RLT_YOUNG(code);
     rec.rlt_hist[index] |= rec.rlt[index];
+    return 1;
 }
 
 static void rlt_update_end(int die, int row, int code, long long begun)
@@ -412,6 +431,7 @@ void tkn_rec_rlt_flush(int die)
 {
     int maybe = rec.now - rec.sweep_at < REC_SWEEP_WINDOW;
 
+    rec.flush_at[die & 7] = rec.now;
     for (int g = 0; g < RLT_GROUPS; g++)
         rlt_sweep((die & 7) * RLT_GROUPS + g, NULL, maybe);
     rec.sweep_at = rec.now;
@@ -440,6 +460,7 @@ void tkn_rec_retry_commit(void)
 {
     int maybe = rec.now - rec.sweep_at < REC_SWEEP_WINDOW;
 
+    rec.commit_at = rec.now;
     for (int e = 0; e < 16; e++)
         ver_write(&rec.retry[e], retry_active(e));
     for (int i = 0; i < RLT_ENTRIES; i++)
@@ -508,6 +529,9 @@ void tkn_rec_reset(int has_soft, int has_rlt)
     rec.has_soft = has_soft;
     rec.has_rlt = has_rlt;
     rec.sweep_at = -(1ll << 40);
+    rec.commit_at = -(1ll << 40);
+    for (int d = 0; d < 8; d++)
+        rec.flush_at[d] = -(1ll << 40);
     rec.age_since = 0;
     for (int e = 0; e < 16; e++) {
         rec.retry[e].cur = retry_active(e);
@@ -642,6 +666,7 @@ static int emit_hard(const rec_page_t *page, const rec_state_t *s, int kind, int
     t.kind = kind;
     t.code = code;
     t.sense = 0;
+    t.req_at = rec.now;
     t.mask = mask;
     t.offsets = off_mask(offsets, page->ptype);
     for (int c = 0; c < REC_CWS; c++) {
@@ -692,6 +717,9 @@ static void emit_soft(const rec_page_t *page, const rec_state_t *s, int cw)
     }
     t.step = S_WAIT;
     t.kind = K_SOFT;
+    t.req_at = rec.now;
+    if (pos == 0)
+        t.centre_at = rec.now;
     t.code = s->centre_code;
     t.sense = 1;
     t.mask = 1 << cw;
@@ -752,6 +780,12 @@ static void valley_level_done(rec_state_t *s)
     int level = s->levels[s->lev_i];
     int index = tkn_rec_valley_pick(s->probes, s->probe_ones, s->probe_have);
     int value = sat8(probe_offset(s, level, index) + s->step_size / 2);
+    int measured = 0;
+
+    for (int i = 0; i < s->probes; i++)
+        measured |= s->probe_have[i] && s->probe_have[i + 1];
+    if (!measured)
+        value = off_get(s->base, level);
 
     s->work = off_set(s->work, level, value);
     s->work_full = off_set(s->work_full, level, value);
@@ -790,10 +824,31 @@ static int fallback_centres(const rec_state_t *s, int *indices)
     for (int t = 0; t < s->ntried; t++)
         if (s->tried[t].have[pilot] && s->tried[t].weight[pilot] < best)
             best = s->tried[t].weight[pilot];
-    for (int t = 0; t < s->ntried; t++)
+    for (int t = 0; t < s->ntried && n == 0; t++)
         if (s->tried[t].have[pilot] && s->tried[t].weight[pilot] == best)
             indices[n++] = t;
     return n;
+}
+
+/* Hard reads valley search needs: P per level of the page type, and the final read */
+static int valley_need(const rec_page_t *page)
+{
+    uint32_t split = reg(TKN_RR_SPLIT);
+    int probes = (int)((split & TKN_RR_SPLIT_PROBES_MASK) >> TKN_RR_SPLIT_PROBES_SHIFT);
+    int levels = level_mask(page->ptype);
+    int count = 0;
+
+    for (int l = 0; l < REC_LEVELS; l++)
+        count += (levels >> l) & 1;
+    return (probes == 4 ? 4 : 2) * count + 1;
+}
+
+static int lowest_failing(const rec_state_t *s)
+{
+    for (int c = 0; c < REC_CWS; c++)
+        if (s->cw[c].phase == CW_FAILING)
+            return c;
+    return -1;
 }
 
 /* Walk the ladder from a state with no open read and emit every possible next request */
@@ -886,6 +941,14 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                 s->step = S_VALLEY;
                 continue;
             }
+            /* Stop the walk early to keep room for valley search */
+            {
+                int first = lowest_failing(s);
+                if (first >= 0 && TKN_REC_HARD_CAP - s->cw[first].hard - 1 < valley_need(page)) {
+                    s->step = S_VALLEY;
+                    continue;
+                }
+            }
             nv = code_values(page->die, entry, values);
             for (int v = 0; v < nv; v++) {
                 static rec_state_t t;
@@ -923,7 +986,7 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
             for (int t = 0; t < s->ntried; t++)
                 if (s->tried[t].have[s->pilot] && s->tried[t].weight[s->pilot] < best)
                     best = s->tried[t].weight[s->pilot];
-            if (best == REC_LARGE) {
+            if (best == REC_LARGE || TKN_REC_HARD_CAP - s->cw[s->pilot].hard < valley_need(page)) {
                 s->step = S_SOFT_START;
                 continue;
             }
@@ -938,6 +1001,7 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                 static rec_state_t u;
                 if (!s->tried[t].have[s->pilot] || s->tried[t].weight[s->pilot] != best)
                     continue;
+                best = -1;
                 memcpy(&u, s, sizeof u);
                 u.base = s->tried[t].offsets;
                 u.work = u.base;
@@ -954,6 +1018,12 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
         case S_PROBE: {
             int all = (1 << (s->probes + 1)) - 1;
             int emitted = 0;
+            /* A pilot that succeeds ends the search without a result */
+            if (s->cw[s->pilot].phase == CW_FINAL) {
+                s->step = S_SOFT_START;
+                s->valley_ran = 0;
+                continue;
+            }
             if (s->lev_i >= s->nlev) {
                 s->step = S_FINAL;
                 continue;
@@ -996,13 +1066,9 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                 s->step = S_SOFT_START;
                 continue;
             }
-            if (s->probes_cut > 0) {
-                /* Whether a valley search cut short by the caps has a result is open */
-                static rec_state_t t;
-                memcpy(&t, s, sizeof t);
-                t.step = S_SOFT_START;
-                t.probes_cut = 0;
-                gen(page, &t);
+            if (s->cw[s->pilot].phase == CW_FINAL) {
+                s->step = S_SOFT_START;
+                continue;
             }
             s->valley_ran = 1;
             s->learned_pending = 1;
@@ -1051,7 +1117,8 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                     int codes[RLT_CODES + 2];
                     uint64_t since_open = page->rlt_open |
                                           (rec.rlt_hist[rlt_index(page->die, page->row)] & ~page->rlt_hist_open);
-                    int n = rec.has_rlt ? rlt_lookup_more(page->die, page->row, since_open, codes) : 0;
+                    int n = rec.has_rlt && (reg(TKN_RR_SPLIT) & TKN_RR_SPLIT_TRACK_EN) ?
+                            rlt_lookup_more(page->die, page->row, since_open, codes) : 0;
                     if (n == 0)
                         codes[n++] = RLT_CODES;
                     for (int i = 0; i < n; i++) {
@@ -1085,6 +1152,21 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                     t.cw[c].soft_done = 1;
                     emit_soft(page, &t, c);
                 } else {
+                    int own = -1;
+                    for (int t = 0; t < s->ntried; t++)
+                        if (s->tried[t].have[c] && (own < 0 || s->tried[t].weight[c] < s->tried[own].weight[c]))
+                            own = t;
+                    if (own >= 0) {
+                        static rec_state_t t;
+                        memcpy(&t, s, sizeof t);
+                        t.step = S_SOFT;
+                        t.soft_cw = c;
+                        t.soft_pos = 0;
+                        t.centre = s->tried[own].offsets;
+                        t.centre_code = s->tried[own].code;
+                        t.cw[c].soft_done = 1;
+                        emit_soft(page, &t, c);
+                    }
                     if (ncentres == 0)
                         ncentres = fallback_centres(s, centres);
                     if (ncentres == 0) {
@@ -1143,8 +1225,14 @@ out:
 
 static void learned_write(const rec_page_t *page, const rec_state_t *s)
 {
-    ver_write(&rec.learned[page->die], off_mask(s->work, page->ptype));
-    ver_write(&rec.learned_full[page->die], s->work_full);
+    uint64_t value = rec.learned[page->die].cur;
+    int levels = level_mask(page->ptype);
+
+    for (int l = 0; l < REC_LEVELS; l++)
+        if ((levels >> l) & 1)
+            value = off_set(value, l, off_get(s->work, l));
+    ver_write(&rec.learned[page->die], value);
+    ver_write(&rec.learned_full[page->die], value);
 }
 
 /* Alternatives of every state of a page */
@@ -1309,9 +1397,11 @@ static void hard_outcome(rec_page_t *page, rec_state_t *s, int c, const int *inf
     cw->got = 1;
     if (s->cur_tried >= 0) {
         rec_tried_t *t = &s->tried[s->cur_tried];
+        if (!t->have[c] || info[5] < t->weight[c]) {
+            t->weight[c] = info[5];
+            t->ones[c] = info[4];
+        }
         t->have[c] = 1;
-        t->weight[c] = info[5];
-        t->ones[c] = info[4];
     }
     if (s->kind == K_PROBE && c == s->pilot) {
         s->probe_have[s->probe_m] = 1;
@@ -1365,8 +1455,8 @@ void tkn_rec_hard_outcome(int job, int tag, int cw, const int *info)
         if (success && !was_final && !updated && page->track_pending[cw] == 0) {
             if (s->kind == K_TRACK || s->kind == K_RETRY || s->kind == K_PROBE || s->kind == K_FINAL) {
                 int code = s->kind == K_PROBE ? REC_CODE_ANY : s->code;
-                rlt_update_begin(page->die, page->row, code);
-                page->track_pending[cw] = code == REC_CODE_ANY ? 100 : code + 1;
+                if (rlt_update_begin(page->die, page->row, code, s->req_at))
+                    page->track_pending[cw] = code == REC_CODE_ANY ? 100 : code + 1;
                 page->track_begun[cw] = rec.now;
                 updated = 1;
             } else if (s->kind == K_REPEAT1 && rec.has_rlt) {
@@ -1457,7 +1547,7 @@ static int response_state(const rec_page_t *page, const rec_state_t *in, int fai
         for (int c = 0; c < REC_CWS; c++)
             if (((open >> c) & 1) && s->cw[c].phase != CW_FAILING && !(((pilot_bit >> c) & 1)))
                 open &= ~(1 << c);
-        if (!s->repeat && hard_room(s, open)) {
+        if (!s->repeat && kind != K_PROBE && hard_room(s, open)) {
             s->rep_mask = open;
             s->step = S_RREPEAT;
             return n;
@@ -1482,7 +1572,7 @@ static int response_state(const rec_page_t *page, const rec_state_t *in, int fai
         }
 
         /* A read that failed twice may also move the ladder to its next numbered step */
-        if (fail && (kind == K_RETRY || kind == K_PROBE)) {
+        if (fail && kind == K_RETRY) {
             rec_state_t *t = &out[1];
             memcpy(t, s, sizeof *t);
             if (kind == K_RETRY) {
@@ -1565,8 +1655,8 @@ void tkn_rec_soft_result(int job, int cw, int ok, int crc_ok, int iters, int cor
             w->rec.written = 1;
             w->rec.soft_ok = 1;
             if (!updated && page->track_pending[cw] == 0) {
-                rlt_update_begin(page->die, page->row, s->centre_code);
-                page->track_pending[cw] = s->centre_code + 1;
+                if (rlt_update_begin(page->die, page->row, s->centre_code, s->centre_at))
+                    page->track_pending[cw] = s->centre_code + 1;
                 page->track_begun[cw] = rec.now;
                 updated = 1;
             }

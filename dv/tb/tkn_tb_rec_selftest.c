@@ -11,6 +11,8 @@
 static int failures;
 static int checks;
 static int verbose = 0;
+/* Report every hard decode as failed, so that valley search runs to its end */
+static int force_fail;
 
 static void check(int condition, const char *what)
 {
@@ -93,6 +95,10 @@ static void run_page(int job, int die, int row, int ptype, int mask, int policy,
                 tkn_rec_soft_delivered(job, tag, c);
             } else {
                 tkn_model_read_outcome(words, row, c, sector, info);
+                if (force_fail) {
+                    info[0] = TKN_MODEL_BF_FAIL;
+                    info[1] = 0;
+                }
                 if (verbose)
                     printf("    cw %d kind %d crc %d iters %d weight %d ones %d\n", c, info[0],
                            info[1], info[2], info[5], info[4]);
@@ -228,7 +234,9 @@ static void test_valley_per_type(void)
             tkn_model_tlc_fill_row(die, row, 41u);
         }
         rber_default = tkn_model_tlc_expected_rber(ptype, zero);
+        force_fail = 1;
         run_page(100 + ptype, die, row, ptype, 0x01, TKN_POLICY_AUTO, 0, NULL, &run);
+        force_fail = 0;
         for (int l = 0; l < 7; l++)
             learned[l] = (char)(tkn_rec_learned(die) >> (8 * l));
         rber_valley = tkn_model_tlc_expected_rber(ptype, learned);
