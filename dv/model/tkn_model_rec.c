@@ -362,8 +362,10 @@ static int rlt_update_begin(int die, int row, int code, long long sent)
         return 0;
     if (code >= 0 && code < 16 && rec.commit_at > changed)
         changed = rec.commit_at;
+    if (changed > sent + REC_TABLE_WINDOW)
+        return 0;
     if (changed >= sent - REC_TABLE_WINDOW) {
-        if (changed <= sent + REC_TABLE_WINDOW && code >= 0)
+        if (code >= 0)
             rec.rlt[index] |= RLT_YOUNG(code);
         rec.rlt_hist[index] |= rec.rlt[index];
         return 0;
