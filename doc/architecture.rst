@@ -2,13 +2,10 @@ Takin-ECC microarchitecture
 ===========================
 
 Takin-ECC runs on one 80 MHz clock with one active-low asynchronous reset,
-released through ``tkn_rst_sync``. Eleven units share the work. This release
-contains the read path from descriptor to completion: ``tkn_reg``,
-``tkn_rrs``, ``tkn_ing``, ``tkn_cbm``, ``tkn_bfd`` and ``tkn_out``. The soft
-path (``tkn_sfb``, ``tkn_lsd``, ``tkn_cnu``), the tracking cache
-(``tkn_rlt``), the recovery ladder inside ``tkn_rrs`` and the write path
-(``tkn_enc``) are described here as planned and are not yet in the RTL. The
-README's known-issues list says what is missing.
+released through ``tkn_rst_sync``. Eleven units share the work, and every
+one of them is in the RTL and wired at the top level. The README's
+known-issues list says where a unit still departs from this document or
+from the specification.
 
 Block diagram
 -------------
@@ -61,16 +58,16 @@ Units
        codeword handling, statistics counters
    * - ``tkn_sfb``
      - Bin building from soft reads, bin spill and read-back, per-bin
-       counters (planned)
+       counters
    * - ``tkn_lsd``
      - Layered schedule, APP memory, V2C FIFO, two 128-lane shifters, hazard
-       scoreboard, early stop (planned)
+       scoreboard, early stop
    * - ``tkn_cnu``
-     - 128 check-node lanes, compressed message memories (planned)
+     - 128 check-node lanes, compressed message memories
    * - ``tkn_rlt``
-     - Read-level tracking cache of 1,024 entries (planned)
+     - Read-level tracking cache of 1,024 entries
    * - ``tkn_enc``
-     - CRC insertion, dual-diagonal encoding, scrambling (planned)
+     - CRC insertion, dual-diagonal encoding, scrambling
 
 Internal interfaces
 -------------------
@@ -359,7 +356,7 @@ Buffers and ownership
 
 Each hard slot is a 145 x 128-bit one-read one-write RAM and has exactly one
 owner: free, ingest, waiting, decoder received word, decoder decision word,
-output queue or output. Ingest takes a free slot at a codeword's first beat
+output queue or output. Ingest takes a free slot at a codeword's second beat
 and drops ``s_rd_tready`` only when none is free. At the last beat the slot
 goes to the output queue (erased or clean) or waits for the decoder.
 
@@ -378,7 +375,7 @@ Both grants are decided from the slot states at the start of a cycle, and a
 slot freed in a cycle can be granted from the next one. The decoder takes
 the lowest-numbered free slot and ingest the highest. When exactly one slot
 is free and a codeword waits for the decoder, that slot is held for the
-decoder, so the two are never given the same slot. ``s_rd_tready`` drops at a codeword's first beat only
+decoder, so the two are never given the same slot. ``s_rd_tready`` drops at a codeword's second beat only
 when no slot is free or the only free slot is held for a waiting codeword's
 decision word. When a decision slot and an ingest slot join the output queue
 in the same cycle, the decision slot goes first. The recovery sequencer
@@ -423,8 +420,8 @@ pipeline time, so iterations follow each other with no bubble. An iteration
 is 145 cycles and 8 iterations fit the 1,160 cycles of one codeword on the
 stream.
 
-Soft information builder (planned)
-----------------------------------
+Soft information builder
+------------------------
 
 ``tkn_sfb`` builds the bins in the APP memory by read-modify-write, one
 column block every 8 beats. A read's disagreements first go to a staging bit
@@ -436,8 +433,8 @@ last good read. The next pass, or the conversion, discards the staging bits up
 to that column and folds the rest with the good read's pair index, so the
 good read keeps its disagreements in the columns the bad read never reached.
 
-Layered soft decoder (planned)
-------------------------------
+Layered soft decoder
+--------------------
 
 In the read phase of a layer, one circulant per cycle is read from the APP
 memory, rotated into check alignment by the first shifter, and the old check
@@ -464,14 +461,24 @@ check-variable pair follow "OFDM and SOQPSK Transceiver Hardware
 Implementation with Preliminary Results" (International Telemetering
 Conference, section 5, LDPC Decoder).
 
-Recovery ladder (planned)
--------------------------
+Recovery ladder
+---------------
 
-``tkn_rrs`` will keep 8 recovery contexts, one per page, each with its
-failing codewords, per-codeword read counts, the best syndrome weight and its
-offset set, and its own copy of the seven working offsets. The ladder is the
-tracking read, the retry walk, valley search by one level at a time and the
-soft sequence, as the specification describes.
+``tkn_rrs`` keeps 8 recovery contexts (``tkn_rrs_ctx``), one per page, each
+with its failing codewords, per-codeword read counts, the best syndrome
+weight and its offset set, and its own copy of the seven working offsets.
+The ladder is the tracking read, the retry walk, valley search by one level
+at a time (``tkn_rrs_valley``, comparators only) and the soft sequence
+(``tkn_rrs_soft``). One shared unit (``tkn_rrs_table``) expands offset codes
+and holds the learned sets, ``tkn_rrs_req`` arbitrates the request port with
+recovery ahead of first reads and keeps each tag's owner, ``tkn_rrs_hard``
+runs the first step of ``hard`` jobs and ``tkn_rrs_wr`` the write jobs. A
+job with policy ``auto`` takes a context at its first read, so
+``STATUS[19:16]`` also counts pages still in their first step.
+
+Ingest takes a hard slot at a codeword's second beat, after the tag lookup,
+because taking it at the first beat would need a combinational path from
+``s_rd_tid`` to ``s_rd_tready``.
 
 On-chip RAM
 -----------
@@ -479,8 +486,8 @@ On-chip RAM
 Every array behind the RAM wrapper counts at its declared depth times width.
 Under the ``TKN_SYNTH`` define the wrapper tiles each array onto IHP SG13G2
 SRAM macros, whose fixed shapes hold more than the declared bits. The
-mapping below is the planned one; ``make synth`` reports the mapping it
-found.
+mapping below is the one the wrapper builds; ``make synth`` reports the
+mapping it found.
 
 .. list-table::
    :header-rows: 1
