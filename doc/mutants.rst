@@ -104,19 +104,19 @@ The shares follow the expected size of each unit.
    * - ``tkn_rrs``
      - 2
      - 1
-     - Not drawn, its unit test does not pass yet
+     - Not drawn, the unit was rewritten in this release
    * - ``tkn_sfb``
      - 1
      - 1
-     - Not drawn, no RTL yet
+     - M20, M21
    * - ``tkn_lsd``
      - 2
      - 1
-     - Not drawn, no RTL yet
+     - M22 to M24
    * - ``tkn_cnu``
      - 1
      - 2
-     - Not drawn, no RTL yet
+     - M25 to M27
    * - ``tkn_rlt``
      - 1
      - 1
@@ -149,7 +149,9 @@ Table columns
    * - ``test``
      - The make target that must catch the mutant
 
-The test is the unit test of the row's unit (``test-unit_<unit>``). For
+The test is the unit test of the row's unit (``test-unit_<unit>``), and
+for ``tkn_lsd`` and ``tkn_cnu`` the first build of the layered decoder's
+unit test (``test-unit_lsd-rtl``). For
 ``rtl/common`` it is the part of ``test-unit_common`` that exercises the
 file, for example ``test-unit_common-fifo``.
 
@@ -303,12 +305,12 @@ Results
      - ``tkn_sfb``
      - control
      - ``invert_condition``
-     - See the run below
+     - Killed by ``test-unit_sfb`` (spill never completed)
    * - M21
      - ``tkn_sfb``
      - data
      - ``invert_value``
-     - See the run below
+     - Killed by ``test-unit_sfb`` (model mismatch)
    * - M22
      - ``tkn_lsd``
      - control
@@ -340,13 +342,13 @@ Results
      - ``invert_value``
      - Killed by ``test-unit_lsd-rtl`` (model mismatch)
 
-``make mutants`` runs the 15 rows drawn so far. Eleven are killed by their
-unit tests. M04, M11 and M13 survive their tests, and ``make mutants``
+``make mutants`` runs the 27 rows drawn so far. Twenty-two are killed by
+their unit tests. M04, M11 and M13 survive their tests, and ``make mutants``
 proves each of them equivalent with a SymbiYosys miter of the unit against
-its mutant (``MUTANT_EQUIVALENT`` in ``tools/mutants.mk``). M07 survives and
-is waived. The shares of ``tkn_rrs`` (its unit test passes now and its rows
-are still to be drawn), ``tkn_sfb``, ``tkn_lsd``, ``tkn_cnu``, ``tkn_rlt``
-and ``tkn_enc`` are not drawn yet.
+its mutant (``MUTANT_EQUIVALENT`` in ``tools/mutants.mk``). M07 and M25
+survive and are waived. The share of ``tkn_rrs`` is not drawn yet, because
+the unit was rewritten and its rows are drawn once its new unit test has
+passed in a landing.
 
 Survivors
 ---------
