@@ -2,12 +2,12 @@
 module tkn_crc32 (
     clk,
     rst_n,
-    term_en,
-    term_tail,
-    data,
-    fold_en,
-    fold_tail,
-    init,
+    crc_term_en,
+    crc_term_tail,
+    crc_data,
+    crc_fold_en,
+    crc_fold_tail,
+    crc_init,
     crc_state
 );
 
@@ -17,17 +17,18 @@ module tkn_crc32 (
   localparam integer DATA_W = TKN_Z;
   localparam integer FULL_BYTES = DATA_W / 8;
   localparam integer TAIL_BYTES = 12;
+  localparam integer TAIL_W = 8 * TAIL_BYTES;
   localparam [CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
   localparam [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
 
   input wire clk;
   input wire rst_n;
-  input wire term_en;
-  input wire term_tail;
-  input wire [DATA_W-1:0] data;
-  input wire fold_en;
-  input wire fold_tail;
-  input wire init;
+  input wire crc_term_en;
+  input wire crc_term_tail;
+  input wire [DATA_W-1:0] crc_data;
+  input wire crc_fold_en;
+  input wire crc_fold_tail;
+  input wire crc_init;
   output reg [CRC_W-1:0] crc_state;
 
   // Advance a reflected CRC over bits, least significant bit first
@@ -87,43 +88,45 @@ module tkn_crc32 (
   localparam [CRC_W*CRC_W-1:0] STATE_FULL = state_matrix(FULL_BYTES);
   localparam [CRC_W*CRC_W-1:0] STATE_TAIL = state_matrix(TAIL_BYTES);
   localparam [CRC_W*DATA_W-1:0] DATA_FULL = data_matrix(FULL_BYTES);
-  localparam [CRC_W*DATA_W-1:0] DATA_TAIL = data_matrix(TAIL_BYTES);
 
-  reg [CRC_W-1:0] term;
-  reg [CRC_W-1:0] term_q;
-  reg [CRC_W-1:0] carry;
+  reg [DATA_W-1:0] crc_term_data;
+  reg [CRC_W-1:0] crc_term;
+  reg [CRC_W-1:0] crc_term_q;
+  reg [CRC_W-1:0] crc_carry;
 
   integer term_row;
   integer carry_row;
 
-  // Column term from a zero state, registered before the loop
+  // Column term from a zero state, registered before the loop. Zero bytes
+  // ahead of a message leave a zero state unchanged, so the tail's bytes
+  // are moved to the top of the column and share the full-column matrix.
   always @(*) begin
+    crc_term_data = crc_term_tail ? {crc_data[TAIL_W-1:0], {(DATA_W - TAIL_W) {1'b0}}} : crc_data;
     for (term_row = 0; term_row < CRC_W; term_row = term_row + 1) begin
-      term[term_row] = term_tail ? ^(DATA_TAIL[term_row*DATA_W+:DATA_W] & data) :
-          ^(DATA_FULL[term_row*DATA_W+:DATA_W] & data);
+      crc_term[term_row] = ^(DATA_FULL[term_row*DATA_W+:DATA_W] & crc_term_data);
     end
   end
 
   // State carried over the column's bytes
   always @(*) begin
     for (carry_row = 0; carry_row < CRC_W; carry_row = carry_row + 1) begin
-      carry[carry_row] = fold_tail ? ^(STATE_TAIL[carry_row*CRC_W+:CRC_W] & crc_state) :
+      crc_carry[carry_row] = crc_fold_tail ? ^(STATE_TAIL[carry_row*CRC_W+:CRC_W] & crc_state) :
           ^(STATE_FULL[carry_row*CRC_W+:CRC_W] & crc_state);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      term_q    <= {CRC_W{1'b0}};
-      crc_state <= CRC_INIT;
+      crc_term_q <= {CRC_W{1'b0}};
+      crc_state  <= CRC_INIT;
     end else begin
-      if (term_en) begin
-        term_q <= term;
+      if (crc_term_en) begin
+        crc_term_q <= crc_term;
       end
-      if (init) begin
+      if (crc_init) begin
         crc_state <= CRC_INIT;
-      end else if (fold_en) begin
-        crc_state <= carry ^ term_q;
+      end else if (crc_fold_en) begin
+        crc_state <= crc_carry ^ crc_term_q;
       end
     end
   end

@@ -29,8 +29,8 @@ module tkn_enc (
   localparam integer WORD_IDX_W = 3;
   localparam integer PAR_W = 4;
   localparam integer QUEUE_W = TKN_Z + 1;
-  localparam integer QUEUE_DEPTH = 2;
-  localparam integer QUEUE_COUNT_W = 2;
+  localparam integer QUEUE_DEPTH = 1;
+  localparam integer QUEUE_COUNT_W = 1;
   localparam [WORD_IDX_W-1:0] LAST_WORD = 3'd7;
   localparam integer LAST_COL_INDEX = TKN_COLS - 1;
   localparam [TKN_COL_W-1:0] LAST_COL = LAST_COL_INDEX[TKN_COL_W-1:0];
@@ -176,22 +176,24 @@ module tkn_enc (
 
   // Host sectors to columns with the CRC in place
   tkn_enc_host u_host (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .page_start   (enc_page_take),
-      .idle         (enc_host_idle),
-      .s_host_tvalid(s_host_tvalid),
-      .s_host_tready(s_host_tready),
-      .s_host_tdata (s_host_tdata),
-      .s_host_tlast (s_host_tlast),
-      .col_valid    (enc_host_col_valid),
-      .col_ready    (enc_host_col_ready),
-      .col_data     (enc_host_col_data),
-      .col_bad      (enc_host_col_bad),
-      .host_err     (enc_host_err)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .enc_host_start    (enc_page_take),
+      .enc_host_idle     (enc_host_idle),
+      .s_host_tvalid     (s_host_tvalid),
+      .s_host_tready     (s_host_tready),
+      .s_host_tdata      (s_host_tdata),
+      .s_host_tlast      (s_host_tlast),
+      .enc_host_col_valid(enc_host_col_valid),
+      .enc_host_col_ready(enc_host_col_ready),
+      .enc_host_col_data (enc_host_col_data),
+      .enc_host_col_bad  (enc_host_col_bad),
+      .enc_host_err      (enc_host_err)
   );
 
-  // Column queue ahead of the channel stream
+  // Column queue ahead of the channel stream. A column streams for eight
+  // cycles and the host refills the queue in three, so one entry keeps the
+  // channel stream free of gaps.
   tkn_fifo #(
       .WIDTH  (QUEUE_W),
       .DEPTH  (QUEUE_DEPTH),
@@ -265,15 +267,15 @@ module tkn_enc (
 
   // Information columns feed the parity rows, parity blocks come back
   tkn_enc_par u_par (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fold_start(enc_load_info),
-      .fold_col  (enc_next_col_q),
-      .col_data  (enc_col_q),
-      .par_take  (enc_load_par),
-      .par_index (enc_par_index),
-      .par_ready (enc_par_ready),
-      .par_data  (enc_par_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enc_fold_start(enc_load_info),
+      .enc_fold_col  (enc_next_col_q),
+      .enc_fold_data (enc_col_q),
+      .enc_par_take  (enc_load_par),
+      .enc_par_index (enc_par_index),
+      .enc_par_ready (enc_par_ready),
+      .enc_par_data  (enc_par_data)
   );
 
   // Seed the keystream of the next codeword as the current one ends, or

@@ -2,17 +2,17 @@
 module tkn_enc_host (
     clk,
     rst_n,
-    page_start,
-    idle,
+    enc_host_start,
+    enc_host_idle,
     s_host_tvalid,
     s_host_tready,
     s_host_tdata,
     s_host_tlast,
-    col_valid,
-    col_ready,
-    col_data,
-    col_bad,
-    host_err
+    enc_host_col_valid,
+    enc_host_col_ready,
+    enc_host_col_data,
+    enc_host_col_bad,
+    enc_host_err
 );
 
   `include "tkn_defs.vh"
@@ -37,19 +37,19 @@ module tkn_enc_host (
 
   input wire clk;
   input wire rst_n;
-  input wire page_start;
-  output wire idle;
+  input wire enc_host_start;
+  output wire enc_host_idle;
 
   input wire s_host_tvalid;
   output wire s_host_tready;
   input wire [HOST_W-1:0] s_host_tdata;
   input wire s_host_tlast;
 
-  output wire col_valid;
-  input wire col_ready;
-  output wire [TKN_Z-1:0] col_data;
-  output wire col_bad;
-  output wire host_err;
+  output wire enc_host_col_valid;
+  input wire enc_host_col_ready;
+  output wire [TKN_Z-1:0] enc_host_col_data;
+  output wire enc_host_col_bad;
+  output wire enc_host_err;
 
   reg [STATE_W-1:0] enc_host_state_q;
   reg [BEAT_W-1:0] enc_host_beat_q;
@@ -88,7 +88,8 @@ module tkn_enc_host (
   // register, which frees when its column moves into the queue.
   assign enc_beat_odd = enc_host_beat_q[0];
   assign enc_at_last_beat = (enc_host_beat_q == LAST_BEAT);
-  assign enc_col_push = enc_col_valid_s1 && col_ready && (!enc_col_last_s1 || enc_crc_ready_q);
+  assign enc_col_push = enc_col_valid_s1 && enc_host_col_ready &&
+      (!enc_col_last_s1 || enc_crc_ready_q);
   assign enc_s1_free = !enc_col_valid_s1 || enc_col_push;
   assign enc_beat_room = !enc_beat_odd || enc_s1_free;
 
@@ -131,7 +132,7 @@ module tkn_enc_host (
 
       case (enc_host_state_q)
         ST_IDLE: begin
-          if (page_start) begin
+          if (enc_host_start) begin
             enc_host_state_q  <= ST_DATA;
             enc_host_beat_q   <= FIRST_BEAT;
             enc_host_sector_q <= FIRST_SECTOR;
@@ -208,26 +209,26 @@ module tkn_enc_host (
   end
 
   tkn_crc32 u_crc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .term_en  (enc_crc_term_s1),
-      .term_tail(enc_col_last_s1),
-      .data     (enc_col_data_s1),
-      .fold_en  (enc_crc_fold_s2),
-      .fold_tail(enc_crc_fold_last_s2),
-      .init     (enc_col_push && enc_col_last_s1),
-      .crc_state(enc_crc_state)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .crc_term_en  (enc_crc_term_s1),
+      .crc_term_tail(enc_col_last_s1),
+      .crc_data     (enc_col_data_s1),
+      .crc_fold_en  (enc_crc_fold_s2),
+      .crc_fold_tail(enc_crc_fold_last_s2),
+      .crc_init     (enc_col_push && enc_col_last_s1),
+      .crc_state    (enc_crc_state)
   );
 
   // The register holds the complemented CRC, which is what a misframed
   // sector carries
   assign enc_crc_insert = enc_col_bad_s1 ? enc_crc_state : ~enc_crc_state;
 
-  assign col_valid = enc_col_valid_s1 && (!enc_col_last_s1 || enc_crc_ready_q);
-  assign col_data = enc_col_last_s1 ? {enc_crc_insert, enc_col_data_s1[CRC_LSB-1:0]} :
+  assign enc_host_col_valid = enc_col_valid_s1 && (!enc_col_last_s1 || enc_crc_ready_q);
+  assign enc_host_col_data = enc_col_last_s1 ? {enc_crc_insert, enc_col_data_s1[CRC_LSB-1:0]} :
       enc_col_data_s1;
-  assign col_bad = enc_col_bad_s1;
-  assign host_err = enc_host_err_q;
-  assign idle = (enc_host_state_q == ST_IDLE);
+  assign enc_host_col_bad = enc_col_bad_s1;
+  assign enc_host_err = enc_host_err_q;
+  assign enc_host_idle = (enc_host_state_q == ST_IDLE);
 
 endmodule

@@ -2,13 +2,13 @@
 module tkn_enc_par (
     clk,
     rst_n,
-    fold_start,
-    fold_col,
-    col_data,
-    par_take,
-    par_index,
-    par_ready,
-    par_data
+    enc_fold_start,
+    enc_fold_col,
+    enc_fold_data,
+    enc_par_take,
+    enc_par_index,
+    enc_par_ready,
+    enc_par_data
 );
 
   `include "tkn_defs.vh"
@@ -18,15 +18,17 @@ module tkn_enc_par (
   localparam integer EDGES = TKN_CODE_MAX_COL_DEG;
   localparam integer STEP_W = 2;
   localparam integer LAST_STEP_INDEX = EDGES - 1;
+  localparam [STEP_W-1:0] FIRST_STEP = {STEP_W{1'b0}};
   localparam [STEP_W-1:0] LAST_STEP = LAST_STEP_INDEX[STEP_W-1:0];
   localparam integer PAR_W = 4;
+  localparam [TKN_COL_W-1:0] FIRST_INFO_COL = {TKN_COL_W{1'b0}};
   localparam integer LAST_INFO_INDEX = TKN_INFO_COLS - 1;
   localparam [TKN_COL_W-1:0] LAST_INFO_COL = LAST_INFO_INDEX[TKN_COL_W-1:0];
   localparam integer LAST_PAR_INDEX = TKN_ROWS - 1;
   localparam [PAR_W-1:0] LAST_PAR = LAST_PAR_INDEX[PAR_W-1:0];
   localparam [PAR_W-1:0] FIRST_PAR = {PAR_W{1'b0}};
   localparam [PAR_W-1:0] MIDDLE_PAR = 4'd7;
-  localparam [TKN_SHIFT_W-1:0] PARITY_SHIFT = TKN_CODE_PARITY_SHIFT[TKN_SHIFT_W-1:0];
+  localparam integer PARITY_SHIFT = TKN_CODE_PARITY_SHIFT % TKN_Z;
 
   // Edge fields
   localparam integer E_ROW = 0;
@@ -37,13 +39,13 @@ module tkn_enc_par (
 
   input wire clk;
   input wire rst_n;
-  input wire fold_start;
-  input wire [TKN_COL_W-1:0] fold_col;
-  input wire [TKN_Z-1:0] col_data;
-  input wire par_take;
-  input wire [PAR_W-1:0] par_index;
-  output wire par_ready;
-  output wire [TKN_Z-1:0] par_data;
+  input wire enc_fold_start;
+  input wire [TKN_COL_W-1:0] enc_fold_col;
+  input wire [TKN_Z-1:0] enc_fold_data;
+  input wire enc_par_take;
+  input wire [PAR_W-1:0] enc_par_index;
+  output wire enc_par_ready;
+  output wire [TKN_Z-1:0] enc_par_data;
 
   // Edges of every information column: row, shift, and whether the column
   // is the first of its row, which loads the row instead of adding to it
@@ -87,13 +89,8 @@ module tkn_enc_par (
   reg [ROW_W-1:0] enc_edge_row_s1;
   reg [TKN_SHIFT_W-1:0] enc_edge_shift_s1;
   reg enc_edge_first_s1;
+  reg enc_edge_open_s1;
   reg enc_edge_last_s1;
-
-  reg enc_rot_valid_s2;
-  reg [ROW_W-1:0] enc_rot_row_s2;
-  reg enc_rot_first_s2;
-  reg enc_rot_last_s2;
-  reg [TKN_Z-1:0] enc_rot_data_s2;
 
   reg [TKN_SYN_BITS-1:0] enc_lambda_q;
   reg enc_lambda_done_q;
@@ -101,7 +98,6 @@ module tkn_enc_par (
   reg [TKN_Z-1:0] enc_par_q;
   reg [TKN_Z-1:0] enc_p0_q;
 
-  reg [TKN_Z-1:0] enc_lambda_sum;
   reg [TKN_Z-1:0] enc_lambda_sel;
   reg [TKN_Z-1:0] enc_par_next;
 
@@ -116,9 +112,9 @@ module tkn_enc_par (
       enc_fold_active_q <= 1'b0;
       enc_fold_col_q    <= {TKN_COL_W{1'b0}};
       enc_fold_step_q   <= {STEP_W{1'b0}};
-    end else if (fold_start) begin
+    end else if (enc_fold_start) begin
       enc_fold_active_q <= 1'b1;
-      enc_fold_col_q    <= fold_col;
+      enc_fold_col_q    <= enc_fold_col;
       enc_fold_step_q   <= {STEP_W{1'b0}};
     end else if (enc_fold_active_q) begin
       enc_fold_step_q <= enc_fold_step_q + 1'b1;
@@ -139,6 +135,7 @@ module tkn_enc_par (
       enc_edge_row_s1   <= {ROW_W{1'b0}};
       enc_edge_shift_s1 <= {TKN_SHIFT_W{1'b0}};
       enc_edge_first_s1 <= 1'b0;
+      enc_edge_open_s1  <= 1'b0;
     end else begin
       enc_edge_valid_s1 <= enc_fold_active_q && enc_edge[E_VALID];
       enc_edge_last_s1 <= enc_fold_active_q && (enc_fold_step_q == LAST_STEP) &&
@@ -147,82 +144,74 @@ module tkn_enc_par (
         enc_edge_row_s1   <= enc_edge[E_ROW+:ROW_W];
         enc_edge_shift_s1 <= enc_edge[E_SHIFT+:TKN_SHIFT_W];
         enc_edge_first_s1 <= enc_edge[E_FIRST];
+        enc_edge_open_s1  <= (enc_fold_col_q == FIRST_INFO_COL) && (enc_fold_step_q == FIRST_STEP);
       end
     end
   end
 
-  // Rotate the column into the frame of the row
+  // Rotate the column into the frame of the row. The column register of the
+  // stream holds the column for eight cycles, longer than the four edges.
   tkn_rot #(
       .WIDTH  (TKN_Z),
       .SHIFT_W(TKN_SHIFT_W)
   ) u_rot (
-      .in   (col_data),
+      .in   (enc_fold_data),
       .shift(enc_edge_shift_s1),
       .out  (enc_rotated)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enc_rot_valid_s2 <= 1'b0;
-      enc_rot_last_s2  <= 1'b0;
-      enc_rot_row_s2   <= {ROW_W{1'b0}};
-      enc_rot_first_s2 <= 1'b0;
-    end else begin
-      enc_rot_valid_s2 <= enc_edge_valid_s1;
-      enc_rot_last_s2  <= enc_edge_last_s1;
-      if (enc_edge_valid_s1) begin
-        enc_rot_row_s2   <= enc_edge_row_s1;
-        enc_rot_first_s2 <= enc_edge_first_s1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (enc_edge_valid_s1) begin
-      enc_rot_data_s2 <= enc_rotated;
-    end
-  end
-
-  // Add the rotated column into its row
+  // Add the rotated column into its row. The first edge of a row clears it,
+  // and a row without an edge in this cycle adds zero.
   genvar row_index;
   generate
     for (row_index = 0; row_index < TKN_ROWS; row_index = row_index + 1) begin : g_row
+      wire enc_row_hit;
+      wire enc_row_clear;
+
+      assign enc_row_hit   = enc_edge_valid_s1 && (enc_edge_row_s1 == row_index);
+      assign enc_row_clear = enc_row_hit && enc_edge_first_s1;
+
       always @(posedge clk) begin
-        if (enc_rot_valid_s2 && enc_rot_row_s2 == row_index) begin
-          enc_lambda_q[row_index*TKN_Z+:TKN_Z] <= enc_rot_first_s2 ? enc_rot_data_s2 :
-              (enc_lambda_q[row_index*TKN_Z+:TKN_Z] ^ enc_rot_data_s2);
-        end
+        enc_lambda_q[row_index*TKN_Z+:TKN_Z] <=
+            (enc_lambda_q[row_index*TKN_Z+:TKN_Z] & {TKN_Z{!enc_row_clear}}) ^
+            (enc_rotated & {TKN_Z{enc_row_hit}});
       end
     end
   endgenerate
 
-  // Sum every row for p0 and select the row of the next staircase step
+  // Sum every edge of the codeword into p0 as it is folded. The parity steps
+  // that read p0 end before the next codeword's first fold.
+  always @(posedge clk) begin
+    if (enc_edge_valid_s1) begin
+      enc_p0_q <= (enc_p0_q & {TKN_Z{!enc_edge_open_s1}}) ^ enc_rotated;
+    end
+  end
+
+  // Select the row of the next staircase step
   integer row;
   always @(*) begin
-    enc_lambda_sum = {TKN_Z{1'b0}};
     enc_lambda_sel = {TKN_Z{1'b0}};
     for (row = 0; row < TKN_ROWS; row = row + 1) begin
-      enc_lambda_sum = enc_lambda_sum ^ enc_lambda_q[row*TKN_Z+:TKN_Z];
-      if (par_index == row[PAR_W-1:0]) begin
+      if (enc_par_index == row[PAR_W-1:0]) begin
         enc_lambda_sel = enc_lambda_q[row*TKN_Z+:TKN_Z];
       end
     end
   end
 
-  tkn_rot #(
-      .WIDTH  (TKN_Z),
-      .SHIFT_W(TKN_SHIFT_W)
-  ) u_p0_rot (
-      .in   (enc_p0_q),
-      .shift(PARITY_SHIFT),
-      .out  (enc_p0_turned)
-  );
+  // Turn p0 by the constant parity shift
+  generate
+    if (PARITY_SHIFT == 0) begin : g_p0_straight
+      assign enc_p0_turned = enc_p0_q;
+    end else begin : g_p0_turn
+      assign enc_p0_turned = {enc_p0_q[PARITY_SHIFT-1:0], enc_p0_q[TKN_Z-1:PARITY_SHIFT]};
+    end
+  endgenerate
 
   // Next parity block: p1 from p0, then the staircase with p0 added once more at p8
   always @(*) begin
-    if (par_index == FIRST_PAR) begin
+    if (enc_par_index == FIRST_PAR) begin
       enc_par_next = enc_lambda_sel ^ enc_p0_turned;
-    end else if (par_index == MIDDLE_PAR) begin
+    end else if (enc_par_index == MIDDLE_PAR) begin
       enc_par_next = enc_lambda_sel ^ enc_par_q ^ enc_p0_q;
     end else begin
       enc_par_next = enc_lambda_sel ^ enc_par_q;
@@ -234,10 +223,10 @@ module tkn_enc_par (
       enc_lambda_done_q <= 1'b0;
       enc_par_ready_q   <= 1'b0;
     end else begin
-      enc_lambda_done_q <= enc_rot_last_s2;
+      enc_lambda_done_q <= enc_edge_last_s1;
       if (enc_lambda_done_q) begin
         enc_par_ready_q <= 1'b1;
-      end else if (par_take && par_index == LAST_PAR) begin
+      end else if (enc_par_take && enc_par_index == LAST_PAR) begin
         enc_par_ready_q <= 1'b0;
       end
     end
@@ -245,14 +234,13 @@ module tkn_enc_par (
 
   always @(posedge clk) begin
     if (enc_lambda_done_q) begin
-      enc_par_q <= enc_lambda_sum;
-      enc_p0_q  <= enc_lambda_sum;
-    end else if (par_take) begin
+      enc_par_q <= enc_p0_q;
+    end else if (enc_par_take) begin
       enc_par_q <= enc_par_next;
     end
   end
 
-  assign par_ready = enc_par_ready_q;
-  assign par_data  = enc_par_q;
+  assign enc_par_ready = enc_par_ready_q;
+  assign enc_par_data  = enc_par_q;
 
 endmodule

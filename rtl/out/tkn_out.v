@@ -445,15 +445,15 @@ module tkn_out (
   end
 
   tkn_crc32 u_crc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .term_en  (out_crc_vld_s2),
-      .term_tail(out_crc_last_s2),
-      .data     (cbm_out_rd_data),
-      .fold_en  (out_crc_vld_s3),
-      .fold_tail(out_crc_last_s3),
-      .init     (out_take),
-      .crc_state(out_crc_state)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .crc_term_en  (out_crc_vld_s2),
+      .crc_term_tail(out_crc_last_s2),
+      .crc_data     (cbm_out_rd_data),
+      .crc_fold_en  (out_crc_vld_s3),
+      .crc_fold_tail(out_crc_last_s3),
+      .crc_init     (out_take),
+      .crc_state    (out_crc_state)
   );
 
   assign out_crc_match = (~out_crc_state == out_crc_stored);
@@ -646,7 +646,7 @@ module tkn_out (
       .lsd_cbm_done_iters (lsd_cbm_done_iters)
   );
 
-  wire unused_fill;
-  assign unused_fill = ^{out_colq_in_ready, out_burstq_count, reg_out_r_data[DW-1:AW]};
+  wire out_fill_unused;
+  assign out_fill_unused = ^{out_colq_in_ready, out_burstq_count, reg_out_r_data[DW-1:AW]};
 
 endmodule

@@ -30,15 +30,15 @@ module tb_crc;
   always #5 clk = ~clk;
 
   tkn_crc32 u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .term_en  (term_en),
-      .term_tail(term_tail),
-      .data     (data),
-      .fold_en  (fold_en),
-      .fold_tail(fold_tail),
-      .init     (init),
-      .crc_state(crc_state)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .crc_term_en  (term_en),
+      .crc_term_tail(term_tail),
+      .crc_data     (data),
+      .crc_fold_en  (fold_en),
+      .crc_fold_tail(fold_tail),
+      .crc_init     (init),
+      .crc_state    (crc_state)
   );
 
   task automatic check(input bit ok, input string what);
