@@ -678,9 +678,10 @@ module tkn_cbm (
       assign cbm_lsd_rd_col = out_cbm_rd_col;
       assign cbm_sws_rd_s2 = cbm_sws_rd_s2_q;
     end else begin : g_no_sws
-      wire unused_sws;
+      wire cbm_sws_unused;
 
-      assign unused_sws = ^{rrs_cbm_sws_valid, rrs_cbm_sws_job, rrs_cbm_sws_cw, rrs_cbm_sws_code,
+      assign cbm_sws_unused = ^{rrs_cbm_sws_valid, rrs_cbm_sws_job, rrs_cbm_sws_cw,
+          rrs_cbm_sws_code,
                             rrs_cbm_sws_release, sfb_cbm_conv_done, lsd_cbm_done,
                             lsd_cbm_done_ok, lsd_cbm_done_iters, lsd_cbm_rd_sign,
                             sfb_cbm_rb_done, out_cbm_free_rb, cbm_soft_take};
@@ -701,7 +702,7 @@ module tkn_cbm (
     end
   endgenerate
 
-  wire unused_fill;
-  assign unused_fill = ^{cbm_wait_count, cbm_wait_in_ready};
+  wire cbm_fill_unused;
+  assign cbm_fill_unused = ^{cbm_wait_count, cbm_wait_in_ready};
 
 endmodule

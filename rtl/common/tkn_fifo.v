@@ -43,61 +43,61 @@ module tkn_fifo (
   localparam [COUNT_W-1:0] FULL_COUNT = DEPTH_VALUE[COUNT_W-1:0];
   localparam [COUNT_W-1:0] EMPTY_COUNT = {COUNT_W{1'b0}};
 
-  reg  [  WIDTH-1:0] storage     [0:DEPTH-1];
-  reg  [  PTR_W-1:0] wr_ptr;
-  reg  [  PTR_W-1:0] rd_ptr;
-  reg  [COUNT_W-1:0] fill;
-  reg                in_ready_q;
-  reg                out_valid_q;
-  reg  [COUNT_W-1:0] fill_next;
+  reg  [  WIDTH-1:0] fifo_storage     [0:DEPTH-1];
+  reg  [  PTR_W-1:0] fifo_wr_ptr;
+  reg  [  PTR_W-1:0] fifo_rd_ptr;
+  reg  [COUNT_W-1:0] fifo_fill;
+  reg                fifo_in_ready_q;
+  reg                fifo_out_valid_q;
+  reg  [COUNT_W-1:0] fifo_fill_next;
 
-  wire               push;
-  wire               pop;
+  wire               fifo_push;
+  wire               fifo_pop;
 
-  assign push = in_valid && in_ready_q;
-  assign pop  = out_valid_q && out_ready;
+  assign fifo_push = in_valid && fifo_in_ready_q;
+  assign fifo_pop  = fifo_out_valid_q && out_ready;
 
   // Next fill level
   always @(*) begin
-    fill_next = fill;
-    if (push && !pop) begin
-      fill_next = fill + 1'b1;
-    end else if (pop && !push) begin
-      fill_next = fill - 1'b1;
+    fifo_fill_next = fifo_fill;
+    if (fifo_push && !fifo_pop) begin
+      fifo_fill_next = fifo_fill + 1'b1;
+    end else if (fifo_pop && !fifo_push) begin
+      fifo_fill_next = fifo_fill - 1'b1;
     end
   end
 
   // Pointers and flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr      <= {PTR_W{1'b0}};
-      rd_ptr      <= {PTR_W{1'b0}};
-      fill        <= EMPTY_COUNT;
-      in_ready_q  <= 1'b0;
-      out_valid_q <= 1'b0;
+      fifo_wr_ptr      <= {PTR_W{1'b0}};
+      fifo_rd_ptr      <= {PTR_W{1'b0}};
+      fifo_fill        <= EMPTY_COUNT;
+      fifo_in_ready_q  <= 1'b0;
+      fifo_out_valid_q <= 1'b0;
     end else begin
-      if (push) begin
-        wr_ptr <= (wr_ptr == LAST_SLOT) ? {PTR_W{1'b0}} : wr_ptr + 1'b1;
+      if (fifo_push) begin
+        fifo_wr_ptr <= (fifo_wr_ptr == LAST_SLOT) ? {PTR_W{1'b0}} : fifo_wr_ptr + 1'b1;
       end
-      if (pop) begin
-        rd_ptr <= (rd_ptr == LAST_SLOT) ? {PTR_W{1'b0}} : rd_ptr + 1'b1;
+      if (fifo_pop) begin
+        fifo_rd_ptr <= (fifo_rd_ptr == LAST_SLOT) ? {PTR_W{1'b0}} : fifo_rd_ptr + 1'b1;
       end
-      fill        <= fill_next;
-      in_ready_q  <= (fill_next != FULL_COUNT);
-      out_valid_q <= (fill_next != EMPTY_COUNT);
+      fifo_fill        <= fifo_fill_next;
+      fifo_in_ready_q  <= (fifo_fill_next != FULL_COUNT);
+      fifo_out_valid_q <= (fifo_fill_next != EMPTY_COUNT);
     end
   end
 
   // Storage
   always @(posedge clk) begin
-    if (push) begin
-      storage[wr_ptr] <= in_data;
+    if (fifo_push) begin
+      fifo_storage[fifo_wr_ptr] <= in_data;
     end
   end
 
-  assign in_ready  = in_ready_q;
-  assign out_valid = out_valid_q;
-  assign out_data  = storage[rd_ptr];
-  assign count     = fill;
+  assign in_ready  = fifo_in_ready_q;
+  assign out_valid = fifo_out_valid_q;
+  assign out_data  = fifo_storage[fifo_rd_ptr];
+  assign count     = fifo_fill;
 
 endmodule

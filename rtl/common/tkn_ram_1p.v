@@ -47,52 +47,52 @@ module tkn_ram_1p (
   localparam TILE_ADDR_W = (ADDR_W < BANK_ADDR_W) ? ADDR_W : BANK_ADDR_W;
   localparam BANK_SEL_W = (NUM_BANKS > 1) ? ADDR_W - BANK_ADDR_W : 1;
 
-  wire [    TILE_ADDR_W-1:0] tile_addr;
-  wire [     BANK_SEL_W-1:0] bank_sel;
-  wire [NUM_BANKS*WIDTH-1:0] bank_rdata;
+  wire [    TILE_ADDR_W-1:0] ram_tile_addr;
+  wire [     BANK_SEL_W-1:0] ram_bank_sel;
+  wire [NUM_BANKS*WIDTH-1:0] ram_bank_rdata;
 
-  assign tile_addr = addr[TILE_ADDR_W-1:0];
+  assign ram_tile_addr = addr[TILE_ADDR_W-1:0];
 
   genvar bank;
   genvar lane;
   generate
     if (NUM_BANKS > 1) begin : g_banked
-      reg     [BANK_SEL_W-1:0] rd_bank_q;
-      reg     [     WIDTH-1:0] rdata_mux;
+      reg     [BANK_SEL_W-1:0] ram_rd_bank_q;
+      reg     [     WIDTH-1:0] ram_rdata_mux;
       integer                  index;
 
-      assign bank_sel = addr[ADDR_W-1:BANK_ADDR_W];
+      assign ram_bank_sel = addr[ADDR_W-1:BANK_ADDR_W];
 
       // Track the bank of the last read
       always @(posedge clk) begin
         if (en && !we) begin
-          rd_bank_q <= bank_sel;
+          ram_rd_bank_q <= ram_bank_sel;
         end
       end
 
       // Select read data by bank
       always @(*) begin
-        rdata_mux = {WIDTH{1'b0}};
+        ram_rdata_mux = {WIDTH{1'b0}};
         for (index = 0; index < NUM_BANKS; index = index + 1) begin
-          if (rd_bank_q == index[BANK_SEL_W-1:0]) begin
-            rdata_mux = bank_rdata[index*WIDTH+:WIDTH];
+          if (ram_rd_bank_q == index[BANK_SEL_W-1:0]) begin
+            ram_rdata_mux = ram_bank_rdata[index*WIDTH+:WIDTH];
           end
         end
       end
 
-      assign rdata = rdata_mux;
+      assign rdata = ram_rdata_mux;
     end else begin : g_single
-      assign bank_sel = 1'b0;
-      assign rdata = bank_rdata;
+      assign ram_bank_sel = 1'b0;
+      assign rdata = ram_bank_rdata;
     end
 
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank
       localparam [BANK_SEL_W-1:0] BANK_INDEX = bank;
       localparam THIS_DEPTH = (bank == NUM_BANKS - 1) ? LAST_BANK_DEPTH : BANK_DEPTH;
 
-      wire bank_en;
+      wire ram_bank_en;
 
-      assign bank_en = en && (bank_sel == BANK_INDEX);
+      assign ram_bank_en = en && (ram_bank_sel == BANK_INDEX);
 
       for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
         localparam THIS_W = (lane == NUM_LANES - 1) ? LAST_LANE_W : LANE_W;
@@ -103,11 +103,11 @@ module tkn_ram_1p (
             .ADDR_W(TILE_ADDR_W)
         ) u_macro (
             .clk  (clk),
-            .en   (bank_en),
+            .en   (ram_bank_en),
             .we   (we),
-            .addr (tile_addr),
+            .addr (ram_tile_addr),
             .wdata(wdata[lane*LANE_W+:THIS_W]),
-            .rdata(bank_rdata[bank*WIDTH+lane*LANE_W+:THIS_W])
+            .rdata(ram_bank_rdata[bank*WIDTH+lane*LANE_W+:THIS_W])
         );
       end
     end
@@ -115,21 +115,21 @@ module tkn_ram_1p (
 
 `else
 
-  reg [WIDTH-1:0] storage [0:DEPTH-1];
-  reg [WIDTH-1:0] rdata_q;
+  reg [WIDTH-1:0] ram_storage [0:DEPTH-1];
+  reg [WIDTH-1:0] ram_rdata_q;
 
   // Write, or read into the output register
   always @(posedge clk) begin
     if (en) begin
       if (we) begin
-        storage[addr] <= wdata;
+        ram_storage[addr] <= wdata;
       end else begin
-        rdata_q <= storage[addr];
+        ram_rdata_q <= ram_storage[addr];
       end
     end
   end
 
-  assign rdata = rdata_q;
+  assign rdata = ram_rdata_q;
 
 `endif
 

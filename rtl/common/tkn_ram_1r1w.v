@@ -47,59 +47,59 @@ module tkn_ram_1r1w (
   localparam TILE_ADDR_W = (ADDR_W < BANK_ADDR_W) ? ADDR_W : BANK_ADDR_W;
   localparam BANK_SEL_W = (NUM_BANKS > 1) ? ADDR_W - BANK_ADDR_W : 1;
 
-  wire [    TILE_ADDR_W-1:0] tile_rd_addr;
-  wire [    TILE_ADDR_W-1:0] tile_wr_addr;
-  wire [     BANK_SEL_W-1:0] rd_bank;
-  wire [     BANK_SEL_W-1:0] wr_bank;
-  wire [NUM_BANKS*WIDTH-1:0] bank_rd_data;
+  wire [    TILE_ADDR_W-1:0] ram_tile_rd_addr;
+  wire [    TILE_ADDR_W-1:0] ram_tile_wr_addr;
+  wire [     BANK_SEL_W-1:0] ram_rd_bank;
+  wire [     BANK_SEL_W-1:0] ram_wr_bank;
+  wire [NUM_BANKS*WIDTH-1:0] ram_bank_rd_data;
 
-  assign tile_rd_addr = rd_addr[TILE_ADDR_W-1:0];
-  assign tile_wr_addr = wr_addr[TILE_ADDR_W-1:0];
+  assign ram_tile_rd_addr = rd_addr[TILE_ADDR_W-1:0];
+  assign ram_tile_wr_addr = wr_addr[TILE_ADDR_W-1:0];
 
   genvar bank;
   genvar lane;
   generate
     if (NUM_BANKS > 1) begin : g_banked
-      reg     [BANK_SEL_W-1:0] rd_bank_q;
-      reg     [     WIDTH-1:0] rd_data_mux;
+      reg     [BANK_SEL_W-1:0] ram_rd_bank_q;
+      reg     [     WIDTH-1:0] ram_rd_data_mux;
       integer                  index;
 
-      assign rd_bank = rd_addr[ADDR_W-1:BANK_ADDR_W];
-      assign wr_bank = wr_addr[ADDR_W-1:BANK_ADDR_W];
+      assign ram_rd_bank = rd_addr[ADDR_W-1:BANK_ADDR_W];
+      assign ram_wr_bank = wr_addr[ADDR_W-1:BANK_ADDR_W];
 
       // Track the bank of the last read
       always @(posedge clk) begin
         if (rd_en) begin
-          rd_bank_q <= rd_bank;
+          ram_rd_bank_q <= ram_rd_bank;
         end
       end
 
       // Select read data by bank
       always @(*) begin
-        rd_data_mux = {WIDTH{1'b0}};
+        ram_rd_data_mux = {WIDTH{1'b0}};
         for (index = 0; index < NUM_BANKS; index = index + 1) begin
-          if (rd_bank_q == index[BANK_SEL_W-1:0]) begin
-            rd_data_mux = bank_rd_data[index*WIDTH+:WIDTH];
+          if (ram_rd_bank_q == index[BANK_SEL_W-1:0]) begin
+            ram_rd_data_mux = ram_bank_rd_data[index*WIDTH+:WIDTH];
           end
         end
       end
 
-      assign rd_data = rd_data_mux;
+      assign rd_data = ram_rd_data_mux;
     end else begin : g_single
-      assign rd_bank = 1'b0;
-      assign wr_bank = 1'b0;
-      assign rd_data = bank_rd_data;
+      assign ram_rd_bank = 1'b0;
+      assign ram_wr_bank = 1'b0;
+      assign rd_data = ram_bank_rd_data;
     end
 
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank
       localparam [BANK_SEL_W-1:0] BANK_INDEX = bank;
       localparam THIS_DEPTH = (bank == NUM_BANKS - 1) ? LAST_BANK_DEPTH : BANK_DEPTH;
 
-      wire bank_rd_en;
-      wire bank_wr_en;
+      wire ram_bank_rd_en;
+      wire ram_bank_wr_en;
 
-      assign bank_rd_en = rd_en && (rd_bank == BANK_INDEX);
-      assign bank_wr_en = wr_en && (wr_bank == BANK_INDEX);
+      assign ram_bank_rd_en = rd_en && (ram_rd_bank == BANK_INDEX);
+      assign ram_bank_wr_en = wr_en && (ram_wr_bank == BANK_INDEX);
 
       for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
         localparam THIS_W = (lane == NUM_LANES - 1) ? LAST_LANE_W : LANE_W;
@@ -110,12 +110,12 @@ module tkn_ram_1r1w (
             .ADDR_W(TILE_ADDR_W)
         ) u_macro (
             .clk    (clk),
-            .wr_en  (bank_wr_en),
-            .wr_addr(tile_wr_addr),
+            .wr_en  (ram_bank_wr_en),
+            .wr_addr(ram_tile_wr_addr),
             .wr_data(wr_data[lane*LANE_W+:THIS_W]),
-            .rd_en  (bank_rd_en),
-            .rd_addr(tile_rd_addr),
-            .rd_data(bank_rd_data[bank*WIDTH+lane*LANE_W+:THIS_W])
+            .rd_en  (ram_bank_rd_en),
+            .rd_addr(ram_tile_rd_addr),
+            .rd_data(ram_bank_rd_data[bank*WIDTH+lane*LANE_W+:THIS_W])
         );
       end
     end
@@ -123,24 +123,24 @@ module tkn_ram_1r1w (
 
 `else
 
-  reg [WIDTH-1:0] storage[0:DEPTH-1];
-  reg [WIDTH-1:0] rd_data_q;
+  reg [WIDTH-1:0] ram_storage[0:DEPTH-1];
+  reg [WIDTH-1:0] ram_rd_data_q;
 
   // Write port
   always @(posedge clk) begin
     if (wr_en) begin
-      storage[wr_addr] <= wr_data;
+      ram_storage[wr_addr] <= wr_data;
     end
   end
 
   // Read port
   always @(posedge clk) begin
     if (rd_en) begin
-      rd_data_q <= storage[rd_addr];
+      ram_rd_data_q <= ram_storage[rd_addr];
     end
   end
 
-  assign rd_data = rd_data_q;
+  assign rd_data = ram_rd_data_q;
 
 `endif
 

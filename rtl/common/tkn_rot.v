@@ -14,30 +14,30 @@ module tkn_rot (
   output wire [WIDTH-1:0] out;
 
   // Stage k rotates right by 2^k modulo WIDTH when shift bit k is set
-  wire [(SHIFT_W+1)*WIDTH-1:0] stage;
+  wire [(SHIFT_W+1)*WIDTH-1:0] rot_stage;
 
-  assign stage[WIDTH-1:0] = in;
+  assign rot_stage[WIDTH-1:0] = in;
 
   genvar level;
   generate
     for (level = 0; level < SHIFT_W; level = level + 1) begin : g_stage
       localparam STEP = (1 << level) % WIDTH;
 
-      wire [WIDTH-1:0] previous;
-      wire [WIDTH-1:0] rotated;
+      wire [WIDTH-1:0] rot_previous;
+      wire [WIDTH-1:0] rot_rotated;
 
-      assign previous = stage[level*WIDTH+:WIDTH];
+      assign rot_previous = rot_stage[level*WIDTH+:WIDTH];
 
       if (STEP == 0) begin : g_whole_turn
-        assign rotated = previous;
+        assign rot_rotated = rot_previous;
       end else begin : g_turn
-        assign rotated = {previous[STEP-1:0], previous[WIDTH-1:STEP]};
+        assign rot_rotated = {rot_previous[STEP-1:0], rot_previous[WIDTH-1:STEP]};
       end
 
-      assign stage[(level+1)*WIDTH+:WIDTH] = shift[level] ? rotated : previous;
+      assign rot_stage[(level+1)*WIDTH+:WIDTH] = shift[level] ? rot_rotated : rot_previous;
     end
   endgenerate
 
-  assign out = stage[SHIFT_W*WIDTH+:WIDTH];
+  assign out = rot_stage[SHIFT_W*WIDTH+:WIDTH];
 
 endmodule

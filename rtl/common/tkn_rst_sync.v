@@ -12,26 +12,26 @@ module tkn_rst_sync (
   output wire rst_n_out;
   output wire rst_ready_out;
 
-  reg sync_s1;
-  reg sync_s2;
-  reg ready_s2;
+  reg rst_sync_s1;
+  reg rst_sync_s2;
+  reg rst_ready_s2;
 
   // Assert at once, release after two clock edges
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
-      sync_s1 <= 1'b0;
-      sync_s2 <= 1'b0;
-      ready_s2 <= 1'b0;
+      rst_sync_s1  <= 1'b0;
+      rst_sync_s2  <= 1'b0;
+      rst_ready_s2 <= 1'b0;
     end else begin
-      sync_s1 <= 1'b1;
-      sync_s2 <= sync_s1;
-      ready_s2 <= sync_s1;
+      rst_sync_s1  <= 1'b1;
+      rst_sync_s2  <= rst_sync_s1;
+      rst_ready_s2 <= rst_sync_s1;
     end
   end
 
   // A copy of the last stage drives the APB ready alone, so that its timing
   // does not depend on the reset tree
-  assign rst_n_out = sync_s2;
-  assign rst_ready_out = ready_s2;
+  assign rst_n_out = rst_sync_s2;
+  assign rst_ready_out = rst_ready_s2;
 
 endmodule

@@ -24,12 +24,12 @@ module tkn_scr_lfsr (
   localparam [3:0] SEED_TAIL = 4'b1011;
   localparam [STATE_W-1:0] RESET_STATE = {{(STATE_W - 4) {1'b0}}, SEED_TAIL};
 
-  reg  [STATE_W-1:0] state;
-  wire [STATE_W-1:0] seed;
-  wire [STATE_W-1:0] state_advanced;
-  wire [ WORD_W-1:0] feedback;
+  reg  [STATE_W-1:0] lfsr_state;
+  wire [STATE_W-1:0] lfsr_seed;
+  wire [STATE_W-1:0] lfsr_state_advanced;
+  wire [ WORD_W-1:0] lfsr_feedback;
 
-  assign seed = {seed_cw, seed_row, SEED_TAIL};
+  assign lfsr_seed = {seed_cw, seed_row, SEED_TAIL};
 
   // Sixteen steps at once. Step t outputs state[30-t] and shifts in
   // state[30-t] ^ state[27-t], and every tap stays inside the current state
@@ -37,21 +37,21 @@ module tkn_scr_lfsr (
   genvar step;
   generate
     for (step = 0; step < WORD_W; step = step + 1) begin : g_step
-      assign keystream[step] = state[STATE_W-1-step];
-      assign feedback[WORD_W-1-step] = state[STATE_W-1-step] ^ state[TAP-step];
+      assign keystream[step] = lfsr_state[STATE_W-1-step];
+      assign lfsr_feedback[WORD_W-1-step] = lfsr_state[STATE_W-1-step] ^ lfsr_state[TAP-step];
     end
   endgenerate
 
-  assign state_advanced = {state[STATE_W-WORD_W-1:0], feedback};
+  assign lfsr_state_advanced = {lfsr_state[STATE_W-WORD_W-1:0], lfsr_feedback};
 
   // Load wins over advance
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state <= RESET_STATE;
+      lfsr_state <= RESET_STATE;
     end else if (load) begin
-      state <= seed;
+      lfsr_state <= lfsr_seed;
     end else if (advance) begin
-      state <= state_advanced;
+      lfsr_state <= lfsr_state_advanced;
     end
   end
 

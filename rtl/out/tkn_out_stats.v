@@ -118,8 +118,9 @@ module tkn_out_stats (
   // The soft counters' inputs are unused without the soft decoder
   generate
     if (TKN_SOFT == 0) begin : g_no_soft
-      wire unused_soft;
-      assign unused_soft = ^{out_cnt_step[TKN_CNT_SOFT_DECODES], out_cnt_step[TKN_CNT_SOFT_ITERS]};
+      wire out_soft_unused;
+      assign out_soft_unused = ^{out_cnt_step[TKN_CNT_SOFT_DECODES],
+          out_cnt_step[TKN_CNT_SOFT_ITERS]};
     end
   endgenerate
 

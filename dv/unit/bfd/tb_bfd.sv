@@ -331,11 +331,11 @@ module tb_bfd;
       block_t stale;
       stale = {$urandom, $urandom, $urandom, $urandom};
       if (slot) begin
-        u_rx1.storage[j]  = job.rx[j];
-        u_dec1.storage[j] = stale;
+        u_rx1.ram_storage[j]  = job.rx[j];
+        u_dec1.ram_storage[j] = stale;
       end else begin
-        u_rx0.storage[j]  = job.rx[j];
-        u_dec0.storage[j] = stale;
+        u_rx0.ram_storage[j]  = job.rx[j];
+        u_dec0.ram_storage[j] = stale;
       end
     end
   endfunction
@@ -350,7 +350,7 @@ module tb_bfd;
     first_wrong = -1;
     for (int j = 0; j < TKN_COLS; j++) begin
       block_t got;
-      got = slot ? u_dec1.storage[j] : u_dec0.storage[j];
+      got = slot ? u_dec1.ram_storage[j] : u_dec0.ram_storage[j];
       if (got != job.expect_dec[j]) begin
         wrong_cols++;
         if (first_wrong < 0) first_wrong = j;
