@@ -479,16 +479,16 @@ bind tkn_reg tkn_reg_chk #(
     .jt_release         (jt_release),
     .jt_head_id         (jt_head_id),
     .jt_jobs            (jt_jobs),
-    .inv_valid          (inv_valid),
-    .inv_ready          (inv_ready),
-    .inv_job            (inv_job),
-    .inv_cw             (inv_cw),
+    .inv_valid          (reg_inv_valid),
+    .inv_ready          (reg_inv_ready),
+    .inv_job            (reg_inv_job),
+    .inv_cw             (reg_inv_cw),
     .cq_tail            (cq_tail),
     .cq_resv            (cq_resv),
     .cq_mask            (cq_mask),
     .cq_clear           (cq_clear),
     .cq_post_event      (cq_post_event),
-    .record_ok          (u_cq.resp_ok),
-    .record_index       (u_cq.resp_index),
-    .record_done        (u_cq.done_q)
+    .record_ok          (u_cq.reg_resp_ok),
+    .record_index       (u_cq.reg_resp_index),
+    .record_done        (u_cq.reg_done_q)
 );

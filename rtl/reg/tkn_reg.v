@@ -168,6 +168,7 @@ module tkn_reg (
   localparam integer LENW = TKN_AXI_LEN_W;
   localparam integer JOBS_W = TKN_JOB_W + 1;
   localparam integer RECORDS_W = 4;
+  localparam integer FIRST_W = TKN_JOB_W + TKN_CW_W;
   localparam integer THR_TABLE_W = TKN_THR_ENTRIES * TKN_THR_ENTRY_W;
   localparam integer CLIENTS = 3;
   localparam integer CLIENT_OWN = 0;
@@ -349,11 +350,11 @@ module tkn_reg (
   input wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
 
   // Register file
-  wire apb_wr_en;
-  wire [31:0] table_rd_data;
-  wire table_hit;
-  wire ctrl_enable;
-  wire ctrl_drain;
+  wire reg_apb_wr_en;
+  wire [31:0] reg_table_rd_data;
+  wire reg_table_hit;
+  wire reg_ctrl_enable;
+  wire reg_ctrl_drain;
   wire jq_resume;
   wire cq_resume;
   wire [AW-1:0] jq_base;
@@ -394,15 +395,15 @@ module tkn_reg (
   wire jt_full;
   wire [TKN_MASK_W-1:0] jt_head_mask;
   wire [TKN_JOB_W-1:0] cq_jt_id;
-  wire [IDX_W-1:0] jt_cq_first;
+  wire [FIRST_W-1:0] jt_cq_first;
   wire [TKN_MASK_W-1:0] jt_cq_mask;
   wire [TKN_JOBTAG_W-1:0] jt_cq_tag;
 
   // Invalid-descriptor records
-  wire inv_valid;
-  wire inv_ready;
-  wire [TKN_JOB_W-1:0] inv_job;
-  wire [TKN_CW_W-1:0] inv_cw;
+  wire reg_inv_valid;
+  wire reg_inv_ready;
+  wire [TKN_JOB_W-1:0] reg_inv_job;
+  wire [TKN_CW_W-1:0] reg_inv_cw;
 
   // Completion ring
   wire [IDX_W-1:0] cq_tail;
@@ -424,27 +425,27 @@ module tkn_reg (
   wire cq_b_ready;
 
   // Arbiter clients
-  wire [CLIENTS-1:0] client_ar_valid;
-  wire [CLIENTS-1:0] client_ar_ready;
-  wire [CLIENTS*AW-1:0] client_ar_addr;
-  wire [CLIENTS*LENW-1:0] client_ar_len;
-  wire [CLIENTS-1:0] client_r_valid;
-  wire [CLIENTS-1:0] client_r_ready;
-  wire [DW-1:0] client_r_data;
-  wire client_r_err;
-  wire client_r_last;
-  wire [CLIENTS-1:0] client_aw_valid;
-  wire [CLIENTS-1:0] client_aw_ready;
-  wire [CLIENTS*AW-1:0] client_aw_addr;
-  wire [CLIENTS*LENW-1:0] client_aw_len;
-  wire [CLIENTS-1:0] client_w_valid;
-  wire [CLIENTS-1:0] client_w_ready;
-  wire [CLIENTS*DW-1:0] client_w_data;
-  wire [CLIENTS-1:0] client_w_last;
-  wire [CLIENTS-1:0] client_b_valid;
-  wire [CLIENTS-1:0] client_b_ready;
-  wire client_b_err;
-  wire axi_busy;
+  wire [CLIENTS-1:0] reg_client_ar_valid;
+  wire [CLIENTS-1:0] reg_client_ar_ready;
+  wire [CLIENTS*AW-1:0] reg_client_ar_addr;
+  wire [CLIENTS*LENW-1:0] reg_client_ar_len;
+  wire [CLIENTS-1:0] reg_client_r_valid;
+  wire [CLIENTS-1:0] reg_client_r_ready;
+  wire [DW-1:0] reg_client_r_data;
+  wire reg_client_r_err;
+  wire reg_client_r_last;
+  wire [CLIENTS-1:0] reg_client_aw_valid;
+  wire [CLIENTS-1:0] reg_client_aw_ready;
+  wire [CLIENTS*AW-1:0] reg_client_aw_addr;
+  wire [CLIENTS*LENW-1:0] reg_client_aw_len;
+  wire [CLIENTS-1:0] reg_client_w_valid;
+  wire [CLIENTS-1:0] reg_client_w_ready;
+  wire [CLIENTS*DW-1:0] reg_client_w_data;
+  wire [CLIENTS-1:0] reg_client_w_last;
+  wire [CLIENTS-1:0] reg_client_b_valid;
+  wire [CLIENTS-1:0] reg_client_b_ready;
+  wire reg_client_b_err;
+  wire reg_axi_busy;
 
   // Register file
   tkn_reg_apb #(
@@ -466,11 +467,11 @@ module tkn_reg (
       .pready             (pready),
       .pslverr            (pslverr),
       .irq                (irq),
-      .apb_wr_en          (apb_wr_en),
-      .table_rd_data      (table_rd_data),
-      .table_hit          (table_hit),
-      .ctrl_enable        (ctrl_enable),
-      .ctrl_drain         (ctrl_drain),
+      .reg_apb_wr_en      (reg_apb_wr_en),
+      .reg_table_rd_data  (reg_table_rd_data),
+      .reg_table_hit      (reg_table_hit),
+      .reg_ctrl_enable    (reg_ctrl_enable),
+      .reg_ctrl_drain     (reg_ctrl_drain),
       .jq_resume          (jq_resume),
       .cq_resume          (cq_resume),
       .jq_base            (jq_base),
@@ -490,7 +491,7 @@ module tkn_reg (
       .cq_halted          (cq_halted),
       .cq_busy            (cq_busy),
       .jt_jobs            (jt_jobs),
-      .axi_busy           (axi_busy),
+      .reg_axi_busy       (reg_axi_busy),
       .rrs_reg_busy       (rrs_reg_busy),
       .rrs_reg_rctx_busy  (rrs_reg_rctx_busy),
       .ing_reg_busy       (ing_reg_busy),
@@ -521,18 +522,18 @@ module tkn_reg (
 
   // Shadowed tables and thresholds
   tkn_reg_tables u_tables (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .apb_wr_en       (apb_wr_en),
-      .paddr           (paddr),
-      .pwdata          (pwdata),
-      .pstrb           (pstrb),
-      .table_rd_data   (table_rd_data),
-      .table_hit       (table_hit),
-      .reg_bf_thr      (reg_bf_thr),
-      .reg_retry_act   (reg_retry_act),
-      .reg_retry_commit(reg_retry_commit),
-      .reg_llr_act     (reg_llr_act)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .reg_apb_wr_en    (reg_apb_wr_en),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .reg_table_rd_data(reg_table_rd_data),
+      .reg_table_hit    (reg_table_hit),
+      .reg_bf_thr       (reg_bf_thr),
+      .reg_retry_act    (reg_retry_act),
+      .reg_retry_commit (reg_retry_commit),
+      .reg_llr_act      (reg_llr_act)
   );
 
   // Descriptor fetch and admission
@@ -541,8 +542,8 @@ module tkn_reg (
   ) u_jq (
       .clk              (clk),
       .rst_n            (rst_n),
-      .ctrl_enable      (ctrl_enable),
-      .ctrl_drain       (ctrl_drain),
+      .reg_ctrl_enable  (reg_ctrl_enable),
+      .reg_ctrl_drain   (reg_ctrl_drain),
       .jq_resume        (jq_resume),
       .jq_clear         (jq_clear),
       .jq_base          (jq_base),
@@ -559,9 +560,9 @@ module tkn_reg (
       .jq_ar_len        (jq_ar_len),
       .jq_r_valid       (jq_r_valid),
       .jq_r_ready       (jq_r_ready),
-      .jq_r_data        (client_r_data),
-      .jq_r_err         (client_r_err),
-      .jq_r_last        (client_r_last),
+      .jq_r_data        (reg_client_r_data),
+      .jq_r_err         (reg_client_r_err),
+      .jq_r_last        (reg_client_r_last),
       .jt_alloc_id      (jt_alloc_id),
       .jt_full          (jt_full),
       .jt_release       (jt_release),
@@ -578,10 +579,10 @@ module tkn_reg (
       .rrs_reg_job_ready(rrs_reg_job_ready),
       .reg_rrs_job_write(reg_rrs_job_write),
       .reg_rrs_job_lut  (reg_rrs_job_lut),
-      .inv_valid        (inv_valid),
-      .inv_ready        (inv_ready),
-      .inv_job          (inv_job),
-      .inv_cw           (inv_cw)
+      .reg_inv_valid    (reg_inv_valid),
+      .reg_inv_ready    (reg_inv_ready),
+      .reg_inv_job      (reg_inv_job),
+      .reg_inv_cw       (reg_inv_cw)
   );
 
   assign reg_rrs_job_id = jt_alloc_id;
@@ -604,7 +605,7 @@ module tkn_reg (
       .jt_admit_mask   (jt_admit_mask),
       .jt_admit_policy (jt_admit_policy),
       .jt_admit_tag    (jt_admit_tag),
-      .jt_admit_first  (cq_resv),
+      .jt_admit_first  (cq_resv[FIRST_W-1:0]),
       .jt_release      (jt_release),
       .jt_alloc_id     (jt_alloc_id),
       .jt_head_id      (jt_head_id),
@@ -669,10 +670,10 @@ module tkn_reg (
       .rrs_reg_cpl_reads  (rrs_reg_cpl_reads),
       .rrs_reg_cpl_code   (rrs_reg_cpl_code),
       .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
-      .inv_valid          (inv_valid),
-      .inv_ready          (inv_ready),
-      .inv_job            (inv_job),
-      .inv_cw             (inv_cw),
+      .reg_inv_valid      (reg_inv_valid),
+      .reg_inv_ready      (reg_inv_ready),
+      .reg_inv_job        (reg_inv_job),
+      .reg_inv_cw         (reg_inv_cw),
       .cq_aw_valid        (cq_aw_valid),
       .cq_aw_ready        (cq_aw_ready),
       .cq_aw_addr         (cq_aw_addr),
@@ -683,115 +684,115 @@ module tkn_reg (
       .cq_w_last          (cq_w_last),
       .cq_b_valid         (cq_b_valid),
       .cq_b_ready         (cq_b_ready),
-      .cq_b_err           (client_b_err),
+      .cq_b_err           (reg_client_b_err),
       .reg_out_cpl_event  (reg_out_cpl_event),
       .reg_out_cpl_status (reg_out_cpl_status),
       .reg_out_cpl_corr   (reg_out_cpl_corr)
   );
 
   // Connect the arbiter clients
-  assign client_ar_valid = {sfb_reg_ar_valid, out_reg_ar_valid, jq_ar_valid};
-  assign client_ar_addr = {sfb_reg_ar_addr, out_reg_ar_addr, jq_ar_addr};
-  assign client_ar_len = {sfb_reg_ar_len, out_reg_ar_len, jq_ar_len};
-  assign client_r_ready = {sfb_reg_r_ready, out_reg_r_ready, jq_r_ready};
-  assign client_aw_valid = {sfb_reg_aw_valid, out_reg_aw_valid, cq_aw_valid};
-  assign client_aw_addr = {sfb_reg_aw_addr, out_reg_aw_addr, cq_aw_addr};
-  assign client_aw_len = {sfb_reg_aw_len, out_reg_aw_len, cq_aw_len};
-  assign client_w_valid = {sfb_reg_w_valid, out_reg_w_valid, cq_w_valid};
-  assign client_w_data = {sfb_reg_w_data, out_reg_w_data, cq_w_data};
-  assign client_w_last = {sfb_reg_w_last, out_reg_w_last, cq_w_last};
-  assign client_b_ready = {sfb_reg_b_ready, out_reg_b_ready, cq_b_ready};
+  assign reg_client_ar_valid = {sfb_reg_ar_valid, out_reg_ar_valid, jq_ar_valid};
+  assign reg_client_ar_addr = {sfb_reg_ar_addr, out_reg_ar_addr, jq_ar_addr};
+  assign reg_client_ar_len = {sfb_reg_ar_len, out_reg_ar_len, jq_ar_len};
+  assign reg_client_r_ready = {sfb_reg_r_ready, out_reg_r_ready, jq_r_ready};
+  assign reg_client_aw_valid = {sfb_reg_aw_valid, out_reg_aw_valid, cq_aw_valid};
+  assign reg_client_aw_addr = {sfb_reg_aw_addr, out_reg_aw_addr, cq_aw_addr};
+  assign reg_client_aw_len = {sfb_reg_aw_len, out_reg_aw_len, cq_aw_len};
+  assign reg_client_w_valid = {sfb_reg_w_valid, out_reg_w_valid, cq_w_valid};
+  assign reg_client_w_data = {sfb_reg_w_data, out_reg_w_data, cq_w_data};
+  assign reg_client_w_last = {sfb_reg_w_last, out_reg_w_last, cq_w_last};
+  assign reg_client_b_ready = {sfb_reg_b_ready, out_reg_b_ready, cq_b_ready};
 
-  assign jq_ar_ready = client_ar_ready[CLIENT_OWN];
-  assign jq_r_valid = client_r_valid[CLIENT_OWN];
-  assign cq_aw_ready = client_aw_ready[CLIENT_OWN];
-  assign cq_w_ready = client_w_ready[CLIENT_OWN];
-  assign cq_b_valid = client_b_valid[CLIENT_OWN];
+  assign jq_ar_ready = reg_client_ar_ready[CLIENT_OWN];
+  assign jq_r_valid = reg_client_r_valid[CLIENT_OWN];
+  assign cq_aw_ready = reg_client_aw_ready[CLIENT_OWN];
+  assign cq_w_ready = reg_client_w_ready[CLIENT_OWN];
+  assign cq_b_valid = reg_client_b_valid[CLIENT_OWN];
 
-  assign reg_out_ar_ready = client_ar_ready[CLIENT_OUT];
-  assign reg_out_r_valid = client_r_valid[CLIENT_OUT];
-  assign reg_out_r_data = client_r_data;
-  assign reg_out_r_err = client_r_err;
-  assign reg_out_r_last = client_r_last;
-  assign reg_out_aw_ready = client_aw_ready[CLIENT_OUT];
-  assign reg_out_w_ready = client_w_ready[CLIENT_OUT];
-  assign reg_out_b_valid = client_b_valid[CLIENT_OUT];
-  assign reg_out_b_err = client_b_err;
+  assign reg_out_ar_ready = reg_client_ar_ready[CLIENT_OUT];
+  assign reg_out_r_valid = reg_client_r_valid[CLIENT_OUT];
+  assign reg_out_r_data = reg_client_r_data;
+  assign reg_out_r_err = reg_client_r_err;
+  assign reg_out_r_last = reg_client_r_last;
+  assign reg_out_aw_ready = reg_client_aw_ready[CLIENT_OUT];
+  assign reg_out_w_ready = reg_client_w_ready[CLIENT_OUT];
+  assign reg_out_b_valid = reg_client_b_valid[CLIENT_OUT];
+  assign reg_out_b_err = reg_client_b_err;
 
-  assign reg_sfb_ar_ready = client_ar_ready[CLIENT_SOFT];
-  assign reg_sfb_r_valid = client_r_valid[CLIENT_SOFT];
-  assign reg_sfb_r_data = client_r_data;
-  assign reg_sfb_r_err = client_r_err;
-  assign reg_sfb_r_last = client_r_last;
-  assign reg_sfb_aw_ready = client_aw_ready[CLIENT_SOFT];
-  assign reg_sfb_w_ready = client_w_ready[CLIENT_SOFT];
-  assign reg_sfb_b_valid = client_b_valid[CLIENT_SOFT];
-  assign reg_sfb_b_err = client_b_err;
+  assign reg_sfb_ar_ready = reg_client_ar_ready[CLIENT_SOFT];
+  assign reg_sfb_r_valid = reg_client_r_valid[CLIENT_SOFT];
+  assign reg_sfb_r_data = reg_client_r_data;
+  assign reg_sfb_r_err = reg_client_r_err;
+  assign reg_sfb_r_last = reg_client_r_last;
+  assign reg_sfb_aw_ready = reg_client_aw_ready[CLIENT_SOFT];
+  assign reg_sfb_w_ready = reg_client_w_ready[CLIENT_SOFT];
+  assign reg_sfb_b_valid = reg_client_b_valid[CLIENT_SOFT];
+  assign reg_sfb_b_err = reg_client_b_err;
 
   // AXI master and arbiter
   tkn_reg_axi #(
       .TKN_ADDR_W(TKN_ADDR_W)
   ) u_axi (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .m_axi_awid     (m_axi_awid),
-      .m_axi_awaddr   (m_axi_awaddr),
-      .m_axi_awlen    (m_axi_awlen),
-      .m_axi_awsize   (m_axi_awsize),
-      .m_axi_awburst  (m_axi_awburst),
-      .m_axi_awcache  (m_axi_awcache),
-      .m_axi_awprot   (m_axi_awprot),
-      .m_axi_awlock   (m_axi_awlock),
-      .m_axi_awqos    (m_axi_awqos),
-      .m_axi_awvalid  (m_axi_awvalid),
-      .m_axi_awready  (m_axi_awready),
-      .m_axi_wdata    (m_axi_wdata),
-      .m_axi_wstrb    (m_axi_wstrb),
-      .m_axi_wlast    (m_axi_wlast),
-      .m_axi_wvalid   (m_axi_wvalid),
-      .m_axi_wready   (m_axi_wready),
-      .m_axi_bid      (m_axi_bid),
-      .m_axi_bresp    (m_axi_bresp),
-      .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready),
-      .m_axi_arid     (m_axi_arid),
-      .m_axi_araddr   (m_axi_araddr),
-      .m_axi_arlen    (m_axi_arlen),
-      .m_axi_arsize   (m_axi_arsize),
-      .m_axi_arburst  (m_axi_arburst),
-      .m_axi_arcache  (m_axi_arcache),
-      .m_axi_arprot   (m_axi_arprot),
-      .m_axi_arlock   (m_axi_arlock),
-      .m_axi_arqos    (m_axi_arqos),
-      .m_axi_arvalid  (m_axi_arvalid),
-      .m_axi_arready  (m_axi_arready),
-      .m_axi_rid      (m_axi_rid),
-      .m_axi_rdata    (m_axi_rdata),
-      .m_axi_rresp    (m_axi_rresp),
-      .m_axi_rlast    (m_axi_rlast),
-      .m_axi_rvalid   (m_axi_rvalid),
-      .m_axi_rready   (m_axi_rready),
-      .client_ar_valid(client_ar_valid),
-      .client_ar_ready(client_ar_ready),
-      .client_ar_addr (client_ar_addr),
-      .client_ar_len  (client_ar_len),
-      .client_r_valid (client_r_valid),
-      .client_r_ready (client_r_ready),
-      .client_r_data  (client_r_data),
-      .client_r_err   (client_r_err),
-      .client_r_last  (client_r_last),
-      .client_aw_valid(client_aw_valid),
-      .client_aw_ready(client_aw_ready),
-      .client_aw_addr (client_aw_addr),
-      .client_aw_len  (client_aw_len),
-      .client_w_valid (client_w_valid),
-      .client_w_ready (client_w_ready),
-      .client_w_data  (client_w_data),
-      .client_w_last  (client_w_last),
-      .client_b_valid (client_b_valid),
-      .client_b_ready (client_b_ready),
-      .client_b_err   (client_b_err),
-      .axi_busy       (axi_busy)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .m_axi_awid         (m_axi_awid),
+      .m_axi_awaddr       (m_axi_awaddr),
+      .m_axi_awlen        (m_axi_awlen),
+      .m_axi_awsize       (m_axi_awsize),
+      .m_axi_awburst      (m_axi_awburst),
+      .m_axi_awcache      (m_axi_awcache),
+      .m_axi_awprot       (m_axi_awprot),
+      .m_axi_awlock       (m_axi_awlock),
+      .m_axi_awqos        (m_axi_awqos),
+      .m_axi_awvalid      (m_axi_awvalid),
+      .m_axi_awready      (m_axi_awready),
+      .m_axi_wdata        (m_axi_wdata),
+      .m_axi_wstrb        (m_axi_wstrb),
+      .m_axi_wlast        (m_axi_wlast),
+      .m_axi_wvalid       (m_axi_wvalid),
+      .m_axi_wready       (m_axi_wready),
+      .m_axi_bid          (m_axi_bid),
+      .m_axi_bresp        (m_axi_bresp),
+      .m_axi_bvalid       (m_axi_bvalid),
+      .m_axi_bready       (m_axi_bready),
+      .m_axi_arid         (m_axi_arid),
+      .m_axi_araddr       (m_axi_araddr),
+      .m_axi_arlen        (m_axi_arlen),
+      .m_axi_arsize       (m_axi_arsize),
+      .m_axi_arburst      (m_axi_arburst),
+      .m_axi_arcache      (m_axi_arcache),
+      .m_axi_arprot       (m_axi_arprot),
+      .m_axi_arlock       (m_axi_arlock),
+      .m_axi_arqos        (m_axi_arqos),
+      .m_axi_arvalid      (m_axi_arvalid),
+      .m_axi_arready      (m_axi_arready),
+      .m_axi_rid          (m_axi_rid),
+      .m_axi_rdata        (m_axi_rdata),
+      .m_axi_rresp        (m_axi_rresp),
+      .m_axi_rlast        (m_axi_rlast),
+      .m_axi_rvalid       (m_axi_rvalid),
+      .m_axi_rready       (m_axi_rready),
+      .reg_client_ar_valid(reg_client_ar_valid),
+      .reg_client_ar_ready(reg_client_ar_ready),
+      .reg_client_ar_addr (reg_client_ar_addr),
+      .reg_client_ar_len  (reg_client_ar_len),
+      .reg_client_r_valid (reg_client_r_valid),
+      .reg_client_r_ready (reg_client_r_ready),
+      .reg_client_r_data  (reg_client_r_data),
+      .reg_client_r_err   (reg_client_r_err),
+      .reg_client_r_last  (reg_client_r_last),
+      .reg_client_aw_valid(reg_client_aw_valid),
+      .reg_client_aw_ready(reg_client_aw_ready),
+      .reg_client_aw_addr (reg_client_aw_addr),
+      .reg_client_aw_len  (reg_client_aw_len),
+      .reg_client_w_valid (reg_client_w_valid),
+      .reg_client_w_ready (reg_client_w_ready),
+      .reg_client_w_data  (reg_client_w_data),
+      .reg_client_w_last  (reg_client_w_last),
+      .reg_client_b_valid (reg_client_b_valid),
+      .reg_client_b_ready (reg_client_b_ready),
+      .reg_client_b_err   (reg_client_b_err),
+      .reg_axi_busy       (reg_axi_busy)
   );
 
 endmodule

@@ -15,11 +15,11 @@ module tkn_reg_apb (
     pready,
     pslverr,
     irq,
-    apb_wr_en,
-    table_rd_data,
-    table_hit,
-    ctrl_enable,
-    ctrl_drain,
+    reg_apb_wr_en,
+    reg_table_rd_data,
+    reg_table_hit,
+    reg_ctrl_enable,
+    reg_ctrl_drain,
     jq_resume,
     cq_resume,
     jq_base,
@@ -39,7 +39,7 @@ module tkn_reg_apb (
     cq_halted,
     cq_busy,
     jt_jobs,
-    axi_busy,
+    reg_axi_busy,
     rrs_reg_busy,
     rrs_reg_rctx_busy,
     ing_reg_busy,
@@ -141,12 +141,12 @@ module tkn_reg_apb (
   output wire pslverr;
   output wire irq;
 
-  output wire apb_wr_en;
-  input wire [31:0] table_rd_data;
-  input wire table_hit;
+  output wire reg_apb_wr_en;
+  input wire [31:0] reg_table_rd_data;
+  input wire reg_table_hit;
 
-  output wire ctrl_enable;
-  output wire ctrl_drain;
+  output wire reg_ctrl_enable;
+  output wire reg_ctrl_drain;
   output wire jq_resume;
   output wire cq_resume;
   output wire [AW-1:0] jq_base;
@@ -167,7 +167,7 @@ module tkn_reg_apb (
   input wire cq_halted;
   input wire cq_busy;
   input wire [JOBS_W-1:0] jt_jobs;
-  input wire axi_busy;
+  input wire reg_axi_busy;
   input wire rrs_reg_busy;
   input wire [3:0] rrs_reg_rctx_busy;
   input wire ing_reg_busy;
@@ -224,10 +224,10 @@ module tkn_reg_apb (
     end
   endfunction
 
-  reg ctrl_enable_q;
-  reg ctrl_drain_q;
-  reg [TKN_IRQ_W-1:0] irq_status_q;
-  reg [TKN_IRQ_W-1:0] irq_enable_q;
+  reg reg_ctrl_enable_q;
+  reg reg_ctrl_drain_q;
+  reg [TKN_IRQ_W-1:0] reg_irq_status_q;
+  reg [TKN_IRQ_W-1:0] reg_irq_enable_q;
   reg [31-JQ_BASE_LSB:0] jq_base_lo_q;
   reg [31:0] jq_base_hi_q;
   reg [SIZE_W-1:0] jq_size_q;
@@ -236,179 +236,179 @@ module tkn_reg_apb (
   reg [31:0] cq_base_hi_q;
   reg [SIZE_W-1:0] cq_size_q;
   reg [IDX_W-1:0] cq_head_q;
-  reg [31-SCRATCH_LSB:0] scratch_lo_q;
-  reg [31:0] scratch_hi_q;
-  reg [TKN_ONES_W-1:0] erase_thr_q;
-  reg [RLT_SHIFT_W-1:0] rlt_shift_q;
-  reg [31:0] rlt_age_q;
-  reg [DELTA_W-1:0] soft_delta_q;
-  reg [SPLIT_RETRY_W-1:0] split_retry_q;
-  reg [SPLIT_PROBES_W-1:0] split_probes_q;
-  reg [SPLIT_STEP_W-1:0] split_step_q;
-  reg split_track_q;
-  reg [PAGE_TYPES*LEVEL_MASK_W-1:0] page_levels_q;
-  reg stats_clear_q;
-  reg bin_clear_q;
-  reg rlt_flush_q;
-  reg [TKN_DIE_W-1:0] rlt_flush_die_q;
-  reg rlt_age_now_q;
-  reg idle_q;
-  reg drain_idle_q;
+  reg [31-SCRATCH_LSB:0] reg_scratch_lo_q;
+  reg [31:0] reg_scratch_hi_q;
+  reg [TKN_ONES_W-1:0] reg_erase_thr_q;
+  reg [RLT_SHIFT_W-1:0] reg_rlt_shift_q;
+  reg [31:0] reg_rlt_age_q;
+  reg [DELTA_W-1:0] reg_soft_delta_q;
+  reg [SPLIT_RETRY_W-1:0] reg_split_retry_q;
+  reg [SPLIT_PROBES_W-1:0] reg_split_probes_q;
+  reg [SPLIT_STEP_W-1:0] reg_split_step_q;
+  reg reg_split_track_q;
+  reg [PAGE_TYPES*LEVEL_MASK_W-1:0] reg_page_levels_q;
+  reg reg_stats_clear_q;
+  reg reg_bin_clear_q;
+  reg reg_rlt_flush_q;
+  reg [TKN_DIE_W-1:0] reg_rlt_flush_die_q;
+  reg reg_rlt_age_now_q;
+  reg reg_idle_q;
+  reg reg_drain_idle_q;
 
-  wire [11:0] offset;
-  wire access;
-  wire read_access;
-  reg [31:0] read_value;
-  reg read_hit;
-  wire counter_hit;
-  wire learned_hit;
-  wire bin_hit;
-  wire write;
-  wire [31:0] write_value;
-  wire ring_config_open;
-  wire [31:0] page_levels_value;
-  wire [31:0] split_value;
-  wire [31:0] status_value;
-  wire idle_now;
-  wire drain_idle;
-  wire drained_event;
-  wire [TKN_IRQ_W-1:0] irq_events;
-  wire [TKN_IRQ_W-1:0] irq_clear;
-  wire [2:0] pprot_unused;
-  wire [1:0] paddr_byte_unused;
+  wire [11:0] reg_offset;
+  wire reg_access;
+  wire reg_read_access;
+  reg [31:0] reg_read_value;
+  reg reg_read_hit;
+  wire reg_counter_hit;
+  wire reg_learned_hit;
+  wire reg_bin_hit;
+  wire reg_write;
+  wire [31:0] reg_write_value;
+  wire reg_ring_config_open;
+  wire [31:0] reg_page_levels_value;
+  wire [31:0] reg_split_value;
+  wire [31:0] reg_status_value;
+  wire reg_idle_now;
+  wire reg_drain_idle;
+  wire reg_drained_event;
+  wire [TKN_IRQ_W-1:0] reg_irq_events;
+  wire [TKN_IRQ_W-1:0] reg_irq_clear;
+  wire [2:0] reg_pprot_unused;
+  wire [1:0] reg_paddr_byte_unused;
   wire [63:0] jq_base_full;
   wire [63:0] cq_base_full;
-  wire [63:0] scratch_full;
-  wire [2:0] learned_die;
-  wire [TKN_OFFSETS_W-1:0] learned_set;
-  wire [31:0] learned_value;
+  wire [63:0] reg_scratch_full;
+  wire [2:0] reg_learned_die;
+  wire [TKN_OFFSETS_W-1:0] reg_learned_set;
+  wire [31:0] reg_learned_value;
 
-  assign pprot_unused = pprot;
-  assign paddr_byte_unused = paddr[1:0];
+  assign reg_pprot_unused = pprot;
+  assign reg_paddr_byte_unused = paddr[1:0];
 
   // Ring bases keep every written bit, and the address uses the low ones
   assign jq_base_full = {jq_base_hi_q, jq_base_lo_q, {JQ_BASE_LSB{1'b0}}};
   assign cq_base_full = {cq_base_hi_q, cq_base_lo_q, {CQ_BASE_LSB{1'b0}}};
-  assign scratch_full = {scratch_hi_q, scratch_lo_q, {SCRATCH_LSB{1'b0}}};
+  assign reg_scratch_full = {reg_scratch_hi_q, reg_scratch_lo_q, {SCRATCH_LSB{1'b0}}};
 
   // Decode the access
-  assign offset = {paddr[11:2], 2'b00};
-  assign access = psel && penable;
-  assign read_access = psel && !pwrite;
-  assign counter_hit = (offset >= TKN_R_CNT) && (offset < CNT_END);
-  assign learned_hit = (offset >= TKN_R_LEARNED) && (offset < LEARNED_END);
-  assign bin_hit = (offset >= TKN_R_BIN_BITS) && (offset < BIN_END);
-  assign write = access && pwrite && read_hit;
-  assign apb_wr_en = access && pwrite;
-  assign write_value = merge(read_value, pwdata, pstrb);
-  assign ring_config_open = !ctrl_enable_q && idle_q;
+  assign reg_offset = {paddr[11:2], 2'b00};
+  assign reg_access = psel && penable;
+  assign reg_read_access = psel && !pwrite;
+  assign reg_counter_hit = (reg_offset >= TKN_R_CNT) && (reg_offset < CNT_END);
+  assign reg_learned_hit = (reg_offset >= TKN_R_LEARNED) && (reg_offset < LEARNED_END);
+  assign reg_bin_hit = (reg_offset >= TKN_R_BIN_BITS) && (reg_offset < BIN_END);
+  assign reg_write = reg_access && pwrite && reg_read_hit;
+  assign reg_apb_wr_en = reg_access && pwrite;
+  assign reg_write_value = merge(reg_read_value, pwdata, pstrb);
+  assign reg_ring_config_open = !reg_ctrl_enable_q && reg_idle_q;
 
   // PREADY comes from the reset synchronizer's own copy of its last stage,
   // so it rises with the internal release and not through the reset tree
   assign pready = rst_ready;
-  assign pslverr = access && !read_hit;
-  assign prdata = read_access ? read_value : 32'd0;
+  assign pslverr = reg_access && !reg_read_hit;
+  assign prdata = reg_read_access ? reg_read_value : 32'd0;
   assign reg_out_cnt_idx = paddr[TKN_CNT_IDX_W+1:2];
 
   // Index the counters of the soft builder: BIN_BITS[b] is b, BIN_FLIPS[b] is 8 + b
   assign reg_sfb_bin_idx = paddr[BIN_IDX_W+1:2];
 
   // Pick the learned set of a die, levels 5 to 7 in the odd word
-  assign learned_die = paddr[5:3];
-  assign learned_set = rrs_reg_learned[learned_die*TKN_OFFSETS_W+:TKN_OFFSETS_W];
-  assign learned_value = paddr[2] ?
-      {{(32 - LEARNED_HI_W) {1'b0}}, learned_set[TKN_OFFSETS_W-1:LEARNED_LO_W]} :
-      learned_set[LEARNED_LO_W-1:0];
+  assign reg_learned_die = paddr[5:3];
+  assign reg_learned_set = rrs_reg_learned[reg_learned_die*TKN_OFFSETS_W+:TKN_OFFSETS_W];
+  assign reg_learned_value = paddr[2] ?
+      {{(32 - LEARNED_HI_W) {1'b0}}, reg_learned_set[TKN_OFFSETS_W-1:LEARNED_LO_W]} :
+      reg_learned_set[LEARNED_LO_W-1:0];
 
   // Assemble packed registers
-  assign page_levels_value = {
+  assign reg_page_levels_value = {
     1'b0,
-    page_levels_q[3*LEVEL_MASK_W+:LEVEL_MASK_W],
+    reg_page_levels_q[3*LEVEL_MASK_W+:LEVEL_MASK_W],
     1'b0,
-    page_levels_q[2*LEVEL_MASK_W+:LEVEL_MASK_W],
+    reg_page_levels_q[2*LEVEL_MASK_W+:LEVEL_MASK_W],
     1'b0,
-    page_levels_q[LEVEL_MASK_W+:LEVEL_MASK_W],
+    reg_page_levels_q[LEVEL_MASK_W+:LEVEL_MASK_W],
     1'b0,
-    page_levels_q[0+:LEVEL_MASK_W]
+    reg_page_levels_q[0+:LEVEL_MASK_W]
   };
-  assign split_value = {
-    7'd0, split_track_q, split_step_q, 5'd0, split_probes_q, 4'd0, split_retry_q
+  assign reg_split_value = {
+    7'd0, reg_split_track_q, reg_split_step_q, 5'd0, reg_split_probes_q, 4'd0, reg_split_retry_q
   };
-  assign status_value = {
-    12'd0, rrs_reg_rctx_busy, 2'd0, jt_jobs, 5'd0, cq_halted, jq_halted, idle_q
+  assign reg_status_value = {
+    12'd0, rrs_reg_rctx_busy, 2'd0, jt_jobs, 5'd0, cq_halted, jq_halted, reg_idle_q
   };
 
   // Select the read data
   always @(*) begin
-    read_value = 32'd0;
-    read_hit   = 1'b1;
-    if (table_hit) begin
-      read_value = table_rd_data;
-    end else if (counter_hit) begin
-      read_value = out_reg_cnt_data;
-    end else if (learned_hit) begin
-      read_value = learned_value;
-    end else if (bin_hit) begin
-      read_value = sfb_reg_bin_data;
+    reg_read_value = 32'd0;
+    reg_read_hit   = 1'b1;
+    if (reg_table_hit) begin
+      reg_read_value = reg_table_rd_data;
+    end else if (reg_counter_hit) begin
+      reg_read_value = out_reg_cnt_data;
+    end else if (reg_learned_hit) begin
+      reg_read_value = reg_learned_value;
+    end else if (reg_bin_hit) begin
+      reg_read_value = sfb_reg_bin_data;
     end else begin
-      case (offset)
-        TKN_R_ID: read_value = TKN_ID_VALUE;
-        TKN_R_BUILD: read_value = BUILD_VALUE;
-        TKN_R_CTRL: read_value = {30'd0, ctrl_drain_q, ctrl_enable_q};
-        TKN_R_STATUS: read_value = status_value;
-        TKN_R_IRQ_STATUS: read_value = {{(32 - TKN_IRQ_W) {1'b0}}, irq_status_q};
-        TKN_R_IRQ_ENABLE: read_value = {{(32 - TKN_IRQ_W) {1'b0}}, irq_enable_q};
-        TKN_R_JQ_BASE_LO: read_value = {jq_base_lo_q, {JQ_BASE_LSB{1'b0}}};
-        TKN_R_JQ_BASE_HI: read_value = jq_base_hi_q;
-        TKN_R_JQ_SIZE: read_value = {{(32 - SIZE_W) {1'b0}}, jq_size_q};
-        TKN_R_JQ_HEAD: read_value = {{(32 - IDX_W) {1'b0}}, jq_head};
-        TKN_R_JQ_TAIL: read_value = {{(32 - IDX_W) {1'b0}}, jq_tail_q};
-        TKN_R_JQ_FETCH: read_value = {{(32 - IDX_W) {1'b0}}, jq_fetch};
-        TKN_R_CQ_BASE_LO: read_value = {cq_base_lo_q, {CQ_BASE_LSB{1'b0}}};
-        TKN_R_CQ_BASE_HI: read_value = cq_base_hi_q;
-        TKN_R_CQ_SIZE: read_value = {{(32 - SIZE_W) {1'b0}}, cq_size_q};
-        TKN_R_CQ_TAIL: read_value = {{(32 - IDX_W) {1'b0}}, cq_tail};
-        TKN_R_CQ_HEAD: read_value = {{(32 - IDX_W) {1'b0}}, cq_head_q};
-        TKN_R_CQ_RESV: read_value = {{(32 - IDX_W) {1'b0}}, cq_resv};
-        TKN_R_SCRATCH_LO: read_value = {scratch_lo_q, {SCRATCH_LSB{1'b0}}};
-        TKN_R_SCRATCH_HI: read_value = scratch_hi_q;
-        TKN_R_ERASE_THR: read_value = {{(32 - TKN_ONES_W) {1'b0}}, erase_thr_q};
-        TKN_R_RLT_CFG: read_value = {{(32 - RLT_SHIFT_W) {1'b0}}, rlt_shift_q};
-        TKN_R_RLT_FLUSH: read_value[RLT_FLUSH_BUSY] = rlt_reg_busy;
-        TKN_R_RLT_AGE: read_value = rlt_age_q;
-        TKN_R_RLT_AGE_NOW: read_value = 32'd0;
-        TKN_R_SOFT_DELTA: read_value = {{(32 - DELTA_W) {1'b0}}, soft_delta_q};
-        TKN_R_RR_SPLIT: read_value = split_value;
-        TKN_R_PAGE_LEVELS: read_value = page_levels_value;
-        TKN_R_STATS_CLEAR: read_value = 32'd0;
-        default: read_hit = 1'b0;
+      case (reg_offset)
+        TKN_R_ID: reg_read_value = TKN_ID_VALUE;
+        TKN_R_BUILD: reg_read_value = BUILD_VALUE;
+        TKN_R_CTRL: reg_read_value = {30'd0, reg_ctrl_drain_q, reg_ctrl_enable_q};
+        TKN_R_STATUS: reg_read_value = reg_status_value;
+        TKN_R_IRQ_STATUS: reg_read_value = {{(32 - TKN_IRQ_W) {1'b0}}, reg_irq_status_q};
+        TKN_R_IRQ_ENABLE: reg_read_value = {{(32 - TKN_IRQ_W) {1'b0}}, reg_irq_enable_q};
+        TKN_R_JQ_BASE_LO: reg_read_value = {jq_base_lo_q, {JQ_BASE_LSB{1'b0}}};
+        TKN_R_JQ_BASE_HI: reg_read_value = jq_base_hi_q;
+        TKN_R_JQ_SIZE: reg_read_value = {{(32 - SIZE_W) {1'b0}}, jq_size_q};
+        TKN_R_JQ_HEAD: reg_read_value = {{(32 - IDX_W) {1'b0}}, jq_head};
+        TKN_R_JQ_TAIL: reg_read_value = {{(32 - IDX_W) {1'b0}}, jq_tail_q};
+        TKN_R_JQ_FETCH: reg_read_value = {{(32 - IDX_W) {1'b0}}, jq_fetch};
+        TKN_R_CQ_BASE_LO: reg_read_value = {cq_base_lo_q, {CQ_BASE_LSB{1'b0}}};
+        TKN_R_CQ_BASE_HI: reg_read_value = cq_base_hi_q;
+        TKN_R_CQ_SIZE: reg_read_value = {{(32 - SIZE_W) {1'b0}}, cq_size_q};
+        TKN_R_CQ_TAIL: reg_read_value = {{(32 - IDX_W) {1'b0}}, cq_tail};
+        TKN_R_CQ_HEAD: reg_read_value = {{(32 - IDX_W) {1'b0}}, cq_head_q};
+        TKN_R_CQ_RESV: reg_read_value = {{(32 - IDX_W) {1'b0}}, cq_resv};
+        TKN_R_SCRATCH_LO: reg_read_value = {reg_scratch_lo_q, {SCRATCH_LSB{1'b0}}};
+        TKN_R_SCRATCH_HI: reg_read_value = reg_scratch_hi_q;
+        TKN_R_ERASE_THR: reg_read_value = {{(32 - TKN_ONES_W) {1'b0}}, reg_erase_thr_q};
+        TKN_R_RLT_CFG: reg_read_value = {{(32 - RLT_SHIFT_W) {1'b0}}, reg_rlt_shift_q};
+        TKN_R_RLT_FLUSH: reg_read_value[RLT_FLUSH_BUSY] = rlt_reg_busy;
+        TKN_R_RLT_AGE: reg_read_value = reg_rlt_age_q;
+        TKN_R_RLT_AGE_NOW: reg_read_value = 32'd0;
+        TKN_R_SOFT_DELTA: reg_read_value = {{(32 - DELTA_W) {1'b0}}, reg_soft_delta_q};
+        TKN_R_RR_SPLIT: reg_read_value = reg_split_value;
+        TKN_R_PAGE_LEVELS: reg_read_value = reg_page_levels_value;
+        TKN_R_STATS_CLEAR: reg_read_value = 32'd0;
+        default: reg_read_hit = 1'b0;
       endcase
     end
   end
 
   // Update the control register
-  assign jq_resume = write && (offset == TKN_R_CTRL) && pstrb[1] && pwdata[CTRL_JQ_RESUME];
-  assign cq_resume = write && (offset == TKN_R_CTRL) && pstrb[1] && pwdata[CTRL_CQ_RESUME];
+  assign jq_resume = reg_write && (reg_offset == TKN_R_CTRL) && pstrb[1] && pwdata[CTRL_JQ_RESUME];
+  assign cq_resume = reg_write && (reg_offset == TKN_R_CTRL) && pstrb[1] && pwdata[CTRL_CQ_RESUME];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_enable_q <= 1'b0;
-      ctrl_drain_q  <= 1'b0;
-      irq_enable_q  <= {TKN_IRQ_W{1'b0}};
-    end else if (write) begin
-      if (offset == TKN_R_CTRL) begin
-        ctrl_enable_q <= write_value[CTRL_ENABLE];
-        ctrl_drain_q  <= write_value[CTRL_DRAIN];
+      reg_ctrl_enable_q <= 1'b0;
+      reg_ctrl_drain_q  <= 1'b0;
+      reg_irq_enable_q  <= {TKN_IRQ_W{1'b0}};
+    end else if (reg_write) begin
+      if (reg_offset == TKN_R_CTRL) begin
+        reg_ctrl_enable_q <= reg_write_value[CTRL_ENABLE];
+        reg_ctrl_drain_q  <= reg_write_value[CTRL_DRAIN];
       end
-      if (offset == TKN_R_IRQ_ENABLE) begin
-        irq_enable_q <= write_value[TKN_IRQ_W-1:0];
+      if (reg_offset == TKN_R_IRQ_ENABLE) begin
+        reg_irq_enable_q <= reg_write_value[TKN_IRQ_W-1:0];
       end
     end
   end
 
   // Write the ring configuration only while stopped and idle
-  assign jq_clear = write && ring_config_open && (offset == TKN_R_JQ_SIZE);
-  assign cq_clear = write && ring_config_open && (offset == TKN_R_CQ_SIZE);
+  assign jq_clear = reg_write && reg_ring_config_open && (reg_offset == TKN_R_JQ_SIZE);
+  assign cq_clear = reg_write && reg_ring_config_open && (reg_offset == TKN_R_CQ_SIZE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,24 +418,24 @@ module tkn_reg_apb (
       cq_base_lo_q <= {(32 - CQ_BASE_LSB) {1'b0}};
       cq_base_hi_q <= 32'd0;
       cq_size_q    <= {SIZE_W{1'b0}};
-    end else if (write && ring_config_open) begin
-      if (offset == TKN_R_JQ_BASE_LO) begin
-        jq_base_lo_q <= write_value[31:JQ_BASE_LSB];
+    end else if (reg_write && reg_ring_config_open) begin
+      if (reg_offset == TKN_R_JQ_BASE_LO) begin
+        jq_base_lo_q <= reg_write_value[31:JQ_BASE_LSB];
       end
-      if (offset == TKN_R_JQ_BASE_HI) begin
-        jq_base_hi_q <= write_value;
+      if (reg_offset == TKN_R_JQ_BASE_HI) begin
+        jq_base_hi_q <= reg_write_value;
       end
-      if (offset == TKN_R_JQ_SIZE) begin
-        jq_size_q <= write_value[SIZE_W-1:0];
+      if (reg_offset == TKN_R_JQ_SIZE) begin
+        jq_size_q <= reg_write_value[SIZE_W-1:0];
       end
-      if (offset == TKN_R_CQ_BASE_LO) begin
-        cq_base_lo_q <= write_value[31:CQ_BASE_LSB];
+      if (reg_offset == TKN_R_CQ_BASE_LO) begin
+        cq_base_lo_q <= reg_write_value[31:CQ_BASE_LSB];
       end
-      if (offset == TKN_R_CQ_BASE_HI) begin
-        cq_base_hi_q <= write_value;
+      if (reg_offset == TKN_R_CQ_BASE_HI) begin
+        cq_base_hi_q <= reg_write_value;
       end
-      if (offset == TKN_R_CQ_SIZE) begin
-        cq_size_q <= write_value[SIZE_W-1:0];
+      if (reg_offset == TKN_R_CQ_SIZE) begin
+        cq_size_q <= reg_write_value[SIZE_W-1:0];
       end
     end
   end
@@ -448,13 +448,13 @@ module tkn_reg_apb (
     end else begin
       if (jq_clear) begin
         jq_tail_q <= {IDX_W{1'b0}};
-      end else if (write && (offset == TKN_R_JQ_TAIL)) begin
-        jq_tail_q <= write_value[IDX_W-1:0] & jq_mask;
+      end else if (reg_write && (reg_offset == TKN_R_JQ_TAIL)) begin
+        jq_tail_q <= reg_write_value[IDX_W-1:0] & jq_mask;
       end
       if (cq_clear) begin
         cq_head_q <= {IDX_W{1'b0}};
-      end else if (write && (offset == TKN_R_CQ_HEAD)) begin
-        cq_head_q <= write_value[IDX_W-1:0] & cq_mask;
+      end else if (reg_write && (reg_offset == TKN_R_CQ_HEAD)) begin
+        cq_head_q <= reg_write_value[IDX_W-1:0] & cq_mask;
       end
     end
   end
@@ -462,53 +462,53 @@ module tkn_reg_apb (
   // Write the decoder and recovery settings
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scratch_lo_q <= {(32 - SCRATCH_LSB) {1'b0}};
-      scratch_hi_q <= 32'd0;
-      erase_thr_q <= TKN_ERASE_THR_RESET[TKN_ONES_W-1:0];
-      rlt_shift_q <= TKN_RLT_CFG_RESET[RLT_SHIFT_W-1:0];
-      rlt_age_q <= 32'd0;
-      soft_delta_q <= TKN_SOFT_DELTA_RESET[DELTA_W-1:0];
-      split_retry_q <= TKN_RR_SPLIT_RESET[SPLIT_RETRY_W-1:0];
-      split_probes_q <= TKN_RR_SPLIT_RESET[SPLIT_PROBES_LSB+:SPLIT_PROBES_W];
-      split_step_q <= TKN_RR_SPLIT_RESET[SPLIT_STEP_LSB+:SPLIT_STEP_W];
-      split_track_q <= TKN_RR_SPLIT_RESET[SPLIT_TRACK];
-      page_levels_q <= {
+      reg_scratch_lo_q <= {(32 - SCRATCH_LSB) {1'b0}};
+      reg_scratch_hi_q <= 32'd0;
+      reg_erase_thr_q <= TKN_ERASE_THR_RESET[TKN_ONES_W-1:0];
+      reg_rlt_shift_q <= TKN_RLT_CFG_RESET[RLT_SHIFT_W-1:0];
+      reg_rlt_age_q <= 32'd0;
+      reg_soft_delta_q <= TKN_SOFT_DELTA_RESET[DELTA_W-1:0];
+      reg_split_retry_q <= TKN_RR_SPLIT_RESET[SPLIT_RETRY_W-1:0];
+      reg_split_probes_q <= TKN_RR_SPLIT_RESET[SPLIT_PROBES_LSB+:SPLIT_PROBES_W];
+      reg_split_step_q <= TKN_RR_SPLIT_RESET[SPLIT_STEP_LSB+:SPLIT_STEP_W];
+      reg_split_track_q <= TKN_RR_SPLIT_RESET[SPLIT_TRACK];
+      reg_page_levels_q <= {
         TKN_PAGE_LEVELS_RESET[24+:LEVEL_MASK_W],
         TKN_PAGE_LEVELS_RESET[16+:LEVEL_MASK_W],
         TKN_PAGE_LEVELS_RESET[8+:LEVEL_MASK_W],
         TKN_PAGE_LEVELS_RESET[0+:LEVEL_MASK_W]
       };
-    end else if (write) begin
-      if (offset == TKN_R_SCRATCH_LO) begin
-        scratch_lo_q <= write_value[31:SCRATCH_LSB];
+    end else if (reg_write) begin
+      if (reg_offset == TKN_R_SCRATCH_LO) begin
+        reg_scratch_lo_q <= reg_write_value[31:SCRATCH_LSB];
       end
-      if (offset == TKN_R_SCRATCH_HI) begin
-        scratch_hi_q <= write_value;
+      if (reg_offset == TKN_R_SCRATCH_HI) begin
+        reg_scratch_hi_q <= reg_write_value;
       end
-      if (offset == TKN_R_ERASE_THR) begin
-        erase_thr_q <= write_value[TKN_ONES_W-1:0];
+      if (reg_offset == TKN_R_ERASE_THR) begin
+        reg_erase_thr_q <= reg_write_value[TKN_ONES_W-1:0];
       end
-      if (offset == TKN_R_RLT_CFG) begin
-        rlt_shift_q <= write_value[RLT_SHIFT_W-1:0];
+      if (reg_offset == TKN_R_RLT_CFG) begin
+        reg_rlt_shift_q <= reg_write_value[RLT_SHIFT_W-1:0];
       end
-      if (offset == TKN_R_RLT_AGE) begin
-        rlt_age_q <= write_value;
+      if (reg_offset == TKN_R_RLT_AGE) begin
+        reg_rlt_age_q <= reg_write_value;
       end
-      if (offset == TKN_R_SOFT_DELTA) begin
-        soft_delta_q <= write_value[DELTA_W-1:0];
+      if (reg_offset == TKN_R_SOFT_DELTA) begin
+        reg_soft_delta_q <= reg_write_value[DELTA_W-1:0];
       end
-      if (offset == TKN_R_RR_SPLIT) begin
-        split_retry_q  <= write_value[SPLIT_RETRY_W-1:0];
-        split_probes_q <= write_value[SPLIT_PROBES_LSB+:SPLIT_PROBES_W];
-        split_step_q   <= write_value[SPLIT_STEP_LSB+:SPLIT_STEP_W];
-        split_track_q  <= write_value[SPLIT_TRACK];
+      if (reg_offset == TKN_R_RR_SPLIT) begin
+        reg_split_retry_q  <= reg_write_value[SPLIT_RETRY_W-1:0];
+        reg_split_probes_q <= reg_write_value[SPLIT_PROBES_LSB+:SPLIT_PROBES_W];
+        reg_split_step_q   <= reg_write_value[SPLIT_STEP_LSB+:SPLIT_STEP_W];
+        reg_split_track_q  <= reg_write_value[SPLIT_TRACK];
       end
-      if (offset == TKN_R_PAGE_LEVELS) begin
-        page_levels_q <= {
-          write_value[24+:LEVEL_MASK_W],
-          write_value[16+:LEVEL_MASK_W],
-          write_value[8+:LEVEL_MASK_W],
-          write_value[0+:LEVEL_MASK_W]
+      if (reg_offset == TKN_R_PAGE_LEVELS) begin
+        reg_page_levels_q <= {
+          reg_write_value[24+:LEVEL_MASK_W],
+          reg_write_value[16+:LEVEL_MASK_W],
+          reg_write_value[8+:LEVEL_MASK_W],
+          reg_write_value[0+:LEVEL_MASK_W]
         };
       end
     end
@@ -517,67 +517,69 @@ module tkn_reg_apb (
   // Pulse the statistics clears and tracking requests one cycle after the write
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stats_clear_q <= 1'b0;
-      bin_clear_q <= 1'b0;
-      rlt_flush_q <= 1'b0;
-      rlt_flush_die_q <= {TKN_DIE_W{1'b0}};
-      rlt_age_now_q <= 1'b0;
+      reg_stats_clear_q <= 1'b0;
+      reg_bin_clear_q <= 1'b0;
+      reg_rlt_flush_q <= 1'b0;
+      reg_rlt_flush_die_q <= {TKN_DIE_W{1'b0}};
+      reg_rlt_age_now_q <= 1'b0;
     end else begin
-      stats_clear_q <= write && (offset == TKN_R_STATS_CLEAR) && pstrb[0] &&
+      reg_stats_clear_q <= reg_write && (reg_offset == TKN_R_STATS_CLEAR) && pstrb[0] &&
           pwdata[STATS_CLEAR_COUNTERS];
-      bin_clear_q <= write && (offset == TKN_R_STATS_CLEAR) && pstrb[0] && pwdata[STATS_CLEAR_BINS];
-      rlt_flush_q <= write && (offset == TKN_R_RLT_FLUSH);
-      rlt_age_now_q <= write && (offset == TKN_R_RLT_AGE_NOW);
-      if (write && (offset == TKN_R_RLT_FLUSH)) begin
-        rlt_flush_die_q <= write_value[TKN_DIE_W-1:0];
+      reg_bin_clear_q <= reg_write && (reg_offset == TKN_R_STATS_CLEAR) && pstrb[0] &&
+          pwdata[STATS_CLEAR_BINS];
+      reg_rlt_flush_q <= reg_write && (reg_offset == TKN_R_RLT_FLUSH);
+      reg_rlt_age_now_q <= reg_write && (reg_offset == TKN_R_RLT_AGE_NOW);
+      if (reg_write && (reg_offset == TKN_R_RLT_FLUSH)) begin
+        reg_rlt_flush_die_q <= reg_write_value[TKN_DIE_W-1:0];
       end
     end
   end
 
   // Track idle and drain
-  assign idle_now = (jt_jobs == {JOBS_W{1'b0}}) && !jq_busy && !cq_busy && !axi_busy &&
+  assign reg_idle_now = (jt_jobs == {JOBS_W{1'b0}}) && !jq_busy && !cq_busy && !reg_axi_busy &&
       !rrs_reg_busy && !ing_reg_busy;
-  assign drain_idle = ctrl_drain_q && idle_q;
-  assign drained_event = drain_idle && !drain_idle_q;
+  assign reg_drain_idle = reg_ctrl_drain_q && reg_idle_q;
+  assign reg_drained_event = reg_drain_idle && !reg_drain_idle_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idle_q <= 1'b1;
-      drain_idle_q <= 1'b0;
+      reg_idle_q <= 1'b1;
+      reg_drain_idle_q <= 1'b0;
     end else begin
-      idle_q <= idle_now;
-      drain_idle_q <= drain_idle;
+      reg_idle_q <= reg_idle_now;
+      reg_drain_idle_q <= reg_drain_idle;
     end
   end
 
   // Set and clear the interrupt status. An event wins over a clear in the same
   // cycle.
-  assign irq_events = {
-    enc_reg_host_err, drained_event, ing_stream_err, cq_err_event, jq_err_event, cq_post_event
+  assign reg_irq_events = {
+    enc_reg_host_err, reg_drained_event, ing_stream_err, cq_err_event, jq_err_event, cq_post_event
   };
-  assign irq_clear = (write && (offset == TKN_R_IRQ_STATUS) && pstrb[0]) ?
+  assign reg_irq_clear = (reg_write && (reg_offset == TKN_R_IRQ_STATUS) && pstrb[0]) ?
       pwdata[TKN_IRQ_W-1:0] : {TKN_IRQ_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      irq_status_q <= {TKN_IRQ_W{1'b0}};
+      reg_irq_status_q <= {TKN_IRQ_W{1'b0}};
     end else begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_events;
+      reg_irq_status_q <= (reg_irq_status_q & ~reg_irq_clear) | reg_irq_events;
     end
   end
 
-  assign irq = |(irq_status_q & irq_enable_q);
+  assign irq = |(reg_irq_status_q & reg_irq_enable_q);
 
   // Drive the settings and ring outputs
-  assign ctrl_enable = ctrl_enable_q;
-  assign ctrl_drain = ctrl_drain_q;
+  assign reg_ctrl_enable = reg_ctrl_enable_q;
+  assign reg_ctrl_drain = reg_ctrl_drain_q;
   assign jq_base = jq_base_full[AW-1:0];
 
   generate
     if (AW < 64) begin : g_base_high
-      wire [63-AW:0] base_high_unused;
+      wire [63-AW:0] reg_base_high_unused;
 
-      assign base_high_unused = jq_base_full[63:AW] ^ cq_base_full[63:AW] ^ scratch_full[63:AW];
+      assign reg_base_high_unused = jq_base_full[63:AW] ^ cq_base_full[63:AW] ^
+          reg_scratch_full[63:AW];
     end
   endgenerate
 
@@ -586,19 +588,19 @@ module tkn_reg_apb (
   assign cq_base = cq_base_full[AW-1:0];
   assign cq_mask = ring_mask(cq_size_q);
   assign cq_head = cq_head_q;
-  assign reg_erase_thr = erase_thr_q;
-  assign reg_out_stats_clear = stats_clear_q;
+  assign reg_erase_thr = reg_erase_thr_q;
+  assign reg_out_stats_clear = reg_stats_clear_q;
 
   // Drive the soft path, recovery and tracking settings
-  assign reg_rr_split = split_value;
-  assign reg_page_levels = page_levels_value;
-  assign reg_soft_delta = {{(32 - DELTA_W) {1'b0}}, soft_delta_q};
-  assign reg_scratch_addr = scratch_full[AW-1:0];
-  assign reg_sfb_bin_clear = bin_clear_q;
-  assign reg_rlt_shift = rlt_shift_q;
-  assign reg_rlt_flush = rlt_flush_q;
-  assign reg_rlt_flush_die = rlt_flush_die_q;
-  assign reg_rlt_age_period = rlt_age_q;
-  assign reg_rlt_age_now = rlt_age_now_q;
+  assign reg_rr_split = reg_split_value;
+  assign reg_page_levels = reg_page_levels_value;
+  assign reg_soft_delta = {{(32 - DELTA_W) {1'b0}}, reg_soft_delta_q};
+  assign reg_scratch_addr = reg_scratch_full[AW-1:0];
+  assign reg_sfb_bin_clear = reg_bin_clear_q;
+  assign reg_rlt_shift = reg_rlt_shift_q;
+  assign reg_rlt_flush = reg_rlt_flush_q;
+  assign reg_rlt_flush_die = reg_rlt_flush_die_q;
+  assign reg_rlt_age_period = reg_rlt_age_q;
+  assign reg_rlt_age_now = reg_rlt_age_now_q;
 
 endmodule

@@ -40,27 +40,27 @@ module tkn_reg_axi (
     m_axi_rlast,
     m_axi_rvalid,
     m_axi_rready,
-    client_ar_valid,
-    client_ar_ready,
-    client_ar_addr,
-    client_ar_len,
-    client_r_valid,
-    client_r_ready,
-    client_r_data,
-    client_r_err,
-    client_r_last,
-    client_aw_valid,
-    client_aw_ready,
-    client_aw_addr,
-    client_aw_len,
-    client_w_valid,
-    client_w_ready,
-    client_w_data,
-    client_w_last,
-    client_b_valid,
-    client_b_ready,
-    client_b_err,
-    axi_busy
+    reg_client_ar_valid,
+    reg_client_ar_ready,
+    reg_client_ar_addr,
+    reg_client_ar_len,
+    reg_client_r_valid,
+    reg_client_r_ready,
+    reg_client_r_data,
+    reg_client_r_err,
+    reg_client_r_last,
+    reg_client_aw_valid,
+    reg_client_aw_ready,
+    reg_client_aw_addr,
+    reg_client_aw_len,
+    reg_client_w_valid,
+    reg_client_w_ready,
+    reg_client_w_data,
+    reg_client_w_last,
+    reg_client_b_valid,
+    reg_client_b_ready,
+    reg_client_b_err,
+    reg_axi_busy
 );
 
   parameter integer TKN_ADDR_W = 40;
@@ -133,27 +133,27 @@ module tkn_reg_axi (
   input wire m_axi_rvalid;
   output wire m_axi_rready;
 
-  input wire [CLIENTS-1:0] client_ar_valid;
-  output wire [CLIENTS-1:0] client_ar_ready;
-  input wire [CLIENTS*AW-1:0] client_ar_addr;
-  input wire [CLIENTS*LENW-1:0] client_ar_len;
-  output wire [CLIENTS-1:0] client_r_valid;
-  input wire [CLIENTS-1:0] client_r_ready;
-  output wire [DW-1:0] client_r_data;
-  output wire client_r_err;
-  output wire client_r_last;
-  input wire [CLIENTS-1:0] client_aw_valid;
-  output wire [CLIENTS-1:0] client_aw_ready;
-  input wire [CLIENTS*AW-1:0] client_aw_addr;
-  input wire [CLIENTS*LENW-1:0] client_aw_len;
-  input wire [CLIENTS-1:0] client_w_valid;
-  output wire [CLIENTS-1:0] client_w_ready;
-  input wire [CLIENTS*DW-1:0] client_w_data;
-  input wire [CLIENTS-1:0] client_w_last;
-  output wire [CLIENTS-1:0] client_b_valid;
-  input wire [CLIENTS-1:0] client_b_ready;
-  output wire client_b_err;
-  output wire axi_busy;
+  input wire [CLIENTS-1:0] reg_client_ar_valid;
+  output wire [CLIENTS-1:0] reg_client_ar_ready;
+  input wire [CLIENTS*AW-1:0] reg_client_ar_addr;
+  input wire [CLIENTS*LENW-1:0] reg_client_ar_len;
+  output wire [CLIENTS-1:0] reg_client_r_valid;
+  input wire [CLIENTS-1:0] reg_client_r_ready;
+  output wire [DW-1:0] reg_client_r_data;
+  output wire reg_client_r_err;
+  output wire reg_client_r_last;
+  input wire [CLIENTS-1:0] reg_client_aw_valid;
+  output wire [CLIENTS-1:0] reg_client_aw_ready;
+  input wire [CLIENTS*AW-1:0] reg_client_aw_addr;
+  input wire [CLIENTS*LENW-1:0] reg_client_aw_len;
+  input wire [CLIENTS-1:0] reg_client_w_valid;
+  output wire [CLIENTS-1:0] reg_client_w_ready;
+  input wire [CLIENTS*DW-1:0] reg_client_w_data;
+  input wire [CLIENTS-1:0] reg_client_w_last;
+  output wire [CLIENTS-1:0] reg_client_b_valid;
+  input wire [CLIENTS-1:0] reg_client_b_ready;
+  output wire reg_client_b_err;
+  output wire reg_axi_busy;
 
   // Round-robin choice, starting after the last grant
   function [CLIENTS-1:0] rr_grant;
@@ -208,67 +208,67 @@ module tkn_reg_axi (
   assign m_axi_arqos   = 4'd0;
 
   // Take no request until the first cycle after reset
-  reg axi_open_q;
+  reg reg_axi_open_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      axi_open_q <= 1'b0;
+      reg_axi_open_q <= 1'b0;
     end else begin
-      axi_open_q <= 1'b1;
+      reg_axi_open_q <= 1'b1;
     end
   end
 
   // Register the read address
-  reg                 ar_valid_q;
-  reg  [      AW-1:0] ar_addr_q;
-  reg  [    LENW-1:0] ar_len_q;
-  reg  [     IDW-1:0] ar_id_q;
-  reg  [CLIENT_W-1:0] ar_last_q;
-  wire                ar_free;
-  wire [ CLIENTS-1:0] ar_grant;
-  wire [CLIENT_W-1:0] ar_index;
-  wire                ar_load;
+  reg                 reg_ar_valid_q;
+  reg  [      AW-1:0] reg_ar_addr_q;
+  reg  [    LENW-1:0] reg_ar_len_q;
+  reg  [     IDW-1:0] reg_ar_id_q;
+  reg  [CLIENT_W-1:0] reg_ar_last_q;
+  wire                reg_ar_free;
+  wire [ CLIENTS-1:0] reg_ar_grant;
+  wire [CLIENT_W-1:0] reg_ar_index;
+  wire                reg_ar_load;
 
-  assign ar_free = !ar_valid_q || m_axi_arready;
-  assign ar_grant = rr_grant(client_ar_valid, ar_last_q);
-  assign ar_index = grant_index(ar_grant);
-  assign ar_load = axi_open_q && ar_free && (|client_ar_valid);
-  assign client_ar_ready = ar_load ? ar_grant : {CLIENTS{1'b0}};
+  assign reg_ar_free = !reg_ar_valid_q || m_axi_arready;
+  assign reg_ar_grant = rr_grant(reg_client_ar_valid, reg_ar_last_q);
+  assign reg_ar_index = grant_index(reg_ar_grant);
+  assign reg_ar_load = reg_axi_open_q && reg_ar_free && (|reg_client_ar_valid);
+  assign reg_client_ar_ready = reg_ar_load ? reg_ar_grant : {CLIENTS{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_valid_q <= 1'b0;
-      ar_addr_q  <= {AW{1'b0}};
-      ar_len_q   <= {LENW{1'b0}};
-      ar_id_q    <= {IDW{1'b0}};
-      ar_last_q  <= 2'd0;
-    end else if (ar_load) begin
-      ar_valid_q <= 1'b1;
-      ar_addr_q  <= client_ar_addr[ar_index*AW+:AW];
-      ar_len_q   <= client_ar_len[ar_index*LENW+:LENW];
-      ar_id_q    <= {ID_READ_GROUP, ar_index};
-      ar_last_q  <= ar_index;
+      reg_ar_valid_q <= 1'b0;
+      reg_ar_addr_q  <= {AW{1'b0}};
+      reg_ar_len_q   <= {LENW{1'b0}};
+      reg_ar_id_q    <= {IDW{1'b0}};
+      reg_ar_last_q  <= 2'd0;
+    end else if (reg_ar_load) begin
+      reg_ar_valid_q <= 1'b1;
+      reg_ar_addr_q  <= reg_client_ar_addr[reg_ar_index*AW+:AW];
+      reg_ar_len_q   <= reg_client_ar_len[reg_ar_index*LENW+:LENW];
+      reg_ar_id_q    <= {ID_READ_GROUP, reg_ar_index};
+      reg_ar_last_q  <= reg_ar_index;
     end else if (m_axi_arready) begin
-      ar_valid_q <= 1'b0;
+      reg_ar_valid_q <= 1'b0;
     end
   end
 
-  assign m_axi_arvalid = ar_valid_q;
-  assign m_axi_araddr  = ar_addr_q;
-  assign m_axi_arlen   = {{(8 - LENW) {1'b0}}, ar_len_q};
-  assign m_axi_arid    = ar_id_q;
+  assign m_axi_arvalid = reg_ar_valid_q;
+  assign m_axi_araddr  = reg_ar_addr_q;
+  assign m_axi_arlen   = {{(8 - LENW) {1'b0}}, reg_ar_len_q};
+  assign m_axi_arid    = reg_ar_id_q;
 
   // Buffer the read data
-  wire                     r_in_ready;
-  wire                     r_out_valid;
-  wire                     r_out_ready;
-  wire [     R_FIFO_W-1:0] r_out_data;
-  wire [SLICE_COUNT_W-1:0] r_count_unused;
-  wire [          IDW-1:0] r_head_id;
-  wire                     r_head_err;
-  wire                     r_head_last;
-  wire [      CLIENTS-1:0] r_match;
-  wire                     r_take;
+  wire                     reg_r_in_ready;
+  wire                     reg_r_out_valid;
+  wire                     reg_r_out_ready;
+  wire [     R_FIFO_W-1:0] reg_r_out_data;
+  wire [SLICE_COUNT_W-1:0] reg_r_count_unused;
+  wire [          IDW-1:0] reg_r_head_id;
+  wire                     reg_r_head_err;
+  wire                     reg_r_head_last;
+  wire [      CLIENTS-1:0] reg_r_match;
+  wire                     reg_r_take;
 
   tkn_fifo #(
       .WIDTH(R_FIFO_W),
@@ -277,28 +277,28 @@ module tkn_reg_axi (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (m_axi_rvalid),
-      .in_ready (r_in_ready),
+      .in_ready (reg_r_in_ready),
       .in_data  ({m_axi_rid, m_axi_rdata, m_axi_rresp[1], m_axi_rlast}),
-      .out_valid(r_out_valid),
-      .out_ready(r_out_ready),
-      .out_data (r_out_data),
-      .count    (r_count_unused)
+      .out_valid(reg_r_out_valid),
+      .out_ready(reg_r_out_ready),
+      .out_data (reg_r_out_data),
+      .count    (reg_r_count_unused)
   );
 
-  assign m_axi_rready = r_in_ready;
+  assign m_axi_rready = reg_r_in_ready;
 
   // OKAY and EXOKAY are success, SLVERR and DECERR are errors
-  wire rresp_low_unused;
-  wire bresp_low_unused;
+  wire reg_rresp_low_unused;
+  wire reg_bresp_low_unused;
 
-  assign rresp_low_unused = m_axi_rresp[0];
-  assign bresp_low_unused = m_axi_bresp[0];
-  assign r_head_id = r_out_data[R_FIFO_W-1-:IDW];
-  assign client_r_data = r_out_data[DW+1:2];
-  assign r_head_err = r_out_data[1];
-  assign r_head_last = r_out_data[0];
-  assign client_r_err = r_head_err;
-  assign client_r_last = r_head_last;
+  assign reg_rresp_low_unused = m_axi_rresp[0];
+  assign reg_bresp_low_unused = m_axi_bresp[0];
+  assign reg_r_head_id = reg_r_out_data[R_FIFO_W-1-:IDW];
+  assign reg_client_r_data = reg_r_out_data[DW+1:2];
+  assign reg_r_head_err = reg_r_out_data[1];
+  assign reg_r_head_last = reg_r_out_data[0];
+  assign reg_client_r_err = reg_r_head_err;
+  assign reg_client_r_last = reg_r_head_last;
 
   // Route read data by ID. A beat with an unknown ID is dropped.
   genvar client;
@@ -306,58 +306,60 @@ module tkn_reg_axi (
     for (client = 0; client < CLIENTS; client = client + 1) begin : g_r_route
       localparam [CLIENT_W-1:0] INDEX = client;
 
-      assign r_match[client] = (r_head_id == {ID_READ_GROUP, INDEX});
+      assign reg_r_match[client] = (reg_r_head_id == {ID_READ_GROUP, INDEX});
     end
   endgenerate
 
-  assign client_r_valid = r_out_valid ? r_match : {CLIENTS{1'b0}};
-  assign r_out_ready = (|(r_match & client_r_ready)) || (r_match == {CLIENTS{1'b0}});
-  assign r_take = r_out_valid && r_out_ready;
+  assign reg_client_r_valid = reg_r_out_valid ? reg_r_match : {CLIENTS{1'b0}};
+  assign reg_r_out_ready = (|(reg_r_match & reg_client_r_ready)) ||
+      (reg_r_match == {CLIENTS{1'b0}});
+  assign reg_r_take = reg_r_out_valid && reg_r_out_ready;
 
   // Register the write address
-  reg                       aw_valid_q;
-  reg  [            AW-1:0] aw_addr_q;
-  reg  [          LENW-1:0] aw_len_q;
-  reg  [           IDW-1:0] aw_id_q;
-  reg  [      CLIENT_W-1:0] aw_last_q;
-  wire                      aw_free;
-  wire [       CLIENTS-1:0] aw_grant;
-  wire [      CLIENT_W-1:0] aw_index;
-  wire                      aw_load;
-  wire                      worder_in_ready;
-  wire                      worder_out_valid;
-  wire                      worder_pop;
-  wire [      CLIENT_W-1:0] worder_head;
-  wire [WORDER_COUNT_W-1:0] worder_count_unused;
+  reg                       reg_aw_valid_q;
+  reg  [            AW-1:0] reg_aw_addr_q;
+  reg  [          LENW-1:0] reg_aw_len_q;
+  reg  [           IDW-1:0] reg_aw_id_q;
+  reg  [      CLIENT_W-1:0] reg_aw_last_q;
+  wire                      reg_aw_free;
+  wire [       CLIENTS-1:0] reg_aw_grant;
+  wire [      CLIENT_W-1:0] reg_aw_index;
+  wire                      reg_aw_load;
+  wire                      reg_worder_in_ready;
+  wire                      reg_worder_out_valid;
+  wire                      reg_worder_pop;
+  wire [      CLIENT_W-1:0] reg_worder_head;
+  wire [WORDER_COUNT_W-1:0] reg_worder_count_unused;
 
-  assign aw_free = !aw_valid_q || m_axi_awready;
-  assign aw_grant = rr_grant(client_aw_valid, aw_last_q);
-  assign aw_index = grant_index(aw_grant);
-  assign aw_load = axi_open_q && aw_free && (|client_aw_valid) && worder_in_ready;
-  assign client_aw_ready = aw_load ? aw_grant : {CLIENTS{1'b0}};
+  assign reg_aw_free = !reg_aw_valid_q || m_axi_awready;
+  assign reg_aw_grant = rr_grant(reg_client_aw_valid, reg_aw_last_q);
+  assign reg_aw_index = grant_index(reg_aw_grant);
+  assign reg_aw_load = reg_axi_open_q && reg_aw_free && (|reg_client_aw_valid) &&
+      reg_worder_in_ready;
+  assign reg_client_aw_ready = reg_aw_load ? reg_aw_grant : {CLIENTS{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_valid_q <= 1'b0;
-      aw_addr_q  <= {AW{1'b0}};
-      aw_len_q   <= {LENW{1'b0}};
-      aw_id_q    <= {IDW{1'b0}};
-      aw_last_q  <= 2'd0;
-    end else if (aw_load) begin
-      aw_valid_q <= 1'b1;
-      aw_addr_q  <= client_aw_addr[aw_index*AW+:AW];
-      aw_len_q   <= client_aw_len[aw_index*LENW+:LENW];
-      aw_id_q    <= {ID_WRITE_GROUP, aw_index};
-      aw_last_q  <= aw_index;
+      reg_aw_valid_q <= 1'b0;
+      reg_aw_addr_q  <= {AW{1'b0}};
+      reg_aw_len_q   <= {LENW{1'b0}};
+      reg_aw_id_q    <= {IDW{1'b0}};
+      reg_aw_last_q  <= 2'd0;
+    end else if (reg_aw_load) begin
+      reg_aw_valid_q <= 1'b1;
+      reg_aw_addr_q  <= reg_client_aw_addr[reg_aw_index*AW+:AW];
+      reg_aw_len_q   <= reg_client_aw_len[reg_aw_index*LENW+:LENW];
+      reg_aw_id_q    <= {ID_WRITE_GROUP, reg_aw_index};
+      reg_aw_last_q  <= reg_aw_index;
     end else if (m_axi_awready) begin
-      aw_valid_q <= 1'b0;
+      reg_aw_valid_q <= 1'b0;
     end
   end
 
-  assign m_axi_awvalid = aw_valid_q;
-  assign m_axi_awaddr  = aw_addr_q;
-  assign m_axi_awlen   = {{(8 - LENW) {1'b0}}, aw_len_q};
-  assign m_axi_awid    = aw_id_q;
+  assign m_axi_awvalid = reg_aw_valid_q;
+  assign m_axi_awaddr  = reg_aw_addr_q;
+  assign m_axi_awlen   = {{(8 - LENW) {1'b0}}, reg_aw_len_q};
+  assign m_axi_awid    = reg_aw_id_q;
 
   // Keep W beats in AW order across clients
   tkn_fifo #(
@@ -366,66 +368,66 @@ module tkn_reg_axi (
   ) u_worder (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (aw_load),
-      .in_ready (worder_in_ready),
-      .in_data  (aw_index),
-      .out_valid(worder_out_valid),
-      .out_ready(worder_pop),
-      .out_data (worder_head),
-      .count    (worder_count_unused)
+      .in_valid (reg_aw_load),
+      .in_ready (reg_worder_in_ready),
+      .in_data  (reg_aw_index),
+      .out_valid(reg_worder_out_valid),
+      .out_ready(reg_worder_pop),
+      .out_data (reg_worder_head),
+      .count    (reg_worder_count_unused)
   );
 
   // Register the write data
-  reg                w_valid_q;
-  reg  [     DW-1:0] w_data_q;
-  reg                w_last_q;
-  wire               w_free;
-  wire [CLIENTS-1:0] w_select;
-  wire               w_take;
-  wire               w_head_last;
+  reg                reg_w_valid_q;
+  reg  [     DW-1:0] reg_w_data_q;
+  reg                reg_w_last_q;
+  wire               reg_w_free;
+  wire [CLIENTS-1:0] reg_w_select;
+  wire               reg_w_take;
+  wire               reg_w_head_last;
 
-  assign w_free = !w_valid_q || m_axi_wready;
+  assign reg_w_free = !reg_w_valid_q || m_axi_wready;
 
   generate
     for (client = 0; client < CLIENTS; client = client + 1) begin : g_w_select
       localparam [CLIENT_W-1:0] INDEX = client;
 
-      assign w_select[client] = worder_out_valid && (worder_head == INDEX);
+      assign reg_w_select[client] = reg_worder_out_valid && (reg_worder_head == INDEX);
     end
   endgenerate
 
-  assign client_w_ready = w_free ? w_select : {CLIENTS{1'b0}};
-  assign w_take = w_free && (|(w_select & client_w_valid));
-  assign w_head_last = client_w_last[worder_head];
-  assign worder_pop = w_take && w_head_last;
+  assign reg_client_w_ready = reg_w_free ? reg_w_select : {CLIENTS{1'b0}};
+  assign reg_w_take = reg_w_free && (|(reg_w_select & reg_client_w_valid));
+  assign reg_w_head_last = reg_client_w_last[reg_worder_head];
+  assign reg_worder_pop = reg_w_take && reg_w_head_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_valid_q <= 1'b0;
-      w_data_q  <= {DW{1'b0}};
-      w_last_q  <= 1'b0;
-    end else if (w_take) begin
-      w_valid_q <= 1'b1;
-      w_data_q  <= client_w_data[worder_head*DW+:DW];
-      w_last_q  <= w_head_last;
+      reg_w_valid_q <= 1'b0;
+      reg_w_data_q  <= {DW{1'b0}};
+      reg_w_last_q  <= 1'b0;
+    end else if (reg_w_take) begin
+      reg_w_valid_q <= 1'b1;
+      reg_w_data_q  <= reg_client_w_data[reg_worder_head*DW+:DW];
+      reg_w_last_q  <= reg_w_head_last;
     end else if (m_axi_wready) begin
-      w_valid_q <= 1'b0;
+      reg_w_valid_q <= 1'b0;
     end
   end
 
-  assign m_axi_wvalid = w_valid_q;
-  assign m_axi_wdata  = w_data_q;
-  assign m_axi_wlast  = w_last_q;
+  assign m_axi_wvalid = reg_w_valid_q;
+  assign m_axi_wdata  = reg_w_data_q;
+  assign m_axi_wlast  = reg_w_last_q;
 
   // Buffer the write responses
-  wire                     b_in_ready;
-  wire                     b_out_valid;
-  wire                     b_out_ready;
-  wire [     B_FIFO_W-1:0] b_out_data;
-  wire [SLICE_COUNT_W-1:0] b_count_unused;
-  wire [          IDW-1:0] b_head_id;
-  wire [      CLIENTS-1:0] b_match;
-  wire                     b_take;
+  wire                     reg_b_in_ready;
+  wire                     reg_b_out_valid;
+  wire                     reg_b_out_ready;
+  wire [     B_FIFO_W-1:0] reg_b_out_data;
+  wire [SLICE_COUNT_W-1:0] reg_b_count_unused;
+  wire [          IDW-1:0] reg_b_head_id;
+  wire [      CLIENTS-1:0] reg_b_match;
+  wire                     reg_b_take;
 
   tkn_fifo #(
       .WIDTH(B_FIFO_W),
@@ -434,57 +436,60 @@ module tkn_reg_axi (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (m_axi_bvalid),
-      .in_ready (b_in_ready),
+      .in_ready (reg_b_in_ready),
       .in_data  ({m_axi_bid, m_axi_bresp[1]}),
-      .out_valid(b_out_valid),
-      .out_ready(b_out_ready),
-      .out_data (b_out_data),
-      .count    (b_count_unused)
+      .out_valid(reg_b_out_valid),
+      .out_ready(reg_b_out_ready),
+      .out_data (reg_b_out_data),
+      .count    (reg_b_count_unused)
   );
 
-  assign m_axi_bready = b_in_ready;
-  assign b_head_id = b_out_data[B_FIFO_W-1-:IDW];
-  assign client_b_err = b_out_data[0];
+  assign m_axi_bready = reg_b_in_ready;
+  assign reg_b_head_id = reg_b_out_data[B_FIFO_W-1-:IDW];
+  assign reg_client_b_err = reg_b_out_data[0];
 
   // Route write responses by ID. A response with an unknown ID is dropped.
   generate
     for (client = 0; client < CLIENTS; client = client + 1) begin : g_b_route
       localparam [CLIENT_W-1:0] INDEX = client;
 
-      assign b_match[client] = (b_head_id == {ID_WRITE_GROUP, INDEX});
+      assign reg_b_match[client] = (reg_b_head_id == {ID_WRITE_GROUP, INDEX});
     end
   endgenerate
 
-  assign client_b_valid = b_out_valid ? b_match : {CLIENTS{1'b0}};
-  assign b_out_ready = (|(b_match & client_b_ready)) || (b_match == {CLIENTS{1'b0}});
-  assign b_take = b_out_valid && b_out_ready;
+  assign reg_client_b_valid = reg_b_out_valid ? reg_b_match : {CLIENTS{1'b0}};
+  assign reg_b_out_ready = (|(reg_b_match & reg_client_b_ready)) ||
+      (reg_b_match == {CLIENTS{1'b0}});
+  assign reg_b_take = reg_b_out_valid && reg_b_out_ready;
 
   // Count bursts in flight
-  reg  [OUTSTANDING_W-1:0] rd_outstanding;
-  reg  [OUTSTANDING_W-1:0] wr_outstanding;
-  wire                     rd_done;
+  reg  [OUTSTANDING_W-1:0] reg_rd_outstanding;
+  reg  [OUTSTANDING_W-1:0] reg_wr_outstanding;
+  wire                     reg_rd_done;
 
-  assign rd_done = r_take && r_head_last;
+  assign reg_rd_done = reg_r_take && reg_r_head_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_outstanding <= {OUTSTANDING_W{1'b0}};
-      wr_outstanding <= {OUTSTANDING_W{1'b0}};
+      reg_rd_outstanding <= {OUTSTANDING_W{1'b0}};
+      reg_wr_outstanding <= {OUTSTANDING_W{1'b0}};
     end else begin
-      if (ar_load && !rd_done) begin
-        rd_outstanding <= rd_outstanding + 1'b1;
-      end else if (!ar_load && rd_done && (rd_outstanding != {OUTSTANDING_W{1'b0}})) begin
-        rd_outstanding <= rd_outstanding - 1'b1;
+      if (reg_ar_load && !reg_rd_done) begin
+        reg_rd_outstanding <= reg_rd_outstanding + 1'b1;
+      end else if (!reg_ar_load && reg_rd_done &&
+          (reg_rd_outstanding != {OUTSTANDING_W{1'b0}})) begin
+        reg_rd_outstanding <= reg_rd_outstanding - 1'b1;
       end
-      if (aw_load && !b_take) begin
-        wr_outstanding <= wr_outstanding + 1'b1;
-      end else if (!aw_load && b_take && (wr_outstanding != {OUTSTANDING_W{1'b0}})) begin
-        wr_outstanding <= wr_outstanding - 1'b1;
+      if (reg_aw_load && !reg_b_take) begin
+        reg_wr_outstanding <= reg_wr_outstanding + 1'b1;
+      end else if (!reg_aw_load && reg_b_take &&
+          (reg_wr_outstanding != {OUTSTANDING_W{1'b0}})) begin
+        reg_wr_outstanding <= reg_wr_outstanding - 1'b1;
       end
     end
   end
 
-  assign axi_busy = (rd_outstanding != {OUTSTANDING_W{1'b0}}) ||
-      (wr_outstanding != {OUTSTANDING_W{1'b0}}) || r_out_valid || b_out_valid;
+  assign reg_axi_busy = (reg_rd_outstanding != {OUTSTANDING_W{1'b0}}) ||
+      (reg_wr_outstanding != {OUTSTANDING_W{1'b0}}) || reg_r_out_valid || reg_b_out_valid;
 
 endmodule

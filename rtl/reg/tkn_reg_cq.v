@@ -36,10 +36,10 @@ module tkn_reg_cq (
     rrs_reg_cpl_reads,
     rrs_reg_cpl_code,
     rrs_reg_cpl_offsets,
-    inv_valid,
-    inv_ready,
-    inv_job,
-    inv_cw,
+    reg_inv_valid,
+    reg_inv_ready,
+    reg_inv_job,
+    reg_inv_cw,
     cq_aw_valid,
     cq_aw_ready,
     cq_aw_addr,
@@ -67,6 +67,7 @@ module tkn_reg_cq (
   localparam integer RECORDS_W = 4;
   localparam integer RANK_W = TKN_CW_W;
   localparam integer RECORD_SHIFT = 4;
+  localparam integer FIRST_W = TKN_JOB_W + TKN_CW_W;
   localparam [LENW-1:0] RECORD_LEN = 4'd1;
 
   // Record slots between acceptance and the write response
@@ -115,7 +116,7 @@ module tkn_reg_cq (
   input wire [TKN_MASK_W-1:0] jt_head_mask;
   output wire jt_release;
   output wire [TKN_JOB_W-1:0] cq_jt_id;
-  input wire [IDX_W-1:0] jt_cq_first;
+  input wire [FIRST_W-1:0] jt_cq_first;
   input wire [TKN_MASK_W-1:0] jt_cq_mask;
   input wire [TKN_JOBTAG_W-1:0] jt_cq_tag;
 
@@ -132,10 +133,10 @@ module tkn_reg_cq (
   input wire [TKN_CODE_W-1:0] rrs_reg_cpl_code;
   input wire [TKN_OFFSETS_W-1:0] rrs_reg_cpl_offsets;
 
-  input wire inv_valid;
-  output wire inv_ready;
-  input wire [TKN_JOB_W-1:0] inv_job;
-  input wire [TKN_CW_W-1:0] inv_cw;
+  input wire reg_inv_valid;
+  output wire reg_inv_ready;
+  input wire [TKN_JOB_W-1:0] reg_inv_job;
+  input wire [TKN_CW_W-1:0] reg_inv_cw;
 
   output wire cq_aw_valid;
   input wire cq_aw_ready;
@@ -233,70 +234,77 @@ module tkn_reg_cq (
     end
   endfunction
 
-  reg [SLOTS*SLOT_STATE_W-1:0] slot_state;
-  reg [SLOTS*TKN_JOB_W-1:0] slot_job;
-  reg [SLOTS*RANK_W-1:0] slot_rank;
-  reg [SLOTS*IDX_W-1:0] slot_entry;
-  reg [SLOTS*DW-1:0] slot_word0;
-  reg [SLOTS*DW-1:0] slot_word1;
+  reg [SLOTS*SLOT_STATE_W-1:0] reg_slot_state;
+  reg [SLOTS*TKN_JOB_W-1:0] reg_slot_job;
+  reg [SLOTS*RANK_W-1:0] reg_slot_rank;
+  reg [SLOTS*IDX_W-1:0] reg_slot_entry;
+  reg [SLOTS*DW-1:0] reg_slot_word0;
+  reg [SLOTS*DW-1:0] reg_slot_word1;
 
-  reg [IDX_W-1:0] tail_q;
-  reg [IDX_W-1:0] resv_q;
-  reg halted_q;
-  reg [DONE_BITS-1:0] done_q;
-  reg [STAT_W-1:0] stat_q[0:DONE_BITS-1];
-  reg [RANK_W-1:0] publish_rank_q;
+  reg [IDX_W-1:0] reg_tail_q;
+  reg [IDX_W-1:0] reg_resv_q;
+  reg reg_halted_q;
+  reg [DONE_BITS-1:0] reg_done_q;
+  reg [STAT_W-1:0] reg_stat_q[0:DONE_BITS-1];
+  reg [RANK_W-1:0] reg_publish_rank_q;
 
-  reg aw_valid_q;
-  reg [SLOT_W-1:0] aw_slot_q;
-  reg [AW-1:0] aw_addr_q;
+  reg reg_aw_valid_q;
+  reg [SLOT_W-1:0] reg_aw_slot_q;
+  reg [AW-1:0] reg_aw_addr_q;
 
-  reg [SLOTS*SLOT_W-1:0] queue_slot;
-  reg [QUEUE_PTR_W-1:0] queue_issue_q;
-  reg [QUEUE_PTR_W-1:0] queue_data_q;
-  reg [QUEUE_PTR_W-1:0] queue_resp_q;
-  reg beat_q;
+  reg [SLOTS*SLOT_W-1:0] reg_queue_slot;
+  reg [QUEUE_PTR_W-1:0] reg_queue_issue_q;
+  reg [QUEUE_PTR_W-1:0] reg_queue_data_q;
+  reg [QUEUE_PTR_W-1:0] reg_queue_resp_q;
+  reg reg_beat_q;
 
   // Pick a request, invalid-descriptor records first
-  wire [SLOT_W:0] free_find;
-  wire slot_avail;
-  wire [SLOT_W-1:0] free_slot;
-  wire take;
-  wire [TKN_CW_W-1:0] take_cw;
-  wire [RANK_W-1:0] take_rank;
-  wire [IDX_W-1:0] take_entry;
-  wire [DW-1:0] take_word0;
-  wire [DW-1:0] take_word1;
-  wire [DW-1:0] rrs_word0;
-  wire [DW-1:0] inv_word0;
-  wire [TKN_FL_W-1:0] inv_flags;
+  wire [SLOT_W:0] reg_free_find;
+  wire reg_slot_avail;
+  wire [SLOT_W-1:0] reg_free_slot;
+  wire reg_take;
+  wire [TKN_CW_W-1:0] reg_take_cw;
+  wire [RANK_W-1:0] reg_take_rank;
+  wire [FIRST_W-1:0] reg_take_gap;
+  wire [IDX_W-1:0] reg_take_entry;
+  wire [DW-1:0] reg_take_word0;
+  wire [DW-1:0] reg_take_word1;
+  wire [DW-1:0] reg_cpl_word0;
+  wire [DW-1:0] reg_inv_word0;
+  wire [TKN_FL_W-1:0] reg_inv_flags;
 
   // Accept nothing until the first cycle after reset
-  reg running_q;
+  reg reg_running_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_q <= 1'b0;
+      reg_running_q <= 1'b0;
     end else begin
-      running_q <= 1'b1;
+      reg_running_q <= 1'b1;
     end
   end
 
-  assign free_find = find_slot(slot_state, SLOT_FREE);
-  assign slot_avail = running_q && free_find[SLOT_W];
-  assign free_slot = free_find[SLOT_W-1:0];
-  assign inv_ready = slot_avail;
-  assign reg_rrs_cpl_ready = slot_avail && !inv_valid;
-  assign take = slot_avail && (inv_valid || rrs_reg_cpl_valid);
-  assign cq_jt_id = inv_valid ? inv_job : rrs_reg_cpl_job;
-  assign take_cw = inv_valid ? inv_cw : rrs_reg_cpl_cw;
+  assign reg_free_find = find_slot(reg_slot_state, SLOT_FREE);
+  assign reg_slot_avail = reg_running_q && reg_free_find[SLOT_W];
+  assign reg_free_slot = reg_free_find[SLOT_W-1:0];
+  assign reg_inv_ready = reg_slot_avail;
+  assign reg_rrs_cpl_ready = reg_slot_avail && !reg_inv_valid;
+  assign reg_take = reg_slot_avail && (reg_inv_valid || rrs_reg_cpl_valid);
+  assign cq_jt_id = reg_inv_valid ? reg_inv_job : rrs_reg_cpl_job;
+  assign reg_take_cw = reg_inv_valid ? reg_inv_cw : rrs_reg_cpl_cw;
 
   // Place the record in the job's reserved entries
-  assign take_rank = rank_of(jt_cq_mask, take_cw);
-  assign take_entry = (jt_cq_first + {{(IDX_W - RANK_W) {1'b0}}, take_rank}) & cq_mask;
+  assign reg_take_rank = rank_of(jt_cq_mask, reg_take_cw);
+
+  // The job table keeps the low bits of the first entry. An unpublished
+  // record lies at most 255 entries past CQ_TAIL, so its distance from the
+  // tail is taken in those bits and added back to the tail.
+  assign reg_take_gap = jt_cq_first + {{(FIRST_W - RANK_W) {1'b0}}, reg_take_rank} -
+      reg_tail_q[FIRST_W-1:0];
+  assign reg_take_entry = (reg_tail_q + {{(IDX_W - FIRST_W) {1'b0}}, reg_take_gap}) & cq_mask;
 
   // Build both record words
-  assign rrs_word0 = {
+  assign reg_cpl_word0 = {
     3'd0,
     rrs_reg_cpl_reads,
     3'd0,
@@ -311,8 +319,8 @@ module tkn_reg_cq (
     rrs_reg_cpl_cw,
     jt_cq_tag
   };
-  assign inv_flags = {{(TKN_FL_W - 1) {1'b0}}, 1'b1} << TKN_FL_INVALID;
-  assign inv_word0 = {
+  assign reg_inv_flags = {{(TKN_FL_W - 1) {1'b0}}, 1'b1} << TKN_FL_INVALID;
+  assign reg_inv_word0 = {
     3'd0,
     {TKN_READS_W{1'b0}},
     3'd0,
@@ -321,86 +329,88 @@ module tkn_reg_cq (
     {TKN_CORR_W{1'b0}},
     1'b0,
     TKN_DEC_NONE,
-    inv_flags,
+    reg_inv_flags,
     TKN_ST_UNCORR,
     1'b0,
-    inv_cw,
+    reg_inv_cw,
     jt_cq_tag
   };
-  assign take_word0 = inv_valid ? inv_word0 : rrs_word0;
-  assign take_word1 = inv_valid ? {{TKN_OFFSETS_W{1'b0}}, TKN_CODE_NONE} :
+  assign reg_take_word0 = reg_inv_valid ? reg_inv_word0 : reg_cpl_word0;
+  assign reg_take_word1 = reg_inv_valid ? {{TKN_OFFSETS_W{1'b0}}, TKN_CODE_NONE} :
       {rrs_reg_cpl_offsets, rrs_reg_cpl_code};
 
   // Issue the lowest pending slot unless the ring is halted
-  wire [SLOT_W:0] pending_find;
-  wire aw_load;
-  wire aw_done;
-  wire resp_fail;
+  wire [SLOT_W:0] reg_pending_find;
+  wire reg_aw_load;
+  wire reg_aw_done;
+  wire reg_resp_fail;
 
   // A failing response halts the ring in the same cycle, so no later record is issued
-  assign pending_find = find_slot(slot_state, SLOT_PENDING);
-  assign aw_load = !aw_valid_q && !halted_q && !resp_fail && pending_find[SLOT_W];
-  assign aw_done = aw_valid_q && cq_aw_ready;
+  assign reg_pending_find = find_slot(reg_slot_state, SLOT_PENDING);
+  assign reg_aw_load = !reg_aw_valid_q && !reg_halted_q && !reg_resp_fail &&
+      reg_pending_find[SLOT_W];
+  assign reg_aw_done = reg_aw_valid_q && cq_aw_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_valid_q <= 1'b0;
-      aw_slot_q  <= {SLOT_W{1'b0}};
-      aw_addr_q  <= {AW{1'b0}};
-    end else if (aw_load) begin
-      aw_valid_q <= 1'b1;
-      aw_slot_q <= pending_find[SLOT_W-1:0];
-      aw_addr_q <= cq_base + {{(AW - IDX_W - RECORD_SHIFT) {1'b0}},
-          slot_entry[pending_find[SLOT_W-1:0]*IDX_W+:IDX_W], {RECORD_SHIFT{1'b0}}};
-    end else if (aw_done) begin
-      aw_valid_q <= 1'b0;
+      reg_aw_valid_q <= 1'b0;
+      reg_aw_slot_q  <= {SLOT_W{1'b0}};
+      reg_aw_addr_q  <= {AW{1'b0}};
+    end else if (reg_aw_load) begin
+      reg_aw_valid_q <= 1'b1;
+      reg_aw_slot_q <= reg_pending_find[SLOT_W-1:0];
+      reg_aw_addr_q <= cq_base + {{(AW - IDX_W - RECORD_SHIFT) {1'b0}},
+          reg_slot_entry[reg_pending_find[SLOT_W-1:0]*IDX_W+:IDX_W], {RECORD_SHIFT{1'b0}}};
+    end else if (reg_aw_done) begin
+      reg_aw_valid_q <= 1'b0;
     end
   end
 
-  assign cq_aw_valid = aw_valid_q;
-  assign cq_aw_addr  = aw_addr_q;
+  assign cq_aw_valid = reg_aw_valid_q;
+  assign cq_aw_addr  = reg_aw_addr_q;
   assign cq_aw_len   = RECORD_LEN;
 
   // Send the two beats of each issued record in issue order
-  wire [SLOT_W-1:0] data_slot;
-  wire data_take;
-  wire [SLOT_W-1:0] resp_slot;
-  wire resp_take;
-  wire resp_ok;
+  wire [SLOT_W-1:0] reg_data_slot;
+  wire reg_data_take;
+  wire [SLOT_W-1:0] reg_resp_slot;
+  wire reg_resp_take;
+  wire reg_resp_ok;
 
-  assign data_slot = queue_slot[queue_data_q[SLOT_W-1:0]*SLOT_W+:SLOT_W];
-  assign cq_w_valid = (queue_data_q != queue_issue_q);
-  assign cq_w_data = beat_q ? slot_word1[data_slot*DW+:DW] : slot_word0[data_slot*DW+:DW];
-  assign cq_w_last = beat_q;
-  assign data_take = cq_w_valid && cq_w_ready;
+  assign reg_data_slot = reg_queue_slot[reg_queue_data_q[SLOT_W-1:0]*SLOT_W+:SLOT_W];
+  assign cq_w_valid = (reg_queue_data_q != reg_queue_issue_q);
+  assign cq_w_data = reg_beat_q ?
+      reg_slot_word1[reg_data_slot*DW+:DW] : reg_slot_word0[reg_data_slot*DW+:DW];
+  assign cq_w_last = reg_beat_q;
+  assign reg_data_take = cq_w_valid && cq_w_ready;
 
   // Match responses in issue order, which one ID keeps
-  assign resp_slot = queue_slot[queue_resp_q[SLOT_W-1:0]*SLOT_W+:SLOT_W];
+  assign reg_resp_slot = reg_queue_slot[reg_queue_resp_q[SLOT_W-1:0]*SLOT_W+:SLOT_W];
   assign cq_b_ready = 1'b1;
-  assign resp_take = cq_b_valid;
-  assign resp_ok = resp_take && !cq_b_err;
-  assign resp_fail = resp_take && cq_b_err;
+  assign reg_resp_take = cq_b_valid;
+  assign reg_resp_ok = reg_resp_take && !cq_b_err;
+  assign reg_resp_fail = reg_resp_take && cq_b_err;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_slot <= {(SLOTS * SLOT_W) {1'b0}};
-      queue_issue_q <= {QUEUE_PTR_W{1'b0}};
-      queue_data_q <= {QUEUE_PTR_W{1'b0}};
-      queue_resp_q <= {QUEUE_PTR_W{1'b0}};
-      beat_q <= 1'b0;
+      reg_queue_slot <= {(SLOTS * SLOT_W) {1'b0}};
+      reg_queue_issue_q <= {QUEUE_PTR_W{1'b0}};
+      reg_queue_data_q <= {QUEUE_PTR_W{1'b0}};
+      reg_queue_resp_q <= {QUEUE_PTR_W{1'b0}};
+      reg_beat_q <= 1'b0;
     end else begin
-      if (aw_done) begin
-        queue_slot[queue_issue_q[SLOT_W-1:0]*SLOT_W+:SLOT_W] <= aw_slot_q;
-        queue_issue_q <= queue_issue_q + 1'b1;
+      if (reg_aw_done) begin
+        reg_queue_slot[reg_queue_issue_q[SLOT_W-1:0]*SLOT_W+:SLOT_W] <= reg_aw_slot_q;
+        reg_queue_issue_q <= reg_queue_issue_q + 1'b1;
       end
-      if (data_take) begin
-        beat_q <= !beat_q;
-        if (beat_q) begin
-          queue_data_q <= queue_data_q + 1'b1;
+      if (reg_data_take) begin
+        reg_beat_q <= !reg_beat_q;
+        if (reg_beat_q) begin
+          reg_queue_data_q <= reg_queue_data_q + 1'b1;
         end
       end
-      if (resp_take) begin
-        queue_resp_q <= queue_resp_q + 1'b1;
+      if (reg_resp_take) begin
+        reg_queue_resp_q <= reg_queue_resp_q + 1'b1;
       end
     end
   end
@@ -413,26 +423,27 @@ module tkn_reg_cq (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] <= SLOT_FREE;
-          slot_job[slot_index*TKN_JOB_W+:TKN_JOB_W] <= {TKN_JOB_W{1'b0}};
-          slot_rank[slot_index*RANK_W+:RANK_W] <= {RANK_W{1'b0}};
-          slot_entry[slot_index*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
-          slot_word0[slot_index*DW+:DW] <= {DW{1'b0}};
-          slot_word1[slot_index*DW+:DW] <= {DW{1'b0}};
-        end else if (take && (free_slot == INDEX)) begin
-          slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] <= SLOT_PENDING;
-          slot_job[slot_index*TKN_JOB_W+:TKN_JOB_W] <= cq_jt_id;
-          slot_rank[slot_index*RANK_W+:RANK_W] <= take_rank;
-          slot_entry[slot_index*IDX_W+:IDX_W] <= take_entry;
-          slot_word0[slot_index*DW+:DW] <= take_word0;
-          slot_word1[slot_index*DW+:DW] <= take_word1;
-        end else if (aw_done && (aw_slot_q == INDEX)) begin
-          slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] <= SLOT_ISSUED;
-        end else if (resp_take && (resp_slot == INDEX)) begin
-          slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] <= cq_b_err ? SLOT_FAILED : SLOT_FREE;
+          reg_slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] <= SLOT_FREE;
+          reg_slot_job[slot_index*TKN_JOB_W+:TKN_JOB_W] <= {TKN_JOB_W{1'b0}};
+          reg_slot_rank[slot_index*RANK_W+:RANK_W] <= {RANK_W{1'b0}};
+          reg_slot_entry[slot_index*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
+          reg_slot_word0[slot_index*DW+:DW] <= {DW{1'b0}};
+          reg_slot_word1[slot_index*DW+:DW] <= {DW{1'b0}};
+        end else if (reg_take && (reg_free_slot == INDEX)) begin
+          reg_slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] <= SLOT_PENDING;
+          reg_slot_job[slot_index*TKN_JOB_W+:TKN_JOB_W] <= cq_jt_id;
+          reg_slot_rank[slot_index*RANK_W+:RANK_W] <= reg_take_rank;
+          reg_slot_entry[slot_index*IDX_W+:IDX_W] <= reg_take_entry;
+          reg_slot_word0[slot_index*DW+:DW] <= reg_take_word0;
+          reg_slot_word1[slot_index*DW+:DW] <= reg_take_word1;
+        end else if (reg_aw_done && (reg_aw_slot_q == INDEX)) begin
+          reg_slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] <= SLOT_ISSUED;
+        end else if (reg_resp_take && (reg_resp_slot == INDEX)) begin
+          reg_slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] <= cq_b_err ?
+              SLOT_FAILED : SLOT_FREE;
         end else if (cq_resume &&
-                     (slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] == SLOT_FAILED)) begin
-          slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] <= SLOT_PENDING;
+                     (reg_slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] == SLOT_FAILED)) begin
+          reg_slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] <= SLOT_PENDING;
         end
       end
     end
@@ -441,61 +452,61 @@ module tkn_reg_cq (
   // Halt on a failed record write until firmware resumes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      halted_q <= 1'b0;
-    end else if (resp_fail) begin
-      halted_q <= 1'b1;
+      reg_halted_q <= 1'b0;
+    end else if (reg_resp_fail) begin
+      reg_halted_q <= 1'b1;
     end else if (cq_resume) begin
-      halted_q <= 1'b0;
+      reg_halted_q <= 1'b0;
     end
   end
 
   // Keep the statistics of every accepted record until it is published
-  wire [DONE_W-1:0] take_index;
-  wire [STAT_W-1:0] take_stat;
+  wire [DONE_W-1:0] reg_take_index;
+  wire [STAT_W-1:0] reg_take_stat;
 
-  assign take_index = {cq_jt_id, take_rank};
-  assign take_stat = inv_valid ? stat_pack(
+  assign reg_take_index = {cq_jt_id, reg_take_rank};
+  assign reg_take_stat = reg_inv_valid ? stat_pack(
       TKN_ST_UNCORR, {TKN_CORR_W{1'b0}}
   ) : stat_pack(
       rrs_reg_cpl_status, rrs_reg_cpl_corr
   );
 
   always @(posedge clk) begin
-    if (take) begin
-      stat_q[take_index] <= take_stat;
+    if (reg_take) begin
+      reg_stat_q[reg_take_index] <= reg_take_stat;
     end
   end
 
   // Publish the head job's records in order and release the job after its last
-  wire [DONE_W-1:0] publish_index;
-  wire [DONE_W-1:0] resp_index;
-  wire [RECORDS_W-1:0] head_records;
-  wire [RECORDS_W-1:0] publish_count;
-  wire publish;
+  wire [DONE_W-1:0] reg_publish_index;
+  wire [DONE_W-1:0] reg_resp_index;
+  wire [RECORDS_W-1:0] reg_head_records;
+  wire [RECORDS_W-1:0] reg_publish_count;
+  wire reg_publish;
 
-  assign publish_index = {jt_head_id, publish_rank_q};
-  assign resp_index = {
-    slot_job[resp_slot*TKN_JOB_W+:TKN_JOB_W], slot_rank[resp_slot*RANK_W+:RANK_W]
+  assign reg_publish_index = {jt_head_id, reg_publish_rank_q};
+  assign reg_resp_index = {
+    reg_slot_job[reg_resp_slot*TKN_JOB_W+:TKN_JOB_W], reg_slot_rank[reg_resp_slot*RANK_W+:RANK_W]
   };
-  assign head_records = (jt_head_mask == {TKN_MASK_W{1'b0}}) ?
+  assign reg_head_records = (jt_head_mask == {TKN_MASK_W{1'b0}}) ?
       {{(RECORDS_W - 1) {1'b0}}, 1'b1} : count_ones(
       jt_head_mask
   );
-  assign publish_count = {1'b0, publish_rank_q} + 1'b1;
-  assign publish = done_q[publish_index];
-  assign jt_release = publish && (publish_count == head_records);
+  assign reg_publish_count = {1'b0, reg_publish_rank_q} + 1'b1;
+  assign reg_publish = reg_done_q[reg_publish_index];
+  assign jt_release = reg_publish && (reg_publish_count == reg_head_records);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_q <= {DONE_BITS{1'b0}};
-      publish_rank_q <= {RANK_W{1'b0}};
+      reg_done_q <= {DONE_BITS{1'b0}};
+      reg_publish_rank_q <= {RANK_W{1'b0}};
     end else begin
-      if (resp_ok) begin
-        done_q[resp_index] <= 1'b1;
+      if (reg_resp_ok) begin
+        reg_done_q[reg_resp_index] <= 1'b1;
       end
-      if (publish) begin
-        done_q[publish_index] <= 1'b0;
-        publish_rank_q <= jt_release ? {RANK_W{1'b0}} : publish_rank_q + 1'b1;
+      if (reg_publish) begin
+        reg_done_q[reg_publish_index] <= 1'b0;
+        reg_publish_rank_q <= jt_release ? {RANK_W{1'b0}} : reg_publish_rank_q + 1'b1;
       end
     end
   end
@@ -503,25 +514,25 @@ module tkn_reg_cq (
   // Advance the ring indices
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail_q <= {IDX_W{1'b0}};
-      resv_q <= {IDX_W{1'b0}};
+      reg_tail_q <= {IDX_W{1'b0}};
+      reg_resv_q <= {IDX_W{1'b0}};
     end else if (cq_clear) begin
-      tail_q <= {IDX_W{1'b0}};
-      resv_q <= {IDX_W{1'b0}};
+      reg_tail_q <= {IDX_W{1'b0}};
+      reg_resv_q <= {IDX_W{1'b0}};
     end else begin
-      if (publish) begin
-        tail_q <= (tail_q + 1'b1) & cq_mask;
+      if (reg_publish) begin
+        reg_tail_q <= (reg_tail_q + 1'b1) & cq_mask;
       end
       if (jt_admit) begin
-        resv_q <= (resv_q + {{(IDX_W - RECORDS_W) {1'b0}}, jt_admit_records}) & cq_mask;
+        reg_resv_q <= (reg_resv_q + {{(IDX_W - RECORDS_W) {1'b0}}, jt_admit_records}) & cq_mask;
       end
     end
   end
 
   // Count each record for the statistics as CQ_TAIL passes it
-  wire [STAT_W-1:0] publish_stat;
+  wire [STAT_W-1:0] reg_publish_stat;
 
-  assign publish_stat = stat_q[publish_index];
+  assign reg_publish_stat = reg_stat_q[reg_publish_index];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -529,20 +540,20 @@ module tkn_reg_cq (
       reg_out_cpl_status <= 4'd0;
       reg_out_cpl_corr   <= {TKN_CORR_W{1'b0}};
     end else begin
-      reg_out_cpl_event <= publish;
-      if (publish) begin
-        reg_out_cpl_status <= stat_status(publish_stat);
-        reg_out_cpl_corr   <= stat_corr(publish_stat);
+      reg_out_cpl_event <= reg_publish;
+      if (reg_publish) begin
+        reg_out_cpl_status <= stat_status(reg_publish_stat);
+        reg_out_cpl_corr   <= stat_corr(reg_publish_stat);
       end
     end
   end
 
-  assign cq_tail = tail_q;
-  assign cq_resv = resv_q;
-  assign cq_free = cq_mask - ((resv_q - cq_head) & cq_mask);
-  assign cq_halted = halted_q;
-  assign cq_err_event = resp_fail;
-  assign cq_post_event = publish;
-  assign cq_busy = (slot_state != {(SLOTS * SLOT_STATE_W) {1'b0}});
+  assign cq_tail = reg_tail_q;
+  assign cq_resv = reg_resv_q;
+  assign cq_free = cq_mask - ((reg_resv_q - cq_head) & cq_mask);
+  assign cq_halted = reg_halted_q;
+  assign cq_err_event = reg_resp_fail;
+  assign cq_post_event = reg_publish;
+  assign cq_busy = (reg_slot_state != {(SLOTS * SLOT_STATE_W) {1'b0}});
 
 endmodule

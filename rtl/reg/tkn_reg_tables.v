@@ -3,12 +3,12 @@
 module tkn_reg_tables (
     clk,
     rst_n,
-    apb_wr_en,
+    reg_apb_wr_en,
     paddr,
     pwdata,
     pstrb,
-    table_rd_data,
-    table_hit,
+    reg_table_rd_data,
+    reg_table_hit,
     reg_bf_thr,
     reg_retry_act,
     reg_retry_commit,
@@ -37,12 +37,12 @@ module tkn_reg_tables (
 
   input wire clk;
   input wire rst_n;
-  input wire apb_wr_en;
+  input wire reg_apb_wr_en;
   input wire [11:0] paddr;
   input wire [31:0] pwdata;
   input wire [3:0] pstrb;
-  output reg [31:0] table_rd_data;
-  output reg table_hit;
+  output reg [31:0] reg_table_rd_data;
+  output reg reg_table_hit;
   output wire [THR_TABLE_W-1:0] reg_bf_thr;
   output wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   output wire reg_retry_commit;
@@ -62,84 +62,86 @@ module tkn_reg_tables (
     end
   endfunction
 
-  wire [11:0] offset;
-  wire [2:0] bf_index;
-  wire [3:0] retry_index;
-  wire retry_high;
-  wire [2:0] llr_index;
-  wire bf_hit;
-  wire retry_hit;
-  wire llr_hit;
-  wire commit_hit;
-  wire retry_act_hit;
-  wire llr_act_hit;
-  wire retry_commit;
-  wire llr_commit;
-  reg retry_commit_q;
+  wire [11:0] reg_offset;
+  wire [2:0] reg_bf_index;
+  wire [3:0] reg_retry_index;
+  wire reg_retry_high;
+  wire [2:0] reg_llr_index;
+  wire reg_bf_hit;
+  wire reg_retry_hit;
+  wire reg_llr_hit;
+  wire reg_commit_hit;
+  wire reg_retry_act_hit;
+  wire reg_llr_act_hit;
+  wire reg_retry_commit_req;
+  wire reg_llr_commit_req;
+  reg reg_retry_commit_q;
 
-  assign offset = {paddr[11:2], 2'b00};
-  assign bf_hit = (offset >= TKN_R_BF_THR) && (offset < BF_THR_END);
-  assign retry_hit = (offset >= TKN_R_RETRY) && (offset < RETRY_END);
-  assign llr_hit = (offset >= TKN_R_LLR) && (offset < LLR_END);
-  assign commit_hit = (offset == TKN_R_TABLE_COMMIT);
-  assign retry_act_hit = (offset >= TKN_R_RETRY_ACT) && (offset < RETRY_ACT_END);
-  assign llr_act_hit = (offset >= TKN_R_LLR_ACT) && (offset < LLR_ACT_END);
-  assign retry_commit = apb_wr_en && commit_hit && pstrb[0] && pwdata[COMMIT_RETRY];
-  assign llr_commit = apb_wr_en && commit_hit && pstrb[0] && pwdata[COMMIT_LLR];
+  assign reg_offset = {paddr[11:2], 2'b00};
+  assign reg_bf_hit = (reg_offset >= TKN_R_BF_THR) && (reg_offset < BF_THR_END);
+  assign reg_retry_hit = (reg_offset >= TKN_R_RETRY) && (reg_offset < RETRY_END);
+  assign reg_llr_hit = (reg_offset >= TKN_R_LLR) && (reg_offset < LLR_END);
+  assign reg_commit_hit = (reg_offset == TKN_R_TABLE_COMMIT);
+  assign reg_retry_act_hit = (reg_offset >= TKN_R_RETRY_ACT) && (reg_offset < RETRY_ACT_END);
+  assign reg_llr_act_hit = (reg_offset >= TKN_R_LLR_ACT) && (reg_offset < LLR_ACT_END);
+  assign reg_retry_commit_req = reg_apb_wr_en && reg_commit_hit && pstrb[0] && pwdata[COMMIT_RETRY];
+  assign reg_llr_commit_req = reg_apb_wr_en && reg_commit_hit && pstrb[0] && pwdata[COMMIT_LLR];
 
   // The windows are aligned to their size except BF_THR, whose index wraps
   localparam [2:0] BF_BASE_INDEX = TKN_R_BF_THR[4:2];
-  wire [1:0] paddr_byte_unused;
+  wire [1:0] reg_paddr_byte_unused;
 
-  assign paddr_byte_unused = paddr[1:0];
-  assign bf_index = paddr[4:2] - BF_BASE_INDEX;
-  assign retry_index = paddr[6:3];
-  assign retry_high = paddr[2];
-  assign llr_index = paddr[4:2];
+  assign reg_paddr_byte_unused = paddr[1:0];
+  assign reg_bf_index = paddr[4:2] - BF_BASE_INDEX;
+  assign reg_retry_index = paddr[6:3];
+  assign reg_retry_high = paddr[2];
+  assign reg_llr_index = paddr[4:2];
 
-  reg [TKN_THR_ENTRIES*WMAX_W-1:0] bf_wmax;
-  reg [TKN_THR_ENTRIES*TKN_THR_W-1:0] bf_thr;
-  reg [TKN_THR_ENTRIES-1:0] bf_sweep;
-  reg [RETRY_ENTRIES*RETRY_LO_W-1:0] retry_lo;
-  reg [RETRY_ENTRIES*RETRY_HI_W-1:0] retry_hi;
-  reg [RETRY_ENTRIES*RETRY_LO_W-1:0] retry_act_lo;
-  reg [RETRY_ENTRIES*RETRY_HI_W-1:0] retry_act_hi;
-  reg [LLR_TABLES*32-1:0] llr;
-  reg [LLR_TABLES*32-1:0] llr_act;
+  reg [TKN_THR_ENTRIES*WMAX_W-1:0] reg_bf_wmax_q;
+  reg [TKN_THR_ENTRIES*TKN_THR_W-1:0] reg_bf_thr_q;
+  reg [TKN_THR_ENTRIES-1:0] reg_bf_sweep_q;
+  reg [RETRY_ENTRIES*RETRY_LO_W-1:0] reg_retry_lo_q;
+  reg [RETRY_ENTRIES*RETRY_HI_W-1:0] reg_retry_hi_q;
+  reg [RETRY_ENTRIES*RETRY_LO_W-1:0] reg_retry_act_lo_q;
+  reg [RETRY_ENTRIES*RETRY_HI_W-1:0] reg_retry_act_hi_q;
+  reg [LLR_TABLES*32-1:0] reg_llr_q;
+  reg [LLR_TABLES*32-1:0] reg_llr_act_q;
 
-  wire [31:0] bf_value;
-  wire [31:0] retry_value;
-  wire [31:0] llr_value;
-  wire [31:0] bf_merged;
-  wire [31:0] retry_merged;
-  wire [31:0] llr_merged;
+  wire [31:0] reg_bf_value;
+  wire [31:0] reg_retry_value;
+  wire [31:0] reg_llr_value;
+  wire [31:0] reg_bf_merged;
+  wire [31:0] reg_retry_merged;
+  wire [31:0] reg_llr_merged;
 
-  assign bf_value = {
+  assign reg_bf_value = {
     {(31 - SWEEP_BIT) {1'b0}},
-    bf_sweep[bf_index],
+    reg_bf_sweep_q[reg_bf_index],
     {(SWEEP_BIT - THR_LSB - TKN_THR_W) {1'b0}},
-    bf_thr[bf_index*TKN_THR_W+:TKN_THR_W],
+    reg_bf_thr_q[reg_bf_index*TKN_THR_W+:TKN_THR_W],
     {(THR_LSB - WMAX_W) {1'b0}},
-    bf_wmax[bf_index*WMAX_W+:WMAX_W]
+    reg_bf_wmax_q[reg_bf_index*WMAX_W+:WMAX_W]
   };
-  assign retry_value = retry_high ?
-      {{(32 - RETRY_HI_W) {1'b0}}, retry_hi[retry_index*RETRY_HI_W+:RETRY_HI_W]} :
-      retry_lo[retry_index*RETRY_LO_W+:RETRY_LO_W];
-  assign llr_value = llr[llr_index*32+:32];
+  assign reg_retry_value = reg_retry_high ?
+      {{(32 - RETRY_HI_W) {1'b0}}, reg_retry_hi_q[reg_retry_index*RETRY_HI_W+:RETRY_HI_W]} :
+      reg_retry_lo_q[reg_retry_index*RETRY_LO_W+:RETRY_LO_W];
+  assign reg_llr_value = reg_llr_q[reg_llr_index*32+:32];
 
-  assign bf_merged = merge(bf_value, pwdata, pstrb);
-  assign retry_merged = merge(retry_value, pwdata, pstrb);
-  assign llr_merged = merge(llr_value, pwdata, pstrb);
+  assign reg_bf_merged = merge(reg_bf_value, pwdata, pstrb);
+  assign reg_retry_merged = merge(reg_retry_value, pwdata, pstrb);
+  assign reg_llr_merged = merge(reg_llr_value, pwdata, pstrb);
 
-  wire [16:0] bf_merged_unused;
+  wire [16:0] reg_bf_merged_unused;
 
-  assign bf_merged_unused = {
-    bf_merged[31:SWEEP_BIT+1], bf_merged[SWEEP_BIT-1:THR_LSB+TKN_THR_W], bf_merged[THR_LSB-1:WMAX_W]
+  assign reg_bf_merged_unused = {
+    reg_bf_merged[31:SWEEP_BIT+1],
+    reg_bf_merged[SWEEP_BIT-1:THR_LSB+TKN_THR_W],
+    reg_bf_merged[THR_LSB-1:WMAX_W]
   };
 
   // Reset retry offsets: -2, +2, -4, +4 and so on to +16
-  wire [RETRY_ENTRIES*RETRY_LO_W-1:0] retry_lo_reset;
-  wire [RETRY_ENTRIES*RETRY_HI_W-1:0] retry_hi_reset;
+  wire [RETRY_ENTRIES*RETRY_LO_W-1:0] reg_retry_lo_reset;
+  wire [RETRY_ENTRIES*RETRY_HI_W-1:0] reg_retry_hi_reset;
 
   genvar retry_entry;
   generate
@@ -150,8 +152,8 @@ module tkn_reg_tables (
       localparam integer SIGNED_OFFSET = (retry_entry % 2 == 1) ? MAGNITUDE : 256 - MAGNITUDE;
       localparam [TKN_OFS_W-1:0] OFFSET = SIGNED_OFFSET[TKN_OFS_W-1:0];
 
-      assign retry_lo_reset[retry_entry*RETRY_LO_W+:RETRY_LO_W] = {4{OFFSET}};
-      assign retry_hi_reset[retry_entry*RETRY_HI_W+:RETRY_HI_W] = {3{OFFSET}};
+      assign reg_retry_lo_reset[retry_entry*RETRY_LO_W+:RETRY_LO_W] = {4{OFFSET}};
+      assign reg_retry_hi_reset[retry_entry*RETRY_HI_W+:RETRY_HI_W] = {3{OFFSET}};
     end
   endgenerate
 
@@ -178,36 +180,36 @@ module tkn_reg_tables (
   // Write the shadows and commit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bf_wmax <= WMAX_RESET;
-      bf_thr <= THR_RESET;
-      bf_sweep <= SWEEP_RESET;
-      retry_lo <= retry_lo_reset;
-      retry_hi <= retry_hi_reset;
-      retry_act_lo <= retry_lo_reset;
-      retry_act_hi <= retry_hi_reset;
-      llr <= {LLR_TABLES{TKN_LLR_RESET}};
-      llr_act <= {LLR_TABLES{TKN_LLR_RESET}};
-    end else if (apb_wr_en) begin
-      if (bf_hit) begin
-        bf_wmax[bf_index*WMAX_W+:WMAX_W] <= bf_merged[WMAX_W-1:0];
-        bf_thr[bf_index*TKN_THR_W+:TKN_THR_W] <= bf_merged[THR_LSB+:TKN_THR_W];
-        bf_sweep[bf_index] <= bf_merged[SWEEP_BIT];
+      reg_bf_wmax_q <= WMAX_RESET;
+      reg_bf_thr_q <= THR_RESET;
+      reg_bf_sweep_q <= SWEEP_RESET;
+      reg_retry_lo_q <= reg_retry_lo_reset;
+      reg_retry_hi_q <= reg_retry_hi_reset;
+      reg_retry_act_lo_q <= reg_retry_lo_reset;
+      reg_retry_act_hi_q <= reg_retry_hi_reset;
+      reg_llr_q <= {LLR_TABLES{TKN_LLR_RESET}};
+      reg_llr_act_q <= {LLR_TABLES{TKN_LLR_RESET}};
+    end else if (reg_apb_wr_en) begin
+      if (reg_bf_hit) begin
+        reg_bf_wmax_q[reg_bf_index*WMAX_W+:WMAX_W] <= reg_bf_merged[WMAX_W-1:0];
+        reg_bf_thr_q[reg_bf_index*TKN_THR_W+:TKN_THR_W] <= reg_bf_merged[THR_LSB+:TKN_THR_W];
+        reg_bf_sweep_q[reg_bf_index] <= reg_bf_merged[SWEEP_BIT];
       end
-      if (retry_hit && retry_high) begin
-        retry_hi[retry_index*RETRY_HI_W+:RETRY_HI_W] <= retry_merged[RETRY_HI_W-1:0];
+      if (reg_retry_hit && reg_retry_high) begin
+        reg_retry_hi_q[reg_retry_index*RETRY_HI_W+:RETRY_HI_W] <= reg_retry_merged[RETRY_HI_W-1:0];
       end
-      if (retry_hit && !retry_high) begin
-        retry_lo[retry_index*RETRY_LO_W+:RETRY_LO_W] <= retry_merged;
+      if (reg_retry_hit && !reg_retry_high) begin
+        reg_retry_lo_q[reg_retry_index*RETRY_LO_W+:RETRY_LO_W] <= reg_retry_merged;
       end
-      if (llr_hit) begin
-        llr[llr_index*32+:32] <= llr_merged;
+      if (reg_llr_hit) begin
+        reg_llr_q[reg_llr_index*32+:32] <= reg_llr_merged;
       end
-      if (retry_commit) begin
-        retry_act_lo <= retry_lo;
-        retry_act_hi <= retry_hi;
+      if (reg_retry_commit_req) begin
+        reg_retry_act_lo_q <= reg_retry_lo_q;
+        reg_retry_act_hi_q <= reg_retry_hi_q;
       end
-      if (llr_commit) begin
-        llr_act <= llr;
+      if (reg_llr_commit_req) begin
+        reg_llr_act_q <= reg_llr_q;
       end
     end
   end
@@ -215,32 +217,32 @@ module tkn_reg_tables (
   // Mark the first cycle of a new active retry table
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retry_commit_q <= 1'b0;
+      reg_retry_commit_q <= 1'b0;
     end else begin
-      retry_commit_q <= retry_commit;
+      reg_retry_commit_q <= reg_retry_commit_req;
     end
   end
 
-  assign reg_retry_commit = retry_commit_q;
+  assign reg_retry_commit = reg_retry_commit_q;
 
   // Select the read data
   always @(*) begin
-    table_rd_data = 32'd0;
-    table_hit = 1'b1;
-    if (bf_hit) begin
-      table_rd_data = bf_value;
-    end else if (retry_hit) begin
-      table_rd_data = retry_value;
-    end else if (llr_hit) begin
-      table_rd_data = llr_value;
-    end else if (retry_act_hit) begin
-      table_rd_data = retry_high ?
-          {{(32 - RETRY_HI_W) {1'b0}}, retry_act_hi[retry_index*RETRY_HI_W+:RETRY_HI_W]} :
-          retry_act_lo[retry_index*RETRY_LO_W+:RETRY_LO_W];
-    end else if (llr_act_hit) begin
-      table_rd_data = llr_act[llr_index*32+:32];
-    end else if (!commit_hit) begin
-      table_hit = 1'b0;
+    reg_table_rd_data = 32'd0;
+    reg_table_hit = 1'b1;
+    if (reg_bf_hit) begin
+      reg_table_rd_data = reg_bf_value;
+    end else if (reg_retry_hit) begin
+      reg_table_rd_data = reg_retry_value;
+    end else if (reg_llr_hit) begin
+      reg_table_rd_data = reg_llr_value;
+    end else if (reg_retry_act_hit) begin
+      reg_table_rd_data = reg_retry_high ?
+          {{(32 - RETRY_HI_W) {1'b0}}, reg_retry_act_hi_q[reg_retry_index*RETRY_HI_W+:RETRY_HI_W]} :
+          reg_retry_act_lo_q[reg_retry_index*RETRY_LO_W+:RETRY_LO_W];
+    end else if (reg_llr_act_hit) begin
+      reg_table_rd_data = reg_llr_act_q[reg_llr_index*32+:32];
+    end else if (!reg_commit_hit) begin
+      reg_table_hit = 1'b0;
     end
   end
 
@@ -250,22 +252,22 @@ module tkn_reg_tables (
         retry_entry = 0; retry_entry < RETRY_ENTRIES; retry_entry = retry_entry + 1
     ) begin : g_retry_act
       assign reg_retry_act[retry_entry*TKN_OFFSETS_W+:TKN_OFFSETS_W] = {
-        retry_act_hi[retry_entry*RETRY_HI_W+:RETRY_HI_W],
-        retry_act_lo[retry_entry*RETRY_LO_W+:RETRY_LO_W]
+        reg_retry_act_hi_q[retry_entry*RETRY_HI_W+:RETRY_HI_W],
+        reg_retry_act_lo_q[retry_entry*RETRY_LO_W+:RETRY_LO_W]
       };
     end
   endgenerate
 
-  assign reg_llr_act = llr_act;
+  assign reg_llr_act = reg_llr_act_q;
 
   // Pack the threshold entries for the decoder, {SWEEP, THR, WMAX} each
   genvar thr_entry;
   generate
     for (thr_entry = 0; thr_entry < TKN_THR_ENTRIES; thr_entry = thr_entry + 1) begin : g_bf_thr
       assign reg_bf_thr[thr_entry*TKN_THR_ENTRY_W+:TKN_THR_ENTRY_W] = {
-        bf_sweep[thr_entry],
-        bf_thr[thr_entry*TKN_THR_W+:TKN_THR_W],
-        bf_wmax[thr_entry*WMAX_W+:WMAX_W]
+        reg_bf_sweep_q[thr_entry],
+        reg_bf_thr_q[thr_entry*TKN_THR_W+:TKN_THR_W],
+        reg_bf_wmax_q[thr_entry*WMAX_W+:WMAX_W]
       };
     end
   endgenerate

@@ -2448,7 +2448,7 @@ module tb_reg;
         wait_status(2, 50000);
         wait_cycles(2000);
         rd(R_CQ_TAIL, data);
-        done_behind = $countones(dut.u_cq.done_q);
+        done_behind = $countones(dut.u_cq.reg_done_q);
         $display("[%0t] halted with CQ_TAIL %0d, %0d records written behind the failed one", $time,
                  data, done_behind);
         if (data > 2) fail($sformatf("CQ_TAIL %0d passed the failed record", data));
