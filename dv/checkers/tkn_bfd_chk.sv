@@ -17,6 +17,7 @@ module tkn_bfd_chk (
     input logic bfd_cbm_done_ok,
     input logic [4:0] bfd_cbm_done_iters,
     input logic [1919:0] bfd_syn,
+    input logic [59:0] bfd_sel,
     input logic [10:0] bfd_weight
 );
 
@@ -78,6 +79,11 @@ module tkn_bfd_chk (
   ) ? $past(
       ing_bfd_syn
   ) : '0));
+
+  // No column is in the loop while the rows load or clear, which the rows'
+  // multiplexer-free update relies on
+  loop_idle_at_load :
+  assert property (@(posedge clk) disable iff (!rst_n) cbm_bfd_start |=> bfd_sel == '0);
 
   busy_until_done :
   assert property (@(posedge clk) disable iff (!rst_n) bfd_busy && !bfd_cbm_done |=> bfd_busy);
@@ -159,5 +165,6 @@ bind tkn_bfd tkn_bfd_chk u_bfd_chk (
     .bfd_cbm_done_ok   (bfd_cbm_done_ok),
     .bfd_cbm_done_iters(bfd_cbm_done_iters),
     .bfd_syn           (u_loop.bfd_syn_q),
+    .bfd_sel           (bfd_sel_s3),
     .bfd_weight        (bfd_weight_q)
 );

@@ -84,21 +84,21 @@ module tkn_bfd_count (
   // Count each quarter of the flips and of the flipped code bits
   generate
     for (count = 0; count < COUNTS; count = count + 1) begin : g_count
-      wire [TKN_Z-1:0] masked;
+      wire [TKN_Z-1:0] bfd_masked;
 
       if (count == 0) begin : g_flips
-        assign masked = bfd_flip_s4;
+        assign bfd_masked = bfd_flip_s4;
       end else begin : g_code
-        assign masked = bfd_flip_s4 & bfd_code_s4[(count-1)*TKN_Z+:TKN_Z];
+        assign bfd_masked = bfd_flip_s4 & bfd_code_s4[(count-1)*TKN_Z+:TKN_Z];
       end
 
       for (part = 0; part < PARTS; part = part + 1) begin : g_part
-        wire [PART_COUNT_W-1:0] ones;
+        wire [PART_COUNT_W-1:0] bfd_ones;
 
-        assign ones = count_ones(masked[part*PART_W+:PART_W]);
+        assign bfd_ones = count_ones(bfd_masked[part*PART_W+:PART_W]);
 
         always @(posedge clk) begin
-          bfd_parts_s5[(count*PARTS+part)*PART_COUNT_W+:PART_COUNT_W] <= ones;
+          bfd_parts_s5[(count*PARTS+part)*PART_COUNT_W+:PART_COUNT_W] <= bfd_ones;
         end
       end
 

@@ -110,27 +110,27 @@ module tkn_bfd_loop (
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [TREE_ROWS*TKN_Z-1:0] masked;
-      wire [   TKN_Z-1:0] picked;
+      wire [TREE_ROWS*TKN_Z-1:0] bfd_masked;
+      wire [   TKN_Z-1:0] bfd_picked;
 
       // Select the lane row
       for (row = 0; row < TREE_ROWS; row = row + 1) begin : g_row
         if (row < TKN_ROWS && lane_holds(lane, row)) begin : g_held
-          assign masked[row*TKN_Z+:TKN_Z] = {TKN_Z{bfd_sel_s3[lane*TKN_ROWS+row]}} &
+          assign bfd_masked[row*TKN_Z+:TKN_Z] = {TKN_Z{bfd_sel_s3[lane*TKN_ROWS+row]}} &
               bfd_syn_q[row*TKN_Z+:TKN_Z];
         end else begin : g_never
-          assign masked[row*TKN_Z+:TKN_Z] = {TKN_Z{1'b0}};
+          assign bfd_masked[row*TKN_Z+:TKN_Z] = {TKN_Z{1'b0}};
         end
       end
 
-      assign picked = merge_rows(masked);
+      assign bfd_picked = merge_rows(bfd_masked);
 
       // Turn the row into the frame of this column
       tkn_rot #(
           .WIDTH  (TKN_Z),
           .SHIFT_W(TKN_SHIFT_W)
       ) u_rot (
-          .in   (picked),
+          .in   (bfd_picked),
           .shift(bfd_shift_s3[lane*TKN_SHIFT_W+:TKN_SHIFT_W]),
           .out  (bfd_lane_turned[lane*TKN_Z+:TKN_Z])
       );
@@ -190,22 +190,23 @@ module tkn_bfd_loop (
   // Write the rows back in the frame of this column
   generate
     for (row = 0; row < TKN_ROWS; row = row + 1) begin : g_write
-      wire [LANES-1:0] hit;
-      wire [LANES*TKN_Z-1:0] offered;
-      wire [TKN_Z-1:0] merged;
+      wire [LANES-1:0] bfd_hits;
+      wire [LANES*TKN_Z-1:0] bfd_offered;
+      wire [TKN_Z-1:0] bfd_merged;
 
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_offer
         if (lane_holds(lane, row)) begin : g_held
-          assign hit[lane] = bfd_sel_s3[lane*TKN_ROWS+row];
-          assign offered[lane*TKN_Z+:TKN_Z] = {TKN_Z{hit[lane]}} & bfd_lane_next[lane*TKN_Z+:TKN_Z];
+          assign bfd_hits[lane] = bfd_sel_s3[lane*TKN_ROWS+row];
+          assign bfd_offered[lane*TKN_Z+:TKN_Z] = {TKN_Z{bfd_hits[lane]}} &
+              bfd_lane_next[lane*TKN_Z+:TKN_Z];
         end else begin : g_never
-          assign hit[lane] = 1'b0;
-          assign offered[lane*TKN_Z+:TKN_Z] = {TKN_Z{1'b0}};
+          assign bfd_hits[lane] = 1'b0;
+          assign bfd_offered[lane*TKN_Z+:TKN_Z] = {TKN_Z{1'b0}};
         end
       end
 
-      assign merged = (offered[0*TKN_Z+:TKN_Z] | offered[1*TKN_Z+:TKN_Z]) |
-          (offered[2*TKN_Z+:TKN_Z] | offered[3*TKN_Z+:TKN_Z]);
+      assign bfd_merged = (bfd_offered[0*TKN_Z+:TKN_Z] | bfd_offered[1*TKN_Z+:TKN_Z]) |
+          (bfd_offered[2*TKN_Z+:TKN_Z] | bfd_offered[3*TKN_Z+:TKN_Z]);
 
       tkn_bfd_row u_row (
           .clk        (clk),
@@ -213,8 +214,8 @@ module tkn_bfd_loop (
           .bfd_start  (bfd_start),
           .bfd_copy   (bfd_copy),
           .ing_bfd_row(ing_bfd_syn[row*TKN_Z+:TKN_Z]),
-          .bfd_hit    (|hit),
-          .bfd_merged (merged),
+          .bfd_hit    (|bfd_hits),
+          .bfd_merged (bfd_merged),
           .bfd_row_q  (bfd_syn_q[row*TKN_Z+:TKN_Z])
       );
     end

@@ -41,14 +41,16 @@ module tkn_bfd_row (
   end
 
   // Load, clear or update the row
+  //
+  // The rows load or clear one cycle after a start, while no column is in the
+  // loop, and the merged update is zero in a cycle without a hit. At most one
+  // of the three terms is live, so the update needs no multiplexer.
+  wire bfd_keep;
+
+  assign bfd_keep = !(bfd_load_q || bfd_clear_q || bfd_hit);
+
   always @(posedge clk) begin
-    if (bfd_load_q) begin
-      bfd_row_q <= ing_bfd_row;
-    end else if (bfd_clear_q) begin
-      bfd_row_q <= {TKN_Z{1'b0}};
-    end else if (bfd_hit) begin
-      bfd_row_q <= bfd_merged;
-    end
+    bfd_row_q <= (ing_bfd_row & {TKN_Z{bfd_load_q}}) | bfd_merged | (bfd_row_q & {TKN_Z{bfd_keep}});
   end
 
 endmodule

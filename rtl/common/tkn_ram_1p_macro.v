@@ -45,9 +45,9 @@ module tkn_ram_1p_macro (
     if (ADDR_W >= MACRO_ADDR_W) begin : g_addr_cut
       assign macro_addr = addr[MACRO_ADDR_W-1:0];
       if (ADDR_W > MACRO_ADDR_W) begin : g_high
-        wire [ADDR_W-MACRO_ADDR_W-1:0] addr_high_unused;
+        wire [ADDR_W-MACRO_ADDR_W-1:0] macro_addr_high_unused;
 
-        assign addr_high_unused = addr[ADDR_W-1:MACRO_ADDR_W];
+        assign macro_addr_high_unused = addr[ADDR_W-1:MACRO_ADDR_W];
       end
     end else begin : g_addr_pad
       assign macro_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, addr};
@@ -55,11 +55,11 @@ module tkn_ram_1p_macro (
 
     // Pad the data to the macro width
     if (MACRO_W > WIDTH) begin : g_data_pad
-      wire [MACRO_W-WIDTH-1:0] rdata_pad_unused;
+      wire [MACRO_W-WIDTH-1:0] macro_rdata_pad_unused;
 
       assign macro_wr_data = {{(MACRO_W - WIDTH) {1'b0}}, wdata};
       assign rdata = macro_rd_data[WIDTH-1:0];
-      assign rdata_pad_unused = macro_rd_data[MACRO_W-1:WIDTH];
+      assign macro_rdata_pad_unused = macro_rd_data[MACRO_W-1:WIDTH];
     end else begin : g_data_full
       assign macro_wr_data = wdata;
       assign rdata = macro_rd_data;

@@ -35,7 +35,7 @@ module tkn_ram_2p_macro (
   wire [     MACRO_W-1:0] macro_wr_data;
   wire [     MACRO_W-1:0] macro_rd_data;
   wire [     MACRO_W-1:0] macro_zero_data;
-  wire [     MACRO_W-1:0] write_port_dout_unused;
+  wire [     MACRO_W-1:0] macro_write_dout_unused;
 
   assign macro_zero_data = {MACRO_W{1'b0}};
 
@@ -45,11 +45,11 @@ module tkn_ram_2p_macro (
       assign macro_rd_addr = rd_addr[MACRO_ADDR_W-1:0];
       assign macro_wr_addr = wr_addr[MACRO_ADDR_W-1:0];
       if (ADDR_W > MACRO_ADDR_W) begin : g_high
-        wire [ADDR_W-MACRO_ADDR_W-1:0] rd_addr_high_unused;
-        wire [ADDR_W-MACRO_ADDR_W-1:0] wr_addr_high_unused;
+        wire [ADDR_W-MACRO_ADDR_W-1:0] macro_rd_addr_high_unused;
+        wire [ADDR_W-MACRO_ADDR_W-1:0] macro_wr_addr_high_unused;
 
-        assign rd_addr_high_unused = rd_addr[ADDR_W-1:MACRO_ADDR_W];
-        assign wr_addr_high_unused = wr_addr[ADDR_W-1:MACRO_ADDR_W];
+        assign macro_rd_addr_high_unused = rd_addr[ADDR_W-1:MACRO_ADDR_W];
+        assign macro_wr_addr_high_unused = wr_addr[ADDR_W-1:MACRO_ADDR_W];
       end
     end else begin : g_addr_pad
       assign macro_rd_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
@@ -58,11 +58,11 @@ module tkn_ram_2p_macro (
 
     // Pad the data to the macro width
     if (MACRO_W > WIDTH) begin : g_data_pad
-      wire [MACRO_W-WIDTH-1:0] rd_data_pad_unused;
+      wire [MACRO_W-WIDTH-1:0] macro_rd_data_pad_unused;
 
       assign macro_wr_data = {{(MACRO_W - WIDTH) {1'b0}}, wr_data};
       assign rd_data = macro_rd_data[WIDTH-1:0];
-      assign rd_data_pad_unused = macro_rd_data[MACRO_W-1:WIDTH];
+      assign macro_rd_data_pad_unused = macro_rd_data[MACRO_W-1:WIDTH];
     end else begin : g_data_full
       assign macro_wr_data = wr_data;
       assign rd_data = macro_rd_data;
@@ -86,7 +86,7 @@ module tkn_ram_2p_macro (
           .B_ADDR(macro_wr_addr),
           .B_DIN (macro_wr_data),
           .B_DLY (1'b1),
-          .B_DOUT(write_port_dout_unused)
+          .B_DOUT(macro_write_dout_unused)
       );
     end else if (MACRO_DEPTH == 64 && MACRO_W == 32) begin : g_64x32
       RM_IHPSG13_2P_64x32_c2 u_macro (
@@ -105,7 +105,7 @@ module tkn_ram_2p_macro (
           .B_ADDR(macro_wr_addr),
           .B_DIN (macro_wr_data),
           .B_DLY (1'b1),
-          .B_DOUT(write_port_dout_unused)
+          .B_DOUT(macro_write_dout_unused)
       );
     end else if (MACRO_DEPTH == 256 && MACRO_W == 8) begin : g_256x8
       RM_IHPSG13_2P_256x8_c2_bm_bist u_macro (
@@ -133,7 +133,7 @@ module tkn_ram_2p_macro (
           .B_ADDR     (macro_wr_addr),
           .B_DIN      (macro_wr_data),
           .B_DLY      (1'b1),
-          .B_DOUT     (write_port_dout_unused),
+          .B_DOUT     (macro_write_dout_unused),
           .B_BM       ({MACRO_W{1'b1}}),
           .B_BIST_CLK (1'b0),
           .B_BIST_EN  (1'b0),
@@ -170,7 +170,7 @@ module tkn_ram_2p_macro (
           .B_ADDR     (macro_wr_addr),
           .B_DIN      (macro_wr_data),
           .B_DLY      (1'b1),
-          .B_DOUT     (write_port_dout_unused),
+          .B_DOUT     (macro_write_dout_unused),
           .B_BM       ({MACRO_W{1'b1}}),
           .B_BIST_CLK (1'b0),
           .B_BIST_EN  (1'b0),
@@ -207,7 +207,7 @@ module tkn_ram_2p_macro (
           .B_ADDR     (macro_wr_addr),
           .B_DIN      (macro_wr_data),
           .B_DLY      (1'b1),
-          .B_DOUT     (write_port_dout_unused),
+          .B_DOUT     (macro_write_dout_unused),
           .B_BM       ({MACRO_W{1'b1}}),
           .B_BIST_CLK (1'b0),
           .B_BIST_EN  (1'b0),
@@ -244,7 +244,7 @@ module tkn_ram_2p_macro (
           .B_ADDR     (macro_wr_addr),
           .B_DIN      (macro_wr_data),
           .B_DLY      (1'b1),
-          .B_DOUT     (write_port_dout_unused),
+          .B_DOUT     (macro_write_dout_unused),
           .B_BM       ({MACRO_W{1'b1}}),
           .B_BIST_CLK (1'b0),
           .B_BIST_EN  (1'b0),
@@ -281,7 +281,7 @@ module tkn_ram_2p_macro (
           .B_ADDR     (macro_wr_addr),
           .B_DIN      (macro_wr_data),
           .B_DLY      (1'b1),
-          .B_DOUT     (write_port_dout_unused),
+          .B_DOUT     (macro_write_dout_unused),
           .B_BM       ({MACRO_W{1'b1}}),
           .B_BIST_CLK (1'b0),
           .B_BIST_EN  (1'b0),
@@ -318,7 +318,7 @@ module tkn_ram_2p_macro (
           .B_ADDR     (macro_wr_addr),
           .B_DIN      (macro_wr_data),
           .B_DLY      (1'b1),
-          .B_DOUT     (write_port_dout_unused),
+          .B_DOUT     (macro_write_dout_unused),
           .B_BM       ({MACRO_W{1'b1}}),
           .B_BIST_CLK (1'b0),
           .B_BIST_EN  (1'b0),
@@ -355,7 +355,7 @@ module tkn_ram_2p_macro (
           .B_ADDR     (macro_wr_addr),
           .B_DIN      (macro_wr_data),
           .B_DLY      (1'b1),
-          .B_DOUT     (write_port_dout_unused),
+          .B_DOUT     (macro_write_dout_unused),
           .B_BM       ({MACRO_W{1'b1}}),
           .B_BIST_CLK (1'b0),
           .B_BIST_EN  (1'b0),
@@ -392,7 +392,7 @@ module tkn_ram_2p_macro (
           .B_ADDR     (macro_wr_addr),
           .B_DIN      (macro_wr_data),
           .B_DLY      (1'b1),
-          .B_DOUT     (write_port_dout_unused),
+          .B_DOUT     (macro_write_dout_unused),
           .B_BM       ({MACRO_W{1'b1}}),
           .B_BIST_CLK (1'b0),
           .B_BIST_EN  (1'b0),
