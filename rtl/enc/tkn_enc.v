@@ -271,7 +271,7 @@ module tkn_enc (
       .rst_n         (rst_n),
       .enc_fold_start(enc_load_info),
       .enc_fold_col  (enc_next_col_q),
-      .enc_fold_data (enc_col_q),
+      .enc_col_data  (enc_col_q),
       .enc_par_take  (enc_load_par),
       .enc_par_index (enc_par_index),
       .enc_par_ready (enc_par_ready),

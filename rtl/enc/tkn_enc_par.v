@@ -4,7 +4,7 @@ module tkn_enc_par (
     rst_n,
     enc_fold_start,
     enc_fold_col,
-    enc_fold_data,
+    enc_col_data,
     enc_par_take,
     enc_par_index,
     enc_par_ready,
@@ -27,7 +27,8 @@ module tkn_enc_par (
   localparam integer LAST_PAR_INDEX = TKN_ROWS - 1;
   localparam [PAR_W-1:0] LAST_PAR = LAST_PAR_INDEX[PAR_W-1:0];
   localparam [PAR_W-1:0] FIRST_PAR = {PAR_W{1'b0}};
-  localparam [PAR_W-1:0] MIDDLE_PAR = 4'd7;
+  localparam [PAR_W-1:0] SECOND_PAR = 4'd1;
+  localparam [PAR_W-1:0] MIDDLE_PAR = 4'd8;
   localparam integer PARITY_SHIFT = TKN_CODE_PARITY_SHIFT % TKN_Z;
 
   // Edge fields
@@ -41,7 +42,7 @@ module tkn_enc_par (
   input wire rst_n;
   input wire enc_fold_start;
   input wire [TKN_COL_W-1:0] enc_fold_col;
-  input wire [TKN_Z-1:0] enc_fold_data;
+  input wire [TKN_Z-1:0] enc_col_data;
   input wire enc_par_take;
   input wire [PAR_W-1:0] enc_par_index;
   output wire enc_par_ready;
@@ -95,7 +96,6 @@ module tkn_enc_par (
   reg [TKN_SYN_BITS-1:0] enc_lambda_q;
   reg enc_lambda_done_q;
   reg enc_par_ready_q;
-  reg [TKN_Z-1:0] enc_par_q;
   reg [TKN_Z-1:0] enc_p0_q;
 
   reg [TKN_Z-1:0] enc_lambda_sel;
@@ -155,7 +155,7 @@ module tkn_enc_par (
       .WIDTH  (TKN_Z),
       .SHIFT_W(TKN_SHIFT_W)
   ) u_rot (
-      .in   (enc_fold_data),
+      .in   (enc_col_data),
       .shift(enc_edge_shift_s1),
       .out  (enc_rotated)
   );
@@ -187,12 +187,12 @@ module tkn_enc_par (
     end
   end
 
-  // Select the row of the next staircase step
+  // Select the row of the staircase step, row t - 1 for parity block t
   integer row;
   always @(*) begin
     enc_lambda_sel = {TKN_Z{1'b0}};
-    for (row = 0; row < TKN_ROWS; row = row + 1) begin
-      if (enc_par_index == row[PAR_W-1:0]) begin
+    for (row = 0; row < TKN_ROWS - 1; row = row + 1) begin
+      if (enc_par_index == row[PAR_W-1:0] + 1'b1) begin
         enc_lambda_sel = enc_lambda_q[row*TKN_Z+:TKN_Z];
       end
     end
@@ -207,14 +207,18 @@ module tkn_enc_par (
     end
   endgenerate
 
-  // Next parity block: p1 from p0, then the staircase with p0 added once more at p8
+  // Parity block t: p0, then p1 from p0, then the staircase on the previous
+  // block, which is the column register until block t loads, with p0 added
+  // once more at p8
   always @(*) begin
     if (enc_par_index == FIRST_PAR) begin
+      enc_par_next = enc_p0_q;
+    end else if (enc_par_index == SECOND_PAR) begin
       enc_par_next = enc_lambda_sel ^ enc_p0_turned;
     end else if (enc_par_index == MIDDLE_PAR) begin
-      enc_par_next = enc_lambda_sel ^ enc_par_q ^ enc_p0_q;
+      enc_par_next = enc_lambda_sel ^ enc_col_data ^ enc_p0_q;
     end else begin
-      enc_par_next = enc_lambda_sel ^ enc_par_q;
+      enc_par_next = enc_lambda_sel ^ enc_col_data;
     end
   end
 
@@ -232,15 +236,7 @@ module tkn_enc_par (
     end
   end
 
-  always @(posedge clk) begin
-    if (enc_lambda_done_q) begin
-      enc_par_q <= enc_p0_q;
-    end else if (enc_par_take) begin
-      enc_par_q <= enc_par_next;
-    end
-  end
-
   assign enc_par_ready = enc_par_ready_q;
-  assign enc_par_data  = enc_par_q;
+  assign enc_par_data  = enc_par_next;
 
 endmodule
