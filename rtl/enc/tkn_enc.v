@@ -309,9 +309,8 @@ module tkn_enc (
   always @(*) begin
     enc_word_data = {WORD_W{1'b0}};
     for (word = 0; word < TKN_BEATS_PER_COL; word = word + 1) begin
-      if (enc_word_q == word[WORD_IDX_W-1:0]) begin
-        enc_word_data = enc_col_q[word*WORD_W+:WORD_W];
-      end
+      enc_word_data = enc_word_data | ({WORD_W{enc_word_q == word[WORD_IDX_W-1:0]}} &
+          enc_col_q[word*WORD_W+:WORD_W]);
     end
   end
 

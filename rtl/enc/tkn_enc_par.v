@@ -187,14 +187,14 @@ module tkn_enc_par (
     end
   end
 
-  // Select the row of the staircase step, row t - 1 for parity block t
+  // Select the row of the staircase step, row t - 1 for parity block t, as
+  // an AND-OR over the decoded index
   integer row;
   always @(*) begin
     enc_lambda_sel = {TKN_Z{1'b0}};
     for (row = 0; row < TKN_ROWS - 1; row = row + 1) begin
-      if (enc_par_index == row[PAR_W-1:0] + 1'b1) begin
-        enc_lambda_sel = enc_lambda_q[row*TKN_Z+:TKN_Z];
-      end
+      enc_lambda_sel = enc_lambda_sel | ({TKN_Z{enc_par_index == row[PAR_W-1:0] + 1'b1}} &
+          enc_lambda_q[row*TKN_Z+:TKN_Z]);
     end
   end
 

@@ -280,7 +280,8 @@ module tkn_reg_apb (
   wire [63:0] cq_base_full;
   wire [63:0] reg_scratch_full;
   wire [2:0] reg_learned_die;
-  wire [TKN_OFFSETS_W-1:0] reg_learned_set;
+  reg [TKN_OFFSETS_W-1:0] reg_learned_set;
+  integer learned_index;
   wire [31:0] reg_learned_value;
 
   assign reg_pprot_unused = pprot;
@@ -315,7 +316,14 @@ module tkn_reg_apb (
 
   // Pick the learned set of a die, levels 5 to 7 in the odd word
   assign reg_learned_die = paddr[5:3];
-  assign reg_learned_set = rrs_reg_learned[reg_learned_die*TKN_OFFSETS_W+:TKN_OFFSETS_W];
+  always @(*) begin
+    reg_learned_set = {TKN_OFFSETS_W{1'b0}};
+    for (learned_index = 0; learned_index < TKN_DIES; learned_index = learned_index + 1) begin
+      reg_learned_set = reg_learned_set |
+          ({TKN_OFFSETS_W{reg_learned_die == learned_index[TKN_DIE_W-1:0]}} &
+          rrs_reg_learned[learned_index*TKN_OFFSETS_W+:TKN_OFFSETS_W]);
+    end
+  end
   assign reg_learned_value = paddr[2] ?
       {{(32 - LEARNED_HI_W) {1'b0}}, reg_learned_set[TKN_OFFSETS_W-1:LEARNED_LO_W]} :
       reg_learned_set[LEARNED_LO_W-1:0];

@@ -530,9 +530,17 @@ module tkn_reg_cq (
   end
 
   // Count each record for the statistics as CQ_TAIL passes it
-  wire [STAT_W-1:0] reg_publish_stat;
+  reg [STAT_W-1:0] reg_publish_stat;
+  integer stat_entry;
 
-  assign reg_publish_stat = reg_stat_q[reg_publish_index];
+  // Read the record as an AND-OR over the decoded index
+  always @(*) begin
+    reg_publish_stat = {STAT_W{1'b0}};
+    for (stat_entry = 0; stat_entry < DONE_BITS; stat_entry = stat_entry + 1) begin
+      reg_publish_stat = reg_publish_stat | (reg_stat_q[stat_entry] &
+          {STAT_W{reg_publish_index == stat_entry[DONE_W-1:0]}});
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -148,19 +148,45 @@ module tkn_reg_jt (
     end
   end
 
-  // Look up for recovery and ingest
-  assign jt_rrs_die = reg_entry_die[rrs_jt_id*TKN_DIE_W+:TKN_DIE_W];
-  assign jt_rrs_row = reg_entry_row[rrs_jt_id*TKN_ROW_W+:TKN_ROW_W];
-  assign jt_rrs_ptype = reg_entry_ptype[rrs_jt_id*TKN_PTYPE_W+:TKN_PTYPE_W];
-  assign jt_rrs_mask = reg_entry_mask[rrs_jt_id*TKN_MASK_W+:TKN_MASK_W];
-  assign jt_rrs_policy = reg_entry_policy[rrs_jt_id*TKN_POLICY_W+:TKN_POLICY_W];
-  assign jt_ing_row = reg_entry_row[ing_jt_id*TKN_ROW_W+:TKN_ROW_W];
+  // Look up as AND-ORs over the decoded job indices
+  localparam integer RRS_W = TKN_DIE_W + TKN_ROW_W + TKN_PTYPE_W + TKN_MASK_W + TKN_POLICY_W;
+  localparam integer CQ_W = FIRST_W + TKN_MASK_W + TKN_JOBTAG_W;
 
-  // Look up for the completion path
-  assign jt_cq_first = reg_entry_first[cq_jt_id*FIRST_W+:FIRST_W];
-  assign jt_cq_mask = reg_entry_mask[cq_jt_id*TKN_MASK_W+:TKN_MASK_W];
-  assign jt_cq_tag = reg_entry_tag[cq_jt_id*TKN_JOBTAG_W+:TKN_JOBTAG_W];
-  assign jt_head_mask = reg_entry_mask[reg_head_id_q*TKN_MASK_W+:TKN_MASK_W];
+  reg [RRS_W-1:0] reg_rrs_read;
+  reg [TKN_ROW_W-1:0] reg_ing_read;
+  reg [CQ_W-1:0] reg_cq_read;
+  reg [TKN_MASK_W-1:0] reg_head_read;
+  integer job;
+
+  always @(*) begin
+    reg_rrs_read  = {RRS_W{1'b0}};
+    reg_ing_read  = {TKN_ROW_W{1'b0}};
+    reg_cq_read   = {CQ_W{1'b0}};
+    reg_head_read = {TKN_MASK_W{1'b0}};
+    for (job = 0; job < TKN_JOBS; job = job + 1) begin
+      reg_rrs_read = reg_rrs_read | ({RRS_W{rrs_jt_id == job[TKN_JOB_W-1:0]}} & {
+          reg_entry_die[job*TKN_DIE_W+:TKN_DIE_W],
+          reg_entry_row[job*TKN_ROW_W+:TKN_ROW_W],
+          reg_entry_ptype[job*TKN_PTYPE_W+:TKN_PTYPE_W],
+          reg_entry_mask[job*TKN_MASK_W+:TKN_MASK_W],
+          reg_entry_policy[job*TKN_POLICY_W+:TKN_POLICY_W]
+      });
+      reg_ing_read = reg_ing_read | ({TKN_ROW_W{ing_jt_id == job[TKN_JOB_W-1:0]}} &
+          reg_entry_row[job*TKN_ROW_W+:TKN_ROW_W]);
+      reg_cq_read = reg_cq_read | ({CQ_W{cq_jt_id == job[TKN_JOB_W-1:0]}} & {
+          reg_entry_first[job*FIRST_W+:FIRST_W],
+          reg_entry_mask[job*TKN_MASK_W+:TKN_MASK_W],
+          reg_entry_tag[job*TKN_JOBTAG_W+:TKN_JOBTAG_W]
+      });
+      reg_head_read = reg_head_read | ({TKN_MASK_W{reg_head_id_q == job[TKN_JOB_W-1:0]}} &
+          reg_entry_mask[job*TKN_MASK_W+:TKN_MASK_W]);
+    end
+  end
+
+  assign {jt_rrs_die, jt_rrs_row, jt_rrs_ptype, jt_rrs_mask, jt_rrs_policy} = reg_rrs_read;
+  assign jt_ing_row = reg_ing_read;
+  assign {jt_cq_first, jt_cq_mask, jt_cq_tag} = reg_cq_read;
+  assign jt_head_mask = reg_head_read;
 
   // Derive the descriptor index from the head. Descriptors are admitted one
   // per job in ring order, so job head_id + k holds descriptor JQ_HEAD + k.

@@ -107,25 +107,69 @@ module tkn_reg_tables (
   reg [LLR_TABLES*32-1:0] reg_llr_q;
   reg [LLR_TABLES*32-1:0] reg_llr_act_q;
 
-  wire [31:0] reg_bf_value;
+  reg [31:0] reg_bf_value;
+  reg [RETRY_LO_W-1:0] reg_retry_lo_value;
+  reg [RETRY_HI_W-1:0] reg_retry_hi_value;
+  reg [RETRY_LO_W-1:0] reg_retry_act_lo_value;
+  reg [RETRY_HI_W-1:0] reg_retry_act_hi_value;
+  reg [31:0] reg_llr_value;
+  reg [31:0] reg_llr_act_value;
   wire [31:0] reg_retry_value;
-  wire [31:0] reg_llr_value;
+  wire [31:0] reg_retry_act_value;
   wire [31:0] reg_bf_merged;
   wire [31:0] reg_retry_merged;
   wire [31:0] reg_llr_merged;
 
-  assign reg_bf_value = {
-    {(31 - SWEEP_BIT) {1'b0}},
-    reg_bf_sweep_q[reg_bf_index],
-    {(SWEEP_BIT - THR_LSB - TKN_THR_W) {1'b0}},
-    reg_bf_thr_q[reg_bf_index*TKN_THR_W+:TKN_THR_W],
-    {(THR_LSB - WMAX_W) {1'b0}},
-    reg_bf_wmax_q[reg_bf_index*WMAX_W+:WMAX_W]
-  };
-  assign reg_retry_value = reg_retry_high ?
-      {{(32 - RETRY_HI_W) {1'b0}}, reg_retry_hi_q[reg_retry_index*RETRY_HI_W+:RETRY_HI_W]} :
-      reg_retry_lo_q[reg_retry_index*RETRY_LO_W+:RETRY_LO_W];
-  assign reg_llr_value = reg_llr_q[reg_llr_index*32+:32];
+  // Read the entries as AND-ORs over the decoded index
+  integer entry;
+
+  always @(*) begin
+    reg_bf_value = 32'd0;
+    for (entry = 0; entry < TKN_THR_ENTRIES; entry = entry + 1) begin
+      reg_bf_value = reg_bf_value | ({32{reg_bf_index == entry[2:0]}} & {
+        {(31 - SWEEP_BIT) {1'b0}},
+        reg_bf_sweep_q[entry],
+        {(SWEEP_BIT - THR_LSB - TKN_THR_W) {1'b0}},
+        reg_bf_thr_q[entry*TKN_THR_W+:TKN_THR_W],
+        {(THR_LSB - WMAX_W) {1'b0}},
+        reg_bf_wmax_q[entry*WMAX_W+:WMAX_W]
+      });
+    end
+  end
+
+  always @(*) begin
+    reg_retry_lo_value = {RETRY_LO_W{1'b0}};
+    reg_retry_hi_value = {RETRY_HI_W{1'b0}};
+    reg_retry_act_lo_value = {RETRY_LO_W{1'b0}};
+    reg_retry_act_hi_value = {RETRY_HI_W{1'b0}};
+    for (entry = 0; entry < RETRY_ENTRIES; entry = entry + 1) begin
+      reg_retry_lo_value = reg_retry_lo_value | ({RETRY_LO_W{reg_retry_index == entry[3:0]}} &
+          reg_retry_lo_q[entry*RETRY_LO_W+:RETRY_LO_W]);
+      reg_retry_hi_value = reg_retry_hi_value | ({RETRY_HI_W{reg_retry_index == entry[3:0]}} &
+          reg_retry_hi_q[entry*RETRY_HI_W+:RETRY_HI_W]);
+      reg_retry_act_lo_value = reg_retry_act_lo_value |
+          ({RETRY_LO_W{reg_retry_index == entry[3:0]}} &
+          reg_retry_act_lo_q[entry*RETRY_LO_W+:RETRY_LO_W]);
+      reg_retry_act_hi_value = reg_retry_act_hi_value |
+          ({RETRY_HI_W{reg_retry_index == entry[3:0]}} &
+          reg_retry_act_hi_q[entry*RETRY_HI_W+:RETRY_HI_W]);
+    end
+  end
+
+  always @(*) begin
+    reg_llr_value = 32'd0;
+    reg_llr_act_value = 32'd0;
+    for (entry = 0; entry < LLR_TABLES; entry = entry + 1) begin
+      reg_llr_value = reg_llr_value | ({32{reg_llr_index == entry[2:0]}} & reg_llr_q[entry*32+:32]);
+      reg_llr_act_value = reg_llr_act_value |
+          ({32{reg_llr_index == entry[2:0]}} & reg_llr_act_q[entry*32+:32]);
+    end
+  end
+
+  assign reg_retry_value = reg_retry_high ? {{(32 - RETRY_HI_W) {1'b0}}, reg_retry_hi_value} :
+      reg_retry_lo_value;
+  assign reg_retry_act_value = reg_retry_high ?
+      {{(32 - RETRY_HI_W) {1'b0}}, reg_retry_act_hi_value} : reg_retry_act_lo_value;
 
   assign reg_bf_merged = merge(reg_bf_value, pwdata, pstrb);
   assign reg_retry_merged = merge(reg_retry_value, pwdata, pstrb);
@@ -236,11 +280,9 @@ module tkn_reg_tables (
     end else if (reg_llr_hit) begin
       reg_table_rd_data = reg_llr_value;
     end else if (reg_retry_act_hit) begin
-      reg_table_rd_data = reg_retry_high ?
-          {{(32 - RETRY_HI_W) {1'b0}}, reg_retry_act_hi_q[reg_retry_index*RETRY_HI_W+:RETRY_HI_W]} :
-          reg_retry_act_lo_q[reg_retry_index*RETRY_LO_W+:RETRY_LO_W];
+      reg_table_rd_data = reg_retry_act_value;
     end else if (reg_llr_act_hit) begin
-      reg_table_rd_data = reg_llr_act_q[reg_llr_index*32+:32];
+      reg_table_rd_data = reg_llr_act_value;
     end else if (!reg_commit_hit) begin
       reg_table_hit = 1'b0;
     end
