@@ -121,18 +121,20 @@ module tkn_reg_tables (
   wire [31:0] reg_llr_merged;
 
   // Read the entries as AND-ORs over the decoded index
-  integer entry;
+  integer thr_slot;
+  integer retry_slot;
+  integer llr_slot;
 
   always @(*) begin
     reg_bf_value = 32'd0;
-    for (entry = 0; entry < TKN_THR_ENTRIES; entry = entry + 1) begin
-      reg_bf_value = reg_bf_value | ({32{reg_bf_index == entry[2:0]}} & {
+    for (thr_slot = 0; thr_slot < TKN_THR_ENTRIES; thr_slot = thr_slot + 1) begin
+      reg_bf_value = reg_bf_value | ({32{reg_bf_index == thr_slot[2:0]}} & {
         {(31 - SWEEP_BIT) {1'b0}},
-        reg_bf_sweep_q[entry],
+        reg_bf_sweep_q[thr_slot],
         {(SWEEP_BIT - THR_LSB - TKN_THR_W) {1'b0}},
-        reg_bf_thr_q[entry*TKN_THR_W+:TKN_THR_W],
+        reg_bf_thr_q[thr_slot*TKN_THR_W+:TKN_THR_W],
         {(THR_LSB - WMAX_W) {1'b0}},
-        reg_bf_wmax_q[entry*WMAX_W+:WMAX_W]
+        reg_bf_wmax_q[thr_slot*WMAX_W+:WMAX_W]
       });
     end
   end
@@ -142,27 +144,28 @@ module tkn_reg_tables (
     reg_retry_hi_value = {RETRY_HI_W{1'b0}};
     reg_retry_act_lo_value = {RETRY_LO_W{1'b0}};
     reg_retry_act_hi_value = {RETRY_HI_W{1'b0}};
-    for (entry = 0; entry < RETRY_ENTRIES; entry = entry + 1) begin
-      reg_retry_lo_value = reg_retry_lo_value | ({RETRY_LO_W{reg_retry_index == entry[3:0]}} &
-          reg_retry_lo_q[entry*RETRY_LO_W+:RETRY_LO_W]);
-      reg_retry_hi_value = reg_retry_hi_value | ({RETRY_HI_W{reg_retry_index == entry[3:0]}} &
-          reg_retry_hi_q[entry*RETRY_HI_W+:RETRY_HI_W]);
+    for (retry_slot = 0; retry_slot < RETRY_ENTRIES; retry_slot = retry_slot + 1) begin
+      reg_retry_lo_value = reg_retry_lo_value | ({RETRY_LO_W{reg_retry_index == retry_slot[3:0]}} &
+          reg_retry_lo_q[retry_slot*RETRY_LO_W+:RETRY_LO_W]);
+      reg_retry_hi_value = reg_retry_hi_value | ({RETRY_HI_W{reg_retry_index == retry_slot[3:0]}} &
+          reg_retry_hi_q[retry_slot*RETRY_HI_W+:RETRY_HI_W]);
       reg_retry_act_lo_value = reg_retry_act_lo_value |
-          ({RETRY_LO_W{reg_retry_index == entry[3:0]}} &
-          reg_retry_act_lo_q[entry*RETRY_LO_W+:RETRY_LO_W]);
+          ({RETRY_LO_W{reg_retry_index == retry_slot[3:0]}} &
+          reg_retry_act_lo_q[retry_slot*RETRY_LO_W+:RETRY_LO_W]);
       reg_retry_act_hi_value = reg_retry_act_hi_value |
-          ({RETRY_HI_W{reg_retry_index == entry[3:0]}} &
-          reg_retry_act_hi_q[entry*RETRY_HI_W+:RETRY_HI_W]);
+          ({RETRY_HI_W{reg_retry_index == retry_slot[3:0]}} &
+          reg_retry_act_hi_q[retry_slot*RETRY_HI_W+:RETRY_HI_W]);
     end
   end
 
   always @(*) begin
     reg_llr_value = 32'd0;
     reg_llr_act_value = 32'd0;
-    for (entry = 0; entry < LLR_TABLES; entry = entry + 1) begin
-      reg_llr_value = reg_llr_value | ({32{reg_llr_index == entry[2:0]}} & reg_llr_q[entry*32+:32]);
+    for (llr_slot = 0; llr_slot < LLR_TABLES; llr_slot = llr_slot + 1) begin
+      reg_llr_value = reg_llr_value |
+          ({32{reg_llr_index == llr_slot[2:0]}} & reg_llr_q[llr_slot*32+:32]);
       reg_llr_act_value = reg_llr_act_value |
-          ({32{reg_llr_index == entry[2:0]}} & reg_llr_act_q[entry*32+:32]);
+          ({32{reg_llr_index == llr_slot[2:0]}} & reg_llr_act_q[llr_slot*32+:32]);
     end
   end
 
