@@ -3,7 +3,7 @@
 MURPHI_DIR := dv/murphi
 MURPHI_BUILD ?= $(or $(BUILD),build)/murphi
 MURPHI_CFLAGS := -O2 -mcx16
-MURPHI_THREADS ?= 0
+MURPHI_THREADS ?= 2
 MURPHI_TIMEOUT := 300
 
 # Runs as name,model,constants,deadlock mode,expected result
@@ -15,10 +15,12 @@ MURPHI_RUNS := \
   slots_stream_faults,slots_ownership,STREAM_FAULTS=2+RESULT_FAILURES=false,stuck,pass \
   slots_no_priority,slots_ownership,PRIORITY_RULE=false,stuck,deadlock \
   slots_blocking_report,slots_ownership,FAILURE_STORE=false,stuck,deadlock \
+  slots_hard_first,slots_ownership,SOFT_FIRST=false,stuck,passes_a_waiting_working_set \
   cbm_cycle,cbm_cycle,-,stuttering,pass \
-  cbm_cycle_hold_pending,cbm_cycle,HOLD_PENDING=true,stuttering,pass \
-  cbm_cycle_shared_encoder,cbm_cycle,INGEST_HIGH=false,stuttering,exactly_one_owner \
-  cbm_cycle_no_hold,cbm_cycle,PRIORITY_HOLD=false,stuttering,exactly_one_owner
+  cbm_cycle_shared_encoder,cbm_cycle,INGEST_HIGH=false,stuttering,two_owner_changes \
+  cbm_cycle_no_hold,cbm_cycle,PRIORITY_HOLD=false,stuttering,two_owner_changes \
+  cbm_cycle_no_offer_hold,cbm_cycle,OFFER_HOLD=false,stuttering,output_offer_changed \
+  cbm_cycle_hard_first,cbm_cycle,SOFT_FIRST=false,stuttering,passes_a_waiting_working_set
 
 MURPHI_MODELS += model-murphi
 
@@ -64,6 +66,7 @@ model-murphi:
 	  rc=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  states=$$(sed -n 's/^[[:space:]]*\([0-9][0-9]*\) states,.*/\1/p' $$out.log | tail -n 1); \
+	  rules=$$(sed -n 's/^[[:space:]]*[0-9][0-9]* states, \([0-9][0-9]*\) rules fired.*/\1/p' $$out.log | tail -n 1); \
 	  error=$$(sed -n '/error trace for the error:/{n;n;p;q;}' $$out.log | sed 's/^[[:space:]]*//'); \
 	  if [ $$rc -eq 124 ]; then \
 	    verdict="FAIL (ran past $(MURPHI_TIMEOUT) s)"; \
@@ -81,7 +84,7 @@ model-murphi:
 	      verdict="FAIL (expected an error with '$$want', got '$${error:-verifier exit $$rc}')"; \
 	    fi; \
 	  fi; \
-	  echo "model $$name: $$verdict, $${states:-no} states, $$seconds s, log $$out.log"; \
+	  echo "model $$name: $$verdict, $${states:-no} states, $${rules:-no} rules fired, $$seconds s, log $$out.log"; \
 	  case "$$verdict" in PASS*) passed=$$((passed + 1));; *) failed=$$((failed + 1));; esac; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \

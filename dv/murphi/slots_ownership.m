@@ -1,4 +1,4 @@
--- Hard slot ownership and completion order
+-- Slot and working set ownership and completion order
 
 const
   SLOTS: 4;
@@ -14,10 +14,14 @@ const
   STREAM_FAULTS: 0;
   RESULT_FAILURES: true;
 
+  -- A codeword still failing after its re-read goes to a soft decode
+  SOFT_STEP: true;
+
   -- Rule switches
   -- make model sets these and the fault budget in copies of the model.
   PRIORITY_RULE: true;
   FAILURE_STORE: true;
+  SOFT_FIRST: true;
 
 type
   slot_t: scalarset(SLOTS);
@@ -34,7 +38,10 @@ type
   outcome_t: enum { CLEAN, DECODE, MALFORMED };
   result_t: enum { PASS, FAIL };
   entry_t: enum { ENTRY_IDLE, RESERVED, WRITING, WRITTEN };
-  phase_t: enum { COLLECT, READ };
+  phase_t: enum { COLLECT, READ, SOFT };
+  stage_t: enum { TAG, BODY };
+  sws_t: enum { SWS_FREE, SWS_BUILD, SWS_DECODE, SWS_OUTPUT, SWS_READBACK };
+  soft_phase_t: enum { S_GRANT, S_READ, S_CONV, S_RESULT };
 
   holder_t: record
     slot: slot_t;
@@ -47,6 +54,7 @@ type
   end;
 
   read_t: record
+    soft: boolean;
     requested: array[index_t] of boolean;
     sent: array[index_t] of boolean;
     intact: array[index_t] of boolean;
@@ -58,13 +66,19 @@ var
   slot_data: array[slot_t] of codeword_t;
   waiting: queue_t;
   output_queue: queue_t;
+  sws: sws_t;
+  sws_codeword: codeword_t;
 
   -- tkn_ing
+  -- A codeword that needs a slot waits at its second beat (TAG); a soft one,
+  -- or one that reuses the kept slot, never does.
   ingest_has_slot: boolean;
   ingest_slot: slot_t;
   ingest_active: boolean;
   ingest_codeword: codeword_t;
   ingest_keep: boolean;
+  ingest_soft: boolean;
+  ingest_stage: stage_t;
 
   -- tkn_bfd
   decoder_busy: boolean;
@@ -75,6 +89,8 @@ var
   output_busy: boolean;
   output_holder: holder_t;
   output_result: result_t;
+  output_soft: boolean;
+  overtakes: 0..2;
 
   -- channel controller, one die per page
   reads: array[page_t] of array[depth_t] of read_t;
@@ -88,6 +104,13 @@ var
   context_busy: boolean;
   context_page: page_t;
   context_phase: phase_t;
+
+  -- tkn_rrs_soft, one sequence at a time in request order
+  soft_wait: array[codeword_t] of boolean;
+  soft_busy: boolean;
+  soft_codeword: codeword_t;
+  soft_phase: soft_phase_t;
+  soft_built: boolean;
 
   -- tkn_reg
   admitted: 0..PAGES;
@@ -161,28 +184,19 @@ begin
   return n >= 2;
 end;
 
--- Ingest keeps its slot through discarded codewords.
-function ingest_ready(s: slot_t): boolean;
+-- Ingest keeps its slot through discarded codewords. A hard codeword looks
+-- its tag up at the first beat and takes a slot at the second.
+procedure ingest_start(c: codeword_t; keep: boolean; soft: boolean);
 begin
-  if ingest_active then
-    return false;
-  elsif ingest_has_slot then
-    return ingest_slot = s;
-  else
-    return free[s] & ingest_may_take();
-  endif;
-end;
-
-procedure ingest_start(s: slot_t; c: codeword_t; keep: boolean);
-begin
-  if !ingest_has_slot then
-    free[s] := false;
-    ingest_has_slot := true;
-    ingest_slot := s;
-  endif;
   ingest_active := true;
   ingest_codeword := c;
   ingest_keep := keep;
+  ingest_soft := soft;
+  if soft | ingest_has_slot then
+    ingest_stage := BODY;
+  else
+    ingest_stage := TAG;
+  endif;
 end;
 
 -- Read queues of the channel controller
@@ -239,13 +253,43 @@ begin
   entry[c] := WRITING;
 end;
 
+procedure end_soft();
+begin
+  soft_busy := false;
+  undefine soft_codeword;
+  undefine soft_phase;
+  soft_built := false;
+end;
+
+-- The soft sequence ends without a decode when its centre read is lost
+procedure answer_soft_read(p: page_t);
+begin
+  assert soft_busy & soft_phase = S_READ & page_of(soft_codeword) = p
+         "soft read response without a soft sequence waiting";
+  retire_read(p);
+  if soft_built then
+    soft_phase := S_CONV;
+  else
+    assert sws = SWS_BUILD "release of a working set not being built";
+    sws := SWS_FREE;
+    undefine sws_codeword;
+    report_completion(soft_codeword);
+    end_soft();
+  endif;
+end;
+
 -- Ask once more for codewords of the head read that were not delivered intact
 procedure answer_read(p: page_t; all: boolean);
 var
   r: read_t;
   any: boolean;
 begin
+  if reads[p][0].soft then
+    answer_soft_read(p);
+    return;
+  endif;
   any := false;
+  r.soft := false;
   for i: index_t do
     r.requested[i] := false;
     r.sent[i] := false;
@@ -273,11 +317,28 @@ begin
   return exists i: index_t do pending[codeword_of(p, i)] endexists;
 end;
 
+function in_soft(c: codeword_t): boolean;
+begin
+  return soft_wait[c] | (soft_busy & soft_codeword = c);
+end;
+
+function has_soft(p: page_t): boolean;
+begin
+  return exists i: index_t do in_soft(codeword_of(p, i)) endexists;
+end;
+
 function settled(p: page_t): boolean;
 begin
   return forall i: index_t do
-    complete(codeword_of(p, i)) | pending[codeword_of(p, i)]
+    complete(codeword_of(p, i)) | pending[codeword_of(p, i)] | in_soft(codeword_of(p, i))
   endforall;
+end;
+
+procedure close_context();
+begin
+  context_busy := false;
+  undefine context_page;
+  undefine context_phase;
 end;
 
 function next_recovery_page(p: page_t): boolean;
@@ -303,12 +364,16 @@ begin
   undefine waiting.items;
   output_queue.count := 0;
   undefine output_queue.items;
+  sws := SWS_FREE;
+  undefine sws_codeword;
 
   ingest_has_slot := false;
   undefine ingest_slot;
   ingest_active := false;
   undefine ingest_codeword;
   undefine ingest_keep;
+  undefine ingest_soft;
+  undefine ingest_stage;
 
   decoder_busy := false;
   undefine decoder_received;
@@ -317,6 +382,8 @@ begin
   output_busy := false;
   undefine output_holder;
   undefine output_result;
+  undefine output_soft;
+  overtakes := 0;
 
   for p: page_t do
     read_count[p] := 0;
@@ -329,10 +396,15 @@ begin
     pending[c] := false;
     rereads[c] := 0;
     entry[c] := ENTRY_IDLE;
+    soft_wait[c] := false;
   end;
   context_busy := false;
   undefine context_page;
   undefine context_phase;
+  soft_busy := false;
+  undefine soft_codeword;
+  undefine soft_phase;
+  soft_built := false;
 
   admitted := 0;
   tail := 0;
@@ -346,6 +418,7 @@ rule "admit the next job and issue its first read"
 var
   r: read_t;
 begin
+  r.soft := false;
   for i: index_t do
     entry[codeword_of(admitted, i)] := RESERVED;
     r.requested[i] := true;
@@ -358,23 +431,36 @@ end;
 
 -- Channel stream and ingest
 
-ruleset p: page_t; s: slot_t do
-  rule "ingest starts the next codeword of a read"
-    read_count[p] > 0 & next_unsent(p) < PAGE_CODEWORDS & ingest_ready(s)
+ruleset p: page_t do
+  rule "channel sends the first beat of the next codeword of a read"
+    read_count[p] > 0 & next_unsent(p) < PAGE_CODEWORDS & !ingest_active
   ==>
   begin
-    ingest_start(s, codeword_of(p, next_unsent(p)), true);
+    ingest_start(codeword_of(p, next_unsent(p)), true, reads[p][0].soft);
     reads[p][0].sent[next_unsent(p)] := true;
   end;
 end;
 
--- An index not yet delivered intact is taken as a new delivery.
-ruleset p: page_t; i: index_t; s: slot_t do
-  rule "channel repeats a codeword index of a read"
-    faults_left > 0 & read_count[p] > 0 & reads[p][0].sent[i] & ingest_ready(s)
+ruleset s: slot_t do
+  rule "ingest takes a slot at the second beat"
+    ingest_active & ingest_stage = TAG & free[s] & ingest_may_take()
   ==>
   begin
-    ingest_start(s, codeword_of(p, i), !reads[p][0].intact[i]);
+    free[s] := false;
+    ingest_has_slot := true;
+    ingest_slot := s;
+    ingest_stage := BODY;
+  end;
+end;
+
+-- An index not yet delivered intact is taken as a new delivery.
+ruleset p: page_t; i: index_t do
+  rule "channel repeats a codeword index of a read"
+    faults_left > 0 & read_count[p] > 0 & !reads[p][0].soft & reads[p][0].sent[i] &
+    !ingest_active
+  ==>
+  begin
+    ingest_start(codeword_of(p, i), !reads[p][0].intact[i], false);
     faults_left := faults_left - 1;
   end;
 end;
@@ -405,17 +491,31 @@ ruleset p: page_t do
   end;
 end;
 
+-- A codeword cut before its second beat ends without a slot.
 ruleset outcome: outcome_t do
-  rule "ingest routes its slot at the last beat"
-    ingest_active & (ingest_keep | outcome = MALFORMED) &
-    (outcome != MALFORMED | faults_left > 0 | !ingest_keep)
+  rule "ingest ends the codeword at its last beat"
+    ingest_active & (ingest_stage = BODY | outcome = MALFORMED) &
+    (ingest_keep | outcome = MALFORMED) &
+    (outcome != MALFORMED | faults_left > 0 | !ingest_keep) &
+    (!ingest_soft | outcome != CLEAN)
   ==>
   begin
     if outcome = MALFORMED & ingest_keep then
       faults_left := faults_left - 1;
     endif;
-    if !ingest_keep | outcome = MALFORMED then
-      undefine slot_data[ingest_slot];
+    if ingest_soft then
+      -- Forward the soft codeword to the builder
+      if outcome != MALFORMED then
+        reads[page_of(ingest_codeword)][0].intact[index_of(ingest_codeword)] := true;
+        assert sws = SWS_BUILD & sws_codeword = ingest_codeword &
+               soft_busy & soft_phase = S_READ
+               "soft read reaches a builder that does not hold its codeword";
+        soft_built := true;
+      endif;
+    elsif !ingest_keep | outcome = MALFORMED then
+      if ingest_has_slot then
+        undefine slot_data[ingest_slot];
+      endif;
     else
       reads[page_of(ingest_codeword)][0].intact[index_of(ingest_codeword)] := true;
       slot_data[ingest_slot] := ingest_codeword;
@@ -430,6 +530,8 @@ ruleset outcome: outcome_t do
     ingest_active := false;
     undefine ingest_codeword;
     undefine ingest_keep;
+    undefine ingest_soft;
+    undefine ingest_stage;
   end;
 end;
 
@@ -467,11 +569,23 @@ end;
 
 -- A failing result stands for a decode failure or a CRC mismatch.
 -- The result is fixed by the slot contents, so it is drawn when the slot is taken.
+function sws_pending(): boolean;
+begin
+  return sws = SWS_OUTPUT & !(output_busy & output_soft);
+end;
+
+-- The working set goes ahead of the hard queue; with SOFT_FIRST false it
+-- waits until the hard queue is empty.
 ruleset result: result_t do
   rule "output takes the oldest queued slot"
-    !output_busy & output_queue.count > 0 & (result = PASS | RESULT_FAILURES)
+    !output_busy & output_queue.count > 0 & (result = PASS | RESULT_FAILURES) &
+    (!SOFT_FIRST | !sws_pending())
   ==>
   begin
+    if sws_pending() & overtakes < 2 then
+      overtakes := overtakes + 1;
+    endif;
+    output_soft := false;
     output_holder := output_queue.items[0];
     pop(output_queue);
     assert !isundefined(slot_data[output_holder.slot]) &
@@ -480,11 +594,42 @@ ruleset result: result_t do
     output_result := result;
     output_busy := true;
   end;
+
+  rule "output takes the working set"
+    !output_busy & sws_pending() & (SOFT_FIRST | output_queue.count = 0)
+  ==>
+  begin
+    assert soft_busy & soft_phase = S_RESULT & sws_codeword = soft_codeword
+           "working set holds another codeword";
+    output_soft := true;
+    output_result := result;
+    output_busy := true;
+    overtakes := 0;
+  end;
+end;
+
+-- A passing soft decode frees the set for its read-back, and the sequence
+-- requests the completion after it. A failing one frees the set at once.
+rule "output frees the working set and hands the result to the sequencer"
+  output_busy & output_soft
+==>
+begin
+  if output_result = PASS then
+    sws := SWS_READBACK;
+  else
+    sws := SWS_FREE;
+    undefine sws_codeword;
+    report_completion(soft_codeword);
+    end_soft();
+  endif;
+  output_busy := false;
+  undefine output_soft;
+  undefine output_result;
 end;
 
 -- The recovery sequencer turns a passing result into a completion request.
 rule "output frees its slot and hands the result to the recovery sequencer"
-  output_busy &
+  output_busy & !output_soft &
   (output_result = PASS | failure_accepted(page_of(output_holder.codeword)))
 ==>
 begin
@@ -502,6 +647,7 @@ begin
   output_busy := false;
   undefine output_holder;
   undefine output_result;
+  undefine output_soft;
 end;
 
 -- Recovery sequencer
@@ -518,6 +664,7 @@ ruleset p: page_t do
     any: boolean;
   begin
     any := false;
+    r.soft := false;
     for i: index_t do
       r.requested[i] := false;
       r.sent[i] := false;
@@ -528,6 +675,8 @@ ruleset p: page_t do
           rereads[codeword_of(p, i)] := rereads[codeword_of(p, i)] + 1;
           r.requested[i] := true;
           any := true;
+        elsif SOFT_STEP then
+          soft_wait[codeword_of(p, i)] := true;
         else
           report_completion(codeword_of(p, i));
         endif;
@@ -538,10 +687,12 @@ ruleset p: page_t do
       context_busy := true;
       context_page := p;
       context_phase := READ;
+    elsif has_soft(p) then
+      context_busy := true;
+      context_page := p;
+      context_phase := SOFT;
     else
-      context_busy := false;
-      undefine context_page;
-      undefine context_phase;
+      close_context();
     endif;
   end;
 
@@ -551,12 +702,79 @@ ruleset p: page_t do
   begin
     if has_pending(p) then
       context_phase := COLLECT;
+    elsif has_soft(p) then
+      context_phase := SOFT;
     else
-      context_busy := false;
-      undefine context_page;
-      undefine context_phase;
+      close_context();
     endif;
   end;
+
+  rule "recovery closes a page once its soft decodes have ended"
+    context_busy & context_page = p & context_phase = SOFT & !has_soft(p)
+  ==>
+  begin
+    close_context();
+  end;
+end;
+
+-- Soft sequence
+
+ruleset c: codeword_t do
+  rule "soft sequence starts on the oldest queued codeword"
+    !soft_busy & soft_wait[c] &
+    forall d: codeword_t do d < c -> !soft_wait[d] endforall
+  ==>
+  begin
+    soft_wait[c] := false;
+    soft_busy := true;
+    soft_codeword := c;
+    soft_phase := S_GRANT;
+    soft_built := false;
+  end;
+end;
+
+-- The centre read asks for the one codeword
+rule "soft sequence is granted the working set and sends its centre read"
+  soft_busy & soft_phase = S_GRANT & sws = SWS_FREE
+==>
+var
+  r: read_t;
+begin
+  sws := SWS_BUILD;
+  sws_codeword := soft_codeword;
+  r.soft := true;
+  for i: index_t do
+    r.requested[i] := (i = index_of(soft_codeword));
+    r.sent[i] := false;
+    r.intact[i] := false;
+  end;
+  issue_read(page_of(soft_codeword), r);
+  soft_phase := S_READ;
+end;
+
+rule "builder converts the bins and the soft decoder starts"
+  soft_busy & soft_phase = S_CONV & sws = SWS_BUILD
+==>
+begin
+  sws := SWS_DECODE;
+  soft_phase := S_RESULT;
+end;
+
+rule "soft decoder finishes and the set joins output"
+  sws = SWS_DECODE
+==>
+begin
+  sws := SWS_OUTPUT;
+end;
+
+rule "read-back ends and the sequence requests the completion"
+  sws = SWS_READBACK
+==>
+begin
+  sws := SWS_FREE;
+  undefine sws_codeword;
+  report_completion(soft_codeword);
+  end_soft();
 end;
 
 -- Completion ring
@@ -608,7 +826,7 @@ begin
   if decoder_busy & decoder_decision = s then
     n := n + 1;
   endif;
-  if output_busy & output_holder.slot = s then
+  if output_busy & !output_soft & output_holder.slot = s then
     n := n + 1;
   endif;
   return n;
@@ -616,7 +834,7 @@ end;
 
 function in_ingest(c: codeword_t): boolean;
 begin
-  return ingest_active & ingest_keep & ingest_codeword = c;
+  return ingest_active & ingest_keep & !ingest_soft & ingest_codeword = c;
 end;
 
 function copies(c: codeword_t): holders_t;
@@ -625,7 +843,7 @@ var
 begin
   n := 0;
   for k: depth_t do
-    if k < read_count[page_of(c)] &
+    if k < read_count[page_of(c)] & !reads[page_of(c)][k].soft &
        reads[page_of(c)][k].requested[index_of(c)] &
        !reads[page_of(c)][k].intact[index_of(c)] &
        !(k = 0 & in_ingest(c)) then
@@ -646,10 +864,13 @@ begin
   if decoder_busy & decoder_received.codeword = c then
     n := n + 1;
   endif;
-  if output_busy & output_holder.codeword = c then
+  if output_busy & !output_soft & output_holder.codeword = c then
     n := n + 1;
   endif;
   if pending[c] then
+    n := n + 1;
+  endif;
+  if in_soft(c) then
     n := n + 1;
   endif;
   return n;
@@ -665,6 +886,20 @@ invariant "an accepted codeword is in exactly one place until it completes"
 
 invariant "the completion tail never passes an unwritten record"
   forall c: codeword_t do c < tail -> entry[c] = WRITTEN endforall;
+
+-- The owner code of the working set names its one user
+invariant "the working set has exactly one user"
+  (sws = SWS_FREE ->
+     !(soft_busy & (soft_phase = S_READ | soft_phase = S_CONV)) & !(output_busy & output_soft)) &
+  (sws = SWS_BUILD ->
+     soft_busy & (soft_phase = S_READ | soft_phase = S_CONV) & sws_codeword = soft_codeword) &
+  ((sws = SWS_DECODE | sws = SWS_READBACK) ->
+     soft_busy & soft_phase = S_RESULT & sws_codeword = soft_codeword &
+     !(output_busy & output_soft)) &
+  (sws = SWS_OUTPUT -> soft_busy & soft_phase = S_RESULT & sws_codeword = soft_codeword);
+
+invariant "hard traffic passes a waiting working set at most once"
+  overtakes <= 1;
 
 invariant "the decoder holds two different slots"
   decoder_busy -> decoder_received.slot != decoder_decision;
