@@ -1,0 +1,238 @@
+// Buffer manager proof properties
+
+module tkn_cbm_props (
+    clk,
+    rst_n,
+    cbm_owner_q,
+    cbm_ing_count_q,
+    cbm_ing_head_q,
+    cbm_ing_tail_q,
+    cbm_wait_in_valid,
+    cbm_wait_in_ready,
+    cbm_ing_head_push,
+    cbm_wait_valid,
+    cbm_wait_head,
+    cbm_wait_count,
+    cbm_start,
+    cbm_free_low,
+    cbm_free_high,
+    ing_cbm_take,
+    cbm_dec_busy_q,
+    cbm_rx_slot_q,
+    cbm_dec_slot_q,
+    cbm_outq_q,
+    cbm_outq_count_q,
+    cbm_out_busy_q,
+    cbm_out_slot_q,
+    cbm_out_valid,
+    out_cbm_ready,
+    cbm_out_soft,
+    cbm_outq_head,
+    cbm_sws_owner,
+    cbm_sws_held,
+    cbm_sws_pending
+);
+
+  localparam int SLOTS = 4;
+  localparam int SLOT_W = 2;
+  localparam int OWN_W = 3;
+  localparam int COUNT_W = 3;
+
+  localparam logic [OWN_W-1:0] OWN_FREE = 3'd0;
+  localparam logic [OWN_W-1:0] OWN_ING = 3'd1;
+  localparam logic [OWN_W-1:0] OWN_WAIT = 3'd2;
+  localparam logic [OWN_W-1:0] OWN_BFD_RX = 3'd3;
+  localparam logic [OWN_W-1:0] OWN_BFD_DEC = 3'd4;
+  localparam logic [OWN_W-1:0] OWN_OUTQ = 3'd5;
+  localparam logic [OWN_W-1:0] OWN_OUT = 3'd6;
+  localparam logic [2:0] SWS_OUTPUT = 3'd3;
+  localparam logic [2:0] SWS_LAST = 3'd4;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [SLOTS*OWN_W-1:0] cbm_owner_q;
+  input logic [1:0] cbm_ing_count_q;
+  input logic [SLOT_W-1:0] cbm_ing_head_q;
+  input logic [SLOT_W-1:0] cbm_ing_tail_q;
+  input logic cbm_wait_in_valid;
+  input logic cbm_wait_in_ready;
+  input logic [SLOT_W-1:0] cbm_ing_head_push;
+  input logic cbm_wait_valid;
+  input logic [SLOT_W-1:0] cbm_wait_head;
+  input logic [COUNT_W-1:0] cbm_wait_count;
+  input logic cbm_start;
+  input logic [SLOT_W-1:0] cbm_free_low;
+  input logic [SLOT_W-1:0] cbm_free_high;
+  input logic ing_cbm_take;
+  input logic cbm_dec_busy_q;
+  input logic [SLOT_W-1:0] cbm_rx_slot_q;
+  input logic [SLOT_W-1:0] cbm_dec_slot_q;
+  input logic [SLOTS*SLOT_W-1:0] cbm_outq_q;
+  input logic [COUNT_W-1:0] cbm_outq_count_q;
+  input logic cbm_out_busy_q;
+  input logic [SLOT_W-1:0] cbm_out_slot_q;
+  input logic cbm_out_valid;
+  input logic out_cbm_ready;
+  input logic cbm_out_soft;
+  input logic [SLOT_W-1:0] cbm_outq_head;
+  input logic [2:0] cbm_sws_owner;
+  input logic cbm_sws_held;
+  input logic cbm_sws_pending;
+
+  function automatic logic [OWN_W-1:0] owner_of(input logic [SLOT_W-1:0] slot);
+    owner_of = cbm_owner_q[slot*OWN_W+:OWN_W];
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] owners(input logic [OWN_W-1:0] code);
+    owners = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      owners = owners + COUNT_W'(cbm_owner_q[slot*OWN_W+:OWN_W] == code);
+    end
+  endfunction
+
+  // Shadow of the waiting queue, oldest in the low bits
+  logic [SLOTS*SLOT_W-1:0] wait_shadow;
+  logic [SLOTS*SLOT_W-1:0] wait_shifted;
+  logic [COUNT_W-1:0] wait_shadow_count;
+  logic [COUNT_W-1:0] wait_kept;
+  logic wait_pop;
+
+  assign wait_pop = cbm_start;
+  assign wait_shifted = wait_pop ? (wait_shadow >> SLOT_W) : wait_shadow;
+  assign wait_kept = wait_pop ? wait_shadow_count - 1'b1 : wait_shadow_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_shadow <= '0;
+      wait_shadow_count <= '0;
+    end else begin
+      wait_shadow <= wait_shifted;
+      wait_shadow_count <= wait_kept + COUNT_W'(cbm_wait_in_valid);
+      for (int position = 0; position < SLOTS; position++) begin
+        if (cbm_wait_in_valid && wait_kept == COUNT_W'(position)) begin
+          wait_shadow[position*SLOT_W+:SLOT_W] <= cbm_ing_head_push;
+        end
+      end
+    end
+  end
+
+  // Offer held from the last cycle and hard takes past a waiting working set
+  logic offer_q;
+  logic offer_soft_q;
+  logic [SLOT_W-1:0] offer_slot_q;
+  logic [1:0] overtakes;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q <= 1'b0;
+      offer_soft_q <= 1'b0;
+      offer_slot_q <= '0;
+      overtakes <= '0;
+    end else begin
+      offer_q <= cbm_out_valid && !out_cbm_ready;
+      offer_soft_q <= cbm_out_soft;
+      offer_slot_q <= cbm_outq_head;
+      if (cbm_out_valid && out_cbm_ready && !cbm_out_soft && cbm_sws_pending) begin
+        if (overtakes != 2'd3) overtakes <= overtakes + 2'd1;
+      end else if (!cbm_sws_pending) begin
+        overtakes <= '0;
+      end
+    end
+  end
+
+  // Ownership: every slot has one owner code, and the code matches the table
+  // that holds the slot
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_ing_count : assert (cbm_ing_count_q != 2'd3 && owners(OWN_ING) == COUNT_W'(cbm_ing_count_q));
+      a_ing_head : assert (cbm_ing_count_q == 2'd0 || owner_of(cbm_ing_head_q) == OWN_ING);
+      a_ing_tail : assert (cbm_ing_count_q != 2'd2 ||
+                           (owner_of(cbm_ing_tail_q) == OWN_ING && cbm_ing_tail_q != cbm_ing_head_q));
+
+      a_wait_count : assert (owners(OWN_WAIT) == wait_shadow_count && cbm_wait_count == wait_shadow_count);
+      a_wait_head : assert (cbm_wait_valid == (wait_shadow_count != '0) &&
+                            (!cbm_wait_valid || cbm_wait_head == wait_shadow[SLOT_W-1:0]));
+      a_wait_room : assert (!cbm_wait_in_valid || cbm_wait_in_ready);
+
+      a_outq_count : assert (cbm_outq_count_q <= COUNT_W'(SLOTS) && owners(OWN_OUTQ) == cbm_outq_count_q);
+
+      a_decoder_pair : assert (owners(OWN_BFD_RX) == COUNT_W'(cbm_dec_busy_q) &&
+                               owners(OWN_BFD_DEC) == COUNT_W'(cbm_dec_busy_q) &&
+                               (!cbm_dec_busy_q || (owner_of(cbm_rx_slot_q) == OWN_BFD_RX &&
+                                                    owner_of(cbm_dec_slot_q) == OWN_BFD_DEC)));
+      a_output_slot : assert (owners(OWN_OUT) == COUNT_W'(cbm_out_busy_q) &&
+                              (!cbm_out_busy_q || owner_of(cbm_out_slot_q) == OWN_OUT));
+
+      // Grants go to free slots, and never the same slot twice in one cycle
+      a_take_free : assert (!ing_cbm_take || owner_of(cbm_free_high) == OWN_FREE);
+      a_start_free : assert (!cbm_start || owner_of(cbm_free_low) == OWN_FREE);
+      a_grants_apart : assert (!(ing_cbm_take && cbm_start) || cbm_free_low != cbm_free_high);
+
+      // Working set: output holds one entry at a time, offers stay until
+      // taken, and hard traffic passes a waiting working set at most once
+      a_sws_code : assert (cbm_sws_owner <= SWS_LAST && (!cbm_sws_held || cbm_sws_owner == SWS_OUTPUT));
+      a_output_one : assert (!(cbm_out_busy_q && cbm_sws_held));
+      a_offer_stable : assert (!offer_q || (cbm_out_valid && cbm_out_soft == offer_soft_q &&
+                                            (offer_soft_q || cbm_outq_head == offer_slot_q)));
+      a_soft_overtake : assert (overtakes <= 2'd1);
+    end
+  end
+
+  // Queue entries name slots of their own owner code, each slot once
+  for (genvar first = 0; first < SLOTS; first++) begin : g_entry
+    always @(posedge clk) begin
+      if (rst_n) begin
+        a_owner_code : assert (owner_of(SLOT_W'(first)) <= OWN_OUT);
+        a_wait_entry : assert (COUNT_W'(first) >= wait_shadow_count ||
+                               owner_of(wait_shadow[first*SLOT_W+:SLOT_W]) == OWN_WAIT);
+        a_outq_entry : assert (COUNT_W'(first) >= cbm_outq_count_q ||
+                               owner_of(cbm_outq_q[first*SLOT_W+:SLOT_W]) == OWN_OUTQ);
+      end
+    end
+
+    for (genvar second = first + 1; second < SLOTS; second++) begin : g_pair
+      always @(posedge clk) begin
+        if (rst_n) begin
+          a_wait_distinct : assert (COUNT_W'(second) >= wait_shadow_count ||
+              wait_shadow[first*SLOT_W+:SLOT_W] != wait_shadow[second*SLOT_W+:SLOT_W]);
+          a_outq_distinct : assert (COUNT_W'(second) >= cbm_outq_count_q ||
+              cbm_outq_q[first*SLOT_W+:SLOT_W] != cbm_outq_q[second*SLOT_W+:SLOT_W]);
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind tkn_cbm tkn_cbm_props u_cbm_props (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cbm_owner_q      (cbm_owner_q),
+    .cbm_ing_count_q  (cbm_ing_count_q),
+    .cbm_ing_head_q   (cbm_ing_head_q),
+    .cbm_ing_tail_q   (cbm_ing_tail_q),
+    .cbm_wait_in_valid(cbm_wait_in_valid),
+    .cbm_wait_in_ready(cbm_wait_in_ready),
+    .cbm_ing_head_push(cbm_ing_head_q),
+    .cbm_wait_valid   (cbm_wait_valid),
+    .cbm_wait_head    (cbm_wait_head),
+    .cbm_wait_count   (cbm_wait_count),
+    .cbm_start        (cbm_start),
+    .cbm_free_low     (cbm_free_low),
+    .cbm_free_high    (cbm_free_high),
+    .ing_cbm_take     (ing_cbm_take),
+    .cbm_dec_busy_q   (cbm_dec_busy_q),
+    .cbm_rx_slot_q    (cbm_rx_slot_q),
+    .cbm_dec_slot_q   (cbm_dec_slot_q),
+    .cbm_outq_q       (cbm_outq_q),
+    .cbm_outq_count_q (cbm_outq_count_q),
+    .cbm_out_busy_q   (cbm_out_busy_q),
+    .cbm_out_slot_q   (cbm_out_slot_q),
+    .cbm_out_valid    (cbm_out_valid),
+    .out_cbm_ready    (out_cbm_ready),
+    .cbm_out_soft     (cbm_out_soft),
+    .cbm_outq_head    (cbm_outq_head),
+    .cbm_sws_owner    (cbm_sws_owner),
+    .cbm_sws_held     (cbm_sws_held),
+    .cbm_sws_pending  (cbm_sws_pending)
+);
