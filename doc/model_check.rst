@@ -1,27 +1,33 @@
-Model checking
-==============
+Model checking and formal proofs
+================================
 
-Two Murphi models check how the four hard slots of ``tkn_cbm`` pass between
-ingest, the bit-flipping decoder, output and recovery, and how completions
-reach the ring. The message model (``dv/murphi/slots_ownership.m``) follows
-every codeword from admission to its published completion, with the units
-exchanging slots and reports in any interleaving. The cycle model
-(``dv/murphi/cbm_cycle.m``) follows the slot arbiter of ``tkn_cbm`` cycle by
-cycle, with the stalls and bypasses of its RTL, where several requests meet
-in one cycle. Both are written at the smallest size at which requests
-collide.
+Two Murphi models check how the four hard slots and the soft working set of
+``tkn_cbm`` pass between ingest, the bit-flipping decoder, the soft path,
+output and recovery, and how completions reach the ring. The message model
+(``dv/murphi/slots_ownership.m``) follows every codeword from admission to
+its published completion, with the units exchanging slots, the working set
+and reports in any interleaving. The cycle model (``dv/murphi/cbm_cycle.m``)
+follows the tables of ``tkn_cbm`` cycle by cycle, with the stalls and
+bypasses of its RTL, where several requests meet in one cycle. Both are
+written at the smallest size at which requests collide.
+
+SymbiYosys proofs then check the RTL itself: the common FIFO, the reset
+synchronizer, the slot and working-set tables of ``tkn_cbm`` and the sweep
+and update ordering of ``tkn_rlt``.
 
 Running the models
 ------------------
 
 ``make model`` runs every model and every variant with rumur (Debian package
 ``rumur``) and compiles each generated verifier with ``gcc -O2 -mcx16``. It
-is not part of CI. Each run prints its verdict, its state count and its time,
-and the run ends with a pass and fail count. A run fails when rumur reports
-an error that was not expected, when a variant does not stop on its expected
-error, or when a verifier runs past 300 seconds. The verifier output,
-including every counterexample trace, is kept in ``build/murphi/<run>.log``.
-Failing variants run on one thread, so that the trace is a shortest one.
+is not part of CI. Each run prints its verdict, its state count, the rules
+fired and its time, and the run ends with a pass and fail count. A run fails
+when rumur reports an error that was not expected, when a variant does not
+stop on its expected error, or when a verifier runs past 300 seconds. The
+verifier output, including every counterexample trace, is kept in
+``build/murphi/<run>.log``. Passing runs use two threads
+(``MURPHI_THREADS``). Failing variants run on one thread, so that the trace
+is a shortest one.
 
 .. list-table::
    :header-rows: 1
@@ -30,58 +36,83 @@ Failing variants run on one thread, so that the trace is a shortest one.
      - Model and constants
      - Expected result
      - States
-     - Time on 2 cores
+     - Rules fired
+     - Time
    * - ``slots_ownership``
      - Message model as written
      - No error
-     - 89,794
-     - 16 s
+     - 144,496
+     - 580,453
+     - 17 s
    * - ``slots_stream_faults``
      - ``STREAM_FAULTS=2``, ``RESULT_FAILURES=false``
      - No error
-     - 289,222
-     - 31 s
+     - 397,305
+     - 1,707,648
+     - 53 s
    * - ``slots_no_priority``
      - ``PRIORITY_RULE=false``
      - Deadlock
-     - 3,403
-     - below 1 s
+     - 5,293
+     - 15,487
+     - 1 s
    * - ``slots_blocking_report``
      - ``FAILURE_STORE=false``
      - Deadlock
-     - 7,671
+     - 10,113
+     - 32,474
      - 1 s
+   * - ``slots_hard_first``
+     - ``SOFT_FIRST=false``
+     - Hard traffic passes the working set twice
+     - 108,066
+     - 429,800
+     - 8 s
    * - ``cbm_cycle``
      - Cycle model as written
      - No error
-     - 127,099
-     - 38 s
-   * - ``cbm_cycle_hold_pending``
-     - ``HOLD_PENDING=true``
-     - No error
-     - 100,883
-     - 33 s
+     - 132,367
+     - 1,963,597
+     - 146 s
    * - ``cbm_cycle_shared_encoder``
      - ``INGEST_HIGH=false``
-     - Two owners of one slot
-     - 13
+     - Two owner changes of one slot in one cycle
+     - 239
+     - 1,006
      - below 1 s
    * - ``cbm_cycle_no_hold``
      - ``PRIORITY_HOLD=false``
-     - Two owners of one slot
-     - 373
-     - below 1 s
+     - Two owner changes of one slot in one cycle
+     - 20,011
+     - 193,905
+     - 10 s
+   * - ``cbm_cycle_no_offer_hold``
+     - ``OFFER_HOLD=false``
+     - Output offer changed before it was taken
+     - 73,611
+     - 901,210
+     - 45 s
+   * - ``cbm_cycle_hard_first``
+     - ``SOFT_FIRST=false``
+     - Hard traffic passes the working set twice
+     - 103,464
+     - 1,377,793
+     - 68 s
 
-The whole ``make model`` took 190 s on two cores, generation and compilation
-included, on a machine shared with other jobs.
+The whole ``make model`` took 441 s, generation and compilation included,
+with rumur 2025.02.02 on a machine shared with other jobs (load average
+about 29 on 8 cores), so the times are upper bounds. Every run passed: the
+models as written find no error, and every variant stops on its expected
+error.
 
 Message model
 -------------
 
-Every unit keeps its own view of the slots it holds. ``tkn_cbm`` has the
-free vector, the waiting queue and the output queue. Ingest has its slot,
-the decoder its received and decision slots, and output the slot it drains.
-A grant clears a free bit and records the slot in the receiving unit, so a
+Every unit keeps its own view of what it holds. ``tkn_cbm`` has the free
+vector, the waiting queue, the output queue and the owner of the working set
+with the codeword it holds. Ingest has its slot, the decoder its received
+and decision slots, and output the slot or the working set it drains. A
+grant clears a free bit and records the slot in the receiving unit, so a
 double grant shows up as a slot with two holders. Each slot also holds the
 number of the codeword written into it. The decoder copies it from the
 received slot to the decision slot when it finishes, and output compares it
@@ -89,33 +120,51 @@ with the codeword named by the queue entry. Free slots have their contents
 undefined, which keeps the state space small and turns any read of a stale
 slot into an error.
 
+Ingest looks a codeword's tag up at its first beat and takes a hard slot at
+its second, so the stream waits there, and only there, for a slot. A soft
+codeword never takes a slot. It goes to the builder, and the model checks
+that the builder holds the working set for exactly that codeword.
+
 The channel controller keeps one read queue per die, with the requested,
 sent and intact codewords of each read. ``tkn_rrs`` keeps, per codeword, the
 first-step repeat, a failing flag and the recovery re-read count, plus one
-recovery context. ``tkn_reg`` keeps each ring entry as idle, reserved,
-written or answered, and the tail. A report that its receiver does not
-expect is an error. This covers a failure for a codeword that is already
-failing or complete, and a completion request for an entry that is not
-reserved.
+recovery context and the soft sequence of ``tkn_rrs_soft``. ``tkn_reg``
+keeps each ring entry as idle, reserved, written or answered, and the tail.
+A report that its receiver does not expect is an error. This covers a
+failure for a codeword that is already failing or complete, a completion
+request for an entry that is not reserved, and a soft read response without
+a waiting soft sequence.
 
 The size is 4 slots, 2 jobs of 2 codewords on 2 dies and 1 recovery context.
 Each codeword has one first-step repeat and one recovery re-read. At the last
 beat ingest routes a codeword as clean (output queue, which also stands for
 erased), as needing decode (waiting queue) or as malformed. Output draws a
 passing or failing result, where failing stands for a decode failure or a
-CRC mismatch, and hands it to ``tkn_rrs``. Stream faults are malformed,
-skipped and repeated codewords and FAIL responses. The default run has no
-stream faults and lets any result fail. ``slots_stream_faults`` has two
-stream faults and only passing results, so that a codeword can fail its
-first step twice and reach recovery that way.
+CRC mismatch, and hands it to ``tkn_rrs``. A codeword still failing after
+its re-read is queued for a soft decode. The soft sequence takes the oldest
+queued codeword, is granted the working set when it is ``FREE``, sends the
+centre read and, once the read is answered, converts, decodes and puts the
+set on the output queue. Output takes the set ahead of every hard slot. A
+passing soft result goes to ``READBACK`` and the completion is requested
+after the read-back; a failing one frees the set and completes at once. A
+lost centre read releases the set in ``BUILD`` and completes the codeword.
+Stream faults are malformed, skipped and repeated codewords and FAIL
+responses. The default run has no stream faults and lets any result fail.
+``slots_stream_faults`` has two stream faults and only passing results, so
+that a codeword can fail its first step twice and reach recovery and the
+soft step that way, and a soft read can be lost.
 
 The model checks the following properties.
 
 - Every hard slot has exactly one owner.
+- The working set has exactly one user, and the owner code of ``tkn_cbm``
+  names it.
 - An accepted codeword is in exactly one place (channel, ingest, a queue,
-  the decoder, output or the failing set of ``tkn_rrs``) until its
-  completion is requested, and nowhere after that.
-- The slot that the decoder or output reads holds the codeword it expects.
+  the decoder, output, the failing set of ``tkn_rrs`` or the soft queue or
+  sequence) until its completion is requested, and nowhere after that.
+- The slot or working set that the decoder or output reads holds the
+  codeword it expects.
+- Hard traffic passes a waiting working set at most once.
 - ``CQ_TAIL`` never passes an entry whose record write has no response.
 - No state is stuck before every completion is published, and from every
   state every completion can still be published.
@@ -123,56 +172,79 @@ The model checks the following properties.
 Cycle model
 -----------
 
-The cycle model has one rule per clock cycle. Its inputs are a first beat
-offered on the stream, the last beat of the codeword being received (good or
-discarded), the done of an ended codeword with its kind, the decoder
-finishing, output finishing and output taking the next slot. ``tkn_cbm``
-decides everything from the registers at the start of the cycle, as its RTL
-does, with these rules.
+The cycle model has one rule per clock cycle. Its inputs are the beat of
+the cycle (a first beat of a hard, bad or soft codeword, a codeword cut at
+its first beat, the second beat, cut or not, and a good or cut last beat),
+the done of an ended codeword with its kind, the decoder finishing,
+output ready, output freeing what it holds (with or without the read-back)
+and one step of the soft side. ``tkn_cbm`` keeps its tables as the RTL does:
+an owner code per slot, the ingest count with its head and tail, the waiting
+FIFO, the decoder pair, the output queue, the output slot, the held offer
+and the working-set owner. It decides everything from the registers at the
+start of the cycle, with these rules.
 
 - The decoder starts on the oldest waiting codeword with the lowest free
   slot as its decision slot.
-- Ingest takes the highest free slot at a first beat, unless it still holds
-  the slot of a discarded codeword.
+- Ingest takes the highest free slot at the second beat of a hard or bad
+  codeword, unless it still holds the slot of a discarded codeword. A soft
+  codeword takes none.
 - Ingest is refused a slot when at most one slot is free and a codeword
-  waits for the decoder. The variant ``cbm_cycle_hold_pending`` also holds
-  the last slot while ingest still holds a finished codeword, as an earlier
-  form of the RTL did; every property holds either way, and the extra hold
-  only lowers ``s_rd_tready`` for a few cycles.
+  waits for an idle decoder.
 - A codeword joins the waiting queue at its done and is seen there from the
   next cycle.
 - A decision slot joins the output queue ahead of an ingest codeword of the
-  same cycle. Output can take the next slot in the cycle in which it frees
-  one.
+  same cycle.
+- Output takes nothing in the cycle in which it frees a slot or the working
+  set.
+- The working set in ``OUTPUT`` is offered ahead of the hard queue while
+  output holds nothing, and an offer that output is not ready for stays as
+  it is until it is taken.
 
 Ingest holds up to two slots, the one being filled and the one whose done
-has not been sent. The done comes before the next last beat. The model runs
-8 codewords through the 4 slots and then starts again from reset. It checks
-exclusive ownership, slot contents and that no codeword is lost or
-duplicated, as above. It also checks that every codeword finishes and that
-the decoder never idles for two cycles in a row while a codeword waits and a
-slot is free.
+has not been sent. The done comes before the next good last beat of a hard
+codeword. The soft side raises the grant request, is granted the set, sends
+up to 2 soft reads one at a time, takes each response after the read's last
+beat, and then converts or, when the centre read was cut, releases the set
+one cycle later. The decode and the read-back end after any number of
+cycles. The model runs 4 numbered codewords and one use of the working set
+and then starts again from reset. Every owner change of a cycle is applied
+in the order of the RTL's statements, and a second change of the same slot
+in one cycle is an error, because the RTL would resolve it silently. The
+model checks exclusive ownership and that the owner codes agree with the
+tables, slot contents, that no codeword is lost or duplicated, that the
+decoder takes codewords in arrival order, that output holds one entry at a
+time, that an offer stays until it is taken, that hard traffic passes a
+waiting working set at most once, that every codeword finishes, that the
+working set returns to ``FREE``, and that the decoder never idles for two
+cycles in a row while a codeword waits and a slot is free.
 
-The rules above were taken from the ``tkn_cbm`` RTL by reading it. The model
-is not compared with the RTL by any tool.
+The rules above were taken from the ``tkn_cbm`` and ``tkn_ing`` RTL by
+reading it. The proof of ``tkn_cbm`` below checks the same ownership and
+offer properties on the RTL itself.
 
 What the models leave out
 -------------------------
 
 - Tags, the request port and its priority of recovery over first reads, and
-  reads of more than one page per die.
+  reads of more than one page per die. The models therefore say nothing
+  about how soon a soft read is sent, only about the slots and the output.
 - Unknown tags and indices outside the mask, which ingest discards like a
   repeated index.
 - A stream fault and a failing result in the same run. Together they give
-  988,364 states, so they are checked in separate runs.
-- The recovery ladder beyond one re-read. A codeword still failing after its
-  re-read completes at once, which stands for the later steps and the soft
-  decode.
+  more states than a five-minute run allows, so they are checked in
+  separate runs.
+- The recovery ladder beyond one re-read, and soft policies. A codeword
+  still failing after its re-read goes to the soft step, which stands for
+  the tracking read, the retry walk, valley search and the soft decode.
+- Soft offset reads in the message model, which sends the centre read only,
+  and FAIL responses of soft reads in the cycle model, where a cut codeword
+  stands for them.
 - In the message model, the cycles between a codeword's last beat and its
-  done, which the cycle model covers. The cycle model in turn leaves out
-  recovery and assumes that output always finishes, which the message model
-  shows.
-- The syndrome copy, the soft working set and its priority at output.
+  done, and the order of the soft result and the release of the set, which
+  it takes as one step. The cycle model in turn leaves out recovery and
+  lets the soft side make one step per cycle.
+- The syndrome copy, the slot contents, the metadata and the column
+  write pipeline of ingest.
 - Policy ``hard``, invalid descriptors, write jobs and ring wrap. The ring is
   as large as the workload, so admission never waits for room.
 - AXI errors, the drain bit and reset.
@@ -182,15 +254,13 @@ What the models leave out
 What the models found
 ---------------------
 
-The rules below pass every run, so no state breaks ownership, slot contents,
-codeword count or completion order, and every run reaches its end. The
-variants show four faults that these rules prevent, and one safeguard that
-is not needed.
+The rules below pass every run, so no state breaks ownership, slot or
+working-set contents, codeword count or completion order, and every run
+reaches its end. The variants show six faults that these rules prevent.
 
 1. Without the slot-priority rule, ingest fills all four slots with codewords
    that need decoding while the decoder waits for a decision slot. The
-   shortest trace needs two jobs and four codewords. This is the deadlock
-   that the design review found for slow output.
+   shortest trace needs two jobs and four codewords.
 2. If output hands a failing result to ``tkn_rrs`` with a handshake that
    waits for a free recovery context, the block deadlocks. A failure of page 0
    takes the only context, and the context waits for page 0's other codeword.
@@ -199,13 +269,20 @@ is not needed.
    are enough.
 3. If ingest and the decoder both take the lowest free slot, they take the
    same one in the cycle in which the decoder starts on a codeword while a
-   first beat needs a slot.
+   second beat needs a slot.
 4. Without the hold on the last free slot, the two priority encoders pick
    that slot for both ingest and the decoder. The hold therefore also keeps
    the encoders apart.
-5. The hold does not need to count a slot that ingest holds. With only
-   waiting codewords counted, every property still holds. The extra term
-   can only keep ``s_rd_tready`` low until the held codeword's done.
+5. If output served the hard queue first, two or more hard codewords would
+   pass a working set that waits in ``OUTPUT``, and a steady hard stream
+   would starve recovery. In the message model, page 0's second codeword
+   fails its first read and its re-read while both codewords of page 1 are
+   queued at output.
+6. If the offer followed the working set's state without the hold, a clean
+   codeword offered while output is not ready would be replaced by the
+   working set in the cycle after ``lsd_cbm_done``, which breaks the
+   handshake. The hold keeps the hard offer, so the set waits for exactly
+   that one codeword.
 
 Decisions for the specification
 -------------------------------
@@ -213,30 +290,35 @@ Decisions for the specification
 Writing the models needed the following rules. The microarchitecture
 document states each one.
 
-- ``s_rd_tready`` is low at a first beat that needs a slot when no slot is
-  free, or when the only free slot is held for the decoder. The last slot is
-  held while a codeword waits for the decoder. Finding 5 shows that holding
-  it also while ingest holds a finished codeword is not needed, and the RTL
-  does not.
+- ``s_rd_tready`` drops only at the second beat of a hard codeword, when no
+  slot is free or the only free slot is held for a waiting codeword's
+  decision word. The last slot is held while a codeword waits for an idle
+  decoder. Soft codewords never wait for a slot.
 - The decoder takes the lowest free slot and ingest the highest. Grants
   follow the slot state at the start of the cycle, so a slot freed in a
   cycle is granted from the next cycle on.
 - A codeword joins the waiting queue at its done and the decoder can start on
-  it from the next cycle. Ingest's done comes before the next codeword's last
-  beat, so ingest never holds more than two slots.
+  it from the next cycle. Ingest's done comes before the next codeword's
+  good last beat, so ingest never holds more than two slots.
 - When a decision slot and an ingest codeword join the output queue in the
   same cycle, the decision slot goes first.
-- Ingest keeps its slot through a discarded codeword and uses it for the next
-  one. The runs show that this does not block the decoder.
-- ``tkn_rrs`` accepts a result from output in every cycle, and its readiness
-  never depends on a free recovery context. A failing codeword is recorded
-  per codeword, and a context takes it up later.
+- Ingest keeps its slot through a discarded codeword, including one cut at
+  its second beat, and uses it for the next hard codeword. The runs show
+  that this does not block the decoder.
+- The working set is offered ahead of the hard queue whenever output holds
+  nothing, and an offer stays until output takes it, so a working set waits
+  for at most one hard codeword.
+- ``tkn_rrs`` accepts a result from output without waiting for a recovery
+  context. A failing codeword is recorded per codeword, and a context takes
+  it up later.
 - Completion requests from ``tkn_rrs`` to ``tkn_reg`` wait only for the AXI
   port. Each request has an entry reserved at admission.
 - A recovery context takes pages in job order. It takes a page once the page
   has a failing codeword and none of its codewords is still in flight (each
-  is either failing or has requested its completion). The re-read asks for
-  every failing codeword of the page at once.
+  is either failing, queued for a soft decode or has requested its
+  completion). The re-read asks for every failing codeword of the page at
+  once. The context stays with its page until every soft decode of the page
+  has ended.
 - ``tkn_rrs`` handles a read's response only after ingest has reported the
   outcome of the read's last delivered codeword. A re-delivery of an index
   that was not yet delivered intact is taken as that codeword's delivery.
@@ -244,24 +326,123 @@ document states each one.
 Counterexamples and tests
 -------------------------
 
+Each counterexample is a case for a top-level test. The stimulus is what the
+trace needs at the ports, and the expected result comes from the
+specification.
+
 .. list-table::
    :header-rows: 1
 
    * - Counterexample
+     - Stimulus
+     - Expected
      - Top-level test
-   * - ``slots_no_priority``: four codewords needing decode arrive while
-       output is stalled
-     - ``top_axi_backpressure``, which must include runs of four or more
-       codewords with a nonzero syndrome while AXI writes are held back
-   * - ``slots_blocking_report``: more pages with failures than recovery
-       contexts, with a codeword of the oldest page queued behind them
-     - ``top_recovery_contexts_full`` (not yet written)
-   * - ``cbm_cycle_shared_encoder``: the decoder starts on a codeword in the
-       cycle in which the next first beat needs a slot
-     - ``top_slot_collisions`` (not yet written), which places each first
-       beat the done latency plus one cycle after the previous last beat,
-       with the ``a_owner_legal`` assertion of the ``tkn_cbm`` checker
-   * - ``cbm_cycle_no_hold``: one free slot, a codeword waiting and a first
-       beat that needs a slot
-     - ``top_slot_collisions`` (not yet written) and
-       ``top_axi_backpressure``
+   * - ``slots_no_priority``
+     - Four or more codewords with a nonzero syndrome in a row while AXI
+       writes are held back
+     - ``s_rd_tready`` drops only at a second beat; every codeword
+       completes in order
+     - ``top_axi_backpressure``
+   * - ``slots_blocking_report``
+     - More pages with failures than recovery contexts, with a codeword of
+       the oldest page queued behind them
+     - Every codeword completes in job order
+     - ``top_recovery_contexts_full``
+   * - ``cbm_cycle_shared_encoder``
+     - A second beat that needs a slot in the cycle in which the decoder
+       starts on a codeword
+     - No ``tkn_cbm`` checker error; every codeword completes
+     - ``top_slot_collisions``, which places each first beat 0 to 24
+       cycles after the previous last beat
+   * - ``cbm_cycle_no_hold``
+     - Three slots held (one waiting, two in the output queue or at output),
+       the decoder idle and a second beat that needs a slot
+     - ``s_rd_tready`` low at that beat until the decoder has started
+     - ``top_slot_collisions`` and ``top_axi_backpressure``
+   * - ``slots_hard_first`` and ``cbm_cycle_hard_first``
+     - A codeword that reaches the soft decode while a later job keeps two
+       or more clean codewords queued at output
+     - The soft working set is written after at most one of them
+       (``a_sws_first`` of the ``tkn_cbm`` checker)
+     - ``top_soft_hard_traffic``, and the ``tkn_cbm`` unit test's soft
+       working-set test
+   * - ``cbm_cycle_no_offer_hold``
+     - A clean codeword offered to output with ``out_cbm_ready`` low in the
+       cycle in which ``lsd_cbm_done`` arrives
+     - The offer stays on the clean codeword until it is taken
+       (``a_out_hold``), and the working set follows it
+     - The ``tkn_cbm`` unit test's soft working-set test, whose random
+       ``out_cbm_ready`` can reach this cycle; no cover point shows that it
+       does
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``. It is not part
+of CI. Each proof is unbounded (engine ``abc pdr``), so a pass holds for
+every cycle after reset, and a proof that ends with a counterexample, an
+unknown result or after 900 seconds fails. The output of each run is kept
+in ``build/formal/<proof>.log`` and its work folder beside it.
+
+Every proof starts in reset and lets reset return at any cycle. The
+harnesses read the RTL with ``read_slang`` and write each property as an
+immediate assertion of one expression, checked at every clock edge out of
+reset. The properties of ``tkn_cbm`` and ``tkn_rlt`` sit in checkers that
+are bound into the unit, like the concurrent checkers in ``dv/checkers``.
+The slot RAMs of ``tkn_cbm`` are replaced by a bank that returns zeros,
+and the RAM of ``tkn_rlt`` by one whose read data is unconstrained, because
+no proven property depends on data.
+
+The neighbours of ``tkn_cbm`` follow their interface rules as assumptions:
+ingest takes a slot only when ``cbm_ing_avail`` is high and it holds no
+receiving slot, and sends a done only for a codeword it ended; the decoder
+finishes only after a start; output frees only what it holds; and
+``rrs_cbm_sws_release``, ``sfb_cbm_conv_done``, ``lsd_cbm_done`` and
+``sfb_cbm_rb_done`` come only in the owner states that the microarchitecture
+gives for them. ``tkn_rlt`` has no assumption besides the reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit and size
+     - Properties
+     - Result
+     - Time
+   * - ``fifo_depth4`` to ``fifo_depth1``
+     - ``tkn_fifo``, 2 bits wide, depths 4, 3, 2 and 1
+     - No push when full, no pop when empty, count and ``out_valid`` follow
+       a reference queue, ``in_ready`` exactly when there is room, and
+       ``out_data`` is the oldest entry of the reference queue (data order)
+     - Proved
+     - 1 s each
+   * - ``rst_sync``
+     - ``tkn_rst_sync``
+     - Reset out is asserted with reset in, is released at the second clock
+       edge after reset in is released, and ``rst_ready_out`` equals it
+     - Proved
+     - 1 s
+   * - ``cbm``
+     - ``tkn_cbm``, 4 slots, with its waiting FIFO
+     - Every slot's owner code is legal and agrees with the ingest count,
+       head and tail, the waiting queue (against a shadow queue), the
+       decoder pair, the output queue and the output slot, with no slot
+       twice in a queue; no push into a full waiting FIFO; grants go to
+       free slots and never to one slot twice in a cycle; output holds one
+       entry at a time; an offer stays until it is taken; hard traffic
+       passes a waiting working set at most once
+     - Proved
+     - about 330 s
+   * - ``rlt``
+     - ``tkn_rlt``, full size
+     - One RAM user per cycle and the walk only in a sweep; only covered
+       requests taken in a sweep; one update held, a second one taken only
+       to be dropped by a commit sweep; an update waits only for the
+       running sweep, is read in the cycle after its last cycle and written
+       in the next, and is gone after its write; a lookup answers exactly
+       two cycles later, with code 0 on a miss and a miss during a covering
+       sweep; a request to an idle cache starts its sweep in the next cycle;
+       commit sweeps start before flushes, flushes merge their dies, and
+       aging and commit sweeps cover every die
+     - Proved
+     - 3 s
