@@ -15,6 +15,8 @@ FORMAL_PROOFS := \
   fifo_depth1,fifo,depth1 \
   rst_sync,rst_sync,- \
   cbm,cbm,- \
+  rrs_cpl,rrs_cpl,- \
+  rrs_req,rrs_req,- \
   rlt,rlt,-
 
 .PHONY: formal
