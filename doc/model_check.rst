@@ -12,8 +12,9 @@ bypasses of its RTL, where several requests meet in one cycle. Both are
 written at the smallest size at which requests collide.
 
 SymbiYosys proofs then check the RTL itself: the common FIFO, the reset
-synchronizer, the slot and working-set tables of ``tkn_cbm`` and the sweep
-and update ordering of ``tkn_rlt``.
+synchronizer, the slot and working-set tables of ``tkn_cbm``, the request
+port and the completion arbiter of ``tkn_rrs``, and the sweep and update
+ordering of ``tkn_rlt``.
 
 Running the models
 ------------------
@@ -399,7 +400,13 @@ receiving slot, and sends a done only for a codeword it ended; the decoder
 finishes only after a start; output frees only what it holds; and
 ``rrs_cbm_sws_release``, ``sfb_cbm_conv_done``, ``lsd_cbm_done`` and
 ``sfb_cbm_rb_done`` come only in the owner states that the microarchitecture
-gives for them. ``tkn_rlt`` has no assumption besides the reset.
+gives for them. For ``tkn_rrs_req`` the channel controller answers only a
+tag that it was sent and has not answered yet, and ingest reports
+deliveries only for such a tag. ``tkn_rlt`` and ``tkn_rrs_cpl`` have no
+assumption besides the reset.
+
+The wait bounds of the two round-robin arbiters are exact: with the bound
+one lower, each proof fails with a trace.
 
 .. list-table::
    :header-rows: 1
@@ -433,6 +440,27 @@ gives for them. ``tkn_rlt`` has no assumption besides the reset.
        passes a waiting working set at most once
      - Proved
      - about 330 s
+   * - ``rrs_cpl``
+     - ``tkn_rrs_cpl``, 5 sources
+     - One take per cycle, only of a valid source and only when the
+       completion register is free or being taken; a take whenever a source
+       is valid and the register is open; the register presents the record
+       of the source taken and holds it until ``reg_rrs_cpl_ready``; a
+       source that stays valid sees at most 4 takes of others before its own
+     - Proved
+     - 22 s
+   * - ``rrs_req``
+     - ``tkn_rrs_req``, 32 tags, 8 contexts and the soft sequence
+     - One grant per cycle, to a valid source, recovery reads ahead of
+       first reads and programs, and a grant whenever a request waits, a
+       tag is free and the request register is open; a request takes a free
+       tag, which stays valid while the request waits and until its
+       response has been handled; ingest's tag lookup is valid only for
+       such a tag and never for the request still waiting; the request
+       holds until the channel takes it; a recovery source that stays
+       valid sees at most 8 grants of others before its own
+     - Proved
+     - 71 s
    * - ``rlt``
      - ``tkn_rlt``, full size
      - One RAM user per cycle and the walk only in a sweep; only covered

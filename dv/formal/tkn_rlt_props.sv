@@ -33,7 +33,6 @@ module tkn_rlt_props (
   localparam int DIES = 8;
   localparam int KIND_W = 2;
   localparam int CODE_W = 8;
-  localparam logic [KIND_W-1:0] KIND_AGE = 2'd0;
   localparam logic [KIND_W-1:0] KIND_COMMIT = 2'd1;
   localparam logic [KIND_W-1:0] KIND_FLUSH = 2'd2;
   localparam logic [DIES-1:0] ALL_DIES = {DIES{1'b1}};
