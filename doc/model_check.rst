@@ -422,13 +422,13 @@ one lower, each proof fails with a trace.
        a reference queue, ``in_ready`` exactly when there is room, and
        ``out_data`` is the oldest entry of the reference queue (data order)
      - Proved
-     - 1 s each
+     - 1 to 3 s each
    * - ``rst_sync``
      - ``tkn_rst_sync``
      - Reset out is asserted with reset in, is released at the second clock
        edge after reset in is released, and ``rst_ready_out`` equals it
      - Proved
-     - 1 s
+     - 2 s
    * - ``cbm``
      - ``tkn_cbm``, 4 slots, with its waiting FIFO
      - Every slot's owner code is legal and agrees with the ingest count,
@@ -439,7 +439,7 @@ one lower, each proof fails with a trace.
        entry at a time; an offer stays until it is taken; hard traffic
        passes a waiting working set at most once
      - Proved
-     - about 330 s
+     - 217 s
    * - ``rrs_cpl``
      - ``tkn_rrs_cpl``, 5 sources
      - One take per cycle, only of a valid source and only when the
@@ -448,7 +448,7 @@ one lower, each proof fails with a trace.
        of the source taken and holds it until ``reg_rrs_cpl_ready``; a
        source that stays valid sees at most 4 takes of others before its own
      - Proved
-     - 22 s
+     - 11 s
    * - ``rrs_req``
      - ``tkn_rrs_req``, 32 tags, 8 contexts and the soft sequence
      - One grant per cycle, to a valid source, recovery reads ahead of
@@ -460,7 +460,7 @@ one lower, each proof fails with a trace.
        holds until the channel takes it; a recovery source that stays
        valid sees at most 8 grants of others before its own
      - Proved
-     - 71 s
+     - 28 s
    * - ``rlt``
      - ``tkn_rlt``, full size
      - One RAM user per cycle and the walk only in a sweep; only covered
@@ -473,4 +473,25 @@ one lower, each proof fails with a trace.
        commit sweeps start before flushes, flushes merge their dies, and
        aging and commit sweeps cover every die
      - Proved
-     - 3 s
+     - 2 s
+
+The whole ``make formal`` took 270 s with SymbiYosys 0.68 and Yosys 0.69 on
+the shared machine, and every proof passed. The ``cbm`` proof took 414 s in
+an earlier run under heavier load, which is within its 900-second limit.
+
+What the proofs leave out
+-------------------------
+
+- Data. The slot RAMs and the tracking RAM are stubs, so the proofs say
+  nothing about what a slot or an entry holds. The Murphi models check slot
+  contents, and the unit tests check both.
+- The neighbours of ``tkn_cbm`` and ``tkn_rrs_req``. Their interface rules
+  are assumed, not proved, so a neighbour that breaks them is found only by
+  simulation, through the bound checkers.
+- The 515-cycle bound on a held tracking update. An unbounded proof of the
+  counter did not converge within five minutes, so the proof checks the
+  local rules that give the bound instead (an update waits only for the
+  running sweep, is read right after its last cycle, and is written in the
+  next). The fixed sweep lengths themselves are not proved.
+- The soft decode, the recovery contexts and ``tkn_reg``'s in-order
+  ``CQ_TAIL``, which only the Murphi models and simulation check.

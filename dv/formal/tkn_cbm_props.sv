@@ -140,40 +140,75 @@ module tkn_cbm_props (
     end
   end
 
+  // Owner counts and the owners of the slots the tables name
+  logic [COUNT_W-1:0] count_ing;
+  logic [COUNT_W-1:0] count_wait;
+  logic [COUNT_W-1:0] count_rx;
+  logic [COUNT_W-1:0] count_dec;
+  logic [COUNT_W-1:0] count_outq;
+  logic [COUNT_W-1:0] count_out;
+  logic [OWN_W-1:0] own_ing_head;
+  logic [OWN_W-1:0] own_ing_tail;
+  logic [OWN_W-1:0] own_rx;
+  logic [OWN_W-1:0] own_dec;
+  logic [OWN_W-1:0] own_out;
+  logic [OWN_W-1:0] own_free_high;
+  logic [OWN_W-1:0] own_free_low;
+  logic ing_ok;
+  logic decoder_ok;
+  logic output_ok;
+  logic offer_ok;
+
+  assign count_ing = owners(OWN_ING);
+  assign count_wait = owners(OWN_WAIT);
+  assign count_rx = owners(OWN_BFD_RX);
+  assign count_dec = owners(OWN_BFD_DEC);
+  assign count_outq = owners(OWN_OUTQ);
+  assign count_out = owners(OWN_OUT);
+  assign own_ing_head = owner_of(cbm_ing_head_q);
+  assign own_ing_tail = owner_of(cbm_ing_tail_q);
+  assign own_rx = owner_of(cbm_rx_slot_q);
+  assign own_dec = owner_of(cbm_dec_slot_q);
+  assign own_out = owner_of(cbm_out_slot_q);
+  assign own_free_high = owner_of(cbm_free_high);
+  assign own_free_low = owner_of(cbm_free_low);
+
+  assign ing_ok = cbm_ing_count_q != 2'd3 && count_ing == COUNT_W'(cbm_ing_count_q) &&
+      (cbm_ing_count_q == 2'd0 || own_ing_head == OWN_ING) &&
+      (cbm_ing_count_q != 2'd2 || (own_ing_tail == OWN_ING && cbm_ing_tail_q != cbm_ing_head_q));
+  assign decoder_ok = count_rx == COUNT_W'(cbm_dec_busy_q) &&
+      count_dec == COUNT_W'(cbm_dec_busy_q) &&
+      (!cbm_dec_busy_q || (own_rx == OWN_BFD_RX && own_dec == OWN_BFD_DEC));
+  assign output_ok = count_out == COUNT_W'(cbm_out_busy_q) &&
+      (!cbm_out_busy_q || own_out == OWN_OUT);
+  assign offer_ok = cbm_out_valid && cbm_out_soft == offer_soft_q &&
+      (offer_soft_q || cbm_outq_head == offer_slot_q);
+
   // Ownership: every slot has one owner code, and the code matches the table
   // that holds the slot
   always @(posedge clk) begin
     if (rst_n) begin
-      a_ing_count : assert (cbm_ing_count_q != 2'd3 && owners(OWN_ING) == COUNT_W'(cbm_ing_count_q));
-      a_ing_head : assert (cbm_ing_count_q == 2'd0 || owner_of(cbm_ing_head_q) == OWN_ING);
-      a_ing_tail : assert (cbm_ing_count_q != 2'd2 ||
-                           (owner_of(cbm_ing_tail_q) == OWN_ING && cbm_ing_tail_q != cbm_ing_head_q));
-
-      a_wait_count : assert (owners(OWN_WAIT) == wait_shadow_count && cbm_wait_count == wait_shadow_count);
-      a_wait_head : assert (cbm_wait_valid == (wait_shadow_count != '0) &&
-                            (!cbm_wait_valid || cbm_wait_head == wait_shadow[SLOT_W-1:0]));
+      a_ingest_slots : assert (ing_ok);
+      a_wait_count :
+      assert (count_wait == wait_shadow_count && cbm_wait_count == wait_shadow_count);
+      a_wait_head : assert (cbm_wait_valid == (wait_shadow_count != '0));
+      a_wait_head_slot : assert (!cbm_wait_valid || cbm_wait_head == wait_shadow[SLOT_W-1:0]);
       a_wait_room : assert (!cbm_wait_in_valid || cbm_wait_in_ready);
-
-      a_outq_count : assert (cbm_outq_count_q <= COUNT_W'(SLOTS) && owners(OWN_OUTQ) == cbm_outq_count_q);
-
-      a_decoder_pair : assert (owners(OWN_BFD_RX) == COUNT_W'(cbm_dec_busy_q) &&
-                               owners(OWN_BFD_DEC) == COUNT_W'(cbm_dec_busy_q) &&
-                               (!cbm_dec_busy_q || (owner_of(cbm_rx_slot_q) == OWN_BFD_RX &&
-                                                    owner_of(cbm_dec_slot_q) == OWN_BFD_DEC)));
-      a_output_slot : assert (owners(OWN_OUT) == COUNT_W'(cbm_out_busy_q) &&
-                              (!cbm_out_busy_q || owner_of(cbm_out_slot_q) == OWN_OUT));
+      a_outq_count : assert (cbm_outq_count_q <= COUNT_W'(SLOTS) && count_outq == cbm_outq_count_q);
+      a_decoder_pair : assert (decoder_ok);
+      a_output_slot : assert (output_ok);
 
       // Grants go to free slots, and never the same slot twice in one cycle
-      a_take_free : assert (!ing_cbm_take || owner_of(cbm_free_high) == OWN_FREE);
-      a_start_free : assert (!cbm_start || owner_of(cbm_free_low) == OWN_FREE);
+      a_take_free : assert (!ing_cbm_take || own_free_high == OWN_FREE);
+      a_start_free : assert (!cbm_start || own_free_low == OWN_FREE);
       a_grants_apart : assert (!(ing_cbm_take && cbm_start) || cbm_free_low != cbm_free_high);
 
       // Working set: output holds one entry at a time, offers stay until
       // taken, and hard traffic passes a waiting working set at most once
-      a_sws_code : assert (cbm_sws_owner <= SWS_LAST && (!cbm_sws_held || cbm_sws_owner == SWS_OUTPUT));
+      a_sws_code : assert (cbm_sws_owner <= SWS_LAST);
+      a_sws_held : assert (!cbm_sws_held || cbm_sws_owner == SWS_OUTPUT);
       a_output_one : assert (!(cbm_out_busy_q && cbm_sws_held));
-      a_offer_stable : assert (!offer_q || (cbm_out_valid && cbm_out_soft == offer_soft_q &&
-                                            (offer_soft_q || cbm_outq_head == offer_slot_q)));
+      a_offer_stable : assert (!offer_q || offer_ok);
       a_soft_overtake : assert (overtakes <= 2'd1);
     end
   end
@@ -183,19 +218,25 @@ module tkn_cbm_props (
     always @(posedge clk) begin
       if (rst_n) begin
         a_owner_code : assert (owner_of(SLOT_W'(first)) <= OWN_OUT);
-        a_wait_entry : assert (COUNT_W'(first) >= wait_shadow_count ||
-                               owner_of(wait_shadow[first*SLOT_W+:SLOT_W]) == OWN_WAIT);
-        a_outq_entry : assert (COUNT_W'(first) >= cbm_outq_count_q ||
-                               owner_of(cbm_outq_q[first*SLOT_W+:SLOT_W]) == OWN_OUTQ);
+        a_wait_entry :
+        assert (COUNT_W'(first) >= wait_shadow_count || owner_of(
+            wait_shadow[first*SLOT_W+:SLOT_W]
+        ) == OWN_WAIT);
+        a_outq_entry :
+        assert (COUNT_W'(first) >= cbm_outq_count_q || owner_of(
+            cbm_outq_q[first*SLOT_W+:SLOT_W]
+        ) == OWN_OUTQ);
       end
     end
 
     for (genvar second = first + 1; second < SLOTS; second++) begin : g_pair
       always @(posedge clk) begin
         if (rst_n) begin
-          a_wait_distinct : assert (COUNT_W'(second) >= wait_shadow_count ||
+          a_wait_distinct :
+          assert (COUNT_W'(second) >= wait_shadow_count ||
               wait_shadow[first*SLOT_W+:SLOT_W] != wait_shadow[second*SLOT_W+:SLOT_W]);
-          a_outq_distinct : assert (COUNT_W'(second) >= cbm_outq_count_q ||
+          a_outq_distinct :
+          assert (COUNT_W'(second) >= cbm_outq_count_q ||
               cbm_outq_q[first*SLOT_W+:SLOT_W] != cbm_outq_q[second*SLOT_W+:SLOT_W]);
         end
       end

@@ -40,16 +40,16 @@ module tkn_fifo_formal #(
   always @(*) if (!started) assume (!rst_n);
 
   // Reference queue, oldest entry in the low bits
-  logic                     push;
-  logic                     pop;
-  logic [DEPTH*WIDTH-1:0]   ref_data;
-  logic [DEPTH*WIDTH-1:0]   ref_shifted;
-  logic [      COUNT_W-1:0] ref_count;
-  logic [      COUNT_W-1:0] ref_kept;
-  logic                     past_rst_n;
+  logic                   push;
+  logic                   pop;
+  logic [DEPTH*WIDTH-1:0] ref_data;
+  logic [DEPTH*WIDTH-1:0] ref_shifted;
+  logic [    COUNT_W-1:0] ref_count;
+  logic [    COUNT_W-1:0] ref_kept;
+  logic                   past_rst_n;
 
   assign push = in_valid && in_ready;
-  assign pop  = out_valid && out_ready;
+  assign pop = out_valid && out_ready;
   assign ref_shifted = pop ? (ref_data >> WIDTH) : ref_data;
   assign ref_kept = pop ? ref_count - 1'b1 : ref_count;
 

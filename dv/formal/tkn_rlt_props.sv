@@ -127,8 +127,8 @@ module tkn_rlt_props (
 
       // One update is held; a second one is taken only to be dropped
       a_one_update : assert (!(rlt_up_take && rlt_up_valid_q) || rlt_up_drop_now);
-      a_drop_retry_commit : assert (!rlt_up_drop_now ||
-                                    (rlt_win_active_q && rlt_win_kind_q == KIND_COMMIT));
+      a_drop_retry_commit :
+      assert (!rlt_up_drop_now || (rlt_win_active_q && rlt_win_kind_q == KIND_COMMIT));
 
       // An update waits only for the sweep that runs, and is read in the
       // cycle after that sweep's last cycle
@@ -140,19 +140,21 @@ module tkn_rlt_props (
 
     if (rst_n && past_valid) begin
       a_lookup_latency : assert (rlt_rrs_lu_resp == lu_take_history[1]);
-      a_lookup_covered_miss : assert (!lu_covered_history[1] ||
-                                      (!rlt_rrs_lu_hit && rlt_rrs_lu_code == '0));
+      a_lookup_covered_miss :
+      assert (!lu_covered_history[1] || (!rlt_rrs_lu_hit && rlt_rrs_lu_code == '0));
       a_miss_code : assert (!rlt_rrs_lu_resp || rlt_rrs_lu_hit || rlt_rrs_lu_code == '0);
       a_drop_leaves_nothing : assert (!dropped_alone_q || !rlt_up_valid_q);
       // A held update that does not wait is read at once, written in the
       // next cycle and then gone, so it is held for one sweep at most
-      a_update_read : assert (!(rlt_up_valid_q && !rlt_up_wait_q && !rlt_up_write_q) || rlt_up_read);
+      a_update_read :
+      assert (!(rlt_up_valid_q && !rlt_up_wait_q && !rlt_up_write_q) || rlt_up_read);
       a_update_write : assert (rlt_up_write_q == read_q);
       a_update_done : assert (!write_q || !rlt_up_valid_q || rlt_up_take);
       a_release_after_sweep : assert (!released_q || (rlt_up_read && !rlt_walking));
       a_sweep_starts_next_cycle : assert (!request_idle_q || rlt_win_active_q);
       a_commit_first : assert (!started_q || ((rlt_win_kind_q == KIND_COMMIT) == start_commit_q));
-      a_flush_next : assert (!(started_q && start_flush_q) ||
+      a_flush_next :
+      assert (!(started_q && start_flush_q) ||
                              (rlt_win_kind_q == KIND_FLUSH && rlt_win_dies_q == start_dies_q));
       a_full_sweeps : assert (!(started_q && !start_flush_q) || rlt_win_dies_q == ALL_DIES);
     end

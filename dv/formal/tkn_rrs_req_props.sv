@@ -88,7 +88,8 @@ module tkn_rrs_req_props (
       a_one_grant : assert (grants == 4'(rrs_issue));
       a_grant_valid : assert ((rec_grant & ~rrs_rec_valid) == '0);
       a_recovery_first : assert (!base_grant || rrs_rec_valid == '0);
-      a_issue_when_open : assert (!(rrs_req_slot_open && rrs_tag_free_found &&
+      a_issue_when_open :
+      assert (!(rrs_req_slot_open && rrs_tag_free_found &&
                                     (rrs_rec_valid != '0 || base_valid)) || rrs_issue);
 
       // A request takes a free tag and keeps it until its response has been
@@ -97,11 +98,12 @@ module tkn_rrs_req_props (
       a_request_tag_valid : assert (!m_req_valid || rrs_tag_valid[m_req_tag]);
       a_response_tag_valid : assert (!rsp_valid_s1 || rrs_tag_valid[rsp_tag_s1]);
       a_lookup_valid : assert (!rrs_ing_tag_valid || rrs_tag_valid[ing_rrs_tag]);
-      a_lookup_not_pending : assert (!rrs_ing_tag_valid ||
-                                     !(m_req_valid && m_req_tag == ing_rrs_tag));
+      a_lookup_not_pending :
+      assert (!rrs_ing_tag_valid || !(m_req_valid && m_req_tag == ing_rrs_tag));
 
       // The request holds until the channel takes it
-      a_request_hold : assert (!offer_q || (m_req_valid && m_req_tag == offer_tag_q &&
+      a_request_hold :
+      assert (!offer_q || (m_req_valid && m_req_tag == offer_tag_q &&
                                             m_req_fields == offer_fields_q));
     end
   end
@@ -131,26 +133,27 @@ module tkn_rrs_req_props (
 endmodule
 
 bind tkn_rrs_req tkn_rrs_req_props u_req_props (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .rrs_tag_valid     (rrs_tag_valid),
-    .rrs_tag_free      (rrs_tag_free),
-    .rrs_issue         (rrs_issue),
-    .rrs_issue_rec     (rrs_issue_rec),
-    .rrs_rec_valid     (rrs_rec_valid),
-    .base_grant        (base_grant),
-    .base_valid        (base_valid),
-    .ctx_req_grant     (ctx_req_grant),
-    .soft_req_ready    (soft_req_ready),
-    .rrs_req_slot_open (rrs_req_slot_open),
+    .clk(clk),
+    .rst_n(rst_n),
+    .rrs_tag_valid(rrs_tag_valid),
+    .rrs_tag_free(rrs_tag_free),
+    .rrs_issue(rrs_issue),
+    .rrs_issue_rec(rrs_issue_rec),
+    .rrs_rec_valid(rrs_rec_valid),
+    .base_grant(base_grant),
+    .base_valid(base_valid),
+    .ctx_req_grant(ctx_req_grant),
+    .soft_req_ready(soft_req_ready),
+    .rrs_req_slot_open(rrs_req_slot_open),
     .rrs_tag_free_found(rrs_tag_free_found),
-    .m_req_valid       (m_req_valid),
-    .m_req_ready       (m_req_ready),
-    .m_req_tag         (m_req_tag),
-    .m_req_fields      ({m_req_op, m_req_die, m_req_row, m_req_ptype, m_req_offsets,
-                         m_req_sense, m_req_mask, req_job}),
-    .rsp_valid_s1      (rsp_valid_s1),
-    .rsp_tag_s1        (rsp_tag_s1),
-    .ing_rrs_tag       (ing_rrs_tag),
-    .rrs_ing_tag_valid (rrs_ing_tag_valid)
+    .m_req_valid(m_req_valid),
+    .m_req_ready(m_req_ready),
+    .m_req_tag(m_req_tag),
+    .m_req_fields({
+      m_req_op, m_req_die, m_req_row, m_req_ptype, m_req_offsets, m_req_sense, m_req_mask, req_job
+    }),
+    .rsp_valid_s1(rsp_valid_s1),
+    .rsp_tag_s1(rsp_tag_s1),
+    .ing_rrs_tag(ing_rrs_tag),
+    .rrs_ing_tag_valid(rrs_ing_tag_valid)
 );
