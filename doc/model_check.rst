@@ -44,13 +44,19 @@ is a shortest one.
      - No error
      - 144,496
      - 580,453
-     - 17 s
+     - 25 s
    * - ``slots_stream_faults``
      - ``STREAM_FAULTS=2``, ``RESULT_FAILURES=false``
      - No error
      - 397,305
      - 1,707,648
-     - 53 s
+     - 57 s
+   * - ``slots_soft_faults``
+     - ``STREAM_FAULTS=1``, ``SOFT_FAULTS_ONLY=true``
+     - No error
+     - 754,283
+     - 3,655,772
+     - 126 s
    * - ``slots_no_priority``
      - ``PRIORITY_RULE=false``
      - Deadlock
@@ -74,7 +80,7 @@ is a shortest one.
      - No error
      - 132,367
      - 1,963,597
-     - 146 s
+     - 96 s
    * - ``cbm_cycle_shared_encoder``
      - ``INGEST_HIGH=false``
      - Two owner changes of one slot in one cycle
@@ -86,23 +92,23 @@ is a shortest one.
      - Two owner changes of one slot in one cycle
      - 20,011
      - 193,905
-     - 10 s
+     - 5 s
    * - ``cbm_cycle_no_offer_hold``
      - ``OFFER_HOLD=false``
      - Output offer changed before it was taken
      - 73,611
      - 901,210
-     - 45 s
+     - 24 s
    * - ``cbm_cycle_hard_first``
      - ``SOFT_FIRST=false``
      - Hard traffic passes the working set twice
      - 103,464
      - 1,377,793
-     - 68 s
+     - 37 s
 
-The whole ``make model`` took 441 s, generation and compilation included,
+The whole ``make model`` took 467 s, generation and compilation included,
 with rumur 2025.02.02 on a machine shared with other jobs (load average
-about 29 on 8 cores), so the times are upper bounds. Every run passed: the
+about 25 on 8 cores), so the times are upper bounds. Every run passed: the
 models as written find no error, and every variant stops on its expected
 error.
 
@@ -152,8 +158,10 @@ lost centre read releases the set in ``BUILD`` and completes the codeword.
 Stream faults are malformed, skipped and repeated codewords and FAIL
 responses. The default run has no stream faults and lets any result fail.
 ``slots_stream_faults`` has two stream faults and only passing results, so
-that a codeword can fail its first step twice and reach recovery and the
-soft step that way, and a soft read can be lost.
+that a codeword can fail its first step twice and reach recovery that way.
+``slots_soft_faults`` lets any result fail and has one stream fault, which
+only a soft read can take, so that a centre read can be lost and the set
+released.
 
 The model checks the following properties.
 
@@ -231,9 +239,10 @@ What the models leave out
   about how soon a soft read is sent, only about the slots and the output.
 - Unknown tags and indices outside the mask, which ingest discards like a
   repeated index.
-- A stream fault and a failing result in the same run. Together they give
-  more states than a five-minute run allows, so they are checked in
-  separate runs.
+- A fault of a hard read and a failing result in the same run. With one
+  stream fault on any read and failing results the model has 1,737,194
+  states and runs past five minutes, so the hard-read faults and the
+  soft-read faults are checked in separate runs.
 - The recovery ladder beyond one re-read, and soft policies. A codeword
   still failing after its re-read goes to the soft step, which stands for
   the tracking read, the retry walk, valley search and the soft decode.
@@ -288,8 +297,7 @@ reaches its end. The variants show six faults that these rules prevent.
 Decisions for the specification
 -------------------------------
 
-Writing the models needed the following rules. The microarchitecture
-document states each one.
+Writing the models needed the following rules. The RTL follows each one.
 
 - ``s_rd_tready`` drops only at the second beat of a hard codeword, when no
   slot is free or the only free slot is held for a waiting codeword's
@@ -341,15 +349,15 @@ specification.
    * - ``slots_no_priority``
      - Four or more codewords with a nonzero syndrome in a row while AXI
        writes are held back
-     - ``s_rd_tready`` drops only at a second beat; every codeword
-       completes in order
-     - ``top_axi_backpressure``
+     - 5,293
+     - 15,487
+     - 1 s
    * - ``slots_blocking_report``
      - More pages with failures than recovery contexts, with a codeword of
        the oldest page queued behind them
-     - Every codeword completes in job order
-     - ``top_recovery_contexts_full``
-   * - ``cbm_cycle_shared_encoder``
+     - 10,113
+     - 32,474
+     - 1 s
      - A second beat that needs a slot in the cycle in which the decoder
        starts on a codeword
      - No ``tkn_cbm`` checker error; every codeword completes
@@ -358,9 +366,9 @@ specification.
    * - ``cbm_cycle_no_hold``
      - Three slots held (one waiting, two in the output queue or at output),
        the decoder idle and a second beat that needs a slot
-     - ``s_rd_tready`` low at that beat until the decoder has started
-     - ``top_slot_collisions`` and ``top_axi_backpressure``
-   * - ``slots_hard_first`` and ``cbm_cycle_hard_first``
+     - 20,011
+     - 193,905
+     - 5 s
      - A codeword that reaches the soft decode while a later job keeps two
        or more clean codewords queued at output
      - The soft working set is written after at most one of them
@@ -370,9 +378,9 @@ specification.
    * - ``cbm_cycle_no_offer_hold``
      - A clean codeword offered to output with ``out_cbm_ready`` low in the
        cycle in which ``lsd_cbm_done`` arrives
-     - The offer stays on the clean codeword until it is taken
-       (``a_out_hold``), and the working set follows it
-     - The ``tkn_cbm`` unit test's soft working-set test, whose random
+     - 73,611
+     - 901,210
+     - 24 s
        ``out_cbm_ready`` can reach this cycle; no cover point shows that it
        does
 

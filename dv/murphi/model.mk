@@ -13,6 +13,7 @@ MURPHI_TIMEOUT := 300
 MURPHI_RUNS := \
   slots_ownership,slots_ownership,-,stuck,pass \
   slots_stream_faults,slots_ownership,STREAM_FAULTS=2+RESULT_FAILURES=false,stuck,pass \
+  slots_soft_faults,slots_ownership,STREAM_FAULTS=1+SOFT_FAULTS_ONLY=true,stuck,pass \
   slots_no_priority,slots_ownership,PRIORITY_RULE=false,stuck,deadlock \
   slots_blocking_report,slots_ownership,FAILURE_STORE=false,stuck,deadlock \
   slots_hard_first,slots_ownership,SOFT_FIRST=false,stuck,passes_a_waiting_working_set \

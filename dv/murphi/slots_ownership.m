@@ -14,6 +14,10 @@ const
   STREAM_FAULTS: 0;
   RESULT_FAILURES: true;
 
+  -- Stream faults only on soft reads, so that a run with failing results
+  -- can lose a centre read within the state budget
+  SOFT_FAULTS_ONLY: false;
+
   -- A codeword still failing after its re-read goes to a soft decode
   SOFT_STEP: true;
 
@@ -467,7 +471,8 @@ end;
 
 ruleset p: page_t do
   rule "channel skips a codeword of a read"
-    faults_left > 0 & read_count[p] > 0 & next_unsent(p) < PAGE_CODEWORDS
+    faults_left > 0 & read_count[p] > 0 & next_unsent(p) < PAGE_CODEWORDS &
+    (!SOFT_FAULTS_ONLY | reads[p][0].soft)
   ==>
   begin
     reads[p][0].sent[next_unsent(p)] := true;
@@ -475,7 +480,8 @@ ruleset p: page_t do
   end;
 
   rule "channel answers a read with FAIL and no data"
-    faults_left > 0 & read_count[p] > 0 & nothing_sent(p)
+    faults_left > 0 & read_count[p] > 0 & nothing_sent(p) &
+    (!SOFT_FAULTS_ONLY | reads[p][0].soft)
   ==>
   begin
     answer_read(p, true);
@@ -496,7 +502,8 @@ ruleset outcome: outcome_t do
   rule "ingest ends the codeword at its last beat"
     ingest_active & (ingest_stage = BODY | outcome = MALFORMED) &
     (ingest_keep | outcome = MALFORMED) &
-    (outcome != MALFORMED | faults_left > 0 | !ingest_keep) &
+    (outcome != MALFORMED | !ingest_keep |
+     (faults_left > 0 & (!SOFT_FAULTS_ONLY | ingest_soft))) &
     (!ingest_soft | outcome != CLEAN)
   ==>
   begin
