@@ -21,7 +21,7 @@
 
 #define REC_MAX_STATES  32
 #define REC_MAX_ALTS    256
-#define REC_MAX_TRIED   24
+#define REC_MAX_TRIED   40
 #define REC_LEVELS      7
 #define REC_CWS         8
 #define REC_CODE_LEARNED 16
@@ -72,6 +72,7 @@ typedef struct {
     uint64_t offsets;
     uint64_t full;
     int code;
+    int probe;
     int have[REC_CWS];
     int weight[REC_CWS];
     int ones[REC_CWS];
@@ -80,6 +81,13 @@ typedef struct {
 typedef struct {
     int step;
     rec_cw_t cw[REC_CWS];
+
+    /* Settings latched when the step started, and the earliest cycle it may have started */
+    uint32_t split;
+    uint32_t levels;
+    uint32_t delta;
+    int latch_for;
+    long long event_at;
 
     /* Open read */
     int kind;
@@ -92,7 +100,9 @@ typedef struct {
     uint64_t offsets;
     int cur_tried;
     long long req_at;
+    long long req_since;
     long long centre_at;
+    long long copy_at;
 
     /* Tried sets */
     int ntried;
@@ -105,7 +115,7 @@ typedef struct {
     int valley_ran;
     int pilot;
     int nlev;
-    int levels[REC_LEVELS];
+    int levels_of_page[REC_LEVELS];
     int lev_i;
     int probes;
     int step_size;
@@ -113,6 +123,8 @@ typedef struct {
     uint64_t work;
     uint64_t base_full;
     uint64_t work_full;
+    int base_tried;
+    int valley_cut;
     int probe_m;
     int probe_done;
     int probe_have[5];
@@ -180,6 +192,9 @@ static struct {
     rec_page_t **pages;
     int capacity;
     rec_ver_t retry[16];
+    rec_ver_t split;
+    rec_ver_t page_levels;
+    rec_ver_t soft_delta;
     rec_ver_t learned[8];
     rec_ver_t learned_full[8];
     uint64_t rlt[RLT_ENTRIES];
@@ -221,9 +236,9 @@ static uint32_t reg(uint32_t addr)
     return (uint32_t)tkn_model_get_reg((int)addr);
 }
 
-static int level_mask(int ptype)
+static int level_mask(uint32_t page_levels, int ptype)
 {
-    return (int)((reg(TKN_PAGE_LEVELS) >> (8 * (ptype & 3))) & 0x7Fu);
+    return (int)((page_levels >> (8 * (ptype & 3))) & 0x7Fu);
 }
 
 static int off_get(uint64_t offsets, int level)
@@ -242,9 +257,9 @@ static int sat8(int value)
     return value < -128 ? -128 : value > 127 ? 127 : value;
 }
 
-static uint64_t off_mask(uint64_t offsets, int ptype)
+static uint64_t off_mask(uint64_t offsets, uint32_t page_levels, int ptype)
 {
-    int levels = level_mask(ptype);
+    int levels = level_mask(page_levels, ptype);
 
     for (int l = 0; l < REC_LEVELS; l++)
         if (!((levels >> l) & 1))
@@ -303,6 +318,25 @@ static void ver_write(rec_ver_t *ver, uint64_t value)
     ver->at = rec.now;
 }
 
+/* Note changes of the settings that a step or a soft sequence latches */
+static void settings_poll(void)
+{
+    ver_write(&rec.split, reg(TKN_RR_SPLIT));
+    ver_write(&rec.page_levels, reg(TKN_PAGE_LEVELS));
+    ver_write(&rec.soft_delta, reg(TKN_SOFT_DELTA));
+}
+
+/* Values a setting may have had at some cycle from the given one on */
+static int setting_values(const rec_ver_t *ver, long long from, uint32_t *out)
+{
+    out[0] = (uint32_t)ver->cur;
+    if (ver->prev != ver->cur && ver->at >= from - REC_TABLE_WINDOW) {
+        out[1] = (uint32_t)ver->prev;
+        return 2;
+    }
+    return 1;
+}
+
 /* Tracking cache */
 static int rlt_index(int die, int row)
 {
@@ -349,11 +383,12 @@ static void rlt_sweep(int index, uint64_t (*op)(uint64_t), int maybe)
 }
 
 /*
- * An update is dropped when its read was sent before a commit (retry codes)
- * or a flush of its die; near the change the outcome is kept open. Returns 0
- * when no update is pending afterwards.
+ * An update is dropped when its read was sent, or its soft centre copied,
+ * before a commit (retry codes) or a flush of its die. The read or copy
+ * happened between the cycles sent_lo and sent; near a change the outcome is
+ * kept open. Returns 0 when no update is pending afterwards.
  */
-static int rlt_update_begin(int die, int row, int code, long long sent)
+static int rlt_update_begin(int die, int row, int code, long long sent_lo, long long sent)
 {
     int index = rlt_index(die, row);
     long long changed = rec.flush_at[die & 7];
@@ -364,7 +399,7 @@ static int rlt_update_begin(int die, int row, int code, long long sent)
         changed = rec.commit_at;
     if (changed > sent + REC_TABLE_WINDOW)
         return 0;
-    if (changed >= sent - REC_TABLE_WINDOW) {
+    if (changed >= sent_lo - REC_TABLE_WINDOW) {
         if (code >= 0)
             rec.rlt[index] |= RLT_YOUNG(code);
         rec.rlt_hist[index] |= rec.rlt[index];
@@ -544,6 +579,11 @@ void tkn_rec_reset(int has_soft, int has_rlt)
         rec.learned[d].at = -(1ll << 40);
         rec.learned_full[d].at = -(1ll << 40);
     }
+    settings_poll();
+    rec.split.prev = rec.split.cur;
+    rec.page_levels.prev = rec.page_levels.cur;
+    rec.soft_delta.prev = rec.soft_delta.cur;
+    rec.split.at = rec.page_levels.at = rec.soft_delta.at = -(1ll << 40);
     for (int i = 0; i < RLT_ENTRIES; i++) {
         rec.rlt[i] = RLT_INVALID;
         rec.rlt_hist[i] = RLT_INVALID;
@@ -555,6 +595,7 @@ void tkn_rec_time(long long cycle)
 {
     rec.now = cycle;
     rec.since = cycle;
+    settings_poll();
 }
 
 static void state_init(rec_state_t *s, int mask, int policy)
@@ -563,6 +604,8 @@ static void state_init(rec_state_t *s, int mask, int policy)
     s->cur_tried = -1;
     s->soft_cw = -1;
     s->pilot = -1;
+    s->base_tried = -1;
+    s->event_at = rec.now;
     for (int c = 0; c < REC_CWS; c++) {
         if (!((mask >> c) & 1))
             continue;
@@ -633,7 +676,7 @@ static int hard_room(const rec_state_t *s, int mask)
 static int tried_find(const rec_state_t *s, uint64_t offsets)
 {
     for (int t = 0; t < s->ntried; t++)
-        if (s->tried[t].offsets == offsets)
+        if (!s->tried[t].probe && s->tried[t].offsets == offsets)
             return t;
     return -1;
 }
@@ -669,8 +712,9 @@ static int emit_hard(const rec_page_t *page, const rec_state_t *s, int kind, int
     t.code = code;
     t.sense = 0;
     t.req_at = rec.now;
+    t.req_since = rec.since;
     t.mask = mask;
-    t.offsets = off_mask(offsets, page->ptype);
+    t.offsets = off_mask(offsets, s->levels, page->ptype);
     for (int c = 0; c < REC_CWS; c++) {
         if (!((mask >> c) & 1))
             continue;
@@ -681,17 +725,19 @@ static int emit_hard(const rec_page_t *page, const rec_state_t *s, int kind, int
         if (kind == K_FIRST || kind == K_REPEAT1)
             t.cw[c].first_reads++;
     }
-    if (!s->repeat && (kind == K_FIRST || kind == K_TRACK || kind == K_RETRY)) {
-        int index = tried_find(&t, t.offsets);
+    /* Probes are kept apart from the tried sets, since their code is open */
+    if (!s->repeat && (kind == K_FIRST || kind == K_TRACK || kind == K_RETRY || kind == K_PROBE)) {
+        int index = kind == K_PROBE ? -1 : tried_find(&t, t.offsets);
         if (index < 0 && t.ntried < REC_MAX_TRIED) {
             index = t.ntried++;
             memset(&t.tried[index], 0, sizeof t.tried[index]);
             t.tried[index].offsets = t.offsets;
             t.tried[index].full = offsets & 0x00FFFFFFFFFFFFFFull;
-            t.tried[index].code = code;
+            t.tried[index].code = kind == K_PROBE ? REC_CODE_ANY : code;
+            t.tried[index].probe = kind == K_PROBE;
         }
         t.cur_tried = index;
-    } else if (kind == K_PROBE || kind == K_FINAL) {
+    } else if (kind == K_FINAL) {
         t.cur_tried = -1;
     }
     push_alt(&t, 0, 0, mask, t.offsets);
@@ -701,8 +747,8 @@ static int emit_hard(const rec_page_t *page, const rec_state_t *s, int kind, int
 static void emit_soft(const rec_page_t *page, const rec_state_t *s, int cw)
 {
     static rec_state_t t;
-    uint32_t deltas = reg(TKN_SOFT_DELTA);
-    int levels = level_mask(page->ptype);
+    uint32_t deltas = s->delta;
+    int levels = level_mask(s->levels, page->ptype);
     uint64_t offsets = 0;
     int pos = s->soft_pos;
 
@@ -720,12 +766,13 @@ static void emit_soft(const rec_page_t *page, const rec_state_t *s, int cw)
     t.step = S_WAIT;
     t.kind = K_SOFT;
     t.req_at = rec.now;
+    t.req_since = rec.since;
     if (pos == 0)
         t.centre_at = rec.now;
     t.code = s->centre_code;
     t.sense = 1;
     t.mask = 1 << cw;
-    t.offsets = off_mask(offsets, page->ptype);
+    t.offsets = off_mask(offsets, s->levels, page->ptype);
     t.cw[cw].reads++;
     t.cw[cw].soft++;
     t.cw[cw].got = 0;
@@ -779,7 +826,7 @@ static int probe_offset(const rec_state_t *s, int level, int index)
 
 static void valley_level_done(rec_state_t *s)
 {
-    int level = s->levels[s->lev_i];
+    int level = s->levels_of_page[s->lev_i];
     int index = tkn_rec_valley_pick(s->probes, s->probe_ones, s->probe_have);
     int value = sat8(probe_offset(s, level, index) + s->step_size / 2);
     int measured = 0;
@@ -797,47 +844,50 @@ static void valley_level_done(rec_state_t *s)
     memset(s->probe_ones, 0, sizeof s->probe_ones);
 }
 
+/* The base point of every level is the pilot's ones count of its best read */
 static void start_level(rec_state_t *s)
 {
     int centre = s->probes / 2;
 
     s->probe_done = 1 << centre;
     s->probe_have[centre] = 1;
-    s->probe_ones[centre] = s->tried[tried_find(s, s->base)].ones[s->pilot];
+    s->probe_ones[centre] = s->tried[s->base_tried].ones[s->pilot];
 }
 
-/* Soft centre when valley search did not run: tried sets with the lowest pilot weight */
-static int fallback_centres(const rec_state_t *s, int *indices)
+/*
+ * Soft centres of one codeword when valley search gave no result: the tried
+ * sets with its lowest syndrome weight, counted without the probes and with
+ * them, every tie allowed
+ */
+static int own_centres(const rec_state_t *s, int c, int *indices)
 {
-    int best = REC_LARGE;
     int n = 0;
-    int pilot = s->pilot;
 
-    if (pilot < 0) {
-        for (int c = 0; c < REC_CWS; c++) {
-            if (s->cw[c].phase == CW_FAILING) {
-                pilot = c;
-                break;
-            }
+    for (int pass = 0; pass < 2; pass++) {
+        int best = REC_LARGE;
+        for (int t = 0; t < s->ntried; t++)
+            if (s->tried[t].have[c] && (pass || !s->tried[t].probe) && s->tried[t].weight[c] < best)
+                best = s->tried[t].weight[c];
+        if (best == REC_LARGE)
+            continue;
+        for (int t = 0; t < s->ntried; t++) {
+            int dup = 0;
+            if (!s->tried[t].have[c] || !(pass || !s->tried[t].probe) || s->tried[t].weight[c] != best)
+                continue;
+            for (int i = 0; i < n; i++)
+                dup |= indices[i] == t;
+            if (!dup)
+                indices[n++] = t;
         }
     }
-    if (pilot < 0)
-        return 0;
-    for (int t = 0; t < s->ntried; t++)
-        if (s->tried[t].have[pilot] && s->tried[t].weight[pilot] < best)
-            best = s->tried[t].weight[pilot];
-    for (int t = 0; t < s->ntried && n == 0; t++)
-        if (s->tried[t].have[pilot] && s->tried[t].weight[pilot] == best)
-            indices[n++] = t;
     return n;
 }
 
 /* Hard reads valley search needs: P per level of the page type, and the final read */
-static int valley_need(const rec_page_t *page)
+static int valley_need(const rec_page_t *page, uint32_t split, uint32_t page_levels)
 {
-    uint32_t split = reg(TKN_RR_SPLIT);
     int probes = (int)((split & TKN_RR_SPLIT_PROBES_MASK) >> TKN_RR_SPLIT_PROBES_SHIFT);
-    int levels = level_mask(page->ptype);
+    int levels = level_mask(page_levels, page->ptype);
     int count = 0;
 
     for (int l = 0; l < REC_LEVELS; l++)
@@ -853,13 +903,66 @@ static int lowest_failing(const rec_state_t *s)
     return -1;
 }
 
+/*
+ * Start a step: RR_SPLIT and PAGE_LEVELS (and SOFT_DELTA for a soft
+ * sequence) are latched at some cycle after the event that ended the step
+ * before, so every value they had since then is allowed
+ */
+enum { LATCH_NONE, LATCH_TRACK, LATCH_RETRY, LATCH_VALLEY, LATCH_SOFT };
+
+static void latch_step(const rec_page_t *page, const rec_state_t *s, int which)
+{
+    uint32_t splits[2];
+    uint32_t levels[2];
+    uint32_t deltas[2];
+    int ns = setting_values(&rec.split, s->event_at, splits);
+    int nl = setting_values(&rec.page_levels, s->event_at, levels);
+    int nd = 1;
+    rec_state_t *t = (rec_state_t *)malloc(sizeof *t);
+
+    if (!t)
+        abort();
+    if (which == LATCH_SOFT)
+        nd = setting_values(&rec.soft_delta, s->event_at, deltas);
+    else
+        deltas[0] = s->delta;
+    for (int i = 0; i < ns; i++) {
+        for (int j = 0; j < nl; j++) {
+            for (int k = 0; k < nd; k++) {
+                memcpy(t, s, sizeof *t);
+                t->split = splits[i];
+                t->levels = levels[j];
+                t->delta = deltas[k];
+                t->latch_for = which;
+                if (which == LATCH_SOFT)
+                    t->copy_at = s->event_at;
+                gen(page, t);
+            }
+        }
+    }
+    free(t);
+}
+
+/* One soft sequence alternative of codeword c at a centre */
+static void soft_at(const rec_page_t *page, const rec_state_t *s, int c, uint64_t centre, int code)
+{
+    static rec_state_t t;
+
+    memcpy(&t, s, sizeof t);
+    t.step = S_SOFT;
+    t.soft_cw = c;
+    t.soft_pos = 0;
+    t.centre = off_mask(centre, s->levels, page->ptype);
+    t.centre_code = code;
+    t.cw[c].soft_done = 1;
+    emit_soft(page, &t, c);
+}
+
 /* Walk the ladder from a state with no open read and emit every possible next request */
 static void gen(const rec_page_t *page, const rec_state_t *in)
 {
     static int depth;
     rec_state_t *s = (rec_state_t *)malloc(sizeof *s);
-    uint32_t split = reg(TKN_RR_SPLIT);
-    int retry_max = (int)(split & TKN_RR_SPLIT_RETRY_MAX_MASK);
 
     if (!s)
         abort();
@@ -893,7 +996,11 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
         case S_TRACK: {
             int codes[RLT_CODES + 2];
             int n;
-            if (!rec.has_rlt || !(split & TKN_RR_SPLIT_TRACK_EN)) {
+            if (s->latch_for != LATCH_TRACK) {
+                latch_step(page, s, LATCH_TRACK);
+                goto out;
+            }
+            if (!rec.has_rlt || !(s->split & TKN_RR_SPLIT_TRACK_EN)) {
                 s->step = S_RETRY;
                 s->retry_next = 0;
                 continue;
@@ -922,7 +1029,7 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                     }
                 }
                 if (codes[i] < 0) {
-                    /* An unknown entry may name any code; accept a tracking read at any tried-looking set */
+                    /* An unknown entry may name any code */
                     for (int c = 0; c < RLT_CODES; c++) {
                         uint64_t values[4];
                         int nv = code_values(page->die, c, values);
@@ -936,9 +1043,15 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
 
         case S_RETRY: {
             int entry = s->retry_next;
+            int retry_max;
             uint64_t values[4];
             int nv;
             int emitted = 0;
+            if (s->latch_for != LATCH_RETRY) {
+                latch_step(page, s, LATCH_RETRY);
+                goto out;
+            }
+            retry_max = (int)(s->split & TKN_RR_SPLIT_RETRY_MAX_MASK);
             if (entry >= retry_max || entry >= 16) {
                 s->step = S_VALLEY;
                 continue;
@@ -946,7 +1059,8 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
             /* Stop the walk early to keep room for valley search */
             {
                 int first = lowest_failing(s);
-                if (first >= 0 && TKN_REC_HARD_CAP - s->cw[first].hard - 1 < valley_need(page)) {
+                if (first >= 0 &&
+                    TKN_REC_HARD_CAP - s->cw[first].hard - 1 < valley_need(page, s->split, s->levels)) {
                     s->step = S_VALLEY;
                     continue;
                 }
@@ -956,7 +1070,7 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                 static rec_state_t t;
                 memcpy(&t, s, sizeof t);
                 t.retry_next = entry + 1;
-                if (tried_find(&t, off_mask(values[v], page->ptype)) >= 0) {
+                if (tried_find(&t, off_mask(values[v], s->levels, page->ptype)) >= 0) {
                     gen(page, &t);
                 } else if (!emit_hard(page, &t, K_RETRY, entry, values[v], phase_mask(s, CW_FAILING))) {
                     t.step = S_VALLEY;
@@ -972,39 +1086,41 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
 
         case S_VALLEY: {
             int best = REC_LARGE;
-            int levels = level_mask(page->ptype);
-            int probes = (int)((split & TKN_RR_SPLIT_PROBES_MASK) >> TKN_RR_SPLIT_PROBES_SHIFT);
-            s->pilot = -1;
-            for (int c = 0; c < REC_CWS; c++) {
-                if (s->cw[c].phase == CW_FAILING) {
-                    s->pilot = c;
-                    break;
-                }
+            int levels;
+            int probes;
+            if (s->latch_for != LATCH_VALLEY) {
+                latch_step(page, s, LATCH_VALLEY);
+                goto out;
             }
+            levels = level_mask(s->levels, page->ptype);
+            probes = (int)((s->split & TKN_RR_SPLIT_PROBES_MASK) >> TKN_RR_SPLIT_PROBES_SHIFT);
+            s->pilot = lowest_failing(s);
             if (s->pilot < 0) {
                 s->step = S_END;
                 continue;
             }
             for (int t = 0; t < s->ntried; t++)
-                if (s->tried[t].have[s->pilot] && s->tried[t].weight[s->pilot] < best)
+                if (s->tried[t].have[s->pilot] && !s->tried[t].probe && s->tried[t].weight[s->pilot] < best)
                     best = s->tried[t].weight[s->pilot];
-            if (best == REC_LARGE || TKN_REC_HARD_CAP - s->cw[s->pilot].hard < valley_need(page)) {
+            if (best == REC_LARGE ||
+                TKN_REC_HARD_CAP - s->cw[s->pilot].hard < valley_need(page, s->split, s->levels)) {
                 s->step = S_SOFT_START;
                 continue;
             }
             s->probes = probes == 4 ? 4 : 2;
-            s->step_size = (int)((split & TKN_RR_SPLIT_STEP_MASK) >> TKN_RR_SPLIT_STEP_SHIFT);
+            s->step_size = (int)((s->split & TKN_RR_SPLIT_STEP_MASK) >> TKN_RR_SPLIT_STEP_SHIFT);
             s->nlev = 0;
             for (int l = 0; l < REC_LEVELS; l++)
                 if ((levels >> l) & 1)
-                    s->levels[s->nlev++] = l;
+                    s->levels_of_page[s->nlev++] = l;
             s->lev_i = 0;
+            /* Which of several sets with the pilot's lowest weight is the base is open */
             for (int t = 0; t < s->ntried; t++) {
                 static rec_state_t u;
-                if (!s->tried[t].have[s->pilot] || s->tried[t].weight[s->pilot] != best)
+                if (!s->tried[t].have[s->pilot] || s->tried[t].probe || s->tried[t].weight[s->pilot] != best)
                     continue;
-                best = -1;
                 memcpy(&u, s, sizeof u);
+                u.base_tried = t;
                 u.base = s->tried[t].offsets;
                 u.work = u.base;
                 u.base_full = s->tried[t].full;
@@ -1024,6 +1140,7 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
             if (s->cw[s->pilot].phase == CW_FINAL) {
                 s->step = S_SOFT_START;
                 s->valley_ran = 0;
+                s->valley_cut = 1;
                 continue;
             }
             if (s->lev_i >= s->nlev) {
@@ -1038,7 +1155,7 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
             }
             for (int i = 0; i <= s->probes; i++) {
                 static rec_state_t t;
-                int level = s->levels[s->lev_i];
+                int level = s->levels_of_page[s->lev_i];
                 uint64_t offsets;
                 if ((s->probe_done >> i) & 1)
                     continue;
@@ -1063,13 +1180,13 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
         }
 
         case S_FINAL:
-            /* Valley search runs only where the caps left room for a probe */
             if (s->probes_issued == 0) {
                 s->step = S_SOFT_START;
                 continue;
             }
             if (s->cw[s->pilot].phase == CW_FINAL) {
                 s->step = S_SOFT_START;
+                s->valley_cut = 1;
                 continue;
             }
             s->valley_ran = 1;
@@ -1094,8 +1211,6 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
 
         case S_SOFT_START: {
             int candidates = 0;
-            int centres[REC_MAX_TRIED];
-            int ncentres = 0;
             if (!rec.has_soft) {
                 s->step = S_END;
                 continue;
@@ -1108,6 +1223,11 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                 s->step = S_END;
                 continue;
             }
+            if (s->latch_for != LATCH_SOFT) {
+                latch_step(page, s, LATCH_SOFT);
+                goto out;
+            }
+            /* Which failing codeword is decoded first is open */
             for (int c = 0; c < REC_CWS; c++) {
                 if (!((candidates >> c) & 1))
                     continue;
@@ -1119,7 +1239,7 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                     int codes[RLT_CODES + 2];
                     uint64_t since_open = page->rlt_open |
                                           (rec.rlt_hist[rlt_index(page->die, page->row)] & ~page->rlt_hist_open);
-                    int n = rec.has_rlt && (reg(TKN_RR_SPLIT) & TKN_RR_SPLIT_TRACK_EN) ?
+                    int n = rec.has_rlt && (s->split & TKN_RR_SPLIT_TRACK_EN) ?
                             rlt_lookup_more(page->die, page->row, since_open, codes) : 0;
                     if (n == 0)
                         codes[n++] = RLT_CODES;
@@ -1130,69 +1250,23 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                             int use = code == RLT_CODES ? REC_CODE_DEFAULT : code;
                             uint64_t values[4];
                             int nv = code_values(page->die, use, values);
-                            for (int v = 0; v < nv; v++) {
-                                static rec_state_t t;
-                                memcpy(&t, s, sizeof t);
-                                t.step = S_SOFT;
-                                t.soft_cw = c;
-                                t.soft_pos = 0;
-                                t.centre = off_mask(values[v], page->ptype);
-                                t.centre_code = use;
-                                t.cw[c].soft_done = 1;
-                                emit_soft(page, &t, c);
-                            }
+                            for (int v = 0; v < nv; v++)
+                                soft_at(page, s, c, values[v], use);
                         }
                     }
                 } else if (s->valley_ran) {
-                    static rec_state_t t;
-                    memcpy(&t, s, sizeof t);
-                    t.step = S_SOFT;
-                    t.soft_cw = c;
-                    t.soft_pos = 0;
-                    t.centre = off_mask(s->work, page->ptype);
-                    t.centre_code = REC_CODE_LEARNED;
-                    t.cw[c].soft_done = 1;
-                    emit_soft(page, &t, c);
+                    soft_at(page, s, c, s->work, REC_CODE_LEARNED);
                 } else {
-                    int own = -1;
-                    for (int t = 0; t < s->ntried; t++)
-                        if (s->tried[t].have[c] && (own < 0 || s->tried[t].weight[c] < s->tried[own].weight[c]))
-                            own = t;
-                    if (own >= 0) {
-                        static rec_state_t t;
-                        memcpy(&t, s, sizeof t);
-                        t.step = S_SOFT;
-                        t.soft_cw = c;
-                        t.soft_pos = 0;
-                        t.centre = s->tried[own].offsets;
-                        t.centre_code = s->tried[own].code;
-                        t.cw[c].soft_done = 1;
-                        emit_soft(page, &t, c);
-                    }
-                    if (ncentres == 0)
-                        ncentres = fallback_centres(s, centres);
-                    if (ncentres == 0) {
-                        static rec_state_t t;
-                        memcpy(&t, s, sizeof t);
-                        t.step = S_SOFT;
-                        t.soft_cw = c;
-                        t.soft_pos = 0;
-                        t.centre = 0;
-                        t.centre_code = REC_CODE_DEFAULT;
-                        t.cw[c].soft_done = 1;
-                        emit_soft(page, &t, c);
-                    }
-                    for (int i = 0; i < ncentres; i++) {
-                        static rec_state_t t;
-                        memcpy(&t, s, sizeof t);
-                        t.step = S_SOFT;
-                        t.soft_cw = c;
-                        t.soft_pos = 0;
-                        t.centre = s->tried[centres[i]].offsets;
-                        t.centre_code = s->tried[centres[i]].code;
-                        t.cw[c].soft_done = 1;
-                        emit_soft(page, &t, c);
-                    }
+                    int centres[REC_MAX_TRIED];
+                    int nc = own_centres(s, c, centres);
+                    for (int i = 0; i < nc; i++)
+                        soft_at(page, s, c, s->tried[centres[i]].offsets, s->tried[centres[i]].code);
+                    /* A codeword without a delivered hard read has no lowest weight */
+                    if (nc == 0)
+                        soft_at(page, s, c, 0, REC_CODE_DEFAULT);
+                    /* After a pilot success the search's partial set is a possible centre too */
+                    if (s->valley_cut)
+                        soft_at(page, s, c, s->work, REC_CODE_ANY);
                 }
             }
             goto out;
@@ -1202,6 +1276,7 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
             if (s->cw[s->soft_cw].soft >= TKN_REC_SOFT_CAP) {
                 s->cw[s->soft_cw].decode_due = 1;
                 s->step = S_SOFT_START;
+                s->latch_for = LATCH_NONE;
                 continue;
             }
             emit_soft(page, s, s->soft_cw);
@@ -1228,7 +1303,7 @@ out:
 static void learned_write(const rec_page_t *page, const rec_state_t *s)
 {
     uint64_t value = rec.learned[page->die].cur;
-    int levels = level_mask(page->ptype);
+    int levels = level_mask(s->levels, page->ptype);
 
     for (int l = 0; l < REC_LEVELS; l++)
         if ((levels >> l) & 1)
@@ -1457,7 +1532,7 @@ void tkn_rec_hard_outcome(int job, int tag, int cw, const int *info)
         if (success && !was_final && !updated && page->track_pending[cw] == 0) {
             if (s->kind == K_TRACK || s->kind == K_RETRY || s->kind == K_PROBE || s->kind == K_FINAL) {
                 int code = s->kind == K_PROBE ? REC_CODE_ANY : s->code;
-                if (rlt_update_begin(page->die, page->row, code, s->req_at))
+                if (rlt_update_begin(page->die, page->row, code, s->req_since, s->req_at))
                     page->track_pending[cw] = code == REC_CODE_ANY ? 100 : code + 1;
                 page->track_begun[cw] = rec.now;
                 updated = 1;
@@ -1491,6 +1566,7 @@ static int response_state(const rec_page_t *page, const rec_state_t *in, int fai
     int n = 1;
 
     memcpy(s, in, sizeof *s);
+    s->event_at = rec.now;
     for (int c = 0; c < REC_CWS; c++) {
         if (!((s->mask >> c) & 1))
             continue;
@@ -1510,11 +1586,13 @@ static int response_state(const rec_page_t *page, const rec_state_t *in, int fai
                 s->cw[c].decode_due = 1;
             }
             s->step = S_SOFT_START;
+            s->latch_for = LATCH_NONE;
         } else {
             s->soft_pos++;
             if (s->soft_pos >= last) {
                 s->cw[c].decode_due = 1;
                 s->step = S_SOFT_START;
+                s->latch_for = LATCH_NONE;
             } else {
                 s->step = S_SOFT;
             }
@@ -1642,6 +1720,7 @@ void tkn_rec_soft_result(int job, int cw, int ok, int crc_ok, int iters, int cor
         if (!w->decode_due)
             continue;
         w->decode_due = 0;
+        s->event_at = rec.now;
         w->last_decoder = TKN_DEC_LSD;
         w->last_iters = iters;
         if (ok && crc_ok) {
@@ -1657,7 +1736,7 @@ void tkn_rec_soft_result(int job, int cw, int ok, int crc_ok, int iters, int cor
             w->rec.written = 1;
             w->rec.soft_ok = 1;
             if (!updated && page->track_pending[cw] == 0) {
-                if (rlt_update_begin(page->die, page->row, s->centre_code, s->centre_at))
+                if (rlt_update_begin(page->die, page->row, s->centre_code, s->copy_at, s->centre_at))
                     page->track_pending[cw] = s->centre_code + 1;
                 page->track_begun[cw] = rec.now;
                 updated = 1;
