@@ -273,7 +273,7 @@ costs time or correction power within it.
        search ends at once with no further probe or final read, the learned
        set is not changed, and the codewords still failing go on to the soft
        step.
-     - ``top_recovery_pilot_success`` (not yet written)
+     - ``top_recovery_pilot_success``, on a lower and an upper page
    * - 26
      - The base of valley search is taken from the page's best read, which
        can belong to another codeword, and the ones count of the base read
@@ -282,7 +282,9 @@ costs time or correction power within it.
      - Every failing codeword keeps its lowest syndrome weight with that
        read's offset set and raw ones count. The pilot's best read is the
        base and gives the base point.
-     - ``top_recovery_valley_base`` (not yet written)
+     - ``top_recovery_valley_base``, with the page's best read on another
+       codeword and probe counts that pick another interval from any other
+       base count
    * - 27
      - With a valid tracking entry and eight retries, a middle page needs
        all 16 hard re-reads, so a first-step repeat pushes the final valley
@@ -291,7 +293,8 @@ costs time or correction power within it.
      - The retry walk stops early when another retry read would leave the
        pilot candidate fewer re-reads than valley search needs. Valley search
        runs only when the pilot has room for all of its reads.
-     - ``top_recovery_caps`` for the first-step repeat and four probes (not yet written)
+     - ``top_recovery_caps`` (a valid tracking entry with a first-step
+       repeat on a middle and a lower page, and four probes)
    * - 28
      - Both probes of a level fail, the tie picks the first interval, and
        the level moves without any measurement. A large ``STEP`` leaves the
@@ -300,7 +303,9 @@ costs time or correction power within it.
      - A level whose intervals all carry the largest difference keeps its
        base offset. Probes are never repeated. Probe offsets and valley
        results saturate.
-     - ``top_recovery_valley_fail`` (not yet written)
+     - ``top_recovery_valley_fail`` (both probes of a level with FAIL, a
+       pilot cut short on one probe and FAIL on the other, a ``STEP`` of
+       200 that saturates, an odd ``STEP``)
    * - 29
      - The soft decoder stops when the last flag is set by a read phase that
        overlaps the previous layer's write phase, before a late write clears
@@ -327,14 +332,15 @@ costs time or correction power within it.
      - A success updates no tracking entry when its read was sent before a
        commit and its code names a retry entry, or before a flush of its
        die.
-     - ``top_recovery_commit`` for a read in flight (not yet written)
+     - ``top_recovery_commit`` (a commit and an ``RLT_FLUSH`` while the
+       winning retry read is in flight)
    * - 32
      - Two pages of one die in valley search write their whole valley sets
        into the learned set, so the second overwrites levels that only the
        first measured.
      - minor
      - Only the page type's levels are written to the learned set.
-     - ``top_recovery_two_pages`` with a lower and an upper page (not yet written)
+     - ``top_recovery_two_pages`` with a lower and an upper page
    * - 33
      - ``SOFT_DELTA``, ``PAGE_LEVELS``, ``RR_SPLIT`` or ``SCRATCH`` written
        in the middle of a soft sequence or a recovery step gives lopsided
@@ -342,7 +348,11 @@ costs time or correction power within it.
      - minor
      - The sequence, the step and the conversion latch the values they use
        when they start.
-     - ``unit_sfb`` (table changed after the conversion handshake); the other registers (not yet written)
+     - ``unit_sfb`` (table changed after the conversion handshake),
+       ``top_recovery_settings`` (``RR_SPLIT`` and ``PAGE_LEVELS`` during
+       the retry walk and valley search, ``SOFT_DELTA`` during a soft
+       sequence), ``test-rec_selftest`` (settings latched per step);
+       ``SCRATCH`` during a soft decode (not yet written)
    * - 34
      - A soft decode fails its CRC while its last spill writes are still
        open, the next conversion writes the same scratch beats, and a late
@@ -377,4 +387,4 @@ costs time or correction power within it.
      - minor
      - Soft policies use the tracking entry only with ``TKN_RLT`` = 1,
        ``TRACK_EN`` set and a valid entry.
-     - ``top_soft_policy_track`` (not yet written)
+     - ``top_soft_policy_track``

@@ -27,6 +27,8 @@ TB_TESTS_default += top_recovery_track top_recovery_retry top_recovery_valley to
   top_recovery_stale_track top_recovery_two_pages top_recovery_commit top_recovery_read_fail \
   top_recovery_caps top_recovery_order top_recovery_contexts_busy top_recovery_erased \
   top_recovery_wrong_codeword top_rlt_sweeps top_recovery_reset top_recovery_random
+TB_TESTS_default += top_recovery_pilot_success top_recovery_valley_base top_recovery_valley_fail \
+  top_recovery_settings top_soft_policy_track
 TB_TESTS_default += top_write_page top_enc_framing top_write_backpressure top_write_reset \
   top_write_mixed top_write_fail top_stats
 TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs

@@ -196,6 +196,8 @@ package tkn_tb_pkg;
     bit have_sector[8];
     // Extra flips on every soft read and offset read of an image page
     real soft_noise;
+    // Images of one codeword read at one offset set, by {codeword, offsets}
+    tb_image at_offsets[bit [58:0]];
   endclass
 
   // Planned channel faults
@@ -1464,6 +1466,10 @@ package tkn_tb_pkg;
           byte levels[7];
           for (int l = 0; l < 7; l++) levels[l] = offsets[8*l+:8];
           void'(tkn_model_tlc_read(die, row, ptype, levels, cw, words));
+          return;
+        end
+        if (page.at_offsets.exists({3'(cw), offsets})) begin
+          words = page.at_offsets[{3'(cw), offsets}].words;
           return;
         end
         if (page.image[cw] != null) begin

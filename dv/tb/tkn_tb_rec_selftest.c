@@ -29,6 +29,10 @@ typedef struct {
     int nfail;
     int miss_read;
     int miss_cw;
+    /* A register written while read set_read is in flight */
+    int set_read;
+    int set_addr;
+    int set_value;
 } plan_t;
 
 typedef struct {
@@ -78,6 +82,10 @@ static void run_page(int job, int die, int row, int ptype, int mask, int policy,
         }
         for (int l = 0; l < 7; l++)
             levels[l] = (char)(offsets >> (8 * l));
+        if (plan && plan->set_addr && plan->set_read == run->reads) {
+            tkn_model_set_reg(plan->set_addr, plan->set_value);
+            tkn_rec_time(cycle + 100);
+        }
         if (verbose)
             printf("  read %2d sense %d mask 0x%02x offsets 0x%014llx%s\n", run->reads, sense,
                    req_mask, (unsigned long long)offsets, fail ? " FAIL" : "");
@@ -300,6 +308,39 @@ static void test_caps(void)
     tkn_model_set_reg((int)TKN_RR_SPLIT, (int)TKN_RR_SPLIT_RESET);
 }
 
+/* RR_SPLIT written during the retry walk: the walk keeps its latch, valley search takes the new value */
+static void test_latch(void)
+{
+    int splits[2] = {0x00080402, 0x00080202};
+    int hard_want[2] = {7, 14};
+
+    printf("settings latched per step\n");
+    for (int i = 0; i < 2; i++) {
+        run_t run;
+        plan_t plan;
+        int hard = 0;
+        char text[120];
+        memset(&plan, 0, sizeof plan);
+        plan.miss_read = -1;
+        plan.set_read = 2;
+        plan.set_addr = (int)TKN_RR_SPLIT;
+        plan.set_value = splits[i];
+        tkn_model_set_reg((int)TKN_RR_SPLIT, 0x00040206);
+        tkn_model_tlc_config(2.5, 0.0, 9u);
+        tkn_model_tlc_fill_row(6, 0x4000 + i, 9u);
+        force_fail = 1;
+        run_page(300 + i, 6, 0x4000 + i, 1, 0x01, TKN_POLICY_AUTO, 0, &plan, &run);
+        force_fail = 0;
+        hard = run.hard[0] + 1;
+        snprintf(text, sizeof text, "six retry reads kept, then %s: %d hard reads", i ? "two probes per level" :
+                 "four probes without room", hard_want[i]);
+        if (hard != hard_want[i])
+            printf("  %d hard reads\n", hard);
+        check(!run.error && hard == hard_want[i], text);
+    }
+    tkn_model_set_reg((int)TKN_RR_SPLIT, (int)TKN_RR_SPLIT_RESET);
+}
+
 /* One page through the whole ladder with its steps printed, for tuning tests */
 static void explore(int argc, char **argv)
 {
@@ -335,6 +376,7 @@ int main(int argc, char **argv)
     test_valley_pick();
     test_valley_per_type();
     test_caps();
+    test_latch();
     printf("%d passed, %d failed\n", checks - failures, failures);
     return failures != 0;
 }

@@ -225,6 +225,14 @@
               pages[1].req_cycle[pages[1].req_cycle.size() - 1] > pages[0].req_cycle[1],
               "the two pages in recovery at the same time");
       require(seen(ST_RECOVERED) >= 6, "codewords of both pages recovered in or after valley search");
+      begin
+        bit [31:0] lo;
+        bit [31:0] hi;
+        reg_read("TKN_LEARNED_LO", lo, 3);
+        reg_read("TKN_LEARNED_HI", hi, 3);
+        require(lo[15:8] == 0 && lo[31:24] == 0 && hi[15:8] == 0,
+                "levels 2, 4 and 6, which neither page type uses, never written to the learned set");
+      end
     endtask
 
     // A retry-table commit during a walk, and a commit and a learned-set change during a soft sequence
@@ -238,6 +246,7 @@
       longint unsigned other_final;
       int waited = 0;
       setup(5, 8);
+      commit_in_flight();
       tlc_drift(2.0);
       retry_with_good(-1);
       walk = tlc_read(2, tlc_fresh_row(2), 1, 8'h0F, POL_AUTO);
@@ -286,6 +295,7 @@
     task test_recovery_read_fail();
       tb_job job;
       tb_job centre;
+      tb_job middle;
       setup(5, 8);
       tlc_drift(2.0);
       retry_with_good(4);
@@ -305,9 +315,14 @@
       centre = tlc_read(1, tlc_fresh_row(1), 1, 8'h01, POL_AUTO);
       env.chan.add_fault(centre.die, centre.row, centre.ptype, 1 + 7 + 1, -1, F_FAIL);
       post(centre);
+      tb_info("FAIL on the second offset read of a soft sequence in recovery");
+      middle = image_page(2, fresh_row(), 1, 8'h01, POL_AUTO, 1.4e-2);
+      env.chan.add_fault(middle.die, middle.row, middle.ptype, 1 + 7 + 3, -1, F_FAIL);
+      post(middle);
       finish_checks();
       report_recovery();
-      require(env.sb.cnt_read_fail == 4, "four FAIL responses");
+      require(soft_reads_of(middle) == 3, "the soft reads ended at the FAIL, the decoder ran on two merged reads");
+      require(env.sb.cnt_read_fail == 5, "five FAIL responses");
       require(centre.cw[0].last_status == ST_UNCORR || centre.cw[0].last_status == ST_CRC,
               "the codeword whose soft centre read failed did not recover");
     endtask
@@ -317,6 +332,8 @@
       tb_job job;
       int most = 0;
       setup(5, 8);
+      caps_room();
+      tb_info("three pages under settings that would need more reads than the caps");
       tlc_drift(2.6);
       retry_with_good(-1);
       reg_write("TKN_RR_SPLIT", rr_split(15, 4, 3, 1));
@@ -644,6 +661,382 @@
       reg_expect("TKN_CNT_SOFT_ITERS", 0);
     endtask
 
+    // Settings written well before the next page starts, so that no step can have latched the old ones
+    task set_split(bit [31:0] value);
+      reg_write("TKN_RR_SPLIT", value);
+      wait_cycles(100);
+    endtask
+
+    // Offset set with one level changed (levels 1 to 7)
+    function bit [55:0] lv(int level, int value, bit [55:0] base = 0);
+      bit [55:0] set = base;
+      set[8*(level-1)+:8] = 8'(value);
+      return set;
+    endfunction
+
+    function int level_of(bit [55:0] set, int level);
+      return int'($signed(set[8*(level-1)+:8]));
+    endfunction
+
+    // Row of the same block group that no test has used
+    function int group_row(int row, int step);
+      return (row & 32'hFF_0000) | ((row + step) & 32'h00_FFFF);
+    endfunction
+
+    // Image of a codeword's own sector through a binary symmetric channel
+    function tb_image noisy_image(tb_job job, int index, real rber);
+      tb_image image = new;
+      shortint unsigned words[CW_WORDS];
+      tkn_model_encode(job.cw[index].sector, job.row, index, words);
+      if (rber > 0.0) void'(tkn_model_bsc(env.rng.next(), rber, words));
+      image.words = words;
+      return image;
+    endfunction
+
+    // Serve an image when the codeword is read at exactly this offset set
+    function void serve_at(tb_job job, int index, bit [55:0] offsets, tb_image image);
+      env.pages[page_key(job.die, job.row, job.ptype)].at_offsets[{3'(index), offsets}] = image;
+    endfunction
+
+    function int ones_of(tb_image image);
+      int count = 0;
+      foreach (image.words[i]) count += $countones(image.words[i]);
+      return count;
+    endfunction
+
+    // Copy of an image whose raw ones count differs by delta
+    function tb_image ones_shifted(tb_image from, int delta);
+      tb_image image = new;
+      int done = 0;
+      int want = delta < 0 ? -delta : delta;
+      image.words = from.words;
+      while (done < want) begin
+        int position = env.rng.range(0, CW_BITS - 1);
+        if (image.words[position/16][position%16] == (delta < 0)) begin
+          flip_bit(image, position);
+          done++;
+        end
+      end
+      return image;
+    endfunction
+
+    // Image page whose codewords fail every read unless an offset set serves another image
+    function tb_job image_page(int die, int row, int ptype, int mask, int policy, real rber);
+      tb_job job = new_read(die, row, ptype, mask, policy);
+      for (int k = 0; k < 8; k++) if (mask[k]) cw_noisy(job, k, rber);
+      return job;
+    endfunction
+
+    function int hard_after(tb_job job, int index);
+      int count = 0;
+      for (int i = index + 1; i < job.req_sense.size(); i++) count += job.req_sense[i] == 0;
+      return count;
+    endfunction
+
+    function int request_at(tb_job job, bit [55:0] offsets, int sense = 0);
+      foreach (job.req_offsets[i]) if (job.req_sense[i] == sense && job.req_offsets[i] == offsets) return i;
+      return -1;
+    endfunction
+
+    task wait_requests(tb_job job, int count, int timeout = 400000);
+      int waited = 0;
+      while (job.req_cycle.size() < count && waited < timeout) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (job.req_cycle.size() < count)
+        tb_error($sformatf("job %0d made %0d requests, waited for %0d", job.id, job.req_cycle.size(), count));
+    endtask
+
+    task expect_learned(int die, bit [55:0] set, string what);
+      bit [31:0] lo;
+      bit [31:0] hi;
+      reg_read("TKN_LEARNED_LO", lo, die);
+      reg_read("TKN_LEARNED_HI", hi, die);
+      if ({hi[23:0], lo} != set)
+        tb_error($sformatf("LEARNED[%0d] is 0x%014h, expected 0x%014h: %s", die, {hi[23:0], lo}, set, what));
+    endtask
+
+    // The pilot succeeds on a probe: no further probe, no final read, the learned set unchanged
+    task test_recovery_pilot_success();
+      tb_job pages[2];
+      int types[2] = '{0, 2};
+      int masks[2] = '{8'h03, 8'h1C};
+      int pilots[2] = '{0, 2};
+      int first_level[2] = '{1, 3};
+      int second_level[2] = '{5, 7};
+      setup(5, 8);
+      set_split(rr_split(0, 2, 4, 0));
+      foreach (pages[i]) begin
+        pages[i] = image_page(1 + i, fresh_row(), types[i], masks[i], POL_AUTO, 1.4e-2);
+        serve_at(pages[i], pilots[i], lv(first_level[i], 4), noisy_image(pages[i], pilots[i], 1e-3));
+        post(pages[i]);
+      end
+      finish_checks();
+      report_recovery();
+      foreach (pages[i]) begin
+        int success = request_at(pages[i], lv(first_level[i], 4));
+        int others = $countones(masks[i]) - 1;
+        require(pages[i].cw[pilots[i]].last_status == ST_RECOVERED, "the pilot recovered at a probe");
+        require(success > 0 && hard_after(pages[i], success) == 0,
+                "no probe and no final read after the pilot's success");
+        foreach (pages[i].req_offsets[r])
+          if (pages[i].req_sense[r] == 0 && level_of(pages[i].req_offsets[r], second_level[i]) != 0)
+            tb_error($sformatf("page %0d: request %0d probes level %0d after the pilot succeeded", i, r,
+                               second_level[i]));
+        require(soft_reads_of(pages[i]) == 7 * others, "the other codewords went on to the soft step");
+        expect_learned(1 + i, 0, "the learned set is not changed by a search that the pilot ended");
+      end
+    endtask
+
+    // The valley base is the pilot's best read with the ones count of that read
+    task test_recovery_valley_base();
+      tb_job job;
+      tb_image base_image;
+      bit [55:0] e0 = lv(5, -6, lv(1, -6));
+      bit [55:0] e1 = lv(5, 6, lv(1, 6));
+      int first_probe;
+      setup(5, 8);
+      load_retry('{0: -6, 1: 6, default: 20});
+      set_split(rr_split(2, 2, 4, 0));
+      job = image_page(2, fresh_row(), 0, 8'h03, POL_AUTO, 2.6e-2);
+      // The pilot's best read is entry 0, while the page's best read is entry 1 of codeword 1
+      base_image = noisy_image(job, 0, 1.7e-2);
+      serve_at(job, 0, e0, base_image);
+      serve_at(job, 0, e1, ones_shifted(noisy_image(job, 0, 2.2e-2), 600));
+      serve_at(job, 1, e0, noisy_image(job, 1, 2.4e-2));
+      serve_at(job, 1, e1, noisy_image(job, 1, 1.3e-2));
+      // Level 1 differences of 30 below and 100 above the stored base count: the lower interval
+      serve_at(job, 0, lv(1, -10, e0), ones_shifted(base_image, -30));
+      serve_at(job, 0, lv(1, -2, e0), ones_shifted(base_image, 100));
+      tb_info($sformatf("pilot ones: base %0d, entry 1 %0d", ones_of(base_image),
+                        ones_of(env.pages[page_key(job.die, job.row, job.ptype)].at_offsets[{3'd0, e1}])));
+      post(job);
+      finish_checks();
+      report_recovery();
+      first_probe = job.req_offsets.size() > 3 ? 3 : 0;
+      require(job.req_offsets[first_probe] == lv(1, -10, e0) || job.req_offsets[first_probe] == lv(1, -2, e0),
+              "the first probe is at entry 0's set, the pilot's best");
+      // Level 1: -10 + 4/2; level 5: a tie of the default reads takes the lower interval, -10 + 2
+      expect_learned(2, lv(5, -8, lv(1, -8)), "valley result from the stored base ones count");
+    endtask
+
+    // The retry walk keeps room for valley search after a first-step repeat and with four probes
+    task caps_room();
+      tb_job track;
+      tb_job pages[3];
+      int types[3] = '{1, 1, 0};
+      int probes[3] = '{2, 4, 4};
+      int repeat_first[3] = '{1, 0, 1};
+      int walk[3] = '{7, 2, 5};
+      int offsets[16];
+      int row = fresh_row();
+      bit [55:0] entry12;
+      tb_info("a tracking entry that names retry entry 12");
+      for (int e = 0; e < 16; e++) offsets[e] = 6 + e;
+      offsets[12] = -10;
+      load_retry(offsets);
+      set_split(rr_split(15, 2, 4, 1));
+      track = image_page(5, row, 3, 8'h01, POL_AUTO, 1.4e-2);
+      entry12 = common_set(-10, 3);
+      serve_at(track, 0, entry12, noisy_image(track, 0, 1e-3));
+      post(track);
+      wait_done();
+      require(track.cw[0].last_status == ST_RECOVERED, "the SLC page recovered at retry entry 12");
+      foreach (pages[i]) begin
+        int retries = 0;
+        set_split(rr_split(8, probes[i], 4, 1));
+        pages[i] = image_page(5, group_row(row, 7 + i), types[i], 8'h01, POL_AUTO, 1.4e-2);
+        if (repeat_first[i]) env.chan.add_fault(pages[i].die, pages[i].row, pages[i].ptype, 1, -1, F_FAIL);
+        tb_info($sformatf("page type %0d, %0d probes%s", types[i], probes[i],
+                          repeat_first[i] ? ", first read repeated" : ""));
+        post(pages[i]);
+        wait_done();
+        foreach (pages[i].req_offsets[r])
+          for (int e = 0; e < 8; e++)
+            if (pages[i].req_sense[r] == 0 && pages[i].req_offsets[r] == common_set(offsets[e], types[i])) retries++;
+        tb_info($sformatf("%0d hard reads, %0d retry reads", hard_reads_of(pages[i]), retries));
+        require(retries == walk[i], $sformatf("the walk stopped after %0d retry reads", walk[i]));
+        require(hard_reads_of(pages[i]) == 17, "the first read and all 16 hard re-reads, valley search included");
+      end
+    endtask
+
+    // Both probes of a level fail, a pilot not delivered intact, saturation and STEP / 2 rounding
+    task test_recovery_valley_fail();
+      tb_job first;
+      tb_job second;
+      tb_image base_image;
+      tb_image default_image;
+      bit [55:0] e0 = lv(5, 100, lv(1, 100));
+      setup(5, 8);
+      load_retry('{0: 100, default: 20});
+      set_split(rr_split(1, 2, 200, 0));
+      first = image_page(3, fresh_row(), 0, 8'h01, POL_AUTO, 2.2e-2);
+      base_image = noisy_image(first, 0, 1.3e-2);
+      serve_at(first, 0, e0, base_image);
+      serve_at(first, 0, lv(1, -100, e0), ones_shifted(base_image, -300));
+      serve_at(first, 0, lv(1, 127, e0), ones_shifted(base_image, 10));
+      env.chan.add_fault(first.die, first.row, first.ptype, 5, -1, F_FAIL);
+      env.chan.add_fault(first.die, first.row, first.ptype, 6, -1, F_FAIL);
+      post(first);
+      wait_done();
+      require(first.req_offsets.size() > 6 && first.req_offsets[6] == lv(5, 100, lv(1, 127)),
+              "final read at level 1 saturated to +127 and level 5 kept at its base after two FAILs");
+      expect_learned(3, lv(5, 100, lv(1, 127)), "saturated level 1, level 5 kept");
+
+      tb_info("pilot not delivered on one probe of a level and FAIL on the other");
+      set_split(rr_split(0, 2, 7, 0));
+      second = image_page(4, fresh_row(), 2, 8'h03, POL_AUTO, 2.2e-2);
+      default_image = env.pages[page_key(second.die, second.row, second.ptype)].image[0];
+      serve_at(second, 0, lv(7, -7), ones_shifted(default_image, -50));
+      serve_at(second, 0, lv(7, 7), ones_shifted(default_image, 200));
+      env.chan.add_fault(second.die, second.row, second.ptype, 2, 0, F_SHORT);
+      env.chan.add_fault(second.die, second.row, second.ptype, 3, -1, F_FAIL);
+      post(second);
+      finish_checks();
+      report_recovery();
+      require(second.req_offsets.size() > 5 && second.req_offsets[5] == lv(7, -4),
+              "final read with level 3 at its base and level 7 at -7 + 7 / 2");
+      expect_learned(4, lv(7, -4), "level 3 kept, level 7 from the lower interval");
+    endtask
+
+    // A commit or a flush while the winning retry read is in flight leaves no tracking entry
+    task commit_in_flight();
+      tb_job pages[4];
+      int offsets[16];
+      int dies[2] = '{6, 7};
+      int rows[2];
+      env.chan.latency_min = 400;
+      env.chan.latency_max = 500;
+      set_split(rr_split(8, 2, 4, 1));
+      for (int e = 0; e < 16; e++) offsets[e] = 6 + e;
+      offsets[3] = -10;
+      load_retry(offsets);
+      foreach (dies[i]) begin
+        bit [55:0] entry3 = common_set(offsets[3], 3);
+        int waited = 0;
+        rows[i] = fresh_row();
+        pages[2*i] = image_page(dies[i], rows[i], 3, 8'h01, POL_AUTO, 1.4e-2);
+        serve_at(pages[2*i], 0, entry3, noisy_image(pages[2*i], 0, 1e-3));
+        post(pages[2*i]);
+        while (request_at(pages[2*i], entry3) < 0 && waited < 400000) begin
+          @(posedge vif.clk);
+          waited++;
+        end
+        require(request_at(pages[2*i], entry3) > 0, "the retry read at entry 3 was sent");
+        wait_cycles(100);
+        if (i == 0) begin
+          tb_info("retry-table commit while the read at entry 3 is in flight");
+          offsets[3] = -12;
+          load_retry(offsets);
+        end else begin
+          tb_info("RLT_FLUSH of the die while the read at entry 3 is in flight");
+          reg_write("TKN_RLT_FLUSH", dies[i]);
+        end
+        wait_done();
+        require(pages[2*i].cw[0].last_status == ST_RECOVERED, "the page recovered at entry 3");
+        pages[2*i+1] = image_page(dies[i], group_row(rows[i], 5), 3, 8'h01, POL_AUTO, 1.4e-2);
+        post(pages[2*i+1]);
+        wait_done();
+        require(pages[2*i+1].req_offsets.size() > 1 && pages[2*i+1].req_offsets[1] == common_set(offsets[0], 3),
+                "no tracking read after the dropped update: the walk starts at entry 0");
+      end
+      env.chan.latency_min = 20;
+      env.chan.latency_max = 120;
+    endtask
+
+    // RR_SPLIT, PAGE_LEVELS and SOFT_DELTA written while a step or a soft sequence runs
+    task test_recovery_settings();
+      tb_job job;
+      bit [31:0] levels_reset = tb_const("TKN_PAGE_LEVELS_RESET");
+      bit [55:0] e1 = lv(5, 7, lv(1, 7));
+      int offsets[16];
+      int soft_first[$];
+      int probes_six = 0;
+      setup(5, 8);
+      for (int e = 0; e < 16; e++) offsets[e] = 6 + e;
+      load_retry(offsets);
+      set_split(rr_split(4, 2, 4, 0));
+      job = image_page(1, fresh_row(), 0, 8'h03, POL_AUTO, 1.8e-2);
+      serve_at(job, 0, e1, noisy_image(job, 0, 1.2e-2));
+      post(job);
+      wait_requests(job, 3);
+      wait_cycles(100);
+      tb_info("PAGE_LEVELS and RR_SPLIT written during the retry walk");
+      reg_write("TKN_PAGE_LEVELS", {levels_reset[31:8], 8'h13});
+      set_split(rr_split(2, 2, 6, 0));
+      wait_requests(job, 7);
+      wait_cycles(100);
+      tb_info("PAGE_LEVELS and RR_SPLIT written during valley search");
+      reg_write("TKN_PAGE_LEVELS", levels_reset);
+      set_split(rr_split(2, 4, 10, 0));
+      while (soft_reads_of(job) == 0 && error_count < error_limit) @(posedge vif.clk);
+      wait_cycles(100);
+      tb_info("SOFT_DELTA written during the first soft sequence");
+      reg_write("TKN_SOFT_DELTA", 32'h0010_0C06);
+      finish_checks();
+      report_recovery();
+      for (int r = 1; r <= 4 && r < job.req_offsets.size(); r++)
+        if (level_of(job.req_offsets[r], 2) != 0)
+          tb_error($sformatf("retry read %0d uses level 2, which the walk did not latch", r));
+      for (int r = 5; r <= 10 && r < job.req_offsets.size(); r++)
+        for (int l = 1; l <= 7; l++)
+          if (level_of(job.req_offsets[r], l) != level_of(e1, l) &&
+              (level_of(job.req_offsets[r], l) - level_of(e1, l) == 6 ||
+               level_of(job.req_offsets[r], l) - level_of(e1, l) == -6)) probes_six++;
+      require(hard_reads_of(job) == 12, "first read, four retry reads, six probes of three levels and the final read");
+      require(probes_six == 6, "every probe one STEP of 6 from the base");
+      foreach (job.req_sense[r]) if (job.req_sense[r] == 1 && (r == 0 || job.req_sense[r-1] == 0 ||
+          job.req_mask[r] != job.req_mask[r-1])) soft_first.push_back(r);
+      require(soft_first.size() == 2, "two soft sequences");
+      if (soft_first.size() == 2) begin
+        int centre_a = level_of(job.req_offsets[soft_first[0]], 1);
+        int centre_b = level_of(job.req_offsets[soft_first[1]], 1);
+        require(level_of(job.req_offsets[soft_first[0] + 1], 1) == centre_a - 2,
+                "the first sequence keeps D1 = 2");
+        require(level_of(job.req_offsets[soft_first[1] + 1], 1) == centre_b - 6,
+                "the second sequence latched D1 = 6");
+        require(level_of(job.req_offsets[soft_first[0]], 2) == 0, "the soft centre drops level 2 again");
+      end
+      reg_write("TKN_SOFT_DELTA", tb_const("TKN_SOFT_DELTA_RESET"));
+      reg_write("TKN_RR_SPLIT", tb_const("TKN_RR_SPLIT_RESET"));
+    endtask
+
+    // Soft policies centre on a valid tracking entry only with TRACK_EN set
+    task test_soft_policy_track();
+      tb_job track;
+      tb_job jobs[4];
+      int offsets[16];
+      int row = fresh_row();
+      int policies[4] = '{POL_SOFT3, POL_SOFT1, POL_SOFT2, POL_SOFT3};
+      bit enables[4] = '{1, 0, 1, 0};
+      setup(5, 8);
+      load_luts();
+      for (int e = 0; e < 16; e++) offsets[e] = 6 + e;
+      offsets[5] = -10;
+      load_retry(offsets);
+      set_split(rr_split(8, 2, 4, 1));
+      track = image_page(2, row, 3, 8'h01, POL_AUTO, 1.4e-2);
+      serve_at(track, 0, common_set(-10, 3), noisy_image(track, 0, 1e-3));
+      post(track);
+      wait_done();
+      require(track.cw[0].last_status == ST_RECOVERED, "a tracking entry naming retry entry 5");
+      foreach (jobs[i]) begin
+        set_split(rr_split(8, 2, 4, enables[i]));
+        jobs[i] = image_page(2, group_row(row, 3 + i), i % 3, 8'h01, policies[i], 2.5e-2);
+        set_lut(jobs[i], i);
+        post(jobs[i]);
+        wait_done();
+        require(jobs[i].req_offsets.size() > 0 && jobs[i].req_sense[0] == 1 &&
+                jobs[i].req_offsets[0] == (enables[i] ? common_set(-10, i % 3) : 56'd0),
+                enables[i] ? "centred on the tracking entry with TRACK_EN set" :
+                "centred on the default levels with TRACK_EN clear");
+      end
+      finish_checks();
+      report_recovery();
+      reg_write("TKN_RR_SPLIT", tb_const("TKN_RR_SPLIT_RESET"));
+    endtask
+
     task run(string name);
       case (name)
         "top_recovery_track": test_recovery_track();
@@ -667,6 +1060,11 @@
         "top_soft0_ladder": test_soft0_ladder();
         "top_soft0_policies": test_soft0_policies();
         "top_soft0_regs": test_soft0_regs();
+        "top_recovery_pilot_success": test_recovery_pilot_success();
+        "top_recovery_valley_base": test_recovery_valley_base();
+        "top_recovery_valley_fail": test_recovery_valley_fail();
+        "top_recovery_settings": test_recovery_settings();
+        "top_soft_policy_track": test_soft_policy_track();
         default: super.run(name);
       endcase
     endtask
