@@ -619,8 +619,10 @@ package tkn_tb_pkg;
         end
       end
       job.rec = job.op == OP_READ && !job.invalid && !job.unsupported && job.policy != POL_HARD;
-      if (job.rec)
+      if (job.rec) begin
+        tkn_rec_time(longint'(cycle));
         void'(tkn_rec_job(job.id, job.die, job.row, job.ptype, job.mask, job.policy, job.lut));
+      end
       if (!job.invalid && !job.unsupported) begin
         bit [31:0] key = page_key(job.die, job.row, job.ptype);
         if (by_page.exists(key)) tb_error($sformatf("test reuses page of job %0d", job.id));
