@@ -719,7 +719,7 @@ package tkn_tb_pkg;
       int code;
       if (in_scratch(addr)) begin
         if (soft_owner == null) begin
-          tb_error($sformatf("spill write error at 0x%0h with no soft decode", addr));
+          if (rec_desync == 0) tb_error($sformatf("spill write error at 0x%0h with no soft decode", addr));
         end else begin
           soft_owner.soft_spill_err = 1;
           soft_owner.soft_spill_beats += bytes / 8;
@@ -897,6 +897,7 @@ package tkn_tb_pkg;
       if (tkn_rec_request(job.id, read.tag, read.sense, read.mask, longint'(offsets),
                           longint'(since == 0 ? cycle : since)) != 0) begin
         rec_desync++;
+        soft_owner = null;
         tb_error($sformatf("job %0d die %0d row 0x%0h type %0d: %s", job.id, job.die, job.row,
                            job.ptype, tkn_rec_message()));
       end
@@ -991,8 +992,9 @@ package tkn_tb_pkg;
     // Bin spill writes, compared beat by beat with the model's bins
     function void on_spill(bit [63:0] addr, bit [63:0] data);
       int beat = int'((addr - scratch) >> 3);
+      // A page that left the recovery model was reported then, and its soft decodes are not followed
       if (soft_owner == null) begin
-        tb_error($sformatf("spill write at 0x%0h with no soft decode", addr));
+        if (rec_desync == 0) tb_error($sformatf("spill write at 0x%0h with no soft decode", addr));
         return;
       end
       soft_owner.soft_spill_beats++;
@@ -1006,7 +1008,7 @@ package tkn_tb_pkg;
 
     function void on_readback(bit [63:0] addr, int bytes, bit err);
       if (soft_owner == null) begin
-        tb_error($sformatf("read-back at 0x%0h with no soft decode", addr));
+        if (rec_desync == 0) tb_error($sformatf("read-back at 0x%0h with no soft decode", addr));
         return;
       end
       if (soft_owner.soft_spill_err)
