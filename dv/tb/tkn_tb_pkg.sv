@@ -196,6 +196,8 @@ package tkn_tb_pkg;
     bit have_sector[8];
     // Extra flips on every soft read and offset read of an image page
     real soft_noise;
+    // Images of one codeword read at one offset set, by {codeword, offsets}
+    tb_image at_offsets[bit [58:0]];
   endclass
 
   // Planned channel faults
@@ -617,8 +619,10 @@ package tkn_tb_pkg;
         end
       end
       job.rec = job.op == OP_READ && !job.invalid && !job.unsupported && job.policy != POL_HARD;
-      if (job.rec)
+      if (job.rec) begin
+        tkn_rec_time(longint'(cycle));
         void'(tkn_rec_job(job.id, job.die, job.row, job.ptype, job.mask, job.policy, job.lut));
+      end
       if (!job.invalid && !job.unsupported) begin
         bit [31:0] key = page_key(job.die, job.row, job.ptype);
         if (by_page.exists(key)) tb_error($sformatf("test reuses page of job %0d", job.id));
@@ -715,7 +719,7 @@ package tkn_tb_pkg;
       int code;
       if (in_scratch(addr)) begin
         if (soft_owner == null) begin
-          tb_error($sformatf("spill write error at 0x%0h with no soft decode", addr));
+          if (rec_desync == 0) tb_error($sformatf("spill write error at 0x%0h with no soft decode", addr));
         end else begin
           soft_owner.soft_spill_err = 1;
           soft_owner.soft_spill_beats += bytes / 8;
@@ -893,6 +897,7 @@ package tkn_tb_pkg;
       if (tkn_rec_request(job.id, read.tag, read.sense, read.mask, longint'(offsets),
                           longint'(since == 0 ? cycle : since)) != 0) begin
         rec_desync++;
+        soft_owner = null;
         tb_error($sformatf("job %0d die %0d row 0x%0h type %0d: %s", job.id, job.die, job.row,
                            job.ptype, tkn_rec_message()));
       end
@@ -987,8 +992,9 @@ package tkn_tb_pkg;
     // Bin spill writes, compared beat by beat with the model's bins
     function void on_spill(bit [63:0] addr, bit [63:0] data);
       int beat = int'((addr - scratch) >> 3);
+      // A page that left the recovery model was reported then, and its soft decodes are not followed
       if (soft_owner == null) begin
-        tb_error($sformatf("spill write at 0x%0h with no soft decode", addr));
+        if (rec_desync == 0) tb_error($sformatf("spill write at 0x%0h with no soft decode", addr));
         return;
       end
       soft_owner.soft_spill_beats++;
@@ -1002,7 +1008,7 @@ package tkn_tb_pkg;
 
     function void on_readback(bit [63:0] addr, int bytes, bit err);
       if (soft_owner == null) begin
-        tb_error($sformatf("read-back at 0x%0h with no soft decode", addr));
+        if (rec_desync == 0) tb_error($sformatf("read-back at 0x%0h with no soft decode", addr));
         return;
       end
       if (soft_owner.soft_spill_err)
@@ -1464,6 +1470,10 @@ package tkn_tb_pkg;
           byte levels[7];
           for (int l = 0; l < 7; l++) levels[l] = offsets[8*l+:8];
           void'(tkn_model_tlc_read(die, row, ptype, levels, cw, words));
+          return;
+        end
+        if (page.at_offsets.exists({3'(cw), offsets})) begin
+          words = page.at_offsets[{3'(cw), offsets}].words;
           return;
         end
         if (page.image[cw] != null) begin
