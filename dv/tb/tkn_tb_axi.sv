@@ -134,6 +134,8 @@ module tkn_tb_axi #(
       if (env != null) begin
         env.axi_busy = 0;
         env.axi_write_pending = 0;
+        env.axi_read_pending = 0;
+        env.axi_b_pending = 0;
       end
     end else if (env != null) begin
       if (rng == null) rng = new(env.seed * 7 + 3);
@@ -205,6 +207,8 @@ module tkn_tb_axi #(
 
       env.axi_busy = busy();
       env.axi_write_pending = aw_q.size() + w_data.size();
+      env.axi_read_pending = ar_q.size() + (read_burst != null ? 1 : 0);
+      env.axi_b_pending = b_q.size() + (write_response != null ? 1 : 0);
 
       // Drive write responses
       if (!(m_axi_bvalid && !m_axi_bready)) begin

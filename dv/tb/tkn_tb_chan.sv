@@ -237,6 +237,9 @@ module tkn_tb_chan (
       if (env != null) begin
         env.chan_busy = 0;
         env.chan_beat = 0;
+        env.chan_req_waiting = 0;
+        env.chan_rsp_pending = 0;
+        env.chan_prog_beats = 0;
       end
     end else if (env != null) begin
       if (rng == null) rng = new(env.seed * 5 + 1);
@@ -332,6 +335,7 @@ module tkn_tb_chan (
       if (s_rd_tvalid && s_rd_tready) begin
         if (beat == 0) hold_for_tag = 0;
         beat++;
+        env.rd_beats_taken++;
         if (beat == current.beats) begin
           if (current.intact) begin
             delivered++;
@@ -340,7 +344,7 @@ module tkn_tb_chan (
             stream_errors++;
             env.sb.on_stream_error();
           end
-          if (current.req.xfers.size() == 0) close_read(current.req);
+          if (current.req != null && current.req.xfers.size() == 0) close_read(current.req);
           current = null;
           beat = 0;
           if (env.chan.gap_after_last.size() != 0) begin
@@ -362,7 +366,19 @@ module tkn_tb_chan (
         gap_left--;
         s_rd_tvalid <= 1'b0;
       end else if (!(s_rd_tvalid && !s_rd_tready)) begin
-        if (current == null && !env.chan.hold_stream) begin
+        if (current == null && !env.chan.hold_stream && env.chan.orphans > 0) begin
+          automatic int tag = free_tag();
+          current = new;
+          foreach (current.words[i]) current.words[i] = 16'(rng.next());
+          current.beats = CW_WORDS;
+          current.tid = tag < 0 ? 0 : tag;
+          current.tuser = int'(rng.below(8));
+          current.garbage = 1;
+          hold_for_tag = 1;
+          beat = 0;
+          env.chan.orphans--;
+          tb_debug($sformatf("channel: codeword with tag %0d, which has no read", current.tid));
+        end else if (current == null && !env.chan.hold_stream) begin
           current = next_xfer();
           beat = 0;
           if (current != null && current.bad_tag) begin
@@ -401,6 +417,9 @@ module tkn_tb_chan (
 
       env.chan_busy = busy();
       env.chan_beat = current != null ? beat : 0;
+      env.chan_req_waiting = req_waiting;
+      env.chan_rsp_pending = responses.size();
+      env.chan_prog_beats = programs.size() > 0 ? programs[0].program_beats : 0;
 
       m_req_ready <= !env.chan.hold_requests && !hold_for_tag && rng.chance(env.chan.req_ready_pm);
       m_wr_tready <= rng.chance(env.chan.wr_ready_pm);

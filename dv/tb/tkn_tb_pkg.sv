@@ -235,6 +235,8 @@ package tkn_tb_pkg;
     int stream_err_pm;
     int gap_after_last[$];
     tb_fault faults[$];
+    // Codewords naming no outstanding read, offered as soon as the model runs
+    int orphans;
 
     function void add_fault(int die, int row, int ptype, int read_number, int cw,
                             tb_fault_kind kind);
@@ -1411,6 +1413,12 @@ package tkn_tb_pkg;
     int chan_beat;
     int axi_busy;
     int axi_write_pending;
+    int axi_read_pending;
+    int axi_b_pending;
+    bit chan_req_waiting;
+    int chan_rsp_pending;
+    int chan_prog_beats;
+    int rd_beats_taken;
 
     // Host write stream: beats with TLAST in bit 64
     bit [64:0] host_beats[$];

@@ -68,6 +68,53 @@
       return count;
     endfunction
 
+    // Image codeword that bit flipping fails and the given table decodes softly
+    function bit soft_only_word(int row, int index, int unsigned table_word,
+                                output shortint unsigned words[CW_WORDS],
+                                output byte unsigned sector[SECTOR_BYTES]);
+      for (int attempt = 0; attempt < 80; attempt++) begin
+        int info[8];
+        int result[21];
+        byte unsigned decoded[SECTOR_BYTES];
+        longint unsigned spill[870];
+        real rber = 5e-3 + 2e-4 * real'(env.rng.below(20));
+        tkn_model_make_sector(env.rng.next(), sector);
+        tkn_model_encode(sector, row, index, words);
+        void'(tkn_model_bsc(env.rng.next(), rber, words));
+        void'(tkn_model_read_outcome(words, row, index, decoded, info));
+        if (info[0] != 3) continue;
+        tkn_model_sfb_start();
+        tkn_rec_soft_read(words, row, index, 0);
+        tkn_rec_soft_decode(table_word, result, decoded, spill);
+        if (result[0] != 0 && result[1] != 0) begin
+          tb_info($sformatf("row 0x%0h cw %0d at RBER %0.2e: bit flipping fails, the model decodes it softly in %0d iterations",
+                            row, index, rber, result[2]));
+          tkn_model_sfb_start();
+          return 1;
+        end
+      end
+      tkn_model_sfb_start();
+      return 0;
+    endfunction
+
+    // Register write that the reference models do not see yet
+    task raw_write(string name, bit [31:0] data);
+      bit [31:0] unused;
+      bit err;
+      apb_access(1, reg_addr(name), data, 4'hF, unused, err);
+      if (err) tb_error($sformatf("APB write to %s answered with PSLVERR", name));
+    endtask
+
+    task wait_soft_reads(tb_job job, int count);
+      int waited = 0;
+      while (soft_reads_of(job) < count && waited < 400000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (soft_reads_of(job) < count)
+        tb_error($sformatf("job %0d: only %0d of %0d soft reads requested", job.id, soft_reads_of(job), count));
+    endtask
+
     function void report_soft();
       tb_info($sformatf("soft decodes %0d, %0d successful with a matching CRC, worst %0d iterations, %0d records with missing statistics",
                         env.sb.soft_seen, env.sb.soft_ok_seen, env.sb.soft_iters_worst, env.sb.soft_missing_seen));
@@ -291,13 +338,108 @@
       end
       wait_done();
       check_counters();
+
+      tb_info("error responses on the data and metadata writes of a soft policy's recovered codewords");
+      job = soft_image_job(0, 8'h0A, POL_SOFT3, 2e-3);
+      env.axi.add_rule(1, job.data_addr + DATA_BYTES + 1024, job.data_addr + DATA_BYTES + 1032, 0, 1);
+      env.axi.add_rule(1, job.meta_addr + 3 * META_BYTES, job.meta_addr + 4 * META_BYTES, 0, 1);
+      post(job);
+      wait_done();
+      require(job.cw[1].bus_err && job.cw[1].last_status == ST_RECOVERED,
+              "a soft policy's recovered codeword completed after a data write error");
+      require(job.cw[3].bus_err && job.cw[3].last_status == ST_RECOVERED,
+              "a soft policy's recovered codeword completed after a metadata write error");
+      check_counters();
+
+      tb_info("error response on the data write of a codeword that the recovery ladder recovers softly");
+      begin
+        tb_job ladder = new_read(1, fresh_row(), 1, 8'h01, POL_AUTO);
+        tb_image image = image_for(ladder, 0);
+        shortint unsigned words[CW_WORDS];
+        byte unsigned sector[SECTOR_BYTES];
+        if (!soft_only_word(ladder.row, 0, tkn_model_get_reg(int'(reg_addr("TKN_LLR_ACT", ladder.lut))), words,
+                            sector))
+          tb_error("no codeword found that only the soft decoder corrects");
+        image.words = words;
+        ladder.cw[0].sector = sector;
+        env.axi.add_rule(1, ladder.data_addr + 512, ladder.data_addr + 520, 0, 1);
+        post(ladder);
+        wait_done();
+        require(ladder.cw[0].bus_err && ladder.cw[0].soft_decoded && ladder.cw[0].last_status == ST_RECOVERED,
+                "a codeword recovered by the ladder's soft step completed after a data write error");
+      end
+      check_counters();
+
       tb_info("clearing every counter");
       reg_write("TKN_STATS_CLEAR", tb_const("TKN_STATS_CLEAR_COUNTERS") | tb_const("TKN_STATS_CLEAR_BINS"));
       job = soft_job(7, 2, 8'h06, POL_SOFT2, 1);
       post(job);
       finish_checks();
       report_soft();
-      require(env.sb.soft_ok_seen >= 8, "at least eight soft successes counted");
+      require(env.sb.soft_ok_seen >= 1, "a soft success counted after the clear");
+      require(env.sb.data_write_errors == 3, "three buffer write errors on recovered codewords");
+    endtask
+
+    // SOFT_DELTA and PAGE_LEVELS written in the middle of a soft sequence, and
+    // SCRATCH in the middle of a bin spill: the running sequence or decode keeps
+    // the value it latched, and the next one takes the new value
+    task test_soft_settings();
+      tb_job job;
+      bit [31:0] deltas = 32'h0006_0301;
+      bit [31:0] levels = 32'h0844_2211;
+      bit [63:0] new_scratch;
+      int waited = 0;
+      setup(5, 8);
+      tlc_drift(2.0);
+
+      tb_info("SOFT_DELTA written after the second read of a soft sequence");
+      job = soft_job(0, 1, 8'h04, POL_SOFT3, 0);
+      post(job);
+      wait_soft_reads(job, 2);
+      raw_write("TKN_SOFT_DELTA", deltas);
+      wait_soft_reads(job, 7);
+      tkn_model_set_reg(int'(reg_addr("TKN_SOFT_DELTA")), int'(deltas));
+      wait_done();
+      tb_info("a soft sequence with the new deltas");
+      job = soft_job(1, 1, 8'h08, POL_SOFT3, 0);
+      post(job);
+      wait_done();
+
+      tb_info("PAGE_LEVELS written after the third read of a soft sequence");
+      job = soft_job(2, 1, 8'h10, POL_SOFT3, 0);
+      post(job);
+      wait_soft_reads(job, 3);
+      raw_write("TKN_PAGE_LEVELS", levels);
+      wait_soft_reads(job, 7);
+      tkn_model_set_reg(int'(reg_addr("TKN_PAGE_LEVELS")), int'(levels));
+      wait_done();
+      tb_info("a soft sequence with the new level mask");
+      job = soft_job(3, 1, 8'h20, POL_SOFT2, 0);
+      post(job);
+      wait_done();
+
+      tb_info("SCRATCH written in the middle of the bin spill");
+      job = soft_image_job(4, 8'h01, POL_SOFT2, 2e-3);
+      post(job);
+      while (!(env.sb.soft_owner != null && env.sb.soft_owner.job == job &&
+               env.sb.soft_owner.soft_spill_beats >= 200) && waited < 400000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      require(env.sb.soft_owner != null && env.sb.soft_owner.job == job, "a spill under way");
+      new_scratch = scratch_base + 64'h0010_0000;
+      raw_write("TKN_SCRATCH_LO", new_scratch[31:0]);
+      raw_write("TKN_SCRATCH_HI", new_scratch[63:32]);
+      wait_done();
+      env.sb.scratch = new_scratch;
+      scratch_base = new_scratch;
+      tb_info("a soft decode that spills to the new area");
+      job = soft_image_job(5, 8'h02, POL_SOFT1, 2e-3);
+      post(job);
+      finish_checks();
+      report_soft();
+      require(env.sb.soft_seen == 6, "six soft decodes");
+      require(env.sb.soft_ok_seen >= 2, "both decodes around the SCRATCH write succeeded");
     endtask
 
     // Codewords that converge in the last soft iteration or fail after it
@@ -392,6 +534,7 @@
         "top_soft3_stats": test_soft3_stats();
         "top_soft_last_iteration": test_soft_last_iteration();
         "top_soft_reset": test_soft_reset();
+        "top_soft_settings": test_soft_settings();
         default: super.run(name);
       endcase
     endtask

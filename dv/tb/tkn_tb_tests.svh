@@ -559,16 +559,42 @@
       require(fetch >= 3 && fetch < 16, "drain took effect in mid-traffic");
     endtask
 
+    // Host beats offered in the first cycle after the next reset, and the
+    // edges after release on which the first stream beats were taken
+    bit [64:0] release_beats[$];
+    int rd_first_edge;
+    int host_first_edge;
+
+    task watch_release();
+      int rd_before = env.rd_beats_taken;
+      int host_before = env.host_taken;
+      rd_first_edge = -1;
+      host_first_edge = -1;
+      for (int edge_count = 1; edge_count <= 20000; edge_count++) begin
+        @(posedge vif.clk);
+        @(negedge vif.clk);
+        if (!vif.rst_n) return;
+        if (rd_first_edge < 0 && env.rd_beats_taken != rd_before) rd_first_edge = edge_count;
+        if (host_first_edge < 0 && env.host_taken != host_before) host_first_edge = edge_count;
+        if (rd_first_edge >= 0 && host_first_edge >= 0) return;
+      end
+    endtask
+
     // Reset in mid-traffic with an access in the first cycle after it
-    task reset_with_access();
+    task reset_with_access(int cycles_low = 6);
       bit [31:0] id_value = tb_const("TKN_ID_VALUE");
       #(1.0 + 0.5 * real'(env.rng.below(10)));
       vif.rst_n = 1'b0;
       vif.psel <= 1'b0;
       vif.penable <= 1'b0;
-      repeat (6) @(posedge vif.clk);
+      repeat (cycles_low) @(posedge vif.clk);
       @(negedge vif.clk);
       vif.rst_n = 1'b1;
+      foreach (release_beats[i]) env.host_beats.push_back(release_beats[i]);
+      release_beats.delete();
+      fork
+        watch_release();
+      join_none
       vif.paddr = reg_addr("TKN_STATUS");
       vif.pwrite = 1'b0;
       vif.pstrb = 4'h0;
@@ -609,14 +635,14 @@
       end
     endtask
 
-    task after_reset();
+    task after_reset(bit keep_host = 0);
       env.sb.clear();
       env.sb.scratch = 0;
       env.sb.soft_owner = null;
       post_q.delete();
       env.chan.faults.delete();
       env.axi.rules.delete();
-      env.host_beats.delete();
+      if (!keep_host) env.host_beats.delete();
       if (tkn_model_init(code_path) != 0) tb_error("reference model reload failed");
       tkn_rec_reset(has_soft, has_rlt);
       check_reset_values();
@@ -666,6 +692,156 @@
       env.axi.w_ready_pm = 1000;
       traffic(3, 2e-3);
       finish_checks();
+    endtask
+
+    // Bus model states that a reset can be aimed at
+    function int bus_state(string name);
+      case (name)
+        "read": return env.axi_read_pending;
+        "response": return env.axi_b_pending;
+        "request": return int'(env.chan_req_waiting);
+        "channel response": return env.chan_rsp_pending;
+        "program": return env.chan_prog_beats;
+        "host": return env.host_taken;
+        "read-back": return env.sb.soft_owner != null ? env.sb.soft_owner.soft_rb_beats : 0;
+        default: begin
+          tb_error($sformatf("no bus state named %s", name));
+          return 0;
+        end
+      endcase
+    endfunction
+
+    // Wait for a bus model state to reset into, with a time-out
+    task wait_state(string what, string name, int least, int timeout);
+      int waited = 0;
+      while (bus_state(name) < least && waited < timeout) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (bus_state(name) < least) tb_error($sformatf("no %s to reset into after %0d cycles", what, timeout));
+      else tb_info($sformatf("reset with %s", what));
+    endtask
+
+    // End a reset phase and start the next one on a fresh ring
+    task reset_phase(int cycles_low = 6);
+      stop_host();
+      reset_with_access(cycles_low);
+      after_reset();
+      setup(5, 8);
+    endtask
+
+    // Transfers offered in the first cycle after a reset in mid-traffic: a
+    // codeword whose tag has no read, the first host beat of a write job and an
+    // APB read; each waits for its ready and is taken exactly once
+    task test_reset_first_cycle();
+      tb_job write_job;
+      tb_job job;
+      setup(5, 8);
+      env.chan.gap_pm = 0;
+      job = new_write(0, fresh_row(), 1);
+      post(job);
+      traffic(4, 1e-3);
+      wait_state("a page half written and codewords streaming", "program", 3 * CW_WORDS, 200000);
+      stop_host();
+
+      write_job = new_write(1, fresh_row(), 2);
+      release_beats = write_job.host_beats;
+      env.chan.orphans = 2;
+      tb_info("reset with a codeword of no read and a host beat offered in the first cycle after it");
+      reset_with_access(1 + int'(env.rng.below(8)));
+      after_reset(1);
+      setup(5, 8);
+      post_q.push_back(write_job);
+      job = new_read(2, fresh_row(), 0, 8'hFF, POL_HARD);
+      page_noisy(job, 1e-3);
+      post(job);
+      wait_done();
+      tb_info($sformatf("first read stream beat taken on edge %0d after reset, first host beat on edge %0d",
+                        rd_first_edge, host_first_edge));
+      if (rd_first_edge != 3 && rd_first_edge != 4)
+        tb_error($sformatf("read stream beat offered in the first cycle after reset taken on edge %0d, expected edge 3 or 4",
+                           rd_first_edge));
+      if (host_first_edge >= 0 && host_first_edge < 3)
+        tb_error($sformatf("host beat taken on edge %0d after reset, before the internal release", host_first_edge));
+      finish_checks();
+      require(env.sb.cnt_stream_err == 2, "both codewords of no read discarded once");
+      require(env.sb.programs_done == 1, "the write job whose first beat was offered in the first cycle programmed");
+      require(env.host_beats.size() == 0, "every host beat offered after the reset taken");
+    endtask
+
+    // Reset with a transfer of each port in flight, then traffic on every port
+    task test_reset_ports();
+      tb_job job;
+      setup(5, 8);
+
+      env.axi.rd_latency_min = 300;
+      env.axi.rd_latency_max = 400;
+      traffic(2, 1e-3);
+      wait_state("a descriptor read waiting for its data", "read", 1, 20000);
+      reset_phase();
+      env.axi.rd_latency_min = 1;
+      env.axi.rd_latency_max = 8;
+
+      env.chan.hold_requests = 1;
+      traffic(2, 1e-3);
+      wait_state("a channel request waiting for its ready", "request", 1, 20000);
+      reset_phase(1);
+      env.chan.hold_requests = 0;
+
+      env.chan.rsp_latency_min = 500;
+      env.chan.rsp_latency_max = 600;
+      traffic(2, 0.0);
+      wait_state("a channel response waiting to be sent", "channel response", 1, 40000);
+      reset_phase();
+      env.chan.rsp_latency_min = 0;
+      env.chan.rsp_latency_max = 6;
+
+      env.host_gap_pm = 600;
+      post(new_write(3, fresh_row(), 0));
+      wait_state("a host sector half taken", "host", env.host_taken + 130, 40000);
+      reset_phase();
+      env.host_gap_pm = 0;
+
+      post(new_write(4, fresh_row(), 1));
+      wait_state("a codeword half sent on the write stream", "program", CW_WORDS + 580, 60000);
+      env.chan.wr_ready_pm = 0;
+      wait_cycles(40);
+      reset_phase(2);
+      env.chan.wr_ready_pm = 1000;
+
+      env.axi.b_latency_min = 300;
+      env.axi.b_latency_max = 400;
+      traffic(2, 0.0);
+      wait_state("record and data writes waiting for their responses", "response", 3, 60000);
+      reset_phase();
+      env.axi.b_latency_min = 0;
+      env.axi.b_latency_max = 8;
+
+      if (has_soft != 0) begin
+        env.axi.rd_latency_min = 100;
+        env.axi.rd_latency_max = 200;
+        job = new_read(5, fresh_row(), 1, 8'h01, POL_SOFT2);
+        cw_noisy(job, 0, 2e-3);
+        post(job);
+        wait_state("the bins being read back", "read-back", 1, 300000);
+        reset_phase();
+        env.axi.rd_latency_min = 1;
+        env.axi.rd_latency_max = 8;
+      end
+
+      tb_info("traffic on every port after the last reset");
+      for (int i = 0; i < 2; i++) begin
+        job = new_write(6 + i, fresh_row(), i);
+        post(job);
+      end
+      traffic(3, 1.5e-3);
+      if (has_soft != 0) begin
+        job = new_read(5, fresh_row(), 1, 8'h02, POL_SOFT1);
+        cw_noisy(job, 1, 2e-3);
+        post(job);
+      end
+      finish_checks();
+      require(env.sb.programs_done == 2, "two pages programmed after the last reset");
     endtask
 
     // Slow output over hundreds of codewords
@@ -974,6 +1150,8 @@
         "top_jobs_in_flight": test_jobs_in_flight();
         "top_drain": test_drain();
         "top_reset_traffic": test_reset_traffic();
+        "top_reset_first_cycle": test_reset_first_cycle();
+        "top_reset_ports": test_reset_ports();
         "top_axi_backpressure": test_axi_backpressure();
         "top_iter1_clear": test_iter1_clear();
         "top_slow_codewords": test_slow_codewords();

@@ -101,8 +101,26 @@
                              status_name(back.cw[k].last_status)));
       end
       check_read_back(back, env.sb.jobs[0]);
+      wait_done();
+
+      // Sector 7 misframed, with the program response in the cycle after the
+      // last write stream beat, before the encoder may have reported the sector
+      tb_info("program responses in the cycle after the last write stream beat");
+      env.chan.rsp_latency_min = 0;
+      env.chan.rsp_latency_max = 0;
+      begin
+        int last_lengths[5] = '{259, 261, 1, 260, 400};
+        foreach (last_lengths[i]) begin
+          int page_lengths[8] = '{default: 260};
+          page_lengths[7] = last_lengths[i];
+          job = new_write(2 + i, fresh_row(), i % 3, page_lengths);
+          if (i == 2) env.chan.add_fault(job.die, job.row, job.ptype, 1, -1, F_FAIL);
+          post(job);
+        end
+      end
       finish_checks();
-      require(env.sb.flags_seen[2] == 6, "six misframed sectors completed with the invalid flag");
+      require(env.sb.flags_seen[2] == 6 + 4, "ten misframed sectors completed with the invalid flag");
+      require(env.sb.flags_seen[0] == 8, "a failed program completed with the read-failure flag");
     endtask
 
     // Host stream gaps and channel write stream backpressure
@@ -241,6 +259,131 @@
       require(env.sb.cnt_corr_bits > 0, "corrected bits counted after the clear");
     endtask
 
+    // Completion counters against the records that CQ_TAIL has published,
+    // sampled while later records are written but not yet published
+    task test_stats_publish();
+      tb_job slow;
+      tb_job job;
+      int samples = 0;
+      int ahead = 0;
+      int waited = 0;
+      int bins_hit = 0;
+      int flips = 0;
+      string names[7] = '{"TKN_CNT_CLEAN", "TKN_CNT_CORRECTED", "TKN_CNT_RECOVERED", "TKN_CNT_ERASED",
+                          "TKN_CNT_UNCORR", "TKN_CNT_CRC_MISMATCH", "TKN_CNT_CORR_BITS"};
+      setup(5, 8);
+      consume_enable = 0;
+      env.axi.b_latency_min = 20;
+      env.axi.b_latency_max = 160;
+      env.axi.reorder = 1;
+
+      // A soft codeword first, then pages of every outcome that finish behind it
+      slow = soft_image_job(0, 8'h01, POL_SOFT3, 3e-3, 1e-3);
+      post(slow);
+      job = new_read(1, fresh_row(), 0, 8'hFF, POL_HARD);
+      page_noisy(job, 0.0);
+      post(job);
+      job = new_read(2, fresh_row(), 1, 8'hFF, POL_HARD);
+      page_noisy(job, 1.5e-3);
+      env.chan.add_fault(job.die, job.row, job.ptype, 1, 3, F_SHORT);
+      post(job);
+      job = new_read(3, fresh_row(), 2, 8'h0F, POL_HARD);
+      cw_erased(job, 0, 10);
+      cw_noisy(job, 1, 1.5e-2);
+      cw_noisy(job, 2, 0.0, 1);
+      cw_noisy(job, 3, 2e-3, 1);
+      post(job);
+      job = new_read(4, fresh_row(), 0, 8'h03, POL_HARD);
+      page_noisy(job, 1e-3);
+      env.chan.add_fault(job.die, job.row, job.ptype, 1, -1, F_FAIL);
+      post(job);
+      post(new_write(5, fresh_row(), 1));
+
+      while (waited < 400000) begin
+        bit [31:0] tail_before;
+        bit [31:0] tail_after;
+        bit [31:0] seen[7];
+        reg_read("TKN_CQ_TAIL", tail_before);
+        foreach (names[i]) reg_read(names[i], seen[i]);
+        reg_read("TKN_CQ_TAIL", tail_after);
+        if (tail_before == tail_after) begin
+          int want[7] = '{default: 0};
+          string diff = "";
+          for (int e = 0; e < int'(tail_before); e++) begin
+            int fields[16];
+            tkn_tb_cpl_fields(env.mem.read64(cq_base + 64'(16 * e)), env.mem.read64(cq_base + 64'(16 * e + 8)),
+                              fields);
+            if (fields[2] < 6) want[fields[2]]++;
+            want[6] += fields[5];
+          end
+          foreach (names[i])
+            if (seen[i] != want[i]) diff = {diff, $sformatf(" %s %0d (expected %0d)", names[i], seen[i], want[i])};
+          if (diff != "")
+            tb_error($sformatf("with CQ_TAIL %0d and %0d records written:%s", tail_before, env.sb.cq_record_writes,
+                               diff));
+          samples++;
+          if (env.sb.cq_record_writes > int'(tail_before)) ahead++;
+          if (int'(tail_before) == env.sb.records_expected) break;
+        end
+        wait_cycles(40);
+        waited += 60;
+        last_progress = cycle;
+      end
+      tb_info($sformatf("%0d samples of the completion counters, %0d with records written beyond CQ_TAIL", samples,
+                        ahead));
+      consume_enable = 1;
+      finish_checks();
+      for (int b = 0; b < 8; b++) begin
+        bins_hit += int'(env.sb.bin_bits[b] != 0);
+        flips += int'(env.sb.bin_flips[b] != 0);
+      end
+      require(ahead > 0, "counters sampled while records were written beyond CQ_TAIL");
+      require(seen(ST_CLEAN) > 0 && seen(ST_CORRECTED) > 0 && seen(ST_RECOVERED) > 0 && seen(ST_ERASED) > 0 &&
+              seen(ST_UNCORR) > 0 && seen(ST_CRC) > 0, "a completion of every status");
+      require(env.sb.cnt_corr_bits > 0 && env.sb.cnt_bf_decodes > 0 && env.sb.cnt_bf_iters > 0 &&
+              env.sb.cnt_reads > 0 && env.sb.cnt_stream_err > 0 && env.sb.cnt_read_fail > 0 &&
+              env.sb.cnt_soft_decodes > 0 && env.sb.cnt_soft_iters > 0, "every event counter above zero");
+      require(bins_hit > 0 && flips > 0, "bin counters above zero");
+    endtask
+
+    task wait_requests(tb_job job, int count);
+      int waited = 0;
+      while (job.req_cycle.size() < count && waited < 400000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (job.req_cycle.size() < count)
+        tb_error($sformatf("job %0d: only %0d of %0d requests sent", job.id, job.req_cycle.size(), count));
+    endtask
+
+    // RR_SPLIT and then PAGE_LEVELS written in the middle of valley search and
+    // put back once its final read is sent: every probe and the final read keep
+    // the values latched when the step started
+    task test_step_settings();
+      tb_job job;
+      setup(5, 8);
+      reg_write("TKN_RR_SPLIT", rr_split(0, 2, 4, 0));
+      for (int i = 0; i < 2; i++) begin
+        job = new_read(i, fresh_row(), 1, 8'h01, POL_AUTO);
+        cw_noisy(job, 0, 1.5e-2);
+        post(job);
+        wait_requests(job, 3);
+        if (i == 0) begin
+          tb_info("RR_SPLIT written after the second probe");
+          raw_write("TKN_RR_SPLIT", rr_split(0, 4, 12, 0));
+        end else begin
+          tb_info("PAGE_LEVELS written after the second probe");
+          raw_write("TKN_PAGE_LEVELS", 32'h0844_2211);
+        end
+        wait_requests(job, 8);
+        if (i == 0) raw_write("TKN_RR_SPLIT", rr_split(0, 2, 4, 0));
+        else raw_write("TKN_PAGE_LEVELS", tb_const("TKN_PAGE_LEVELS_RESET"));
+        wait_done();
+      end
+      finish_checks();
+      require(seen(ST_UNCORR) == 2, "both codewords through valley search and the soft step");
+    endtask
+
     task run(string name);
       case (name)
         "top_write_page": test_write_page();
@@ -250,6 +393,8 @@
         "top_write_mixed": test_write_mixed();
         "top_write_fail": test_write_fail();
         "top_stats": test_stats();
+        "top_stats_publish": test_stats_publish();
+        "top_step_settings": test_step_settings();
         default: super.run(name);
       endcase
     endtask
