@@ -100,7 +100,9 @@ costs time or correction power within it.
      - The AXI port and the channel controller's ports must be reset
        together with the block. A drain bit finishes every started transfer
        and reports idle.
-     - ``top_reset_traffic``, ``top_drain``
+     - ``top_reset_traffic``, ``top_reset_ports`` (a reset with a
+       transfer of each port in flight), ``top_reset_first_cycle``
+       (transfers offered in the first cycle after reset), ``top_drain``
    * - 8
      - Policy ``soft3`` uses the whole soft cap of 7 reads, so a FAIL on
        read 4 that is retried makes 8 reads. A retried FAIL on the 16th hard
@@ -212,7 +214,8 @@ costs time or correction power within it.
        padded. Its codeword is programmed with the metadata CRC inverted and
        completes uncorrectable with the invalid flag, so misframed data is
        never programmed as good.
-     - ``top_enc_framing``, ``top_write_reset``
+     - ``top_enc_framing``, ``top_write_reset``, ``top_reset_first_cycle``
+       (a host beat offered in the first cycle after reset)
    * - 20
      - Two recoveries on one die overwrite each other's read levels in
        mid-sequence, through the shared learned set or a retry-table commit
@@ -342,7 +345,10 @@ costs time or correction power within it.
      - minor
      - The sequence, the step and the conversion latch the values they use
        when they start.
-     - ``unit_sfb`` (table changed after the conversion handshake); the other registers (not yet written)
+     - ``unit_sfb`` (table changed after the conversion handshake),
+       ``top_soft_settings`` (``SOFT_DELTA`` and ``PAGE_LEVELS`` during a
+       soft sequence, ``SCRATCH`` during a spill), ``top_step_settings``
+       (``RR_SPLIT`` and ``PAGE_LEVELS`` during valley search)
    * - 34
      - A soft decode fails its CRC while its last spill writes are still
        open, the next conversion writes the same scratch beats, and a late
@@ -364,13 +370,16 @@ costs time or correction power within it.
      - serious
      - A write job completes only when both the program response and the
        encoder's end of page have arrived.
-     - ``top_enc_framing`` with the response right after the last beat (not yet written)
+     - ``top_enc_framing`` with the response in the cycle after the last
+       beat and sector 7 short, long or followed by a FAIL
    * - 37
      - The interface tables of the sequencer and of its soft sequence name
        different signals, so a recovered codeword loses its bus-error flag.
      - serious
      - The architecture's tables list every port of the soft sequence.
-     - ``make lint`` (no unconnected port), ``top_soft3_stats`` with an error on the data write (not yet written)
+     - ``make lint`` (no unconnected port), ``top_soft3_stats`` with errors
+       on the data and metadata writes of codewords recovered by a soft
+       policy and by the ladder's soft step
    * - 38
      - A soft policy job is centred on a valid tracking entry although
        ``RR_SPLIT.TRACK_EN`` is clear.

@@ -35,8 +35,10 @@ $(GATE_BUILD)/sim: $(GATE_NETLIST) dv/gate/tkn_gate_tb.v $(GATE_MACROS)
 	@test -f "$(GATE_CELLS)/sg13g2_stdcell.v" \
 	  || { echo "gate-reset: no IHP SG13G2 cell models under $(GATE_CELLS)"; exit 1; }
 	@echo "gate-reset: compiling the netlist with the cell and SRAM models"
-	$(IVERILOG) -g2012 -gno-specify -o $@ -s tkn_gate_tb dv/gate/tkn_gate_tb.v $(GATE_NETLIST) \
-	  $(GATE_CELLS)/sg13g2_stdcell.v $(GATE_CELLS)/sg13g2_udp.v $(GATE_MACROS)
+	@# The cell models' timing paths are skipped, and Icarus says so once per path
+	set -o pipefail; $(IVERILOG) -g2012 -gno-specify -o $@ -s tkn_gate_tb dv/gate/tkn_gate_tb.v \
+	  $(GATE_NETLIST) $(GATE_CELLS)/sg13g2_stdcell.v $(GATE_CELLS)/sg13g2_udp.v $(GATE_MACROS) 2>&1 \
+	  | { grep -v 'sorry: ifnone with an edge-sensitive path' || true; }
 
 gate-reset: $(GATE_BUILD)/sim
 	@set -o pipefail; $(VVP) -n $(GATE_BUILD)/sim | tee $(GATE_BUILD)/run.log

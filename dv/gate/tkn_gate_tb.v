@@ -319,6 +319,32 @@ module tkn_gate_tb;
     end
   endtask
 
+  task apb_write;
+    input [11:0] addr;
+    input [31:0] data;
+    begin
+      @(negedge clk);
+      paddr = addr;
+      pwrite = 1'b1;
+      pwdata = data;
+      pstrb = 4'hF;
+      psel = 1'b1;
+      penable = 1'b0;
+      @(negedge clk);
+      penable = 1'b1;
+      #(SAMPLE);
+      if (pready !== 1'b1 || pslverr !== 1'b0) begin
+        errors = errors + 1;
+        $display("[%0t] ERROR write of 0x%03h: PREADY %b PSLVERR %b", $time, addr, pready, pslverr);
+      end
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      pstrb = 4'h0;
+    end
+  endtask
+
   task expect_reg;
     input [11:0] addr;
     input [31:0] expected;
@@ -429,6 +455,10 @@ module tkn_gate_tb;
     expect_reg(REG_CNT_CLEAN, 32'h0, 32'hFFFF_FFFF);
     expect_reg(REG_CNT_READS, 32'h0, 32'hFFFF_FFFF);
     expect_reg(REG_BIN_BITS0, 32'h0, 32'hFFFF_FFFF);
+
+    // A register written and read back through the netlist
+    apb_write(12'h060, 32'h1234_567F);
+    expect_reg(12'h060, 32'h1234_5678, 32'hFFFF_FFFF);
 
     // Still known after the tracking cache's flush of every die
     repeat (300) before_edge;

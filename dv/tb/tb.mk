@@ -32,6 +32,7 @@ TB_TESTS_default += top_write_page top_enc_framing top_write_backpressure top_wr
 TB_TESTS_default += top_reset_first_cycle top_reset_ports top_soft_settings top_stats_publish \
   top_step_settings
 TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs
+TB_TESTS_soft0 += top_soft0_reset_first_cycle top_soft0_reset_ports
 TB_TESTS_rlt0 := top_rlt0_smoke top_rlt0_ladder top_rlt0_regs
 
 # Extra simulator arguments, for example +VERBOSE
@@ -134,3 +135,6 @@ test-rec_selftest: $(TB_REC_SELFTEST)
 	$(TB_REC_SELFTEST) $(or $(MODEL_CODE_VH),rtl/include/tkn_code.vh)
 
 MODEL_TESTS += test-rec_selftest
+
+# Gate-level reset test of the synthesized TKN_SOFT=0 build, outside CI
+include $(wildcard dv/gate/gate.mk)

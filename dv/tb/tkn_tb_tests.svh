@@ -581,7 +581,7 @@
     endtask
 
     // Reset in mid-traffic with an access in the first cycle after it
-    task reset_with_access(int cycles_low = 6);
+    task reset_with_access(int cycles_low = 6, bit ring_check = 1);
       bit [31:0] id_value = tb_const("TKN_ID_VALUE");
       #(1.0 + 0.5 * real'(env.rng.below(10)));
       vif.rst_n = 1'b0;
@@ -620,9 +620,11 @@
       vif.penable <= 1'b0;
       @(posedge vif.clk);
       // Ring configuration written in the next access must take
-      reg_write("TKN_JQ_SIZE", 32'd3);
-      reg_expect("TKN_JQ_SIZE", 32'd3, 0, 32'hF);
-      reg_write("TKN_JQ_SIZE", 32'd0);
+      if (ring_check) begin
+        reg_write("TKN_JQ_SIZE", 32'd3);
+        reg_expect("TKN_JQ_SIZE", 32'd3, 0, 32'hF);
+        reg_write("TKN_JQ_SIZE", 32'd0);
+      end
       reg_expect("TKN_ID", id_value);
     endtask
 
@@ -635,7 +637,7 @@
       end
     endtask
 
-    task after_reset(bit keep_host = 0);
+    task after_reset(bit keep_host = 0, bit check_values = 1);
       env.sb.clear();
       env.sb.scratch = 0;
       env.sb.soft_owner = null;
@@ -645,7 +647,7 @@
       if (!keep_host) env.host_beats.delete();
       if (tkn_model_init(code_path) != 0) tb_error("reference model reload failed");
       tkn_rec_reset(has_soft, has_rlt);
-      check_reset_values();
+      if (check_values) check_reset_values();
     endtask
 
     // Wait for a condition on the bus models, with a time-out
@@ -748,8 +750,24 @@
       release_beats = write_job.host_beats;
       env.chan.orphans = 2;
       tb_info("reset with a codeword of no read and a host beat offered in the first cycle after it");
-      reset_with_access(1 + int'(env.rng.below(8)));
-      after_reset(1);
+      reset_with_access(1 + int'(env.rng.below(8)), 0);
+      after_reset(1, 0);
+
+      // The block is busy while it discards the codewords, so the rings are set up after them
+      begin
+        int waited = 0;
+        bit hit;
+        while (env.sb.cnt_stream_err < 2 && waited < 20000) begin
+          @(posedge vif.clk);
+          waited++;
+        end
+        require(env.sb.cnt_stream_err == 2, "both codewords of no read taken after the reset");
+        poll_reg("TKN_STATUS", tb_const("TKN_STATUS_IDLE"), tb_const("TKN_STATUS_IDLE"), 20000, hit);
+        if (!hit) tb_error("block not idle after discarding the codewords of no read, with a host beat offered");
+        reg_expect("TKN_CNT_STREAM_ERR", 2);
+        reg_expect("TKN_IRQ_STATUS", tb_const("TKN_IRQ_STREAM_ERR"));
+        reg_write("TKN_IRQ_STATUS", tb_const("TKN_IRQ_STREAM_ERR"));
+      end
       setup(5, 8);
       post_q.push_back(write_job);
       job = new_read(2, fresh_row(), 0, 8'hFF, POL_HARD);
@@ -1152,6 +1170,8 @@
         "top_reset_traffic": test_reset_traffic();
         "top_reset_first_cycle": test_reset_first_cycle();
         "top_reset_ports": test_reset_ports();
+        "top_soft0_reset_first_cycle": test_reset_first_cycle();
+        "top_soft0_reset_ports": test_reset_ports();
         "top_axi_backpressure": test_axi_backpressure();
         "top_iter1_clear": test_iter1_clear();
         "top_slow_codewords": test_slow_codewords();

@@ -269,8 +269,12 @@
       int waited = 0;
       int bins_hit = 0;
       int flips = 0;
-      string names[7] = '{"TKN_CNT_CLEAN", "TKN_CNT_CORRECTED", "TKN_CNT_RECOVERED", "TKN_CNT_ERASED",
-                          "TKN_CNT_UNCORR", "TKN_CNT_CRC_MISMATCH", "TKN_CNT_CORR_BITS"};
+      bit [31:0] tail_before;
+      bit [31:0] tail_after;
+      bit [31:0] counts[7];
+      int want[7];
+      int fields[16];
+      string diff;
       setup(5, 8);
       consume_enable = 0;
       env.axi.b_latency_min = 20;
@@ -300,24 +304,21 @@
       post(new_write(5, fresh_row(), 1));
 
       while (waited < 400000) begin
-        bit [31:0] tail_before;
-        bit [31:0] tail_after;
-        bit [31:0] seen[7];
         reg_read("TKN_CQ_TAIL", tail_before);
-        foreach (names[i]) reg_read(names[i], seen[i]);
+        for (int i = 0; i < 7; i++) reg_read(counter_regs[i], counts[i]);
         reg_read("TKN_CQ_TAIL", tail_after);
         if (tail_before == tail_after) begin
-          int want[7] = '{default: 0};
-          string diff = "";
+          foreach (want[i]) want[i] = 0;
+          diff = "";
           for (int e = 0; e < int'(tail_before); e++) begin
-            int fields[16];
             tkn_tb_cpl_fields(env.mem.read64(cq_base + 64'(16 * e)), env.mem.read64(cq_base + 64'(16 * e + 8)),
                               fields);
             if (fields[2] < 6) want[fields[2]]++;
             want[6] += fields[5];
           end
-          foreach (names[i])
-            if (seen[i] != want[i]) diff = {diff, $sformatf(" %s %0d (expected %0d)", names[i], seen[i], want[i])};
+          for (int i = 0; i < 7; i++)
+            if (counts[i] != want[i])
+              diff = {diff, $sformatf(" %s %0d (expected %0d)", counter_regs[i], counts[i], want[i])};
           if (diff != "")
             tb_error($sformatf("with CQ_TAIL %0d and %0d records written:%s", tail_before, env.sb.cq_record_writes,
                                diff));
