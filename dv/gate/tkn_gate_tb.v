@@ -377,6 +377,13 @@ module tkn_gate_tb;
 
     // Reset asserted between edges, with every flop still unknown
     #(PERIOD / 4);
+    check_outputs;
+    errors = 0;
+    checks = 0;
+    if (x_control == 0) fail("no control output unknown before reset, so the flops did not start at X");
+    else
+      $display("[%0t] before reset: %0d control and %0d data outputs unknown, as expected", $time, x_control,
+               x_data);
     rst_n = 1'b0;
     #1;
     check_quiet("right after reset is asserted");

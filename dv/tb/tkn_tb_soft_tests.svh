@@ -521,6 +521,33 @@
       require(env.sb.soft_seen == 4, "four soft decodes after the reset");
     endtask
 
+    // Reset while a soft read streams and while the layered decoder iterates,
+    // each with an access in the first cycle after it
+    task test_soft_reset_phases();
+      tb_job job;
+      setup(5, 8);
+      job = soft_image_job(0, 8'h01, POL_SOFT3, 3e-3, 1e-3);
+      post(job);
+      wait_soft_reads(job, 3);
+      wait_state("the third soft read streaming", "stream", 400, 20000);
+      reset_phase();
+
+      job = soft_image_job(1, 8'h02, POL_SOFT2, 4e-3);
+      post(job);
+      wait_state("the layered decoder iterating", "decoding", 1, 200000);
+      reset_phase(3);
+
+      tb_info("soft and hard traffic after the last reset");
+      job = soft_image_job(2, 8'h04, POL_SOFT3, 3e-3, 1e-3);
+      post(job);
+      job = new_read(3, fresh_row(), 0, 8'hFF, POL_HARD);
+      page_noisy(job, 1e-3);
+      post(job);
+      finish_checks();
+      report_soft();
+      require(env.sb.soft_ok_seen == 1, "a soft decode succeeded after the last reset");
+    endtask
+
     task run(string name);
       case (name)
         "top_soft_luts": test_soft_luts();
@@ -535,6 +562,7 @@
         "top_soft_last_iteration": test_soft_last_iteration();
         "top_soft_reset": test_soft_reset();
         "top_soft_settings": test_soft_settings();
+        "top_soft_reset_phases": test_soft_reset_phases();
         default: super.run(name);
       endcase
     endtask

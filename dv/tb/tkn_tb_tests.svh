@@ -706,6 +706,10 @@
         "program": return env.chan_prog_beats;
         "host": return env.host_taken;
         "read-back": return env.sb.soft_owner != null ? env.sb.soft_owner.soft_rb_beats : 0;
+        "stream": return env.chan_beat;
+        "decoding":
+        return int'(env.sb.soft_owner != null && env.sb.soft_owner.soft_spill_beats >= 870 &&
+                    env.sb.soft_owner.soft_rb_beats == 0);
         default: begin
           tb_error($sformatf("no bus state named %s", name));
           return 0;
@@ -860,6 +864,102 @@
       end
       finish_checks();
       require(env.sb.programs_done == 2, "two pages programmed after the last reset");
+    endtask
+
+    // APB accesses that meet a reset: a write held in its access phase through
+    // the reset, a write in the first cycle after reset, and a reset asserted
+    // again before the internal release
+    task test_reset_apb();
+      bit [31:0] value;
+      int edges;
+      setup(5, 8);
+      traffic(2, 1e-3);
+      wait_records(4, 100000);
+      stop_host();
+
+      tb_info("ERASE_THR write in its access phase when the reset comes");
+      @(posedge vif.clk);
+      vif.paddr <= reg_addr("TKN_ERASE_THR");
+      vif.pwrite <= 1'b1;
+      vif.pwdata <= 32'd77;
+      vif.pstrb <= 4'hF;
+      vif.psel <= 1'b1;
+      vif.penable <= 1'b0;
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      #(1.0 + 0.5 * real'(env.rng.below(10)));
+      vif.rst_n = 1'b0;
+      repeat (4) begin
+        @(posedge vif.clk);
+        #1;
+        if (vif.pready !== 1'b0) tb_error("PREADY high in reset");
+      end
+      @(negedge vif.clk);
+      vif.rst_n = 1'b1;
+      edges = 0;
+      do begin
+        @(posedge vif.clk);
+        edges++;
+      end while (vif.pready !== 1'b1 && edges < 50);
+      if (edges != 3) tb_error($sformatf("write held through the reset completed on edge %0d, not on edge 3", edges));
+      vif.psel <= 1'b0;
+      vif.penable <= 1'b0;
+      vif.pwrite <= 1'b0;
+      @(posedge vif.clk);
+      after_reset(0, 0);
+      reg_expect("TKN_ERASE_THR", 32'd77);
+
+      tb_info("ERASE_THR write in the first cycle after reset");
+      #(1.0 + 0.5 * real'(env.rng.below(10)));
+      vif.rst_n = 1'b0;
+      repeat (3) @(posedge vif.clk);
+      @(negedge vif.clk);
+      vif.rst_n = 1'b1;
+      vif.paddr = reg_addr("TKN_ERASE_THR");
+      vif.pwrite = 1'b1;
+      vif.pwdata = 32'd55;
+      vif.pstrb = 4'hF;
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      edges = 1;
+      do begin
+        @(posedge vif.clk);
+        edges++;
+      end while (vif.pready !== 1'b1 && edges < 50);
+      if (edges != 3) tb_error($sformatf("write in the first cycle after reset completed on edge %0d, not on edge 3", edges));
+      vif.psel <= 1'b0;
+      vif.penable <= 1'b0;
+      vif.pwrite <= 1'b0;
+      @(posedge vif.clk);
+      reg_expect("TKN_ERASE_THR", 32'd55);
+
+      tb_info("reset asserted again on the first edge after its release");
+      #(1.0 + 0.5 * real'(env.rng.below(10)));
+      vif.rst_n = 1'b0;
+      repeat (2) @(posedge vif.clk);
+      @(negedge vif.clk);
+      vif.rst_n = 1'b1;
+      @(posedge vif.clk);
+      #1;
+      if (vif.pready !== 1'b0) tb_error("PREADY high on the first edge after reset");
+      vif.rst_n = 1'b0;
+      @(posedge vif.clk);
+      @(negedge vif.clk);
+      vif.rst_n = 1'b1;
+      @(posedge vif.clk);
+      #1;
+      if (vif.pready !== 1'b0) tb_error("PREADY high on the first edge after the second reset");
+      stop_host();
+      reset_with_access(2);
+      after_reset();
+
+      setup(5, 8);
+      traffic(3, 1e-3);
+      post(new_write(4, fresh_row(), 1));
+      finish_checks();
+      require(env.sb.programs_done == 1, "a page programmed after the resets");
     endtask
 
     // Slow output over hundreds of codewords
@@ -1170,6 +1270,7 @@
         "top_reset_traffic": test_reset_traffic();
         "top_reset_first_cycle": test_reset_first_cycle();
         "top_reset_ports": test_reset_ports();
+        "top_reset_apb": test_reset_apb();
         "top_soft0_reset_first_cycle": test_reset_first_cycle();
         "top_soft0_reset_ports": test_reset_ports();
         "top_axi_backpressure": test_axi_backpressure();
