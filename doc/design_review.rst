@@ -386,4 +386,4 @@ costs time or correction power within it.
      - minor
      - Soft policies use the tracking entry only with ``TKN_RLT`` = 1,
        ``TRACK_EN`` set and a valid entry.
-     - ``top_soft_policy_track`` (not yet written)
+     - ``top_soft_policy_track``

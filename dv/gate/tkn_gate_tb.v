@@ -96,6 +96,7 @@ module tkn_gate_tb;
   integer edge_count;
   integer x_control;
   integer x_data;
+  reg expect_known;
   reg [31:0] value;
 
   // Peers idle: every input other than the clock, reset and APB is held at 0
@@ -257,7 +258,7 @@ module tkn_gate_tb;
       known("m_wr_tlast", ^m_wr_tlast === 1'bx, 1);
       known("m_wr_tdata", ^m_wr_tdata === 1'bx, 0);
       known("m_wr_tid", ^m_wr_tid === 1'bx, 0);
-      if (x_control != 0 || x_data != 0) begin
+      if (expect_known && (x_control != 0 || x_data != 0)) begin
         errors = errors + 1;
         $display("[%0t] ERROR %0d control and %0d data outputs are not 0 or 1", $time, x_control, x_data);
       end
@@ -377,7 +378,9 @@ module tkn_gate_tb;
 
     // Reset asserted between edges, with every flop still unknown
     #(PERIOD / 4);
+    expect_known = 1'b0;
     check_outputs;
+    expect_known = 1'b1;
     errors = 0;
     checks = 0;
     if (x_control == 0) fail("no control output unknown before reset, so the flops did not start at X");

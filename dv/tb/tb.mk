@@ -30,7 +30,7 @@ TB_TESTS_default += top_recovery_track top_recovery_retry top_recovery_valley to
 TB_TESTS_default += top_write_page top_enc_framing top_write_backpressure top_write_reset \
   top_write_mixed top_write_fail top_stats
 TB_TESTS_default += top_reset_first_cycle top_reset_ports top_soft_settings top_stats_publish \
-  top_step_settings top_reset_apb top_soft_reset_phases
+  top_step_settings top_reset_apb top_soft_reset_phases top_soft_policy_track
 TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs
 TB_TESTS_soft0 += top_soft0_reset_first_cycle top_soft0_reset_ports
 TB_TESTS_rlt0 := top_rlt0_smoke top_rlt0_ladder top_rlt0_regs

@@ -385,6 +385,37 @@
       require(seen(ST_UNCORR) == 2, "both codewords through valley search and the soft step");
     endtask
 
+    // A soft policy centres on a valid tracking entry only while
+    // RR_SPLIT.TRACK_EN is set
+    task test_soft_policy_track();
+      tb_job first;
+      tb_job job;
+      int row;
+      setup(5, 8);
+      tlc_drift(2.0);
+      retry_with_good(3);
+      row = tlc_fresh_row(2);
+      first = new_read(2, row, 1, 8'h0F, POL_AUTO);
+      post(first);
+      wait_done();
+      require(env.sb.recovered_by_code[3] >= 1, "a page recovered at retry entry 3, which fills the tracking entry");
+
+      tb_info("soft policy on the same die and block group with TRACK_EN set");
+      job = new_read(2, same_group_row(2, row, 5), 1, 8'h02, POL_SOFT1);
+      post(job);
+      wait_done();
+      require(job.req_offsets.size() >= 1 && job.req_offsets[0] == common_set(-10, 1),
+              "centre read at the tracked set with TRACK_EN set");
+
+      tb_info("soft policy on the same die and block group with TRACK_EN clear");
+      reg_write("TKN_RR_SPLIT", rr_split(8, 2, 4, 0));
+      job = new_read(2, same_group_row(2, row, 9), 1, 8'h01, POL_SOFT1);
+      post(job);
+      finish_checks();
+      require(job.req_offsets.size() >= 1 && job.req_offsets[0] == 0,
+              "centre read at the default levels with TRACK_EN clear");
+    endtask
+
     task run(string name);
       case (name)
         "top_write_page": test_write_page();
@@ -396,6 +427,7 @@
         "top_stats": test_stats();
         "top_stats_publish": test_stats_publish();
         "top_step_settings": test_step_settings();
+        "top_soft_policy_track": test_soft_policy_track();
         default: super.run(name);
       endcase
     endtask
