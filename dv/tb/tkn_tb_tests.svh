@@ -870,7 +870,6 @@
     // the reset, a write in the first cycle after reset, and a reset asserted
     // again before the internal release
     task test_reset_apb();
-      bit [31:0] value;
       int edges;
       setup(5, 8);
       traffic(2, 1e-3);
