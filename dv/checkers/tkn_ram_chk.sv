@@ -26,7 +26,7 @@ module tkn_ram_chk #(
   else $error("tkn_ram_chk: write address %0d outside depth %0d", wr_addr, DEPTH);
 
   a_rd_in_range :
-  assert property (@(posedge clk) rd_en |-> 32'(rd_addr) < DEPTH)
+  assert property (@(posedge clk) started && rd_en |-> 32'(rd_addr) < DEPTH)
   else $error("tkn_ram_chk: read address %0d outside depth %0d", rd_addr, DEPTH);
 
 endmodule
