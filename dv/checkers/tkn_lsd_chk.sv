@@ -289,7 +289,7 @@ bind tkn_lsd tkn_lsd_chk #(
     .v2c_push          (u_v2c.lsd_push_q),
     .released          (u_ctrl.lsd_released_q),
     .pending           (u_ctrl.lsd_pending_q),
-    .app_wr_en         (u_app.lsd_wr_en_q),
-    .app_wr_col        (u_app.lsd_wr_col_q),
+    .app_wr_en         (u_app.g_slice[0].u_slice.lsd_wr_en_q),
+    .app_wr_col        (u_app.g_slice[0].u_slice.lsd_wr_col_q),
     .flags             (lsd_flags)
 );

@@ -1,5 +1,6 @@
 rtl/lsd/tkn_lsd_table.v
 rtl/lsd/tkn_lsd_ctrl.v
+rtl/lsd/tkn_lsd_app_slice.v
 rtl/lsd/tkn_lsd_app.v
 rtl/lsd/tkn_lsd_vnu.v
 rtl/lsd/tkn_lsd_v2c.v

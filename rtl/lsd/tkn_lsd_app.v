@@ -42,86 +42,49 @@ module tkn_lsd_app (
   input wire [TKN_APP_ROW_W-1:0] lsd_app_wr_data;
   output wire [TKN_APP_ROW_W-1:0] lsd_app_rd_data;
 
-  reg lsd_wr_en_q;
-  reg [TKN_COL_W-1:0] lsd_wr_col_q;
-  reg [TKN_APP_ROW_W-1:0] lsd_wr_data_q;
-  reg lsd_bypass_q;
-  reg [TKN_APP_ROW_W-1:0] lsd_bypass_data_q;
-  reg [TKN_APP_ROW_W-1:0] lsd_rd_data_q;
+  // Four 32-bit macros to a slice, each slice with its own port registers
+  localparam integer SLICE_W = 128;
+  localparam integer SLICES = TKN_APP_ROW_W / SLICE_W;
 
-  wire lsd_own_build;
-  wire lsd_own_decode;
-  wire lsd_own_output;
-  wire lsd_sfb_hit;
-  wire lsd_ram_rd_en;
-  wire [TKN_COL_W-1:0] lsd_ram_rd_col;
-  wire [TKN_APP_ROW_W-1:0] lsd_ram_rd_data;
-
+  genvar slice;
   genvar lane;
 
-  // Decode the owner
-  assign lsd_own_build  = (cbm_sws_owner == TKN_SWS_BUILD) || (cbm_sws_owner == TKN_SWS_READBACK);
-  assign lsd_own_decode = (cbm_sws_owner == TKN_SWS_DECODE);
-  assign lsd_own_output = (cbm_sws_owner == TKN_SWS_OUTPUT);
-
-  // Hold every write for one cycle in a register before the macros
-  //
-  // A builder read and write of one column in one cycle must return the old
-  // word, and the macros have no collision handling. The write therefore
-  // lands one cycle late, and a builder read of the column that the held
-  // write is storing takes the held word instead of the macro.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lsd_wr_en_q  <= 1'b0;
-      lsd_wr_col_q <= {TKN_COL_W{1'b0}};
-      lsd_bypass_q <= 1'b0;
-    end else begin
-      lsd_wr_en_q  <= (lsd_own_build && sfb_lsd_app_wr_en) || (lsd_own_decode && lsd_app_wr_en);
-      lsd_wr_col_q <= lsd_own_build ? sfb_lsd_app_wr_col : lsd_app_wr_col;
-      lsd_bypass_q <= lsd_sfb_hit;
+  // Split the memory into slices of four macros. A single set of port
+  // registers would drive the address and enable pins of all 28 macros, so
+  // every slice keeps its own copy. The copies are equivalent flops, and the
+  // keep_hierarchy attribute stops synthesis from merging them back into one.
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      (* keep_hierarchy *)
+      tkn_lsd_app_slice #(
+          .WIDTH(SLICE_W)
+      ) u_slice (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .cbm_sws_owner      (cbm_sws_owner),
+          .sfb_lsd_app_rd_en  (sfb_lsd_app_rd_en),
+          .sfb_lsd_app_rd_col (sfb_lsd_app_rd_col),
+          .sfb_lsd_app_wr_en  (sfb_lsd_app_wr_en),
+          .sfb_lsd_app_wr_col (sfb_lsd_app_wr_col),
+          .sfb_lsd_app_wr_data(sfb_lsd_app_wr_data[SLICE_W*slice+:SLICE_W]),
+          .cbm_lsd_rd_en      (cbm_lsd_rd_en),
+          .cbm_lsd_rd_col     (cbm_lsd_rd_col),
+          .lsd_app_rd_en      (lsd_app_rd_en),
+          .lsd_app_rd_col     (lsd_app_rd_col),
+          .lsd_app_wr_en      (lsd_app_wr_en),
+          .lsd_app_wr_col     (lsd_app_wr_col),
+          .lsd_app_wr_data    (lsd_app_wr_data[SLICE_W*slice+:SLICE_W]),
+          .lsd_app_rd_data    (lsd_app_rd_data[SLICE_W*slice+:SLICE_W])
+      );
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    lsd_wr_data_q <= lsd_own_build ? sfb_lsd_app_wr_data : lsd_app_wr_data;
-    lsd_bypass_data_q <= lsd_wr_data_q;
-  end
-
-  // Steer the read port
-  assign lsd_sfb_hit = lsd_own_build && sfb_lsd_app_rd_en && lsd_wr_en_q &&
-      (lsd_wr_col_q == sfb_lsd_app_rd_col);
-  assign lsd_ram_rd_en = (lsd_own_build && sfb_lsd_app_rd_en && !lsd_sfb_hit) ||
-      (lsd_own_decode && lsd_app_rd_en) || (lsd_own_output && cbm_lsd_rd_en);
-  assign lsd_ram_rd_col = lsd_own_build ? sfb_lsd_app_rd_col :
-      lsd_own_output ? cbm_lsd_rd_col : lsd_app_rd_col;
-
-  // APP values, 128 lanes of 7 bits per column
-  tkn_ram_1r1w #(
-      .DEPTH (TKN_COLS),
-      .WIDTH (TKN_APP_ROW_W),
-      .ADDR_W(TKN_COL_W)
-  ) u_ram (
-      .clk    (clk),
-      .wr_en  (lsd_wr_en_q),
-      .wr_addr(lsd_wr_col_q),
-      .wr_data(lsd_wr_data_q),
-      .rd_en  (lsd_ram_rd_en),
-      .rd_addr(lsd_ram_rd_col),
-      .rd_data(lsd_ram_rd_data)
-  );
-
-  // Register the late macro data; every port sees it two cycles after its read
-  always @(posedge clk) begin
-    lsd_rd_data_q <= lsd_bypass_q ? lsd_bypass_data_q : lsd_ram_rd_data;
-  end
-
-  assign lsd_app_rd_data = lsd_rd_data_q;
-  assign lsd_sfb_app_rd_data = lsd_rd_data_q;
+  assign lsd_sfb_app_rd_data = lsd_app_rd_data;
 
   // Pick the sign bit of every lane for the output port
   generate
     for (lane = 0; lane < TKN_Z; lane = lane + 1) begin : g_sign
-      assign lsd_cbm_rd_sign[lane] = lsd_rd_data_q[TKN_APP_W*lane+TKN_APP_W-1];
+      assign lsd_cbm_rd_sign[lane] = lsd_app_rd_data[TKN_APP_W*lane+TKN_APP_W-1];
     end
   endgenerate
 

@@ -185,13 +185,24 @@ module tkn_sfb (
   reg [1:0] app_kind_s2;
   reg app_fold_s2;
   reg [LEVEL_W-1:0] app_level_s2;
-  wire [BINS_W-1:0] bins_s2;
-  wire [TKN_Z-1:0] signs_s2;
-  wire [TKN_APP_ROW_W-1:0] app_wr_word;
+  reg app_v_s3;
+  reg [TKN_COL_W-1:0] app_col_s3;
+  reg [1:0] app_kind_s3;
+  reg app_fold_s3;
+  reg [LEVEL_W-1:0] app_level_s3;
+  wire [BINS_W-1:0] bins_s3;
+  wire [TKN_Z-1:0] signs_s3;
+  wire [TKN_APP_ROW_W-1:0] new_word_s3;
+
+  // APP writes, registered before the memory
+  reg app_wr_en_s4;
+  reg [TKN_COL_W-1:0] app_wr_col_s4;
+  reg [TKN_APP_ROW_W-1:0] app_wr_word;
 
   // Conversion
   wire conv_fire;
   reg conv_ready_q;
+  reg conv_last_q;
   reg conv_done_q;
   reg [INIT_TABLE_W-1:0] conv_table;
   reg [TKN_COL_W-1:0] conv_col;
@@ -303,7 +314,7 @@ module tkn_sfb (
     end
   end
 
-  // Issue one APP read per cycle from the merge, the conversion or the sign loads
+  // Pick one APP read per cycle from the merge, the conversion or the sign loads
   assign app_issue = merge_v_s0 || conv_issue || sign_issue;
 
   always @(*) begin
@@ -325,8 +336,10 @@ module tkn_sfb (
     end
   end
 
-  assign sfb_lsd_app_rd_en  = app_issue;
-  assign sfb_lsd_app_rd_col = issue_col;
+  // Issue the read from the stage 1 registers. The APP address drives every
+  // macro of the memory, so it leaves the builder straight from a flop.
+  assign sfb_lsd_app_rd_en  = app_v_s1;
+  assign sfb_lsd_app_rd_col = app_col_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -340,9 +353,15 @@ module tkn_sfb (
       app_kind_s2  <= KIND_CENTRE;
       app_fold_s2  <= 1'b0;
       app_level_s2 <= {LEVEL_W{1'b0}};
+      app_v_s3     <= 1'b0;
+      app_col_s3   <= {TKN_COL_W{1'b0}};
+      app_kind_s3  <= KIND_CENTRE;
+      app_fold_s3  <= 1'b0;
+      app_level_s3 <= {LEVEL_W{1'b0}};
     end else begin
       app_v_s1 <= app_issue;
       app_v_s2 <= app_v_s1;
+      app_v_s3 <= app_v_s2;
       if (app_issue) begin
         app_col_s1   <= issue_col;
         app_kind_s1  <= issue_kind;
@@ -354,6 +373,12 @@ module tkn_sfb (
         app_kind_s2  <= app_kind_s1;
         app_fold_s2  <= app_fold_s1;
         app_level_s2 <= app_level_s1;
+      end
+      if (app_v_s2) begin
+        app_col_s3   <= app_col_s2;
+        app_kind_s3  <= app_kind_s2;
+        app_fold_s3  <= app_fold_s2;
+        app_level_s3 <= app_level_s2;
       end
     end
   end
@@ -377,28 +402,47 @@ module tkn_sfb (
       assign bin_h = old_word[TKN_BIN_W-1];
       assign level = old_word[LEVEL_W-1:0];
       assign staged = old_word[TKN_BIN_STAGE];
-      assign lower = app_fold_s2 && staged && (app_level_s2 < level);
-      assign level_folded = lower ? app_level_s2 : level;
+      assign lower = app_fold_s3 && staged && (app_level_s3 < level);
+      assign level_folded = lower ? app_level_s3 : level;
       assign bin = {bin_h, level_folded};
       assign llr = conv_table[INIT_W*bin+:INIT_W];
       assign read_bit = col_q[lane];
 
       always @(*) begin
-        case (app_kind_s2)
+        case (app_kind_s3)
           KIND_CENTRE: new_word = {{STAGED_PAD_W{1'b0}}, 1'b0, read_bit, LEVEL_TOP};
           KIND_MERGE:  new_word = {{STAGED_PAD_W{1'b0}}, read_bit ^ bin_h, bin_h, level_folded};
           default:     new_word = {{PAD_W{llr[INIT_W-1]}}, llr};
         endcase
       end
 
-      assign app_wr_word[TKN_APP_W*lane+:TKN_APP_W] = new_word;
-      assign bins_s2[TKN_BIN_W*lane+:TKN_BIN_W] = bin;
-      assign signs_s2[lane] = old_word[SIGN_BIT];
+      assign new_word_s3[TKN_APP_W*lane+:TKN_APP_W] = new_word;
+      assign bins_s3[TKN_BIN_W*lane+:TKN_BIN_W] = bin;
+      assign signs_s3[lane] = old_word[SIGN_BIT];
     end
   endgenerate
 
-  assign sfb_lsd_app_wr_en = app_v_s2 && (app_kind_s2 != KIND_SIGN);
-  assign sfb_lsd_app_wr_col = app_col_s2;
+  // Register the write, so that it leaves the builder from flops like the read
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      app_wr_en_s4  <= 1'b0;
+      app_wr_col_s4 <= {TKN_COL_W{1'b0}};
+    end else begin
+      app_wr_en_s4 <= app_v_s3 && (app_kind_s3 != KIND_SIGN);
+      if (app_v_s3) begin
+        app_wr_col_s4 <= app_col_s3;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (app_v_s3) begin
+      app_wr_word <= new_word_s3;
+    end
+  end
+
+  assign sfb_lsd_app_wr_en = app_wr_en_s4;
+  assign sfb_lsd_app_wr_col = app_wr_col_s4;
   assign sfb_lsd_app_wr_data = app_wr_word;
 
   // Convert the job's table to initial APP values when it is latched. An
@@ -427,23 +471,27 @@ module tkn_sfb (
   // drops in the cycle a release takes the working set away
   assign sfb_rrs_conv_ready = conv_ready_q && (cbm_sws_owner == TKN_SWS_BUILD) && !read_active &&
       !ing_sfb_start;
-  assign conv_reserved = {1'b0, queue_count} + {2'b00, app_v_s1} + {2'b00, app_v_s2};
+  assign conv_reserved = {1'b0, queue_count} + {2'b00, app_v_s1} + {2'b00, app_v_s2} +
+      {2'b00, app_v_s3};
   assign conv_issue = (state == ST_CONV) && !conv_issue_done && (conv_reserved < QUEUE_DEPTH);
-  assign queue_push = app_v_s2 && (app_kind_s2 == KIND_CONV);
+  assign queue_push = app_v_s3 && (app_kind_s3 == KIND_CONV);
   assign sfb_cbm_conv_done = conv_done_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       conv_ready_q    <= 1'b0;
+      conv_last_q     <= 1'b0;
       conv_done_q     <= 1'b0;
       conv_table      <= {INIT_TABLE_W{1'b0}};
       conv_col        <= {TKN_COL_W{1'b0}};
       conv_issue_done <= 1'b0;
     end else begin
       conv_ready_q <= (state == ST_IDLE) && (cbm_sws_owner == TKN_SWS_BUILD) && !read_active &&
-          !ing_sfb_start && !merge_v_s0 && !app_v_s1 && !app_v_s2 && !spill_busy && !conv_fire &&
-          !conv_done_q;
-      conv_done_q <= queue_push && (app_col_s2 == LAST_COL);
+          !ing_sfb_start && !merge_v_s0 && !app_v_s1 && !app_v_s2 && !app_v_s3 && !app_wr_en_s4 &&
+          !spill_busy && !conv_fire && !conv_last_q && !conv_done_q;
+      // Signal the end one cycle after the last LLR write leaves, as the owner may move then
+      conv_last_q <= queue_push && (app_col_s3 == LAST_COL);
+      conv_done_q <= conv_last_q;
       if (conv_fire) begin
         conv_table      <= lut_twos;
         conv_col        <= {TKN_COL_W{1'b0}};
@@ -461,7 +509,8 @@ module tkn_sfb (
   assign rb_fire = cbm_sfb_rb_start && (state == ST_IDLE);
   assign pass_start = ((state == ST_RB_WAIT) && !spill_busy && !spill_err) ||
       (pass_end && rb_err && !rb_retry);
-  assign pass_end = (state == ST_RB_PASS) && read_idle && !count_busy && !app_v_s1 && !app_v_s2;
+  assign pass_end = (state == ST_RB_PASS) && read_idle && !count_busy && !app_v_s1 && !app_v_s2 &&
+      !app_v_s3;
   assign commit_start = pass_end && !rb_err;
 
   always @(posedge clk or negedge rst_n) begin
@@ -483,7 +532,7 @@ module tkn_sfb (
           end
         end
         ST_CONV: begin
-          if (queue_push && (app_col_s2 == LAST_COL)) begin
+          if (queue_push && (app_col_s3 == LAST_COL)) begin
             state <= ST_IDLE;
           end
         end
@@ -532,7 +581,7 @@ module tkn_sfb (
   // after an error response for the beats still owed, and stop once none are.
   assign sign_issue = (state == ST_RB_PASS) && !read_idle && (load_col != COL_COUNT) &&
       !buf_full[load_col[0]];
-  assign sign_wr_en = app_v_s2 && (app_kind_s2 == KIND_SIGN);
+  assign sign_wr_en = app_v_s3 && (app_kind_s3 == KIND_SIGN);
   assign sfb_reg_r_ready = (state == ST_RB_PASS) && buf_ready[beat_col[0]];
   assign r_fire = reg_sfb_r_valid && sfb_reg_r_ready;
 
@@ -557,7 +606,7 @@ module tkn_sfb (
         buf_full[load_col[0]] <= 1'b1;
       end
       if (sign_wr_en) begin
-        buf_ready[app_col_s2[0]] <= 1'b1;
+        buf_ready[app_col_s3[0]] <= 1'b1;
       end
       if (r_fire) begin
         rb_err <= rb_err || reg_sfb_r_err;
@@ -582,11 +631,11 @@ module tkn_sfb (
       .read_start      (pass_start),
       .scratch_addr    (reg_scratch_addr),
       .queue_push      (queue_push),
-      .queue_bins      (bins_s2),
+      .queue_bins      (bins_s3),
       .queue_count     (queue_count),
       .sign_wr_en      (sign_wr_en),
-      .sign_wr_idx     (app_col_s2[0]),
-      .sign_wr_data    (signs_s2),
+      .sign_wr_idx     (app_col_s3[0]),
+      .sign_wr_data    (signs_s3),
       .sign_rd_idx     (beat_col[0]),
       .sign_rd_data    (beat_signs),
       .read_stop       (rb_err),
