@@ -336,8 +336,10 @@ module tkn_sfb (
     end
   end
 
-  // Issue the read from the stage 1 registers. The APP address drives every
-  // macro of the memory, so it leaves the builder straight from a flop.
+  // Issue the read from the stage 1 registers. The APP address fans out to
+  // every slice of the memory, so it leaves the builder straight from a flop.
+  // A merge's write reaches the macros five cycles after its read is issued,
+  // and column blocks arrive at least 8 cycles apart, so no read sees a stale word.
   assign sfb_lsd_app_rd_en  = app_v_s1;
   assign sfb_lsd_app_rd_col = app_col_s1;
 
