@@ -433,6 +433,12 @@ last good read. The next pass, or the conversion, discards the staging bits up
 to that column and folds the rest with the good read's pair index, so the
 good read keeps its disagreements in the columns the bad read never reached.
 
+The builder drives the APP read enable and column from flops, computes bins,
+LLRs and the staging fold when the read data returns, and registers the write
+enable, column and data one stage later. A column block's write therefore
+reaches the macros 5 cycles after its read, and column blocks arrive at least
+8 cycles apart, so no bypass between merges is needed.
+
 Layered soft decoder
 --------------------
 
@@ -448,6 +454,9 @@ back through the second shifter and writes the APP memory while the next
 layer's read phase runs. The generated layer order puts columns shared with
 the next layer early and columns shared with the previous layer late, and a
 scoreboard stalls a read only when its column still has a write in flight.
+The APP memory is built as 7 slices of 128 bits, each of 4 macros with its
+own port registers, bypass, read register and read steering, so that no net
+drives the address and enable pins of more than 4 macros.
 A layer's flag result is applied only after the previous layer's last APP
 write, and all 15 flags are tested only then, so that an overlapped schedule
 stops exactly where the strictly ordered one does.
@@ -506,7 +515,7 @@ mapping it found.
      - 131,072
    * - APP memory
      - ``tkn_lsd``
-     - 145 x 896
+     - 7 slices of 145 x 128
      - 129,920
      - 28 x 2P 256x32
      - 229,376
