@@ -18,10 +18,11 @@ TOP ?= tkn_top
 # Yosys's abc hangs with a long TMPDIR
 export TMPDIR := /tmp
 
-# Targets of one list run RUN_JOBS at a time; the lists of make ci itself
-# run one after another
+# Targets of one list run RUN_JOBS at a time. A waived mutant row fails
+# when it runs alone and is reported as known, like the tests below.
 RUN_JOBS ?= 1
-RUN_TESTS = MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) KNOWN_FAILING="$(KNOWN_FAILING)" tools/run_tests.sh
+RUN_TESTS = MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) \
+  KNOWN_FAILING="$(KNOWN_FAILING) $(addprefix mutant-,$(MUTANT_WAIVED))" tools/run_tests.sh
 
 # Tests that fail for a reason given in the README's known issues. They run
 # in every make test and are reported as KNOWN instead of failing the run.
@@ -37,15 +38,25 @@ BUILD_PARAMS_rlt0 := TKN_RLT=0
 
 # Simulation
 # Unit testbenches run for seconds, so their C++ is compiled without optimization,
-# which saves about a third of each build
-VERILATOR_SIM_FLAGS ?= --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
+# which saves about a third of each build. Each generated file is compiled on its
+# own (no output groups), so that a mutant copy recompiles only the files that
+# its change touches and takes the rest from the compiler cache.
+VERILATOR_SIM_FLAGS ?= --binary --timing --assert -j $(JOBS) --output-groups 0 \
+  --x-assign unique --x-initial unique \
   -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 SIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+seed+1
 
-# Cache the C++ compiles of the Verilator runtime, which every testbench repeats
+# Cache the C and C++ compiles within one run: the Verilator runtime and the
+# model, which every testbench repeats, and the unchanged files of each mutant.
+# Paths are taken relative to the tree, so that the mutant copies share the cache.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= true
+ifeq ($(filter ccache,$(CC)),)
+CC := ccache $(CC)
+endif
 endif
 MACRO_MODELS := dv/macros/*.v
 
@@ -77,11 +88,16 @@ include $(wildcard tools/*.mk)
 
 .PHONY: ci lint elab test model clean help
 
-# Continuous integration
-CI_TARGETS := lint elab test $(if $(MUTANT_CI),mutants)
+# Continuous integration. The targets of lint, elab, test and the mutant rows
+# run side by side in one list, RUN_JOBS at a time. The top-level builds and
+# the longest tests start first, so that the run does not end waiting on one
+# of them, and the short checks fill the cores at the end.
+CI_LIST = $(TEST_BUILD_TARGETS) $(filter $(addsuffix @%,$(TEST_LONG)),$(TOP_TEST_TARGETS)) \
+  $(UNIT_TEST_TARGETS) $(if $(MUTANT_CI),$(MUTANT_TARGETS)) \
+  $(filter-out $(addsuffix @%,$(TEST_LONG)),$(TOP_TEST_TARGETS)) $(MODEL_TESTS) $(LINT_TARGETS) $(ELAB_TARGETS)
 
 ci:
-	@MAKE="$(MAKE)" RUN_JOBS=1 tools/run_tests.sh ci $(CI_TARGETS)
+	@$(RUN_TESTS) ci $(CI_LIST)
 
 # Lint. Verilator's -Wall covers unused signals and honours the *_unused names
 # given to nets left unused on purpose, which slang has no way to recognize, so
@@ -127,13 +143,26 @@ elab-%:
 # Tests: unit, model, then top level. A unit listed by name runs as test-<name>.
 UNIT_TEST_TARGETS = $(foreach unit,$(UNIT_TESTS),$(if $(filter test-%,$(unit)),$(unit),test-$(unit)))
 
-# Build the shared simulators first, so that tests running side by side never
-# build one twice
-TEST_PREBUILD = $(MODEL_SELFTEST) $(foreach config,$(TB_CONFIGS),$(TB_BUILD)/$(config)/obj/sim)
+# Each top-level configuration is built once, by its own target, and its
+# tests start when that build has ended. The libraries that the builds share
+# are made before them, so that builds side by side never make one twice.
+TEST_BUILD_TARGETS = tb-prebuild $(foreach config,$(TB_CONFIGS),tb-build-$(config)@tb-prebuild)
+TOP_TEST_TARGETS = $(foreach config,$(TB_CONFIGS),$(foreach test,$(TB_TESTS_$(config)),test-$(test)@tb-build-$(config)))
+
+# Top-level tests of about a minute or more
+TEST_LONG := test-top_axi_backpressure test-top_recovery_random test-top_random \
+  test-top_recovery_contexts_busy test-top_throughput
+
+.PHONY: tb-prebuild
+
+tb-prebuild: $(MODEL_SELFTEST) $(TB_C_LIB)
+
+tb-build-%: $(TB_BUILD)/%/obj/sim
+	@echo "tb: the $* configuration is built"
 
 test:
-	@$(MAKE) --no-print-directory -j $(RUN_JOBS) $(TEST_PREBUILD)
-	@$(RUN_TESTS) test $(UNIT_TEST_TARGETS) $(MODEL_TESTS) $(TOP_TESTS)
+	@$(RUN_TESTS) test $(TEST_BUILD_TARGETS) $(filter $(addsuffix @%,$(TEST_LONG)),$(TOP_TEST_TARGETS)) \
+	  $(UNIT_TEST_TARGETS) $(MODEL_TESTS) $(filter-out $(addsuffix @%,$(TEST_LONG)),$(TOP_TEST_TARGETS))
 
 # Murphi models, outside CI
 model:

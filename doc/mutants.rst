@@ -173,9 +173,17 @@ first failing check that its test prints. The outcomes are:
   wall-clock limit (``MUTANT_TIMEOUT``, 900 s).
 
 The target ends with ``N passed, N failed``, where a passed row is killed or
-proved equivalent. A survivor or a row that was not run fails it. Rows run
-``MUTANT_JOBS`` at a time (2 by default), and each test builds with one
-Verilator job. The log of a row is ``build/mutants/<id>/mutant.log``.
+proved equivalent. A survivor or a row that was not run fails it, and a
+waived survivor counts in neither number. Rows run ``MUTANT_JOBS`` at a time
+(2 by default). The log of a row is ``build/mutants/<id>/mutant.log``.
+
+In ``make ci`` every row is a target of its own, ``mutant-<id>``, which runs
+beside the tests and starts once the unit test that holds the row's test has
+passed. A waived row that survives fails its target, which is then reported
+as known. Every copy builds against the compiler cache of the tree, with
+paths taken relative to the copy, and the unit testbenches compile each
+generated C++ file on its own. A row therefore compiles again only the files
+that its change touches and takes the rest from the build of its unit test.
 
 Equivalence proofs
 ------------------
@@ -190,6 +198,11 @@ An output that its consumer reads only under a valid is compared only while
 that valid is high (an entry ``ID:OUTPUT=VALID`` in ``MUTANT_EQUIVALENT``). eqy cannot do this job,
 because it compares matched registers cycle by cycle, and a flipped reset
 value always differs in the first cycle.
+
+Where the miter of a unit is too large for the proof to finish, the row
+names a SymbiYosys task instead (an entry ``ID:@TASK``). The task proves
+properties of the original design from which the equivalence follows, and
+the argument is given for the row under Survivors below.
 
 ``MUTANT_EQUIVALENT`` in ``tools/mutants.mk`` names the rows that are proved
 equivalent. When such a row survives its test, ``make mutants`` runs its
@@ -240,7 +253,7 @@ Results
      - ``tkn_bfd``
      - control
      - ``reset_value_flip``
-     - Survived, waived (see below)
+     - Survived, proved equivalent by the row-read properties of ``tkn_bfd``
    * - M08
      - ``tkn_bfd``
      - data
@@ -343,10 +356,11 @@ Results
      - Killed by ``test-unit_lsd-rtl`` (model mismatch)
 
 ``make mutants`` runs the 27 rows drawn so far. Twenty-two are killed by
-their unit tests. M04, M11 and M13 survive their tests, and ``make mutants``
-proves each of them equivalent with a SymbiYosys miter of the unit against
-its mutant (``MUTANT_EQUIVALENT`` in ``tools/mutants.mk``). M07 and M25
-survive and are waived. The share of ``tkn_rrs`` is not drawn yet, because
+their unit tests. M04, M07, M11 and M13 survive their tests, and ``make
+mutants`` proves each of them equivalent (``MUTANT_EQUIVALENT`` in
+``tools/mutants.mk``), M04, M11 and M13 with a SymbiYosys miter of the unit
+against its mutant and M07 with properties of the original decoder. M25
+survives and is waived. The share of ``tkn_rrs`` is not drawn yet, because
 the unit was rewritten and its rows are drawn once its new unit test has
 passed in a landing.
 
@@ -365,8 +379,18 @@ Survivors
   can change. No test can see it at the decoder's ports. No proof was run
   (the lanes sit inside the whole decoder), so the row is waived
   (``MUTANT_WAIVED``).
-- M07 flips the reset value of ``bfd_sel_s3``, a row-select register of the
-  decoder pipeline that is loaded on every column before its stage is
-  valid. The miter proof did not finish within its time limit, so the row
-  is waived (``MUTANT_WAIVED``) rather than counted as proved. A proof or a
-  test that catches it is still owed.
+- M07 flips the reset value of ``bfd_sel_s3``, the row selects of the
+  syndrome loop. Both versions load the register from ``bfd_sel_s2`` at the
+  first clock edge after reset, so they differ only during reset and in the
+  cycle that follows it. In those cycles the vote controls of the loop
+  (``bfd_need_same_s3``, ``bfd_need_diff_s3``, ``bfd_sweep_s3`` and
+  ``bfd_fold_s3``) still hold their reset value of zero. No bit flips and the
+  decision column passes unchanged, and the count code, which
+  ``tkn_bfd_count`` reads only under a flip, is masked. The mutant can
+  therefore differ only in the syndrome rows that the all-ones select
+  writes. ``dv/unit/bfd/tkn_bfd_rows_prop.sby`` proves by k-induction (depth
+  4, about 15 s) that the decoder selects a row only after a start has
+  loaded or cleared it since the last reset, so those rows are overwritten
+  before anything reads them. Proved equivalent. A miter of the whole
+  decoder against its mutant does not finish in 30 minutes, because its
+  induction has to relate the 1,920 syndrome bits of both copies.

@@ -5,11 +5,13 @@ MUTANT_UNITS := common ing cbm bfd reg out enc rlt sfb lsd cnu
 MUTANT_CI := yes
 
 # Survivors proved equivalent, as ID:OUTPUT=VALID,... with the outputs and
-# registers compared only under a valid
-MUTANT_EQUIVALENT := M04:ing_cbm_done_job=ing_cbm_done_valid,ing_fin_job_q=ing_fin_q M11 M13
+# registers compared only under a valid, or as ID:@TASK with the SymbiYosys
+# task whose properties prove the row equivalent
+MUTANT_EQUIVALENT := M04:ing_cbm_done_job=ing_cbm_done_valid,ing_fin_job_q=ing_fin_q M11 M13 \
+  M07:@dv/unit/bfd/tkn_bfd_rows_prop.sby
 
 # Survivors waived, at most two; doc/mutants.rst gives each one's reason
-MUTANT_WAIVED := M07 M25
+MUTANT_WAIVED := M25
 
 MUTANT_BUILD = $(BUILD)/mutants
 MUTANT_JOBS ?= 2
@@ -17,15 +19,24 @@ MUTANT_JOBS ?= 2
 # Wall-clock limit of one row, build included. Reaching it is no kill.
 MUTANT_TIMEOUT ?= 900
 
+# One target per row, each started after the unit test that holds the row's
+# test, so that the row's build finds the unchanged files in the compiler cache
+MUTANT_TARGETS = $(shell $(PYTHON) tools/mutants.py targets $(MUTANT_UNITS))
+
 .PHONY: mutants mutants-check
 
 # Each row runs its test on its own copy of the sources, so the design is
 # never touched
+MUTANT_RUN = $(PYTHON) tools/mutants.py run --units "$(MUTANT_UNITS)" --build $(MUTANT_BUILD) \
+  --timeout $(MUTANT_TIMEOUT) --make "$(MAKE)" --equivalent "$(MUTANT_EQUIVALENT)" \
+  --waived "$(MUTANT_WAIVED)" $(if $(OBJCACHE),--cache $(CCACHE_DIR)) \
+  VERILATOR="$(VERILATOR)" CC="$(CC)" JOBS=$(JOBS)
+
 mutants:
-	@$(PYTHON) tools/mutants.py run --units "$(MUTANT_UNITS)" --build $(MUTANT_BUILD) \
-	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --make "$(MAKE)" --equivalent "$(MUTANT_EQUIVALENT)" \
-	  --waived "$(MUTANT_WAIVED)" \
-	  VERILATOR="$(VERILATOR)" CC="$(CC)"
+	@$(MUTANT_RUN) --jobs $(MUTANT_JOBS)
+
+mutant-%:
+	@$(MUTANT_RUN) --jobs 1 --rows $*
 
 # Check that every row's line is still where the table says
 mutants-check:
