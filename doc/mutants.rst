@@ -199,10 +199,14 @@ that valid is high (an entry ``ID:OUTPUT=VALID`` in ``MUTANT_EQUIVALENT``). eqy 
 because it compares matched registers cycle by cycle, and a flipped reset
 value always differs in the first cycle.
 
-Where the miter of a unit is too large for the proof to finish, the row
-names a SymbiYosys task instead (an entry ``ID:@TASK``). The task proves
-properties of the original design from which the equivalence follows, and
-the argument is given for the row under Survivors below.
+Where the miter of a unit is too large for a run, the row names a
+SymbiYosys task instead (an entry ``ID:@TASK``). The task proves properties
+of the original design from which the equivalence follows, and the argument
+is given for the row under Survivors below. The miter itself is then proved
+apart with ``make mutant-miter-<id>``, whose entry in ``tools/mutants.mk``
+may add invariants files (``+FILE``), assertions over ``u_gold`` and
+``u_gate`` that are proved together with the miter and make its induction
+close.
 
 ``MUTANT_EQUIVALENT`` in ``tools/mutants.mk`` names the rows that are proved
 equivalent. When such a row survives its test, ``make mutants`` runs its
@@ -389,8 +393,17 @@ Survivors
   ``tkn_bfd_count`` reads only under a flip, is masked. The mutant can
   therefore differ only in the syndrome rows that the all-ones select
   writes. ``dv/unit/bfd/tkn_bfd_rows_prop.sby`` proves by k-induction (depth
-  4, about 15 s) that the decoder selects a row only after a start has
+  4, about 10 s) that the decoder selects a row only after a start has
   loaded or cleared it since the last reset, so those rows are overwritten
-  before anything reads them. Proved equivalent. A miter of the whole
-  decoder against its mutant does not finish in 30 minutes, because its
-  induction has to relate the 1,920 syndrome bits of both copies.
+  before anything reads them. ``make mutants`` runs this proof. Proved
+  equivalent.
+
+  The whole-decoder miter proves the same without the argument above, and
+  runs apart from ``make mutants`` because it takes about 11 CPU minutes
+  (``make mutant-miter-M07``). Every output and register is compared except
+  the selects, the syndrome rows and the count code. The rows are compared
+  once a start has loaded them, the selects while the decoder is busy and
+  the count code where a flip lets it through. The invariants in
+  ``dv/unit/bfd/tkn_bfd_m07_miter.svh`` are proved with them, and
+  k-induction with ``smtbmc bitwuzla`` at depth 2 passes. Without those
+  invariants neither PDR nor k-induction finished within 30 minutes.

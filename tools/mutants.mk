@@ -13,6 +13,11 @@ MUTANT_EQUIVALENT := M04:ing_cbm_done_job=ing_cbm_done_valid,ing_fin_job_q=ing_f
 # Survivors waived, at most two; doc/mutants.rst gives each one's reason
 MUTANT_WAIVED := M25
 
+# Whole-unit miters too long for a run, proved apart with make
+# mutant-miter-<id>. The M07 miter takes about 11 CPU minutes.
+MUTANT_MITER_M07 := u_loop.bfd_syn_q,bfd_code_s4,+dv/unit/bfd/tkn_bfd_m07_miter.svh
+MUTANT_MITER_FLAGS_M07 := --depth 2 --engine "smtbmc bitwuzla"
+
 MUTANT_BUILD = $(BUILD)/mutants
 MUTANT_JOBS ?= 2
 
@@ -34,6 +39,10 @@ MUTANT_RUN = $(PYTHON) tools/mutants.py run --units "$(MUTANT_UNITS)" --build $(
 
 mutants:
 	@$(MUTANT_RUN) --jobs $(MUTANT_JOBS)
+
+mutant-miter-%:
+	@$(PYTHON) tools/mutants.py miter $* --options "$(MUTANT_MITER_$*)" $(MUTANT_MITER_FLAGS_$*) \
+	  --build $(MUTANT_BUILD) --timeout 3600
 
 mutant-%:
 	@$(MUTANT_RUN) --jobs 1 --rows $*

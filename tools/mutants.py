@@ -362,7 +362,7 @@ class ProofError(Exception):
     pass
 
 
-def prove_row(row, qualified, differ, work, timeout):
+def prove_row(row, qualified, differ, work, timeout, invariants=(), depth=4, engines=("abc pdr", "smtbmc bitwuzla")):
     """Check a survivor for equivalence in a miter, as mcy does.
 
     Both versions start with equal registers, are reset in the first cycle
@@ -370,8 +370,9 @@ def prove_row(row, qualified, differ, work, timeout):
     output or register named in qualified is compared only while the gold
     version's qualifying signal is high. Every register other than the
     mutated one and those named in differ must match as well, which makes
-    the property nearly inductive. Returns whether the proof passed and a
-    note.
+    the property nearly inductive. The assertions of the invariants files,
+    over u_gold and u_gate, are proved with them and strengthen the
+    induction. Returns whether the proof passed and a note.
     """
     if os.path.exists(work):
         shutil.rmtree(work)
@@ -444,6 +445,9 @@ def prove_row(row, qualified, differ, work, timeout):
             lines.append(f"      assert (!gold_{qualify[name]} || gold_{name} == gate_{name});")
         else:
             lines.append(f"      assert (gold_{name} == gate_{name});")
+    for path in invariants:
+        with open(path, encoding="utf-8") as handle:
+            lines.extend(f"      {text}" if text else "" for text in handle.read().split("\n"))
     lines.append("    end")
     lines.append("  end")
     lines.append("endmodule")
@@ -455,7 +459,8 @@ def prove_row(row, qualified, differ, work, timeout):
     sources = [os.path.abspath(path) for path in files] + [gate_file, os.path.join(work, "miter.sv")]
     include = os.path.abspath("rtl/include")
     with open(os.path.join(work, "miter.sby"), "w", encoding="utf-8") as handle:
-        handle.write("[options]\nmode prove\ndepth 4\n\n[engines]\nabc pdr\nsmtbmc bitwuzla\n\n[script]\n")
+        handle.write(f"[options]\nmode prove\ndepth {depth}\n\n[engines]\n" + "".join(f"{engine}\n" for engine in engines)
+                     + "\n[script]\n")
         handle.write(f"read_slang -I {include} {' '.join(sources)} --top mutant_miter\n")
         handle.write("prep -flatten -top mutant_miter\nmemory_map\nopt -full\ntechmap\nopt -fast\n")
         handle.write("setundef -undriven -zero\nsetundef -zero\n")
@@ -493,14 +498,17 @@ def prove_task(task, work, timeout):
     return False, f"{task} did not pass, see {work}"
 
 
-def prove(row, work, timeout, options):
+def prove(row, work, timeout, options, **settings):
     tasks = [item[1:] for item in options if item.startswith("@")]
+    invariants = [item[1:] for item in options if item.startswith("+")]
+    names = [item for item in options if not item.startswith(("@", "+"))]
     try:
         if tasks:
             proved, note = prove_task(tasks[0], work, timeout)
         else:
-            proved, note = prove_row(row, [item for item in options if "=" in item],
-                                     [item for item in options if "=" not in item], work, timeout)
+            proved, note = prove_row(row, [item for item in names if "=" in item],
+                                     [item for item in names if "=" not in item], work, timeout,
+                                     invariants, **settings)
     except ProofError as error:
         proved, note = False, str(error)
     log(f"[mutants] {row['id']}: {note}")
@@ -513,6 +521,13 @@ def main():
     commands.add_parser("candidates").add_argument("unit")
     commands.add_parser("draw").add_argument("units", nargs="+")
     commands.add_parser("targets").add_argument("units", nargs="+")
+    miter = commands.add_parser("miter")
+    miter.add_argument("row")
+    miter.add_argument("--options", default="")
+    miter.add_argument("--depth", type=int, default=4)
+    miter.add_argument("--engine", action="append")
+    miter.add_argument("--build", default="build/mutants")
+    miter.add_argument("--timeout", type=int, default=3600)
     running = commands.add_parser("run")
     running.add_argument("--units", required=True)
     running.add_argument("--rows", default="")
@@ -532,6 +547,16 @@ def main():
     if arguments.command == "draw":
         draw(arguments.units)
         return 0
+    if arguments.command == "miter":
+        # One row's miter alone, for proofs too long for a run
+        _, rows = read_table()
+        row = next(row for row in rows if row["id"] == arguments.row)
+        started = time.time()
+        proved = prove(row, os.path.join(os.path.abspath(arguments.build), row["id"], "miter"), arguments.timeout,
+                       [item for item in arguments.options.split(",") if item], depth=arguments.depth,
+                       engines=arguments.engine or ("abc pdr", "smtbmc bitwuzla"))
+        log(f"[mutants] {row['id']} miter {'PASS' if proved else 'FAIL'} in {time.time() - started:.0f} s")
+        return 0 if proved else 1
     if arguments.command == "targets":
         # One make target per row, started after the unit test that holds its test
         _, rows = read_table()

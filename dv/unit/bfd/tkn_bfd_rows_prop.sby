@@ -3,7 +3,6 @@ mode prove
 depth 4
 
 [engines]
-abc pdr
 smtbmc yices
 
 [script]

@@ -18,5 +18,5 @@ test-unit_ing:
 	$(CC) $(UNIT_ING_C_FLAGS) -c dv/model/tkn_code.c -o $(UNIT_ING_BUILD)/tkn_code.o
 	$(CC) $(UNIT_ING_C_FLAGS) -c dv/unit/ing/tkn_ing_code.c -o $(UNIT_ING_BUILD)/tkn_ing_code.o
 	$(call tkn_sim,$(UNIT_ING_BUILD),tkn_ing_tb,-Wno-fatal -Wno-lint -Wno-style \
-	  $(UNIT_ING_SOURCES) $(abspath $(UNIT_ING_BUILD)/tkn_code.o $(UNIT_ING_BUILD)/tkn_ing_code.o) \
-	  -CFLAGS -O1,+code=rtl/include/tkn_code.vh)
+	  $(UNIT_ING_SOURCES) $(abspath $(UNIT_ING_BUILD)/tkn_code.o $(UNIT_ING_BUILD)/tkn_ing_code.o),\
+	  +code=rtl/include/tkn_code.vh)
