@@ -93,9 +93,9 @@ include $(wildcard tools/*.mk)
 # the longest tests start first, so that the run does not end waiting on one
 # of them, and the short checks fill the cores at the end.
 CI_LIST = $(TEST_BUILD_TARGETS) $(filter $(addsuffix @%,$(TEST_LONG)),$(TOP_TEST_TARGETS)) \
-  $(filter $(TEST_LONG),$(UNIT_TEST_TARGETS)) $(filter-out $(TEST_LONG),$(UNIT_TEST_TARGETS)) \
-  $(if $(MUTANT_CI),$(MUTANT_TARGETS)) \
-  $(filter-out $(addsuffix @%,$(TEST_LONG)),$(TOP_TEST_TARGETS)) $(MODEL_TESTS) $(LINT_TARGETS) $(ELAB_TARGETS)
+  $(filter $(TEST_LONG),$(UNIT_TEST_TARGETS) $(MODEL_TESTS)) $(filter-out $(TEST_LONG),$(UNIT_TEST_TARGETS)) \
+  $(if $(MUTANT_CI),$(MUTANT_TARGETS)) $(filter-out $(addsuffix @%,$(TEST_LONG)),$(TOP_TEST_TARGETS)) \
+  $(filter-out $(TEST_LONG),$(MODEL_TESTS)) $(LINT_TARGETS) $(ELAB_TARGETS)
 
 ci:
 	@$(RUN_TESTS) ci $(CI_LIST)
@@ -153,7 +153,7 @@ TOP_TEST_TARGETS = $(foreach config,$(TB_CONFIGS),$(foreach test,$(TB_TESTS_$(co
 # Tests of half a minute or more, counted in CPU time
 TEST_LONG := test-top_axi_backpressure test-top_recovery_random test-top_random \
   test-top_recovery_contexts_busy test-top_throughput test-top_stats \
-  test-unit_rrs test-unit_lsd test-unit_sfb
+  test-unit_rrs test-unit_lsd test-unit_sfb model-accuracy-short
 
 .PHONY: tb-prebuild
 
@@ -164,8 +164,8 @@ tb-build-%: $(TB_BUILD)/%/obj/sim
 
 test:
 	@$(RUN_TESTS) test $(TEST_BUILD_TARGETS) $(filter $(addsuffix @%,$(TEST_LONG)),$(TOP_TEST_TARGETS)) \
-	  $(filter $(TEST_LONG),$(UNIT_TEST_TARGETS)) $(filter-out $(TEST_LONG),$(UNIT_TEST_TARGETS)) \
-	  $(MODEL_TESTS) $(filter-out $(addsuffix @%,$(TEST_LONG)),$(TOP_TEST_TARGETS))
+	  $(filter $(TEST_LONG),$(UNIT_TEST_TARGETS) $(MODEL_TESTS)) $(filter-out $(TEST_LONG),$(UNIT_TEST_TARGETS)) \
+	  $(filter-out $(TEST_LONG),$(MODEL_TESTS)) $(filter-out $(addsuffix @%,$(TEST_LONG)),$(TOP_TEST_TARGETS))
 
 # Murphi models, outside CI
 model:
