@@ -10,4 +10,4 @@ UNIT_CBM_SOURCES := -Irtl/include rtl/common/tkn_fifo.v rtl/common/tkn_ram_1r1w.
 
 test-unit_cbm:
 	$(call tkn_sim,$(UNIT_CBM_BUILD),tkn_cbm_tb,-Wno-fatal -Wno-lint -Wno-style \
-	  $(UNIT_CBM_SOURCES),)
+	  $(UNIT_CBM_SOURCES) -CFLAGS -O2,)
