@@ -399,7 +399,7 @@ Survivors
   equivalent.
 
   The whole-decoder miter proves the same without the argument above, and
-  runs apart from ``make mutants`` because it takes about 11 CPU minutes
+  runs apart from ``make mutants`` because it takes about 12 CPU minutes
   (``make mutant-miter-M07``). Every output and register is compared except
   the selects, the syndrome rows and the count code. The rows are compared
   once a start has loaded them, the selects while the decoder is busy and

@@ -14,7 +14,7 @@ MUTANT_EQUIVALENT := M04:ing_cbm_done_job=ing_cbm_done_valid,ing_fin_job_q=ing_f
 MUTANT_WAIVED := M25
 
 # Whole-unit miters too long for a run, proved apart with make
-# mutant-miter-<id>. The M07 miter takes about 11 CPU minutes.
+# mutant-miter-<id>. The M07 miter takes about 12 CPU minutes.
 MUTANT_MITER_M07 := u_loop.bfd_syn_q,bfd_code_s4,+dv/unit/bfd/tkn_bfd_m07_miter.svh
 MUTANT_MITER_FLAGS_M07 := --depth 2 --engine "smtbmc bitwuzla"
 
