@@ -195,7 +195,9 @@ and are reset in the first cycle. SymbiYosys then proves with ``abc pdr``
 that every output, and every register apart from the mutated one, stays
 equal in both, while k-induction with ``smtbmc`` looks for a counterexample.
 An output that its consumer reads only under a valid is compared only while
-that valid is high (an entry ``ID:OUTPUT=VALID`` in ``MUTANT_EQUIVALENT``). eqy cannot do this job,
+that valid is high (an entry ``ID:OUTPUT=VALID`` in ``MUTANT_EQUIVALENT``).
+Where one engine is known to finish, the entry names it (``%pdr`` or
+``%induction``) and only that one runs. eqy cannot do this job,
 because it compares matched registers cycle by cycle, and a flipped reset
 value always differs in the first cycle.
 

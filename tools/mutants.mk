@@ -6,9 +6,10 @@ MUTANT_CI := yes
 
 # Survivors proved equivalent, as ID:OUTPUT=VALID,... with the outputs and
 # registers compared only under a valid, or as ID:@TASK with the SymbiYosys
-# task whose properties prove the row equivalent
-MUTANT_EQUIVALENT := M04:ing_cbm_done_job=ing_cbm_done_valid,ing_fin_job_q=ing_fin_q M11 M13 \
-  M07:@dv/unit/bfd/tkn_bfd_rows_prop.sby
+# task whose properties prove the row equivalent. %pdr or %induction runs
+# only the engine that finishes the row's miter.
+MUTANT_EQUIVALENT := M04:ing_cbm_done_job=ing_cbm_done_valid,ing_fin_job_q=ing_fin_q,%induction \
+  M11:%pdr M13:%pdr M07:@dv/unit/bfd/tkn_bfd_rows_prop.sby
 
 # Survivors waived, at most two; doc/mutants.rst gives each one's reason
 MUTANT_WAIVED := M25

@@ -484,6 +484,10 @@ def prove_row(row, qualified, differ, work, timeout, invariants=(), depth=4, eng
     return False, f"proof did not run, see {work}/sby.log"
 
 
+# Proof engines that a row may name, so that only the one that finishes runs
+ENGINES = {"pdr": "abc pdr", "induction": "smtbmc bitwuzla"}
+
+
 def prove_task(task, work, timeout):
     """Run a SymbiYosys task on the original design, for a row whose miter is
     too large to prove and whose equivalence follows from the task's
@@ -501,7 +505,10 @@ def prove_task(task, work, timeout):
 def prove(row, work, timeout, options, **settings):
     tasks = [item[1:] for item in options if item.startswith("@")]
     invariants = [item[1:] for item in options if item.startswith("+")]
-    names = [item for item in options if not item.startswith(("@", "+"))]
+    names = [item for item in options if not item.startswith(("@", "+", "%"))]
+    engines = [ENGINES[item[1:]] for item in options if item.startswith("%")]
+    if engines:
+        settings.setdefault("engines", engines)
     try:
         if tasks:
             proved, note = prove_task(tasks[0], work, timeout)
