@@ -141,7 +141,7 @@ elab-%:
 	@syn/elab_check.sh $(BUILD)/elab/$*.log $*
 	@if [ -e $(BUILD)/elab/$*.failed ]; then echo "elab $*: Yosys failed"; exit 1; fi
 
-# Tests: unit, model, then top level. A unit listed by name runs as test-<name>.
+# Tests. A unit listed by name runs as test-<name>.
 UNIT_TEST_TARGETS = $(foreach unit,$(UNIT_TESTS),$(if $(filter test-%,$(unit)),$(unit),test-$(unit)))
 
 # Each top-level configuration is built once, by its own target, and its
