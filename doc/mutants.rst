@@ -173,9 +173,17 @@ first failing check that its test prints. The outcomes are:
   wall-clock limit (``MUTANT_TIMEOUT``, 900 s).
 
 The target ends with ``N passed, N failed``, where a passed row is killed or
-proved equivalent. A survivor or a row that was not run fails it. Rows run
-``MUTANT_JOBS`` at a time (2 by default), and each test builds with one
-Verilator job. The log of a row is ``build/mutants/<id>/mutant.log``.
+proved equivalent. A survivor or a row that was not run fails it, and a
+waived survivor counts in neither number. Rows run ``MUTANT_JOBS`` at a time
+(2 by default). The log of a row is ``build/mutants/<id>/mutant.log``.
+
+In ``make ci`` every row is a target of its own, ``mutant-<id>``, which runs
+beside the tests and starts once the unit test that holds the row's test has
+passed. A waived row that survives fails its target, which is then reported
+as known. Every copy builds against the compiler cache of the tree, with
+paths taken relative to the copy, and the unit testbenches compile each
+generated C++ file on its own. A row therefore compiles again only the files
+that its change touches and takes the rest from the build of its unit test.
 
 Equivalence proofs
 ------------------
@@ -187,9 +195,20 @@ and are reset in the first cycle. SymbiYosys then proves with ``abc pdr``
 that every output, and every register apart from the mutated one, stays
 equal in both, while k-induction with ``smtbmc`` looks for a counterexample.
 An output that its consumer reads only under a valid is compared only while
-that valid is high (an entry ``ID:OUTPUT=VALID`` in ``MUTANT_EQUIVALENT``). eqy cannot do this job,
+that valid is high (an entry ``ID:OUTPUT=VALID`` in ``MUTANT_EQUIVALENT``).
+Where one engine is known to finish, the entry names it (``%pdr`` or
+``%induction``) and only that one runs. eqy cannot do this job,
 because it compares matched registers cycle by cycle, and a flipped reset
 value always differs in the first cycle.
+
+Where the miter of a unit is too large for a run, the row names a
+SymbiYosys task instead (an entry ``ID:@TASK``). The task proves properties
+of the original design from which the equivalence follows, and the argument
+is given for the row under Survivors below. The miter itself is then proved
+apart with ``make mutant-miter-<id>``, whose entry in ``tools/mutants.mk``
+may add invariants files (``+FILE``), assertions over ``u_gold`` and
+``u_gate`` that are proved together with the miter and make its induction
+close.
 
 ``MUTANT_EQUIVALENT`` in ``tools/mutants.mk`` names the rows that are proved
 equivalent. When such a row survives its test, ``make mutants`` runs its
@@ -240,7 +259,7 @@ Results
      - ``tkn_bfd``
      - control
      - ``reset_value_flip``
-     - Survived, waived (see below)
+     - Survived, proved equivalent by the row-read properties of ``tkn_bfd``
    * - M08
      - ``tkn_bfd``
      - data
@@ -343,10 +362,11 @@ Results
      - Killed by ``test-unit_lsd-rtl`` (model mismatch)
 
 ``make mutants`` runs the 27 rows drawn so far. Twenty-two are killed by
-their unit tests. M04, M11 and M13 survive their tests, and ``make mutants``
-proves each of them equivalent with a SymbiYosys miter of the unit against
-its mutant (``MUTANT_EQUIVALENT`` in ``tools/mutants.mk``). M07 and M25
-survive and are waived. The share of ``tkn_rrs`` is not drawn yet, because
+their unit tests. M04, M07, M11 and M13 survive their tests, and ``make
+mutants`` proves each of them equivalent (``MUTANT_EQUIVALENT`` in
+``tools/mutants.mk``), M04, M11 and M13 with a SymbiYosys miter of the unit
+against its mutant and M07 with properties of the original decoder. M25
+survives and is waived. The share of ``tkn_rrs`` is not drawn yet, because
 the unit was rewritten and its rows are drawn once its new unit test has
 passed in a landing.
 
@@ -365,8 +385,27 @@ Survivors
   can change. No test can see it at the decoder's ports. No proof was run
   (the lanes sit inside the whole decoder), so the row is waived
   (``MUTANT_WAIVED``).
-- M07 flips the reset value of ``bfd_sel_s3``, a row-select register of the
-  decoder pipeline that is loaded on every column before its stage is
-  valid. The miter proof did not finish within its time limit, so the row
-  is waived (``MUTANT_WAIVED``) rather than counted as proved. A proof or a
-  test that catches it is still owed.
+- M07 flips the reset value of ``bfd_sel_s3``, the row selects of the
+  syndrome loop. Both versions load the register from ``bfd_sel_s2`` at the
+  first clock edge after reset, so they differ only during reset and in the
+  cycle that follows it. In those cycles the vote controls of the loop
+  (``bfd_need_same_s3``, ``bfd_need_diff_s3``, ``bfd_sweep_s3`` and
+  ``bfd_fold_s3``) still hold their reset value of zero. No bit flips and the
+  decision column passes unchanged, and the count code, which
+  ``tkn_bfd_count`` reads only under a flip, is masked. The mutant can
+  therefore differ only in the syndrome rows that the all-ones select
+  writes. ``dv/unit/bfd/tkn_bfd_rows_prop.sby`` proves by k-induction (depth
+  4, about 10 s) that the decoder selects a row only after a start has
+  loaded or cleared it since the last reset, so those rows are overwritten
+  before anything reads them. ``make mutants`` runs this proof. Proved
+  equivalent.
+
+  The whole-decoder miter proves the same without the argument above, and
+  runs apart from ``make mutants`` because it takes about 12 CPU minutes
+  (``make mutant-miter-M07``). Every output and register is compared except
+  the selects, the syndrome rows and the count code. The rows are compared
+  once a start has loaded them, the selects while the decoder is busy and
+  the count code where a flip lets it through. The invariants in
+  ``dv/unit/bfd/tkn_bfd_m07_miter.svh`` are proved with them, and
+  k-induction with ``smtbmc bitwuzla`` at depth 2 passes. Without those
+  invariants neither PDR nor k-induction finished within 30 minutes.

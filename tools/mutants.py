@@ -245,7 +245,7 @@ def built_simulator(root):
                for folder, _, names in os.walk(os.path.join(root, "build")) for name in names)
 
 
-def run_row(row, build, timeout, make, variables):
+def run_row(row, build, timeout, make, variables, cache):
     root = os.path.join(build, row["id"])
     shutil.rmtree(root, ignore_errors=True)
     os.makedirs(os.path.join(root, "tools"))
@@ -254,8 +254,12 @@ def run_row(row, build, timeout, make, variables):
     note = apply_row(row, root)
     if note:
         return "not run", f"{note}, so the row must leave the table"
+    # Share the compiler cache of the tree, relative to the copy, so that only
+    # the files that the change touches are compiled again
     environment = {name: value for name, value in os.environ.items() if not name.startswith(("MAKE", "MFLAGS"))}
-    process = subprocess.Popen([make, "-C", root, "--no-print-directory", "BUILD=build", "JOBS=1"] + variables
+    if cache:
+        environment.update(CCACHE_DIR=cache, CCACHE_BASEDIR=root, CCACHE_NOHASHDIR="true")
+    process = subprocess.Popen([make, "-C", root, "--no-print-directory", "BUILD=build"] + variables
                                + [row["test"]], stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                errors="replace", env=environment, start_new_session=True)
     # Stop a row that prints nothing past the wall-clock limit as well
@@ -288,9 +292,9 @@ def run_row(row, build, timeout, make, variables):
     return "killed", f"{row['test']} failed"
 
 
-def run(units, build, jobs, timeout, make, variables, equivalent, waived):
+def run(units, selected, build, jobs, timeout, make, variables, equivalent, waived, cache):
     _, rows = read_table()
-    rows = [row for row in rows if row["unit"] in units]
+    rows = [row for row in rows if row["unit"] in units and (not selected or row["id"] in selected)]
     if not rows:
         log("[mutants] FAIL no rows to run")
         log("0 passed, 1 failed")
@@ -301,7 +305,7 @@ def run(units, build, jobs, timeout, make, variables, equivalent, waived):
     def task(row):
         log(f"[mutants] {row['id']} RUN  {row['file']}:{row['line']} {row['operator']} -> {row['test']}")
         began = time.time()
-        outcome, reason = run_row(row, build, timeout, make, variables)
+        outcome, reason = run_row(row, build, timeout, make, variables, cache)
         if outcome == "survived" and row["id"] in equivalent:
             proved = prove(row, os.path.join(build, row["id"], "prove"), timeout, equivalent[row["id"]])
             outcome, reason = ("equivalent", "proved equivalent") if proved else (outcome, reason + ", proof failed")
@@ -317,9 +321,9 @@ def run(units, build, jobs, timeout, make, variables, equivalent, waived):
     log(f"[mutants] {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
         f"{counts['survived']} survived, {excused} waived, {counts['not run']} not run of {len(rows)} rows "
         f"in {time.time() - start:.0f} s")
-    log(f"{counts['killed'] + counts['equivalent']} passed, {counts['survived'] + counts['not run']} failed, "
-        f"{excused} skipped")
-    return counts["survived"] + counts["not run"] == 0
+    log(f"{counts['killed'] + counts['equivalent']} passed, {counts['survived'] + counts['not run']} failed")
+    # A waived survivor run on its own fails, so that the runner lists it as known
+    return counts["survived"] + counts["not run"] == 0 and not (selected and excused)
 
 
 # Equivalence of a survivor in a miter, as mcy does
@@ -358,7 +362,7 @@ class ProofError(Exception):
     pass
 
 
-def prove_row(row, qualified, differ, work, timeout):
+def prove_row(row, qualified, differ, work, timeout, invariants=(), depth=4, engines=("abc pdr", "smtbmc bitwuzla")):
     """Check a survivor for equivalence in a miter, as mcy does.
 
     Both versions start with equal registers, are reset in the first cycle
@@ -366,8 +370,9 @@ def prove_row(row, qualified, differ, work, timeout):
     output or register named in qualified is compared only while the gold
     version's qualifying signal is high. Every register other than the
     mutated one and those named in differ must match as well, which makes
-    the property nearly inductive. Returns whether the proof passed and a
-    note.
+    the property nearly inductive. The assertions of the invariants files,
+    over u_gold and u_gate, are proved with them and strengthen the
+    induction. Returns whether the proof passed and a note.
     """
     if os.path.exists(work):
         shutil.rmtree(work)
@@ -440,6 +445,9 @@ def prove_row(row, qualified, differ, work, timeout):
             lines.append(f"      assert (!gold_{qualify[name]} || gold_{name} == gate_{name});")
         else:
             lines.append(f"      assert (gold_{name} == gate_{name});")
+    for path in invariants:
+        with open(path, encoding="utf-8") as handle:
+            lines.extend(f"      {text}" if text else "" for text in handle.read().split("\n"))
     lines.append("    end")
     lines.append("  end")
     lines.append("endmodule")
@@ -451,7 +459,8 @@ def prove_row(row, qualified, differ, work, timeout):
     sources = [os.path.abspath(path) for path in files] + [gate_file, os.path.join(work, "miter.sv")]
     include = os.path.abspath("rtl/include")
     with open(os.path.join(work, "miter.sby"), "w", encoding="utf-8") as handle:
-        handle.write("[options]\nmode prove\ndepth 4\n\n[engines]\nabc pdr\nsmtbmc bitwuzla\n\n[script]\n")
+        handle.write(f"[options]\nmode prove\ndepth {depth}\n\n[engines]\n" + "".join(f"{engine}\n" for engine in engines)
+                     + "\n[script]\n")
         handle.write(f"read_slang -I {include} {' '.join(sources)} --top mutant_miter\n")
         handle.write("prep -flatten -top mutant_miter\nmemory_map\nopt -full\ntechmap\nopt -fast\n")
         handle.write("setundef -undriven -zero\nsetundef -zero\n")
@@ -475,10 +484,38 @@ def prove_row(row, qualified, differ, work, timeout):
     return False, f"proof did not run, see {work}/sby.log"
 
 
-def prove(row, work, timeout, options):
+# Proof engines that a row may name, so that only the one that finishes runs
+ENGINES = {"pdr": "abc pdr", "induction": "smtbmc bitwuzla"}
+
+
+def prove_task(task, work, timeout):
+    """Run a SymbiYosys task on the original design, for a row whose miter is
+    too large to prove and whose equivalence follows from the task's
+    properties, as doc/mutants.rst explains for that row."""
     try:
-        proved, note = prove_row(row, [item for item in options if "=" in item],
-                                 [item for item in options if "=" not in item], work, timeout)
+        result = subprocess.run(["sby", "-f", "-d", work, task], capture_output=True, text=True, timeout=timeout,
+                                env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
+    except subprocess.TimeoutExpired:
+        return False, f"proof undecided at the {timeout} s limit, see {work}"
+    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+        return True, f"proved equivalent by the properties of {task}"
+    return False, f"{task} did not pass, see {work}"
+
+
+def prove(row, work, timeout, options, **settings):
+    tasks = [item[1:] for item in options if item.startswith("@")]
+    invariants = [item[1:] for item in options if item.startswith("+")]
+    names = [item for item in options if not item.startswith(("@", "+", "%"))]
+    engines = [ENGINES[item[1:]] for item in options if item.startswith("%")]
+    if engines:
+        settings.setdefault("engines", engines)
+    try:
+        if tasks:
+            proved, note = prove_task(tasks[0], work, timeout)
+        else:
+            proved, note = prove_row(row, [item for item in names if "=" in item],
+                                     [item for item in names if "=" not in item], work, timeout,
+                                     invariants, **settings)
     except ProofError as error:
         proved, note = False, str(error)
     log(f"[mutants] {row['id']}: {note}")
@@ -490,8 +527,18 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     commands.add_parser("candidates").add_argument("unit")
     commands.add_parser("draw").add_argument("units", nargs="+")
+    commands.add_parser("targets").add_argument("units", nargs="+")
+    miter = commands.add_parser("miter")
+    miter.add_argument("row")
+    miter.add_argument("--options", default="")
+    miter.add_argument("--depth", type=int, default=4)
+    miter.add_argument("--engine", action="append")
+    miter.add_argument("--build", default="build/mutants")
+    miter.add_argument("--timeout", type=int, default=3600)
     running = commands.add_parser("run")
     running.add_argument("--units", required=True)
+    running.add_argument("--rows", default="")
+    running.add_argument("--cache", default="")
     running.add_argument("--build", default="build/mutants")
     running.add_argument("--jobs", type=int, default=2)
     running.add_argument("--timeout", type=int, default=900)
@@ -507,6 +554,22 @@ def main():
     if arguments.command == "draw":
         draw(arguments.units)
         return 0
+    if arguments.command == "miter":
+        # One row's miter alone, for proofs too long for a run
+        _, rows = read_table()
+        row = next(row for row in rows if row["id"] == arguments.row)
+        started = time.time()
+        proved = prove(row, os.path.join(os.path.abspath(arguments.build), row["id"], "miter"), arguments.timeout,
+                       [item for item in arguments.options.split(",") if item], depth=arguments.depth,
+                       engines=arguments.engine or ("abc pdr", "smtbmc bitwuzla"))
+        log(f"[mutants] {row['id']} miter {'PASS' if proved else 'FAIL'} in {time.time() - started:.0f} s")
+        return 0 if proved else 1
+    if arguments.command == "targets":
+        # One make target per row, started after the unit test that holds its test
+        _, rows = read_table()
+        print(" ".join(f"mutant-{row['id']}@{re.match(r'test-unit_[a-z]+', row['test']).group(0)}"
+                       for row in rows if row["unit"] in arguments.units))
+        return 0
     equivalent = {}
     for entry in arguments.equivalent.split():
         row_id, _, qualified = entry.partition(":")
@@ -516,8 +579,9 @@ def main():
         log("[mutants] FAIL more than two waived rows")
         log("0 passed, 1 failed")
         return 1
-    return 0 if run(arguments.units.split(), arguments.build, arguments.jobs, arguments.timeout, arguments.make,
-                    arguments.variables, equivalent, waived) else 1
+    return 0 if run(arguments.units.split(), arguments.rows.split(), arguments.build, arguments.jobs,
+                    arguments.timeout, arguments.make, arguments.variables, equivalent, waived,
+                    os.path.abspath(arguments.cache) if arguments.cache else "") else 1
 
 
 if __name__ == "__main__":
