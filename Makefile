@@ -83,10 +83,12 @@ include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/model/*.mk)
 include $(wildcard dv/tb/tb.mk)
 include $(wildcard dv/murphi/model.mk)
+include $(wildcard dv/formal/formal.mk)
+include $(wildcard dv/gate/gate.mk)
 include $(wildcard syn/*.mk)
 include $(wildcard tools/*.mk)
 
-.PHONY: ci lint elab test model clean help
+.PHONY: ci lint elab test model formal clean help
 
 # Continuous integration. The targets of lint, elab, test and the mutant rows
 # run side by side in one list, RUN_JOBS at a time. The top-level builds and
@@ -175,7 +177,7 @@ clean:
 	rm -rf $(BUILD)
 
 help:
-	@echo "Targets: ci lint elab test model clean, and those of the make fragments"
+	@echo "Targets: ci lint elab test model formal gate-reset clean, and those of the make fragments"
 	@echo "Unit tests: $(UNIT_TEST_TARGETS)"
 	@echo "Model tests: $(MODEL_TESTS)"
 	@echo "Top-level tests: $(TOP_TESTS)"

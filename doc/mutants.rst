@@ -124,7 +124,7 @@ The shares follow the expected size of each unit.
    * - ``tkn_enc``
      - 1
      - 1
-     - M16, M17
+     - M16, M31 (M17 left the table)
 
 Table columns
 -------------
@@ -309,7 +309,7 @@ Results
      - ``tkn_enc``
      - data
      - ``invert_value``
-     - Killed by ``test-unit_enc`` (model mismatch)
+     - Left the table: its line went with the encoder's parity register
    * - M18
      - ``tkn_rlt``
      - control
@@ -360,6 +360,11 @@ Results
      - data
      - ``invert_value``
      - Killed by ``test-unit_lsd-rtl`` (model mismatch)
+   * - M31
+     - ``tkn_enc``
+     - data
+     - ``invert_value``
+     - Drawn to replace M17, not yet run
 
 ``make mutants`` runs the 27 rows drawn so far. Twenty-two are killed by
 their unit tests. M04, M07, M11 and M13 survive their tests, and ``make

@@ -140,5 +140,3 @@ test-rec_selftest: $(TB_REC_SELFTEST)
 
 MODEL_TESTS += test-rec_selftest
 
-# Gate-level reset test of the synthesized TKN_SOFT=0 build, outside CI
-include $(wildcard dv/gate/gate.mk)
