@@ -364,7 +364,7 @@ Results
      - ``tkn_enc``
      - data
      - ``invert_value``
-     - Drawn to replace M17, not yet run
+     - Killed by ``test-unit_enc`` (model mismatch); drawn to replace M17
 
 ``make mutants`` runs the 27 rows drawn so far. Twenty-two are killed by
 their unit tests. M04, M07, M11 and M13 survive their tests, and ``make
