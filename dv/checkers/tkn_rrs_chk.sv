@@ -553,3 +553,134 @@ bind tkn_rrs tkn_rrs_chk u_rrs_chk (
     .lad_soft_ctx       (rrs_softq_head),
     .lad_soft_cw        (lad_soft_cw)
 );
+
+// Recovery context checker
+module tkn_rrs_ctx_chk (
+    clk,
+    rst_n,
+    ctx_req_valid,
+    ctx_req_mask,
+    ctx_fail,
+    ctx_reads,
+    rd_kind,
+    rd_att,
+    pilot
+);
+
+`include "tkn_defs.vh"
+
+  localparam logic [2:0] KIND_PROBE = 3'd3;
+  localparam logic [2:0] KIND_FINAL = 3'd4;
+
+  input logic clk;
+  input logic rst_n;
+  input logic ctx_req_valid;
+  input logic [TKN_MASK_W-1:0] ctx_req_mask;
+  input logic [TKN_MASK_W-1:0] ctx_fail;
+  input logic [TKN_CWS*TKN_READS_W-1:0] ctx_reads;
+  input logic [2:0] rd_kind;
+  input logic rd_att;
+  input logic [TKN_CW_W-1:0] pilot;
+
+  logic room_ok;
+
+  always_comb begin
+    room_ok = 1'b1;
+    for (int cw = 0; cw < TKN_CWS; cw++) begin
+      if (ctx_req_mask[cw] && int'(ctx_reads[cw*TKN_READS_W+:TKN_READS_W]) > TKN_HARD_REREADS_MAX) begin
+        room_ok = 1'b0;
+      end
+    end
+  end
+
+  // A hard re-read goes only to codewords with room under 1 + 16
+  a_ctx_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_req_valid |-> room_ok)
+  else $error("tkn_rrs_ctx_chk: hard read of mask %h past a codeword's cap", ctx_req_mask);
+
+  // Once the pilot has succeeded, valley search sends no probe and no final read
+  a_pilot_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_req_valid && (rd_kind == KIND_PROBE || (rd_kind == KIND_FINAL && !rd_att)) |-> ctx_fail[pilot] &&
+          ctx_req_mask[pilot])
+  else $error("tkn_rrs_ctx_chk: valley read of mask %h after pilot %0d succeeded", ctx_req_mask, pilot);
+
+  // A probe is never repeated
+  a_probe_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_req_valid && rd_kind == KIND_PROBE |-> !rd_att)
+  else $error("tkn_rrs_ctx_chk: probe repeated");
+
+endmodule
+
+bind tkn_rrs_ctx tkn_rrs_ctx_chk u_rrs_ctx_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ctx_req_valid(ctx_req_valid),
+    .ctx_req_mask (ctx_req_mask),
+    .ctx_fail     (ctx_fail),
+    .ctx_reads    (ctx_reads),
+    .rd_kind      (rrs_rd_kind),
+    .rd_att       (rrs_rd_att),
+    .pilot        (rrs_pilot)
+);
+
+// Learned-set checker of the retry-table unit
+module tkn_rrs_table_chk (
+    clk,
+    rst_n,
+    learn_write,
+    die,
+    level_mask,
+    learned
+);
+
+`include "tkn_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic learn_write;
+  input logic [TKN_DIE_W-1:0] die;
+  input logic [TKN_OFFSETS_W-1:0] level_mask;
+  input logic [TKN_LEARNED_ALL_W-1:0] learned;
+
+  logic write_q;
+  logic [TKN_DIE_W-1:0] die_q;
+  logic [TKN_OFFSETS_W-1:0] mask_q;
+  logic [TKN_LEARNED_ALL_W-1:0] learned_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= learn_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    die_q     <= die;
+    mask_q    <= level_mask;
+    learned_q <= learned;
+  end
+
+  // The final valley read writes only the page type's levels of its die's learned set
+  a_learned_levels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_q |-> (learned[die_q*TKN_OFFSETS_W+:TKN_OFFSETS_W] & ~mask_q) ==
+          (learned_q[die_q*TKN_OFFSETS_W+:TKN_OFFSETS_W] & ~mask_q))
+  else $error("tkn_rrs_table_chk: learned set of die %0d changed outside the page levels", die_q);
+
+  a_learned_other_dies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !write_q |-> learned == learned_q)
+  else $error("tkn_rrs_table_chk: learned set changed without a final valley read");
+
+endmodule
+
+bind tkn_rrs_table tkn_rrs_table_chk u_rrs_table_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .learn_write((rrs_eng == 2'd1) && (rrs_op == 2'd2)),
+    .die        (rrs_die),
+    .level_mask (rrs_level_mask),
+    .learned    (rrs_reg_learned)
+);

@@ -71,6 +71,8 @@ module tkn_rrs (
     rrs_reg_cpl_offsets,
     reg_retry_act,
     reg_retry_commit,
+    reg_rlt_flush,
+    reg_rlt_flush_die,
     reg_rr_split,
     reg_page_levels,
     reg_soft_delta,
@@ -141,12 +143,10 @@ module tkn_rrs (
   localparam integer FIRST_W = 1 + TKN_LUT_W + TKN_JOB_W;
   localparam integer FIRST_CNT_W = 6;
   localparam integer SOFTQ_W = 4;
-  localparam integer UPD_W = TKN_DIE_W + TKN_ROW_W + TKN_RLT_CODE_W;
-  localparam integer UPD_DEPTH = 2;
-  localparam integer UPD_CNT_W = 2;
   localparam integer TBL_OP_W = 2;
   localparam integer SET_W = 5;
   localparam [1:0] PAIRS_AUTO = 2'd3;
+  localparam [TKN_RLT_CODE_W-1:0] RETRY_CODES = 6'd16;
 
   input wire clk;
   input wire rst_n;
@@ -227,6 +227,8 @@ module tkn_rrs (
 
   input wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   input wire reg_retry_commit;
+  input wire reg_rlt_flush;
+  input wire [TKN_DIE_W-1:0] reg_rlt_flush_die;
   input wire [31:0] reg_rr_split;
   input wire [31:0] reg_page_levels;
   input wire [31:0] reg_soft_delta;
@@ -307,7 +309,6 @@ module tkn_rrs (
   wire [TKN_JOB_W-1:0] rrs_req_job;
   wire rrs_first_grant;
   wire rrs_soft_pop;
-  wire [TKN_LEVELS-1:0] rrs_head_levels;
 
   // Free context
   reg rrs_ctx_free_found;
@@ -338,6 +339,7 @@ module tkn_rrs (
   wire [TKN_RCTX*TKN_LUT_W-1:0] rrs_ctx_lut;
   wire [TKN_RCTX*2-1:0] rrs_ctx_pairs;
   wire [TKN_RCTX*TKN_LEVELS-1:0] rrs_ctx_levels;
+  wire [TKN_RCTX*4-1:0] rrs_ctx_retry_max;
   wire [TKN_RCTX-1:0] rrs_ctx_req_valid;
   wire [TKN_RCTX-1:0] rrs_ctx_req_grant;
   wire [TKN_RCTX*TKN_MASK_W-1:0] rrs_ctx_req_mask;
@@ -370,6 +372,7 @@ module tkn_rrs (
   wire rrs_tbl_busy;
   wire [TKN_RCTX-1:0] rrs_ctx_soft_join;
   reg [TKN_RCTX-1:0] rrs_ctx_soft_joined;
+  wire [TKN_RCTX-1:0] rrs_ctx_soft_more;
   wire [TKN_RCTX-1:0] rrs_ctx_soft_cw_valid;
   wire [TKN_RCTX*TKN_CW_W-1:0] rrs_ctx_soft_cw;
   wire [TKN_RCTX-1:0] rrs_ctx_soft_start;
@@ -489,24 +492,36 @@ module tkn_rrs (
   reg [TKN_ROW_W-1:0] rrs_lu_row_q;
   reg rrs_lu_found;
   reg [CTX_W-1:0] rrs_lu_pick;
-  wire rrs_upd_in_valid;
-  wire rrs_upd_in_ready;
-  wire [UPD_W-1:0] rrs_upd_in_data;
-  wire rrs_upd_out_valid;
-  wire [UPD_W-1:0] rrs_upd_out_data;
-  wire [UPD_CNT_W-1:0] rrs_upd_count;
-  wire rrs_upd_room;
-  reg [TKN_RCTX-1:0] rrs_upd_sent_valid;
-  reg [TKN_RCTX*TKN_RLT_CODE_W-1:0] rrs_upd_sent_code;
+
+  // Tracking updates: one pending per context, offered until taken
+  reg [TKN_RCTX-1:0] rrs_upd_valid;
+  reg [TKN_RCTX*TKN_RLT_CODE_W-1:0] rrs_upd_code;
+  reg [TKN_RCTX-1:0] rrs_upd_sent;
+  reg [CTX_W-1:0] rrs_upd_last;
+  reg rrs_upd_found;
+  reg [CTX_W-1:0] rrs_upd_pick;
+  wire rrs_upd_take;
   wire rrs_res_upd;
   wire rrs_hold_upd;
-  wire rrs_upd_from_res;
-  wire [CTX_W-1:0] rrs_upd_ctx;
-  wire [TKN_RLT_CODE_W-1:0] rrs_upd_code;
+  wire rrs_upd_new;
+  wire [CTX_W-1:0] rrs_upd_new_ctx;
+  wire [TKN_RLT_CODE_W-1:0] rrs_upd_new_code;
+  wire rrs_upd_new_stale;
+  wire rrs_upd_new_same;
+
+  // Table commits and flushes since a context's read or the soft centre was sent
+  reg [TKN_RCTX-1:0] rrs_rd_commit;
+  reg [TKN_RCTX-1:0] rrs_rd_flush;
+  reg rrs_soft_commit;
+  reg rrs_soft_flush;
+  reg [CTX_W-1:0] rrs_soft_ctx;
+  reg [TKN_RCTX-1:0] rrs_flush_hit;
 
   integer index;
   integer busy_index;
   integer update_index;
+  integer flush_index;
+  integer offer_index;
   integer lookup_index;
   integer join_index;
   integer fin_index;
@@ -580,13 +595,12 @@ module tkn_rrs (
   assign rrs_head_auto = !rrs_head_write && (jt_rrs_policy == TKN_POL_AUTO);
   assign rrs_head_soft = !rrs_head_write && !rrs_head_hard && !rrs_head_auto;
   assign rrs_head_ok = rrs_head_hard || (rrs_head_auto && rrs_ctx_free_found) || (rrs_head_write && rrs_wr_free);
-  assign rrs_head_levels = reg_page_levels[jt_rrs_ptype*8+:TKN_LEVELS];
 
   always @(*) begin
     rrs_ctx_free_found = 1'b0;
     rrs_ctx_free = {CTX_W{1'b0}};
     for (index = TKN_RCTX - 1; index >= 0; index = index - 1) begin
-      if (!rrs_ctx_busy[index]) begin
+      if (!rrs_ctx_busy[index] && !rrs_upd_valid[index]) begin
         rrs_ctx_free_found = 1'b1;
         rrs_ctx_free = index[CTX_W-1:0];
       end
@@ -710,8 +724,8 @@ module tkn_rrs (
           .alloc_mask        (jt_rrs_mask),
           .alloc_lut         (rrs_head_lut),
           .alloc_pairs       (rrs_alloc_pairs),
-          .alloc_levels      (rrs_head_levels),
           .reg_rr_split      (reg_rr_split),
+          .reg_page_levels   (reg_page_levels),
           .ctx_busy          (rrs_ctx_busy[ctx_index]),
           .ctx_job           (rrs_ctx_job[ctx_index*TKN_JOB_W+:TKN_JOB_W]),
           .ctx_die           (rrs_ctx_die[ctx_index*TKN_DIE_W+:TKN_DIE_W]),
@@ -720,6 +734,7 @@ module tkn_rrs (
           .ctx_lut           (rrs_ctx_lut[ctx_index*TKN_LUT_W+:TKN_LUT_W]),
           .ctx_pairs         (rrs_ctx_pairs[ctx_index*2+:2]),
           .ctx_levels        (rrs_ctx_levels[ctx_index*TKN_LEVELS+:TKN_LEVELS]),
+          .ctx_retry_max     (rrs_ctx_retry_max[ctx_index*4+:4]),
           .ctx_req_valid     (rrs_ctx_req_valid[ctx_index]),
           .ctx_req_grant     (rrs_ctx_req_grant[ctx_index]),
           .ctx_req_mask      (rrs_ctx_req_mask[ctx_index*TKN_MASK_W+:TKN_MASK_W]),
@@ -761,6 +776,7 @@ module tkn_rrs (
           .tbl_offsets       (rrs_tbl_offsets),
           .ctx_soft_join     (rrs_ctx_soft_join[ctx_index]),
           .ctx_soft_joined   (rrs_ctx_soft_joined[ctx_index]),
+          .ctx_soft_more     (rrs_ctx_soft_more[ctx_index]),
           .ctx_soft_cw_valid (rrs_ctx_soft_cw_valid[ctx_index]),
           .ctx_soft_cw       (rrs_ctx_soft_cw[ctx_index*TKN_CW_W+:TKN_CW_W]),
           .ctx_soft_start    (rrs_ctx_soft_start[ctx_index]),
@@ -778,7 +794,7 @@ module tkn_rrs (
       .clk            (clk),
       .rst_n          (rst_n),
       .reg_retry_act  (reg_retry_act),
-      .reg_retry_max  (reg_rr_split[TKN_RRS_RETRY_MAX_LSB+:4]),
+      .ctx_retry_max  (rrs_ctx_retry_max),
       .ctx_tbl_valid  (rrs_ctx_tbl_valid),
       .ctx_tbl_grant  (rrs_ctx_tbl_grant),
       .ctx_tbl_op     (rrs_ctx_tbl_op),
@@ -858,7 +874,7 @@ module tkn_rrs (
   assign rrs_res_recovered = rrs_res_hit && rrs_res_needs && (rrs_res_kind == TKN_RES_WRITTEN) &&
       !rrs_ctx_first[rrs_res_idx];
   assign rrs_res_upd = rrs_res_recovered && (TKN_RLT != 0);
-  assign rrs_res_retire = rrs_res_v && (!rrs_res_needs || (rrs_src_take[SRC_RES] && (!rrs_res_upd || rrs_upd_room)));
+  assign rrs_res_retire = rrs_res_v && (!rrs_res_needs || rrs_src_take[SRC_RES]);
   assign rrs_ctx_res_valid = (rrs_res_v && rrs_res_hit && !rrs_res_soft && rrs_res_retire) ? (8'd1 << rrs_res_idx) :
       {TKN_RCTX{1'b0}};
   assign soft_res_valid = rrs_res_v && rrs_res_soft;
@@ -983,7 +999,7 @@ module tkn_rrs (
   // end of a sequence can never withdraw an offered start.
   assign lad_soft_valid = rrs_softq_out_valid && rrs_ctx_soft_cw_valid[rrs_softq_head] && !rrs_hold_valid &&
       !rrs_soft_running;
-  assign rrs_softq_out_ready = rrs_softq_out_valid && !rrs_ctx_soft_cw_valid[rrs_softq_head];
+  assign rrs_softq_out_ready = rrs_softq_out_valid && !rrs_ctx_soft_more[rrs_softq_head];
   assign lad_soft_cw = rrs_ctx_soft_cw[rrs_softq_head*TKN_CW_W+:TKN_CW_W];
   assign lad_soft_reads = rrs_ctx_reads[{rrs_softq_head, lad_soft_cw}*TKN_READS_W+:TKN_READS_W];
   assign rrs_ctx_soft_start = (lad_soft_valid && soft_lad_ready) ? (8'd1 << rrs_softq_head) :
@@ -1161,15 +1177,15 @@ module tkn_rrs (
   end
 
   assign rrs_hold_upd = rrs_hold_written && (TKN_RLT != 0);
-  assign rrs_hold_retire = rrs_hold_valid && rrs_src_take[SRC_SOFT] && (!rrs_hold_upd || rrs_upd_room);
+  assign rrs_hold_retire = rrs_hold_valid && rrs_src_take[SRC_SOFT];
 
   // Completion requests
   assign rrs_src_valid = {
     rrs_bat_valid,
     rrs_wr_cpl_valid,
     rrs_fin_found,
-    rrs_hold_valid && (!rrs_hold_upd || rrs_upd_room),
-    rrs_res_v && rrs_res_needs && (!rrs_res_upd || rrs_upd_room)
+    rrs_hold_valid,
+    rrs_res_v && rrs_res_needs
   };
   assign rrs_src_record = {
     rrs_bat_record, rrs_wr_cpl_record, rrs_fin_record, rrs_hold_record, rrs_res_record
@@ -1239,56 +1255,101 @@ module tkn_rrs (
   assign rrs_rlt_lu_die = rrs_lu_die_q;
   assign rrs_rlt_lu_row = rrs_lu_row_q;
 
-  // Tracking updates on recovery success, once per context and code
-  assign rrs_upd_from_res = rrs_res_upd && rrs_res_retire;
-  assign rrs_upd_ctx = rrs_upd_from_res ? rrs_res_idx : rrs_hold_ctx;
-  assign rrs_upd_code = rrs_upd_from_res ? rrs_res_ctx_code[TKN_RLT_CODE_W-1:0] :
-      rrs_hold_record[TKN_OFFSETS_W+:TKN_RLT_CODE_W];
-  assign rrs_upd_room = rrs_upd_in_ready;
-  assign rrs_upd_in_valid = (rrs_upd_from_res || (rrs_hold_upd && rrs_hold_retire)) &&
-      !(rrs_upd_sent_valid[rrs_upd_ctx] && (rrs_upd_sent_code[rrs_upd_ctx*TKN_RLT_CODE_W+:TKN_RLT_CODE_W] == rrs_upd_code));
-  assign rrs_upd_in_data = {
-    rrs_ctx_die[rrs_upd_ctx*TKN_DIE_W+:TKN_DIE_W],
-    rrs_ctx_row[rrs_upd_ctx*TKN_ROW_W+:TKN_ROW_W],
-    rrs_upd_code
-  };
-
-  tkn_fifo #(
-      .WIDTH(UPD_W),
-      .DEPTH(UPD_DEPTH)
-  ) u_upd_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rrs_upd_in_valid),
-      .in_ready (rrs_upd_in_ready),
-      .in_data  (rrs_upd_in_data),
-      .out_valid(rrs_upd_out_valid),
-      .out_ready(rlt_rrs_up_ready),
-      .out_data (rrs_upd_out_data),
-      .count    (rrs_upd_count)
-  );
+  // Stale reads: a commit, or a flush of the page's die, after the read or the
+  // soft centre was sent. An event in the cycle of the outcome counts too.
+  always @(*) begin
+    for (flush_index = 0; flush_index < TKN_RCTX; flush_index = flush_index + 1) begin
+      rrs_flush_hit[flush_index] = reg_rlt_flush &&
+          (rrs_ctx_die[flush_index*TKN_DIE_W+:TKN_DIE_W] == reg_rlt_flush_die);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rrs_upd_sent_valid <= {TKN_RCTX{1'b0}};
-      rrs_upd_sent_code  <= {(TKN_RCTX * TKN_RLT_CODE_W) {1'b0}};
+      rrs_rd_commit   <= {TKN_RCTX{1'b0}};
+      rrs_rd_flush    <= {TKN_RCTX{1'b0}};
+      rrs_soft_commit <= 1'b0;
+      rrs_soft_flush  <= 1'b0;
+      rrs_soft_ctx    <= {CTX_W{1'b0}};
     end else begin
-      if (rrs_upd_in_valid) begin
-        rrs_upd_sent_valid[rrs_upd_ctx] <= 1'b1;
-        rrs_upd_sent_code[rrs_upd_ctx*TKN_RLT_CODE_W+:TKN_RLT_CODE_W] <= rrs_upd_code;
-      end
-      for (update_index = 0; update_index < TKN_RCTX; update_index = update_index + 1) begin
-        if (rrs_alloc_valid[update_index]) begin
-          rrs_upd_sent_valid[update_index] <= 1'b0;
-        end
+      rrs_rd_commit <= (rrs_rd_commit & ~rrs_ctx_req_grant) | {TKN_RCTX{reg_retry_commit}};
+      rrs_rd_flush  <= (rrs_rd_flush & ~rrs_ctx_req_grant) | rrs_flush_hit;
+      if (lad_soft_valid && soft_lad_ready) begin
+        rrs_soft_ctx    <= rrs_softq_head;
+        rrs_soft_commit <= reg_retry_commit;
+        rrs_soft_flush  <= rrs_flush_hit[rrs_softq_head];
+      end else begin
+        rrs_soft_commit <= rrs_soft_commit || reg_retry_commit;
+        rrs_soft_flush  <= rrs_soft_flush || rrs_flush_hit[rrs_soft_ctx];
       end
     end
   end
 
-  assign rrs_rlt_up_valid = (TKN_RLT != 0) && rrs_upd_out_valid;
-  assign rrs_rlt_up_die   = rrs_upd_out_data[UPD_W-1-:TKN_DIE_W];
-  assign rrs_rlt_up_row   = rrs_upd_out_data[TKN_RLT_CODE_W+:TKN_ROW_W];
-  assign rrs_rlt_up_code  = rrs_upd_out_data[TKN_RLT_CODE_W-1:0];
+  // New update of a success in recovery; a retry code needs no commit since its read
+  assign rrs_upd_new = (rrs_res_upd && rrs_res_retire) || (rrs_hold_upd && rrs_hold_retire);
+  assign rrs_upd_new_ctx = (rrs_res_upd && rrs_res_retire) ? rrs_res_idx : rrs_hold_ctx;
+  assign rrs_upd_new_code = (rrs_res_upd && rrs_res_retire) ? rrs_res_ctx_code[TKN_RLT_CODE_W-1:0] :
+      rrs_hold_record[TKN_OFFSETS_W+:TKN_RLT_CODE_W];
+  assign rrs_upd_new_stale = (rrs_res_upd && rrs_res_retire) ?
+      (rrs_rd_flush[rrs_res_idx] || rrs_flush_hit[rrs_res_idx] ||
+       ((rrs_rd_commit[rrs_res_idx] || reg_retry_commit) && (rrs_upd_new_code < RETRY_CODES))) :
+      (rrs_soft_flush || rrs_flush_hit[rrs_soft_ctx] ||
+       ((rrs_soft_commit || reg_retry_commit) && (rrs_upd_new_code < RETRY_CODES)));
+
+  // A context sends a code once, until a commit or a flush of its die
+  assign rrs_upd_new_same = rrs_upd_sent[rrs_upd_new_ctx] &&
+      (rrs_upd_code[rrs_upd_new_ctx*TKN_RLT_CODE_W+:TKN_RLT_CODE_W] == rrs_upd_new_code);
+
+  // Offer the pending updates in rotating order
+  always @(*) begin
+    rrs_upd_found = 1'b0;
+    rrs_upd_pick  = {CTX_W{1'b0}};
+    for (offer_index = TKN_RCTX - 1; offer_index >= 0; offer_index = offer_index - 1) begin
+      if (rrs_upd_valid[offer_index]) begin
+        rrs_upd_found = 1'b1;
+        rrs_upd_pick  = offer_index[CTX_W-1:0];
+      end
+    end
+    for (offer_index = TKN_RCTX - 1; offer_index >= 0; offer_index = offer_index - 1) begin
+      if (rrs_upd_valid[offer_index] && (offer_index[CTX_W-1:0] > rrs_upd_last)) begin
+        rrs_upd_pick = offer_index[CTX_W-1:0];
+      end
+    end
+  end
+
+  assign rrs_upd_take = rrs_rlt_up_valid && rlt_rrs_up_ready;
+
+  // A pending update is replaced by a newer one of its context and dropped when it turns stale
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_upd_valid <= {TKN_RCTX{1'b0}};
+      rrs_upd_sent  <= {TKN_RCTX{1'b0}};
+      rrs_upd_code  <= {(TKN_RCTX * TKN_RLT_CODE_W) {1'b0}};
+      rrs_upd_last  <= {CTX_W{1'b0}};
+    end else begin
+      rrs_upd_sent <= rrs_upd_sent & ~rrs_alloc_valid & ~rrs_flush_hit & ~{TKN_RCTX{reg_retry_commit}};
+      if (rrs_upd_take) begin
+        rrs_upd_valid[rrs_upd_pick] <= 1'b0;
+        rrs_upd_last <= rrs_upd_pick;
+      end
+      for (update_index = 0; update_index < TKN_RCTX; update_index = update_index + 1) begin
+        if (rrs_flush_hit[update_index] || (reg_retry_commit &&
+            (rrs_upd_code[update_index*TKN_RLT_CODE_W+:TKN_RLT_CODE_W] < RETRY_CODES))) begin
+          rrs_upd_valid[update_index] <= 1'b0;
+        end
+      end
+      if (rrs_upd_new && !rrs_upd_new_stale && !rrs_upd_new_same) begin
+        rrs_upd_valid[rrs_upd_new_ctx] <= 1'b1;
+        rrs_upd_sent[rrs_upd_new_ctx]  <= 1'b1;
+        rrs_upd_code[rrs_upd_new_ctx*TKN_RLT_CODE_W+:TKN_RLT_CODE_W] <= rrs_upd_new_code;
+      end
+    end
+  end
+
+  assign rrs_rlt_up_valid = (TKN_RLT != 0) && rrs_upd_found;
+  assign rrs_rlt_up_die   = rrs_ctx_die[rrs_upd_pick*TKN_DIE_W+:TKN_DIE_W];
+  assign rrs_rlt_up_row   = rrs_ctx_row[rrs_upd_pick*TKN_ROW_W+:TKN_ROW_W];
+  assign rrs_rlt_up_code  = rrs_upd_code[rrs_upd_pick*TKN_RLT_CODE_W+:TKN_RLT_CODE_W];
 
   // Activity
   always @(*) begin
@@ -1300,12 +1361,11 @@ module tkn_rrs (
 
   assign rrs_reg_busy = rrs_req_busy || rrs_hard_busy || rrs_first_out_valid || (|rrs_ctx_busy) || rrs_wr_busy ||
       rrs_res_v || rrs_hold_valid || rrs_soft_running || rrs_reg_cpl_valid || rrs_lu_busy || rrs_tbl_busy ||
-      rrs_upd_out_valid;
+      (|rrs_upd_valid);
 
   // Inputs that only the top-level units use, and queue levels
   wire rrs_unused_inputs;
   assign rrs_unused_inputs = ^{reg_rrs_job_die, reg_rrs_job_row, reg_rrs_job_ptype, out_rrs_res_tag,
-                           reg_retry_commit, rrs_first_count, rrs_softq_count, rrs_upd_count, rrs_rsp_tag_s1,
-                           rrs_req_job};
+                           rrs_first_count, rrs_softq_count, rrs_rsp_tag_s1, rrs_req_job};
 
 endmodule

@@ -11,8 +11,8 @@ module tkn_rrs_ctx (
     alloc_mask,
     alloc_lut,
     alloc_pairs,
-    alloc_levels,
     reg_rr_split,
+    reg_page_levels,
     ctx_busy,
     ctx_job,
     ctx_die,
@@ -21,6 +21,7 @@ module tkn_rrs_ctx (
     ctx_lut,
     ctx_pairs,
     ctx_levels,
+    ctx_retry_max,
     ctx_req_valid,
     ctx_req_grant,
     ctx_req_mask,
@@ -62,6 +63,7 @@ module tkn_rrs_ctx (
     tbl_offsets,
     ctx_soft_join,
     ctx_soft_joined,
+    ctx_soft_more,
     ctx_soft_cw_valid,
     ctx_soft_cw,
     ctx_soft_start,
@@ -111,18 +113,18 @@ module tkn_rrs_ctx (
   localparam [1:0] TBL_EXPAND = 2'd0;
   localparam [1:0] TBL_SCAN = 2'd1;
   localparam [1:0] TBL_WRITE = 2'd2;
-  localparam [2:0] PUR_TRACK = 3'd0;
-  localparam [2:0] PUR_SCAN = 3'd1;
-  localparam [2:0] PUR_BASE = 3'd2;
-  localparam [2:0] PUR_CENTRE = 3'd3;
-  localparam [2:0] PUR_LEARN = 3'd4;
+  localparam [1:0] PUR_TRACK = 2'd0;
+  localparam [1:0] PUR_SCAN = 2'd1;
+  localparam [1:0] PUR_CENTRE = 2'd2;
+  localparam [1:0] PUR_LEARN = 2'd3;
 
-  // Tried sets: retry entries 0 to 15, the tracking read and the first read
+  // Offset codes 0 to 17 fit in five bits inside the context
   localparam integer SET_W = 5;
-  localparam [SET_W-1:0] SET_TRACK = 5'd16;
-  localparam [SET_W-1:0] SET_FIRST = 5'd17;
-  localparam [TKN_READS_W-1:0] HARD_READS_MAX = 5'd17;
+  localparam [SET_W-1:0] SET_LEARNED = 5'd16;
+  localparam [SET_W-1:0] SET_DEFAULT = 5'd17;
   localparam integer LVL_W = 3;
+  localparam integer NEED_W = 6;
+  localparam [NEED_W-1:0] HARD_LIMIT = 6'd16;
 
   input wire clk;
   input wire rst_n;
@@ -136,8 +138,8 @@ module tkn_rrs_ctx (
   input wire [TKN_MASK_W-1:0] alloc_mask;
   input wire [TKN_LUT_W-1:0] alloc_lut;
   input wire [1:0] alloc_pairs;
-  input wire [TKN_LEVELS-1:0] alloc_levels;
   input wire [31:0] reg_rr_split;
+  input wire [31:0] reg_page_levels;
 
   output reg ctx_busy;
   output reg [TKN_JOB_W-1:0] ctx_job;
@@ -147,6 +149,7 @@ module tkn_rrs_ctx (
   output reg [TKN_LUT_W-1:0] ctx_lut;
   output reg [1:0] ctx_pairs;
   output reg [TKN_LEVELS-1:0] ctx_levels;
+  output reg [3:0] ctx_retry_max;
 
   output wire ctx_req_valid;
   input wire ctx_req_grant;
@@ -173,7 +176,7 @@ module tkn_rrs_ctx (
   output reg [TKN_MASK_W-1:0] ctx_crcmis;
   output reg [TKN_MASK_W-1:0] ctx_last_bf;
   output reg [TKN_CWS*TKN_ITER_W-1:0] ctx_last_iters;
-  output reg [TKN_CODE_W-1:0] ctx_centre_code;
+  output wire [TKN_CODE_W-1:0] ctx_centre_code;
   output wire [TKN_OFFSETS_W-1:0] ctx_centre_offsets;
 
   output wire ctx_lu_valid;
@@ -195,6 +198,7 @@ module tkn_rrs_ctx (
 
   output wire ctx_soft_join;
   input wire ctx_soft_joined;
+  output wire ctx_soft_more;
   output wire ctx_soft_cw_valid;
   output wire [TKN_CW_W-1:0] ctx_soft_cw;
   input wire ctx_soft_start;
@@ -229,6 +233,18 @@ module tkn_rrs_ctx (
     end
   endfunction
 
+  // Number of levels in a level mask
+  function [LVL_W-1:0] level_count;
+    input [TKN_LEVELS-1:0] mask;
+    integer bit_index;
+    begin
+      level_count = {LVL_W{1'b0}};
+      for (bit_index = 0; bit_index < TKN_LEVELS; bit_index = bit_index + 1) begin
+        level_count = level_count + {{(LVL_W - 1) {1'b0}}, mask[bit_index]};
+      end
+    end
+  endfunction
+
   // Control state
   reg [2:0] rrs_state;
   reg [3:0] rrs_step;
@@ -242,39 +258,63 @@ module tkn_rrs_ctx (
   reg [TKN_MASK_W-1:0] rrs_got;
   reg rrs_lu_sent;
   reg rrs_tbl_sent;
-  reg [2:0] rrs_tbl_pur;
+  reg [1:0] rrs_tbl_pur;
   reg rrs_joined;
   reg rrs_trk_made;
-  reg [TKN_CODE_W-1:0] rrs_trk_code;
+  reg [SET_W-1:0] rrs_trk_code;
   reg [SET_W-1:0] rrs_retry_e;
-  reg rrs_val_started;
   reg rrs_val_done;
   reg rrs_val_p4;
   reg [TKN_OFS_W-1:0] rrs_val_step;
   reg [TKN_CW_W-1:0] rrs_pilot;
-  reg [TKN_CODE_W-1:0] rrs_base_code;
   reg rrs_probe_known;
   reg [LVL_W-1:0] rrs_level;
   reg rrs_level_valid;
-  reg [TKN_MASK_W-1:0] rrs_best_known;
-  reg [TKN_CWS*SET_W-1:0] rrs_best_set;
+  reg [SET_W-1:0] rrs_centre_code;
+  reg rrs_centre_fixed;
+  reg rrs_prep;
+  reg rrs_soft_busy;
+  reg [TKN_CW_W-1:0] rrs_soft_cw_q;
 
-  // Working sets and per-codeword data, written before they are read
-  reg [TKN_OFFSETS_W-1:0] rrs_work;
-  reg [TKN_OFFSETS_W-1:0] rrs_alt;
+  // Lowest syndrome weight of each failing codeword, with its set and ones count
+  reg [TKN_MASK_W-1:0] rrs_best_known;
   reg [TKN_CWS*TKN_WEIGHT_W-1:0] rrs_best_w;
   reg [TKN_CWS*TKN_ONES_W-1:0] rrs_best_ones;
+  reg [TKN_CWS*SET_W-1:0] rrs_best_code;
+  reg [TKN_CWS*TKN_OFFSETS_W-1:0] rrs_best_ofs;
+
+  // Working sets, written before they are read
+  reg [TKN_OFFSETS_W-1:0] rrs_work;
+  reg [TKN_OFFSETS_W-1:0] rrs_alt;
   reg [TKN_ONES_W-1:0] rrs_base_ones;
   reg [TKN_ONES_W-1:0] rrs_probe_ones;
+
+  // Settings of the step, fresh in the cycle a step starts
+  wire rrs_step_start;
+  wire [TKN_LEVELS-1:0] rrs_levels_reg;
+  wire [TKN_LEVELS-1:0] rrs_levels_now;
+  wire rrs_p4_now;
+  wire [LVL_W-1:0] rrs_level_n;
+  wire [NEED_W-1:0] rrs_need;
 
   // Room for a hard read, and the masks of each read kind
   reg [TKN_MASK_W-1:0] rrs_room;
   wire rrs_room_any;
   wire [TKN_CW_W-1:0] rrs_fail_low;
+  wire [TKN_READS_W-1:0] rrs_fail_low_reads;
   wire [TKN_MASK_W-1:0] rrs_mask_plain;
-  wire [SET_W-1:0] rrs_fail_low_set;
+  wire rrs_walk_room;
   wire rrs_valley_go;
   wire [SET_W-1:0] rrs_read_set;
+
+  // One codeword's best read, for the valley base or a soft centre
+  wire [TKN_CW_W-1:0] rrs_pending_low;
+  wire [TKN_CW_W-1:0] rrs_centre_cw;
+  wire [TKN_CW_W-1:0] rrs_pick_cw;
+  wire rrs_pick_known;
+  wire [SET_W-1:0] rrs_pick_code;
+  wire [TKN_OFFSETS_W-1:0] rrs_pick_ofs;
+  wire [TKN_ONES_W-1:0] rrs_pick_ones;
 
   // Read attempt end
   wire rrs_rd_complete;
@@ -305,32 +345,58 @@ module tkn_rrs_ctx (
   reg [TKN_OFFSETS_W-1:0] rrs_probe_set;
   wire rrs_probe_end;
   wire rrs_base_apply;
+  wire rrs_decide;
 
   integer cw_index;
   integer cw_slot;
 
+  assign rrs_decide = (rrs_state == ST_DECIDE) && (ctx_fail != 8'd0);
+
+  // Latch RR_SPLIT and PAGE_LEVELS as each step starts; the walk starts at entry 0
+  assign rrs_step_start = rrs_decide &&
+      ((rrs_step == STEP_TRACK) || (rrs_step == STEP_VALLEY) || (rrs_step == STEP_OVER) ||
+       (rrs_step == STEP_SOFT_LOOKUP) || ((rrs_step == STEP_RETRY) && (rrs_retry_e == {SET_W{1'b0}})));
+  assign rrs_levels_reg = reg_page_levels[ctx_ptype*8+:TKN_LEVELS];
+  assign rrs_levels_now = rrs_step_start ? rrs_levels_reg : ctx_levels;
+  assign rrs_p4_now = rrs_step_start ? (reg_rr_split[TKN_RRS_PROBES_LSB+:3] == 3'd4) : rrs_val_p4;
+
+  // Hard re-reads valley search needs: P per level of the page type, and the final read
+  assign rrs_level_n = level_count(rrs_levels_now);
+  assign rrs_need = (rrs_p4_now ? {1'b0, rrs_level_n, 2'b00} : {2'b00, rrs_level_n, 1'b0}) + 1'b1;
+
   // Room per codeword: first read plus 16 hard re-reads
   always @(*) begin
     for (cw_index = 0; cw_index < TKN_CWS; cw_index = cw_index + 1) begin
-      rrs_room[cw_index] = ctx_reads[cw_index*TKN_READS_W+:TKN_READS_W] < HARD_READS_MAX;
+      rrs_room[cw_index] = ctx_reads[cw_index*TKN_READS_W+:TKN_READS_W] <= HARD_LIMIT[TKN_READS_W-1:0];
     end
   end
 
   assign rrs_room_any = |(ctx_fail & rrs_room);
   assign rrs_fail_low = lowest_cw(ctx_fail);
-  // A completed codeword is never read again, so a pilot that succeeded in a
-  // probe leaves the probe masks and its points count as not delivered
+  assign rrs_fail_low_reads = ctx_reads[rrs_fail_low*TKN_READS_W+:TKN_READS_W];
   assign rrs_mask_plain = ctx_fail & rrs_room;
-  // A codeword that no read delivered has no best set; the default levels stand in
-  assign rrs_fail_low_set = rrs_best_known[rrs_fail_low] ? rrs_best_set[rrs_fail_low*SET_W+:SET_W] :
-      SET_FIRST;
 
-  // Valley search needs room and a pilot with a known best read
-  assign rrs_valley_go = rrs_room_any && rrs_best_known[rrs_fail_low];
+  // Another retry read must leave the lowest failing codeword room for valley search
+  assign rrs_walk_room = ({1'b0, rrs_fail_low_reads} + rrs_need) <= HARD_LIMIT;
 
-  // Tried set of the read in flight
-  assign rrs_read_set = (rrs_rd_kind == KIND_FIRST) ? SET_FIRST :
-      (rrs_rd_kind == KIND_TRACK) ? SET_TRACK : rrs_retry_e;
+  // Valley search needs the pilot's best read, page levels and room for all its reads
+  assign rrs_valley_go = rrs_pick_known && (rrs_levels_now != {TKN_LEVELS{1'b0}}) &&
+      (({1'b0, rrs_fail_low_reads} + rrs_need) <= (HARD_LIMIT + 1'b1));
+
+  // Tried set of the read in flight; a tracking read at the default offsets joins the first read's set
+  assign rrs_read_set = (rrs_rd_kind == KIND_FIRST) ? SET_DEFAULT :
+      (rrs_rd_kind == KIND_TRACK) ? ((rrs_work == {TKN_OFFSETS_W{1'b0}}) ? SET_DEFAULT : rrs_trk_code) :
+      rrs_retry_e;
+
+  // Best read of the pilot at valley start, else of the codeword a soft sequence is prepared for;
+  // a codeword without one takes the pilot's
+  assign rrs_pending_low = lowest_cw(ctx_fail & ~rrs_got);
+  assign rrs_centre_cw = rrs_best_known[rrs_pending_low] ? rrs_pending_low : rrs_pilot;
+  assign rrs_pick_cw = (rrs_state == ST_DECIDE) ? rrs_fail_low : rrs_centre_cw;
+  assign rrs_pick_known = rrs_best_known[rrs_pick_cw];
+  assign rrs_pick_code = rrs_best_code[rrs_pick_cw*SET_W+:SET_W];
+  assign rrs_pick_ofs = rrs_best_ofs[rrs_pick_cw*TKN_OFFSETS_W+:TKN_OFFSETS_W];
+  assign rrs_pick_ones = rrs_best_ones[rrs_pick_cw*TKN_ONES_W+:TKN_ONES_W];
 
   // Levels of the page in increasing order
   assign rrs_levels_above = ctx_levels & ~((7'd2 << rrs_level) - 7'd1);
@@ -349,7 +415,7 @@ module tkn_rrs_ctx (
     case (rrs_rd_kind)
       KIND_TRACK: begin
         ctx_cur_offsets = rrs_work;
-        ctx_cur_code = rrs_trk_code;
+        ctx_cur_code = {{(TKN_CODE_W - SET_W) {1'b0}}, rrs_trk_code};
       end
       KIND_RETRY: begin
         ctx_cur_offsets = rrs_alt;
@@ -373,17 +439,19 @@ module tkn_rrs_ctx (
   assign ctx_first = (rrs_rd_kind == KIND_FIRST);
   assign ctx_req_valid = (rrs_state == ST_READ) && !rrs_rd_wait;
   assign ctx_req_mask = rrs_rd_mask;
+  assign ctx_centre_code = {{(TKN_CODE_W - SET_W) {1'b0}}, rrs_centre_code};
   assign ctx_centre_offsets = rrs_work;
 
-  // End of a read attempt: response in and every delivered codeword's outcome in
+  // End of a read attempt: response in and every delivered codeword's outcome in.
+  // A probe is never repeated.
   assign rrs_rd_complete = (rrs_state == ST_READ) && rrs_rd_wait && rrs_rsp_done && ((rrs_dlv_q & ~rrs_got) == 8'd0);
   assign rrs_rd_missing = rrs_rd_mask & ~rrs_dlv_q;
   assign rrs_rd_relevant = rrs_rd_missing & ctx_fail;
   assign rrs_rd_repeat = rrs_rd_relevant & rrs_room;
-  assign rrs_rd_again = rrs_rd_complete && !rrs_rd_att && (rrs_rd_repeat != 8'd0);
+  assign rrs_rd_again = rrs_rd_complete && !rrs_rd_att && (rrs_rd_kind != KIND_PROBE) && (rrs_rd_repeat != 8'd0);
   assign rrs_rd_over = rrs_rd_complete && !rrs_rd_again;
 
-  // Outcome of a codeword of the read in flight
+  // Outcome of a codeword of the read in flight; probes and the final read are no tried sets
   assign rrs_res_success = (ctx_res_kind == TKN_RES_WRITTEN) || (ctx_res_kind == TKN_RES_ERASED);
   assign rrs_res_failing = ctx_res_valid && ctx_fail[ctx_res_cw] && !rrs_res_success;
   assign rrs_best_take = rrs_res_failing && (rrs_rd_kind != KIND_PROBE) && (rrs_rd_kind != KIND_FINAL) &&
@@ -391,14 +459,12 @@ module tkn_rrs_ctx (
        (ctx_res_weight < rrs_best_w[ctx_res_cw*TKN_WEIGHT_W+:TKN_WEIGHT_W]));
 
   // Valley points: the base point needs no read, each probe point ends with its read
-  assign rrs_base_apply = (rrs_state == ST_DECIDE) && (ctx_fail != 8'd0) && (rrs_step == STEP_PROBE) &&
-      rrs_room_any && rrs_level_valid && rrs_val_point_base;
-  assign rrs_probe_end = rrs_rd_over && (rrs_rd_kind == KIND_PROBE) && !rrs_rsp_fail_q;
+  assign rrs_base_apply = rrs_decide && (rrs_step == STEP_PROBE) && rrs_level_valid && rrs_val_point_base;
+  assign rrs_probe_end = rrs_rd_over && (rrs_rd_kind == KIND_PROBE);
   assign rrs_val_apply = rrs_base_apply || rrs_probe_end;
   assign rrs_val_cur_ones = rrs_base_apply ? rrs_base_ones : rrs_probe_ones;
-  assign rrs_val_cur_known = rrs_base_apply || rrs_probe_known;
-  assign rrs_val_begin = ((rrs_state == ST_DECIDE) && (ctx_fail != 8'd0) && (rrs_step == STEP_VALLEY_INIT)) ||
-      (rrs_probe_end && rrs_val_point_last);
+  assign rrs_val_cur_known = rrs_base_apply || (rrs_probe_known && !rrs_rsp_fail_q);
+  assign rrs_val_begin = (rrs_decide && (rrs_step == STEP_VALLEY_INIT)) || (rrs_probe_end && rrs_val_point_last);
 
   tkn_rrs_valley u_valley (
       .clk             (clk),
@@ -422,60 +488,72 @@ module tkn_rrs_ctx (
   assign ctx_tbl_trk = rrs_trk_made;
   assign ctx_tbl_set = (ctx_tbl_op == TBL_WRITE) ? rrs_alt : rrs_work;
   assign ctx_soft_join = (rrs_state == ST_SOFT) && !rrs_joined;
-  assign ctx_soft_cw_valid = (rrs_state == ST_SOFT) && rrs_joined && ((ctx_fail & ~rrs_got) != 8'd0);
-  assign ctx_soft_cw = lowest_cw(ctx_fail & ~rrs_got);
+  assign ctx_soft_more = (rrs_state == ST_SOFT) && rrs_joined && ((ctx_fail & ~rrs_got) != 8'd0);
+  assign ctx_soft_cw_valid = ctx_soft_more && rrs_prep;
+  assign ctx_soft_cw = rrs_soft_cw_q;
   assign ctx_fin_valid = (rrs_state == ST_FINAL) && (ctx_fail != 8'd0);
   assign ctx_fin_cw = rrs_fail_low;
 
   // Control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rrs_state       <= ST_IDLE;
-      rrs_step        <= STEP_FIRST;
-      ctx_busy        <= 1'b0;
-      ctx_job         <= {TKN_JOB_W{1'b0}};
-      ctx_die         <= {TKN_DIE_W{1'b0}};
-      ctx_row         <= {TKN_ROW_W{1'b0}};
-      ctx_ptype       <= {TKN_PTYPE_W{1'b0}};
-      ctx_lut         <= {TKN_LUT_W{1'b0}};
-      ctx_pairs       <= 2'd0;
-      ctx_levels      <= {TKN_LEVELS{1'b0}};
-      ctx_fail        <= {TKN_MASK_W{1'b0}};
-      ctx_reads       <= {(TKN_CWS * TKN_READS_W) {1'b0}};
-      ctx_rfail       <= {TKN_MASK_W{1'b0}};
-      ctx_crcmis      <= {TKN_MASK_W{1'b0}};
-      ctx_last_bf     <= {TKN_MASK_W{1'b0}};
-      ctx_last_iters  <= {(TKN_CWS * TKN_ITER_W) {1'b0}};
-      ctx_centre_code <= TKN_CODE_DEFAULT;
-      ctx_tbl_op      <= TBL_EXPAND;
-      ctx_tbl_code    <= {SET_W{1'b0}};
-      rrs_rd_kind     <= KIND_FIRST;
-      rrs_rd_att      <= 1'b0;
-      rrs_rd_wait     <= 1'b0;
-      rrs_rd_mask     <= {TKN_MASK_W{1'b0}};
-      rrs_rsp_done    <= 1'b0;
-      rrs_rsp_fail_q  <= 1'b0;
-      rrs_dlv_q       <= {TKN_MASK_W{1'b0}};
-      rrs_got         <= {TKN_MASK_W{1'b0}};
-      rrs_lu_sent     <= 1'b0;
-      rrs_tbl_sent    <= 1'b0;
-      rrs_tbl_pur     <= PUR_TRACK;
-      rrs_joined      <= 1'b0;
-      rrs_trk_made    <= 1'b0;
-      rrs_trk_code    <= TKN_CODE_DEFAULT;
-      rrs_retry_e     <= {SET_W{1'b0}};
-      rrs_val_started <= 1'b0;
-      rrs_val_done    <= 1'b0;
-      rrs_val_p4      <= 1'b0;
-      rrs_val_step    <= {TKN_OFS_W{1'b0}};
-      rrs_pilot       <= {TKN_CW_W{1'b0}};
-      rrs_base_code   <= TKN_CODE_DEFAULT;
-      rrs_probe_known <= 1'b0;
-      rrs_level       <= {LVL_W{1'b0}};
-      rrs_level_valid <= 1'b0;
-      rrs_best_known  <= {TKN_MASK_W{1'b0}};
-      rrs_best_set    <= {(TKN_CWS * SET_W) {1'b0}};
+      rrs_state        <= ST_IDLE;
+      rrs_step         <= STEP_FIRST;
+      ctx_busy         <= 1'b0;
+      ctx_job          <= {TKN_JOB_W{1'b0}};
+      ctx_die          <= {TKN_DIE_W{1'b0}};
+      ctx_row          <= {TKN_ROW_W{1'b0}};
+      ctx_ptype        <= {TKN_PTYPE_W{1'b0}};
+      ctx_lut          <= {TKN_LUT_W{1'b0}};
+      ctx_pairs        <= 2'd0;
+      ctx_levels       <= {TKN_LEVELS{1'b0}};
+      ctx_retry_max    <= 4'd0;
+      ctx_fail         <= {TKN_MASK_W{1'b0}};
+      ctx_reads        <= {(TKN_CWS * TKN_READS_W) {1'b0}};
+      ctx_rfail        <= {TKN_MASK_W{1'b0}};
+      ctx_crcmis       <= {TKN_MASK_W{1'b0}};
+      ctx_last_bf      <= {TKN_MASK_W{1'b0}};
+      ctx_last_iters   <= {(TKN_CWS * TKN_ITER_W) {1'b0}};
+      ctx_tbl_op       <= TBL_EXPAND;
+      ctx_tbl_code     <= {SET_W{1'b0}};
+      rrs_rd_kind      <= KIND_FIRST;
+      rrs_rd_att       <= 1'b0;
+      rrs_rd_wait      <= 1'b0;
+      rrs_rd_mask      <= {TKN_MASK_W{1'b0}};
+      rrs_rsp_done     <= 1'b0;
+      rrs_rsp_fail_q   <= 1'b0;
+      rrs_dlv_q        <= {TKN_MASK_W{1'b0}};
+      rrs_got          <= {TKN_MASK_W{1'b0}};
+      rrs_lu_sent      <= 1'b0;
+      rrs_tbl_sent     <= 1'b0;
+      rrs_tbl_pur      <= PUR_TRACK;
+      rrs_joined       <= 1'b0;
+      rrs_trk_made     <= 1'b0;
+      rrs_trk_code     <= SET_DEFAULT;
+      rrs_retry_e      <= {SET_W{1'b0}};
+      rrs_val_done     <= 1'b0;
+      rrs_val_p4       <= 1'b0;
+      rrs_val_step     <= {TKN_OFS_W{1'b0}};
+      rrs_pilot        <= {TKN_CW_W{1'b0}};
+      rrs_probe_known  <= 1'b0;
+      rrs_level        <= {LVL_W{1'b0}};
+      rrs_level_valid  <= 1'b0;
+      rrs_centre_code  <= SET_DEFAULT;
+      rrs_centre_fixed <= 1'b0;
+      rrs_prep         <= 1'b0;
+      rrs_soft_busy    <= 1'b0;
+      rrs_soft_cw_q    <= {TKN_CW_W{1'b0}};
+      rrs_best_known   <= {TKN_MASK_W{1'b0}};
+      rrs_best_code    <= {(TKN_CWS * SET_W) {1'b0}};
     end else begin
+      // Settings of a step that starts
+      if (rrs_step_start) begin
+        ctx_levels    <= rrs_levels_reg;
+        ctx_retry_max <= reg_rr_split[TKN_RRS_RETRY_MAX_LSB+:4];
+        rrs_val_p4    <= rrs_p4_now;
+        rrs_val_step  <= reg_rr_split[TKN_RRS_STEP_LSB+:TKN_OFS_W];
+      end
+
       // Outcomes of the read in flight
       if (ctx_res_valid) begin
         rrs_got[ctx_res_cw] <= 1'b1;
@@ -491,7 +569,7 @@ module tkn_rrs_ctx (
         end
         if (rrs_best_take) begin
           rrs_best_known[ctx_res_cw] <= 1'b1;
-          rrs_best_set[ctx_res_cw*SET_W+:SET_W] <= rrs_read_set;
+          rrs_best_code[ctx_res_cw*SET_W+:SET_W] <= rrs_read_set;
         end
         if ((rrs_rd_kind == KIND_PROBE) && (ctx_res_cw == rrs_pilot)) begin
           rrs_probe_known <= 1'b1;
@@ -507,13 +585,16 @@ module tkn_rrs_ctx (
 
       // Soft sequences started and ended, failure completions taken
       if (ctx_soft_start) begin
-        rrs_got[ctx_soft_cw] <= 1'b1;
+        rrs_got[rrs_soft_cw_q] <= 1'b1;
+        rrs_prep               <= 1'b0;
+        rrs_soft_busy          <= 1'b1;
       end
       if (ctx_soft_joined) begin
         rrs_joined <= 1'b1;
       end
       if (ctx_soft_done) begin
         ctx_fail[ctx_soft_done_cw] <= 1'b0;
+        rrs_soft_busy <= 1'b0;
       end
       if (ctx_fin_take) begin
         ctx_fail[rrs_fail_low] <= 1'b0;
@@ -563,7 +644,8 @@ module tkn_rrs_ctx (
                 end
               end
               KIND_PROBE: begin
-                if (rrs_rsp_fail_q) begin
+                // A pilot that succeeded ends the search with no result
+                if (!ctx_fail[rrs_pilot]) begin
                   rrs_step <= STEP_OVER;
                 end else begin
                   rrs_step <= STEP_PROBE;
@@ -573,7 +655,7 @@ module tkn_rrs_ctx (
                   end
                 end
               end
-              default:    rrs_step <= STEP_OVER;
+              default: rrs_step <= STEP_OVER;
             endcase
           end
         end
@@ -594,9 +676,7 @@ module tkn_rrs_ctx (
                 end
               end
               STEP_RETRY: begin
-                if (!rrs_room_any) begin
-                  rrs_step <= STEP_OVER;
-                end else if (rrs_retry_e[SET_W-1]) begin
+                if (rrs_retry_e[SET_W-1] || !rrs_room_any || !rrs_walk_room) begin
                   rrs_step <= STEP_VALLEY;
                 end else begin
                   rrs_state    <= ST_TABLE;
@@ -607,38 +687,21 @@ module tkn_rrs_ctx (
                 end
               end
               STEP_VALLEY: begin
-                if (!rrs_valley_go) begin
-                  rrs_step <= STEP_OVER;
+                // The pilot is fixed here, whether or not the search runs
+                rrs_pilot <= rrs_fail_low;
+                if (rrs_valley_go) begin
+                  rrs_step <= STEP_VALLEY_INIT;
                 end else begin
-                  rrs_pilot       <= rrs_fail_low;
-                  rrs_val_p4      <= (reg_rr_split[TKN_RRS_PROBES_LSB+:3] == 3'd4);
-                  rrs_val_step    <= reg_rr_split[TKN_RRS_STEP_LSB+:TKN_OFS_W];
-                  rrs_val_started <= 1'b1;
-                  if (rrs_fail_low_set == SET_TRACK) begin
-                    rrs_base_code <= rrs_trk_code;
-                    rrs_step      <= STEP_VALLEY_INIT;
-                  end else if (rrs_fail_low_set == SET_FIRST) begin
-                    rrs_base_code <= TKN_CODE_DEFAULT;
-                    rrs_step      <= STEP_VALLEY_INIT;
-                  end else begin
-                    rrs_base_code <= {{(TKN_CODE_W - SET_W) {1'b0}}, rrs_fail_low_set};
-                    rrs_state     <= ST_TABLE;
-                    rrs_tbl_sent  <= 1'b0;
-                    rrs_tbl_pur   <= PUR_BASE;
-                    ctx_tbl_op    <= TBL_EXPAND;
-                    ctx_tbl_code  <= rrs_fail_low_set;
-                  end
+                  rrs_step <= STEP_OVER;
                 end
               end
               STEP_VALLEY_INIT: begin
                 rrs_level       <= rrs_level_first;
-                rrs_level_valid <= (ctx_levels != {TKN_LEVELS{1'b0}});
+                rrs_level_valid <= 1'b1;
                 rrs_step        <= STEP_PROBE;
               end
               STEP_PROBE: begin
-                if (!rrs_room_any) begin
-                  rrs_step <= STEP_OVER;
-                end else if (!rrs_level_valid) begin
+                if (!rrs_level_valid) begin
                   rrs_state    <= ST_TABLE;
                   rrs_tbl_sent <= 1'b0;
                   rrs_tbl_pur  <= PUR_LEARN;
@@ -653,7 +716,7 @@ module tkn_rrs_ctx (
               end
               STEP_TRACK_READ, STEP_RETRY_READ, STEP_FINAL_READ: begin
                 if (!rrs_room_any) begin
-                  rrs_step <= STEP_OVER;
+                  rrs_step <= (rrs_step == STEP_FINAL_READ) ? STEP_OVER : STEP_VALLEY;
                 end else begin
                   rrs_state <= ST_READ;
                   rrs_rd_kind <= (rrs_step == STEP_TRACK_READ) ? KIND_TRACK :
@@ -666,44 +729,27 @@ module tkn_rrs_ctx (
               STEP_OVER: begin
                 if (TKN_SOFT == 0) begin
                   rrs_state <= ST_FINAL;
-                end else if (rrs_val_done) begin
-                  ctx_centre_code <= TKN_CODE_LEARNED;
-                  rrs_state       <= ST_SOFT;
-                  rrs_joined      <= 1'b0;
-                  rrs_got         <= 8'd0;
-                end else if (rrs_val_started) begin
-                  ctx_centre_code <= rrs_base_code;
-                  rrs_state       <= ST_SOFT;
-                  rrs_joined      <= 1'b0;
-                  rrs_got         <= 8'd0;
-                end else if (rrs_fail_low_set == SET_TRACK) begin
-                  ctx_centre_code <= rrs_trk_code;
-                  rrs_state       <= ST_SOFT;
-                  rrs_joined      <= 1'b0;
-                  rrs_got         <= 8'd0;
-                end else if (rrs_fail_low_set == SET_FIRST) begin
-                  ctx_centre_code <= TKN_CODE_DEFAULT;
-                  rrs_state       <= ST_SOFT;
-                  rrs_joined      <= 1'b0;
-                  rrs_got         <= 8'd0;
                 end else begin
-                  ctx_centre_code <= {{(TKN_CODE_W - SET_W) {1'b0}}, rrs_fail_low_set};
-                  rrs_state       <= ST_TABLE;
-                  rrs_tbl_sent    <= 1'b0;
-                  rrs_tbl_pur     <= PUR_CENTRE;
-                  ctx_tbl_op      <= TBL_EXPAND;
-                  ctx_tbl_code    <= rrs_fail_low_set;
+                  rrs_state        <= ST_SOFT;
+                  rrs_joined       <= 1'b0;
+                  rrs_got          <= 8'd0;
+                  rrs_prep         <= 1'b0;
+                  rrs_centre_fixed <= rrs_val_done;
+                  if (rrs_val_done) begin
+                    rrs_centre_code <= SET_LEARNED;
+                  end
                 end
               end
               STEP_SOFT_LOOKUP: begin
-                if (TKN_RLT != 0) begin
+                if ((TKN_RLT != 0) && reg_rr_split[TKN_RRS_TRACK_EN]) begin
                   rrs_state   <= ST_LOOKUP;
                   rrs_lu_sent <= 1'b0;
                 end else begin
-                  ctx_centre_code <= TKN_CODE_DEFAULT;
+                  rrs_centre_code <= SET_DEFAULT;
                   rrs_state       <= ST_SOFT;
                   rrs_joined      <= 1'b0;
                   rrs_got         <= 8'd0;
+                  rrs_prep        <= 1'b0;
                 end
               end
               default: begin
@@ -725,16 +771,17 @@ module tkn_rrs_ctx (
               ctx_tbl_code <= ctx_lu_code[SET_W-1:0];
               if (rrs_step == STEP_SOFT_LOOKUP) begin
                 rrs_tbl_pur     <= PUR_CENTRE;
-                ctx_centre_code <= {{(TKN_CODE_W - TKN_RLT_CODE_W) {1'b0}}, ctx_lu_code};
+                rrs_centre_code <= ctx_lu_code[SET_W-1:0];
               end else begin
                 rrs_tbl_pur  <= PUR_TRACK;
-                rrs_trk_code <= {{(TKN_CODE_W - TKN_RLT_CODE_W) {1'b0}}, ctx_lu_code};
+                rrs_trk_code <= ctx_lu_code[SET_W-1:0];
               end
             end else if (rrs_step == STEP_SOFT_LOOKUP) begin
-              ctx_centre_code <= TKN_CODE_DEFAULT;
+              rrs_centre_code <= SET_DEFAULT;
               rrs_state       <= ST_SOFT;
               rrs_joined      <= 1'b0;
               rrs_got         <= 8'd0;
+              rrs_prep        <= 1'b0;
             end else begin
               rrs_state   <= ST_DECIDE;
               rrs_step    <= STEP_RETRY;
@@ -763,14 +810,11 @@ module tkn_rrs_ctx (
                   rrs_step <= STEP_VALLEY;
                 end
               end
-              PUR_BASE: begin
-                rrs_state <= ST_DECIDE;
-                rrs_step  <= STEP_VALLEY_INIT;
-              end
               PUR_CENTRE: begin
                 rrs_state  <= ST_SOFT;
                 rrs_joined <= 1'b0;
                 rrs_got    <= 8'd0;
+                rrs_prep   <= 1'b0;
               end
               default: begin
                 rrs_val_done <= 1'b1;
@@ -781,7 +825,22 @@ module tkn_rrs_ctx (
           end
         end
 
-        ST_SOFT, ST_FINAL: begin
+        ST_SOFT: begin
+          // Copy the centre of the next codeword once the previous sequence has ended
+          if (!rrs_prep && !rrs_soft_busy && ((ctx_fail & ~rrs_got) != 8'd0)) begin
+            rrs_prep      <= 1'b1;
+            rrs_soft_cw_q <= rrs_pending_low;
+            if (!rrs_centre_fixed) begin
+              rrs_centre_code <= rrs_pick_known ? rrs_pick_code : SET_DEFAULT;
+            end
+          end
+          if (ctx_fail == 8'd0) begin
+            rrs_state <= ST_IDLE;
+            ctx_busy  <= 1'b0;
+          end
+        end
+
+        ST_FINAL: begin
           if (ctx_fail == 8'd0) begin
             rrs_state <= ST_IDLE;
             ctx_busy  <= 1'b0;
@@ -794,31 +853,33 @@ module tkn_rrs_ctx (
 
       // Allocation: the page's first read is already on its way, or a soft job starts
       if (alloc_valid) begin
-        ctx_busy        <= 1'b1;
-        ctx_job         <= alloc_job;
-        ctx_die         <= alloc_die;
-        ctx_row         <= alloc_row;
-        ctx_ptype       <= alloc_ptype;
-        ctx_lut         <= alloc_lut;
-        ctx_pairs       <= alloc_pairs;
-        ctx_levels      <= alloc_levels;
-        ctx_fail        <= alloc_mask;
-        ctx_rfail       <= {TKN_MASK_W{1'b0}};
-        ctx_crcmis      <= {TKN_MASK_W{1'b0}};
-        ctx_last_bf     <= {TKN_MASK_W{1'b0}};
-        ctx_last_iters  <= {(TKN_CWS * TKN_ITER_W) {1'b0}};
-        ctx_centre_code <= TKN_CODE_DEFAULT;
-        rrs_best_known  <= {TKN_MASK_W{1'b0}};
-        rrs_trk_made    <= 1'b0;
-        rrs_trk_code    <= TKN_CODE_DEFAULT;
-        rrs_val_started <= 1'b0;
-        rrs_val_done    <= 1'b0;
-        rrs_joined      <= 1'b0;
-        rrs_got         <= {TKN_MASK_W{1'b0}};
-        rrs_rsp_done    <= 1'b0;
-        rrs_rd_att      <= 1'b0;
-        rrs_rd_kind     <= KIND_FIRST;
-        rrs_rd_mask     <= alloc_mask;
+        ctx_busy         <= 1'b1;
+        ctx_job          <= alloc_job;
+        ctx_die          <= alloc_die;
+        ctx_row          <= alloc_row;
+        ctx_ptype        <= alloc_ptype;
+        ctx_lut          <= alloc_lut;
+        ctx_pairs        <= alloc_pairs;
+        ctx_levels       <= reg_page_levels[alloc_ptype*8+:TKN_LEVELS];
+        ctx_fail         <= alloc_mask;
+        ctx_rfail        <= {TKN_MASK_W{1'b0}};
+        ctx_crcmis       <= {TKN_MASK_W{1'b0}};
+        ctx_last_bf      <= {TKN_MASK_W{1'b0}};
+        ctx_last_iters   <= {(TKN_CWS * TKN_ITER_W) {1'b0}};
+        rrs_centre_code  <= SET_DEFAULT;
+        rrs_centre_fixed <= 1'b1;
+        rrs_best_known   <= {TKN_MASK_W{1'b0}};
+        rrs_trk_made     <= 1'b0;
+        rrs_trk_code     <= SET_DEFAULT;
+        rrs_val_done     <= 1'b0;
+        rrs_joined       <= 1'b0;
+        rrs_prep         <= 1'b0;
+        rrs_soft_busy    <= 1'b0;
+        rrs_got          <= {TKN_MASK_W{1'b0}};
+        rrs_rsp_done     <= 1'b0;
+        rrs_rd_att       <= 1'b0;
+        rrs_rd_kind      <= KIND_FIRST;
+        rrs_rd_mask      <= alloc_mask;
         for (cw_slot = 0; cw_slot < TKN_CWS; cw_slot = cw_slot + 1) begin
           ctx_reads[cw_slot*TKN_READS_W+:TKN_READS_W] <=
               (alloc_first && alloc_mask[cw_slot]) ? 5'd1 : 5'd0;
@@ -839,32 +900,35 @@ module tkn_rrs_ctx (
   // Data: best read per codeword, the pilot's points and the working sets
   always @(posedge clk) begin
     if (rrs_best_take) begin
-      rrs_best_w[ctx_res_cw*TKN_WEIGHT_W+:TKN_WEIGHT_W] <= ctx_res_weight;
-      rrs_best_ones[ctx_res_cw*TKN_ONES_W+:TKN_ONES_W]  <= ctx_res_ones;
+      rrs_best_w[ctx_res_cw*TKN_WEIGHT_W+:TKN_WEIGHT_W]     <= ctx_res_weight;
+      rrs_best_ones[ctx_res_cw*TKN_ONES_W+:TKN_ONES_W]      <= ctx_res_ones;
+      rrs_best_ofs[ctx_res_cw*TKN_OFFSETS_W+:TKN_OFFSETS_W] <= ctx_cur_offsets;
     end
     if (ctx_res_valid && (rrs_rd_kind == KIND_PROBE) && (ctx_res_cw == rrs_pilot)) begin
       rrs_probe_ones <= ctx_res_ones;
     end
-    if ((rrs_state == ST_DECIDE) && (ctx_fail != 8'd0) && (rrs_step == STEP_VALLEY) && rrs_valley_go) begin
-      rrs_base_ones <= rrs_best_ones[rrs_fail_low*TKN_ONES_W+:TKN_ONES_W];
-      if (rrs_fail_low_set == SET_FIRST) begin
-        rrs_work <= {TKN_OFFSETS_W{1'b0}};
-      end
+
+    // Valley base: the pilot's best set and its ones count
+    if (rrs_decide && (rrs_step == STEP_VALLEY) && rrs_valley_go) begin
+      rrs_work      <= rrs_pick_ofs;
+      rrs_base_ones <= rrs_pick_ones;
     end
-    if ((rrs_state == ST_DECIDE) && (ctx_fail != 8'd0) && (rrs_step == STEP_VALLEY_INIT)) begin
+    if (rrs_decide && (rrs_step == STEP_VALLEY_INIT)) begin
       rrs_alt <= rrs_work;
     end
     if (rrs_probe_end && rrs_val_point_last) begin
       rrs_alt[rrs_level*TKN_OFS_W+:TKN_OFS_W] <= rrs_val_result;
     end
-    if ((rrs_state == ST_DECIDE) && (ctx_fail != 8'd0) && (rrs_step == STEP_OVER) && (TKN_SOFT != 0)) begin
-      if (rrs_val_done) begin
-        rrs_work <= rrs_alt;
-      end else if (!rrs_val_started && (rrs_fail_low_set == SET_FIRST)) begin
-        rrs_work <= {TKN_OFFSETS_W{1'b0}};
-      end
+
+    // Soft centre: the valley set, or each codeword's own best set
+    if (rrs_decide && (rrs_step == STEP_OVER) && (TKN_SOFT != 0) && rrs_val_done) begin
+      rrs_work <= rrs_alt;
     end
-    if ((rrs_state == ST_DECIDE) && (ctx_fail != 8'd0) && (rrs_step == STEP_SOFT_LOOKUP) && (TKN_RLT == 0)) begin
+    if ((rrs_state == ST_SOFT) && !rrs_prep && !rrs_soft_busy && !rrs_centre_fixed &&
+        ((ctx_fail & ~rrs_got) != 8'd0)) begin
+      rrs_work <= rrs_pick_known ? rrs_pick_ofs : {TKN_OFFSETS_W{1'b0}};
+    end
+    if (rrs_decide && (rrs_step == STEP_SOFT_LOOKUP) && !((TKN_RLT != 0) && reg_rr_split[TKN_RRS_TRACK_EN])) begin
       rrs_work <= {TKN_OFFSETS_W{1'b0}};
     end
     if ((rrs_state == ST_LOOKUP) && ctx_lu_done && (rrs_step == STEP_SOFT_LOOKUP) &&
@@ -872,7 +936,7 @@ module tkn_rrs_ctx (
       rrs_work <= {TKN_OFFSETS_W{1'b0}};
     end
     if ((rrs_state == ST_TABLE) && ctx_tbl_done) begin
-      if ((rrs_tbl_pur == PUR_TRACK) || (rrs_tbl_pur == PUR_BASE) || (rrs_tbl_pur == PUR_CENTRE)) begin
+      if ((rrs_tbl_pur == PUR_TRACK) || (rrs_tbl_pur == PUR_CENTRE)) begin
         rrs_work <= tbl_offsets;
       end
       if ((rrs_tbl_pur == PUR_SCAN) && tbl_found) begin

@@ -3,7 +3,7 @@ module tkn_rrs_table (
     clk,
     rst_n,
     reg_retry_act,
-    reg_retry_max,
+    ctx_retry_max,
     ctx_tbl_valid,
     ctx_tbl_grant,
     ctx_tbl_op,
@@ -36,7 +36,7 @@ module tkn_rrs_table (
   input wire clk;
   input wire rst_n;
   input wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
-  input wire [3:0] reg_retry_max;
+  input wire [TKN_RCTX*4-1:0] ctx_retry_max;
   input wire [TKN_RCTX-1:0] ctx_tbl_valid;
   output reg [TKN_RCTX-1:0] ctx_tbl_grant;
   input wire [TKN_RCTX*TBL_OP_W-1:0] ctx_tbl_op;
@@ -56,6 +56,7 @@ module tkn_rrs_table (
   reg [CTX_W-1:0] rrs_owner;
   reg [TBL_OP_W-1:0] rrs_op;
   reg [SET_W-1:0] rrs_code;
+  reg [3:0] rrs_retry_max;
   reg rrs_trk;
   reg [TKN_DIE_W-1:0] rrs_die;
   reg [TKN_OFFSETS_W-1:0] rrs_level_mask;
@@ -69,6 +70,7 @@ module tkn_rrs_table (
   wire [TKN_OFFSETS_W-1:0] rrs_entry;
   wire [TKN_OFFSETS_W-1:0] rrs_entry_masked;
   wire [TKN_OFFSETS_W-1:0] rrs_learned_masked;
+  wire [TKN_OFFSETS_W-1:0] rrs_learned_kept;
   wire [TKN_LEVELS-1:0] rrs_pick_levels;
   reg [TKN_OFFSETS_W-1:0] rrs_pick_mask;
   wire rrs_cand_end;
@@ -104,9 +106,10 @@ module tkn_rrs_table (
   assign rrs_entry = reg_retry_act[rrs_read_index*TKN_OFFSETS_W+:TKN_OFFSETS_W];
   assign rrs_entry_masked = rrs_entry & rrs_level_mask;
   assign rrs_learned_masked = rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] & rrs_level_mask;
+  assign rrs_learned_kept = rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] & ~rrs_level_mask;
 
   // Walk: an entry is skipped when it equals the default set, the tracking set or an earlier entry
-  assign rrs_cand_end = rrs_cand_index[SET_W-1] || (rrs_cand_index[3:0] >= reg_retry_max);
+  assign rrs_cand_end = rrs_cand_index[SET_W-1] || (rrs_cand_index[3:0] >= rrs_retry_max);
   assign rrs_cand_dup = (rrs_entry_masked == {TKN_OFFSETS_W{1'b0}}) || (rrs_trk && (rrs_entry_masked == rrs_op_set));
 
   always @(posedge clk or negedge rst_n) begin
@@ -115,6 +118,7 @@ module tkn_rrs_table (
       rrs_owner       <= {CTX_W{1'b0}};
       rrs_op          <= TBL_EXPAND;
       rrs_code        <= {SET_W{1'b0}};
+      rrs_retry_max   <= 4'd0;
       rrs_trk         <= 1'b0;
       rrs_die         <= {TKN_DIE_W{1'b0}};
       rrs_cand_index  <= {SET_W{1'b0}};
@@ -135,6 +139,7 @@ module tkn_rrs_table (
             rrs_owner               <= rrs_pick;
             rrs_op                  <= ctx_tbl_op[rrs_pick*TBL_OP_W+:TBL_OP_W];
             rrs_code                <= ctx_tbl_code[rrs_pick*SET_W+:SET_W];
+            rrs_retry_max           <= ctx_retry_max[rrs_pick*4+:4];
             rrs_trk                 <= ctx_tbl_trk[rrs_pick];
             rrs_die                 <= ctx_die[rrs_pick*TKN_DIE_W+:TKN_DIE_W];
             rrs_cand_index          <= ctx_tbl_code[rrs_pick*SET_W+:SET_W];
@@ -143,7 +148,8 @@ module tkn_rrs_table (
         end
         ENG_RUN: begin
           if (rrs_op == TBL_WRITE) begin
-            rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] <= rrs_op_set;
+            // Write only the levels of the page type
+            rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] <= rrs_learned_kept | (rrs_op_set & rrs_level_mask);
             ctx_tbl_done[rrs_owner] <= 1'b1;
             rrs_eng <= ENG_IDLE;
           end else if (rrs_op == TBL_SCAN) begin

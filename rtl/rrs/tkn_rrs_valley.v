@@ -46,6 +46,7 @@ module tkn_rrs_valley (
   reg signed [WIDE_W-1:0] rrs_prev_offset;
   reg [DIFF_W-1:0] rrs_best_diff;
   reg signed [WIDE_W-1:0] rrs_best_lower;
+  reg rrs_measured;
 
   wire [POINT_W-1:0] rrs_base_point;
   wire [POINT_W-1:0] rrs_last_point;
@@ -57,6 +58,8 @@ module tkn_rrs_valley (
   wire rrs_take_interval;
   wire signed [WIDE_W-1:0] rrs_lower_next;
   wire signed [WIDE_W-1:0] rrs_result_wide;
+  wire rrs_both_known;
+  wire [TKN_OFS_W-1:0] rrs_point_saturated;
 
   // Saturate to a signed 8-bit offset
   function [TKN_OFS_W-1:0] saturate;
@@ -90,12 +93,16 @@ module tkn_rrs_valley (
   end
 
   // Interval below the current point; an unknown end gives the largest difference
+  assign rrs_both_known = rrs_prev_known && val_cur_known;
   assign rrs_diff_magnitude = (rrs_prev_ones > val_cur_ones) ? rrs_prev_ones - val_cur_ones :
       val_cur_ones - rrs_prev_ones;
-  assign rrs_diff = (rrs_prev_known && val_cur_known) ? {1'b0, rrs_diff_magnitude} : DIFF_LARGEST;
+  assign rrs_diff = rrs_both_known ? {1'b0, rrs_diff_magnitude} : DIFF_LARGEST;
   assign rrs_take_interval = (rrs_point == 3'd1) || (rrs_diff < rrs_best_diff);
   assign rrs_lower_next = rrs_take_interval ? rrs_prev_offset : rrs_best_lower;
   assign rrs_result_wide = rrs_lower_next + (rrs_step_wide >>> 1);
+
+  // Points are kept as the probes were sent, saturated
+  assign rrs_point_saturated = saturate(rrs_point_offset);
 
   // Point counter
   always @(posedge clk or negedge rst_n) begin
@@ -113,17 +120,23 @@ module tkn_rrs_valley (
     if (val_apply) begin
       rrs_prev_ones   <= val_cur_ones;
       rrs_prev_known  <= val_cur_known;
-      rrs_prev_offset <= rrs_point_offset;
+      rrs_prev_offset <= {{(WIDE_W - TKN_OFS_W) {rrs_point_saturated[TKN_OFS_W-1]}}, rrs_point_saturated};
       if (rrs_point != 3'd0 && rrs_take_interval) begin
         rrs_best_diff  <= rrs_diff;
         rrs_best_lower <= rrs_prev_offset;
       end
+      if (rrs_point == 3'd1) begin
+        rrs_measured <= rrs_both_known;
+      end else if (rrs_point != 3'd0) begin
+        rrs_measured <= rrs_measured || rrs_both_known;
+      end
     end
   end
 
+  // A level with no measured interval keeps its base offset
   assign val_point_base = (rrs_point == rrs_base_point);
   assign val_point_last = (rrs_point == rrs_last_point);
-  assign val_probe_offset = saturate(rrs_point_offset);
-  assign val_result = saturate(rrs_result_wide);
+  assign val_probe_offset = rrs_point_saturated;
+  assign val_result = (rrs_measured || rrs_both_known) ? saturate(rrs_result_wide) : val_base;
 
 endmodule

@@ -704,6 +704,8 @@ module tkn_top (
       .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
       .reg_retry_act      (reg_retry_act),
       .reg_retry_commit   (reg_retry_commit),
+      .reg_rlt_flush      (reg_rlt_flush),
+      .reg_rlt_flush_die  (reg_rlt_flush_die),
       .reg_rr_split       (reg_rr_split),
       .reg_page_levels    (reg_page_levels),
       .reg_soft_delta     (reg_soft_delta),

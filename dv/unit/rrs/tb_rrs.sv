@@ -137,6 +137,8 @@ module tb_rrs #(
   // Tables and settings
   logic [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   logic reg_retry_commit;
+  logic reg_rlt_flush;
+  logic [TKN_DIE_W-1:0] reg_rlt_flush_die;
   logic [31:0] reg_rr_split;
   logic [31:0] reg_page_levels;
   logic [31:0] reg_soft_delta;
@@ -257,6 +259,8 @@ module tb_rrs #(
       .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
       .reg_retry_act      (reg_retry_act),
       .reg_retry_commit   (reg_retry_commit),
+      .reg_rlt_flush      (reg_rlt_flush),
+      .reg_rlt_flush_die  (reg_rlt_flush_die),
       .reg_rr_split       (reg_rr_split),
       .reg_page_levels    (reg_page_levels),
       .reg_soft_delta     (reg_soft_delta),

@@ -369,6 +369,8 @@
       reg_retry_act[TKN_OFFSETS_W*entry+:TKN_OFFSETS_W] = reset_retry(entry);
     end
     reg_retry_commit = 1'b0;
+    reg_rlt_flush = 1'b0;
+    reg_rlt_flush_die = '0;
     reg_rr_split = TKN_RR_SPLIT_RESET;
     reg_page_levels = TKN_PAGE_LEVELS_RESET;
     reg_soft_delta = TKN_SOFT_DELTA_RESET;
@@ -1134,36 +1136,59 @@
     script_end();
   endtask
 
-  // Ladder: 1 + 16 hard reads, the last retry FAILs with no cap for a repeat,
-  // then 7 soft reads centred on the retry entry with the lowest weight
+  // Ladder: the retry walk stops while valley search still has room (P = 4 on
+  // three levels, 13 reads), valley search takes the pilot to 1 + 16 hard reads
+  // with a probe that FAILs and is not repeated, and the soft sequence to 24
   task automatic case_ladder_caps();
     int index;
-    int last_entry;
-    logic [TKN_OFFSETS_W-1:0] centre;
+    int entries;
+    int levels[3];
+    int probe_value;
+    logic [TKN_OFFSETS_W-1:0] base;
+    logic [TKN_OFFSETS_W-1:0] valley;
     script_begin("ladder_caps", 27);
     reg_rr_split = 32'h0104040F;
     add_job(12, 3, 1, 8'h01, TKN_POL_AUTO, 6);
     index = hard_read(12, 8'h01, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(500, 9000));
+    entries = 3;
     if (TB_RLT != 0) begin
       rlt_hit[12] = 1'b1;
       rlt_code[12] = 17;
       exp_lookups[12] = 1;
       index = hard_read(12, 8'h01, '0, TKN_CODE_DEFAULT);
       set_out(index, 0, dec_fail(490, 9000));
+      entries = 2;
     end
-    for (int entry = 0; entry < 14; entry++) begin
+    for (int entry = 0; entry < entries; entry++) begin
       index = hard_read(12, 8'h01, retry_set(entry, 1), 8'(entry));
-      set_out(index, 0, dec_fail((entry == 6) ? 100 : 300 + entry, 9000));
+      set_out(index, 0, dec_fail((entry == 1) ? 100 : 300 + entry, 9000));
     end
-    void'(add_step(12, TKN_SENSE_HARD, 8'h01, retry_set(14, 1), 8'd14, 1'b1, 8'h00));
-    if (TB_RLT == 0) begin
-      void'(add_step(12, TKN_SENSE_HARD, 8'h01, retry_set(14, 1), 8'd14, 1'b1, 8'h00));
+
+    // Base retry entry 1 (+2 on levels 2, 4 and 6). Equal ones counts give every
+    // level its lowest interval, [-6, -2], so -4; the FAILed point of level 6
+    // only makes its upper interval the largest.
+    base = retry_set(1, 1);
+    valley = base;
+    levels = '{2, 4, 6};
+    foreach (levels[level]) begin
+      for (int m = -2; m <= 2; m++) begin
+        if (m == 0) continue;
+        probe_value = 2 + 4 * m;
+        if (level == 2 && m == 2) begin
+          void'(add_step(12, TKN_SENSE_HARD, 8'h01, with_level(base, levels[level], probe_value),
+                         TKN_CODE_LEARNED, 1'b1, 8'h00));
+        end else begin
+          index = hard_read(12, 8'h01, with_level(base, levels[level], probe_value), TKN_CODE_LEARNED);
+          set_out(index, 0, dec_fail(300, 9000));
+        end
+      end
+      valley = with_level(valley, levels[level], -4);
     end
-    last_entry = 13;
-    centre = retry_set(6, 1);
+    index = hard_read(12, 8'h01, valley, TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(200, 9000));
     if (TB_SOFT != 0) begin
-      soft_reads(12, 0, 1, centre, 8'd6, 7, -1);
+      soft_reads(12, 0, 1, valley, TKN_CODE_LEARNED, 7, -1);
       soft_results[12][0] = '{kind: TKN_RES_DEC_FAIL, iters: 20, corr: 0, missing: 0, bus_err: 0};
       expect_record(12, 0, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_LSD, 0, 20, 24,
                     TKN_CODE_NONE, '0);
@@ -1171,8 +1196,11 @@
       expect_record(12, 0, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_BF, 0, 8, 17,
                     TKN_CODE_NONE, '0);
     end
-    if (last_entry != 13) fail_check("script error");
     script_finish(CASE_CYCLES);
+    if (rrs_reg_learned[3*TKN_OFFSETS_W+:TKN_OFFSETS_W] != valley) begin
+      fail_check($sformatf("learned set of die 3 is %h, expected %h",
+                           rrs_reg_learned[3*TKN_OFFSETS_W+:TKN_OFFSETS_W], valley));
+    end
     script_end();
   endtask
 
@@ -1385,7 +1413,8 @@
   endtask
 
   // Retry-table commit during a soft sequence centred on a retry entry: the
-  // sequence keeps the centre it copied
+  // sequence keeps the centre it copied, and its tracking update is dropped
+  // because the code no longer names the offsets that were read
   task automatic case_ladder_commit_soft();
     logic [TKN_OFFSETS_W-1:0] centre;
     logic [TKN_CODE_W-1:0] code;
@@ -1401,7 +1430,6 @@
         exp_lookups[18] = 1;
         centre = retry_set(5, 0);
         code = 8'd5;
-        expect_update(18, 5);
       end else begin
         centre = '0;
         code = TKN_CODE_DEFAULT;
@@ -1458,13 +1486,12 @@
     script_end();
   endtask
 
-  // The pilot succeeds in its first probe. A completed codeword is never read
-  // again, so the later probes read the other codeword only and the pilot's
-  // points count as not delivered, which give their intervals the largest difference.
+  // The pilot succeeds in its first probe: valley search ends at once, with no
+  // further probe, no final read and the learned set unchanged. Codeword 1 goes
+  // on to the soft step, centred on its own best set, since probes are no tried sets.
   task automatic case_ladder_pilot_done();
     int index;
     logic [TKN_OFFSETS_W-1:0] probe;
-    logic [TKN_OFFSETS_W-1:0] valley;
     script_begin("ladder_pilot_done", 36);
     reg_rr_split = 32'h00040200;
     add_job(19, 2, 2, 8'h03, TKN_POL_AUTO, 0);
@@ -1474,18 +1501,22 @@
     probe = with_level('0, 3, -4);
     index = hard_read(19, 8'h03, probe, TKN_CODE_LEARNED);
     set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 4, 20, 90, 9500));
+    set_out(index, 1, dec_fail(150, 8000));
     expect_record(19, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 20, 4, 2, TKN_CODE_LEARNED, probe);
     expect_update(19, 16);
-    void'(hard_read(19, 8'h02, with_level('0, 3, 4), TKN_CODE_LEARNED));
-    void'(hard_read(19, 8'h02, with_level('0, 7, -4), TKN_CODE_LEARNED));
-    void'(hard_read(19, 8'h02, with_level('0, 7, 4), TKN_CODE_LEARNED));
-
-    // Level 3: 500 on [-4, 0], the largest on [0, +4]; level 7: the largest on both
-    valley = with_level(with_level('0, 3, -2), 7, -2);
-    index = hard_read(19, 8'h02, valley, TKN_CODE_LEARNED);
-    set_out(index, 1, outcome(TKN_RES_WRITTEN, 1'b1, 5, 30, 120, 8000));
-    expect_record(19, 1, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 30, 5, 6, TKN_CODE_LEARNED, valley);
+    if (TB_SOFT != 0) begin
+      soft_reads(19, 1, 2, '0, TKN_CODE_DEFAULT, 7, -1);
+      soft_results[19][1] = '{kind: TKN_RES_WRITTEN, iters: 5, corr: 30, missing: 0, bus_err: 0};
+      expect_record(19, 1, TKN_ST_RECOVERED, '0, TKN_DEC_LSD, 30, 5, 9, TKN_CODE_DEFAULT, '0);
+      expect_update(19, 17);
+    end else begin
+      expect_record(19, 1, TKN_ST_UNCORR, '0, TKN_DEC_BF, 0, 8, 2, TKN_CODE_NONE, '0);
+    end
     script_finish(CASE_CYCLES);
+    if (rrs_reg_learned[2*TKN_OFFSETS_W+:TKN_OFFSETS_W] != '0) begin
+      fail_check($sformatf("learned set of die 2 changed to %h",
+                           rrs_reg_learned[2*TKN_OFFSETS_W+:TKN_OFFSETS_W]));
+    end
     script_end();
   endtask
 
