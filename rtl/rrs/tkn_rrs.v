@@ -147,6 +147,8 @@ module tkn_rrs (
   localparam integer SET_W = 5;
   localparam [1:0] PAIRS_AUTO = 2'd3;
   localparam [TKN_RLT_CODE_W-1:0] RETRY_CODES = 6'd16;
+  localparam integer POINT_W = 3;
+  localparam integer DIFF_W = TKN_ONES_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -381,6 +383,33 @@ module tkn_rrs (
   wire [TKN_RCTX*TKN_CW_W-1:0] rrs_ctx_fin_cw;
   wire [TKN_RCTX-1:0] rrs_ctx_fin_take;
 
+  // Valley-search arithmetic, one context per cycle
+  wire [TKN_RCTX-1:0] rrs_ctx_val_req;
+  wire [TKN_RCTX-1:0] rrs_ctx_val_grant;
+  wire [TKN_RCTX-1:0] rrs_ctx_val_begin;
+  wire [TKN_RCTX-1:0] rrs_ctx_val_p4;
+  wire [TKN_RCTX*TKN_OFS_W-1:0] rrs_ctx_val_step;
+  wire [TKN_RCTX*TKN_OFS_W-1:0] rrs_ctx_val_base;
+  wire [TKN_RCTX*POINT_W-1:0] rrs_ctx_val_point;
+  wire [TKN_RCTX*TKN_ONES_W-1:0] rrs_ctx_val_prev_ones;
+  wire [TKN_RCTX-1:0] rrs_ctx_val_prev_known;
+  wire [TKN_RCTX*DIFF_W-1:0] rrs_ctx_val_best_diff;
+  wire [TKN_RCTX*POINT_W-1:0] rrs_ctx_val_best_point;
+  wire [TKN_RCTX-1:0] rrs_ctx_val_measured;
+  wire [TKN_RCTX*TKN_ONES_W-1:0] rrs_ctx_val_cur_ones;
+  wire [TKN_RCTX-1:0] rrs_ctx_val_cur_known;
+  reg rrs_val_found;
+  reg [CTX_W-1:0] rrs_val_pick;
+  reg rrs_val_busy_q;
+  reg [CTX_W-1:0] rrs_val_sel_q;
+  wire [TKN_RCTX-1:0] rrs_val_cand;
+  wire [POINT_W-1:0] rrs_val_next_point;
+  wire [DIFF_W-1:0] rrs_val_next_best_diff;
+  wire [POINT_W-1:0] rrs_val_next_best_point;
+  wire rrs_val_next_measured;
+  wire [TKN_OFS_W-1:0] rrs_val_next_offset;
+  wire [TKN_OFS_W-1:0] rrs_val_result;
+
   // Outcome stage
   reg rrs_res_v;
   reg [TKN_RES_W-1:0] rrs_res_kind;
@@ -522,6 +551,7 @@ module tkn_rrs (
   integer update_index;
   integer flush_index;
   integer offer_index;
+  integer valley_index;
   integer lookup_index;
   integer join_index;
   integer fin_index;
@@ -784,10 +814,80 @@ module tkn_rrs (
           .ctx_soft_done_cw  (soft_lad_done_cw),
           .ctx_fin_valid     (rrs_ctx_fin_valid[ctx_index]),
           .ctx_fin_cw        (rrs_ctx_fin_cw[ctx_index*TKN_CW_W+:TKN_CW_W]),
-          .ctx_fin_take      (rrs_ctx_fin_take[ctx_index])
+          .ctx_fin_take      (rrs_ctx_fin_take[ctx_index]),
+          .ctx_val_req       (rrs_ctx_val_req[ctx_index]),
+          .ctx_val_grant     (rrs_ctx_val_grant[ctx_index]),
+          .ctx_val_begin     (rrs_ctx_val_begin[ctx_index]),
+          .ctx_val_p4        (rrs_ctx_val_p4[ctx_index]),
+          .ctx_val_step      (rrs_ctx_val_step[ctx_index*TKN_OFS_W+:TKN_OFS_W]),
+          .ctx_val_base      (rrs_ctx_val_base[ctx_index*TKN_OFS_W+:TKN_OFS_W]),
+          .ctx_val_point     (rrs_ctx_val_point[ctx_index*POINT_W+:POINT_W]),
+          .ctx_val_prev_ones (rrs_ctx_val_prev_ones[ctx_index*TKN_ONES_W+:TKN_ONES_W]),
+          .ctx_val_prev_known(rrs_ctx_val_prev_known[ctx_index]),
+          .ctx_val_best_diff (rrs_ctx_val_best_diff[ctx_index*DIFF_W+:DIFF_W]),
+          .ctx_val_best_point(rrs_ctx_val_best_point[ctx_index*POINT_W+:POINT_W]),
+          .ctx_val_measured  (rrs_ctx_val_measured[ctx_index]),
+          .ctx_val_cur_ones  (rrs_ctx_val_cur_ones[ctx_index*TKN_ONES_W+:TKN_ONES_W]),
+          .ctx_val_cur_known (rrs_ctx_val_cur_known[ctx_index]),
+          .val_next_point    (rrs_val_next_point),
+          .val_next_best_diff(rrs_val_next_best_diff),
+          .val_next_best_point(rrs_val_next_best_point),
+          .val_next_measured (rrs_val_next_measured),
+          .val_next_offset   (rrs_val_next_offset),
+          .val_result        (rrs_val_result)
       );
     end
   endgenerate
+
+  // Valley-search arithmetic: the lowest requesting context is chosen in one
+  // cycle and served in the next, so that no arbitration sits in front of the
+  // arithmetic. A context asks once per point and waits in its decide state.
+  assign rrs_val_cand = rrs_ctx_val_req & ~rrs_ctx_val_grant;
+
+  always @(*) begin
+    rrs_val_found = 1'b0;
+    rrs_val_pick  = {CTX_W{1'b0}};
+    for (valley_index = TKN_RCTX - 1; valley_index >= 0; valley_index = valley_index - 1) begin
+      if (rrs_val_cand[valley_index]) begin
+        rrs_val_found = 1'b1;
+        rrs_val_pick  = valley_index[CTX_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_val_busy_q <= 1'b0;
+      rrs_val_sel_q  <= {CTX_W{1'b0}};
+    end else begin
+      rrs_val_busy_q <= rrs_val_found;
+      rrs_val_sel_q  <= rrs_val_pick;
+    end
+  end
+
+  assign rrs_ctx_val_grant = (rrs_val_busy_q && rrs_ctx_val_req[rrs_val_sel_q]) ? (8'd1 << rrs_val_sel_q) :
+      {TKN_RCTX{1'b0}};
+
+  tkn_rrs_valley u_valley (
+      .val_begin          (rrs_ctx_val_begin[rrs_val_sel_q]),
+      .val_p4             (rrs_ctx_val_p4[rrs_val_sel_q]),
+      .val_step           (rrs_ctx_val_step[rrs_val_sel_q*TKN_OFS_W+:TKN_OFS_W]),
+      .val_base           (rrs_ctx_val_base[rrs_val_sel_q*TKN_OFS_W+:TKN_OFS_W]),
+      .val_point          (rrs_ctx_val_point[rrs_val_sel_q*POINT_W+:POINT_W]),
+      .val_prev_ones      (rrs_ctx_val_prev_ones[rrs_val_sel_q*TKN_ONES_W+:TKN_ONES_W]),
+      .val_prev_known     (rrs_ctx_val_prev_known[rrs_val_sel_q]),
+      .val_best_diff      (rrs_ctx_val_best_diff[rrs_val_sel_q*DIFF_W+:DIFF_W]),
+      .val_best_point     (rrs_ctx_val_best_point[rrs_val_sel_q*POINT_W+:POINT_W]),
+      .val_measured       (rrs_ctx_val_measured[rrs_val_sel_q]),
+      .val_cur_ones       (rrs_ctx_val_cur_ones[rrs_val_sel_q*TKN_ONES_W+:TKN_ONES_W]),
+      .val_cur_known      (rrs_ctx_val_cur_known[rrs_val_sel_q]),
+      .val_next_point     (rrs_val_next_point),
+      .val_next_best_diff (rrs_val_next_best_diff),
+      .val_next_best_point(rrs_val_next_best_point),
+      .val_next_measured  (rrs_val_next_measured),
+      .val_next_offset    (rrs_val_next_offset),
+      .val_result         (rrs_val_result)
+  );
 
   // Retry table, retry walk and learned sets, shared by the contexts
   tkn_rrs_table u_table (

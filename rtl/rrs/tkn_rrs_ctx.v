@@ -71,7 +71,27 @@ module tkn_rrs_ctx (
     ctx_soft_done_cw,
     ctx_fin_valid,
     ctx_fin_cw,
-    ctx_fin_take
+    ctx_fin_take,
+    ctx_val_req,
+    ctx_val_grant,
+    ctx_val_begin,
+    ctx_val_p4,
+    ctx_val_step,
+    ctx_val_base,
+    ctx_val_point,
+    ctx_val_prev_ones,
+    ctx_val_prev_known,
+    ctx_val_best_diff,
+    ctx_val_best_point,
+    ctx_val_measured,
+    ctx_val_cur_ones,
+    ctx_val_cur_known,
+    val_next_point,
+    val_next_best_diff,
+    val_next_best_point,
+    val_next_measured,
+    val_next_offset,
+    val_result
 );
 
   parameter integer TKN_SOFT = 1;
@@ -100,6 +120,8 @@ module tkn_rrs_ctx (
   localparam [3:0] STEP_FINAL_READ = 4'd8;
   localparam [3:0] STEP_OVER = 4'd9;
   localparam [3:0] STEP_SOFT_LOOKUP = 4'd10;
+  localparam [3:0] STEP_LEVEL = 4'd11;
+  localparam [3:0] STEP_APPLY = 4'd12;
 
   // Kinds of hard read
   localparam [2:0] KIND_FIRST = 3'd0;
@@ -124,6 +146,8 @@ module tkn_rrs_ctx (
   localparam [SET_W-1:0] SET_DEFAULT = 5'd17;
   localparam integer LVL_W = 3;
   localparam integer NEED_W = 6;
+  localparam integer POINT_W = 3;
+  localparam integer DIFF_W = TKN_ONES_W + 1;
   localparam [NEED_W-1:0] HARD_LIMIT = 6'd16;
 
   input wire clk;
@@ -209,6 +233,27 @@ module tkn_rrs_ctx (
   output wire [TKN_CW_W-1:0] ctx_fin_cw;
   input wire ctx_fin_take;
 
+  output wire ctx_val_req;
+  input wire ctx_val_grant;
+  output wire ctx_val_begin;
+  output wire ctx_val_p4;
+  output wire [TKN_OFS_W-1:0] ctx_val_step;
+  output wire [TKN_OFS_W-1:0] ctx_val_base;
+  output wire [POINT_W-1:0] ctx_val_point;
+  output wire [TKN_ONES_W-1:0] ctx_val_prev_ones;
+  output wire ctx_val_prev_known;
+  output wire [DIFF_W-1:0] ctx_val_best_diff;
+  output wire [POINT_W-1:0] ctx_val_best_point;
+  output wire ctx_val_measured;
+  output wire [TKN_ONES_W-1:0] ctx_val_cur_ones;
+  output wire ctx_val_cur_known;
+  input wire [POINT_W-1:0] val_next_point;
+  input wire [DIFF_W-1:0] val_next_best_diff;
+  input wire [POINT_W-1:0] val_next_best_point;
+  input wire val_next_measured;
+  input wire [TKN_OFS_W-1:0] val_next_offset;
+  input wire [TKN_OFS_W-1:0] val_result;
+
   // Lowest set bit of a codeword mask
   function [TKN_CW_W-1:0] lowest_cw;
     input [TKN_MASK_W-1:0] mask;
@@ -289,6 +334,15 @@ module tkn_rrs_ctx (
   reg [TKN_ONES_W-1:0] rrs_base_ones;
   reg [TKN_ONES_W-1:0] rrs_probe_ones;
 
+  // Valley search of the current level, advanced by the shared arithmetic
+  reg [POINT_W-1:0] rrs_val_point;
+  reg [TKN_ONES_W-1:0] rrs_val_prev_ones;
+  reg rrs_val_prev_known;
+  reg [DIFF_W-1:0] rrs_val_best_diff;
+  reg [POINT_W-1:0] rrs_val_best_point;
+  reg rrs_val_measured;
+  reg [TKN_OFS_W-1:0] rrs_val_offset;
+
   // Settings of the step, fresh in the cycle a step starts
   wire rrs_step_start;
   wire [TKN_LEVELS-1:0] rrs_levels_reg;
@@ -333,18 +387,10 @@ module tkn_rrs_ctx (
   wire [TKN_LEVELS-1:0] rrs_levels_above;
   wire [LVL_W-1:0] rrs_level_first;
   wire [LVL_W-1:0] rrs_level_next;
-  wire rrs_val_begin;
-  wire rrs_val_apply;
-  wire [TKN_ONES_W-1:0] rrs_val_cur_ones;
-  wire rrs_val_cur_known;
   wire rrs_val_point_base;
   wire rrs_val_point_last;
-  wire [TKN_OFS_W-1:0] rrs_val_probe_offset;
-  wire [TKN_OFS_W-1:0] rrs_val_result;
-  wire [TKN_OFS_W-1:0] rrs_val_base;
+  wire rrs_val_done_now;
   reg [TKN_OFFSETS_W-1:0] rrs_probe_set;
-  wire rrs_probe_end;
-  wire rrs_base_apply;
   wire rrs_decide;
 
   integer cw_index;
@@ -404,11 +450,9 @@ module tkn_rrs_ctx (
   assign rrs_level_next = lowest_level(rrs_levels_above);
 
   // Offsets and code of the read in flight; the completion records use them too
-  assign rrs_val_base = rrs_work[rrs_level*TKN_OFS_W+:TKN_OFS_W];
-
   always @(*) begin
     rrs_probe_set = rrs_work;
-    rrs_probe_set[rrs_level*TKN_OFS_W+:TKN_OFS_W] = rrs_val_probe_offset;
+    rrs_probe_set[rrs_level*TKN_OFS_W+:TKN_OFS_W] = rrs_val_offset;
   end
 
   always @(*) begin
@@ -458,29 +502,45 @@ module tkn_rrs_ctx (
       (!rrs_best_known[ctx_res_cw] ||
        (ctx_res_weight < rrs_best_w[ctx_res_cw*TKN_WEIGHT_W+:TKN_WEIGHT_W]));
 
-  // Valley points: the base point needs no read, each probe point ends with its read
-  assign rrs_base_apply = rrs_decide && (rrs_step == STEP_PROBE) && rrs_level_valid && rrs_val_point_base;
-  assign rrs_probe_end = rrs_rd_over && (rrs_rd_kind == KIND_PROBE);
-  assign rrs_val_apply = rrs_base_apply || rrs_probe_end;
-  assign rrs_val_cur_ones = rrs_base_apply ? rrs_base_ones : rrs_probe_ones;
-  assign rrs_val_cur_known = rrs_base_apply || (rrs_probe_known && !rrs_rsp_fail_q);
-  assign rrs_val_begin = (rrs_decide && (rrs_step == STEP_VALLEY_INIT)) || (rrs_probe_end && rrs_val_point_last);
+  // Valley points: a level begins at point 0, the base point needs no read and
+  // each probe point is applied after its read. One shared unit does the arithmetic.
+  assign rrs_val_point_base = (rrs_val_point == (rrs_val_p4 ? 3'd2 : 3'd1));
+  assign rrs_val_point_last = (rrs_val_point == (rrs_val_p4 ? 3'd4 : 3'd2));
+  assign ctx_val_req = rrs_decide && ((rrs_step == STEP_LEVEL) || (rrs_step == STEP_APPLY) ||
+      ((rrs_step == STEP_PROBE) && rrs_level_valid && rrs_val_point_base));
+  assign ctx_val_begin = (rrs_step == STEP_LEVEL);
+  assign ctx_val_p4 = rrs_val_p4;
+  assign ctx_val_step = rrs_val_step;
+  assign ctx_val_base = rrs_work[rrs_level*TKN_OFS_W+:TKN_OFS_W];
+  assign ctx_val_point = rrs_val_point;
+  assign ctx_val_prev_ones = rrs_val_prev_ones;
+  assign ctx_val_prev_known = rrs_val_prev_known;
+  assign ctx_val_best_diff = rrs_val_best_diff;
+  assign ctx_val_best_point = rrs_val_best_point;
+  assign ctx_val_measured = rrs_val_measured;
+  assign ctx_val_cur_ones = (rrs_step == STEP_APPLY) ? rrs_probe_ones : rrs_base_ones;
+  assign ctx_val_cur_known = (rrs_step != STEP_APPLY) || (rrs_probe_known && !rrs_rsp_fail_q);
+  assign rrs_val_done_now = ctx_val_grant && (rrs_step == STEP_APPLY) && rrs_val_point_last;
 
-  tkn_rrs_valley u_valley (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .val_begin       (rrs_val_begin),
-      .val_apply       (rrs_val_apply),
-      .val_p4          (rrs_val_p4),
-      .val_step        (rrs_val_step),
-      .val_base        (rrs_val_base),
-      .val_cur_ones    (rrs_val_cur_ones),
-      .val_cur_known   (rrs_val_cur_known),
-      .val_point_base  (rrs_val_point_base),
-      .val_point_last  (rrs_val_point_last),
-      .val_probe_offset(rrs_val_probe_offset),
-      .val_result      (rrs_val_result)
-  );
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_val_point      <= {POINT_W{1'b0}};
+      rrs_val_prev_ones  <= {TKN_ONES_W{1'b0}};
+      rrs_val_prev_known <= 1'b0;
+      rrs_val_best_diff  <= {DIFF_W{1'b0}};
+      rrs_val_best_point <= {POINT_W{1'b0}};
+      rrs_val_measured   <= 1'b0;
+      rrs_val_offset     <= {TKN_OFS_W{1'b0}};
+    end else if (ctx_val_grant) begin
+      rrs_val_point      <= val_next_point;
+      rrs_val_prev_ones  <= ctx_val_cur_ones;
+      rrs_val_prev_known <= ctx_val_cur_known;
+      rrs_val_best_diff  <= val_next_best_diff;
+      rrs_val_best_point <= val_next_best_point;
+      rrs_val_measured   <= val_next_measured;
+      rrs_val_offset     <= val_next_offset;
+    end
+  end
 
   // Lookups, table operations, soft sequences and failure completions
   assign ctx_lu_valid = (rrs_state == ST_LOOKUP) && !rrs_lu_sent;
@@ -645,15 +705,7 @@ module tkn_rrs_ctx (
               end
               KIND_PROBE: begin
                 // A pilot that succeeded ends the search with no result
-                if (!ctx_fail[rrs_pilot]) begin
-                  rrs_step <= STEP_OVER;
-                end else begin
-                  rrs_step <= STEP_PROBE;
-                  if (rrs_val_point_last) begin
-                    rrs_level       <= rrs_level_next;
-                    rrs_level_valid <= (rrs_levels_above != {TKN_LEVELS{1'b0}});
-                  end
-                end
+                rrs_step <= ctx_fail[rrs_pilot] ? STEP_APPLY : STEP_OVER;
               end
               default: rrs_step <= STEP_OVER;
             endcase
@@ -698,7 +750,23 @@ module tkn_rrs_ctx (
               STEP_VALLEY_INIT: begin
                 rrs_level       <= rrs_level_first;
                 rrs_level_valid <= 1'b1;
-                rrs_step        <= STEP_PROBE;
+                rrs_step        <= STEP_LEVEL;
+              end
+              STEP_LEVEL: begin
+                if (ctx_val_grant) begin
+                  rrs_step <= STEP_PROBE;
+                end
+              end
+              STEP_APPLY: begin
+                if (ctx_val_grant) begin
+                  if (rrs_val_point_last) begin
+                    rrs_level       <= rrs_level_next;
+                    rrs_level_valid <= (rrs_levels_above != {TKN_LEVELS{1'b0}});
+                    rrs_step        <= (rrs_levels_above != {TKN_LEVELS{1'b0}}) ? STEP_LEVEL : STEP_PROBE;
+                  end else begin
+                    rrs_step <= STEP_PROBE;
+                  end
+                end
               end
               STEP_PROBE: begin
                 if (!rrs_level_valid) begin
@@ -916,8 +984,8 @@ module tkn_rrs_ctx (
     if (rrs_decide && (rrs_step == STEP_VALLEY_INIT)) begin
       rrs_alt <= rrs_work;
     end
-    if (rrs_probe_end && rrs_val_point_last) begin
-      rrs_alt[rrs_level*TKN_OFS_W+:TKN_OFS_W] <= rrs_val_result;
+    if (rrs_val_done_now) begin
+      rrs_alt[rrs_level*TKN_OFS_W+:TKN_OFS_W] <= val_result;
     end
 
     // Soft centre: the valley set, or each codeword's own best set

@@ -1,17 +1,22 @@
-// Valley search of one read level
+// Valley-search arithmetic, shared by the recovery contexts
 module tkn_rrs_valley (
-    clk,
-    rst_n,
     val_begin,
-    val_apply,
     val_p4,
     val_step,
     val_base,
+    val_point,
+    val_prev_ones,
+    val_prev_known,
+    val_best_diff,
+    val_best_point,
+    val_measured,
     val_cur_ones,
     val_cur_known,
-    val_point_base,
-    val_point_last,
-    val_probe_offset,
+    val_next_point,
+    val_next_best_diff,
+    val_next_best_point,
+    val_next_measured,
+    val_next_offset,
     val_result
 );
 
@@ -25,118 +30,81 @@ module tkn_rrs_valley (
   localparam signed [WIDE_W-1:0] OFS_MAX = 127;
   localparam signed [WIDE_W-1:0] OFS_MIN = -128;
 
-  input wire clk;
-  input wire rst_n;
   input wire val_begin;
-  input wire val_apply;
   input wire val_p4;
   input wire [TKN_OFS_W-1:0] val_step;
   input wire [TKN_OFS_W-1:0] val_base;
+  input wire [POINT_W-1:0] val_point;
+  input wire [TKN_ONES_W-1:0] val_prev_ones;
+  input wire val_prev_known;
+  input wire [DIFF_W-1:0] val_best_diff;
+  input wire [POINT_W-1:0] val_best_point;
+  input wire val_measured;
   input wire [TKN_ONES_W-1:0] val_cur_ones;
   input wire val_cur_known;
-  output wire val_point_base;
-  output wire val_point_last;
-  output wire [TKN_OFS_W-1:0] val_probe_offset;
+  output wire [POINT_W-1:0] val_next_point;
+  output wire [DIFF_W-1:0] val_next_best_diff;
+  output wire [POINT_W-1:0] val_next_best_point;
+  output wire val_next_measured;
+  output wire [TKN_OFS_W-1:0] val_next_offset;
   output wire [TKN_OFS_W-1:0] val_result;
 
-  // Point index in offset order, the base being point P/2
-  reg [POINT_W-1:0] rrs_point;
-  reg [TKN_ONES_W-1:0] rrs_prev_ones;
-  reg rrs_prev_known;
-  reg signed [WIDE_W-1:0] rrs_prev_offset;
-  reg [DIFF_W-1:0] rrs_best_diff;
-  reg signed [WIDE_W-1:0] rrs_best_lower;
-  reg rrs_measured;
-
-  wire [POINT_W-1:0] rrs_base_point;
-  wire [POINT_W-1:0] rrs_last_point;
-  wire signed [WIDE_W-1:0] rrs_base_wide;
-  wire signed [WIDE_W-1:0] rrs_step_wide;
-  reg signed [WIDE_W-1:0] rrs_point_offset;
+  wire rrs_both_known;
   wire [TKN_ONES_W-1:0] rrs_diff_magnitude;
   wire [DIFF_W-1:0] rrs_diff;
+  wire rrs_first_interval;
   wire rrs_take_interval;
-  wire signed [WIDE_W-1:0] rrs_lower_next;
+  wire [TKN_OFS_W-1:0] rrs_lower;
   wire signed [WIDE_W-1:0] rrs_result_wide;
-  wire rrs_both_known;
-  wire [TKN_OFS_W-1:0] rrs_point_saturated;
 
-  // Saturate to a signed 8-bit offset
-  function [TKN_OFS_W-1:0] saturate;
-    input signed [WIDE_W-1:0] value;
+  // Offset of point k in offset order, base at P/2, saturated to a signed 8-bit offset
+  function [TKN_OFS_W-1:0] point_offset;
+    input [POINT_W-1:0] point;
+    input p4;
+    input [TKN_OFS_W-1:0] base;
+    input [TKN_OFS_W-1:0] step;
+    reg signed [WIDE_W-1:0] distance;
+    reg signed [WIDE_W-1:0] value;
+    reg [POINT_W-1:0] centre;
     begin
+      centre   = p4 ? 3'd2 : 3'd1;
+      distance = ((point == centre + 3'd2) || (point + 3'd2 == centre)) ? {2'b00, step, 1'b0} : {3'b000, step};
+      if (point == centre) begin
+        distance = {WIDE_W{1'b0}};
+      end
+      value = {{(WIDE_W - TKN_OFS_W) {base[TKN_OFS_W-1]}}, base};
+      value = (point < centre) ? value - distance : value + distance;
       if (value > OFS_MAX) begin
-        saturate = OFS_MAX[TKN_OFS_W-1:0];
+        point_offset = OFS_MAX[TKN_OFS_W-1:0];
       end else if (value < OFS_MIN) begin
-        saturate = OFS_MIN[TKN_OFS_W-1:0];
+        point_offset = OFS_MIN[TKN_OFS_W-1:0];
       end else begin
-        saturate = value[TKN_OFS_W-1:0];
+        point_offset = value[TKN_OFS_W-1:0];
       end
     end
   endfunction
 
-  assign rrs_base_point = val_p4 ? 3'd2 : 3'd1;
-  assign rrs_last_point = val_p4 ? 3'd4 : 3'd2;
-  assign rrs_base_wide  = {{(WIDE_W - TKN_OFS_W) {val_base[TKN_OFS_W-1]}}, val_base};
-  assign rrs_step_wide  = {{(WIDE_W - TKN_OFS_W) {1'b0}}, val_step};
-
-  // Offset of the current point: base + (point - P/2) * STEP
-  always @(*) begin
-    case (rrs_point)
-      3'd0:
-      rrs_point_offset = val_p4 ? rrs_base_wide - (rrs_step_wide <<< 1) : rrs_base_wide - rrs_step_wide;
-      3'd1: rrs_point_offset = val_p4 ? rrs_base_wide - rrs_step_wide : rrs_base_wide;
-      3'd2: rrs_point_offset = val_p4 ? rrs_base_wide : rrs_base_wide + rrs_step_wide;
-      3'd3: rrs_point_offset = rrs_base_wide + rrs_step_wide;
-      default: rrs_point_offset = rrs_base_wide + (rrs_step_wide <<< 1);
-    endcase
-  end
-
   // Interval below the current point; an unknown end gives the largest difference
-  assign rrs_both_known = rrs_prev_known && val_cur_known;
-  assign rrs_diff_magnitude = (rrs_prev_ones > val_cur_ones) ? rrs_prev_ones - val_cur_ones :
-      val_cur_ones - rrs_prev_ones;
+  assign rrs_both_known = val_prev_known && val_cur_known;
+  assign rrs_diff_magnitude = (val_prev_ones > val_cur_ones) ? val_prev_ones - val_cur_ones :
+      val_cur_ones - val_prev_ones;
   assign rrs_diff = rrs_both_known ? {1'b0, rrs_diff_magnitude} : DIFF_LARGEST;
-  assign rrs_take_interval = (rrs_point == 3'd1) || (rrs_diff < rrs_best_diff);
-  assign rrs_lower_next = rrs_take_interval ? rrs_prev_offset : rrs_best_lower;
-  assign rrs_result_wide = rrs_lower_next + (rrs_step_wide >>> 1);
+  assign rrs_first_interval = (val_point == 3'd1);
+  assign rrs_take_interval = rrs_first_interval || (rrs_diff < val_best_diff);
 
-  // Points are kept as the probes were sent, saturated
-  assign rrs_point_saturated = saturate(rrs_point_offset);
+  // Next state of the context's search; point 0 opens no interval
+  assign val_next_point = val_begin ? {POINT_W{1'b0}} : val_point + 1'b1;
+  assign val_next_best_diff = (rrs_take_interval && (val_point != 3'd0)) ? rrs_diff : val_best_diff;
+  assign val_next_best_point = (rrs_take_interval && (val_point != 3'd0)) ? val_point - 1'b1 : val_best_point;
+  assign val_next_measured = rrs_first_interval ? rrs_both_known : (val_measured || rrs_both_known);
+  assign val_next_offset = point_offset(val_next_point, val_p4, val_base, val_step);
 
-  // Point counter
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rrs_point <= {POINT_W{1'b0}};
-    end else if (val_begin) begin
-      rrs_point <= {POINT_W{1'b0}};
-    end else if (val_apply) begin
-      rrs_point <= rrs_point + 1'b1;
-    end
-  end
-
-  // Previous point and the best interval so far
-  always @(posedge clk) begin
-    if (val_apply) begin
-      rrs_prev_ones   <= val_cur_ones;
-      rrs_prev_known  <= val_cur_known;
-      rrs_prev_offset <= {{(WIDE_W - TKN_OFS_W) {rrs_point_saturated[TKN_OFS_W-1]}}, rrs_point_saturated};
-      if (rrs_point != 3'd0 && rrs_take_interval) begin
-        rrs_best_diff  <= rrs_diff;
-        rrs_best_lower <= rrs_prev_offset;
-      end
-      if (rrs_point == 3'd1) begin
-        rrs_measured <= rrs_both_known;
-      end else if (rrs_point != 3'd0) begin
-        rrs_measured <= rrs_measured || rrs_both_known;
-      end
-    end
-  end
-
-  // A level with no measured interval keeps its base offset
-  assign val_point_base = (rrs_point == rrs_base_point);
-  assign val_point_last = (rrs_point == rrs_last_point);
-  assign val_probe_offset = rrs_point_saturated;
-  assign val_result = (rrs_measured || rrs_both_known) ? saturate(rrs_result_wide) : val_base;
+  // Valley of the level: the smallest interval's lower end plus STEP / 2, or the
+  // base when no interval was measured
+  assign rrs_lower = point_offset(val_next_best_point, val_p4, val_base, val_step);
+  assign rrs_result_wide = {{(WIDE_W - TKN_OFS_W) {rrs_lower[TKN_OFS_W-1]}}, rrs_lower} +
+      {{(WIDE_W - TKN_OFS_W + 1) {1'b0}}, val_step[TKN_OFS_W-1:1]};
+  assign val_result = !val_next_measured ? val_base :
+      (rrs_result_wide > OFS_MAX) ? OFS_MAX[TKN_OFS_W-1:0] : rrs_result_wide[TKN_OFS_W-1:0];
 
 endmodule
