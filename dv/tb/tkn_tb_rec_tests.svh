@@ -389,6 +389,9 @@
         cw_noisy(job, 1, p % 2 == 0 ? 0.0 : 1.4e-2);
         post(job);
       end
+
+      // Wait for the host process to hand the jobs to the scoreboard
+      while (env.sb.outstanding() == 0 && error_count < error_limit) wait_cycles(1);
       while (env.sb.outstanding() > 0 && error_count < error_limit) begin
         wait_cycles(200);
         last_progress = cycle;
