@@ -474,11 +474,15 @@ Recovery ladder
 ---------------
 
 ``tkn_rrs`` keeps 8 recovery contexts (``tkn_rrs_ctx``), one per page, each
-with its failing codewords, per-codeword read counts, the best syndrome
-weight and its offset set, and its own copy of the seven working offsets.
-The ladder is the tracking read, the retry walk, valley search by one level
-at a time (``tkn_rrs_valley``, comparators only) and the soft sequence
-(``tkn_rrs_soft``). One shared unit (``tkn_rrs_table``) expands offset codes
+with its failing codewords, per-codeword read counts, each codeword's lowest
+syndrome weight with the offset set and ones count of that read, its own
+copy of the seven working offsets, the settings latched when its step
+started and one pending tracking update. The ladder is the tracking read,
+the retry walk, valley search by one level at a time and the soft sequence
+(``tkn_rrs_soft``). One valley unit (``tkn_rrs_valley``, comparators only)
+serves every context. The context it serves is chosen a cycle ahead and
+registered, so that the arbitration does not sit in front of the
+comparators. One shared unit (``tkn_rrs_table``) expands offset codes
 and holds the learned sets, ``tkn_rrs_req`` arbitrates the request port with
 recovery ahead of first reads and keeps each tag's owner, ``tkn_rrs_hard``
 runs the first step of ``hard`` jobs and ``tkn_rrs_wr`` the write jobs. A
