@@ -104,7 +104,7 @@ The shares follow the expected size of each unit.
    * - ``tkn_rrs``
      - 2
      - 1
-     - Not drawn, the unit was rewritten in this release
+     - M32 to M34
    * - ``tkn_sfb``
      - 1
      - 1
@@ -365,6 +365,21 @@ Results
      - data
      - ``invert_value``
      - Killed by ``test-unit_enc`` (model mismatch); drawn to replace M17
+   * - M32
+     - ``tkn_rrs``
+     - control
+     - ``invert_value``
+     - Not yet run
+   * - M33
+     - ``tkn_rrs``
+     - control
+     - ``invert_condition``
+     - Not yet run
+   * - M34
+     - ``tkn_rrs``
+     - data
+     - ``invert_value``
+     - Not yet run
 
 ``make mutants`` runs the 27 rows drawn so far. Twenty-two are killed by
 their unit tests. M04, M07, M11 and M13 survive their tests, and ``make

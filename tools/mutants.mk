@@ -1,7 +1,7 @@
 # Mutant runs
 
 # Units whose own tests pass, so that their rows of the table run
-MUTANT_UNITS := common ing cbm bfd reg out enc rlt sfb lsd cnu
+MUTANT_UNITS := common ing cbm bfd reg out enc rlt sfb lsd cnu rrs
 MUTANT_CI := yes
 
 # Survivors proved equivalent, as ID:OUTPUT=VALID,... with the outputs and
