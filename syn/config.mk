@@ -78,11 +78,23 @@ export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 # Corners
 export CORNERS = slow fast
 
+# Block settings
+# The bit-flipping decoder is a 128-lane datapath with 1,920 syndrome flops
+# and wide row selects, so it is placed sparser than the rest.
+ifeq ($(TKN_BLOCK),tkn_bfd)
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.50
+endif
+
 # Floorplan and power grid
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO ?= 40 40
 export PDN_TCL = $(TKN_ROOT)/syn/pdn.tcl
+
+# Routing layers and global routing capacity
+export ROUTING_LAYER_ADJUSTMENT ?= 0.30
+export FASTROUTE_TCL = $(TKN_ROOT)/syn/fastroute.tcl
 
 # The reset net is buffered only at placement, so the floorplan step times
 # data pins alone.

@@ -4,7 +4,7 @@ SYN_BUILD ?= $(BUILD)/syn
 SYN_WORK = $(abspath $(SYN_BUILD))/orfs
 SYN_FILE_LIST ?= $(TKN_F)
 SYN_TOP ?= $(TOP)
-SYN_CORES ?= 4
+SYN_CORES ?= 3
 PNR_BLOCKS ?= tkn_bfd
 STA ?= sta
 
@@ -51,6 +51,11 @@ define syn_variant
 	  || { tail -n 20 $(call syn_reports,$(SYN_TOP),$(1))/sta.log; echo "synth $(1): OpenSTA failed"; exit 1; }
 endef
 
+# Units of the full design, and those that TKN_SOFT=0 removes
+SYN_SOFT_UNITS = tkn_sfb tkn_lsd tkn_cnu
+SYN_HARD_UNITS = tkn_reg tkn_rrs tkn_rlt tkn_ing tkn_cbm tkn_bfd tkn_out tkn_enc
+syn_units = $(if $(filter tkn_top,$(SYN_TOP)),--units "$(1)" --absent "$(2)")
+
 # Summarize one variant and check it
 # Usage: $(call syn_summary,VARIANT,REPORT_OPTIONS)
 syn_summary = $(PYTHON) syn/synth_report.py --name $(1) --top $(SYN_TOP) \
@@ -66,11 +71,12 @@ syn-soft0: syn-tools
 	$(call syn_variant,soft0,TKN_SOFT=0)
 
 synth: syn-default
-	@$(call syn_summary,default,)
+	@$(call syn_summary,default,$(call syn_units,$(SYN_HARD_UNITS) $(SYN_SOFT_UNITS),))
 
 # The share needs the default build's area, not its timing
 synth-soft0: syn-default syn-soft0
-	@$(call syn_summary,soft0,--base $(call syn_reports,$(SYN_TOP),default))
+	@$(call syn_summary,soft0,--base $(call syn_reports,$(SYN_TOP),default) \
+	  $(call syn_units,$(SYN_HARD_UNITS),$(SYN_SOFT_UNITS)))
 
 # Place and route each block alone, then check routing, DRC and both corners
 pnr: syn-tools

@@ -152,6 +152,8 @@ def main():
     parser.add_argument("--reports", required=True)
     parser.add_argument("--stat", required=True)
     parser.add_argument("--base", help="report folder of the default build, for the area share")
+    parser.add_argument("--units", default="", help="unit modules that the build must hold")
+    parser.add_argument("--absent", default="", help="unit modules that the build must not hold")
     args = parser.parse_args()
 
     passed = 0
@@ -227,6 +229,22 @@ def main():
             raise ReportError(f"RAM wrappers missing from the netlist: {', '.join(missing)}")
         flop_arrays = [array for array in declared
                        if not re.match(r"^tkn_ram_(1r1w|1p)\$", array["module"])]
+
+        # Every unit of the build must be in the netlist, and no removed one
+        modules = [unit["module"] for unit in units]
+        for module in args.units.split():
+            if module not in modules:
+                raise ReportError(f"unit {module} missing from the netlist")
+        for module in args.absent.split():
+            if module in modules:
+                raise ReportError(f"unit {module} is in a build that removes it")
+
+        if args.units and not ram_rows:
+            raise ReportError("no RAM wrappers in the netlist")
+
+        base_units = None
+        if args.base:
+            base_units, _, _ = parse_area(os.path.join(args.base, "area.txt"))
     except ReportError as error:
         print(f"synth {args.name}: FAIL ({error})")
         print("0 passed, 1 failed")
@@ -239,14 +257,14 @@ def main():
     print_paths("Worst setup paths, slow corner (1.08 V, 125 C)", setup)
     print("Worst setup slack per unit, slow corner:")
     for row in unit_slack:
-        print(f"  {row['unit']:<12} {row['slack']:>8}  {row['start']} -> {row['end']}")
+        print(f"  {row['unit']:<22} {row['slack']:>8}  {row['start']} -> {row['end']}")
     print_paths("Worst hold paths, fast corner (1.32 V, -40 C), ideal clock before hold repair",
                 hold)
     if reset:
         print("Reset tree, unbuffered until placement and timed by make pnr:")
         print(f"  worst setup slack {reset[0]['slack']}  {reset[0]['start']} -> {reset[0]['end']}")
     if loop:
-        print("BF syndrome loop (bfd_syn registers to bfd_syn registers):")
+        print("BF syndrome loop (row register to row register):")
         print(f"  setup, slow: slack {loop[0]['slack']}  {loop[0]['start']} -> {loop[0]['end']}"
               f", {loop_depth} cells deep")
         print(f"  hold, fast:  slack {loop[1]['slack']}  {loop[1]['start']} -> {loop[1]['end']}")
@@ -256,13 +274,13 @@ def main():
     # Area
     total_area = sum(float(unit["area"]) for unit in units)
     total_macro_area = sum(float(unit["macro_area"]) for unit in units)
-    print("Standard-cell area per unit (um2):")
-    print(f"  {'instance':<12} {'module':<22} {'area':>14} {'cells':>8} {'registers':>10}"
+    print("Area per unit, standard cells and SRAM macros apart (um2):")
+    print(f"  {'instance':<22} {'module':<10} {'area':>14} {'cells':>8} {'registers':>10}"
           f" {'macros':>7} {'macro area':>14}")
     for unit in units:
-        print(f"  {unit['unit']:<12} {unit['module']:<22} {unit['area']:>14} {unit['cells']:>8}"
+        print(f"  {unit['unit']:<22} {unit['module']:<10} {unit['area']:>14} {unit['cells']:>8}"
               f" {unit['registers']:>10} {unit['macros']:>7} {unit['macro_area']:>14}")
-    print(f"  {'total':<12} {'':<22} {total_area:>14.3f} {sum(u['cells'] for u in units):>8}"
+    print(f"  {'total':<22} {'':<10} {total_area:>14.3f} {sum(u['cells'] for u in units):>8}"
           f" {sum(u['registers'] for u in units):>10} {sum(u['macros'] for u in units):>7}"
           f" {total_macro_area:>14.3f}")
     print(f"  Yosys chip area with macros: {yosys_area}")
@@ -286,6 +304,12 @@ def main():
     print("Checks:")
     check("setup at the slow corner", float(setup[0]["slack"]) >= 0.0,
           f"worst slack {setup[0]['slack']} ns")
+    check("hold at the fast corner, before clock tree and hold repair",
+          float(hold[0]["slack"]) >= 0.0, f"worst slack {hold[0]['slack']} ns")
+    summed = total_area + total_macro_area
+    check("unit areas add up to the Yosys chip area",
+          abs(summed - float(yosys_area)) <= 0.001 * float(yosys_area),
+          f"{summed:.3f} against {float(yosys_area):.3f} um2")
     check("declared RAM within budget", total_bits <= RAM_BUDGET_BITS,
           f"{total_bits} of {RAM_BUDGET_BITS} bits")
     oversized = [array for array in flop_arrays
@@ -294,18 +318,20 @@ def main():
           f"{len(oversized)} over {FLOP_ARRAY_LIMIT_BITS} bits")
 
     # Area share of this build against the default build
-    if args.base:
-        try:
-            base_units, _, _ = parse_area(os.path.join(args.base, "area.txt"))
-        except ReportError as error:
-            check("TKN_SOFT=0 area share", False, str(error))
-        else:
-            base_area = sum(float(unit["area"]) for unit in base_units)
-            share = total_area / base_area
-            print(f"Standard-cell area: {args.name} {total_area:.3f} um2,"
-                  f" default {base_area:.3f} um2, share {share:.4f}")
-            check("TKN_SOFT=0 area share", share <= SOFT0_AREA_SHARE_LIMIT,
-                  f"{share:.4f} against at most {SOFT0_AREA_SHARE_LIMIT:.2f}")
+    if base_units is not None:
+        base_area = sum(float(unit["area"]) for unit in base_units)
+        share = total_area / base_area
+        print(f"Standard-cell area: {args.name} {total_area:.3f} um2,"
+              f" default {base_area:.3f} um2, share {share:.4f}")
+        base_by_unit = {unit["unit"]: float(unit["area"]) for unit in base_units}
+        print(f"Largest contributors of the {args.name} build (standard cells, um2):")
+        print(f"  {'instance':<22} {'module':<10} {args.name:>12} {'share':>7} {'default':>12}")
+        for unit in sorted(units, key=lambda item: float(item["area"]), reverse=True):
+            base_text = f"{base_by_unit[unit['unit']]:.3f}" if unit["unit"] in base_by_unit else "-"
+            print(f"  {unit['unit']:<22} {unit['module']:<10} {float(unit['area']):>12.3f}"
+                  f" {float(unit['area']) / total_area:>7.1%} {base_text:>12}")
+        check("TKN_SOFT=0 area share", share <= SOFT0_AREA_SHARE_LIMIT,
+              f"{share:.4f} against at most {SOFT0_AREA_SHARE_LIMIT:.2f}")
 
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

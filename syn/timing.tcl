@@ -30,35 +30,59 @@ read_verilog $netlist
 link_design $top
 read_sdc $::env(TKN_SDC)
 
-# Collect the cells of the design
+# Modules that count as units of their own. A nested unit (tkn_cnu inside
+# tkn_lsd) is counted apart from its parent.
+set unit_modules {tkn_reg tkn_rrs tkn_rlt tkn_ing tkn_cbm tkn_bfd tkn_cnu tkn_lsd tkn_sfb
+  tkn_out tkn_enc}
+
+# Find the hierarchical instances and the units among them
+puts "TKN_PROGRESS collecting cells"
+set instance_module [dict create]
+set ram_lines {}
+foreach cell [get_cells -hierarchical -filter "is_hierarchical == 1" *] {
+  set name [get_full_name $cell]
+  set ref [get_property $cell ref_name]
+  set module [lindex [split $ref \$] 0]
+  dict set instance_module $name $module
+  if {[regexp {^tkn_ram_(1r1w|1p)\$} $ref]} {
+    lappend ram_lines "TKN_RAM $name $ref"
+  }
+}
+
+# Name the unit that owns one hierarchical instance, by its nearest unit
+# ancestor, or (top) outside every unit
+set parent_unit [dict create "" "(top)"]
+proc unit_of_parent {parent} {
+  global parent_unit instance_module unit_modules
+  if {[dict exists $parent_unit $parent]} {
+    return [dict get $parent_unit $parent]
+  }
+  if {[dict exists $instance_module $parent]
+      && [lsearch -exact $unit_modules [dict get $instance_module $parent]] >= 0} {
+    set unit $parent
+  } else {
+    set split_at [string last / $parent]
+    set unit [unit_of_parent [expr {$split_at < 0 ? "" : [string range $parent 0 [expr {$split_at - 1}]]}]]
+  }
+  dict set parent_unit $parent $unit
+  return $unit
+}
+
+# Sum the leaf cells of every unit
 set stdcell_area [dict create]
 set cell_count [dict create]
 set flop_count [dict create]
 set macro_count [dict create]
 set macro_area [dict create]
-set unit_module [dict create]
 set unit_endpoints [dict create]
 set syndrome_regs {}
 set reset_regs {}
 set macro_lines {}
-set ram_lines {}
-foreach cell [get_cells -hierarchical *] {
+foreach cell [get_cells -hierarchical -filter "is_hierarchical == 0" *] {
   set name [get_full_name $cell]
   set ref [get_property $cell ref_name]
-  set unit [lindex [split $name /] 0]
-  if {[get_property $cell is_hierarchical]} {
-    if {[string first / $name] < 0} {
-      dict set unit_module $unit [lindex [split $ref \$] 0]
-    }
-    if {[regexp {^tkn_ram_(1r1w|1p)\$} $ref]} {
-      lappend ram_lines "TKN_RAM $name $ref"
-    }
-    continue
-  }
-  if {[string first / $name] < 0} {
-    set unit "(top)"
-    dict set unit_module $unit $top
-  }
+  set split_at [string last / $name]
+  set unit [unit_of_parent [expr {$split_at < 0 ? "" : [string range $name 0 [expr {$split_at - 1}]]}]]
   set area [get_property [get_lib_cells -of_objects $cell] area]
   if {[string match RM_IHPSG13_* $ref]} {
     dict incr macro_count $unit
@@ -72,7 +96,7 @@ foreach cell [get_cells -hierarchical *] {
   if {[regexp {^sg13g2_(s?dfr|sdfbb|dl)} $ref]} {
     dict incr flop_count $unit
     dict lappend unit_endpoints $unit $cell
-    if {[regexp {(^|/)bfd_syn[^/]*$} $name]} {
+    if {[regexp {[./]u_row/bfd_row_q} $name]} {
       lappend syndrome_regs $cell
     }
     if {[regexp {(^|/)u_rst_sync/} $name]} {
@@ -80,6 +104,8 @@ foreach cell [get_cells -hierarchical *] {
     }
   }
 }
+dict set instance_module "(top)" $top
+puts "TKN_PROGRESS [dict size $stdcell_area] units"
 
 # Time data pins only. The reset net is not buffered before placement, so
 # recovery and removal checks on it mean nothing yet.
@@ -127,14 +153,14 @@ close $unit_file
 set area_file [open $reports/area.txt w]
 foreach unit [lsort [dict keys $stdcell_area]] {
   puts $area_file [format "TKN_AREA %s %s %.3f %d %d %d %.3f" $unit \
-    [dict get $unit_module $unit] [dict get $stdcell_area $unit] [dict get $cell_count $unit] \
+    [dict get $instance_module $unit] [dict get $stdcell_area $unit] [dict get $cell_count $unit] \
     [value_or_zero $flop_count $unit] [value_or_zero $macro_count $unit] \
     [value_or_zero $macro_area $unit]]
 }
 foreach unit [lsort [dict keys $macro_count]] {
   if {![dict exists $stdcell_area $unit]} {
     puts $area_file [format "TKN_AREA %s %s 0.000 0 0 %d %.3f" $unit \
-      [dict get $unit_module $unit] [dict get $macro_count $unit] [dict get $macro_area $unit]]
+      [dict get $instance_module $unit] [dict get $macro_count $unit] [dict get $macro_area $unit]]
   }
 }
 foreach line $ram_lines {
@@ -145,7 +171,7 @@ foreach line $macro_lines {
 }
 close $area_file
 
-# Report the syndrome loop of the bit-flipping decoder
+# Report the syndrome loop of the bit-flipping decoder, row register to row register
 puts "TKN_PROGRESS syndrome loop, [llength $syndrome_regs] registers"
 set loop_file $reports/bfd_loop.rpt
 if {[llength $syndrome_regs] > 0} {
