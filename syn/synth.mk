@@ -31,24 +31,40 @@ syn-tools:
 	@command -v $(STA) > /dev/null || { echo "synth: $(STA) not found"; exit 1; }
 	@command -v $(YOSYS) > /dev/null || { echo "synth: $(YOSYS) not found"; exit 1; }
 
-# Synthesize one variant, then time it and list its area and RAM
+# Synthesize one variant, then time it and list its area and RAM. The flow
+# skips synthesis when its netlist is up to date, and the reports are kept
+# while they are newer than the netlist and their script.
 # Usage: $(call syn_variant,VARIANT,TOP_PARAMETERS)
+syn_fresh = test -s $(1) && test $(1) -nt $(2) && test $(1) -nt $(3)
+
 define syn_variant
 	@mkdir -p $(call syn_reports,$(SYN_TOP),$(1))
 	@echo "synth $(1): Yosys on $(SYN_TOP), log in $(call syn_reports,$(SYN_TOP),$(1))/flow.log"
 	@$(call syn_orfs,$(1),$(SYN_TOP),$(2)) synth > $(call syn_reports,$(SYN_TOP),$(1))/flow.log 2>&1 \
 	  || { tail -n 30 $(call syn_reports,$(SYN_TOP),$(1))/flow.log; echo "synth $(1): flow failed"; exit 1; }
-	@echo "synth $(1): declared RAM sizes"
-	@TKN_TOP=$(SYN_TOP) TKN_FILE_LIST=$(SYN_FILE_LIST) TKN_PARAMS="$(2)" \
-	  TKN_OUT=$(call syn_reports,$(SYN_TOP),$(1))/ram_decl.txt \
-	  $(YOSYS) -q -l $(call syn_reports,$(SYN_TOP),$(1))/ram_decl.log -c syn/ram_decl.tcl > /dev/null \
-	  || { tail -n 20 $(call syn_reports,$(SYN_TOP),$(1))/ram_decl.log; exit 1; }
-	@echo "synth $(1): OpenSTA at the slow and fast corners"
-	@TKN_TOP=$(SYN_TOP) TKN_NETLIST=$(call syn_results,$(SYN_TOP),$(1))/1_2_yosys.v \
-	  TKN_SDC=syn/tkn_top.sdc TKN_REPORTS=$(call syn_reports,$(SYN_TOP),$(1)) \
-	  TKN_STDCELL_LIB_DIR=$(SYN_STDCELL_LIBS) TKN_SRAM_LIB_DIR=$(SYN_SRAM_LIBS) \
-	  $(STA) -no_init -no_splash -exit syn/timing.tcl > $(call syn_reports,$(SYN_TOP),$(1))/sta.log 2>&1 \
-	  || { tail -n 20 $(call syn_reports,$(SYN_TOP),$(1))/sta.log; echo "synth $(1): OpenSTA failed"; exit 1; }
+	@grep -H -E "^Elapsed time" $(SYN_WORK)/logs/$(SYN_PLATFORM)/$(SYN_TOP)/$(1)/1_*.log \
+	  | sed -e "s|^.*/\(1_[^/]*\)\.log:|synth $(1): \1 |" -e "s/\[h:\]min:sec\././"
+	@if $(call syn_fresh,$(call syn_reports,$(SYN_TOP),$(1))/ram_decl.txt,$(call syn_results,$(SYN_TOP),$(1))/1_2_yosys.v,syn/ram_decl.tcl); then \
+	  echo "synth $(1): declared RAM sizes up to date"; \
+	else \
+	  echo "synth $(1): declared RAM sizes"; \
+	  rm -f $(call syn_reports,$(SYN_TOP),$(1))/ram_decl.txt; \
+	  TKN_TOP=$(SYN_TOP) TKN_FILE_LIST=$(SYN_FILE_LIST) TKN_PARAMS="$(2)" \
+	    TKN_OUT=$(call syn_reports,$(SYN_TOP),$(1))/ram_decl.txt \
+	    $(YOSYS) -q -l $(call syn_reports,$(SYN_TOP),$(1))/ram_decl.log -c syn/ram_decl.tcl > /dev/null \
+	    || { tail -n 20 $(call syn_reports,$(SYN_TOP),$(1))/ram_decl.log; exit 1; }; \
+	fi
+	@if $(call syn_fresh,$(call syn_reports,$(SYN_TOP),$(1))/sta.log,$(call syn_results,$(SYN_TOP),$(1))/1_2_yosys.v,syn/timing.tcl) \
+	    && grep -q "^TKN_PROGRESS done" $(call syn_reports,$(SYN_TOP),$(1))/sta.log; then \
+	  echo "synth $(1): timing reports up to date"; \
+	else \
+	  echo "synth $(1): OpenSTA at the slow and fast corners, log in $(call syn_reports,$(SYN_TOP),$(1))/sta.log"; \
+	  TKN_TOP=$(SYN_TOP) TKN_NETLIST=$(call syn_results,$(SYN_TOP),$(1))/1_2_yosys.v \
+	    TKN_SDC=syn/tkn_top.sdc TKN_REPORTS=$(call syn_reports,$(SYN_TOP),$(1)) \
+	    TKN_STDCELL_LIB_DIR=$(SYN_STDCELL_LIBS) TKN_SRAM_LIB_DIR=$(SYN_SRAM_LIBS) \
+	    $(STA) -no_init -no_splash -exit syn/timing.tcl > $(call syn_reports,$(SYN_TOP),$(1))/sta.log 2>&1 \
+	    || { tail -n 20 $(call syn_reports,$(SYN_TOP),$(1))/sta.log; echo "synth $(1): OpenSTA failed"; exit 1; }; \
+	fi
 endef
 
 # Units of the full design, and those that TKN_SOFT=0 removes

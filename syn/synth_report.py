@@ -98,6 +98,22 @@ def parse_unit_slack(path):
     return rows
 
 
+def parse_failing(path):
+    """Return the failing setup endpoints grouped by start and end unit."""
+    rows = []
+    lines = read_lines(path)
+    if not lines or lines[-1] != "TKN_FAIL_DONE":
+        raise ReportError(f"{path}: incomplete")
+    for line in lines[:-1]:
+        fields = line.replace("\\[", "[").replace("\\]", "]").split()
+        if len(fields) != 8 or fields[0] != "TKN_FAIL":
+            raise ReportError(f"{path}: unparsed line '{line}'")
+        rows.append({"from": fields[1], "to": fields[2], "count": int(fields[3]),
+                     "tns": float(fields[4]), "slack": fields[5], "start": fields[6],
+                     "end": fields[7]})
+    return sorted(rows, key=lambda row: float(row["slack"]))
+
+
 def parse_declared(path):
     arrays = []
     for line in read_lines(path):
@@ -145,6 +161,15 @@ def print_paths(title, paths):
         print(f"  {path['slack']:>8}  {path['start']} -> {path['end']}")
 
 
+def print_failing(title, rows):
+    print(f"{title}:")
+    if not rows:
+        print("  none")
+    for row in rows:
+        print(f"  {row['from']:<22} -> {row['to']:<22} {row['count']:>6} endpoints,"
+              f" total {row['tns']:.3f} ns, worst {row['slack']}  {row['start']} -> {row['end']}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--name", required=True)
@@ -173,6 +198,8 @@ def main():
         hold = parse_paths(os.path.join(args.reports, "hold_fast.rpt"))
         reset = parse_paths(os.path.join(args.reports, "reset_slow.rpt"))
         unit_slack = parse_unit_slack(os.path.join(args.reports, "unit_slack.txt"))
+        failing = parse_failing(os.path.join(args.reports, "setup_failing.txt"))
+        hold_failing = parse_failing(os.path.join(args.reports, "hold_failing.txt"))
         if not setup or not hold:
             raise ReportError("no timed paths")
         if any(path["corner"] != "slow" for path in setup):
@@ -258,8 +285,10 @@ def main():
     print("Worst setup slack per unit, slow corner:")
     for row in unit_slack:
         print(f"  {row['unit']:<22} {row['slack']:>8}  {row['start']} -> {row['end']}")
+    print_failing("Failing setup endpoints by start and end unit, slow corner", failing)
     print_paths("Worst hold paths, fast corner (1.32 V, -40 C), ideal clock before hold repair",
                 hold)
+    print_failing("Failing hold endpoints by start and end unit, fast corner", hold_failing)
     if reset:
         print("Reset tree, unbuffered until placement and timed by make pnr:")
         print(f"  worst setup slack {reset[0]['slack']}  {reset[0]['start']} -> {reset[0]['end']}")

@@ -149,6 +149,44 @@ foreach end_unit [lsort [dict keys $unit_worst]] {
 }
 close $unit_file
 
+# Group every failing endpoint by the units at its two ends
+proc unit_of_pin {pin_name} {
+  set split_at [string last / $pin_name]
+  if {$split_at < 0} {
+    return "(ports)"
+  }
+  set instance [string range $pin_name 0 [expr {$split_at - 1}]]
+  set split_at [string last / $instance]
+  return [unit_of_parent [expr {$split_at < 0 ? "" : [string range $instance 0 [expr {$split_at - 1}]]}]]
+}
+proc write_failing {kind scene file_name} {
+  puts "TKN_PROGRESS failing $kind endpoints at the $scene corner"
+  set pair_count [dict create]
+  set pair_total [dict create]
+  set pair_worst [dict create]
+  foreach path_end [find_timing_paths -path_delay $kind -scenes $scene -slack_max 0 \
+      -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack] {
+    set start [get_full_name [get_property $path_end startpoint]]
+    set end [get_full_name [get_property $path_end endpoint]]
+    set slack [get_property $path_end slack]
+    set pair "[unit_of_pin $start] [unit_of_pin $end]"
+    dict incr pair_count $pair
+    dict set pair_total $pair [expr {[value_or_zero $pair_total $pair] + $slack}]
+    if {![dict exists $pair_worst $pair]} {
+      dict set pair_worst $pair [format "%.3f %s %s" $slack $start $end]
+    }
+  }
+  set fail_file [open $file_name w]
+  foreach pair [dict keys $pair_count] {
+    puts $fail_file [format "TKN_FAIL %s %d %.3f %s" $pair [dict get $pair_count $pair] \
+      [dict get $pair_total $pair] [dict get $pair_worst $pair]]
+  }
+  puts $fail_file "TKN_FAIL_DONE"
+  close $fail_file
+}
+write_failing max slow $reports/setup_failing.txt
+write_failing min fast $reports/hold_failing.txt
+
 # Write the area per unit and the macro instances
 set area_file [open $reports/area.txt w]
 foreach unit [lsort [dict keys $stdcell_area]] {
