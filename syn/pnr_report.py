@@ -2,6 +2,8 @@
 """Layout summary from the OpenROAD flow."""
 
 import argparse
+import glob
+import json
 import os
 import re
 import sys
@@ -27,6 +29,47 @@ def last_stage(results):
         if os.path.isfile(os.path.join(results, file_name)):
             reached = stage
     return reached
+
+
+STAGE_METRICS = (
+    ("timing__setup__ws", "setup slack"),
+    ("timing__hold__ws", "hold slack"),
+    ("design__instance__count", "instances"),
+    ("design__instance__utilization", "utilization"),
+    ("route__wirelength", "wire length"),
+    ("route__drc_errors", "DRC"),
+)
+PROGRESS = re.compile(r"Completing (\d+)% with (\d+) violations")
+
+
+def print_stages(logs):
+    """Print the figures of every step the flow has finished so far."""
+    print("Figures of the finished steps (worst corner):")
+    for path in sorted(glob.glob(os.path.join(logs, "*.json"))):
+        with open(path, encoding="utf-8") as handle:
+            try:
+                metrics = json.load(handle)
+            except json.JSONDecodeError:
+                continue
+        found = []
+        for suffix, label in STAGE_METRICS:
+            keys = [key for key in metrics if key.endswith("__" + suffix)]
+            if keys:
+                found.append(f"{label} {metrics[keys[0]]}")
+        if found:
+            print(f"  {os.path.basename(path)[:-5]:<24} {', '.join(found)}")
+
+    # Show how far the detailed router got
+    for name in ("5_2_route.log", "5_2_route.tmp.log"):
+        path = os.path.join(logs, name)
+        if os.path.isfile(path):
+            text = "\n".join(read_lines(path))
+            steps = PROGRESS.findall(text)
+            counts = VIOLATIONS.findall(text)
+            if steps:
+                print(f"  detailed route: {len(counts)} iterations finished,"
+                      f" last step at {steps[-1][0]}% with {steps[-1][1]} violations")
+            break
 
 
 def route_violations(logs):
@@ -62,6 +105,7 @@ def main():
 
     stage = last_stage(args.results)
     print(f"== pnr {args.block} on IHP SG13G2 at 80 MHz, last stage reached: {stage} ==")
+    print_stages(args.logs)
     if args.flow_failed:
         print(f"pnr {args.block}: FAIL (flow stopped after {stage})")
         print("0 passed, 1 failed")
