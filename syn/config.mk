@@ -95,6 +95,7 @@ export PDN_TCL = $(TKN_ROOT)/syn/pdn.tcl
 # Routing layers and global routing capacity
 export ROUTING_LAYER_ADJUSTMENT ?= 0.30
 export FASTROUTE_TCL = $(TKN_ROOT)/syn/fastroute.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(TKN_ROOT)/syn/fastroute.tcl
 
 # The reset net is buffered only at placement, so the floorplan step times
 # data pins alone.

@@ -59,6 +59,19 @@ def print_stages(logs):
         if found:
             print(f"  {os.path.basename(path)[:-5]:<24} {', '.join(found)}")
 
+    # Show the global router's overflow per layer
+    path = os.path.join(logs, "5_1_grt.log")
+    if os.path.isfile(path):
+        lines = read_lines(path)
+        starts = [index for index, line in enumerate(lines) if "Final congestion report" in line]
+        if starts:
+            print("  global route, final congestion (resource, demand, usage, overflow H / V / total):")
+            for line in lines[starts[-1] + 1:]:
+                if line.startswith(("Metal", "TopMetal", "Total")):
+                    print(f"    {line}")
+                elif line.startswith("[INFO GRT-0018]"):
+                    break
+
     # Show how far the detailed router got
     for name in ("5_2_route.log", "5_2_route.tmp.log"):
         path = os.path.join(logs, name)
