@@ -64,9 +64,11 @@ undefined behaviour.
 
 The internal reset is released on the second rising edge of ``clk`` after
 ``rst_n`` rises, so no transfer completes on the first two edges. An APB
-access can complete from the third edge on. The ready outputs of the other
-ports rise within two more edges. A transfer offered in the first cycle after
-reset waits for its ready, and it is neither lost nor taken twice.
+access can complete from the third edge on. The other ports follow their own
+flow control from the release on (the host write stream, for example, is
+ready only while a write job needs data). A transfer offered in the first
+cycle after reset waits for its ready, and it is neither lost nor taken
+twice.
 
 To stop without reset, set ``CTRL.DRAIN``. The block then fetches no new
 descriptor, finishes every job and transfer it has started, and sets

@@ -25,12 +25,13 @@ module tkn_rst_sync (
     end else begin
       rst_sync_s1  <= 1'b1;
       rst_sync_s2  <= rst_sync_s1;
-      rst_ready_s2 <= rst_sync_s1;
+      rst_ready_s2 <= rst_sync_s1 | rst_ready_s2;
     end
   end
 
   // A copy of the last stage drives the APB ready alone, so that its timing
-  // does not depend on the reset tree
+  // does not depend on the reset tree. The copy holds itself set, which keeps
+  // synthesis from merging it with the release stage.
   assign rst_n_out = rst_sync_s2;
   assign rst_ready_out = rst_ready_s2;
 
