@@ -133,7 +133,7 @@ costs time or correction power within it.
      - serious
      - The V2C FIFO word carries the old APP sign, 7 bits per lane. Tracking
        entries shrink to 8 bits to keep the RAM total.
-     - ``make synth`` RAM table (not yet written), soft iteration counts
+     - ``make synth`` RAM table, soft iteration counts
        compared with the model on every soft decode of the ``top_soft*`` and
        ``top_recovery*`` tests
    * - 11
@@ -235,7 +235,8 @@ costs time or correction power within it.
        convention. Rarely used job fields stay in memory, and buffer
        addresses are re-read from the descriptor. Gate budgets for the hard
        and soft halves are set and measured.
-     - ``make synth`` with the ratio in the README (not yet written)
+     - ``make synth-soft0``, which prints the share; the share misses its
+       target (the README's known issues give the figure)
    * - 22
      - An error response on the descriptor re-read by ``tkn_out`` leaves an
        accepted codeword without a completion, and ``CQ_TAIL`` stops.
