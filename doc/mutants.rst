@@ -369,26 +369,25 @@ Results
      - ``tkn_rrs``
      - control
      - ``invert_value``
-     - Not yet run
+     - Killed by ``test-unit_rrs`` (cycle watchdog)
    * - M33
      - ``tkn_rrs``
      - control
      - ``invert_condition``
-     - Not yet run
+     - Killed by ``test-unit_rrs`` (cycle watchdog)
    * - M34
      - ``tkn_rrs``
      - data
      - ``invert_value``
-     - Not yet run
+     - Killed by ``test-unit_rrs`` (request check)
 
-``make mutants`` runs the 27 rows drawn so far. Twenty-two are killed by
-their unit tests. M04, M07, M11 and M13 survive their tests, and ``make
-mutants`` proves each of them equivalent (``MUTANT_EQUIVALENT`` in
+``make mutants`` runs all 30 rows. Twenty-five are killed by their unit
+tests. M04, M07, M11 and M13 survive their tests, and ``make mutants``
+proves each of them equivalent (``MUTANT_EQUIVALENT`` in
 ``tools/mutants.mk``), M04, M11 and M13 with a SymbiYosys miter of the unit
 against its mutant and M07 with properties of the original decoder. M25
-survives and is waived. The share of ``tkn_rrs`` is not drawn yet, because
-the unit was rewritten and its rows are drawn once its new unit test has
-passed in a landing.
+survives and is waived. M17 left the table when the encoder's parity
+register was removed, and M31 was drawn for ``tkn_enc`` in its place.
 
 Survivors
 ---------
