@@ -50,9 +50,14 @@ departs from the specification, the known issues below say so.
   rotators, V2C FIFO, hazard scoreboard, exact early stop, at most 20
   iterations) that matches the bit-exact model on every codeword tested.
 - Recovery ladder for policy `auto` with 8 contexts: tracking read, retry
-  walk, valley search one level at a time, then soft decoding; soft policies
-  `soft1` to `soft3`; read caps of 1 + 16 + 7 per codeword.
-- Tracking cache of 1,024 entries with aging, flush and commit sweeps.
+  walk that keeps room for valley search, valley search one level at a time
+  from the pilot's best read (ended at once if the pilot succeeds), then
+  soft decoding centred on the valley result or each codeword's best read;
+  settings latched per step; soft policies `soft1` to `soft3`; read caps of
+  1 + 16 + 7 per codeword.
+- Tracking cache of 1,024 entries with aging, flush and commit sweeps, and
+  one pending update per recovery context, dropped when a commit or a flush
+  of its die came after its read.
 - Write path: host sectors with CRC insertion and misframe handling,
   dual-diagonal encoding, scrambled 16-bit channel stream with no idle cycle
   between the codewords of a page.
@@ -69,7 +74,9 @@ departs from the specification, the known issues below say so.
 | `dv/tb/` | top-level testbench and tests |
 | `dv/unit/` | unit testbenches |
 | `dv/checkers/` | bound SystemVerilog checkers |
-| `dv/murphi/` | Murphi models of slot ownership and completion order |
+| `dv/murphi/` | Murphi models of slot ownership, the soft working set and the buffer manager's cycle |
+| `dv/formal/` | SymbiYosys proofs of FIFO, reset, buffer-manager, request-port and tracking-cache invariants |
+| `dv/gate/` | gate-level reset test of the synthesized `TKN_SOFT=0` netlist in Icarus |
 | `dv/mutants/` | mutant table |
 | `doc/` | `interface.rst` (specification), `architecture.rst`, `design_review.rst`, `model_check.rst`, `mutants.rst` |
 | `sw/tkn_regs.h` | register header for software |
@@ -78,10 +85,13 @@ departs from the specification, the known issues below say so.
 
 ## Running
 
-The test command is `make ci` (lint, elab, test and the mutants of the
-units whose own tests pass). `.ci/run` installs what it needs and calls it
-with `RUN_JOBS` set to the core count, so that the targets of each list run
-side by side.
+The test command is `make ci`. It runs lint, elab, the unit, model and
+top-level tests of the three builds, and the mutant rows of the units whose
+own tests pass, all in one list of targets side by side: each top-level test
+starts once its configuration is built, and each mutant row once the unit
+test that holds it has passed. `.ci/run` installs what it needs, calls
+`make ci` with `RUN_JOBS` set to the core count and ends with the line
+`N passed, N failed`.
 
 | Target | What it does |
 |---|---|
@@ -93,14 +103,18 @@ side by side.
 | `make soft-latency` | the worst cycles per soft iteration seen in the top-level soft tests |
 | `make bf-rate` | bit-flipping success rate of the model at RBER 1e-3 |
 | `make model` | Murphi models (Debian package `rumur`), outside CI |
-| `make synth`, `make synth-soft0` | Yosys and OpenSTA on IHP SG13G2 at 80 MHz, slow and fast corners |
-| `make pnr` | OpenROAD flow, outside CI |
+| `make formal` | SymbiYosys proofs, outside CI |
+| `make synth`, `make synth-soft0` | Yosys and OpenSTA on IHP SG13G2 at 80 MHz, slow and fast corners, outside CI |
+| `make gate-reset` | reset from unknown state of the synthesized `TKN_SOFT=0` netlist in Icarus, outside CI |
+| `make pnr` | OpenROAD flow on `tkn_bfd` alone, outside CI |
+| `make mutant-miter-M07` | whole-decoder miter of mutant M07, outside CI |
 
 A test listed in `KNOWN_FAILING` in the Makefile still runs in every
-`make test` and is reported as `KNOWN` and counted as skipped; each one is
-in the known issues below with its reason. The tools used are Verilator 5,
-slang, Yosys, OpenSTA and OpenROAD, with Debian's `zlib1g-dev` for the
-model's CRC and `rumur` for `make model`.
+`make test`, is reported as `KNOWN` and counts in neither number of the
+closing line; each one is in the known issues below with its reason. The
+tools used are Verilator 5, slang, Yosys, SymbiYosys, OpenSTA, OpenROAD and
+Icarus Verilog, with Debian's `zlib1g-dev` for the model's CRC and `rumur`
+for `make model`.
 
 ## Measured results
 
@@ -150,64 +164,69 @@ With `TKN_SOFT=0` only the hard slots and the tracking cache remain.
 Each line is a target not met or not measured, a test that fails with its
 reason, or a weakness that a review, a probe or a test found.
 
-- Eight top-level tests fail and are listed in `KNOWN_FAILING`, because the
-  recovery ladder does not yet follow rules of the specification's "Valley
-  search" and "Tracking cache" that the last design review added (see the
-  next item): `top_recovery_two_pages` (a probe after the pilot succeeded),
-  `top_recovery_caps` (the retry walk leaves no room for valley search),
-  `top_rlt_sweeps` (a tracking update kept after a flush of its die),
-  `top_recovery_contexts_full`, `top_recovery_contexts_busy` and
-  `top_axi_backpressure` (the learned set written at every level, not only
-  the page type's), and `top_random` and `top_recovery_random` (the same
-  faults on random traffic, on seeds 11 to 13 and 22 and 23).
-  `top_axi_backpressure` and `top_recovery_contexts_full` passed before the
-  recovery model took up those rules.
-- The `TKN_SOFT=0` standard-cell area is 60.7% of the default build against
-  the 40% target. The largest contributors in the `TKN_SOFT=0` build are
-  `tkn_rrs` (1.03 mm2, mostly the 8 recovery contexts in flops), `tkn_reg`
-  (0.94 mm2, tables and the job table in flops), `tkn_bfd` (0.65 mm2) and
-  `tkn_enc` (0.44 mm2). Moving the per-codeword recovery state into a RAM
-  would need RAM bits that the budget (256 bits left) does not have.
-- Timing before placement misses 80 MHz on two paths: about -3.8 ns from
-  `tkn_sfb` to the APP memory address of `tkn_lsd` (the builder's address
-  path is not registered), and about -5.5 ns inside the APP memory wrapper,
-  where one gate drives the address and enable pins of 28 macros with no
-  buffering.
-- The recovery ladder does not yet follow the review fixes written into the
-  specification's "Valley search" and "Tracking cache": a pilot that
-  succeeds is dropped from later probes instead of ending the search, the
-  retry walk does not keep room for valley search, the final valley read
-  writes every level of the learned set, a tracking update is not dropped
-  after a flush of its die or a commit while its read was in flight, the
-  settings are not latched per step, and soft policies look the tracking
-  cache up whatever `RR_SPLIT.TRACK_EN` says.
-- After a retry-table commit, a retry entry already tried counts with its new
-  offsets for skipping and for the valley base or the soft centre.
+- The `TKN_SOFT=0` build misses its area target: @SOFT0@ Two attempts were
+  made. The first moved tables out of the hard path; the second cut
+  `tkn_enc` by 25% (parity rows updated in the rotation cycle, no parity
+  register), `tkn_reg` by 6% and `tkn_bfd` by 3.5% (table and job-table
+  reads as AND-OR over a decoded index, the syndrome row update as AND-OR),
+  and shared one valley unit among the recovery contexts. The review fixes
+  of the recovery ladder then added each codeword's best read to every
+  context (448 flops a context), so `tkn_rrs` grew from 1.11 to 1.41 mm2 in
+  its own synthesis. Reaching 40% would need about 2 mm2 less logic that
+  both builds share, and the on-chip RAM budget has 256 bits left, so no
+  table can move into RAM. A clock-gate wrapper for the per-codeword groups
+  of `tkn_rrs` (about 0.065 mm2 of hold multiplexers) was not tried.
+- The layout of `tkn_bfd` alone does not finish: @PNR@
+- Timing is known only before placement, without wire parasitics. @TIMING@
+  In the layout of `tkn_bfd`, about 5 ns of slack went between synthesis
+  and the clock tree, so `tkn_rrs` and `tkn_cnu` may miss once placed.
+  Inside each APP slice the read address passes one multiplexer after its
+  flops before it reaches 4 macros; registering it would add a cycle to
+  the decoder and to the output port.
+- Hold at the fast corner fails before the flow's hold repair (@HOLD@, all
+  on flop-to-SRAM data and address pins). Only the layout of `tkn_bfd`
+  has run hold repair (+0.200 ns after the clock tree).
+- After a retry-table commit, a retry entry already tried counts with its
+  new offsets for skipping and for the valley base or the soft centre.
 - `STATUS[19:16]` counts pages still in their first step too, because a job
   with policy `auto` takes a recovery context at its first read, and at most
   4 write jobs can be in flight.
 - The scoreboard's recovery model accepts either reading where the
-  specification still leaves a choice open: what a second FAIL on a retry
-  read moves to, the `LEVEL_CODE` of a success on a probe, whether a
-  first-step repeat updates the tracking cache, and where the soft fallback
-  centres.
+  specification still leaves a choice open: the probe order within a level,
+  which failing codeword is soft-decoded first, ties of the valley base, what
+  a second FAIL on a retry read moves to, the `LEVEL_CODE` of a success on a
+  probe, whether a success on the first-step repeat updates the tracking
+  cache, the soft fallback centre when a codeword has no delivered read, and
+  the timing of tables, sweeps and settings within 32 cycles. It takes a
+  stream error on a hard re-read as a FAIL (repeated once), skips valley
+  search when the pilot has no delivered read, and counts skipped retry
+  entries toward `RETRY_MAX`.
+- `top_rlt_sweeps` cannot force a tracking lookup and an update of one entry
+  into the same cycle from the ports; the unit test of `tkn_rlt` and the
+  tracking-cache proof of `make formal` cover that ordering.
+- Counter saturation and `STATS_CLEAR` meeting an increment in the same cycle
+  are not tested, because neither can be reached from the ports in a test's
+  time. The reset tests do not run on the `TKN_RLT=0` build.
 - The short accuracy run in `make test` sits exactly at its limit (9
   failures of 9 allowed), and the reset LLR table `0xFDB97531` fails 9.5% at
   the accuracy RBER, against 1.7% for the table computed from the channel.
 - Mutant M25 (a check lane's tie on the smallest magnitude) survives and is
   waived: with a tie both scaled minima are equal, so no message can change.
-  M07 survives and stays waived because its equivalence proof did not finish.
 - The hazard scoreboard of `tkn_lsd` never stalls with the committed code's
   edge order; only the unit test with a reversed edge order exercises it.
-- Coverage and formal proofs are not run.
-- The synthesized netlist has not been simulated, and the Icarus reset test
-  from unknown state has not been run. No block with macros has been placed
-  or routed.
-- The Murphi models were not rerun for this release; they do not model the
-  soft working set, and ingest now takes its slot at the second beat of a
-  codeword.
-- `.ci/run` took 905 s on 8 cores, well above the aim of about ten minutes on
-  2 cores; building the three top-level simulators and about 70 top-level
-  test runs are most of it.
-- The mutant share of `tkn_rrs` (3 rows) is not drawn yet, because the
-  unit was rewritten in this release; 27 of the 30 rows exist.
+- Coverage is not collected. `make formal` (9 proofs, about 5 minutes) and
+  `make model` (11 Murphi runs, about 8 minutes) run outside CI. The proofs
+  stub the RAMs, so they prove no data, take the neighbours of `tkn_cbm` and
+  `tkn_rrs_req` as assumptions, and leave out the in-order `CQ_TAIL` of
+  `tkn_reg_cq` and the sweep lengths of `tkn_rlt`. Several proof properties
+  have no concurrent twin in the bound checkers yet: the FIFO data order,
+  the waiting queue of `tkn_cbm` against a shadow, the ordering rules of
+  `tkn_rlt`, and checkers for `tkn_rrs_req` and `tkn_rst_sync`.
+- The Murphi models leave out tags and the request port's priority, take one
+  soft step per cycle, and check hard-read and soft-read faults in separate
+  runs, because together they run past five minutes. The unit test of
+  `tkn_cbm` reaches a hard offer held while the soft decoder finishes only by
+  chance, with no cover point.
+- The gate-level reset test (`make gate-reset`) has run on the `TKN_SOFT=0`
+  netlist only (PASSED, 163 checks); the default netlist was not simulated.
+- @CI@
