@@ -1132,8 +1132,9 @@ one to clear.
    * - 0x00C
      - ``STATUS``
      - RO
-     - [0] ``IDLE``, [1] ``JQ_HALTED``, [2] ``CQ_HALTED``, [13:8] jobs in
-       flight, [19:16] recovery contexts busy
+     - [0] ``IDLE`` (no job in flight, no AXI or channel transfer open and
+       no stray codeword being discarded), [1] ``JQ_HALTED``, [2]
+       ``CQ_HALTED``, [13:8] jobs in flight, [19:16] recovery contexts busy
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -1324,7 +1325,10 @@ one to clear.
      - RO
      - Of those, bits whose decision differs from ``h``
 
-Counters are 32 bits and saturate. The retry table resets to entry ``e``
+Counters are 32 bits and saturate. The completion counters at 0x300 to
+0x334 count a record when ``CQ_TAIL`` publishes it, not when its write is
+answered, so they never count a record that you cannot yet read. The retry
+table resets to entry ``e``
 having every offset equal to ``-2*(e/2 + 1)`` for even ``e`` and
 ``+2*(e/2 + 1)`` for odd ``e`` (-2, +2, -4, +4 and so on to +16), in both
 the shadow and the active copy. The LLR tables reset to 0xFDB97531 in both
