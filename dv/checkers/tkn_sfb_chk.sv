@@ -532,9 +532,9 @@ bind tkn_sfb tkn_sfb_chk #(
     .reg_sfb_bin_clear (reg_sfb_bin_clear),
     .reg_sfb_bin_idx   (reg_sfb_bin_idx),
     .sfb_reg_bin_data  (sfb_reg_bin_data),
-    .queue_push        (queue_push),
-    .queue_pop         (u_spill.pop),
-    .queue_count       (queue_count),
-    .pass_start        (pass_start),
-    .commit_active     (u_stats.commit_active)
+    .queue_push        (sfb_queue_push),
+    .queue_pop         (u_spill.sfb_pop),
+    .queue_count       (sfb_queue_count),
+    .pass_start        (sfb_pass_start),
+    .commit_active     (u_stats.sfb_commit_active)
 );

@@ -78,115 +78,121 @@ module tkn_cnu_lanes #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       // Row data of the layer being read and of the next one: {index, min2, min1}
-      reg [ROW_W-1:0] old_q;
-      reg [ROW_W-1:0] next_q;
+      reg [ROW_W-1:0] cnu_old_q;
+      reg [ROW_W-1:0] cnu_next_q;
 
       // Running minima and sign product of the layer being read
-      reg [MAG_W-1:0] min1_q;
-      reg [MAG_W-1:0] min2_q;
-      reg [POS_W-1:0] index_q;
-      reg sign_q;
+      reg [MAG_W-1:0] cnu_min1_q;
+      reg [MAG_W-1:0] cnu_min2_q;
+      reg [POS_W-1:0] cnu_index_q;
+      reg cnu_sign_q;
 
       // Two sets of finished layers: {sign product, index, scaled min2, scaled min1}
-      reg [FIN_W-1:0] fin_q[0:1];
+      reg [FIN_W-1:0] cnu_fin_q[0:1];
 
-      wire [SCALED_W-1:0] old_min1;
-      wire [SCALED_W-1:0] old_min2;
-      wire [POS_W-1:0] old_index;
-      wire [Q_W-1:0] v2c;
-      wire [MAG_W-1:0] magnitude;
-      wire [MAG_W-1:0] min1_in;
-      wire [MAG_W-1:0] min2_in;
-      wire [POS_W-1:0] index_in;
-      wire sign_in;
-      wire below_min1;
-      wire below_min2;
-      wire [MAG_W-1:0] min1_next;
-      wire [MAG_W-1:0] min2_next;
-      wire [POS_W-1:0] index_next;
-      wire sign_next;
-      wire [PRODUCT_W-1:0] min1_x3;
-      wire [PRODUCT_W-1:0] min2_x3;
-      wire [1:0] min1_frac_unused;
-      wire [1:0] min2_frac_unused;
-      wire [SCALED_W-1:0] min1_scaled;
-      wire [SCALED_W-1:0] min2_scaled;
-      wire [FIN_W-1:0] fin_wr;
-      wire [SCALED_W-1:0] new_magnitude;
+      wire [SCALED_W-1:0] cnu_old_min1;
+      wire [SCALED_W-1:0] cnu_old_min2;
+      wire [POS_W-1:0] cnu_old_index;
+      wire [Q_W-1:0] cnu_v2c;
+      wire [MAG_W-1:0] cnu_magnitude;
+      wire [MAG_W-1:0] cnu_min1_in;
+      wire [MAG_W-1:0] cnu_min2_in;
+      wire [POS_W-1:0] cnu_index_in;
+      wire cnu_sign_in;
+      wire cnu_below_min1;
+      wire cnu_below_min2;
+      wire [MAG_W-1:0] cnu_min1_next;
+      wire [MAG_W-1:0] cnu_min2_next;
+      wire [POS_W-1:0] cnu_index_next;
+      wire cnu_sign_next;
+      wire [PRODUCT_W-1:0] cnu_min1_x3;
+      wire [PRODUCT_W-1:0] cnu_min2_x3;
+      wire [1:0] cnu_min1_frac_unused;
+      wire [1:0] cnu_min2_frac_unused;
+      wire [SCALED_W-1:0] cnu_min1_scaled;
+      wire [SCALED_W-1:0] cnu_min2_scaled;
+      wire [FIN_W-1:0] cnu_fin_wr;
+      wire [SCALED_W-1:0] cnu_new_magnitude;
 
       // Rebuild the old check message of the edge being read
-      assign old_min1 = old_q[0+:SCALED_W];
-      assign old_min2 = old_q[SCALED_W+:SCALED_W];
-      assign old_index = old_q[2*SCALED_W+:POS_W];
+      assign cnu_old_min1 = cnu_old_q[0+:SCALED_W];
+      assign cnu_old_min2 = cnu_old_q[SCALED_W+:SCALED_W];
+      assign cnu_old_index = cnu_old_q[2*SCALED_W+:POS_W];
       assign cnu_rd_msg_s2[MSG_W*lane+:MSG_W] = signed_message(
-          cnu_rd_sign_s2[lane], (cnu_rd_pos_s2 == old_index) ? old_min2 : old_min1
+          cnu_rd_sign_s2[lane], (cnu_rd_pos_s2 == cnu_old_index) ? cnu_old_min2 : cnu_old_min1
       );
 
       // Hold the row data; a clear stands for the zero messages before iteration 1
       always @(posedge clk) begin
         if (cnu_clear) begin
-          old_q <= {ROW_W{1'b0}};
+          cnu_old_q <= {ROW_W{1'b0}};
         end else if (cnu_copy) begin
-          old_q <= next_q;
+          cnu_old_q <= cnu_next_q;
         end
         if (cnu_clear || cnu_clear_next) begin
-          next_q <= {ROW_W{1'b0}};
+          cnu_next_q <= {ROW_W{1'b0}};
         end else if (cnu_load_next) begin
-          next_q <= cnu_row_in[ROW_W*lane+:ROW_W];
+          cnu_next_q <= cnu_row_in[ROW_W*lane+:ROW_W];
         end
       end
 
       // Fold one variable message into the minima and the sign product
-      assign v2c = cnu_rd_v2c_s3[Q_W*lane+:Q_W];
-      assign magnitude = v2c[Q_W-1] ? ({MAG_W{1'b0}} - v2c[MAG_W-1:0]) : v2c[MAG_W-1:0];
-      assign min1_in = cnu_rd_first_s3 ? MAG_MAX : min1_q;
-      assign min2_in = cnu_rd_first_s3 ? MAG_MAX : min2_q;
-      assign index_in = cnu_rd_first_s3 ? FIRST_POS : index_q;
-      assign sign_in = cnu_rd_first_s3 ? 1'b0 : sign_q;
-      assign below_min1 = (magnitude < min1_in);
-      assign below_min2 = (magnitude < min2_in);
-      assign min1_next = below_min1 ? magnitude : min1_in;
-      assign min2_next = below_min1 ? min1_in : below_min2 ? magnitude : min2_in;
-      assign index_next = below_min1 ? cnu_rd_pos_s3 : index_in;
-      assign sign_next = sign_in ^ v2c[Q_W-1];
+      assign cnu_v2c = cnu_rd_v2c_s3[Q_W*lane+:Q_W];
+      assign cnu_magnitude = cnu_v2c[Q_W-1] ? ({MAG_W{1'b0}} - cnu_v2c[MAG_W-1:0]) :
+          cnu_v2c[MAG_W-1:0];
+      assign cnu_min1_in = cnu_rd_first_s3 ? MAG_MAX : cnu_min1_q;
+      assign cnu_min2_in = cnu_rd_first_s3 ? MAG_MAX : cnu_min2_q;
+      assign cnu_index_in = cnu_rd_first_s3 ? FIRST_POS : cnu_index_q;
+      assign cnu_sign_in = cnu_rd_first_s3 ? 1'b0 : cnu_sign_q;
+      assign cnu_below_min1 = (cnu_magnitude < cnu_min1_in);
+      assign cnu_below_min2 = (cnu_magnitude < cnu_min2_in);
+      assign cnu_min1_next = cnu_below_min1 ? cnu_magnitude : cnu_min1_in;
+      assign cnu_min2_next = cnu_below_min1 ? cnu_min1_in :
+          cnu_below_min2 ? cnu_magnitude : cnu_min2_in;
+      assign cnu_index_next = cnu_below_min1 ? cnu_rd_pos_s3 : cnu_index_in;
+      assign cnu_sign_next = cnu_sign_in ^ cnu_v2c[Q_W-1];
 
       always @(posedge clk) begin
         if (cnu_rd_valid_s3) begin
-          min1_q  <= min1_next;
-          min2_q  <= min2_next;
-          index_q <= index_next;
-          sign_q  <= sign_next;
+          cnu_min1_q  <= cnu_min1_next;
+          cnu_min2_q  <= cnu_min2_next;
+          cnu_index_q <= cnu_index_next;
+          cnu_sign_q  <= cnu_sign_next;
         end
       end
 
       // Scale by 0.75, rounding to nearest, and saturate to the 4-bit message magnitude
-      assign min1_x3 = {2'b00, min1_next} + {1'b0, min1_next, 1'b0} + {{(PRODUCT_W - 1) {1'b0}}, 1'b1};
-      assign min2_x3 = {2'b00, min2_next} + {1'b0, min2_next, 1'b0} + {{(PRODUCT_W - 1) {1'b0}}, 1'b1};
-      assign min1_frac_unused = min1_x3[1:0];
-      assign min2_frac_unused = min2_x3[1:0];
-      assign min1_scaled = (min1_x3[PRODUCT_W-1:2] > {1'b0, SCALED_MAX}) ? SCALED_MAX :
-          min1_x3[SCALED_W+1:2];
-      assign min2_scaled = (min2_x3[PRODUCT_W-1:2] > {1'b0, SCALED_MAX}) ? SCALED_MAX :
-          min2_x3[SCALED_W+1:2];
+      assign cnu_min1_x3 = {2'b00, cnu_min1_next} + {1'b0, cnu_min1_next, 1'b0} +
+          {{(PRODUCT_W - 1) {1'b0}}, 1'b1};
+      assign cnu_min2_x3 = {2'b00, cnu_min2_next} + {1'b0, cnu_min2_next, 1'b0} +
+          {{(PRODUCT_W - 1) {1'b0}}, 1'b1};
+      assign cnu_min1_frac_unused = cnu_min1_x3[1:0];
+      assign cnu_min2_frac_unused = cnu_min2_x3[1:0];
+      assign cnu_min1_scaled = (cnu_min1_x3[PRODUCT_W-1:2] > {1'b0, SCALED_MAX}) ? SCALED_MAX :
+          cnu_min1_x3[SCALED_W+1:2];
+      assign cnu_min2_scaled = (cnu_min2_x3[PRODUCT_W-1:2] > {1'b0, SCALED_MAX}) ? SCALED_MAX :
+          cnu_min2_x3[SCALED_W+1:2];
 
       // Finish a layer at its last circulant
       always @(posedge clk) begin
         if (cnu_rd_valid_s3 && cnu_rd_last_s3) begin
-          fin_q[cnu_rd_set_s3] <= {sign_next, index_next, min2_scaled, min1_scaled};
+          cnu_fin_q[cnu_rd_set_s3] <= {
+            cnu_sign_next, cnu_index_next, cnu_min2_scaled, cnu_min1_scaled
+          };
         end
       end
 
       // Build the new check message of the edge being written
-      assign fin_wr = fin_q[cnu_wr_set_s2];
-      assign new_magnitude = (cnu_wr_pos_s2 == fin_wr[2*SCALED_W+:POS_W]) ?
-          fin_wr[SCALED_W+:SCALED_W] : fin_wr[0+:SCALED_W];
-      assign cnu_wr_edge_sign_s2[lane] = fin_wr[FIN_W-1] ^ cnu_wr_sign_s2[lane];
+      assign cnu_fin_wr = cnu_fin_q[cnu_wr_set_s2];
+      assign cnu_new_magnitude = (cnu_wr_pos_s2 == cnu_fin_wr[2*SCALED_W+:POS_W]) ?
+          cnu_fin_wr[SCALED_W+:SCALED_W] : cnu_fin_wr[0+:SCALED_W];
+      assign cnu_wr_edge_sign_s2[lane] = cnu_fin_wr[FIN_W-1] ^ cnu_wr_sign_s2[lane];
       assign cnu_wr_msg_s2[MSG_W*lane+:MSG_W] = signed_message(
-          cnu_wr_edge_sign_s2[lane], new_magnitude
+          cnu_wr_edge_sign_s2[lane], cnu_new_magnitude
       );
 
       // Offer a finished layer's row data for the row-data RAM
-      assign cnu_row_out[ROW_W*lane+:ROW_W] = fin_q[cnu_row_set][ROW_W-1:0];
+      assign cnu_row_out[ROW_W*lane+:ROW_W] = cnu_fin_q[cnu_row_set][ROW_W-1:0];
     end
   endgenerate
 

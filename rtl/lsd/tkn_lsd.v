@@ -185,21 +185,21 @@ module tkn_lsd (
   // Rotate the APP word into check order, one bit plane at a time
   generate
     for (plane = 0; plane < TKN_APP_W; plane = plane + 1) begin : g_rd_plane
-      wire [TKN_Z-1:0] plane_in;
-      wire [TKN_Z-1:0] plane_out;
+      wire [TKN_Z-1:0] lsd_plane_in;
+      wire [TKN_Z-1:0] lsd_plane_out;
 
       for (lane = 0; lane < TKN_Z; lane = lane + 1) begin : g_lane
-        assign plane_in[lane] = lsd_app_s2[TKN_APP_W*lane+plane];
-        assign lsd_rd_app_s2[TKN_APP_W*lane+plane] = plane_out[lane];
+        assign lsd_plane_in[lane] = lsd_app_s2[TKN_APP_W*lane+plane];
+        assign lsd_rd_app_s2[TKN_APP_W*lane+plane] = lsd_plane_out[lane];
       end
 
       tkn_rot #(
           .WIDTH  (TKN_Z),
           .SHIFT_W(TKN_SHIFT_W)
       ) u_rot (
-          .in   (plane_in),
+          .in   (lsd_plane_in),
           .shift(lsd_rd_shift_s2),
-          .out  (plane_out)
+          .out  (lsd_plane_out)
       );
     end
   endgenerate
@@ -285,21 +285,21 @@ module tkn_lsd (
 
   generate
     for (plane = 0; plane < TKN_APP_W; plane = plane + 1) begin : g_wr_plane
-      wire [TKN_Z-1:0] plane_in;
-      wire [TKN_Z-1:0] plane_out;
+      wire [TKN_Z-1:0] lsd_plane_in;
+      wire [TKN_Z-1:0] lsd_plane_out;
 
       for (lane = 0; lane < TKN_Z; lane = lane + 1) begin : g_lane
-        assign plane_in[lane] = lsd_wr_app_s3[TKN_APP_W*lane+plane];
-        assign lsd_wr_app_rot_s3[TKN_APP_W*lane+plane] = plane_out[lane];
+        assign lsd_plane_in[lane] = lsd_wr_app_s3[TKN_APP_W*lane+plane];
+        assign lsd_wr_app_rot_s3[TKN_APP_W*lane+plane] = lsd_plane_out[lane];
       end
 
       tkn_rot #(
           .WIDTH  (TKN_Z),
           .SHIFT_W(TKN_SHIFT_W)
       ) u_rot (
-          .in   (plane_in),
+          .in   (lsd_plane_in),
           .shift(lsd_wr_unshift_s3),
-          .out  (plane_out)
+          .out  (lsd_plane_out)
       );
     end
   endgenerate

@@ -35,45 +35,45 @@ module tkn_lsd_vnu (
 
   generate
     for (lane = 0; lane < TKN_Z; lane = lane + 1) begin : g_lane
-      wire signed [SUM_W-1:0] rd_app;
-      wire signed [SUM_W-1:0] rd_msg;
-      wire signed [SUM_W-1:0] rd_diff;
-      wire [Q_W-1:0] rd_q;
-      wire signed [SUM_W-1:0] wr_q;
-      wire signed [SUM_W-1:0] wr_msg;
-      wire signed [SUM_W-1:0] wr_sum;
-      wire [TKN_APP_W-1:0] wr_app;
-      wire wr_old_sign;
+      wire signed [SUM_W-1:0] lsd_rd_app;
+      wire signed [SUM_W-1:0] lsd_rd_msg;
+      wire signed [SUM_W-1:0] lsd_rd_diff;
+      wire [Q_W-1:0] lsd_rd_q;
+      wire signed [SUM_W-1:0] lsd_wr_q;
+      wire signed [SUM_W-1:0] lsd_wr_msg;
+      wire signed [SUM_W-1:0] lsd_wr_sum;
+      wire [TKN_APP_W-1:0] lsd_wr_app;
+      wire lsd_wr_old_sign;
 
       // Subtract the old check message and clip
-      assign rd_app = {
+      assign lsd_rd_app = {
         {(SUM_W - TKN_APP_W) {lsd_rd_app_s2[TKN_APP_W*lane+TKN_APP_W-1]}},
         lsd_rd_app_s2[TKN_APP_W*lane+:TKN_APP_W]
       };
-      assign rd_msg = {
+      assign lsd_rd_msg = {
         {(SUM_W - MSG_W) {lsd_rd_msg_s2[MSG_W*lane+MSG_W-1]}}, lsd_rd_msg_s2[MSG_W*lane+:MSG_W]
       };
-      assign rd_diff = rd_app - rd_msg;
-      assign rd_q = (rd_diff > Q_MAX) ? Q_MAX[Q_W-1:0] :
-          (rd_diff < Q_MIN) ? Q_MIN[Q_W-1:0] : rd_diff[Q_W-1:0];
+      assign lsd_rd_diff = lsd_rd_app - lsd_rd_msg;
+      assign lsd_rd_q = (lsd_rd_diff > Q_MAX) ? Q_MAX[Q_W-1:0] :
+          (lsd_rd_diff < Q_MIN) ? Q_MIN[Q_W-1:0] : lsd_rd_diff[Q_W-1:0];
 
       // Carry the old decision with the message
-      assign lsd_rd_v2c_s2[V2C_W*lane+:V2C_W] = {rd_app[SUM_W-1], rd_q};
+      assign lsd_rd_v2c_s2[V2C_W*lane+:V2C_W] = {lsd_rd_app[SUM_W-1], lsd_rd_q};
 
       // Add the new check message and clip
-      assign wr_q = {
+      assign lsd_wr_q = {
         {(SUM_W - Q_W) {lsd_wr_v2c_s2[V2C_W*lane+Q_W-1]}}, lsd_wr_v2c_s2[V2C_W*lane+:Q_W]
       };
-      assign wr_old_sign = lsd_wr_v2c_s2[V2C_W*lane+Q_W];
-      assign wr_msg = {
+      assign lsd_wr_old_sign = lsd_wr_v2c_s2[V2C_W*lane+Q_W];
+      assign lsd_wr_msg = {
         {(SUM_W - MSG_W) {lsd_wr_msg_s2[MSG_W*lane+MSG_W-1]}}, lsd_wr_msg_s2[MSG_W*lane+:MSG_W]
       };
-      assign wr_sum = wr_q + wr_msg;
-      assign wr_app = (wr_sum > APP_MAX) ? APP_MAX[TKN_APP_W-1:0] :
-          (wr_sum < APP_MIN) ? APP_MIN[TKN_APP_W-1:0] : wr_sum[TKN_APP_W-1:0];
+      assign lsd_wr_sum = lsd_wr_q + lsd_wr_msg;
+      assign lsd_wr_app = (lsd_wr_sum > APP_MAX) ? APP_MAX[TKN_APP_W-1:0] :
+          (lsd_wr_sum < APP_MIN) ? APP_MIN[TKN_APP_W-1:0] : lsd_wr_sum[TKN_APP_W-1:0];
 
-      assign lsd_wr_app_s2[TKN_APP_W*lane+:TKN_APP_W] = wr_app;
-      assign lsd_wr_changed_s2[lane] = wr_app[TKN_APP_W-1] ^ wr_old_sign;
+      assign lsd_wr_app_s2[TKN_APP_W*lane+:TKN_APP_W] = lsd_wr_app;
+      assign lsd_wr_changed_s2[lane] = lsd_wr_app[TKN_APP_W-1] ^ lsd_wr_old_sign;
     end
   endgenerate
 

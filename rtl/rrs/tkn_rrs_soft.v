@@ -144,116 +144,118 @@ module tkn_rrs_soft (
   output wire [TKN_READS_W-1:0] soft_lad_done_reads;
   output reg soft_lad_done_fail;
 
-  reg [STATE_W-1:0] soft_state;
+  reg [STATE_W-1:0] rrs_soft_state;
 
   // Sequence parameters, held for the whole sequence
-  reg [2:0] soft_ctx;
-  reg [TKN_JOB_W-1:0] soft_job;
-  reg [TKN_CW_W-1:0] soft_cw;
-  reg [TKN_DIE_W-1:0] soft_die;
-  reg [TKN_ROW_W-1:0] soft_row;
-  reg [TKN_PTYPE_W-1:0] soft_ptype;
-  reg [TKN_CODE_W-1:0] soft_code;
-  reg [TKN_OFFSETS_W-1:0] soft_centre;
-  reg [DELTAS_W-1:0] soft_deltas;
-  reg [TKN_LEVELS-1:0] soft_levels;
-  reg [INDEX_W-1:0] soft_planned;
-  reg [TKN_LUT_W-1:0] soft_lut;
-  reg [TKN_READS_W-1:0] soft_prior_reads;
+  reg [2:0] rrs_soft_ctx;
+  reg [TKN_JOB_W-1:0] rrs_soft_job;
+  reg [TKN_CW_W-1:0] rrs_soft_cw;
+  reg [TKN_DIE_W-1:0] rrs_soft_die;
+  reg [TKN_ROW_W-1:0] rrs_soft_row;
+  reg [TKN_PTYPE_W-1:0] rrs_soft_ptype;
+  reg [TKN_CODE_W-1:0] rrs_soft_code;
+  reg [TKN_OFFSETS_W-1:0] rrs_soft_centre;
+  reg [DELTAS_W-1:0] rrs_soft_deltas;
+  reg [TKN_LEVELS-1:0] rrs_soft_levels;
+  reg [INDEX_W-1:0] rrs_soft_planned;
+  reg [TKN_LUT_W-1:0] rrs_soft_lut;
+  reg [TKN_READS_W-1:0] rrs_soft_prior_reads;
 
   // Progress
-  reg [INDEX_W-1:0] soft_index;
-  reg [INDEX_W-1:0] soft_reads;
-  reg soft_rb_seen;
-  reg soft_res_written;
+  reg [INDEX_W-1:0] rrs_soft_index;
+  reg [INDEX_W-1:0] rrs_soft_reads;
+  reg rrs_soft_rb_seen;
+  reg rrs_soft_res_written;
 
   // Next read
-  wire [TOTAL_W-1:0] soft_total;
-  wire soft_cap_ok;
-  wire soft_more;
-  wire soft_centre_next;
-  wire [TKN_PAIR_W-1:0] soft_pair_next;
-  wire soft_minus_next;
-  wire [TKN_OFS_W-1:0] soft_delta_next;
-  reg [TKN_OFFSETS_W-1:0] soft_offsets_next;
-  reg signed [SUM_W-1:0] soft_sum;
+  wire [TOTAL_W-1:0] rrs_soft_total;
+  wire rrs_soft_cap_ok;
+  wire rrs_soft_more;
+  wire rrs_soft_centre_next;
+  wire [TKN_PAIR_W-1:0] rrs_soft_pair_next;
+  wire rrs_soft_minus_next;
+  wire [TKN_OFS_W-1:0] rrs_soft_delta_next;
+  reg [TKN_OFFSETS_W-1:0] rrs_soft_offsets_next;
+  reg signed [SUM_W-1:0] rrs_soft_sum;
 
-  wire start;
-  wire rsp_good;
-  wire res_written;
+  wire rrs_start;
+  wire rrs_rsp_good;
+  wire rrs_res_written;
 
   integer level;
 
-  assign start = lad_soft_valid && soft_lad_ready;
-  assign soft_lad_ready = (soft_state == ST_IDLE);
+  assign rrs_start = lad_soft_valid && soft_lad_ready;
+  assign soft_lad_ready = (rrs_soft_state == ST_IDLE);
 
   // Check the caps before every read
-  assign soft_total = {1'b0, soft_prior_reads} + {{(TOTAL_W - INDEX_W) {1'b0}}, soft_reads};
-  assign soft_cap_ok = (soft_reads < SOFT_MAX) && (soft_total < READS_MAX);
-  assign soft_more = (soft_index < soft_planned);
+  assign rrs_soft_total = {1'b0, rrs_soft_prior_reads} +
+      {{(TOTAL_W - INDEX_W) {1'b0}}, rrs_soft_reads};
+  assign rrs_soft_cap_ok = (rrs_soft_reads < SOFT_MAX) && (rrs_soft_total < READS_MAX);
+  assign rrs_soft_more = (rrs_soft_index < rrs_soft_planned);
 
   // Select the pair and direction of read index 1, 2, ...: C - D1, C + D1, C - D2 and so on
-  assign soft_centre_next = (soft_index == {INDEX_W{1'b0}});
-  assign soft_pair_next = soft_index[2:1] + {1'b0, soft_index[0]};
-  assign soft_minus_next = soft_index[0];
-  assign soft_delta_next = (soft_pair_next == 2'd3) ? soft_deltas[3*TKN_OFS_W-1:2*TKN_OFS_W] :
-      (soft_pair_next == 2'd2) ? soft_deltas[2*TKN_OFS_W-1:TKN_OFS_W] :
-      soft_deltas[TKN_OFS_W-1:0];
+  assign rrs_soft_centre_next = (rrs_soft_index == {INDEX_W{1'b0}});
+  assign rrs_soft_pair_next = rrs_soft_index[2:1] + {1'b0, rrs_soft_index[0]};
+  assign rrs_soft_minus_next = rrs_soft_index[0];
+  assign rrs_soft_delta_next = (rrs_soft_pair_next == 2'd3) ?
+      rrs_soft_deltas[3*TKN_OFS_W-1:2*TKN_OFS_W] :
+      (rrs_soft_pair_next == 2'd2) ? rrs_soft_deltas[2*TKN_OFS_W-1:TKN_OFS_W] :
+      rrs_soft_deltas[TKN_OFS_W-1:0];
 
   // Expand the offsets of the used levels, saturated to the signed offset range
   always @(*) begin
-    soft_offsets_next = {TKN_OFFSETS_W{1'b0}};
-    soft_sum = {SUM_W{1'b0}};
+    rrs_soft_offsets_next = {TKN_OFFSETS_W{1'b0}};
+    rrs_soft_sum = {SUM_W{1'b0}};
     for (level = 0; level < TKN_LEVELS; level = level + 1) begin
-      if (soft_centre_next) begin
-        soft_sum = {
-          {(SUM_W - TKN_OFS_W) {soft_centre[level*TKN_OFS_W+TKN_OFS_W-1]}},
-          soft_centre[level*TKN_OFS_W+:TKN_OFS_W]
+      if (rrs_soft_centre_next) begin
+        rrs_soft_sum = {
+          {(SUM_W - TKN_OFS_W) {rrs_soft_centre[level*TKN_OFS_W+TKN_OFS_W-1]}},
+          rrs_soft_centre[level*TKN_OFS_W+:TKN_OFS_W]
         };
-      end else if (soft_minus_next) begin
-        soft_sum = {{(SUM_W - TKN_OFS_W) {soft_centre[level*TKN_OFS_W+TKN_OFS_W-1]}},
-                    soft_centre[level*TKN_OFS_W+:TKN_OFS_W]} -
-            {{(SUM_W - TKN_OFS_W) {1'b0}}, soft_delta_next};
+      end else if (rrs_soft_minus_next) begin
+        rrs_soft_sum = {{(SUM_W - TKN_OFS_W) {rrs_soft_centre[level*TKN_OFS_W+TKN_OFS_W-1]}},
+                    rrs_soft_centre[level*TKN_OFS_W+:TKN_OFS_W]} -
+            {{(SUM_W - TKN_OFS_W) {1'b0}}, rrs_soft_delta_next};
       end else begin
-        soft_sum = {{(SUM_W - TKN_OFS_W) {soft_centre[level*TKN_OFS_W+TKN_OFS_W-1]}},
-                    soft_centre[level*TKN_OFS_W+:TKN_OFS_W]} +
-            {{(SUM_W - TKN_OFS_W) {1'b0}}, soft_delta_next};
+        rrs_soft_sum = {{(SUM_W - TKN_OFS_W) {rrs_soft_centre[level*TKN_OFS_W+TKN_OFS_W-1]}},
+                    rrs_soft_centre[level*TKN_OFS_W+:TKN_OFS_W]} +
+            {{(SUM_W - TKN_OFS_W) {1'b0}}, rrs_soft_delta_next};
       end
-      if (soft_sum < OFS_MIN) begin
-        soft_sum = OFS_MIN;
-      end else if (soft_sum > OFS_MAX) begin
-        soft_sum = OFS_MAX;
+      if (rrs_soft_sum < OFS_MIN) begin
+        rrs_soft_sum = OFS_MIN;
+      end else if (rrs_soft_sum > OFS_MAX) begin
+        rrs_soft_sum = OFS_MAX;
       end
-      if (soft_levels[level]) begin
-        soft_offsets_next[level*TKN_OFS_W+:TKN_OFS_W] = soft_sum[TKN_OFS_W-1:0];
+      if (rrs_soft_levels[level]) begin
+        rrs_soft_offsets_next[level*TKN_OFS_W+:TKN_OFS_W] = rrs_soft_sum[TKN_OFS_W-1:0];
       end
     end
   end
 
-  assign rsp_good = !soft_rsp_fail && soft_rsp_dlv;
-  assign res_written = (soft_res_kind == TKN_RES_WRITTEN);
+  assign rrs_rsp_good = !soft_rsp_fail && soft_rsp_dlv;
+  assign rrs_res_written = (soft_res_kind == TKN_RES_WRITTEN);
 
   // Sequence control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      soft_state            <= ST_IDLE;
-      soft_ctx              <= 3'd0;
-      soft_job              <= {TKN_JOB_W{1'b0}};
-      soft_cw               <= {TKN_CW_W{1'b0}};
-      soft_die              <= {TKN_DIE_W{1'b0}};
-      soft_row              <= {TKN_ROW_W{1'b0}};
-      soft_ptype            <= {TKN_PTYPE_W{1'b0}};
-      soft_code             <= {TKN_CODE_W{1'b0}};
-      soft_centre           <= {TKN_OFFSETS_W{1'b0}};
-      soft_deltas           <= {DELTAS_W{1'b0}};
-      soft_levels           <= {TKN_LEVELS{1'b0}};
-      soft_planned          <= {INDEX_W{1'b0}};
-      soft_lut              <= {TKN_LUT_W{1'b0}};
-      soft_prior_reads      <= {TKN_READS_W{1'b0}};
-      soft_index            <= {INDEX_W{1'b0}};
-      soft_reads            <= {INDEX_W{1'b0}};
-      soft_rb_seen          <= 1'b0;
-      soft_res_written      <= 1'b0;
+      rrs_soft_state        <= ST_IDLE;
+      rrs_soft_ctx          <= 3'd0;
+      rrs_soft_job          <= {TKN_JOB_W{1'b0}};
+      rrs_soft_cw           <= {TKN_CW_W{1'b0}};
+      rrs_soft_die          <= {TKN_DIE_W{1'b0}};
+      rrs_soft_row          <= {TKN_ROW_W{1'b0}};
+      rrs_soft_ptype        <= {TKN_PTYPE_W{1'b0}};
+      rrs_soft_code         <= {TKN_CODE_W{1'b0}};
+      rrs_soft_centre       <= {TKN_OFFSETS_W{1'b0}};
+      rrs_soft_deltas       <= {DELTAS_W{1'b0}};
+      rrs_soft_levels       <= {TKN_LEVELS{1'b0}};
+      rrs_soft_planned      <= {INDEX_W{1'b0}};
+      rrs_soft_lut          <= {TKN_LUT_W{1'b0}};
+      rrs_soft_prior_reads  <= {TKN_READS_W{1'b0}};
+      rrs_soft_index        <= {INDEX_W{1'b0}};
+      rrs_soft_reads        <= {INDEX_W{1'b0}};
+      rrs_soft_rb_seen      <= 1'b0;
+      rrs_soft_res_written  <= 1'b0;
       soft_req_valid        <= 1'b0;
       soft_req_offsets      <= {TKN_OFFSETS_W{1'b0}};
       soft_req_pair         <= {TKN_PAIR_W{1'b0}};
@@ -270,32 +272,32 @@ module tkn_rrs_soft (
       soft_lad_done_valid <= 1'b0;
 
       // Collect the read-back result whenever it comes after the conversion
-      if (sfb_rrs_rb_valid && (soft_state == ST_RESULT)) begin
-        soft_rb_seen          <= 1'b1;
+      if (sfb_rrs_rb_valid && (rrs_soft_state == ST_RESULT)) begin
+        rrs_soft_rb_seen      <= 1'b1;
         soft_lad_done_corr    <= sfb_rrs_rb_missing ? {TKN_CORR_W{1'b0}} : sfb_rrs_rb_corr;
         soft_lad_done_missing <= sfb_rrs_rb_missing;
       end
 
-      case (soft_state)
+      case (rrs_soft_state)
         ST_IDLE: begin
-          if (start) begin
-            soft_ctx <= lad_soft_ctx;
-            soft_job <= lad_soft_job;
-            soft_cw <= lad_soft_cw;
-            soft_die <= lad_soft_die;
-            soft_row <= lad_soft_row;
-            soft_ptype <= lad_soft_ptype;
-            soft_code <= lad_soft_code;
-            soft_centre <= lad_soft_offsets;
-            soft_deltas <= reg_soft_delta[DELTAS_W-1:0];
-            soft_levels <= reg_page_levels[lad_soft_ptype*8+:TKN_LEVELS];
-            soft_planned <= {lad_soft_pairs, 1'b1};
-            soft_lut <= lad_soft_lut;
-            soft_prior_reads <= lad_soft_reads;
-            soft_index <= {INDEX_W{1'b0}};
-            soft_reads <= {INDEX_W{1'b0}};
-            soft_rb_seen <= 1'b0;
-            soft_res_written <= 1'b0;
+          if (rrs_start) begin
+            rrs_soft_ctx <= lad_soft_ctx;
+            rrs_soft_job <= lad_soft_job;
+            rrs_soft_cw <= lad_soft_cw;
+            rrs_soft_die <= lad_soft_die;
+            rrs_soft_row <= lad_soft_row;
+            rrs_soft_ptype <= lad_soft_ptype;
+            rrs_soft_code <= lad_soft_code;
+            rrs_soft_centre <= lad_soft_offsets;
+            rrs_soft_deltas <= reg_soft_delta[DELTAS_W-1:0];
+            rrs_soft_levels <= reg_page_levels[lad_soft_ptype*8+:TKN_LEVELS];
+            rrs_soft_planned <= {lad_soft_pairs, 1'b1};
+            rrs_soft_lut <= lad_soft_lut;
+            rrs_soft_prior_reads <= lad_soft_reads;
+            rrs_soft_index <= {INDEX_W{1'b0}};
+            rrs_soft_reads <= {INDEX_W{1'b0}};
+            rrs_soft_rb_seen <= 1'b0;
+            rrs_soft_res_written <= 1'b0;
             soft_lad_done_kind <= TKN_SOFT_NO_DECODE;
             soft_lad_done_iters <= {TKN_ITER_W{1'b0}};
             soft_lad_done_corr <= {TKN_CORR_W{1'b0}};
@@ -303,107 +305,107 @@ module tkn_rrs_soft (
             soft_lad_done_bus_err <= 1'b0;
             soft_lad_done_fail <= 1'b0;
             // Without cap for the centre read no decode can run, so the set is not taken
-            soft_state <= (lad_soft_reads < READS_MAX[TKN_READS_W-1:0]) ? ST_GRANT : ST_DONE;
+            rrs_soft_state <= (lad_soft_reads < READS_MAX[TKN_READS_W-1:0]) ? ST_GRANT : ST_DONE;
           end
         end
 
         ST_GRANT: begin
           if (cbm_rrs_sws_ready) begin
-            soft_state <= ST_ISSUE;
+            rrs_soft_state <= ST_ISSUE;
           end
         end
 
         ST_ISSUE: begin
-          if (soft_more && soft_cap_ok) begin
+          if (rrs_soft_more && rrs_soft_cap_ok) begin
             soft_req_valid   <= 1'b1;
-            soft_req_offsets <= soft_offsets_next;
-            soft_req_pair    <= soft_pair_next;
-            soft_state       <= ST_REQ;
-          end else if (soft_centre_next) begin
+            soft_req_offsets <= rrs_soft_offsets_next;
+            soft_req_pair    <= rrs_soft_pair_next;
+            rrs_soft_state   <= ST_REQ;
+          end else if (rrs_soft_centre_next) begin
             rrs_cbm_sws_release <= 1'b1;
-            soft_state          <= ST_DONE;
+            rrs_soft_state      <= ST_DONE;
           end else begin
-            soft_state <= ST_CONV;
+            rrs_soft_state <= ST_CONV;
           end
         end
 
         ST_REQ: begin
           if (soft_req_ready) begin
             soft_req_valid <= 1'b0;
-            soft_reads     <= soft_reads + 1'b1;
-            soft_state     <= ST_RSP;
+            rrs_soft_reads <= rrs_soft_reads + 1'b1;
+            rrs_soft_state <= ST_RSP;
           end
         end
 
         ST_RSP: begin
           if (soft_rsp_valid) begin
-            soft_index <= soft_index + 1'b1;
-            if (!rsp_good) begin
+            rrs_soft_index <= rrs_soft_index + 1'b1;
+            if (!rrs_rsp_good) begin
               soft_lad_done_fail <= 1'b1;
             end
-            if (!rsp_good && soft_centre_next) begin
+            if (!rrs_rsp_good && rrs_soft_centre_next) begin
               // Centre read lost: release the set without a decode
               rrs_cbm_sws_release <= 1'b1;
-              soft_state          <= ST_DONE;
-            end else if (!rsp_good) begin
-              soft_state <= ST_CONV;
+              rrs_soft_state      <= ST_DONE;
+            end else if (!rrs_rsp_good) begin
+              rrs_soft_state <= ST_CONV;
             end else begin
-              soft_state <= ST_ISSUE;
+              rrs_soft_state <= ST_ISSUE;
             end
           end
         end
 
         ST_CONV: begin
           if (sfb_rrs_conv_ready) begin
-            soft_state <= ST_RESULT;
+            rrs_soft_state <= ST_RESULT;
           end
         end
 
         ST_RESULT: begin
           if (soft_res_valid) begin
-            soft_res_written <= res_written;
+            rrs_soft_res_written <= rrs_res_written;
             soft_lad_done_iters <= soft_res_iters;
             soft_lad_done_bus_err <= soft_res_bus_err;
-            soft_lad_done_kind    <= res_written ? TKN_SOFT_WRITTEN :
+            soft_lad_done_kind    <= rrs_res_written ? TKN_SOFT_WRITTEN :
                 (soft_res_kind == TKN_RES_CRC_FAIL) ? TKN_SOFT_CRC_FAIL : TKN_SOFT_DEC_FAIL;
-            if (!res_written) begin
-              soft_state <= ST_DONE;
+            if (!rrs_res_written) begin
+              rrs_soft_state <= ST_DONE;
             end
-          end else if (soft_res_written && (soft_rb_seen || sfb_rrs_rb_valid)) begin
-            soft_state <= ST_DONE;
+          end else if (rrs_soft_res_written && (rrs_soft_rb_seen || sfb_rrs_rb_valid)) begin
+            rrs_soft_state <= ST_DONE;
           end
         end
 
         default: begin
           soft_lad_done_valid <= 1'b1;
-          soft_state          <= ST_IDLE;
+          rrs_soft_state      <= ST_IDLE;
         end
       endcase
     end
   end
 
   // Request fields held from the start
-  assign soft_req_die = soft_die;
-  assign soft_req_row = soft_row;
-  assign soft_req_ptype = soft_ptype;
-  assign soft_req_mask = {{(TKN_MASK_W - 1) {1'b0}}, 1'b1} << soft_cw;
-  assign soft_req_job = soft_job;
+  assign soft_req_die = rrs_soft_die;
+  assign soft_req_row = rrs_soft_row;
+  assign soft_req_ptype = rrs_soft_ptype;
+  assign soft_req_mask = {{(TKN_MASK_W - 1) {1'b0}}, 1'b1} << rrs_soft_cw;
+  assign soft_req_job = rrs_soft_job;
 
   // Working set grant and conversion
-  assign rrs_cbm_sws_valid = (soft_state == ST_GRANT);
-  assign rrs_cbm_sws_job = soft_job;
-  assign rrs_cbm_sws_cw = soft_cw;
-  assign rrs_cbm_sws_code = soft_code;
-  assign rrs_sfb_conv_valid = (soft_state == ST_CONV);
-  assign rrs_sfb_conv_lut = soft_lut;
+  assign rrs_cbm_sws_valid = (rrs_soft_state == ST_GRANT);
+  assign rrs_cbm_sws_job = rrs_soft_job;
+  assign rrs_cbm_sws_cw = rrs_soft_cw;
+  assign rrs_cbm_sws_code = rrs_soft_code;
+  assign rrs_sfb_conv_valid = (rrs_soft_state == ST_CONV);
+  assign rrs_sfb_conv_lut = rrs_soft_lut;
 
   // End of the sequence
-  assign soft_lad_done_ctx = soft_ctx;
-  assign soft_lad_done_cw = soft_cw;
-  assign soft_lad_done_reads = {{(TKN_READS_W - INDEX_W) {1'b0}}, soft_reads};
+  assign soft_lad_done_ctx = rrs_soft_ctx;
+  assign soft_lad_done_cw = rrs_soft_cw;
+  assign soft_lad_done_reads = {{(TKN_READS_W - INDEX_W) {1'b0}}, rrs_soft_reads};
 
   // Unused part of the delta register
-  wire unused_soft;
-  assign unused_soft = ^reg_soft_delta[31:DELTAS_W];
+  wire rrs_soft_unused;
+  assign rrs_soft_unused = ^reg_soft_delta[31:DELTAS_W];
 
 endmodule

@@ -63,23 +63,24 @@ module tkn_rrs_valley (
     input p4;
     input [TKN_OFS_W-1:0] base;
     input [TKN_OFS_W-1:0] step;
-    reg signed [WIDE_W-1:0] distance;
-    reg signed [WIDE_W-1:0] value;
-    reg [POINT_W-1:0] centre;
+    reg signed [WIDE_W-1:0] rrs_distance;
+    reg signed [WIDE_W-1:0] rrs_value;
+    reg [POINT_W-1:0] rrs_centre;
     begin
-      centre   = p4 ? 3'd2 : 3'd1;
-      distance = ((point == centre + 3'd2) || (point + 3'd2 == centre)) ? {2'b00, step, 1'b0} : {3'b000, step};
-      if (point == centre) begin
-        distance = {WIDE_W{1'b0}};
+      rrs_centre   = p4 ? 3'd2 : 3'd1;
+      rrs_distance = ((point == rrs_centre + 3'd2) || (point + 3'd2 == rrs_centre)) ?
+          {2'b00, step, 1'b0} : {3'b000, step};
+      if (point == rrs_centre) begin
+        rrs_distance = {WIDE_W{1'b0}};
       end
-      value = {{(WIDE_W - TKN_OFS_W) {base[TKN_OFS_W-1]}}, base};
-      value = (point < centre) ? value - distance : value + distance;
-      if (value > OFS_MAX) begin
+      rrs_value = {{(WIDE_W - TKN_OFS_W) {base[TKN_OFS_W-1]}}, base};
+      rrs_value = (point < rrs_centre) ? rrs_value - rrs_distance : rrs_value + rrs_distance;
+      if (rrs_value > OFS_MAX) begin
         point_offset = OFS_MAX[TKN_OFS_W-1:0];
-      end else if (value < OFS_MIN) begin
+      end else if (rrs_value < OFS_MIN) begin
         point_offset = OFS_MIN[TKN_OFS_W-1:0];
       end else begin
-        point_offset = value[TKN_OFS_W-1:0];
+        point_offset = rrs_value[TKN_OFS_W-1:0];
       end
     end
   endfunction

@@ -143,147 +143,147 @@ module tkn_sfb (
   input wire [TKN_BIN_IDX_W-1:0] reg_sfb_bin_idx;
   output wire [31:0] sfb_reg_bin_data;
 
-  reg [2:0] state;
+  reg [2:0] sfb_state;
 
   // Soft reads
-  wire build_open;
-  wire read_start;
-  wire read_col;
-  wire read_end;
-  wire [TKN_COL_W-1:0] read_reached;
-  reg read_active;
-  reg [TKN_PAIR_W-1:0] read_pair;
-  reg [TKN_COL_W-1:0] read_cols;
-  reg [TKN_Z-1:0] col_q;
+  wire sfb_build_open;
+  wire sfb_read_start;
+  wire sfb_read_col;
+  wire sfb_read_end;
+  wire [TKN_COL_W-1:0] sfb_read_reached;
+  reg sfb_read_active;
+  reg [TKN_PAIR_W-1:0] sfb_read_pair;
+  reg [TKN_COL_W-1:0] sfb_read_cols;
+  reg [TKN_Z-1:0] sfb_col_q;
 
   // Staging bits of the last good offset read, and columns overwritten since
-  reg staged_valid;
-  reg [TKN_PAIR_W-1:0] staged_pair;
-  reg [TKN_COL_W-1:0] bad_cols;
-  wire [LEVEL_W-1:0] staged_level;
+  reg sfb_staged_valid;
+  reg [TKN_PAIR_W-1:0] sfb_staged_pair;
+  reg [TKN_COL_W-1:0] sfb_bad_cols;
+  wire [LEVEL_W-1:0] sfb_staged_level;
 
   // Merge of a soft read column, one stage ahead of its APP read
-  reg merge_v_s0;
-  reg [TKN_COL_W-1:0] merge_col_s0;
-  reg [1:0] merge_kind_s0;
-  reg merge_fold_s0;
-  reg [LEVEL_W-1:0] merge_level_s0;
+  reg sfb_merge_v_s0;
+  reg [TKN_COL_W-1:0] sfb_merge_col_s0;
+  reg [1:0] sfb_merge_kind_s0;
+  reg sfb_merge_fold_s0;
+  reg [LEVEL_W-1:0] sfb_merge_level_s0;
 
   // APP reads and their returns
-  wire app_issue;
-  reg [TKN_COL_W-1:0] issue_col;
-  reg [1:0] issue_kind;
-  reg issue_fold;
-  reg [LEVEL_W-1:0] issue_level;
-  reg app_v_s1;
-  reg [TKN_COL_W-1:0] app_col_s1;
-  reg [1:0] app_kind_s1;
-  reg app_fold_s1;
-  reg [LEVEL_W-1:0] app_level_s1;
-  reg app_v_s2;
-  reg [TKN_COL_W-1:0] app_col_s2;
-  reg [1:0] app_kind_s2;
-  reg app_fold_s2;
-  reg [LEVEL_W-1:0] app_level_s2;
-  reg app_v_s3;
-  reg [TKN_COL_W-1:0] app_col_s3;
-  reg [1:0] app_kind_s3;
-  reg app_fold_s3;
-  reg [LEVEL_W-1:0] app_level_s3;
-  wire [BINS_W-1:0] bins_s3;
-  wire [TKN_Z-1:0] signs_s3;
-  wire [TKN_APP_ROW_W-1:0] new_word_s3;
+  wire sfb_app_issue;
+  reg [TKN_COL_W-1:0] sfb_issue_col;
+  reg [1:0] sfb_issue_kind;
+  reg sfb_issue_fold;
+  reg [LEVEL_W-1:0] sfb_issue_level;
+  reg sfb_app_v_s1;
+  reg [TKN_COL_W-1:0] sfb_app_col_s1;
+  reg [1:0] sfb_app_kind_s1;
+  reg sfb_app_fold_s1;
+  reg [LEVEL_W-1:0] sfb_app_level_s1;
+  reg sfb_app_v_s2;
+  reg [TKN_COL_W-1:0] sfb_app_col_s2;
+  reg [1:0] sfb_app_kind_s2;
+  reg sfb_app_fold_s2;
+  reg [LEVEL_W-1:0] sfb_app_level_s2;
+  reg sfb_app_v_s3;
+  reg [TKN_COL_W-1:0] sfb_app_col_s3;
+  reg [1:0] sfb_app_kind_s3;
+  reg sfb_app_fold_s3;
+  reg [LEVEL_W-1:0] sfb_app_level_s3;
+  wire [BINS_W-1:0] sfb_bins_s3;
+  wire [TKN_Z-1:0] sfb_signs_s3;
+  wire [TKN_APP_ROW_W-1:0] sfb_new_word_s3;
 
   // APP writes, registered before the memory
-  reg app_wr_en_s4;
-  reg [TKN_COL_W-1:0] app_wr_col_s4;
-  reg [TKN_APP_ROW_W-1:0] app_wr_word;
+  reg sfb_app_wr_en_s4;
+  reg [TKN_COL_W-1:0] sfb_app_wr_col_s4;
+  reg [TKN_APP_ROW_W-1:0] sfb_app_wr_word;
 
   // Conversion
-  wire conv_fire;
-  reg conv_ready_q;
-  reg conv_last_q;
-  reg conv_done_q;
-  reg [INIT_TABLE_W-1:0] conv_table;
-  reg [TKN_COL_W-1:0] conv_col;
-  reg conv_issue_done;
-  wire conv_issue;
-  wire [2:0] conv_reserved;
-  wire [TKN_LLR_TABLE_W-1:0] lut_word;
-  reg [INIT_TABLE_W-1:0] lut_twos;
-  reg [MAG_W:0] lut_magnitude;
+  wire sfb_conv_fire;
+  reg sfb_conv_ready_q;
+  reg sfb_conv_last_q;
+  reg sfb_conv_done_q;
+  reg [INIT_TABLE_W-1:0] sfb_conv_table;
+  reg [TKN_COL_W-1:0] sfb_conv_col;
+  reg sfb_conv_issue_done;
+  wire sfb_conv_issue;
+  wire [2:0] sfb_conv_reserved;
+  wire [TKN_LLR_TABLE_W-1:0] sfb_lut_word;
+  reg [INIT_TABLE_W-1:0] sfb_lut_twos;
+  reg [MAG_W:0] sfb_lut_magnitude;
   integer bin_index;
 
   // Spill queue and bus
-  wire queue_push;
-  wire [1:0] queue_count;
-  wire spill_busy;
-  wire spill_err;
-  wire read_idle;
-  wire sign_wr_en;
-  wire [TKN_Z-1:0] beat_signs;
+  wire sfb_queue_push;
+  wire [1:0] sfb_queue_count;
+  wire sfb_spill_busy;
+  wire sfb_spill_err;
+  wire sfb_read_idle;
+  wire sfb_sign_wr_en;
+  wire [TKN_Z-1:0] sfb_beat_signs;
 
   // Read-back
-  wire rb_fire;
-  wire pass_start;
-  wire pass_end;
-  wire r_fire;
-  reg rb_retry;
-  reg rb_err;
-  reg rb_report_q;
-  reg rb_missing_q;
-  reg [TKN_COL_W-1:0] load_col;
-  reg [1:0] buf_full;
-  reg [1:0] buf_ready;
-  reg [TKN_COL_W-1:0] beat_col;
-  reg [2:0] beat_idx;
-  wire sign_issue;
-  wire count_busy;
-  wire commit_start;
-  wire commit_done;
-  wire [TKN_CORR_W-1:0] stats_corr;
+  wire sfb_rb_fire;
+  wire sfb_pass_start;
+  wire sfb_pass_end;
+  wire sfb_r_fire;
+  reg sfb_rb_retry;
+  reg sfb_rb_err;
+  reg sfb_rb_report_q;
+  reg sfb_rb_missing_q;
+  reg [TKN_COL_W-1:0] sfb_load_col;
+  reg [1:0] sfb_buf_full;
+  reg [1:0] sfb_buf_ready;
+  reg [TKN_COL_W-1:0] sfb_beat_col;
+  reg [2:0] sfb_beat_idx;
+  wire sfb_sign_issue;
+  wire sfb_count_busy;
+  wire sfb_commit_start;
+  wire sfb_commit_done;
+  wire [TKN_CORR_W-1:0] sfb_stats_corr;
 
   // Accept soft reads only while the working set is being built
-  assign build_open = (cbm_sws_owner == TKN_SWS_BUILD) && (state == ST_IDLE);
-  assign read_start = ing_sfb_start && build_open;
-  assign read_col = ing_sfb_col_valid && build_open && read_active;
-  assign read_end = ing_sfb_end && build_open && read_active;
-  assign read_reached = read_col ? ing_sfb_col + 1'b1 : read_cols;
-  assign staged_level = staged_pair - 1'b1;
+  assign sfb_build_open = (cbm_sws_owner == TKN_SWS_BUILD) && (sfb_state == ST_IDLE);
+  assign sfb_read_start = ing_sfb_start && sfb_build_open;
+  assign sfb_read_col = ing_sfb_col_valid && sfb_build_open && sfb_read_active;
+  assign sfb_read_end = ing_sfb_end && sfb_build_open && sfb_read_active;
+  assign sfb_read_reached = sfb_read_col ? ing_sfb_col + 1'b1 : sfb_read_cols;
+  assign sfb_staged_level = sfb_staged_pair - 1'b1;
 
   // Track the read and fold its outcome into the staging state. A centre
   // read starts a new sequence with no staged read.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_active  <= 1'b0;
-      read_pair    <= {TKN_PAIR_W{1'b0}};
-      read_cols    <= {TKN_COL_W{1'b0}};
-      staged_valid <= 1'b0;
-      staged_pair  <= {TKN_PAIR_W{1'b0}};
-      bad_cols     <= {TKN_COL_W{1'b0}};
+      sfb_read_active  <= 1'b0;
+      sfb_read_pair    <= {TKN_PAIR_W{1'b0}};
+      sfb_read_cols    <= {TKN_COL_W{1'b0}};
+      sfb_staged_valid <= 1'b0;
+      sfb_staged_pair  <= {TKN_PAIR_W{1'b0}};
+      sfb_bad_cols     <= {TKN_COL_W{1'b0}};
     end else begin
-      if (read_end) begin
-        read_active <= 1'b0;
-        if (read_pair != {TKN_PAIR_W{1'b0}}) begin
+      if (sfb_read_end) begin
+        sfb_read_active <= 1'b0;
+        if (sfb_read_pair != {TKN_PAIR_W{1'b0}}) begin
           if (ing_sfb_end_good) begin
-            staged_valid <= 1'b1;
-            staged_pair  <= read_pair;
-            bad_cols     <= {TKN_COL_W{1'b0}};
-          end else if (read_reached > bad_cols) begin
-            bad_cols <= read_reached;
+            sfb_staged_valid <= 1'b1;
+            sfb_staged_pair  <= sfb_read_pair;
+            sfb_bad_cols     <= {TKN_COL_W{1'b0}};
+          end else if (sfb_read_reached > sfb_bad_cols) begin
+            sfb_bad_cols <= sfb_read_reached;
           end
         end
       end
-      if (read_start) begin
-        read_active <= 1'b1;
-        read_pair   <= ing_sfb_pair;
-        read_cols   <= {TKN_COL_W{1'b0}};
+      if (sfb_read_start) begin
+        sfb_read_active <= 1'b1;
+        sfb_read_pair   <= ing_sfb_pair;
+        sfb_read_cols   <= {TKN_COL_W{1'b0}};
         if (ing_sfb_pair == {TKN_PAIR_W{1'b0}}) begin
-          staged_valid <= 1'b0;
-          bad_cols     <= {TKN_COL_W{1'b0}};
+          sfb_staged_valid <= 1'b0;
+          sfb_bad_cols     <= {TKN_COL_W{1'b0}};
         end
-      end else if (read_col) begin
-        read_cols <= read_reached;
+      end else if (sfb_read_col) begin
+        sfb_read_cols <= sfb_read_reached;
       end
     end
   end
@@ -291,48 +291,48 @@ module tkn_sfb (
   // Capture the column and decide its fold before the end of the read moves
   // the staging state
   always @(posedge clk) begin
-    if (read_col) begin
-      col_q <= ing_sfb_col_data;
+    if (sfb_read_col) begin
+      sfb_col_q <= ing_sfb_col_data;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      merge_v_s0     <= 1'b0;
-      merge_col_s0   <= {TKN_COL_W{1'b0}};
-      merge_kind_s0  <= KIND_CENTRE;
-      merge_fold_s0  <= 1'b0;
-      merge_level_s0 <= {LEVEL_W{1'b0}};
+      sfb_merge_v_s0     <= 1'b0;
+      sfb_merge_col_s0   <= {TKN_COL_W{1'b0}};
+      sfb_merge_kind_s0  <= KIND_CENTRE;
+      sfb_merge_fold_s0  <= 1'b0;
+      sfb_merge_level_s0 <= {LEVEL_W{1'b0}};
     end else begin
-      merge_v_s0 <= read_col;
-      if (read_col) begin
-        merge_col_s0   <= ing_sfb_col;
-        merge_kind_s0  <= (read_pair == {TKN_PAIR_W{1'b0}}) ? KIND_CENTRE : KIND_MERGE;
-        merge_fold_s0  <= staged_valid && (ing_sfb_col >= bad_cols);
-        merge_level_s0 <= staged_level;
+      sfb_merge_v_s0 <= sfb_read_col;
+      if (sfb_read_col) begin
+        sfb_merge_col_s0   <= ing_sfb_col;
+        sfb_merge_kind_s0  <= (sfb_read_pair == {TKN_PAIR_W{1'b0}}) ? KIND_CENTRE : KIND_MERGE;
+        sfb_merge_fold_s0  <= sfb_staged_valid && (ing_sfb_col >= sfb_bad_cols);
+        sfb_merge_level_s0 <= sfb_staged_level;
       end
     end
   end
 
   // Pick one APP read per cycle from the merge, the conversion or the sign loads
-  assign app_issue = merge_v_s0 || conv_issue || sign_issue;
+  assign sfb_app_issue = sfb_merge_v_s0 || sfb_conv_issue || sfb_sign_issue;
 
   always @(*) begin
-    if (conv_issue) begin
-      issue_col   = conv_col;
-      issue_kind  = KIND_CONV;
-      issue_fold  = staged_valid && (conv_col >= bad_cols);
-      issue_level = staged_level;
-    end else if (sign_issue) begin
-      issue_col   = load_col;
-      issue_kind  = KIND_SIGN;
-      issue_fold  = 1'b0;
-      issue_level = staged_level;
+    if (sfb_conv_issue) begin
+      sfb_issue_col   = sfb_conv_col;
+      sfb_issue_kind  = KIND_CONV;
+      sfb_issue_fold  = sfb_staged_valid && (sfb_conv_col >= sfb_bad_cols);
+      sfb_issue_level = sfb_staged_level;
+    end else if (sfb_sign_issue) begin
+      sfb_issue_col   = sfb_load_col;
+      sfb_issue_kind  = KIND_SIGN;
+      sfb_issue_fold  = 1'b0;
+      sfb_issue_level = sfb_staged_level;
     end else begin
-      issue_col   = merge_col_s0;
-      issue_kind  = merge_kind_s0;
-      issue_fold  = merge_fold_s0;
-      issue_level = merge_level_s0;
+      sfb_issue_col   = sfb_merge_col_s0;
+      sfb_issue_kind  = sfb_merge_kind_s0;
+      sfb_issue_fold  = sfb_merge_fold_s0;
+      sfb_issue_level = sfb_merge_level_s0;
     end
   end
 
@@ -340,47 +340,47 @@ module tkn_sfb (
   // every slice of the memory, so it leaves the builder straight from a flop.
   // A merge's write reaches the macros five cycles after its read is issued,
   // and column blocks arrive at least 8 cycles apart, so no read sees a stale word.
-  assign sfb_lsd_app_rd_en  = app_v_s1;
-  assign sfb_lsd_app_rd_col = app_col_s1;
+  assign sfb_lsd_app_rd_en  = sfb_app_v_s1;
+  assign sfb_lsd_app_rd_col = sfb_app_col_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      app_v_s1     <= 1'b0;
-      app_col_s1   <= {TKN_COL_W{1'b0}};
-      app_kind_s1  <= KIND_CENTRE;
-      app_fold_s1  <= 1'b0;
-      app_level_s1 <= {LEVEL_W{1'b0}};
-      app_v_s2     <= 1'b0;
-      app_col_s2   <= {TKN_COL_W{1'b0}};
-      app_kind_s2  <= KIND_CENTRE;
-      app_fold_s2  <= 1'b0;
-      app_level_s2 <= {LEVEL_W{1'b0}};
-      app_v_s3     <= 1'b0;
-      app_col_s3   <= {TKN_COL_W{1'b0}};
-      app_kind_s3  <= KIND_CENTRE;
-      app_fold_s3  <= 1'b0;
-      app_level_s3 <= {LEVEL_W{1'b0}};
+      sfb_app_v_s1     <= 1'b0;
+      sfb_app_col_s1   <= {TKN_COL_W{1'b0}};
+      sfb_app_kind_s1  <= KIND_CENTRE;
+      sfb_app_fold_s1  <= 1'b0;
+      sfb_app_level_s1 <= {LEVEL_W{1'b0}};
+      sfb_app_v_s2     <= 1'b0;
+      sfb_app_col_s2   <= {TKN_COL_W{1'b0}};
+      sfb_app_kind_s2  <= KIND_CENTRE;
+      sfb_app_fold_s2  <= 1'b0;
+      sfb_app_level_s2 <= {LEVEL_W{1'b0}};
+      sfb_app_v_s3     <= 1'b0;
+      sfb_app_col_s3   <= {TKN_COL_W{1'b0}};
+      sfb_app_kind_s3  <= KIND_CENTRE;
+      sfb_app_fold_s3  <= 1'b0;
+      sfb_app_level_s3 <= {LEVEL_W{1'b0}};
     end else begin
-      app_v_s1 <= app_issue;
-      app_v_s2 <= app_v_s1;
-      app_v_s3 <= app_v_s2;
-      if (app_issue) begin
-        app_col_s1   <= issue_col;
-        app_kind_s1  <= issue_kind;
-        app_fold_s1  <= issue_fold;
-        app_level_s1 <= issue_level;
+      sfb_app_v_s1 <= sfb_app_issue;
+      sfb_app_v_s2 <= sfb_app_v_s1;
+      sfb_app_v_s3 <= sfb_app_v_s2;
+      if (sfb_app_issue) begin
+        sfb_app_col_s1   <= sfb_issue_col;
+        sfb_app_kind_s1  <= sfb_issue_kind;
+        sfb_app_fold_s1  <= sfb_issue_fold;
+        sfb_app_level_s1 <= sfb_issue_level;
       end
-      if (app_v_s1) begin
-        app_col_s2   <= app_col_s1;
-        app_kind_s2  <= app_kind_s1;
-        app_fold_s2  <= app_fold_s1;
-        app_level_s2 <= app_level_s1;
+      if (sfb_app_v_s1) begin
+        sfb_app_col_s2   <= sfb_app_col_s1;
+        sfb_app_kind_s2  <= sfb_app_kind_s1;
+        sfb_app_fold_s2  <= sfb_app_fold_s1;
+        sfb_app_level_s2 <= sfb_app_level_s1;
       end
-      if (app_v_s2) begin
-        app_col_s3   <= app_col_s2;
-        app_kind_s3  <= app_kind_s2;
-        app_fold_s3  <= app_fold_s2;
-        app_level_s3 <= app_level_s2;
+      if (sfb_app_v_s2) begin
+        sfb_app_col_s3   <= sfb_app_col_s2;
+        sfb_app_kind_s3  <= sfb_app_kind_s2;
+        sfb_app_fold_s3  <= sfb_app_fold_s2;
+        sfb_app_level_s3 <= sfb_app_level_s2;
       end
     end
   end
@@ -389,236 +389,241 @@ module tkn_sfb (
   genvar lane;
   generate
     for (lane = 0; lane < TKN_Z; lane = lane + 1) begin : g_lane
-      wire [TKN_APP_W-1:0] old_word;
-      wire bin_h;
-      wire [LEVEL_W-1:0] level;
-      wire staged;
-      wire lower;
-      wire [LEVEL_W-1:0] level_folded;
-      wire [TKN_BIN_W-1:0] bin;
-      wire [INIT_W-1:0] llr;
-      wire read_bit;
-      reg [TKN_APP_W-1:0] new_word;
+      wire [TKN_APP_W-1:0] sfb_old_word;
+      wire sfb_bin_h;
+      wire [LEVEL_W-1:0] sfb_level;
+      wire sfb_staged;
+      wire sfb_lower;
+      wire [LEVEL_W-1:0] sfb_level_folded;
+      wire [TKN_BIN_W-1:0] sfb_bin;
+      wire [INIT_W-1:0] sfb_llr;
+      wire sfb_read_bit;
+      reg [TKN_APP_W-1:0] sfb_new_word;
 
-      assign old_word = lsd_sfb_app_rd_data[TKN_APP_W*lane+:TKN_APP_W];
-      assign bin_h = old_word[TKN_BIN_W-1];
-      assign level = old_word[LEVEL_W-1:0];
-      assign staged = old_word[TKN_BIN_STAGE];
-      assign lower = app_fold_s3 && staged && (app_level_s3 < level);
-      assign level_folded = lower ? app_level_s3 : level;
-      assign bin = {bin_h, level_folded};
-      assign llr = conv_table[INIT_W*bin+:INIT_W];
-      assign read_bit = col_q[lane];
+      assign sfb_old_word = lsd_sfb_app_rd_data[TKN_APP_W*lane+:TKN_APP_W];
+      assign sfb_bin_h = sfb_old_word[TKN_BIN_W-1];
+      assign sfb_level = sfb_old_word[LEVEL_W-1:0];
+      assign sfb_staged = sfb_old_word[TKN_BIN_STAGE];
+      assign sfb_lower = sfb_app_fold_s3 && sfb_staged && (sfb_app_level_s3 < sfb_level);
+      assign sfb_level_folded = sfb_lower ? sfb_app_level_s3 : sfb_level;
+      assign sfb_bin = {sfb_bin_h, sfb_level_folded};
+      assign sfb_llr = sfb_conv_table[INIT_W*sfb_bin+:INIT_W];
+      assign sfb_read_bit = sfb_col_q[lane];
 
       always @(*) begin
-        case (app_kind_s3)
-          KIND_CENTRE: new_word = {{STAGED_PAD_W{1'b0}}, 1'b0, read_bit, LEVEL_TOP};
-          KIND_MERGE:  new_word = {{STAGED_PAD_W{1'b0}}, read_bit ^ bin_h, bin_h, level_folded};
-          default:     new_word = {{PAD_W{llr[INIT_W-1]}}, llr};
+        case (sfb_app_kind_s3)
+          KIND_CENTRE: sfb_new_word = {{STAGED_PAD_W{1'b0}}, 1'b0, sfb_read_bit, LEVEL_TOP};
+          KIND_MERGE:
+          sfb_new_word = {
+            {STAGED_PAD_W{1'b0}}, sfb_read_bit ^ sfb_bin_h, sfb_bin_h, sfb_level_folded
+          };
+          default: sfb_new_word = {{PAD_W{sfb_llr[INIT_W-1]}}, sfb_llr};
         endcase
       end
 
-      assign new_word_s3[TKN_APP_W*lane+:TKN_APP_W] = new_word;
-      assign bins_s3[TKN_BIN_W*lane+:TKN_BIN_W] = bin;
-      assign signs_s3[lane] = old_word[SIGN_BIT];
+      assign sfb_new_word_s3[TKN_APP_W*lane+:TKN_APP_W] = sfb_new_word;
+      assign sfb_bins_s3[TKN_BIN_W*lane+:TKN_BIN_W] = sfb_bin;
+      assign sfb_signs_s3[lane] = sfb_old_word[SIGN_BIT];
     end
   endgenerate
 
   // Register the write, so that it leaves the builder from flops like the read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      app_wr_en_s4  <= 1'b0;
-      app_wr_col_s4 <= {TKN_COL_W{1'b0}};
+      sfb_app_wr_en_s4  <= 1'b0;
+      sfb_app_wr_col_s4 <= {TKN_COL_W{1'b0}};
     end else begin
-      app_wr_en_s4 <= app_v_s3 && (app_kind_s3 != KIND_SIGN);
-      if (app_v_s3) begin
-        app_wr_col_s4 <= app_col_s3;
+      sfb_app_wr_en_s4 <= sfb_app_v_s3 && (sfb_app_kind_s3 != KIND_SIGN);
+      if (sfb_app_v_s3) begin
+        sfb_app_wr_col_s4 <= sfb_app_col_s3;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (app_v_s3) begin
-      app_wr_word <= new_word_s3;
+    if (sfb_app_v_s3) begin
+      sfb_app_wr_word <= sfb_new_word_s3;
     end
   end
 
-  assign sfb_lsd_app_wr_en = app_wr_en_s4;
-  assign sfb_lsd_app_wr_col = app_wr_col_s4;
-  assign sfb_lsd_app_wr_data = app_wr_word;
+  assign sfb_lsd_app_wr_en = sfb_app_wr_en_s4;
+  assign sfb_lsd_app_wr_col = sfb_app_wr_col_s4;
+  assign sfb_lsd_app_wr_data = sfb_app_wr_word;
 
   // Convert the job's table to initial APP values when it is latched. An
   // entry's magnitude e stays e up to 3 and becomes 2e - 3 above, so the
   // reliable bins reach 11 while the unreliable ones keep unit steps.
-  assign lut_word = reg_llr_act[TKN_LLR_TABLE_W*rrs_sfb_conv_lut+:TKN_LLR_TABLE_W];
+  assign sfb_lut_word = reg_llr_act[TKN_LLR_TABLE_W*rrs_sfb_conv_lut+:TKN_LLR_TABLE_W];
 
   always @(*) begin
     for (bin_index = 0; bin_index < TKN_BINS; bin_index = bin_index + 1) begin
-      lut_magnitude = {1'b0, lut_word[TKN_LLR_W*bin_index+:MAG_W]};
-      if (lut_magnitude > 4'd3) begin
-        lut_magnitude = {lut_magnitude[MAG_W-1:0], 1'b0} - 4'd3;
+      sfb_lut_magnitude = {1'b0, sfb_lut_word[TKN_LLR_W*bin_index+:MAG_W]};
+      if (sfb_lut_magnitude > 4'd3) begin
+        sfb_lut_magnitude = {sfb_lut_magnitude[MAG_W-1:0], 1'b0} - 4'd3;
       end
-      if (lut_word[TKN_LLR_W*bin_index+TKN_LLR_W-1]) begin
-        lut_twos[INIT_W*bin_index+:INIT_W] = {INIT_W{1'b0}} - {1'b0, lut_magnitude};
+      if (sfb_lut_word[TKN_LLR_W*bin_index+TKN_LLR_W-1]) begin
+        sfb_lut_twos[INIT_W*bin_index+:INIT_W] = {INIT_W{1'b0}} - {1'b0, sfb_lut_magnitude};
       end else begin
-        lut_twos[INIT_W*bin_index+:INIT_W] = {1'b0, lut_magnitude};
+        sfb_lut_twos[INIT_W*bin_index+:INIT_W] = {1'b0, sfb_lut_magnitude};
       end
     end
   end
 
   // Conversion: a read is issued only when its bins will find room in the
   // spill queue, counting the reads still in flight
-  assign conv_fire = rrs_sfb_conv_valid && sfb_rrs_conv_ready;
+  assign sfb_conv_fire = rrs_sfb_conv_valid && sfb_rrs_conv_ready;
   // The registered ready is also gated by the owner and a starting read, so it
   // drops in the cycle a release takes the working set away
-  assign sfb_rrs_conv_ready = conv_ready_q && (cbm_sws_owner == TKN_SWS_BUILD) && !read_active &&
-      !ing_sfb_start;
-  assign conv_reserved = {1'b0, queue_count} + {2'b00, app_v_s1} + {2'b00, app_v_s2} +
-      {2'b00, app_v_s3};
-  assign conv_issue = (state == ST_CONV) && !conv_issue_done && (conv_reserved < QUEUE_DEPTH);
-  assign queue_push = app_v_s3 && (app_kind_s3 == KIND_CONV);
-  assign sfb_cbm_conv_done = conv_done_q;
+  assign sfb_rrs_conv_ready = sfb_conv_ready_q && (cbm_sws_owner == TKN_SWS_BUILD) &&
+      !sfb_read_active && !ing_sfb_start;
+  assign sfb_conv_reserved = {1'b0, sfb_queue_count} + {2'b00, sfb_app_v_s1} +
+      {2'b00, sfb_app_v_s2} + {2'b00, sfb_app_v_s3};
+  assign sfb_conv_issue = (sfb_state == ST_CONV) && !sfb_conv_issue_done &&
+      (sfb_conv_reserved < QUEUE_DEPTH);
+  assign sfb_queue_push = sfb_app_v_s3 && (sfb_app_kind_s3 == KIND_CONV);
+  assign sfb_cbm_conv_done = sfb_conv_done_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      conv_ready_q    <= 1'b0;
-      conv_last_q     <= 1'b0;
-      conv_done_q     <= 1'b0;
-      conv_table      <= {INIT_TABLE_W{1'b0}};
-      conv_col        <= {TKN_COL_W{1'b0}};
-      conv_issue_done <= 1'b0;
+      sfb_conv_ready_q    <= 1'b0;
+      sfb_conv_last_q     <= 1'b0;
+      sfb_conv_done_q     <= 1'b0;
+      sfb_conv_table      <= {INIT_TABLE_W{1'b0}};
+      sfb_conv_col        <= {TKN_COL_W{1'b0}};
+      sfb_conv_issue_done <= 1'b0;
     end else begin
-      conv_ready_q <= (state == ST_IDLE) && (cbm_sws_owner == TKN_SWS_BUILD) && !read_active &&
-          !ing_sfb_start && !merge_v_s0 && !app_v_s1 && !app_v_s2 && !app_v_s3 && !app_wr_en_s4 &&
-          !spill_busy && !conv_fire && !conv_last_q && !conv_done_q;
+      sfb_conv_ready_q <= (sfb_state == ST_IDLE) && (cbm_sws_owner == TKN_SWS_BUILD) &&
+          !sfb_read_active && !ing_sfb_start && !sfb_merge_v_s0 && !sfb_app_v_s1 && !sfb_app_v_s2 &&
+          !sfb_app_v_s3 && !sfb_app_wr_en_s4 && !sfb_spill_busy && !sfb_conv_fire &&
+          !sfb_conv_last_q && !sfb_conv_done_q;
       // Signal the end one cycle after the last LLR write leaves, as the owner may move then
-      conv_last_q <= queue_push && (app_col_s3 == LAST_COL);
-      conv_done_q <= conv_last_q;
-      if (conv_fire) begin
-        conv_table      <= lut_twos;
-        conv_col        <= {TKN_COL_W{1'b0}};
-        conv_issue_done <= 1'b0;
-      end else if (conv_issue) begin
-        conv_col <= conv_col + 1'b1;
-        if (conv_col == LAST_COL) begin
-          conv_issue_done <= 1'b1;
+      sfb_conv_last_q <= sfb_queue_push && (sfb_app_col_s3 == LAST_COL);
+      sfb_conv_done_q <= sfb_conv_last_q;
+      if (sfb_conv_fire) begin
+        sfb_conv_table      <= sfb_lut_twos;
+        sfb_conv_col        <= {TKN_COL_W{1'b0}};
+        sfb_conv_issue_done <= 1'b0;
+      end else if (sfb_conv_issue) begin
+        sfb_conv_col <= sfb_conv_col + 1'b1;
+        if (sfb_conv_col == LAST_COL) begin
+          sfb_conv_issue_done <= 1'b1;
         end
       end
     end
   end
 
   // Control
-  assign rb_fire = cbm_sfb_rb_start && (state == ST_IDLE);
-  assign pass_start = ((state == ST_RB_WAIT) && !spill_busy && !spill_err) ||
-      (pass_end && rb_err && !rb_retry);
-  assign pass_end = (state == ST_RB_PASS) && read_idle && !count_busy && !app_v_s1 && !app_v_s2 &&
-      !app_v_s3;
-  assign commit_start = pass_end && !rb_err;
+  assign sfb_rb_fire = cbm_sfb_rb_start && (sfb_state == ST_IDLE);
+  assign sfb_pass_start = ((sfb_state == ST_RB_WAIT) && !sfb_spill_busy && !sfb_spill_err) ||
+      (sfb_pass_end && sfb_rb_err && !sfb_rb_retry);
+  assign sfb_pass_end = (sfb_state == ST_RB_PASS) && sfb_read_idle && !sfb_count_busy &&
+      !sfb_app_v_s1 && !sfb_app_v_s2 && !sfb_app_v_s3;
+  assign sfb_commit_start = sfb_pass_end && !sfb_rb_err;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state        <= ST_IDLE;
-      rb_retry     <= 1'b0;
-      rb_report_q  <= 1'b0;
-      rb_missing_q <= 1'b0;
+      sfb_state        <= ST_IDLE;
+      sfb_rb_retry     <= 1'b0;
+      sfb_rb_report_q  <= 1'b0;
+      sfb_rb_missing_q <= 1'b0;
     end else begin
-      rb_report_q <= 1'b0;
-      case (state)
+      sfb_rb_report_q <= 1'b0;
+      case (sfb_state)
         ST_IDLE: begin
-          if (conv_fire) begin
-            state <= ST_CONV;
-          end else if (rb_fire) begin
-            state        <= ST_RB_WAIT;
-            rb_retry     <= 1'b0;
-            rb_missing_q <= 1'b0;
+          if (sfb_conv_fire) begin
+            sfb_state <= ST_CONV;
+          end else if (sfb_rb_fire) begin
+            sfb_state        <= ST_RB_WAIT;
+            sfb_rb_retry     <= 1'b0;
+            sfb_rb_missing_q <= 1'b0;
           end
         end
         ST_CONV: begin
-          if (queue_push && (app_col_s3 == LAST_COL)) begin
-            state <= ST_IDLE;
+          if (sfb_queue_push && (sfb_app_col_s3 == LAST_COL)) begin
+            sfb_state <= ST_IDLE;
           end
         end
         ST_RB_WAIT: begin
-          if (!spill_busy) begin
-            if (spill_err) begin
-              rb_missing_q <= 1'b1;
-              rb_report_q  <= 1'b1;
-              state        <= ST_IDLE;
+          if (!sfb_spill_busy) begin
+            if (sfb_spill_err) begin
+              sfb_rb_missing_q <= 1'b1;
+              sfb_rb_report_q  <= 1'b1;
+              sfb_state        <= ST_IDLE;
             end else begin
-              state <= ST_RB_PASS;
+              sfb_state <= ST_RB_PASS;
             end
           end
         end
         ST_RB_PASS: begin
-          if (pass_end) begin
-            if (!rb_err) begin
-              state <= ST_COMMIT;
-            end else if (!rb_retry) begin
-              rb_retry <= 1'b1;
+          if (sfb_pass_end) begin
+            if (!sfb_rb_err) begin
+              sfb_state <= ST_COMMIT;
+            end else if (!sfb_rb_retry) begin
+              sfb_rb_retry <= 1'b1;
             end else begin
-              rb_missing_q <= 1'b1;
-              rb_report_q  <= 1'b1;
-              state        <= ST_IDLE;
+              sfb_rb_missing_q <= 1'b1;
+              sfb_rb_report_q  <= 1'b1;
+              sfb_state        <= ST_IDLE;
             end
           end
         end
         ST_COMMIT: begin
-          if (commit_done) begin
-            rb_report_q <= 1'b1;
-            state       <= ST_IDLE;
+          if (sfb_commit_done) begin
+            sfb_rb_report_q <= 1'b1;
+            sfb_state       <= ST_IDLE;
           end
         end
-        default: state <= ST_IDLE;
+        default: sfb_state <= ST_IDLE;
       endcase
     end
   end
 
-  assign sfb_cbm_rb_done = rb_report_q;
-  assign sfb_rrs_rb_valid = rb_report_q;
-  assign sfb_rrs_rb_missing = rb_missing_q;
-  assign sfb_rrs_rb_corr = rb_missing_q ? {TKN_CORR_W{1'b0}} : stats_corr;
+  assign sfb_cbm_rb_done = sfb_rb_report_q;
+  assign sfb_rrs_rb_valid = sfb_rb_report_q;
+  assign sfb_rrs_rb_missing = sfb_rb_missing_q;
+  assign sfb_rrs_rb_corr = sfb_rb_missing_q ? {TKN_CORR_W{1'b0}} : sfb_stats_corr;
 
   // Read-back: load the signs of up to two columns into the idle spill queue,
   // and take a beat only when the signs of its column are in. Loads go on
   // after an error response for the beats still owed, and stop once none are.
-  assign sign_issue = (state == ST_RB_PASS) && !read_idle && (load_col != COL_COUNT) &&
-      !buf_full[load_col[0]];
-  assign sign_wr_en = app_v_s3 && (app_kind_s3 == KIND_SIGN);
-  assign sfb_reg_r_ready = (state == ST_RB_PASS) && buf_ready[beat_col[0]];
-  assign r_fire = reg_sfb_r_valid && sfb_reg_r_ready;
+  assign sfb_sign_issue = (sfb_state == ST_RB_PASS) && !sfb_read_idle &&
+      (sfb_load_col != COL_COUNT) && !sfb_buf_full[sfb_load_col[0]];
+  assign sfb_sign_wr_en = sfb_app_v_s3 && (sfb_app_kind_s3 == KIND_SIGN);
+  assign sfb_reg_r_ready = (sfb_state == ST_RB_PASS) && sfb_buf_ready[sfb_beat_col[0]];
+  assign sfb_r_fire = reg_sfb_r_valid && sfb_reg_r_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rb_err    <= 1'b0;
-      load_col  <= {TKN_COL_W{1'b0}};
-      buf_full  <= 2'b00;
-      buf_ready <= 2'b00;
-      beat_col  <= {TKN_COL_W{1'b0}};
-      beat_idx  <= 3'd0;
-    end else if (pass_start) begin
-      rb_err    <= 1'b0;
-      load_col  <= {TKN_COL_W{1'b0}};
-      buf_full  <= 2'b00;
-      buf_ready <= 2'b00;
-      beat_col  <= {TKN_COL_W{1'b0}};
-      beat_idx  <= 3'd0;
+      sfb_rb_err    <= 1'b0;
+      sfb_load_col  <= {TKN_COL_W{1'b0}};
+      sfb_buf_full  <= 2'b00;
+      sfb_buf_ready <= 2'b00;
+      sfb_beat_col  <= {TKN_COL_W{1'b0}};
+      sfb_beat_idx  <= 3'd0;
+    end else if (sfb_pass_start) begin
+      sfb_rb_err    <= 1'b0;
+      sfb_load_col  <= {TKN_COL_W{1'b0}};
+      sfb_buf_full  <= 2'b00;
+      sfb_buf_ready <= 2'b00;
+      sfb_beat_col  <= {TKN_COL_W{1'b0}};
+      sfb_beat_idx  <= 3'd0;
     end else begin
-      if (sign_issue) begin
-        load_col <= load_col + 1'b1;
-        buf_full[load_col[0]] <= 1'b1;
+      if (sfb_sign_issue) begin
+        sfb_load_col <= sfb_load_col + 1'b1;
+        sfb_buf_full[sfb_load_col[0]] <= 1'b1;
       end
-      if (sign_wr_en) begin
-        buf_ready[app_col_s3[0]] <= 1'b1;
+      if (sfb_sign_wr_en) begin
+        sfb_buf_ready[sfb_app_col_s3[0]] <= 1'b1;
       end
-      if (r_fire) begin
-        rb_err <= rb_err || reg_sfb_r_err;
-        if (beat_idx == LAST_BEAT) begin
-          beat_idx <= 3'd0;
-          beat_col <= beat_col + 1'b1;
-          buf_full[beat_col[0]] <= 1'b0;
-          buf_ready[beat_col[0]] <= 1'b0;
+      if (sfb_r_fire) begin
+        sfb_rb_err <= sfb_rb_err || reg_sfb_r_err;
+        if (sfb_beat_idx == LAST_BEAT) begin
+          sfb_beat_idx <= 3'd0;
+          sfb_beat_col <= sfb_beat_col + 1'b1;
+          sfb_buf_full[sfb_beat_col[0]] <= 1'b0;
+          sfb_buf_ready[sfb_beat_col[0]] <= 1'b0;
         end else begin
-          beat_idx <= beat_idx + 1'b1;
+          sfb_beat_idx <= sfb_beat_idx + 1'b1;
         end
       end
     end
@@ -629,22 +634,22 @@ module tkn_sfb (
   ) u_spill (
       .clk             (clk),
       .rst_n           (rst_n),
-      .spill_start     (conv_fire),
-      .read_start      (pass_start),
+      .spill_start     (sfb_conv_fire),
+      .read_start      (sfb_pass_start),
       .scratch_addr    (reg_scratch_addr),
-      .queue_push      (queue_push),
-      .queue_bins      (bins_s3),
-      .queue_count     (queue_count),
-      .sign_wr_en      (sign_wr_en),
-      .sign_wr_idx     (app_col_s3[0]),
-      .sign_wr_data    (signs_s3),
-      .sign_rd_idx     (beat_col[0]),
-      .sign_rd_data    (beat_signs),
-      .read_stop       (rb_err),
-      .read_beat       (r_fire),
-      .spill_busy      (spill_busy),
-      .spill_err       (spill_err),
-      .read_idle       (read_idle),
+      .queue_push      (sfb_queue_push),
+      .queue_bins      (sfb_bins_s3),
+      .queue_count     (sfb_queue_count),
+      .sign_wr_en      (sfb_sign_wr_en),
+      .sign_wr_idx     (sfb_app_col_s3[0]),
+      .sign_wr_data    (sfb_signs_s3),
+      .sign_rd_idx     (sfb_beat_col[0]),
+      .sign_rd_data    (sfb_beat_signs),
+      .read_stop       (sfb_rb_err),
+      .read_beat       (sfb_r_fire),
+      .spill_busy      (sfb_spill_busy),
+      .spill_err       (sfb_spill_err),
+      .read_idle       (sfb_read_idle),
       .sfb_reg_aw_valid(sfb_reg_aw_valid),
       .reg_sfb_aw_ready(reg_sfb_aw_ready),
       .sfb_reg_aw_addr (sfb_reg_aw_addr),
@@ -665,21 +670,21 @@ module tkn_sfb (
   tkn_sfb_stats u_stats (
       .clk              (clk),
       .rst_n            (rst_n),
-      .acc_clear        (pass_start),
-      .beat_valid       (r_fire),
+      .acc_clear        (sfb_pass_start),
+      .beat_valid       (sfb_r_fire),
       .beat_data        (reg_sfb_r_data),
-      .beat_index       (beat_idx),
-      .beat_signs       (beat_signs),
-      .count_busy       (count_busy),
-      .commit_start     (commit_start),
-      .commit_done      (commit_done),
-      .corr             (stats_corr),
+      .beat_index       (sfb_beat_idx),
+      .beat_signs       (sfb_beat_signs),
+      .count_busy       (sfb_count_busy),
+      .commit_start     (sfb_commit_start),
+      .commit_done      (sfb_commit_done),
+      .corr             (sfb_stats_corr),
       .reg_sfb_bin_clear(reg_sfb_bin_clear),
       .reg_sfb_bin_idx  (reg_sfb_bin_idx),
       .sfb_reg_bin_data (sfb_reg_bin_data)
   );
 
-  wire unused_last;
-  assign unused_last = reg_sfb_r_last;
+  wire sfb_last_unused;
+  assign sfb_last_unused = reg_sfb_r_last;
 
 endmodule

@@ -95,123 +95,124 @@ module tkn_sfb_spill (
 
   // Queue of two columns of bins; during the read-back the low part of each
   // entry holds the signs of one column
-  reg [BINS_W-1:0] entry[0:1];
-  reg wr_ptr;
-  reg rd_ptr;
-  reg [1:0] count;
-  reg [2:0] col_beat;
-  wire pop;
+  reg [BINS_W-1:0] sfb_entry[0:1];
+  reg sfb_wr_ptr;
+  reg sfb_rd_ptr;
+  reg [1:0] sfb_count;
+  reg [2:0] sfb_col_beat;
+  wire sfb_pop;
 
   // Bursts
-  reg read_mode;
-  reg [BEAT_AW-1:0] base_beat;
-  reg [BEAT_AW-1:0] addr_beat;
-  reg [LEFT_W-1:0] left;
-  wire [LEFT_W-1:0] to_4k;
-  reg [TKN_AXI_LEN_W-1:0] burst_len;
-  wire [LEFT_W-1:0] burst_beats;
-  wire aw_fire;
-  wire ar_fire;
-  reg ar_hold;
-  reg [PENDING_W-1:0] pending;
-  reg [BURSTS_W-1:0] b_pending;
+  reg sfb_read_mode;
+  reg [BEAT_AW-1:0] sfb_base_beat;
+  reg [BEAT_AW-1:0] sfb_addr_beat;
+  reg [LEFT_W-1:0] sfb_left;
+  wire [LEFT_W-1:0] sfb_to_4k;
+  reg [TKN_AXI_LEN_W-1:0] sfb_burst_len;
+  wire [LEFT_W-1:0] sfb_burst_beats;
+  wire sfb_aw_fire;
+  wire sfb_ar_fire;
+  reg sfb_ar_hold;
+  reg [PENDING_W-1:0] sfb_pending;
+  reg [BURSTS_W-1:0] sfb_b_pending;
 
   // Write beats
-  wire burstq_in_ready;
-  wire burstq_out_valid;
-  wire [TKN_AXI_LEN_W-1:0] burstq_out_len;
-  wire [BURSTQ_COUNT_W-1:0] burstq_count;
-  wire burstq_pop;
-  reg [TKN_AXI_LEN_W-1:0] w_beat;
-  wire w_fire;
-  wire [BINS_W-1:0] head;
+  wire sfb_burstq_in_ready;
+  wire sfb_burstq_out_valid;
+  wire [TKN_AXI_LEN_W-1:0] sfb_burstq_out_len;
+  wire [BURSTQ_COUNT_W-1:0] sfb_burstq_count;
+  wire sfb_burstq_pop;
+  reg [TKN_AXI_LEN_W-1:0] sfb_w_beat;
+  wire sfb_w_fire;
+  wire [BINS_W-1:0] sfb_head;
 
   // Queue entries
   always @(posedge clk) begin
     if (queue_push) begin
-      entry[wr_ptr] <= queue_bins;
+      sfb_entry[sfb_wr_ptr] <= queue_bins;
     end
     if (sign_wr_en) begin
-      entry[sign_wr_idx][TKN_Z-1:0] <= sign_wr_data;
+      sfb_entry[sign_wr_idx][TKN_Z-1:0] <= sign_wr_data;
     end
   end
 
-  assign pop = w_fire && (col_beat == LAST_BEAT);
-  assign queue_count = count;
-  assign sign_rd_data = entry[sign_rd_idx][TKN_Z-1:0];
-  assign head = entry[rd_ptr];
+  assign sfb_pop = sfb_w_fire && (sfb_col_beat == LAST_BEAT);
+  assign queue_count = sfb_count;
+  assign sign_rd_data = sfb_entry[sign_rd_idx][TKN_Z-1:0];
+  assign sfb_head = sfb_entry[sfb_rd_ptr];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr   <= 1'b0;
-      rd_ptr   <= 1'b0;
-      count    <= 2'd0;
-      col_beat <= 3'd0;
+      sfb_wr_ptr   <= 1'b0;
+      sfb_rd_ptr   <= 1'b0;
+      sfb_count    <= 2'd0;
+      sfb_col_beat <= 3'd0;
     end else begin
       if (queue_push) begin
-        wr_ptr <= !wr_ptr;
+        sfb_wr_ptr <= !sfb_wr_ptr;
       end
-      if (pop) begin
-        rd_ptr <= !rd_ptr;
+      if (sfb_pop) begin
+        sfb_rd_ptr <= !sfb_rd_ptr;
       end
-      if (queue_push && !pop) begin
-        count <= count + 1'b1;
-      end else if (pop && !queue_push) begin
-        count <= count - 1'b1;
+      if (queue_push && !sfb_pop) begin
+        sfb_count <= sfb_count + 1'b1;
+      end else if (sfb_pop && !queue_push) begin
+        sfb_count <= sfb_count - 1'b1;
       end
-      if (w_fire) begin
-        col_beat <= (col_beat == LAST_BEAT) ? 3'd0 : col_beat + 1'b1;
+      if (sfb_w_fire) begin
+        sfb_col_beat <= (sfb_col_beat == LAST_BEAT) ? 3'd0 : sfb_col_beat + 1'b1;
       end
     end
   end
 
   // Burst length: at most 16 beats, never past a 4 KB boundary
-  assign to_4k = BEATS_PER_4K - {1'b0, addr_beat[PAGE_BEAT_W-1:0]};
+  assign sfb_to_4k = BEATS_PER_4K - {1'b0, sfb_addr_beat[PAGE_BEAT_W-1:0]};
 
   always @(*) begin
-    if ((left > BURST_BEATS) && (to_4k > BURST_BEATS)) begin
-      burst_len = BURST_LEN_MAX;
-    end else if (left <= to_4k) begin
-      burst_len = left[TKN_AXI_LEN_W-1:0] - 1'b1;
+    if ((sfb_left > BURST_BEATS) && (sfb_to_4k > BURST_BEATS)) begin
+      sfb_burst_len = BURST_LEN_MAX;
+    end else if (sfb_left <= sfb_to_4k) begin
+      sfb_burst_len = sfb_left[TKN_AXI_LEN_W-1:0] - 1'b1;
     end else begin
-      burst_len = to_4k[TKN_AXI_LEN_W-1:0] - 1'b1;
+      sfb_burst_len = sfb_to_4k[TKN_AXI_LEN_W-1:0] - 1'b1;
     end
   end
 
-  assign burst_beats = {{(LEFT_W - TKN_AXI_LEN_W) {1'b0}}, burst_len} + 1'b1;
+  assign sfb_burst_beats = {{(LEFT_W - TKN_AXI_LEN_W) {1'b0}}, sfb_burst_len} + 1'b1;
 
   // Spill writes run to the end even after an error response. A read address
   // that is on offer stays there after an error; no new one follows it.
-  assign sfb_reg_aw_valid = !read_mode && (left != {LEFT_W{1'b0}}) && burstq_in_ready;
-  assign sfb_reg_aw_addr = {addr_beat, {BYTE_LSB{1'b0}}};
-  assign sfb_reg_aw_len = burst_len;
-  assign sfb_reg_ar_valid = read_mode && (left != {LEFT_W{1'b0}}) && (!read_stop || ar_hold);
-  assign sfb_reg_ar_addr = {addr_beat, {BYTE_LSB{1'b0}}};
-  assign sfb_reg_ar_len = burst_len;
-  assign aw_fire = sfb_reg_aw_valid && reg_sfb_aw_ready;
-  assign ar_fire = sfb_reg_ar_valid && reg_sfb_ar_ready;
+  assign sfb_reg_aw_valid = !sfb_read_mode && (sfb_left != {LEFT_W{1'b0}}) && sfb_burstq_in_ready;
+  assign sfb_reg_aw_addr = {sfb_addr_beat, {BYTE_LSB{1'b0}}};
+  assign sfb_reg_aw_len = sfb_burst_len;
+  assign sfb_reg_ar_valid = sfb_read_mode && (sfb_left != {LEFT_W{1'b0}}) &&
+      (!read_stop || sfb_ar_hold);
+  assign sfb_reg_ar_addr = {sfb_addr_beat, {BYTE_LSB{1'b0}}};
+  assign sfb_reg_ar_len = sfb_burst_len;
+  assign sfb_aw_fire = sfb_reg_aw_valid && reg_sfb_aw_ready;
+  assign sfb_ar_fire = sfb_reg_ar_valid && reg_sfb_ar_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_mode <= 1'b0;
-      base_beat <= {BEAT_AW{1'b0}};
-      addr_beat <= {BEAT_AW{1'b0}};
-      left      <= {LEFT_W{1'b0}};
-      ar_hold   <= 1'b0;
+      sfb_read_mode <= 1'b0;
+      sfb_base_beat <= {BEAT_AW{1'b0}};
+      sfb_addr_beat <= {BEAT_AW{1'b0}};
+      sfb_left      <= {LEFT_W{1'b0}};
+      sfb_ar_hold   <= 1'b0;
     end else begin
-      ar_hold <= sfb_reg_ar_valid && !reg_sfb_ar_ready;
+      sfb_ar_hold <= sfb_reg_ar_valid && !reg_sfb_ar_ready;
       if (spill_start) begin
-        read_mode <= 1'b0;
-        base_beat <= scratch_addr[AW-1:BYTE_LSB];
-        addr_beat <= scratch_addr[AW-1:BYTE_LSB];
-        left      <= SPILL_BEATS;
+        sfb_read_mode <= 1'b0;
+        sfb_base_beat <= scratch_addr[AW-1:BYTE_LSB];
+        sfb_addr_beat <= scratch_addr[AW-1:BYTE_LSB];
+        sfb_left      <= SPILL_BEATS;
       end else if (read_start) begin
-        read_mode <= 1'b1;
-        addr_beat <= base_beat;
-        left      <= SPILL_BEATS;
-      end else if (aw_fire || ar_fire) begin
-        addr_beat <= addr_beat + {{(BEAT_AW - LEFT_W) {1'b0}}, burst_beats};
-        left      <= left - burst_beats;
+        sfb_read_mode <= 1'b1;
+        sfb_addr_beat <= sfb_base_beat;
+        sfb_left      <= SPILL_BEATS;
+      end else if (sfb_aw_fire || sfb_ar_fire) begin
+        sfb_addr_beat <= sfb_addr_beat + {{(BEAT_AW - LEFT_W) {1'b0}}, sfb_burst_beats};
+        sfb_left      <= sfb_left - sfb_burst_beats;
       end
     end
   end
@@ -222,27 +223,27 @@ module tkn_sfb_spill (
   ) u_burstq (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (aw_fire),
-      .in_ready (burstq_in_ready),
-      .in_data  (burst_len),
-      .out_valid(burstq_out_valid),
-      .out_ready(burstq_pop),
-      .out_data (burstq_out_len),
-      .count    (burstq_count)
+      .in_valid (sfb_aw_fire),
+      .in_ready (sfb_burstq_in_ready),
+      .in_data  (sfb_burst_len),
+      .out_valid(sfb_burstq_out_valid),
+      .out_ready(sfb_burstq_pop),
+      .out_data (sfb_burstq_out_len),
+      .count    (sfb_burstq_count)
   );
 
   // Write beats follow their burst's address, six beats per column
-  assign sfb_reg_w_valid = burstq_out_valid && (count != 2'd0);
-  assign sfb_reg_w_data = head[{col_beat, {BEAT_SHIFT{1'b0}}}+:DW];
-  assign sfb_reg_w_last = (w_beat == burstq_out_len);
-  assign w_fire = sfb_reg_w_valid && reg_sfb_w_ready;
-  assign burstq_pop = w_fire && sfb_reg_w_last;
+  assign sfb_reg_w_valid = sfb_burstq_out_valid && (sfb_count != 2'd0);
+  assign sfb_reg_w_data = sfb_head[{sfb_col_beat, {BEAT_SHIFT{1'b0}}}+:DW];
+  assign sfb_reg_w_last = (sfb_w_beat == sfb_burstq_out_len);
+  assign sfb_w_fire = sfb_reg_w_valid && reg_sfb_w_ready;
+  assign sfb_burstq_pop = sfb_w_fire && sfb_reg_w_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_beat <= {TKN_AXI_LEN_W{1'b0}};
-    end else if (w_fire) begin
-      w_beat <= sfb_reg_w_last ? {TKN_AXI_LEN_W{1'b0}} : w_beat + 1'b1;
+      sfb_w_beat <= {TKN_AXI_LEN_W{1'b0}};
+    end else if (sfb_w_fire) begin
+      sfb_w_beat <= sfb_reg_w_last ? {TKN_AXI_LEN_W{1'b0}} : sfb_w_beat + 1'b1;
     end
   end
 
@@ -251,35 +252,35 @@ module tkn_sfb_spill (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_pending <= {BURSTS_W{1'b0}};
+      sfb_b_pending <= {BURSTS_W{1'b0}};
       spill_err <= 1'b0;
-      pending   <= {PENDING_W{1'b0}};
+      sfb_pending <= {PENDING_W{1'b0}};
     end else begin
-      if (aw_fire && !reg_sfb_b_valid) begin
-        b_pending <= b_pending + 1'b1;
-      end else if (!aw_fire && reg_sfb_b_valid) begin
-        b_pending <= b_pending - 1'b1;
+      if (sfb_aw_fire && !reg_sfb_b_valid) begin
+        sfb_b_pending <= sfb_b_pending + 1'b1;
+      end else if (!sfb_aw_fire && reg_sfb_b_valid) begin
+        sfb_b_pending <= sfb_b_pending - 1'b1;
       end
       if (spill_start) begin
         spill_err <= 1'b0;
       end else if (reg_sfb_b_valid && reg_sfb_b_err) begin
         spill_err <= 1'b1;
       end
-      if (ar_fire && !read_beat) begin
-        pending <= pending + burst_beats;
-      end else if (ar_fire && read_beat) begin
-        pending <= pending + burst_beats - 1'b1;
+      if (sfb_ar_fire && !read_beat) begin
+        sfb_pending <= sfb_pending + sfb_burst_beats;
+      end else if (sfb_ar_fire && read_beat) begin
+        sfb_pending <= sfb_pending + sfb_burst_beats - 1'b1;
       end else if (read_beat) begin
-        pending <= pending - 1'b1;
+        sfb_pending <= sfb_pending - 1'b1;
       end
     end
   end
 
-  assign spill_busy = !read_mode && ((left != {LEFT_W{1'b0}}) || burstq_out_valid ||
-      (count != 2'd0) || (b_pending != {BURSTS_W{1'b0}}));
-  assign read_idle = read_mode && !sfb_reg_ar_valid && (pending == {PENDING_W{1'b0}});
+  assign spill_busy = !sfb_read_mode && ((sfb_left != {LEFT_W{1'b0}}) || sfb_burstq_out_valid ||
+      (sfb_count != 2'd0) || (sfb_b_pending != {BURSTS_W{1'b0}}));
+  assign read_idle = sfb_read_mode && !sfb_reg_ar_valid && (sfb_pending == {PENDING_W{1'b0}});
 
-  wire unused_bits;
-  assign unused_bits = ^{burstq_count, scratch_addr[BYTE_LSB-1:0]};
+  wire sfb_bits_unused;
+  assign sfb_bits_unused = ^{sfb_burstq_count, scratch_addr[BYTE_LSB-1:0]};
 
 endmodule

@@ -990,7 +990,7 @@ module tb_sfb;
     // Saturation: counters preset near the top
     $display("[unit_sfb] saturation");
     for (int index = 0; index < COUNTERS; index++) begin
-      u_dut.u_stats.counter[index] = 32'hFFFF_FF00 + 32'(index);
+      u_dut.u_stats.sfb_counter[index] = 32'hFFFF_FF00 + 32'(index);
       expect_count[index] = 64'h0000_0000_FFFF_FF00 + longint'(index);
     end
     seq = new_sequence("saturation", 3);
