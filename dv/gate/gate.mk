@@ -34,6 +34,7 @@ $(GATE_NETLIST): $(GATE_RTL) syn/config.mk
 $(GATE_BUILD)/sim: $(GATE_NETLIST) dv/gate/tkn_gate_tb.v $(GATE_MACROS)
 	@test -f "$(GATE_CELLS)/sg13g2_stdcell.v" \
 	  || { echo "gate-reset: no IHP SG13G2 cell models under $(GATE_CELLS)"; exit 1; }
+	@mkdir -p $(GATE_BUILD)
 	@echo "gate-reset: compiling the netlist with the cell and SRAM models"
 	@# The cell models' timing paths are skipped, and Icarus says so once per path
 	set -o pipefail; $(IVERILOG) -g2012 -gno-specify -o $@ -s tkn_gate_tb dv/gate/tkn_gate_tb.v \

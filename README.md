@@ -125,22 +125,37 @@ has no wire parasitics, so it is optimistic.
 |---|---|---|---|
 | Throughput, 64 pages (512 codewords) from the cell model, output always ready | cell model target 1.077e-3, realized RBER 1.026e-3; `s_rd_tready` never dropped; 512 of 512 (100%) finished in `tkn_bfd` | never drops at RBER 1e-3; at least 99.5% | `make test-top_throughput` |
 | Bit-flipping success within 8 iterations, model, BSC RBER 1e-3 | 1,996 of 2,000 (99.80%), no wrong codeword | at least 99.5% | `make bf-rate` |
-| Soft decoding accuracy, model | at RBER 1.117e-2 (TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with table 0xFBA97321 fails 342 (1.710%); float sum-product fails 98 | fixed point at most 2% | `make accuracy` |
+| Soft decoding accuracy, model | at RBER 1.117e-2 (TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with table 0xFBA97321 fails 342 (1.710%); float sum-product fails 98. The model did not change in this release and the run was not repeated | fixed point at most 2% | `make accuracy` |
 | Cycles per soft iteration, top level | worst 603 (562 in steady state, 11 stall cycles) | at most 700 | `make soft-latency` |
-| RTL against the model | final bits, iterations and corrected bits equal on every codeword of the passing unit and top-level tests | every codeword | `make test` |
-| Tests | 69 of 77 targets pass; the 8 others are the known failing recovery tests below | | `make test` |
-| Continuous integration | 81 passed, 8 failed in 905 s on 8 cores (lint 8, elab 3, test 69 of 77, mutants 1); the 8 failing tests were then listed in `KNOWN_FAILING` | all pass | `.ci/run` |
-| Mutants (27 of 30 rows drawn) | 22 killed, 3 proved equivalent, 2 waived (M07, M25), in 337 s | every row killed or proved, at most two waived | `make mutants` |
-| Standard-cell area, default and `TKN_SOFT=0` | 5.916 mm2 and 3.589 mm2, a share of 60.7%, measured on the integrated design before the last fixes of this release | at most 40% | `make synth-soft0` |
-| Layout of `tkn_bfd` alone | setup slack 1.33 ns after clock tree, 1.66 ns after global route; detailed route at 30% with 34,395 open violations after 32 minutes when the session ended | no negative slack, every net routed, no DRC | `make pnr` |
-| Declared on-chip RAM | 343,808 bits | at most 344,064 bits | `make synth` (the flow's RAM report; see the note on synthesis below) |
+| RTL against the model | final bits, iterations and corrected bits equal on every codeword of the unit and top-level tests | every codeword | `make test` |
+| Continuous integration | 135 passed, 0 failed (lint 8, elab 3, 4 simulator builds, 76 top-level tests, 11 unit tests, 4 model and code checks, 29 mutant rows); no test is known failing, mutant row M25 is waived. 668 s on 8 cores shared with a synthesis and a layout run, 3,516 CPU seconds in all | all pass, about ten minutes on 2 cores | `.ci/run` |
+| Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25) | every row killed or proved, at most two waived | `make mutants` |
+| Formal proofs | 9 of 9 proved (FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership, completion arbiter, request port, tracking-cache ordering) | every proof finishes | `make formal` |
+| Murphi models | 11 of 11 runs as expected: 4 pass, each of 7 variants without one design rule stops on its error; largest 754,283 states | every model passes in under 5 minutes | `make model` |
+| Setup, default build, slow corner (1.08 V, 125 C), before placement | worst +1.917 ns (`paddr` to `prdata`); worst per unit `tkn_rrs` +2.044, `tkn_reg` +4.811, `tkn_cnu` +4.890, `tkn_sfb` +5.719 ns, the rest above +6 ns | no negative slack | `make synth` |
+| Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair | worst -0.270 ns, 3,009 endpoints, every one a flop-to-SRAM pin | no negative slack after hold repair | `make synth` |
+| Standard-cell area, default and `TKN_SOFT=0` | 6.074 mm2 and 3.798 mm2, a share of 62.5%; in `TKN_SOFT=0`, setup worst +2.173 ns at the slow corner | `TKN_SOFT=0` at most 40% of the default | `make synth-soft0` |
+| Layout of `tkn_bfd` alone | @PNRROW@ | no negative slack, every net routed, no DRC | `make pnr` |
+| Declared on-chip RAM | 343,808 bits in 84 macros holding 614,400 bits | at most 344,064 bits | `make synth` |
+| Gate-level reset from unknown state, `TKN_SOFT=0` netlist | @GATE@ | every output known after reset | `make gate-reset` |
 
-`make synth` of the full design was started but not run to completion
-for this release, so no full-design area, timing or macro report is given.
-Synthesis of single units, run on their own file lists, gave:
-`tkn_lsd` with `tkn_cnu` 1.93 mm2 of standard cells (110k cells, 16k flops)
-plus 67 macros; `tkn_sfb` 0.323 mm2 with 2.88 ns of setup slack at the slow
-corner; `tkn_rrs` about 1.08 mm2 (60k cells).
+`make synth` of the default build took 28.5 minutes of Yosys (peak 2.0 GB)
+on a shared machine. Standard-cell area per unit, default build, in mm2:
+
+| Unit | Cells | Macros |
+|---|---|---|
+| `tkn_rrs` | 1.414 | |
+| `tkn_cnu` | 1.100 | 1.731 (11) |
+| `tkn_reg` | 0.880 | |
+| `tkn_lsd` without `tkn_cnu` | 0.819 | 4.169 (56) |
+| `tkn_bfd` | 0.590 | |
+| `tkn_sfb` | 0.383 | |
+| `tkn_enc` | 0.346 | |
+| `tkn_ing` | 0.264 | |
+| `tkn_out` | 0.162 | |
+| `tkn_cbm` | 0.099 | 1.540 (16) |
+| `tkn_rlt` | 0.016 | 0.049 (1) |
+| Total | 6.074 | 7.489 (84) |
 
 ## On-chip RAM
 
@@ -150,12 +165,12 @@ the IHP macros hold more.
 | Array | Unit | Organization | Declared bits | Macros |
 |---|---|---|---|---|
 | Hard slots | `tkn_cbm` | 4 x 145 x 128 | 74,240 | 16 x 2P 256x32 |
-| APP memory | `tkn_lsd` | 145 x 896 | 129,920 | 28 x 2P 256x32 |
+| APP memory | `tkn_lsd` | 7 slices of 145 x 128 | 129,920 | 28 x 2P 256x32 |
 | Edge signs | `tkn_cnu` | 551 x 128 | 70,528 | 4 x 2P 1024x32 |
 | Row data | `tkn_cnu` | 120 x 224 | 26,880 | 7 x 2P 256x32 |
 | V2C FIFO | `tkn_lsd` | 38 x 896 | 34,048 | 28 x 2P 64x32 |
 | Tracking cache | `tkn_rlt` | 256 x 32 (1,024 entries of 8 bits) | 8,192 | 1 x 1P 256x32 |
-| Total | | | 343,808 of 344,064 | |
+| Total | | | 343,808 of 344,064 | 84 macros, 614,400 bits |
 
 With `TKN_SOFT=0` only the hard slots and the tracking cache remain.
 
@@ -164,7 +179,10 @@ With `TKN_SOFT=0` only the hard slots and the tracking cache remain.
 Each line is a target not met or not measured, a test that fails with its
 reason, or a weakness that a review, a probe or a test found.
 
-- The `TKN_SOFT=0` build misses its area target: @SOFT0@ Two attempts were
+- The `TKN_SOFT=0` build misses its area target: `make synth-soft0` gives 3.798 of 6.074 mm2, a share of
+  62.5% against at most 40%. The largest contributors of that build are
+  `tkn_rrs` 1.347 mm2 (35.5%), `tkn_reg` 0.881 (23.2%), `tkn_bfd` 0.689
+  (18.2%), `tkn_enc` 0.349 and `tkn_ing` 0.264 mm2. Two attempts were
   made. The first moved tables out of the hard path; the second cut
   `tkn_enc` by 25% (parity rows updated in the rotation cycle, no parity
   register), `tkn_reg` by 6% and `tkn_bfd` by 3.5% (table and job-table
@@ -177,13 +195,15 @@ reason, or a weakness that a review, a probe or a test found.
   table can move into RAM. A clock-gate wrapper for the per-codeword groups
   of `tkn_rrs` (about 0.065 mm2 of hold multiplexers) was not tried.
 - The layout of `tkn_bfd` alone does not finish: @PNR@
-- Timing is known only before placement, without wire parasitics. @TIMING@
+- Timing is known only before placement, without wire parasitics. The
+  closest unit is `tkn_rrs` (+2.044 ns, from the registered choice of the
+  context that the shared valley unit serves into a context's registers).
   In the layout of `tkn_bfd`, about 5 ns of slack went between synthesis
   and the clock tree, so `tkn_rrs` and `tkn_cnu` may miss once placed.
   Inside each APP slice the read address passes one multiplexer after its
   flops before it reaches 4 macros; registering it would add a cycle to
   the decoder and to the output port.
-- Hold at the fast corner fails before the flow's hold repair (@HOLD@, all
+- Hold at the fast corner fails before the flow's hold repair (-0.270 ns in the default build and -0.185 ns in `TKN_SOFT=0`, all
   on flop-to-SRAM data and address pins). Only the layout of `tkn_bfd`
   has run hold repair (+0.200 ns after the clock tree).
 - After a retry-table commit, a retry entry already tried counts with its
@@ -229,4 +249,10 @@ reason, or a weakness that a review, a probe or a test found.
   chance, with no cover point.
 - The gate-level reset test (`make gate-reset`) has run on the `TKN_SOFT=0`
   netlist only (PASSED, 163 checks); the default netlist was not simulated.
-- @CI@
+- `.ci/run` is far above the aim of about ten minutes on 2 cores. It took
+  668 s on 8 cores shared with other runs and used 3,516 CPU seconds, so 2
+  cores need at least 29 minutes. The three top-level simulator builds (about
+  190, 135 and 180 CPU seconds), the 76 top-level tests, the unit tests of
+  `tkn_lsd`, `tkn_rrs` and `tkn_sfb` and the mutant proof of M04 are most of
+  it. Running several top-level tests in one simulator process was not
+  tried, because each test starts from its own random initial state.
