@@ -137,7 +137,7 @@ has no wire parasitics, so it is optimistic.
 | Standard-cell area, default and `TKN_SOFT=0` | 6.074 mm2 and 3.798 mm2, a share of 62.5%; in `TKN_SOFT=0`, setup worst +2.173 ns at the slow corner | `TKN_SOFT=0` at most 40% of the default | `make synth-soft0` |
 | Layout of `tkn_bfd` alone | @PNRROW@ | no negative slack, every net routed, no DRC | `make pnr` |
 | Declared on-chip RAM | 343,808 bits in 84 macros holding 614,400 bits | at most 344,064 bits | `make synth` |
-| Gate-level reset from unknown state, `TKN_SOFT=0` netlist | @GATE@ | every output known after reset | `make gate-reset` |
+| Gate-level reset from unknown state, `TKN_SOFT=0` netlist | PASSED, 163 checks: 14 control and 17 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus, netlist of `make synth-soft0`) | every output known after reset | `make gate-reset` |
 
 `make synth` of the default build took 28.5 minutes of Yosys (peak 2.0 GB)
 on a shared machine. Standard-cell area per unit, default build, in mm2:
@@ -248,7 +248,8 @@ reason, or a weakness that a review, a probe or a test found.
   `tkn_cbm` reaches a hard offer held while the soft decoder finishes only by
   chance, with no cover point.
 - The gate-level reset test (`make gate-reset`) has run on the `TKN_SOFT=0`
-  netlist only (PASSED, 163 checks); the default netlist was not simulated.
+  netlist only; the default netlist, with 84 macros and 348,000 cells, was
+  not simulated.
 - `.ci/run` is far above the aim of about ten minutes on 2 cores. It took
   668 s on 8 cores shared with other runs and used 3,516 CPU seconds, so 2
   cores need at least 29 minutes. The three top-level simulator builds (about
