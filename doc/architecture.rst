@@ -155,7 +155,9 @@ memory's ports by it.
    * - ``OUTPUT``
      - 3
      - ``tkn_out`` through ``tkn_cbm``
-     - ``lsd_cbm_done``; the set joins the output queue ahead of hard slots
+     - ``lsd_cbm_done``; the set joins the output queue ahead of hard slots,
+       behind at most the one hard slot already offered to ``tkn_out``,
+       which stays offered
    * - ``READBACK``
      - 4
      - ``tkn_sfb``
