@@ -40,6 +40,7 @@ STAGE_METRICS = (
     ("route__drc_errors", "DRC"),
 )
 PROGRESS = re.compile(r"Completing (\d+)% with (\d+) violations")
+ELAPSED = re.compile(r"^Elapsed time: ([0-9:.]+)")
 
 
 def print_stages(logs):
@@ -58,6 +59,16 @@ def print_stages(logs):
                 found.append(f"{label} {metrics[keys[0]]}")
         if found:
             print(f"  {os.path.basename(path)[:-5]:<24} {', '.join(found)}")
+
+    # Show the run time of every step
+    times = []
+    for path in sorted(glob.glob(os.path.join(logs, "[0-9]_*.log"))):
+        for line in read_lines(path):
+            match = ELAPSED.match(line)
+            if match:
+                times.append(f"{os.path.basename(path)[:-4]} {match.group(1)}")
+    if times:
+        print("  run times (elapsed): " + ", ".join(times))
 
     # Show the global router's overflow per layer
     path = os.path.join(logs, "5_1_grt.log")
