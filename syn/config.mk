@@ -85,16 +85,12 @@ ifeq ($(TKN_BLOCK),tkn_bfd)
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.50
 
-# Its 1,920 syndrome inputs are dealt over all four edges, and the pins
-# of every edge use two layers, a few tracks apart.
+# Its 1,920 syndrome inputs are dealt over all four edges, a stretch per
+# syndrome row, and the pins of every edge use two layers, four tracks apart.
 export PRE_IO_PLACEMENT_TCL = $(TKN_ROOT)/syn/bfd_pins.tcl
 export IO_PLACER_H = Metal3 Metal5
 export IO_PLACER_V = Metal2 Metal4
 export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
-
-# Placement is driven by routability alone. Timing-driven placement took
-# most of the placement time, and the repair steps after it still fix setup.
-export GPL_TIMING_DRIVEN ?= 0
 endif
 
 # Floorplan and power grid
