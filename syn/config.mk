@@ -84,6 +84,13 @@ export CORNERS = slow fast
 ifeq ($(TKN_BLOCK),tkn_bfd)
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.50
+
+# Its 1,920 syndrome inputs are dealt over all four edges, a stretch per
+# syndrome row, and the pins of every edge use two layers, four tracks apart.
+export PRE_IO_PLACEMENT_TCL = $(TKN_ROOT)/syn/bfd_pins.tcl
+export IO_PLACER_H = Metal3 Metal5
+export IO_PLACER_V = Metal2 Metal4
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 endif
 
 # Floorplan and power grid
@@ -93,7 +100,7 @@ export MACRO_PLACE_HALO ?= 40 40
 export PDN_TCL = $(TKN_ROOT)/syn/pdn.tcl
 
 # Routing layers and global routing capacity
-export ROUTING_LAYER_ADJUSTMENT ?= 0.30
+export ROUTING_LAYER_ADJUSTMENT ?= 0.20
 export FASTROUTE_TCL = $(TKN_ROOT)/syn/fastroute.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(TKN_ROOT)/syn/fastroute.tcl
 
