@@ -135,7 +135,7 @@ has no wire parasitics, so it is optimistic.
 | Setup, default build, slow corner (1.08 V, 125 C), before placement | worst +1.917 ns (`paddr` to `prdata`); worst per unit `tkn_rrs` +2.044, `tkn_reg` +4.811, `tkn_cnu` +4.890, `tkn_sfb` +5.719 ns, the rest above +6 ns | no negative slack | `make synth` |
 | Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair | worst -0.270 ns, 3,009 endpoints, every one a flop-to-SRAM pin | no negative slack after hold repair | `make synth` |
 | Standard-cell area, default and `TKN_SOFT=0` | 6.074 mm2 and 3.798 mm2, a share of 62.5%; in `TKN_SOFT=0`, setup worst +2.173 ns at the slow corner | `TKN_SOFT=0` at most 40% of the default | `make synth-soft0` |
-| Layout of `tkn_bfd` alone | @PNRROW@ | no negative slack, every net routed, no DRC | `make pnr` |
+| Layout of `tkn_bfd` alone | third attempt, syndrome pins dealt over all four edges and two layers per edge: global routing without overflow (66,295 nets, 35.6% of the routing resources), setup slack +0.896 ns after global route, hold repaired with 3,984 buffers; detailed route @DRT@ (the first two attempts stopped at global routing with GRT-0116) | no negative slack, every net routed, no DRC | `make pnr` |
 | Declared on-chip RAM | 343,808 bits in 84 macros holding 614,400 bits | at most 344,064 bits | `make synth` |
 | Gate-level reset from unknown state, `TKN_SOFT=0` netlist | PASSED, 163 checks: 14 control and 17 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus, netlist of `make synth-soft0`) | every output known after reset | `make gate-reset` |
 
@@ -179,11 +179,12 @@ With `TKN_SOFT=0` only the hard slots and the tracking cache remain.
 Each line is a target not met or not measured, a test that fails with its
 reason, or a weakness that a review, a probe or a test found.
 
-- The `TKN_SOFT=0` build misses its area target: `make synth-soft0` gives 3.798 of 6.074 mm2, a share of
-  62.5% against at most 40%. The largest contributors of that build are
+- The `TKN_SOFT=0` build misses its area target: `make synth-soft0` gives
+  3.798 of 6.074 mm2, a share of 62.5% against at most 40%. The largest contributors of that build are
   `tkn_rrs` 1.347 mm2 (35.5%), `tkn_reg` 0.881 (23.2%), `tkn_bfd` 0.689
   (18.2%), `tkn_enc` 0.349 and `tkn_ing` 0.264 mm2. Two attempts were
-  made. The first moved tables out of the hard path; the second cut
+  made. The first, in the architecture, removed the bit-flipping decoder's
+  return rotators and keeps rarely used job fields in memory; the second cut
   `tkn_enc` by 25% (parity rows updated in the rotation cycle, no parity
   register), `tkn_reg` by 6% and `tkn_bfd` by 3.5% (table and job-table
   reads as AND-OR over a decoded index, the syndrome row update as AND-OR),
@@ -194,18 +195,27 @@ reason, or a weakness that a review, a probe or a test found.
   both builds share, and the on-chip RAM budget has 256 bits left, so no
   table can move into RAM. A clock-gate wrapper for the per-codeword groups
   of `tkn_rrs` (about 0.065 mm2 of hold multiplexers) was not tried.
-- The layout of `tkn_bfd` alone does not finish: @PNR@
+- The layout of `tkn_bfd` alone has not finished. The first two attempts
+  stopped at global routing (GRT-0116), with every congested spot beside
+  the west edge, where 1,193 of the 1,920 syndrome input pins sat. The third
+  attempt deals the pins over all four edges and two layers per edge and
+  routes globally without overflow (setup +0.896 ns after global route), but
+  its detailed route @DRT@, so routed nets, router DRC and slack after
+  routing are not known. The pins of a block laid out alone are not those
+  of the integrated design, where the syndrome bus comes from `tkn_ing`
+  inside the die.
 - Timing is known only before placement, without wire parasitics. The
   closest unit is `tkn_rrs` (+2.044 ns, from the registered choice of the
-  context that the shared valley unit serves into a context's registers).
+  context that the shared valley unit serves to a context's registers).
   In the layout of `tkn_bfd`, about 5 ns of slack went between synthesis
   and the clock tree, so `tkn_rrs` and `tkn_cnu` may miss once placed.
   Inside each APP slice the read address passes one multiplexer after its
   flops before it reaches 4 macros; registering it would add a cycle to
   the decoder and to the output port.
-- Hold at the fast corner fails before the flow's hold repair (-0.270 ns in the default build and -0.185 ns in `TKN_SOFT=0`, all
-  on flop-to-SRAM data and address pins). Only the layout of `tkn_bfd`
-  has run hold repair (+0.200 ns after the clock tree).
+- Hold at the fast corner fails before the flow's hold repair (-0.270 ns
+  in the default build and -0.185 ns in `TKN_SOFT=0`, all on flop-to-SRAM
+  data and address pins). Only the layout of `tkn_bfd`, which has no macro,
+  has run hold repair.
 - After a retry-table commit, a retry entry already tried counts with its
   new offsets for skipping and for the valley base or the soft centre.
 - `STATUS[19:16]` counts pages still in their first step too, because a job
@@ -234,7 +244,7 @@ reason, or a weakness that a review, a probe or a test found.
   waived: with a tie both scaled minima are equal, so no message can change.
 - The hazard scoreboard of `tkn_lsd` never stalls with the committed code's
   edge order; only the unit test with a reversed edge order exercises it.
-- Coverage is not collected. `make formal` (9 proofs, about 5 minutes) and
+- Coverage is not collected. `make formal` (9 proofs, 5 to 12 minutes) and
   `make model` (11 Murphi runs, about 8 minutes) run outside CI. The proofs
   stub the RAMs, so they prove no data, take the neighbours of `tkn_cbm` and
   `tkn_rrs_req` as assumptions, and leave out the in-order `CQ_TAIL` of
