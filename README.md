@@ -257,6 +257,10 @@ reason, or a weakness that a review, a probe or a test found.
   runs, because together they run past five minutes. The unit test of
   `tkn_cbm` reaches a hard offer held while the soft decoder finishes only by
   chance, with no cover point.
+- `tkn_rrs.v` (1,471 lines) and `tkn_rrs_ctx.v` (1,016 lines) are past the
+  house limit of about 600 lines of logic a file; the request tags, the soft
+  queue and the stale-update tracking of `tkn_rrs` could move into modules
+  of their own.
 - The gate-level reset test (`make gate-reset`) has run on the `TKN_SOFT=0`
   netlist only; the default netlist, with 84 macros and 348,000 cells, was
   not simulated.
