@@ -135,7 +135,7 @@ has no wire parasitics, so it is optimistic.
 | Setup, default build, slow corner (1.08 V, 125 C), before placement | worst +1.917 ns (`paddr` to `prdata`); worst per unit `tkn_rrs` +2.044, `tkn_reg` +4.811, `tkn_cnu` +4.890, `tkn_sfb` +5.719 ns, the rest above +6 ns | no negative slack | `make synth` |
 | Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair | worst -0.270 ns, 3,009 endpoints, every one a flop-to-SRAM pin | no negative slack after hold repair | `make synth` |
 | Standard-cell area, default and `TKN_SOFT=0` | 6.074 mm2 and 3.798 mm2, a share of 62.5%; in `TKN_SOFT=0`, setup worst +2.173 ns at the slow corner | `TKN_SOFT=0` at most 40% of the default | `make synth-soft0` |
-| Layout of `tkn_bfd` alone | third attempt, syndrome pins dealt over all four edges and two layers per edge: global routing without overflow (66,295 nets, 35.6% of the routing resources), setup slack +0.896 ns after global route, hold repaired with 3,984 buffers; detailed route still in pin access after 27 minutes when this release was cut (the first two attempts stopped at global routing with GRT-0116) | no negative slack, every net routed, no DRC | `make pnr` |
+| Layout of `tkn_bfd` alone | third attempt, syndrome pins dealt over all four edges and two layers per edge: global routing without overflow (66,295 nets, 35.6% of the routing resources), setup slack +0.896 ns after global route, hold repaired with 3,984 buffers; detailed route 30% through its first pass with 15,210 open violations 17 minutes in, then stopped when this release was cut (the first two attempts stopped at global routing with GRT-0116) | no negative slack, every net routed, no DRC | `make pnr` |
 | Declared on-chip RAM | 343,808 bits in 84 macros holding 614,400 bits | at most 344,064 bits | `make synth` |
 | Gate-level reset from unknown state, `TKN_SOFT=0` netlist | PASSED, 163 checks: 14 control and 17 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus, netlist of `make synth-soft0`) | every output known after reset | `make gate-reset` |
 
@@ -200,8 +200,9 @@ reason, or a weakness that a review, a probe or a test found.
   the west edge, where 1,193 of the 1,920 syndrome input pins sat. The third
   attempt deals the pins over all four edges and two layers per edge and
   routes globally without overflow (setup +0.896 ns after global route), but
-  its detailed router was still in pin access after 27 minutes when this
-  release was cut, so routed nets, router DRC and slack after
+  its detailed router was 30% through its first pass with 15,210 open
+  violations after 17 minutes and was stopped when this release was cut, so
+  routed nets, router DRC and slack after
   routing are not known. The pins of a block laid out alone are not those
   of the integrated design, where the syndrome bus comes from `tkn_ing`
   inside the die.
