@@ -92,10 +92,7 @@ include $(wildcard tools/*.mk)
 # run side by side in one list, RUN_JOBS at a time. The top-level builds and
 # the longest tests start first, so that the run does not end waiting on one
 # of them, and the short checks fill the cores at the end.
-CI_LIST = $(TEST_BUILD_TARGETS) $(filter $(addsuffix @%,$(TEST_LONG)),$(TOP_TEST_TARGETS)) \
-  $(filter $(TEST_LONG),$(UNIT_TEST_TARGETS) $(MODEL_TESTS)) $(filter-out $(TEST_LONG),$(UNIT_TEST_TARGETS)) \
-  $(if $(MUTANT_CI),$(MUTANT_TARGETS)) $(filter-out $(addsuffix @%,$(TEST_LONG)),$(TOP_TEST_TARGETS)) \
-  $(filter-out $(TEST_LONG),$(MODEL_TESTS)) $(LINT_TARGETS) $(ELAB_TARGETS)
+CI_LIST = $(TEST_FIRST) $(if $(MUTANT_CI),$(MUTANT_TARGETS)) $(TEST_LAST) $(LINT_TARGETS) $(ELAB_TARGETS)
 
 ci:
 	@$(RUN_TESTS) ci $(CI_LIST)
@@ -162,10 +159,14 @@ tb-prebuild: $(MODEL_SELFTEST) $(TB_C_LIB)
 tb-build-%: $(TB_BUILD)/%/obj/sim
 	@echo "tb: the $* configuration is built"
 
+# The test list in two halves: builds and long tests first, then the short
+# tests, between which make ci puts the mutant rows
+TEST_FIRST = $(TEST_BUILD_TARGETS) $(filter $(addsuffix @%,$(TEST_LONG)),$(TOP_TEST_TARGETS)) \
+  $(filter $(TEST_LONG),$(UNIT_TEST_TARGETS) $(MODEL_TESTS)) $(filter-out $(TEST_LONG),$(UNIT_TEST_TARGETS))
+TEST_LAST = $(filter-out $(addsuffix @%,$(TEST_LONG)),$(TOP_TEST_TARGETS)) $(filter-out $(TEST_LONG),$(MODEL_TESTS))
+
 test:
-	@$(RUN_TESTS) test $(TEST_BUILD_TARGETS) $(filter $(addsuffix @%,$(TEST_LONG)),$(TOP_TEST_TARGETS)) \
-	  $(filter $(TEST_LONG),$(UNIT_TEST_TARGETS) $(MODEL_TESTS)) $(filter-out $(TEST_LONG),$(UNIT_TEST_TARGETS)) \
-	  $(filter-out $(TEST_LONG),$(MODEL_TESTS)) $(filter-out $(addsuffix @%,$(TEST_LONG)),$(TOP_TEST_TARGETS))
+	@$(RUN_TESTS) test $(TEST_FIRST) $(TEST_LAST)
 
 # Murphi models, outside CI
 model:
