@@ -128,7 +128,8 @@ Ports
    * - ``prdata``
      - out
      - 32
-     - Read data
+     - Read data, registered from the setup phase; 0 outside the access
+       phase of a read
    * - ``pready``
      - out
      - 1
@@ -136,7 +137,8 @@ Ports
    * - ``pslverr``
      - out
      - 1
-     - High for an access to an address that is not in the register map
+     - High in the access phase of an access to an address that is not in
+       the register map, registered from the setup phase
 
 .. list-table:: AXI4 master (64-bit data)
    :header-rows: 1
@@ -1107,6 +1109,27 @@ Register map
 All registers are 32 bits. Reset values not given are 0. Access RW is read
 and write, RO read only (writes ignored), WO write only (reads 0), W1C write
 one to clear.
+
+Every access has one setup phase and one access phase, with no wait state
+once the block is out of reset. The block decodes the address and selects the
+read data in the setup phase (``psel`` high, ``penable`` low) and drives
+``prdata`` and ``pslverr`` in the access phase from registers loaded at the
+end of the setup phase, so no input port reaches an output port through logic
+alone. A read therefore returns the value that the register holds in the
+setup cycle. A change made in the access cycle itself, such as ``CQ_TAIL``
+advancing, a counter incrementing or an ``IRQ_STATUS`` bit being set, is not
+in the returned value and shows at the next read. An access whose setup phase
+is in reset waits for ``pready`` and returns the value held in the cycle
+before the one in which ``pready`` is high.
+
+No read has a side effect: reading a register never changes it or any other
+state of the block. A write takes effect at the end of its access phase, and
+every read whose setup phase comes after that sees it. This includes the
+effects that the block applies one cycle later. The counters at 0x300 to
+0x334 read 0 after a ``STATS_CLEAR`` of bit 0, the bin counters read 0 after
+a ``STATS_CLEAR`` of bit 1, and in a build with the tracking cache
+``RLT_FLUSH`` reads busy after a write to ``RLT_FLUSH`` or ``RLT_AGE_NOW``
+and after a retry-table commit, until the sweep has finished.
 
 .. list-table::
    :header-rows: 1

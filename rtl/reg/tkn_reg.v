@@ -517,6 +517,7 @@ module tkn_reg (
       .reg_rlt_age_period (reg_rlt_age_period),
       .reg_rlt_age_now    (reg_rlt_age_now),
       .rlt_reg_busy       (rlt_reg_busy),
+      .reg_retry_commit   (reg_retry_commit),
       .rrs_reg_learned    (rrs_reg_learned)
   );
 

@@ -65,6 +65,7 @@ module tkn_reg_apb (
     reg_rlt_age_period,
     reg_rlt_age_now,
     rlt_reg_busy,
+    reg_retry_commit,
     rrs_reg_learned
 );
 
@@ -196,6 +197,7 @@ module tkn_reg_apb (
   output wire [31:0] reg_rlt_age_period;
   output wire reg_rlt_age_now;
   input wire rlt_reg_busy;
+  input wire reg_retry_commit;
   input wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
 
   // Byte lanes of a partial write
@@ -254,10 +256,13 @@ module tkn_reg_apb (
   reg reg_rlt_age_now_q;
   reg reg_idle_q;
   reg reg_drain_idle_q;
+  reg [31:0] reg_prdata_q;
+  reg reg_pslverr_q;
 
   wire [11:0] reg_offset;
   wire reg_access;
-  wire reg_read_access;
+  wire reg_sample;
+  wire reg_rlt_pending;
   reg [31:0] reg_read_value;
   reg reg_read_hit;
   wire reg_counter_hit;
@@ -295,7 +300,7 @@ module tkn_reg_apb (
   // Decode the access
   assign reg_offset = {paddr[11:2], 2'b00};
   assign reg_access = psel && penable;
-  assign reg_read_access = psel && !pwrite;
+  assign reg_sample = psel && (!penable || !pready);
   assign reg_counter_hit = (reg_offset >= TKN_R_CNT) && (reg_offset < CNT_END);
   assign reg_learned_hit = (reg_offset >= TKN_R_LEARNED) && (reg_offset < LEARNED_END);
   assign reg_bin_hit = (reg_offset >= TKN_R_BIN_BITS) && (reg_offset < BIN_END);
@@ -307,9 +312,18 @@ module tkn_reg_apb (
   // PREADY comes from the reset synchronizer's own copy of its last stage,
   // so it rises with the internal release and not through the reset tree
   assign pready = rst_ready;
-  assign pslverr = reg_access && !reg_read_hit;
-  assign prdata = reg_read_access ? reg_read_value : 32'd0;
+  assign prdata = reg_prdata_q;
+  assign pslverr = reg_pslverr_q;
   assign reg_out_cnt_idx = paddr[TKN_CNT_IDX_W+1:2];
+
+  // Hold the read data and error from the setup phase. The two registers
+  // have no reset, because the first access after reset samples them on the
+  // releasing edge. They load on every edge, so they are known after the
+  // first edge in reset.
+  always @(posedge clk) begin
+    reg_prdata_q  <= (reg_sample && !pwrite) ? reg_read_value : 32'd0;
+    reg_pslverr_q <= reg_sample && !reg_read_hit;
+  end
 
   // Index the counters of the soft builder: BIN_BITS[b] is b, BIN_FLIPS[b] is 8 + b
   assign reg_sfb_bin_idx = paddr[BIN_IDX_W+1:2];
@@ -346,18 +360,22 @@ module tkn_reg_apb (
     12'd0, rrs_reg_rctx_busy, 2'd0, jt_jobs, 5'd0, cq_halted, jq_halted, reg_idle_q
   };
 
-  // Select the read data
+  // Show a sweep as busy from the cycle after the write that asks for it
+  assign reg_rlt_pending = (TKN_RLT != 0) &&
+      (reg_rlt_flush_q || reg_rlt_age_now_q || reg_retry_commit);
+
+  // Select the read data, counters as cleared from the cycle after the clear
   always @(*) begin
     reg_read_value = 32'd0;
     reg_read_hit   = 1'b1;
     if (reg_table_hit) begin
       reg_read_value = reg_table_rd_data;
     end else if (reg_counter_hit) begin
-      reg_read_value = out_reg_cnt_data;
+      reg_read_value = reg_stats_clear_q ? 32'd0 : out_reg_cnt_data;
     end else if (reg_learned_hit) begin
       reg_read_value = reg_learned_value;
     end else if (reg_bin_hit) begin
-      reg_read_value = sfb_reg_bin_data;
+      reg_read_value = reg_bin_clear_q ? 32'd0 : sfb_reg_bin_data;
     end else begin
       case (reg_offset)
         TKN_R_ID: reg_read_value = TKN_ID_VALUE;
@@ -382,7 +400,7 @@ module tkn_reg_apb (
         TKN_R_SCRATCH_HI: reg_read_value = reg_scratch_hi_q;
         TKN_R_ERASE_THR: reg_read_value = {{(32 - TKN_ONES_W) {1'b0}}, reg_erase_thr_q};
         TKN_R_RLT_CFG: reg_read_value = {{(32 - RLT_SHIFT_W) {1'b0}}, reg_rlt_shift_q};
-        TKN_R_RLT_FLUSH: reg_read_value[RLT_FLUSH_BUSY] = rlt_reg_busy;
+        TKN_R_RLT_FLUSH: reg_read_value[RLT_FLUSH_BUSY] = rlt_reg_busy || reg_rlt_pending;
         TKN_R_RLT_AGE: reg_read_value = reg_rlt_age_q;
         TKN_R_RLT_AGE_NOW: reg_read_value = 32'd0;
         TKN_R_SOFT_DELTA: reg_read_value = {{(32 - DELTA_W) {1'b0}}, reg_soft_delta_q};
