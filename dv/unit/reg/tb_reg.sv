@@ -2509,6 +2509,146 @@ module tb_reg;
     finish_traffic();
   endtask
 
+  // APB phases driven on the pins, every transfer right behind the previous one
+
+  typedef struct {
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [31:0] read_data;
+    bit error;
+  } pin_transfer_t;
+
+  task automatic pin_transfers(ref pin_transfer_t transfers[$]);
+    foreach (transfers[index]) begin
+      psel <= 1'b1;
+      penable <= 1'b0;
+      pwrite <= transfers[index].write;
+      paddr <= transfers[index].addr;
+      pwdata <= transfers[index].data;
+      pstrb <= transfers[index].write ? 4'hF : 4'h0;
+      @(posedge clk);
+      expect_eq("prdata in a setup phase", prdata, 0);
+      expect_eq("pslverr in a setup phase", pslverr, 0);
+      penable <= 1'b1;
+      @(posedge clk);
+      expect_eq("pready in an access phase", pready, 1);
+      transfers[index].read_data = prdata;
+      transfers[index].error = pslverr;
+    end
+    psel <= 1'b0;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    @(posedge clk);
+    expect_eq("prdata after the last access", prdata, 0);
+    expect_eq("pslverr after the last access", pslverr, 0);
+  endtask
+
+  function automatic pin_transfer_t pin_read(logic [11:0] address);
+    pin_transfer_t transfer;
+    transfer.write = 1'b0;
+    transfer.addr  = address;
+    transfer.data  = 32'd0;
+    return transfer;
+  endfunction
+
+  function automatic pin_transfer_t pin_write(logic [11:0] address, logic [31:0] data);
+    pin_transfer_t transfer;
+    transfer.write = 1'b1;
+    transfer.addr  = address;
+    transfer.data  = data;
+    return transfer;
+  endfunction
+
+  // Tracking cache stand-in: a sweep runs from the cycle after its request
+  bit sweep_model_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (sweep_model_on && (reg_rlt_flush || reg_rlt_age_now || reg_retry_commit)) begin
+      rlt_reg_busy <= 1'b1;
+      fork
+        begin
+          wait_cycles(20);
+          rlt_reg_busy <= 1'b0;
+        end
+      join_none
+    end
+  end
+
+  task automatic test_apb_phases();
+    pin_transfer_t transfers[$];
+
+    $display("[%0t] read data and errors only in the access phase", $time);
+    apb_stop = 1'b1;
+    wait_cycles(3);
+    expect_eq("prdata while idle", prdata, 0);
+    expect_eq("pslverr while idle", pslverr, 0);
+    transfers = {pin_read(R_ID), pin_read(12'h018), pin_write(12'h01C, 32'h1234), pin_read(R_ID)};
+    pin_transfers(transfers);
+    expect_eq("ID read", transfers[0].read_data, 32'h544B4E31);
+    expect_eq("ID read error", transfers[0].error, 0);
+    expect_eq("unmapped read data", transfers[1].read_data, 0);
+    expect_eq("unmapped read error", transfers[1].error, 1);
+    expect_eq("unmapped write error", transfers[2].error, 1);
+    expect_eq("ID read after an unmapped write", transfers[3].read_data, 32'h544B4E31);
+    expect_eq("ID read error after an unmapped write", transfers[3].error, 0);
+
+    $display("[%0t] a read returns the value of its setup cycle", $time);
+    transfers = {pin_write(R_IRQ_STATUS, 32'hFFFFFFFF)};
+    pin_transfers(transfers);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    paddr <= R_IRQ_STATUS;
+    enc_reg_host_err <= 1'b1;
+    @(posedge clk);
+    enc_reg_host_err <= 1'b0;
+    penable <= 1'b1;
+    @(posedge clk);
+    expect_eq("IRQ_STATUS with HOST_ERR raised in the setup cycle", prdata, 0);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk);
+    transfers = {
+      pin_read(R_IRQ_STATUS), pin_write(R_IRQ_STATUS, 32'h1 << IRQ_HOST_ERR), pin_read(R_IRQ_STATUS)
+    };
+    pin_transfers(transfers);
+    expect_eq("IRQ_STATUS at the next read", transfers[0].read_data, 32'h1 << IRQ_HOST_ERR);
+    expect_eq("IRQ_STATUS right after the clear", transfers[2].read_data, 0);
+
+    $display("[%0t] a read right behind a write sees it", $time);
+    sweep_model_on = 1'b1;
+    transfers = {pin_write(R_RLT_FLUSH, 32'h3), pin_read(R_RLT_FLUSH), pin_read(R_RLT_FLUSH)};
+    pin_transfers(transfers);
+    expect_eq("RLT_FLUSH right after a flush", transfers[1].read_data, 32'h80000000);
+    expect_eq("RLT_FLUSH during the flush", transfers[2].read_data, 32'h80000000);
+    wait_cycles(30);
+    transfers = {pin_write(R_RLT_AGE_NOW, 32'h1), pin_read(R_RLT_FLUSH)};
+    pin_transfers(transfers);
+    expect_eq("RLT_FLUSH right after an aging tick", transfers[1].read_data, 32'h80000000);
+    wait_cycles(30);
+    transfers = {pin_write(R_TABLE_COMMIT, 32'h1), pin_read(R_RLT_FLUSH)};
+    pin_transfers(transfers);
+    expect_eq("RLT_FLUSH right after a retry-table commit", transfers[1].read_data, 32'h80000000);
+    wait_cycles(30);
+    transfers = {pin_read(R_RLT_FLUSH)};
+    pin_transfers(transfers);
+    expect_eq("RLT_FLUSH after the sweeps", transfers[0].read_data, 0);
+    sweep_model_on = 1'b0;
+
+    // The stand-in counters never clear, so only the read right behind the
+    // clear is checked
+    bin_data_on = 1'b1;
+    transfers = {pin_write(R_STATS_CLEAR, 32'h1), pin_read(R_CNT + 12'h008)};
+    pin_transfers(transfers);
+    expect_eq("counter right after STATS_CLEAR", transfers[1].read_data, 0);
+    transfers = {pin_write(R_STATS_CLEAR, 32'h2), pin_read(R_BIN + 12'h004)};
+    pin_transfers(transfers);
+    expect_eq("bin counter right after STATS_CLEAR", transfers[1].read_data, 0);
+    bin_data_on = 1'b0;
+    apb_stop = 1'b0;
+  endtask
+
   // Run one test
 
   initial begin
@@ -2538,6 +2678,7 @@ module tb_reg;
       "soft_regs": test_soft_regs();
       "sfb": test_sfb();
       "cq_halt": test_cq_halt();
+      "apb_phases": test_apb_phases();
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(10);
