@@ -475,21 +475,240 @@ Conference, section 5, LDPC Decoder).
 Recovery ladder
 ---------------
 
-``tkn_rrs`` keeps 8 recovery contexts (``tkn_rrs_ctx``), one per page, each
-with its failing codewords, per-codeword read counts, each codeword's lowest
-syndrome weight with the offset set and ones count of that read, its own
-copy of the seven working offsets, the settings latched when its step
-started and one pending tracking update. The ladder is the tracking read,
-the retry walk, valley search by one level at a time and the soft sequence
-(``tkn_rrs_soft``). One valley unit (``tkn_rrs_valley``, comparators only)
-serves every context. The context it serves is chosen a cycle ahead and
-registered, so that the arbitration does not sit in front of the
-comparators. One shared unit (``tkn_rrs_table``) expands offset codes
-and holds the learned sets, ``tkn_rrs_req`` arbitrates the request port with
-recovery ahead of first reads and keeps each tag's owner, ``tkn_rrs_hard``
-runs the first step of ``hard`` jobs and ``tkn_rrs_wr`` the write jobs. A
-job with policy ``auto`` takes a context at its first read, so
-``STATUS[19:16]`` also counts pages still in their first step.
+The 8 recovery contexts are entries of one context table
+(``tkn_rrs_ctx``), and one pipelined sequencing engine (``tkn_rrs_eng``
+with its rule ``tkn_rrs_rule``) applies the ladder to them. The table holds
+plain flops with one write port and read multiplexers, and no logic per
+entry beyond write enables and the reset of its control fields. Every change
+of an entry is one pass of the engine: it takes one event, reads the entry of
+that event's context, applies the ladder rule of the specification and writes
+the entry back. A job with policy ``auto`` takes a context at its first read,
+so ``STATUS[19:16]`` also counts pages still in their first step.
+
+The other units of ``tkn_rrs`` serve the engine. ``tkn_rrs_req`` arbitrates
+the request port with recovery ahead of first reads and keeps each tag's
+owner. ``tkn_rrs_table`` expands offset codes, walks the retry table and
+holds the learned sets. ``tkn_rrs_track`` makes the tracking lookups, keeps
+one pending tracking update per context and notes commits and flushes that
+make an update stale. ``tkn_rrs_softq`` orders the contexts that reach the
+soft step and starts one soft sequence at a time in ``tkn_rrs_soft``.
+``tkn_rrs_valley`` is the valley arithmetic (comparators only) inside the
+rule. ``tkn_rrs_hard`` runs the first step of ``hard`` jobs, ``tkn_rrs_wr``
+the write jobs and ``tkn_rrs_cpl`` the completion port.
+
+Context table
+~~~~~~~~~~~~~
+
+Fields marked "no" take no reset. Each is written before it is read: at
+allocation, when its step starts, or together with the mask bit that makes
+it valid (``best_known`` for the best reads).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Reset
+     - Content
+   * - ``busy``, ``run``
+     - 2
+     - yes
+     - Context in use, context needs a pass without an event
+   * - ``state``, ``step``, ``kind``
+     - 3 + 4 + 3
+     - yes
+     - Ladder state and step, kind of the read in flight
+   * - Read flags
+     - 11
+     - yes
+     - Repeat taken, response seen and its FAIL, soft queue joined, soft
+       centre prepared, soft sequence running, tracking set made, valley
+       done, level valid, centre fixed, pilot probe outcome seen
+   * - ``fail``, ``got``, ``rfail``, ``crcmis``, ``last_bf``, ``best_known``
+     - 6 x 8
+     - yes
+     - Per-codeword masks: failing, outcome of the read in flight seen,
+       read failure, CRC mismatch, last decode by ``tkn_bfd``, best read kept
+   * - ``reads``
+     - 8 x 5
+     - yes
+     - Reads per codeword
+   * - ``job``, ``die``, ``row``, ``ptype``, ``lut``, ``pairs``
+     - 39
+     - no
+     - Page, written at allocation
+   * - ``levels``, ``retry_max``, ``probes4``, ``vstep``
+     - 20
+     - no
+     - ``PAGE_LEVELS`` and ``RR_SPLIT`` fields latched when a step starts
+   * - ``rd_mask``, ``dlv``
+     - 2 x 8
+     - no
+     - Mask of the read in flight and its delivered codewords
+   * - Codes and indices
+     - 34
+     - no
+     - Tracking code, retry entry, centre code, pilot, valley level, soft
+       codeword, table operation and its code and purpose
+   * - ``last_iters``
+     - 8 x 5
+     - no
+     - Iterations of each codeword's last decode, written at allocation
+   * - Best read
+     - 8 x 31
+     - no
+     - Per codeword: offset code (5), syndrome weight (11), raw ones (15)
+   * - Valley point
+     - 77
+     - no
+     - Point, previous ones and its flag, smallest difference and its
+       interval, measured flag, probe offset, base and probe ones
+   * - ``work``, ``alt``
+     - 2 x 56
+     - no
+     - Working set and alternate set
+   * - Total
+     - 697
+     -
+     - 5,576 flops for 8 contexts, 111 of each entry reset
+
+Every tried set has an offset code: the first read is code 17, a tracking
+read the tracking entry's code (17 when its offsets are all 0), and a retry
+read its entry. Probes and the final valley read are never kept as tried
+sets. A codeword's best read is therefore kept as its code, with its weight
+and ones count, and its offsets are expanded by ``tkn_rrs_table`` when they
+are needed: at valley start for the pilot's base, and for each soft centre
+when valley search did not run. Full offsets exist only twice per context.
+``work`` holds the expanded tracking set during the retry walk, the valley
+base during valley search and the soft centre during the soft step. ``alt``
+holds the retry entry being read and then the valley result being built, so
+that probes keep the other levels at the base. The completion record of a
+success takes its offsets from these sets.
+
+Events
+~~~~~~
+
+Each event source holds at most one event for the engine, or one bit per
+context, so no queue can overflow and no event is dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Held in
+     - Pushed by
+     - When it is held
+   * - Allocation
+     - One register
+     - First read of an ``auto`` job, or a soft-policy job
+     - Admission waits while it is full; outcomes are not taken meanwhile
+   * - Response
+     - Response stage of ``tkn_rrs_req``
+     - Response port, for a tag owned by a context
+     - ``s_rsp_ready`` is low while the stage waits
+   * - Decoder outcome
+     - Outcome register
+     - ``tkn_out``, matched to a context by job at intake
+     - ``rrs_out_res_ready`` is low while it waits
+   * - Lookup result
+     - ``tkn_rrs_track``
+     - Tracking cache response
+     - The next lookup is sent only after the result is served
+   * - Table result
+     - ``tkn_rrs_table``
+     - End of an expansion, retry scan or learned-set write
+     - The next operation starts only after the result is served
+   * - Soft start, soft end
+     - ``tkn_rrs_softq``
+     - Start handshake and end of ``tkn_rrs_soft``
+     - No soft sequence starts while either waits
+   * - Pass
+     - ``run`` bit of the entry
+     - The engine, when the context can move on without an event
+     - Never held
+
+A retry-table commit or ``RLT_FLUSH`` needs no pass. ``tkn_rrs_track`` notes
+it in the cycle it occurs, in a pair of stale bits per context for its read
+in flight and one pair for the running soft sequence, and the engine's
+tracking update reads those bits.
+
+Engine pipeline
+~~~~~~~~~~~~~~~
+
+In s1 the engine picks one event and registers its source and context. An
+allocation goes first. The other 14 requesters (six event sources and the 8
+``run`` bits) are served in rotating order from the one after the last
+served. In s2 the engine reads the entry through the table's read
+multiplexer and the event's data from its source, applies the rule and writes
+the entry back at the end of the cycle. The rule is a single instance of the
+ladder logic: lowest-bit searches, level counts, masks, cap checks, valley
+arithmetic and step changes. The source is freed in the same cycle.
+
+Two events of one context keep their order by blocking. When the requester
+chosen in s1 belongs to the context in s2, s1 waits one cycle and keeps its
+choice. The entry is read in s2, after the write of the pass before, so no
+pass reads a stale entry and nothing is forwarded. The read ports of the
+other units (request fields, soft start, ingest code, table and lookup
+operands, update die and row) read fields that do not change while the
+context waits for that unit.
+
+An event that may complete a codeword (an outcome of a success, a soft end,
+or a pass of a context at the end of the ladder) is served only when the
+engine's completion register is empty and no such event is in s2. When such
+an event has its turn and the register is full, s1 waits with it.
+
+Side outputs
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Held in
+     - If the consumer is not ready
+   * - Recovery read request
+     - FIFO of context numbers, 8 deep; ``tkn_rrs_req`` reads the fields
+       from the table when it grants the head
+     - Waits; a context has at most one request queued
+   * - Tracking lookup
+     - FIFO of context numbers, 8 deep
+     - Waits; one per context
+   * - Table operation
+     - FIFO of context numbers, 8 deep; the operands are read from the
+       table when the operation starts
+     - Waits; one per context
+   * - Soft step
+     - FIFO of context numbers, 8 deep
+     - Waits; each context joins once
+   * - Completion record
+     - One register, then ``tkn_rrs_cpl``
+     - Completing events wait in s1
+   * - Tracking update
+     - One pending update per context in ``tkn_rrs_track``
+     - A newer update of the context replaces it, and a context is not
+       reused while its update waits
+
+A request's reads are counted when the engine queues it, because no outcome
+of that context can arrive before the request is sent.
+
+Event rate and service bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A page read is at least 9,280 stream cycles, and codeword outcomes come at
+most once per 1,160 cycles over the one channel stream. A read brings one
+response, at most 8 outcomes, at most two table or lookup results and at most
+8 passes, so the 8 contexts bring well under 20 events per 1,160 cycles to an
+engine that serves one per cycle.
+
+Every requester has its turn within 13 turns of the others, and allocations
+take at most 8 cycles ahead of them because at most 8 contexts are free. A
+turn lasts at most 2 cycles (one blocked cycle), or, for a completing event,
+until the completion register is free. With the completion port always ready,
+``tkn_rrs_cpl`` takes the register within 5 cycles, so a completing turn
+lasts at most 6 cycles. Every event is therefore served within 13 x 6 + 6 + 8
+= 92 cycles, and the specification states 96. The bound checker of
+``tkn_rrs`` asserts it, counting only cycles in which the completion port is
+ready, and asserts that no source is pushed while it is full.
 
 Ingest takes a hard slot at a codeword's second beat, after the tag lookup,
 because taking it at the first beat would need a combinational path from

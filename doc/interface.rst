@@ -899,6 +899,18 @@ centre read of a soft sequence ends that codeword's soft sequence, and it
 completes as below. A FAIL on an offset read of a soft sequence ends the
 soft reads, and the decoder runs on the reads merged so far.
 
+Service bound
+~~~~~~~~~~~~~
+
+The sequencer serves the events of the pages in recovery one at a time: the
+responses and decoder outcomes of their reads, tracking lookup and
+retry-table results, and the start and end of each soft sequence. Each event
+is served within 96 cycles after it arrives, not counting cycles in which a
+completion record of a page in recovery waits to be written. A response to a
+read of a page in recovery is therefore accepted within 97 such cycles of
+``s_rsp_valid``, unless a response ahead of it waits. Events of different
+pages that arrive together are served in a free order.
+
 Soft decoding
 -------------
 
@@ -1450,6 +1462,9 @@ Concurrent requests
      - Takes effect at the next threshold selection
    * - ``ERASE_THR`` write during a codeword
      - Sampled at the codeword's last beat
+   * - Events of two pages in recovery in one cycle
+     - Both are served within the service bound of the recovery section;
+       their order is free
    * - Tracking lookup, update, flush, aging sweep and commit sweep on one
        entry
      - As in the tracking cache section
