@@ -554,74 +554,286 @@ bind tkn_rrs tkn_rrs_chk u_rrs_chk (
     .lad_soft_cw        (lad_soft_cw)
 );
 
-// Recovery context checker
-module tkn_rrs_ctx_chk (
+// Recovery engine checker: service bound, queue overflow, ladder reads
+module tkn_rrs_eng_chk (
     clk,
     rst_n,
-    ctx_req_valid,
-    ctx_req_mask,
-    ctx_fail,
-    ctx_reads,
-    rd_kind,
-    rd_att,
-    pilot
+    alloc_push,
+    alloc_valid,
+    alloc_take,
+    rsp_valid,
+    rsp_ctx,
+    res_valid,
+    res_ctx,
+    lu_valid,
+    lu_ctx,
+    tbl_valid,
+    tbl_ctx,
+    end_valid,
+    end_ctx,
+    ev_take,
+    wr_valid,
+    ev_s2,
+    ctx_s2,
+    ctx_ctrl_all,
+    ctrl_s2,
+    ctrl_n,
+    data_n,
+    req_push,
+    reqq_ready,
+    tbl_push,
+    tblq_ready,
+    lu_push,
+    luq_ready,
+    soft_push,
+    softq_ready,
+    cpl_push,
+    cpl_valid,
+    cpl_take,
+    lu_resp,
+    s_rsp_valid,
+    out_res_valid,
+    first_valid,
+    tblq_valid
 );
 
 `include "tkn_defs.vh"
+`include "tkn_rrs_ctx.vh"
 
-  localparam logic [2:0] KIND_PROBE = 3'd3;
-  localparam logic [2:0] KIND_FINAL = 3'd4;
+  localparam int WAIT_N = RRS_REQ_N + 1;
 
   input logic clk;
   input logic rst_n;
-  input logic ctx_req_valid;
-  input logic [TKN_MASK_W-1:0] ctx_req_mask;
-  input logic [TKN_MASK_W-1:0] ctx_fail;
-  input logic [TKN_CWS*TKN_READS_W-1:0] ctx_reads;
-  input logic [2:0] rd_kind;
-  input logic rd_att;
-  input logic [TKN_CW_W-1:0] pilot;
+  input logic alloc_push;
+  input logic alloc_valid;
+  input logic alloc_take;
+  input logic rsp_valid;
+  input logic [RRS_CTX_W-1:0] rsp_ctx;
+  input logic res_valid;
+  input logic [RRS_CTX_W-1:0] res_ctx;
+  input logic lu_valid;
+  input logic [RRS_CTX_W-1:0] lu_ctx;
+  input logic tbl_valid;
+  input logic [RRS_CTX_W-1:0] tbl_ctx;
+  input logic end_valid;
+  input logic [RRS_CTX_W-1:0] end_ctx;
+  input logic [RRS_REQ_END:0] ev_take;
+  input logic wr_valid;
+  input logic [3:0] ev_s2;
+  input logic [RRS_CTX_W-1:0] ctx_s2;
+  input logic [TKN_RCTX*RC_W-1:0] ctx_ctrl_all;
+  input logic [RC_W-1:0] ctrl_s2;
+  input logic [RC_W-1:0] ctrl_n;
+  input logic [RD_W-1:0] data_n;
+  input logic req_push;
+  input logic reqq_ready;
+  input logic tbl_push;
+  input logic tblq_ready;
+  input logic lu_push;
+  input logic luq_ready;
+  input logic soft_push;
+  input logic softq_ready;
+  input logic cpl_push;
+  input logic cpl_valid;
+  input logic cpl_take;
+  input logic lu_resp;
+  input logic s_rsp_valid;
+  input logic out_res_valid;
+  input logic first_valid;
+  input logic tblq_valid;
 
+  // Requesters: the allocation, five event sources and one run bit per context
+  logic [WAIT_N-1:0] waiting;
+  logic [WAIT_N-1:0] served;
+  int unsigned wait_cycles[WAIT_N];
+  logic cpl_held;
+  logic [TKN_RCTX-1:0] run_bits;
+  logic [RRS_STATE_W-1:0] state_of[TKN_RCTX];
+  logic any_waiting;
   logic room_ok;
+  logic [TKN_MASK_W-1:0] new_mask;
+  logic [RRS_KIND_W-1:0] new_kind;
+  logic [TKN_CW_W-1:0] new_pilot;
+  logic [TKN_MASK_W-1:0] new_fail;
 
   always_comb begin
-    room_ok = 1'b1;
+    for (int ctx = 0; ctx < TKN_RCTX; ctx++) begin
+      run_bits[ctx] = ctx_ctrl_all[ctx*RC_W+RC_RUN] && ctx_ctrl_all[ctx*RC_W+RC_BUSY];
+      state_of[ctx] = ctx_ctrl_all[ctx*RC_W+RC_STATE+:RRS_STATE_W];
+    end
+    waiting = {run_bits, end_valid, tbl_valid, lu_valid, res_valid, rsp_valid, alloc_valid};
+    served = '0;
+    served[0] = alloc_take;
+    for (int source = 0; source <= RRS_REQ_END; source++) served[source+1] = ev_take[source];
+    for (int ctx = 0; ctx < TKN_RCTX; ctx++) begin
+      served[RRS_REQ_RUN+1+ctx] = wr_valid && (ev_s2 == RRS_REQ_RUN[3:0]) && (ctx_s2 == ctx[RRS_CTX_W-1:0]);
+    end
+  end
+
+  // Cycles in which the completion register waits to be taken do not count
+  assign cpl_held = cpl_valid && !cpl_take;
+  assign any_waiting = |waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int source = 0; source < WAIT_N; source++) wait_cycles[source] <= 0;
+    end else begin
+      for (int source = 0; source < WAIT_N; source++) begin
+        if (!waiting[source] || served[source]) wait_cycles[source] <= 0;
+        else if (!cpl_held) wait_cycles[source] <= wait_cycles[source] + 1;
+      end
+    end
+  end
+
+  // Random initial state is cleared at the first clock edge in reset
+  logic started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
+  generate
+    for (genvar source = 0; source < WAIT_N; source++) begin : g_bound
+      a_service_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) wait_cycles[source] <= RRS_SERVICE_BOUND)
+      else $error("tkn_rrs_eng_chk: requester %0d waited %0d cycles", source, wait_cycles[source]);
+    end
+  endgenerate
+
+  // No event source or side queue is pushed while it is full
+  a_alloc_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_push |-> !alloc_valid)
+  else $error("tkn_rrs_eng_chk: allocation pushed while one waits");
+
+  a_req_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && req_push |-> reqq_ready)
+  else $error("tkn_rrs_eng_chk: request queue full");
+
+  a_table_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && tbl_push |-> tblq_ready)
+  else $error("tkn_rrs_eng_chk: table queue full");
+
+  a_lookup_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && lu_push |-> luq_ready)
+  else $error("tkn_rrs_eng_chk: lookup queue full");
+
+  a_soft_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && soft_push |-> softq_ready)
+  else $error("tkn_rrs_eng_chk: soft queue full");
+
+  a_cpl_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && cpl_push |-> !cpl_valid)
+  else $error("tkn_rrs_eng_chk: completion pushed while the register is full");
+
+  a_lookup_result_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) lu_resp |-> !lu_valid)
+  else $error("tkn_rrs_eng_chk: lookup result while the last one waits");
+
+  // Reads the engine starts: caps, the pilot of valley search, no repeated probe
+  always_comb begin
+    new_mask  = data_n[RD_RD_MASK+:TKN_MASK_W];
+    new_kind  = ctrl_n[RC_KIND+:RRS_KIND_W];
+    new_pilot = data_n[RD_PILOT+:TKN_CW_W];
+    new_fail  = ctrl_n[RC_FAIL+:TKN_MASK_W];
+    room_ok   = 1'b1;
     for (int cw = 0; cw < TKN_CWS; cw++) begin
-      if (ctx_req_mask[cw] && int'(ctx_reads[cw*TKN_READS_W+:TKN_READS_W]) > TKN_HARD_REREADS_MAX) begin
+      if (new_mask[cw] && int'(ctrl_s2[RC_READS+cw*TKN_READS_W+:TKN_READS_W]) > TKN_HARD_REREADS_MAX) begin
         room_ok = 1'b0;
       end
     end
   end
 
-  // A hard re-read goes only to codewords with room under 1 + 16
   a_ctx_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_req_valid |-> room_ok)
-  else $error("tkn_rrs_ctx_chk: hard read of mask %h past a codeword's cap", ctx_req_mask);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && req_push |-> room_ok)
+  else $error("tkn_rrs_eng_chk: hard read of mask %h past a codeword's cap", new_mask);
 
-  // Once the pilot has succeeded, valley search sends no probe and no final read
   a_pilot_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_req_valid && (rd_kind == KIND_PROBE || (rd_kind == KIND_FINAL && !rd_att)) |-> ctx_fail[pilot] &&
-          ctx_req_mask[pilot])
-  else $error("tkn_rrs_ctx_chk: valley read of mask %h after pilot %0d succeeded", ctx_req_mask, pilot);
+      wr_valid && req_push && (new_kind == RRS_KIND_PROBE || (new_kind == RRS_KIND_FINAL && !ctrl_n[RC_ATT])) |->
+          new_fail[new_pilot] && new_mask[new_pilot])
+  else $error("tkn_rrs_eng_chk: valley read of mask %h after pilot %0d succeeded", new_mask, new_pilot);
 
-  // A probe is never repeated
   a_probe_once :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_req_valid && rd_kind == KIND_PROBE |-> !rd_att)
-  else $error("tkn_rrs_ctx_chk: probe repeated");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid && req_push && new_kind == RRS_KIND_PROBE |-> !ctrl_n[RC_ATT])
+  else $error("tkn_rrs_eng_chk: probe repeated");
+
+  // Events of two contexts arriving in one cycle
+  cov_engine_two_contexts :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ($rose(rsp_valid) && $rose(res_valid) && rsp_ctx != res_ctx) ||
+      ($rose(res_valid) && $rose(tbl_valid) && res_ctx != tbl_ctx) ||
+      ($rose(res_valid) && $rose(lu_valid) && res_ctx != lu_ctx) ||
+      ($rose(rsp_valid) && $rose(tbl_valid) && rsp_ctx != tbl_ctx) ||
+      ($rose(res_valid) && $rose(end_valid) && res_ctx != end_ctx));
+
+  // An outcome while its context waits for a table or lookup result
+  cov_engine_outcome_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      res_valid && (state_of[res_ctx] == RRS_ST_TABLE || state_of[res_ctx] == RRS_ST_LOOKUP));
+
+  // Each event queue full with the next event waiting behind it
+  cov_engine_full_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_valid && !alloc_take && first_valid);
+
+  cov_engine_full_rsp :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_valid && !ev_take[RRS_REQ_RSP] && s_rsp_valid);
+
+  cov_engine_full_res :
+  cover property (@(posedge clk) disable iff (!rst_n) res_valid && !ev_take[RRS_REQ_RES] && out_res_valid);
+
+  cov_engine_full_lu :
+  cover property (@(posedge clk) disable iff (!rst_n) lu_valid && !ev_take[RRS_REQ_LU]);
+
+  cov_engine_full_tbl :
+  cover property (@(posedge clk) disable iff (!rst_n) tbl_valid && !ev_take[RRS_REQ_TBL] && tblq_valid);
+
+  cov_engine_full_end :
+  cover property (@(posedge clk) disable iff (!rst_n) end_valid && !ev_take[RRS_REQ_END]);
+
+  // Reset asserted with events queued
+  cov_engine_reset_queued :
+  cover property (@(posedge clk) started && !rst_n && $past(rst_n) && $past(any_waiting));
 
 endmodule
 
-bind tkn_rrs_ctx tkn_rrs_ctx_chk u_rrs_ctx_chk (
+bind tkn_rrs tkn_rrs_eng_chk u_rrs_eng_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .ctx_req_valid(ctx_req_valid),
-    .ctx_req_mask (ctx_req_mask),
-    .ctx_fail     (ctx_fail),
-    .ctx_reads    (ctx_reads),
-    .rd_kind      (rrs_rd_kind),
-    .rd_att       (rrs_rd_att),
-    .pilot        (rrs_pilot)
+    .alloc_push   (rrs_alloc_push),
+    .alloc_valid  (rrs_alloc_valid),
+    .alloc_take   (rrs_alloc_take),
+    .rsp_valid    (rrs_rsp_ctx_s1),
+    .rsp_ctx      (rrs_rsp_owner_idx_s1),
+    .res_valid    (rrs_res_v && rrs_res_hit && !rrs_res_soft),
+    .res_ctx      (rrs_res_idx),
+    .lu_valid     (rrs_lu_valid),
+    .lu_ctx       (rrs_lu_ctx),
+    .tbl_valid    (rrs_tbl_valid),
+    .tbl_ctx      (rrs_tbl_ctx),
+    .end_valid    (rrs_hold_valid),
+    .end_ctx      (rrs_end_ctx),
+    .ev_take      (rrs_ev_take),
+    .wr_valid     (rrs_wr_valid),
+    .ev_s2        (rrs_ev_s2),
+    .ctx_s2       (rrs_ctx_s2),
+    .ctx_ctrl_all (rrs_ctx_ctrl_all),
+    .ctrl_s2      (rrs_ctrl_s2),
+    .ctrl_n       (rrs_ctrl_n),
+    .data_n       (rrs_data_n),
+    .req_push     (rrs_req_push),
+    .reqq_ready   (rrs_reqq_ready),
+    .tbl_push     (rrs_tbl_push),
+    .tblq_ready   (rrs_tblq_ready),
+    .lu_push      (rrs_lu_push),
+    .luq_ready    (u_track.rrs_luq_ready),
+    .soft_push    (rrs_soft_push),
+    .softq_ready  (u_softq.rrs_in_ready),
+    .cpl_push     (rrs_cpl_push),
+    .cpl_valid    (rrs_eng_cpl_valid),
+    .cpl_take     (rrs_src_take[1]),
+    .lu_resp      (rlt_rrs_lu_resp),
+    .s_rsp_valid  (s_rsp_valid),
+    .out_res_valid(out_rrs_res_valid),
+    .first_valid  (rrs_first_out_valid && rrs_head_auto),
+    .tblq_valid   (rrs_tblq_valid)
 );
 
 // Learned-set checker of the retry-table unit

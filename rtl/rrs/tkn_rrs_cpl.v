@@ -35,9 +35,9 @@ module tkn_rrs_cpl (
   localparam integer R_CW = R_STATUS + 4;
   localparam integer R_JOB = R_CW + TKN_CW_W;
 
-  // Sources: outcomes, soft sequences, ladder failures, write jobs, batches
-  localparam integer SRC_N = 5;
-  localparam integer SRC_W = 3;
+  // Sources: outcomes of hard jobs, the recovery engine, write jobs, batches
+  localparam integer SRC_N = 4;
+  localparam integer SRC_W = 2;
 
   input wire clk;
   input wire rst_n;
@@ -92,7 +92,7 @@ module tkn_rrs_cpl (
     end
   end
 
-  assign src_take = (rrs_slot_open && rrs_found) ? (5'd1 << rrs_pick) : {SRC_N{1'b0}};
+  assign src_take = (rrs_slot_open && rrs_found) ? (4'd1 << rrs_pick) : {SRC_N{1'b0}};
 
   // Completion register
   always @(posedge clk or negedge rst_n) begin

@@ -2,15 +2,17 @@
 module tkn_rrs_req (
     clk,
     rst_n,
-    ctx_req_valid,
-    ctx_req_grant,
-    ctx_req_mask,
-    ctx_cur_offsets,
-    ctx_cur_code,
-    ctx_die,
-    ctx_row,
-    ctx_ptype,
-    ctx_job,
+    rec_valid,
+    rec_grant,
+    rec_ctx,
+    rec_mask,
+    rec_offsets,
+    rec_die,
+    rec_row,
+    rec_ptype,
+    rec_job,
+    look_ctx,
+    look_code,
     soft_req_valid,
     soft_req_ready,
     soft_req_die,
@@ -81,23 +83,21 @@ module tkn_rrs_req (
   localparam [1:0] OWN_SOFT = 2'd2;
   localparam [1:0] OWN_WRITE = 2'd3;
 
-  // Recovery sources: the contexts, then the soft sequence
-  localparam integer REC_N = TKN_RCTX + 1;
-  localparam integer REC_W = 4;
-  localparam integer REC_SOFT = TKN_RCTX;
 
   input wire clk;
   input wire rst_n;
 
-  input wire [TKN_RCTX-1:0] ctx_req_valid;
-  output wire [TKN_RCTX-1:0] ctx_req_grant;
-  input wire [TKN_RCTX*TKN_MASK_W-1:0] ctx_req_mask;
-  input wire [TKN_RCTX*TKN_OFFSETS_W-1:0] ctx_cur_offsets;
-  input wire [TKN_RCTX*TKN_CODE_W-1:0] ctx_cur_code;
-  input wire [TKN_RCTX*TKN_DIE_W-1:0] ctx_die;
-  input wire [TKN_RCTX*TKN_ROW_W-1:0] ctx_row;
-  input wire [TKN_RCTX*TKN_PTYPE_W-1:0] ctx_ptype;
-  input wire [TKN_RCTX*TKN_JOB_W-1:0] ctx_job;
+  input wire rec_valid;
+  output wire rec_grant;
+  input wire [CTX_W-1:0] rec_ctx;
+  input wire [TKN_MASK_W-1:0] rec_mask;
+  input wire [TKN_OFFSETS_W-1:0] rec_offsets;
+  input wire [TKN_DIE_W-1:0] rec_die;
+  input wire [TKN_ROW_W-1:0] rec_row;
+  input wire [TKN_PTYPE_W-1:0] rec_ptype;
+  input wire [TKN_JOB_W-1:0] rec_job;
+  output wire [CTX_W-1:0] look_ctx;
+  input wire [TKN_CODE_W-1:0] look_code;
 
   input wire soft_req_valid;
   output wire soft_req_ready;
@@ -179,16 +179,12 @@ module tkn_rrs_req (
   reg rrs_tag_free_found;
   reg [TKN_TAG_W-1:0] rrs_tag_free;
   wire rrs_req_slot_open;
-  wire [REC_N-1:0] rrs_rec_valid;
-  reg [REC_W-1:0] rrs_rec_last;
-  reg [REC_N-1:0] rrs_rec_above;
-  reg rrs_rec_found;
-  reg [REC_W-1:0] rrs_rec_pick;
+  reg rrs_last_soft;
+  wire rrs_rec_found;
+  wire rrs_rec_soft;
   wire rrs_issue_rec;
   wire rrs_issue_base;
   wire rrs_issue;
-  wire rrs_rec_soft;
-  wire [CTX_W-1:0] rrs_rec_ctx;
   reg [TKN_MASK_W-1:0] rrs_issue_mask;
   reg [TKN_DIE_W-1:0] rrs_issue_die;
   reg [TKN_ROW_W-1:0] rrs_issue_row;
@@ -207,8 +203,6 @@ module tkn_rrs_req (
   wire [CTX_W-1:0] rrs_look_idx;
 
   integer free_index;
-  integer rec_index;
-  integer pick_index;
   integer table_index;
 
   // Lowest free tag
@@ -223,39 +217,16 @@ module tkn_rrs_req (
     end
   end
 
-  // Recovery reads in rotating order, ahead of first-step reads and programs
-  assign rrs_rec_valid = {soft_req_valid, ctx_req_valid};
-
-  // Requests above the last granted source go first, then the rest from the bottom
-  always @(*) begin
-    for (rec_index = 0; rec_index < REC_N; rec_index = rec_index + 1) begin
-      rrs_rec_above[rec_index] = rrs_rec_valid[rec_index] && (rec_index[REC_W-1:0] > rrs_rec_last);
-    end
-  end
-
-  always @(*) begin
-    rrs_rec_found = 1'b0;
-    rrs_rec_pick  = {REC_W{1'b0}};
-    for (pick_index = REC_N - 1; pick_index >= 0; pick_index = pick_index - 1) begin
-      if (rrs_rec_valid[pick_index]) begin
-        rrs_rec_found = 1'b1;
-        rrs_rec_pick  = pick_index[REC_W-1:0];
-      end
-    end
-    for (pick_index = REC_N - 1; pick_index >= 0; pick_index = pick_index - 1) begin
-      if (rrs_rec_above[pick_index]) begin
-        rrs_rec_pick = pick_index[REC_W-1:0];
-      end
-    end
-  end
+  // Recovery reads ahead of first-step reads and programs; the context queue
+  // and the soft sequence take turns
+  assign rrs_rec_found = rec_valid || soft_req_valid;
+  assign rrs_rec_soft = soft_req_valid && (!rec_valid || !rrs_last_soft);
 
   assign rrs_req_slot_open = !m_req_valid || m_req_ready;
   assign rrs_issue_rec = rrs_req_slot_open && rrs_tag_free_found && rrs_rec_found;
   assign rrs_issue_base = rrs_req_slot_open && rrs_tag_free_found && !rrs_rec_found && base_valid;
   assign rrs_issue = rrs_issue_rec || rrs_issue_base;
-  assign rrs_rec_soft = (rrs_rec_pick == REC_SOFT[REC_W-1:0]);
-  assign rrs_rec_ctx = rrs_rec_pick[CTX_W-1:0];
-  assign ctx_req_grant = (rrs_issue_rec && !rrs_rec_soft) ? (8'd1 << rrs_rec_ctx) : {TKN_RCTX{1'b0}};
+  assign rec_grant = rrs_issue_rec && !rrs_rec_soft;
   assign soft_req_ready = rrs_issue_rec && rrs_rec_soft;
   assign base_grant = rrs_issue_base;
   assign issue_tag = rrs_tag_free;
@@ -274,14 +245,14 @@ module tkn_rrs_req (
       rrs_issue_sense     = TKN_SENSE_SOFT;
       rrs_issue_op        = TKN_REQ_OP_READ;
     end else if (rrs_issue_rec) begin
-      rrs_issue_mask      = ctx_req_mask[rrs_rec_ctx*TKN_MASK_W+:TKN_MASK_W];
-      rrs_issue_die       = ctx_die[rrs_rec_ctx*TKN_DIE_W+:TKN_DIE_W];
-      rrs_issue_row       = ctx_row[rrs_rec_ctx*TKN_ROW_W+:TKN_ROW_W];
-      rrs_issue_ptype     = ctx_ptype[rrs_rec_ctx*TKN_PTYPE_W+:TKN_PTYPE_W];
-      rrs_issue_offsets   = ctx_cur_offsets[rrs_rec_ctx*TKN_OFFSETS_W+:TKN_OFFSETS_W];
-      rrs_issue_job       = ctx_job[rrs_rec_ctx*TKN_JOB_W+:TKN_JOB_W];
+      rrs_issue_mask      = rec_mask;
+      rrs_issue_die       = rec_die;
+      rrs_issue_row       = rec_row;
+      rrs_issue_ptype     = rec_ptype;
+      rrs_issue_offsets   = rec_offsets;
+      rrs_issue_job       = rec_job;
       rrs_issue_owner     = OWN_CTX;
-      rrs_issue_owner_idx = rrs_rec_ctx;
+      rrs_issue_owner_idx = rec_ctx;
       rrs_issue_sense     = TKN_SENSE_HARD;
       rrs_issue_op        = TKN_REQ_OP_READ;
     end else begin
@@ -311,7 +282,7 @@ module tkn_rrs_req (
       m_req_sense     <= TKN_SENSE_HARD;
       m_req_mask      <= {TKN_MASK_W{1'b0}};
       req_job         <= {TKN_JOB_W{1'b0}};
-      rrs_rec_last    <= REC_SOFT[REC_W-1:0];
+      rrs_last_soft   <= 1'b1;
       rrs_soft_pair_q <= {TKN_PAIR_W{1'b0}};
       rrs_read_sent   <= 1'b0;
     end else begin
@@ -331,7 +302,7 @@ module tkn_rrs_req (
         m_req_valid <= 1'b0;
       end
       if (rrs_issue_rec) begin
-        rrs_rec_last <= rrs_rec_pick;
+        rrs_last_soft <= rrs_rec_soft;
       end
       if (rrs_issue_rec && rrs_rec_soft) begin
         rrs_soft_pair_q <= soft_req_pair;
@@ -404,6 +375,7 @@ module tkn_rrs_req (
   // Tag lookup for ingest: reads only, from the request handshake until the response is accepted
   assign rrs_look_owner = rrs_tag_owner[ing_rrs_tag];
   assign rrs_look_idx = rrs_tag_owner_idx[ing_rrs_tag];
+  assign look_ctx = rrs_look_idx;
   assign rrs_ing_tag_valid = rrs_tag_valid[ing_rrs_tag] && (rrs_look_owner != OWN_WRITE) &&
       !(m_req_valid && (m_req_tag == ing_rrs_tag)) &&
       !(rsp_valid_s1 && (rsp_tag_s1 == ing_rrs_tag));
@@ -415,7 +387,7 @@ module tkn_rrs_req (
   always @(*) begin
     case (rrs_look_owner)
       OWN_CTX: begin
-        rrs_ing_tag_code  = ctx_cur_code[rrs_look_idx*TKN_CODE_W+:TKN_CODE_W];
+        rrs_ing_tag_code  = look_code;
         rrs_ing_tag_sense = TKN_SENSE_HARD;
       end
       OWN_SOFT: begin

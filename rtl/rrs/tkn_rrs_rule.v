@@ -1,0 +1,946 @@
+// Recovery ladder rule of one event
+module tkn_rrs_rule (
+    ev_s2,
+    ctrl_s2,
+    data_s2,
+    alloc_first,
+    alloc_job,
+    alloc_die,
+    alloc_row,
+    alloc_ptype,
+    alloc_mask,
+    alloc_lut,
+    alloc_pairs,
+    rsp_fail,
+    rsp_dlv,
+    res_kind,
+    res_cw,
+    res_decoded,
+    res_iters,
+    res_corr,
+    res_bus_err,
+    res_weight,
+    res_ones,
+    lu_hit,
+    lu_code,
+    tbl_found,
+    tbl_index,
+    tbl_offsets,
+    end_cw,
+    end_kind,
+    end_iters,
+    end_corr,
+    end_missing,
+    end_bus_err,
+    end_reads,
+    end_fail,
+    reg_rr_split,
+    reg_page_levels,
+    ctrl_n,
+    data_n,
+    req_push,
+    lu_push,
+    tbl_push,
+    soft_push,
+    cpl_push,
+    cpl_record,
+    upd_push,
+    upd_code,
+    upd_soft
+);
+
+  parameter integer TKN_SOFT = 1;
+  parameter integer TKN_RLT = 1;
+
+  `include "tkn_defs.vh"
+  `include "tkn_rrs_ctx.vh"
+
+  localparam integer NEED_W = 6;
+  localparam [NEED_W-1:0] HARD_LIMIT = 6'd16;
+
+  input wire [3:0] ev_s2;
+  input wire [RC_W-1:0] ctrl_s2;
+  input wire [RD_W-1:0] data_s2;
+  input wire alloc_first;
+  input wire [TKN_JOB_W-1:0] alloc_job;
+  input wire [TKN_DIE_W-1:0] alloc_die;
+  input wire [TKN_ROW_W-1:0] alloc_row;
+  input wire [TKN_PTYPE_W-1:0] alloc_ptype;
+  input wire [TKN_MASK_W-1:0] alloc_mask;
+  input wire [TKN_LUT_W-1:0] alloc_lut;
+  input wire [1:0] alloc_pairs;
+  input wire rsp_fail;
+  input wire [TKN_MASK_W-1:0] rsp_dlv;
+  input wire [TKN_RES_W-1:0] res_kind;
+  input wire [TKN_CW_W-1:0] res_cw;
+  input wire res_decoded;
+  input wire [TKN_ITER_W-1:0] res_iters;
+  input wire [TKN_CORR_W-1:0] res_corr;
+  input wire res_bus_err;
+  input wire [TKN_WEIGHT_W-1:0] res_weight;
+  input wire [TKN_ONES_W-1:0] res_ones;
+  input wire lu_hit;
+  input wire [TKN_RLT_CODE_W-1:0] lu_code;
+  input wire tbl_found;
+  input wire [3:0] tbl_index;
+  input wire [TKN_OFFSETS_W-1:0] tbl_offsets;
+  input wire [TKN_CW_W-1:0] end_cw;
+  input wire [TKN_SOFT_RES_W-1:0] end_kind;
+  input wire [TKN_ITER_W-1:0] end_iters;
+  input wire [TKN_CORR_W-1:0] end_corr;
+  input wire end_missing;
+  input wire end_bus_err;
+  input wire [TKN_READS_W-1:0] end_reads;
+  input wire end_fail;
+  input wire [31:0] reg_rr_split;
+  input wire [31:0] reg_page_levels;
+  output reg [RC_W-1:0] ctrl_n;
+  output reg [RD_W-1:0] data_n;
+  output reg req_push;
+  output reg lu_push;
+  output reg tbl_push;
+  output reg soft_push;
+  output reg cpl_push;
+  output reg [RRS_CPL_W-1:0] cpl_record;
+  output reg upd_push;
+  output reg [TKN_RLT_CODE_W-1:0] upd_code;
+  output reg upd_soft;
+
+  // Lowest set bit of a codeword mask
+  function [TKN_CW_W-1:0] lowest_cw;
+    input [TKN_MASK_W-1:0] mask;
+    integer bit_index;
+    begin
+      lowest_cw = {TKN_CW_W{1'b0}};
+      for (bit_index = TKN_CWS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (mask[bit_index]) lowest_cw = bit_index[TKN_CW_W-1:0];
+      end
+    end
+  endfunction
+
+  // Lowest set bit of a level mask
+  function [RRS_LVL_W-1:0] lowest_level;
+    input [TKN_LEVELS-1:0] mask;
+    integer bit_index;
+    begin
+      lowest_level = {RRS_LVL_W{1'b0}};
+      for (bit_index = TKN_LEVELS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (mask[bit_index]) lowest_level = bit_index[RRS_LVL_W-1:0];
+      end
+    end
+  endfunction
+
+  // Number of levels in a level mask
+  function [RRS_LVL_W-1:0] level_count;
+    input [TKN_LEVELS-1:0] mask;
+    integer bit_index;
+    begin
+      level_count = {RRS_LVL_W{1'b0}};
+      for (bit_index = 0; bit_index < TKN_LEVELS; bit_index = bit_index + 1) begin
+        level_count = level_count + {{(RRS_LVL_W - 1) {1'b0}}, mask[bit_index]};
+      end
+    end
+  endfunction
+
+  // Fields of the entry
+  wire [2:0] rrs_state;
+  wire [3:0] rrs_step;
+  wire [2:0] rrs_kind;
+  wire rrs_att;
+  wire rrs_rsp_done;
+  wire rrs_rsp_fail;
+  wire rrs_prep;
+  wire rrs_val_done;
+  wire rrs_level_valid;
+  wire rrs_centre_fixed;
+  wire rrs_probe_known;
+  wire [TKN_MASK_W-1:0] rrs_fail;
+  wire [TKN_MASK_W-1:0] rrs_got;
+  wire [TKN_MASK_W-1:0] rrs_rfail;
+  wire [TKN_MASK_W-1:0] rrs_crcmis;
+  wire [TKN_MASK_W-1:0] rrs_last_bf;
+  wire [TKN_MASK_W-1:0] rrs_best_known;
+  wire [TKN_CWS*TKN_READS_W-1:0] rrs_reads;
+  wire [TKN_JOB_W-1:0] rrs_job;
+  wire [TKN_PTYPE_W-1:0] rrs_ptype;
+  wire [TKN_LEVELS-1:0] rrs_levels;
+  wire rrs_p4;
+  wire [TKN_OFS_W-1:0] rrs_vstep;
+  wire [TKN_MASK_W-1:0] rrs_rd_mask;
+  wire [TKN_MASK_W-1:0] rrs_dlv;
+  wire [RRS_SET_W-1:0] rrs_trk_code;
+  wire [RRS_SET_W-1:0] rrs_retry_e;
+  wire [RRS_SET_W-1:0] rrs_centre_code;
+  wire [TKN_CW_W-1:0] rrs_pilot;
+  wire [RRS_LVL_W-1:0] rrs_level;
+  wire [RRS_PUR_W-1:0] rrs_tbl_pur;
+  wire [TKN_CWS*TKN_ITER_W-1:0] rrs_last_iters;
+  wire [RRS_POINT_W-1:0] rrs_vpoint;
+  wire [TKN_ONES_W-1:0] rrs_vprev_ones;
+  wire rrs_vprev_known;
+  wire [RRS_DIFF_W-1:0] rrs_vbest_diff;
+  wire [RRS_POINT_W-1:0] rrs_vbest_point;
+  wire rrs_vmeasured;
+  wire [TKN_OFS_W-1:0] rrs_voffset;
+  wire [TKN_ONES_W-1:0] rrs_base_ones;
+  wire [TKN_ONES_W-1:0] rrs_probe_ones;
+  wire [TKN_OFFSETS_W-1:0] rrs_work;
+  wire [TKN_OFFSETS_W-1:0] rrs_alt;
+
+  assign rrs_state = ctrl_s2[RC_STATE+:RRS_STATE_W];
+  assign rrs_step = ctrl_s2[RC_STEP+:RRS_STEP_W];
+  assign rrs_kind = ctrl_s2[RC_KIND+:RRS_KIND_W];
+  assign rrs_att = ctrl_s2[RC_ATT];
+  assign rrs_rsp_done = ctrl_s2[RC_RSP_DONE];
+  assign rrs_rsp_fail = ctrl_s2[RC_RSP_FAIL];
+  assign rrs_prep = ctrl_s2[RC_PREP];
+  assign rrs_val_done = ctrl_s2[RC_VAL_DONE];
+  assign rrs_level_valid = ctrl_s2[RC_LEVEL_VALID];
+  assign rrs_centre_fixed = ctrl_s2[RC_CENTRE_FIXED];
+  assign rrs_probe_known = ctrl_s2[RC_PROBE_KNOWN];
+  assign rrs_fail = ctrl_s2[RC_FAIL+:TKN_MASK_W];
+  assign rrs_got = ctrl_s2[RC_GOT+:TKN_MASK_W];
+  assign rrs_rfail = ctrl_s2[RC_RFAIL+:TKN_MASK_W];
+  assign rrs_crcmis = ctrl_s2[RC_CRCMIS+:TKN_MASK_W];
+  assign rrs_last_bf = ctrl_s2[RC_LAST_BF+:TKN_MASK_W];
+  assign rrs_best_known = ctrl_s2[RC_BEST_KNOWN+:TKN_MASK_W];
+  assign rrs_reads = ctrl_s2[RC_READS+:TKN_CWS*TKN_READS_W];
+  assign rrs_job = data_s2[RD_JOB+:TKN_JOB_W];
+  assign rrs_ptype = data_s2[RD_PTYPE+:TKN_PTYPE_W];
+  assign rrs_levels = data_s2[RD_LEVELS+:TKN_LEVELS];
+  assign rrs_p4 = data_s2[RD_P4];
+  assign rrs_vstep = data_s2[RD_VSTEP+:TKN_OFS_W];
+  assign rrs_rd_mask = data_s2[RD_RD_MASK+:TKN_MASK_W];
+  assign rrs_dlv = data_s2[RD_DLV+:TKN_MASK_W];
+  assign rrs_trk_code = data_s2[RD_TRK_CODE+:RRS_SET_W];
+  assign rrs_retry_e = data_s2[RD_RETRY_E+:RRS_SET_W];
+  assign rrs_centre_code = data_s2[RD_CENTRE_CODE+:RRS_SET_W];
+  assign rrs_pilot = data_s2[RD_PILOT+:TKN_CW_W];
+  assign rrs_level = data_s2[RD_LEVEL+:RRS_LVL_W];
+  assign rrs_tbl_pur = data_s2[RD_TBL_PUR+:RRS_PUR_W];
+  assign rrs_last_iters = data_s2[RD_LAST_ITERS+:TKN_CWS*TKN_ITER_W];
+  assign rrs_vpoint = data_s2[RD_VPOINT+:RRS_POINT_W];
+  assign rrs_vprev_ones = data_s2[RD_VPREV_ONES+:TKN_ONES_W];
+  assign rrs_vprev_known = data_s2[RD_VPREV_KNOWN];
+  assign rrs_vbest_diff = data_s2[RD_VBEST_DIFF+:RRS_DIFF_W];
+  assign rrs_vbest_point = data_s2[RD_VBEST_POINT+:RRS_POINT_W];
+  assign rrs_vmeasured = data_s2[RD_VMEASURED];
+  assign rrs_voffset = data_s2[RD_VOFFSET+:TKN_OFS_W];
+  assign rrs_base_ones = data_s2[RD_BASE_ONES+:TKN_ONES_W];
+  assign rrs_probe_ones = data_s2[RD_PROBE_ONES+:TKN_ONES_W];
+  assign rrs_work = data_s2[RD_WORK+:TKN_OFFSETS_W];
+  assign rrs_alt = data_s2[RD_ALT+:TKN_OFFSETS_W];
+
+  // Event kinds
+  wire rrs_ev_alloc;
+  wire rrs_ev_rsp;
+  wire rrs_ev_res;
+  wire rrs_ev_lu;
+  wire rrs_ev_tbl;
+  wire rrs_ev_end;
+  wire rrs_ev_run;
+
+  assign rrs_ev_alloc = (ev_s2 == RRS_EV_ALLOC);
+  assign rrs_ev_rsp = (ev_s2 == RRS_REQ_RSP[3:0]);
+  assign rrs_ev_res = (ev_s2 == RRS_REQ_RES[3:0]);
+  assign rrs_ev_lu = (ev_s2 == RRS_REQ_LU[3:0]);
+  assign rrs_ev_tbl = (ev_s2 == RRS_REQ_TBL[3:0]);
+  assign rrs_ev_end = (ev_s2 == RRS_REQ_END[3:0]);
+  assign rrs_ev_run = (ev_s2 == RRS_REQ_RUN[3:0]);
+
+  // Settings of a step that starts in this pass
+  wire rrs_decide;
+  wire rrs_step_start;
+  wire rrs_track_on;
+  wire [TKN_LEVELS-1:0] rrs_levels_reg;
+  wire [TKN_LEVELS-1:0] rrs_levels_now;
+  wire rrs_p4_now;
+  wire [RRS_LVL_W-1:0] rrs_level_n;
+  wire [NEED_W-1:0] rrs_need;
+
+  assign rrs_decide = rrs_ev_run && (rrs_state == RRS_ST_DECIDE) && (rrs_fail != 8'd0);
+  assign rrs_step_start = rrs_decide &&
+      ((rrs_step == RRS_STEP_TRACK) || (rrs_step == RRS_STEP_VALLEY) || (rrs_step == RRS_STEP_OVER) ||
+       (rrs_step == RRS_STEP_SOFT_LOOKUP) ||
+       ((rrs_step == RRS_STEP_RETRY) && (rrs_retry_e == {RRS_SET_W{1'b0}})));
+  assign rrs_track_on = (TKN_RLT != 0) && reg_rr_split[TKN_RRS_TRACK_EN];
+  assign rrs_levels_reg = reg_page_levels[rrs_ptype*8+:TKN_LEVELS];
+  assign rrs_levels_now = rrs_step_start ? rrs_levels_reg : rrs_levels;
+  assign rrs_p4_now = rrs_step_start ? (reg_rr_split[TKN_RRS_PROBES_LSB+:3] == 3'd4) : rrs_p4;
+
+  // Hard re-reads valley search needs: P per level of the page type, and the final read
+  assign rrs_level_n = level_count(rrs_levels_now);
+  assign rrs_need = (rrs_p4_now ? {1'b0, rrs_level_n, 2'b00} : {2'b00, rrs_level_n, 1'b0}) + 1'b1;
+
+  // Room per codeword: first read plus 16 hard re-reads
+  reg [TKN_MASK_W-1:0] rrs_room;
+  integer cw_index;
+
+  always @(*) begin
+    for (cw_index = 0; cw_index < TKN_CWS; cw_index = cw_index + 1) begin
+      rrs_room[cw_index] = rrs_reads[cw_index*TKN_READS_W+:TKN_READS_W] <= HARD_LIMIT[TKN_READS_W-1:0];
+    end
+  end
+
+  wire rrs_room_any;
+  wire [TKN_CW_W-1:0] rrs_fail_low;
+  wire [TKN_READS_W-1:0] rrs_fail_low_reads;
+  wire [TKN_MASK_W-1:0] rrs_mask_plain;
+  wire rrs_walk_room;
+  wire rrs_valley_go;
+  wire [RRS_SET_W-1:0] rrs_low_code;
+  wire [TKN_ONES_W-1:0] rrs_low_ones;
+
+  assign rrs_room_any = |(rrs_fail & rrs_room);
+  assign rrs_fail_low = lowest_cw(rrs_fail);
+  assign rrs_fail_low_reads = rrs_reads[rrs_fail_low*TKN_READS_W+:TKN_READS_W];
+  assign rrs_mask_plain = rrs_fail & rrs_room;
+  assign rrs_low_code = data_s2[RD_BEST+rrs_fail_low*RRS_BEST_W+RB_CODE+:RRS_SET_W];
+  assign rrs_low_ones = data_s2[RD_BEST+rrs_fail_low*RRS_BEST_W+RB_ONES+:TKN_ONES_W];
+
+  // Another retry read must leave the lowest failing codeword room for valley search
+  assign rrs_walk_room = ({1'b0, rrs_fail_low_reads} + rrs_need) <= HARD_LIMIT;
+
+  // Valley search needs the pilot's best read, page levels and room for all its reads
+  assign rrs_valley_go = rrs_best_known[rrs_fail_low] && (rrs_levels_now != {TKN_LEVELS{1'b0}}) &&
+      (({1'b0, rrs_fail_low_reads} + rrs_need) <= (HARD_LIMIT + 1'b1));
+
+  // Soft centre of the next codeword: its best read, else the pilot's
+  wire [TKN_MASK_W-1:0] rrs_pending;
+  wire [TKN_CW_W-1:0] rrs_pending_low;
+  wire [TKN_CW_W-1:0] rrs_centre_cw;
+  wire [RRS_SET_W-1:0] rrs_centre_code_best;
+  wire [RRS_SET_W-1:0] rrs_prep_code;
+
+  assign rrs_pending = rrs_fail & ~rrs_got;
+  assign rrs_pending_low = lowest_cw(rrs_pending);
+  assign rrs_centre_cw = rrs_best_known[rrs_pending_low] ? rrs_pending_low : rrs_pilot;
+  assign rrs_centre_code_best = data_s2[RD_BEST+rrs_centre_cw*RRS_BEST_W+RB_CODE+:RRS_SET_W];
+  assign rrs_prep_code = rrs_best_known[rrs_centre_cw] ? rrs_centre_code_best : RRS_SET_DEFAULT;
+
+  // Levels of the page in increasing order
+  wire [TKN_LEVELS-1:0] rrs_levels_above;
+  wire [RRS_LVL_W-1:0] rrs_level_first;
+  wire [RRS_LVL_W-1:0] rrs_level_next;
+
+  assign rrs_levels_above = rrs_levels & ~((7'd2 << rrs_level) - 7'd1);
+  assign rrs_level_first = lowest_level(rrs_levels);
+  assign rrs_level_next = lowest_level(rrs_levels_above);
+
+  // Offsets and code of the read in flight
+  reg [TKN_OFFSETS_W-1:0] rrs_probe_set;
+  reg [TKN_OFFSETS_W-1:0] rrs_cur_offsets;
+  reg [TKN_CODE_W-1:0] rrs_cur_code;
+  wire [RRS_SET_W-1:0] rrs_read_set;
+
+  always @(*) begin
+    rrs_probe_set = rrs_work;
+    rrs_probe_set[rrs_level*TKN_OFS_W+:TKN_OFS_W] = rrs_voffset;
+    case (rrs_kind)
+      RRS_KIND_TRACK: begin
+        rrs_cur_offsets = rrs_work;
+        rrs_cur_code = {{(TKN_CODE_W - RRS_SET_W) {1'b0}}, rrs_trk_code};
+      end
+      RRS_KIND_RETRY: begin
+        rrs_cur_offsets = rrs_alt;
+        rrs_cur_code = {{(TKN_CODE_W - RRS_SET_W) {1'b0}}, rrs_retry_e};
+      end
+      RRS_KIND_PROBE: begin
+        rrs_cur_offsets = rrs_probe_set;
+        rrs_cur_code = TKN_CODE_LEARNED;
+      end
+      RRS_KIND_FINAL: begin
+        rrs_cur_offsets = rrs_alt;
+        rrs_cur_code = TKN_CODE_LEARNED;
+      end
+      default: begin
+        rrs_cur_offsets = {TKN_OFFSETS_W{1'b0}};
+        rrs_cur_code = TKN_CODE_DEFAULT;
+      end
+    endcase
+  end
+
+  // Tried set of the read in flight; a tracking read at the default offsets joins the first read's set
+  assign rrs_read_set = (rrs_kind == RRS_KIND_FIRST) ? RRS_SET_DEFAULT :
+      (rrs_kind == RRS_KIND_TRACK) ? ((rrs_work == {TKN_OFFSETS_W{1'b0}}) ? RRS_SET_DEFAULT : rrs_trk_code) :
+      rrs_retry_e;
+
+  // End of a read attempt: response in and every delivered codeword's outcome in
+  wire rrs_rd_complete;
+  wire [TKN_MASK_W-1:0] rrs_rd_missing;
+  wire [TKN_MASK_W-1:0] rrs_rd_repeat;
+  wire rrs_rd_again;
+
+  assign rrs_rd_complete = rrs_rsp_done && ((rrs_dlv & ~rrs_got) == 8'd0);
+  assign rrs_rd_missing = rrs_rd_mask & ~rrs_dlv;
+  assign rrs_rd_repeat = rrs_rd_missing & rrs_fail & rrs_room;
+  assign rrs_rd_again = !rrs_att && (rrs_kind != RRS_KIND_PROBE) && (rrs_rd_repeat != 8'd0);
+
+  // Outcome of a codeword; probes and the final read are no tried sets
+  wire rrs_res_success;
+  wire rrs_res_failing;
+  wire [TKN_WEIGHT_W-1:0] rrs_res_best_weight;
+  wire [TKN_MASK_W-1:0] rrs_res_bit;
+  wire [TKN_MASK_W-1:0] rrs_end_bit;
+  wire [TKN_MASK_W-1:0] rrs_low_bit;
+  wire rrs_best_take;
+  reg [3:0] rrs_res_status;
+
+  assign rrs_res_success = (res_kind == TKN_RES_WRITTEN) || (res_kind == TKN_RES_ERASED);
+  assign rrs_res_failing = rrs_fail[res_cw] && !rrs_res_success;
+  assign rrs_res_best_weight = data_s2[RD_BEST+res_cw*RRS_BEST_W+RB_WEIGHT+:TKN_WEIGHT_W];
+  assign rrs_res_bit = 8'd1 << res_cw;
+  assign rrs_end_bit = 8'd1 << end_cw;
+  assign rrs_low_bit = 8'd1 << rrs_fail_low;
+  assign rrs_best_take = rrs_res_failing && (rrs_kind != RRS_KIND_PROBE) && (rrs_kind != RRS_KIND_FINAL) &&
+      (!rrs_best_known[res_cw] || (res_weight < rrs_res_best_weight));
+
+  always @(*) begin
+    if (res_kind == TKN_RES_ERASED) begin
+      rrs_res_status = TKN_ST_ERASED;
+    end else if (rrs_kind != RRS_KIND_FIRST) begin
+      rrs_res_status = TKN_ST_RECOVERED;
+    end else if (res_decoded) begin
+      rrs_res_status = TKN_ST_CORRECTED;
+    end else begin
+      rrs_res_status = TKN_ST_CLEAN;
+    end
+  end
+
+  // Valley arithmetic: a level begins at point 0, the base point needs no read and
+  // each probe point is applied after its read
+  wire rrs_val_point_base;
+  wire rrs_val_point_last;
+  wire [TKN_ONES_W-1:0] rrs_val_cur_ones;
+  wire rrs_val_cur_known;
+  wire [RRS_POINT_W-1:0] rrs_val_next_point;
+  wire [RRS_DIFF_W-1:0] rrs_val_next_best_diff;
+  wire [RRS_POINT_W-1:0] rrs_val_next_best_point;
+  wire rrs_val_next_measured;
+  wire [TKN_OFS_W-1:0] rrs_val_next_offset;
+  wire [TKN_OFS_W-1:0] rrs_val_result;
+
+  assign rrs_val_point_base = (rrs_vpoint == (rrs_p4 ? 3'd2 : 3'd1));
+  assign rrs_val_point_last = (rrs_vpoint == (rrs_p4 ? 3'd4 : 3'd2));
+  assign rrs_val_cur_ones = (rrs_step == RRS_STEP_APPLY) ? rrs_probe_ones : rrs_base_ones;
+  assign rrs_val_cur_known = (rrs_step != RRS_STEP_APPLY) || (rrs_probe_known && !rrs_rsp_fail);
+
+  tkn_rrs_valley u_valley (
+      .val_begin          (rrs_step == RRS_STEP_LEVEL),
+      .val_p4             (rrs_p4),
+      .val_step           (rrs_vstep),
+      .val_base           (rrs_work[rrs_level*TKN_OFS_W+:TKN_OFS_W]),
+      .val_point          (rrs_vpoint),
+      .val_prev_ones      (rrs_vprev_ones),
+      .val_prev_known     (rrs_vprev_known),
+      .val_best_diff      (rrs_vbest_diff),
+      .val_best_point     (rrs_vbest_point),
+      .val_measured       (rrs_vmeasured),
+      .val_cur_ones       (rrs_val_cur_ones),
+      .val_cur_known      (rrs_val_cur_known),
+      .val_next_point     (rrs_val_next_point),
+      .val_next_best_diff (rrs_val_next_best_diff),
+      .val_next_best_point(rrs_val_next_best_point),
+      .val_next_measured  (rrs_val_next_measured),
+      .val_next_offset    (rrs_val_next_offset),
+      .val_result         (rrs_val_result)
+  );
+
+  // Soft record fields
+  wire rrs_end_ok;
+  reg [3:0] rrs_end_status;
+  reg [TKN_FL_W-1:0] rrs_end_flags;
+  reg [1:0] rrs_end_decoder;
+  reg [TKN_ITER_W-1:0] rrs_end_iters;
+
+  assign rrs_end_ok = (end_kind == TKN_SOFT_WRITTEN);
+
+  always @(*) begin
+    rrs_end_flags = {TKN_FL_W{1'b0}};
+    rrs_end_flags[TKN_FL_BUS_ERR] = end_bus_err;
+    if (rrs_end_ok) begin
+      rrs_end_status = TKN_ST_RECOVERED;
+      rrs_end_flags[TKN_FL_STATS_MISSING] = end_missing;
+    end else begin
+      rrs_end_status = (rrs_crcmis[end_cw] || (end_kind == TKN_SOFT_CRC_FAIL)) ? TKN_ST_CRC_MISMATCH : TKN_ST_UNCORR;
+      rrs_end_flags[TKN_FL_READ_FAIL] = rrs_rfail[end_cw] || end_fail;
+    end
+    if (end_kind == TKN_SOFT_NO_DECODE) begin
+      rrs_end_decoder = rrs_last_bf[end_cw] ? TKN_DEC_BF : TKN_DEC_NONE;
+      rrs_end_iters   = rrs_last_iters[end_cw*TKN_ITER_W+:TKN_ITER_W];
+    end else begin
+      rrs_end_decoder = TKN_DEC_LSD;
+      rrs_end_iters   = end_iters;
+    end
+  end
+
+  // Transitions of this pass, applied after the event
+  reg rrs_start_read;
+  reg [2:0] rrs_start_kind;
+  reg [TKN_MASK_W-1:0] rrs_start_mask;
+  reg rrs_start_att;
+  reg rrs_enter_soft;
+  reg rrs_go_table;
+  reg [1:0] rrs_go_op;
+  reg [RRS_SET_W-1:0] rrs_go_code;
+  reg [RRS_PUR_W-1:0] rrs_go_pur;
+  reg rrs_go_idle;
+  reg rrs_val_apply;
+  integer cw_slot;
+
+  always @(*) begin
+    ctrl_n = ctrl_s2;
+    data_n = data_s2;
+    req_push = 1'b0;
+    lu_push = 1'b0;
+    tbl_push = 1'b0;
+    soft_push = 1'b0;
+    cpl_push = 1'b0;
+    cpl_record = {RRS_CPL_W{1'b0}};
+    upd_push = 1'b0;
+    upd_code = rrs_cur_code[TKN_RLT_CODE_W-1:0];
+    upd_soft = 1'b0;
+    rrs_start_read = 1'b0;
+    rrs_start_kind = rrs_kind;
+    rrs_start_mask = rrs_mask_plain;
+    rrs_start_att = 1'b0;
+    rrs_enter_soft = 1'b0;
+    rrs_go_table = 1'b0;
+    rrs_go_op = RRS_TBL_EXPAND;
+    rrs_go_code = rrs_retry_e;
+    rrs_go_pur = RRS_PUR_SCAN;
+    rrs_go_idle = 1'b0;
+    rrs_val_apply = 1'b0;
+
+    // Settings of a step that starts
+    if (rrs_step_start) begin
+      data_n[RD_LEVELS+:TKN_LEVELS] = rrs_levels_reg;
+      data_n[RD_RETRY_MAX+:4] = reg_rr_split[TKN_RRS_RETRY_MAX_LSB+:4];
+      data_n[RD_P4] = rrs_p4_now;
+      data_n[RD_VSTEP+:TKN_OFS_W] = reg_rr_split[TKN_RRS_STEP_LSB+:TKN_OFS_W];
+    end
+
+    if (rrs_ev_alloc) begin
+      // Allocation: the page's first read is already on its way, or a soft job starts
+      ctrl_n = {RC_W{1'b0}};
+      ctrl_n[RC_BUSY] = 1'b1;
+      ctrl_n[RC_FAIL+:TKN_MASK_W] = alloc_mask;
+      ctrl_n[RC_CENTRE_FIXED] = 1'b1;
+      ctrl_n[RC_KIND+:RRS_KIND_W] = RRS_KIND_FIRST;
+      for (cw_slot = 0; cw_slot < TKN_CWS; cw_slot = cw_slot + 1) begin
+        ctrl_n[RC_READS+cw_slot*TKN_READS_W+:TKN_READS_W] = (alloc_first && alloc_mask[cw_slot]) ? 5'd1 : 5'd0;
+      end
+      if (alloc_first) begin
+        ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_READ;
+        ctrl_n[RC_STEP+:RRS_STEP_W]   = RRS_STEP_FIRST;
+      end else begin
+        ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_DECIDE;
+        ctrl_n[RC_STEP+:RRS_STEP_W]   = RRS_STEP_SOFT_LOOKUP;
+        ctrl_n[RC_RUN]                = 1'b1;
+      end
+      data_n[RD_JOB+:TKN_JOB_W] = alloc_job;
+      data_n[RD_DIE+:TKN_DIE_W] = alloc_die;
+      data_n[RD_ROW+:TKN_ROW_W] = alloc_row;
+      data_n[RD_PTYPE+:TKN_PTYPE_W] = alloc_ptype;
+      data_n[RD_LUT+:TKN_LUT_W] = alloc_lut;
+      data_n[RD_PAIRS+:2] = alloc_pairs;
+      data_n[RD_LEVELS+:TKN_LEVELS] = reg_page_levels[alloc_ptype*8+:TKN_LEVELS];
+      data_n[RD_RD_MASK+:TKN_MASK_W] = alloc_mask;
+      data_n[RD_CENTRE_CODE+:RRS_SET_W] = RRS_SET_DEFAULT;
+      data_n[RD_TRK_CODE+:RRS_SET_W] = RRS_SET_DEFAULT;
+      data_n[RD_LAST_ITERS+:TKN_CWS*TKN_ITER_W] = {(TKN_CWS * TKN_ITER_W) {1'b0}};
+    end
+
+    if (rrs_ev_rsp) begin
+      // Response of the read in flight
+      ctrl_n[RC_RSP_DONE] = 1'b1;
+      ctrl_n[RC_RSP_FAIL] = rsp_fail;
+      ctrl_n[RC_RUN] = 1'b1;
+      data_n[RD_DLV+:TKN_MASK_W] = rsp_fail ? 8'd0 : (rsp_dlv & rrs_rd_mask);
+    end
+
+    if (rrs_ev_res) begin
+      // Outcome of a codeword of the read in flight
+      ctrl_n[RC_GOT+:TKN_MASK_W] = rrs_got | rrs_res_bit;
+      ctrl_n[RC_RUN] = 1'b1;
+      if (rrs_fail[res_cw] && rrs_res_success) begin
+        ctrl_n[RC_FAIL+:TKN_MASK_W] = rrs_fail & ~rrs_res_bit;
+        cpl_push = 1'b1;
+        upd_push = (TKN_RLT != 0) && (res_kind == TKN_RES_WRITTEN) && (rrs_kind != RRS_KIND_FIRST);
+      end
+      if (rrs_res_failing) begin
+        data_n[RD_LAST_ITERS+res_cw*TKN_ITER_W+:TKN_ITER_W] = res_iters;
+        ctrl_n[RC_LAST_BF+:TKN_MASK_W] = res_decoded ? (rrs_last_bf | rrs_res_bit) :
+            (rrs_last_bf & ~rrs_res_bit);
+        if (res_kind == TKN_RES_CRC_FAIL) begin
+          ctrl_n[RC_CRCMIS+:TKN_MASK_W] = rrs_crcmis | rrs_res_bit;
+        end
+      end
+      if (rrs_best_take) begin
+        ctrl_n[RC_BEST_KNOWN+:TKN_MASK_W] = rrs_best_known | rrs_res_bit;
+        data_n[RD_BEST+res_cw*RRS_BEST_W+:RRS_BEST_W] = {res_ones, res_weight, rrs_read_set};
+      end
+      if ((rrs_kind == RRS_KIND_PROBE) && (res_cw == rrs_pilot)) begin
+        ctrl_n[RC_PROBE_KNOWN] = 1'b1;
+        data_n[RD_PROBE_ONES+:TKN_ONES_W] = res_ones;
+      end
+      cpl_record = {
+        rrs_job,
+        res_cw,
+        rrs_res_status,
+        {{(TKN_FL_W - 2) {1'b0}}, res_bus_err, 1'b0},
+        res_decoded ? TKN_DEC_BF : TKN_DEC_NONE,
+        (res_kind == TKN_RES_WRITTEN) ? res_corr : {TKN_CORR_W{1'b0}},
+        res_iters,
+        rrs_reads[res_cw*TKN_READS_W+:TKN_READS_W],
+        rrs_cur_code,
+        rrs_cur_offsets
+      };
+    end
+
+    if (rrs_ev_lu && (rrs_state == RRS_ST_LOOKUP)) begin
+      // Tracking entry: expand a valid code, else move on
+      if (lu_hit && (lu_code <= TKN_CODE_DEFAULT[TKN_RLT_CODE_W-1:0])) begin
+        rrs_go_table = 1'b1;
+        rrs_go_op = RRS_TBL_EXPAND;
+        rrs_go_code = lu_code[RRS_SET_W-1:0];
+        if (rrs_step == RRS_STEP_SOFT_LOOKUP) begin
+          rrs_go_pur = RRS_PUR_CENTRE;
+          data_n[RD_CENTRE_CODE+:RRS_SET_W] = lu_code[RRS_SET_W-1:0];
+        end else begin
+          rrs_go_pur = RRS_PUR_TRACK;
+          data_n[RD_TRK_CODE+:RRS_SET_W] = lu_code[RRS_SET_W-1:0];
+        end
+      end else if (rrs_step == RRS_STEP_SOFT_LOOKUP) begin
+        data_n[RD_CENTRE_CODE+:RRS_SET_W] = RRS_SET_DEFAULT;
+        data_n[RD_WORK+:TKN_OFFSETS_W] = {TKN_OFFSETS_W{1'b0}};
+        rrs_enter_soft = 1'b1;
+      end else begin
+        ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_DECIDE;
+        ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY;
+        ctrl_n[RC_RUN] = 1'b1;
+        data_n[RD_RETRY_E+:RRS_SET_W] = {RRS_SET_W{1'b0}};
+      end
+    end
+
+    if (rrs_ev_tbl && (rrs_state == RRS_ST_TABLE)) begin
+      // Table result, by what it was asked for
+      ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_DECIDE;
+      ctrl_n[RC_RUN] = 1'b1;
+      case (rrs_tbl_pur)
+        RRS_PUR_TRACK: begin
+          ctrl_n[RC_TRK_MADE] = 1'b1;
+          ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_TRACK_READ;
+          data_n[RD_WORK+:TKN_OFFSETS_W] = tbl_offsets;
+        end
+        RRS_PUR_SCAN: begin
+          if (tbl_found) begin
+            data_n[RD_RETRY_E+:RRS_SET_W] = {1'b0, tbl_index};
+            data_n[RD_ALT+:TKN_OFFSETS_W] = tbl_offsets;
+            ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY_READ;
+          end else begin
+            ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_VALLEY;
+          end
+        end
+        RRS_PUR_CENTRE: begin
+          data_n[RD_WORK+:TKN_OFFSETS_W] = tbl_offsets;
+          rrs_enter_soft = 1'b1;
+        end
+        RRS_PUR_BASE: begin
+          data_n[RD_WORK+:TKN_OFFSETS_W] = tbl_offsets;
+          ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_VALLEY_INIT;
+        end
+        RRS_PUR_PREP: begin
+          data_n[RD_WORK+:TKN_OFFSETS_W] = tbl_offsets;
+          ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_SOFT;
+          ctrl_n[RC_PREP] = 1'b1;
+          ctrl_n[RC_RUN] = 1'b0;
+        end
+        default: begin
+          ctrl_n[RC_VAL_DONE] = 1'b1;
+          ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_FINAL_READ;
+        end
+      endcase
+    end
+
+    if (rrs_ev_end) begin
+      // End of a soft sequence: its record, and the next codeword
+      ctrl_n[RC_FAIL+:TKN_MASK_W] = rrs_fail & ~rrs_end_bit;
+      ctrl_n[RC_PREP] = 1'b0;
+      ctrl_n[RC_RUN] = 1'b1;
+      cpl_push = 1'b1;
+      upd_push = (TKN_RLT != 0) && rrs_end_ok;
+      upd_code = {{(TKN_RLT_CODE_W - RRS_SET_W) {1'b0}}, rrs_centre_code};
+      upd_soft = 1'b1;
+      cpl_record = {
+        rrs_job,
+        end_cw,
+        rrs_end_status,
+        rrs_end_flags,
+        rrs_end_decoder,
+        rrs_end_ok ? end_corr : {TKN_CORR_W{1'b0}},
+        rrs_end_iters,
+        rrs_reads[end_cw*TKN_READS_W+:TKN_READS_W] + end_reads,
+        rrs_end_ok ? {{(TKN_CODE_W - RRS_SET_W) {1'b0}}, rrs_centre_code} : TKN_CODE_NONE,
+        rrs_end_ok ? rrs_work : {TKN_OFFSETS_W{1'b0}}
+      };
+    end
+
+    if (rrs_ev_run) begin
+      ctrl_n[RC_RUN] = 1'b0;
+      case (rrs_state)
+        RRS_ST_READ: begin
+          // Attempt over: note the missing codewords, repeat once or move on
+          if (rrs_rd_complete) begin
+            ctrl_n[RC_RFAIL+:TKN_MASK_W] = rrs_rfail | rrs_rd_missing;
+            if (rrs_rd_again) begin
+              rrs_start_read = 1'b1;
+              rrs_start_kind = rrs_kind;
+              rrs_start_mask = rrs_rd_repeat;
+              rrs_start_att  = 1'b1;
+            end else begin
+              ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_DECIDE;
+              ctrl_n[RC_RUN] = 1'b1;
+              case (rrs_kind)
+                RRS_KIND_FIRST: ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_TRACK;
+                RRS_KIND_TRACK: begin
+                  ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY;
+                  data_n[RD_RETRY_E+:RRS_SET_W] = {RRS_SET_W{1'b0}};
+                end
+                RRS_KIND_RETRY: begin
+                  if (rrs_rsp_fail) begin
+                    ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_VALLEY;
+                  end else begin
+                    ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY;
+                    data_n[RD_RETRY_E+:RRS_SET_W] = rrs_retry_e + 1'b1;
+                  end
+                end
+                RRS_KIND_PROBE: begin
+                  // A pilot that succeeded ends the search with no result
+                  ctrl_n[RC_STEP+:RRS_STEP_W] = rrs_fail[rrs_pilot] ? RRS_STEP_APPLY : RRS_STEP_OVER;
+                end
+                default: ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_OVER;
+              endcase
+            end
+          end
+        end
+
+        RRS_ST_DECIDE: begin
+          if (rrs_fail == 8'd0) begin
+            rrs_go_idle = 1'b1;
+          end else begin
+            ctrl_n[RC_RUN] = 1'b1;
+            case (rrs_step)
+              RRS_STEP_TRACK: begin
+                if (rrs_track_on) begin
+                  ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_LOOKUP;
+                  ctrl_n[RC_RUN] = 1'b0;
+                  lu_push = 1'b1;
+                end else begin
+                  ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY;
+                  data_n[RD_RETRY_E+:RRS_SET_W] = {RRS_SET_W{1'b0}};
+                end
+              end
+              RRS_STEP_RETRY: begin
+                if (rrs_retry_e[RRS_SET_W-1] || !rrs_room_any || !rrs_walk_room) begin
+                  ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_VALLEY;
+                end else begin
+                  rrs_go_table = 1'b1;
+                  rrs_go_op = RRS_TBL_SCAN;
+                  rrs_go_code = rrs_retry_e;
+                  rrs_go_pur = RRS_PUR_SCAN;
+                end
+              end
+              RRS_STEP_VALLEY: begin
+                // The pilot is fixed here, whether or not the search runs
+                data_n[RD_PILOT+:TKN_CW_W] = rrs_fail_low;
+                if (rrs_valley_go) begin
+                  data_n[RD_BASE_ONES+:TKN_ONES_W] = rrs_low_ones;
+                  rrs_go_table = 1'b1;
+                  rrs_go_op = RRS_TBL_EXPAND;
+                  rrs_go_code = rrs_low_code;
+                  rrs_go_pur = RRS_PUR_BASE;
+                end else begin
+                  ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_OVER;
+                end
+              end
+              RRS_STEP_VALLEY_INIT: begin
+                data_n[RD_LEVEL+:RRS_LVL_W] = rrs_level_first;
+                data_n[RD_ALT+:TKN_OFFSETS_W] = rrs_work;
+                ctrl_n[RC_LEVEL_VALID] = 1'b1;
+                ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_LEVEL;
+              end
+              RRS_STEP_LEVEL: begin
+                rrs_val_apply = 1'b1;
+                ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_PROBE;
+              end
+              RRS_STEP_APPLY: begin
+                rrs_val_apply = 1'b1;
+                if (rrs_val_point_last) begin
+                  data_n[RD_ALT+rrs_level*TKN_OFS_W+:TKN_OFS_W] = rrs_val_result;
+                  data_n[RD_LEVEL+:RRS_LVL_W] = rrs_level_next;
+                  ctrl_n[RC_LEVEL_VALID] = (rrs_levels_above != {TKN_LEVELS{1'b0}});
+                  ctrl_n[RC_STEP+:RRS_STEP_W] = (rrs_levels_above != {TKN_LEVELS{1'b0}}) ?
+                      RRS_STEP_LEVEL : RRS_STEP_PROBE;
+                end else begin
+                  ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_PROBE;
+                end
+              end
+              RRS_STEP_PROBE: begin
+                if (!rrs_level_valid) begin
+                  rrs_go_table = 1'b1;
+                  rrs_go_op = RRS_TBL_WRITE;
+                  rrs_go_pur = RRS_PUR_LEARN;
+                end else if (!rrs_val_point_base) begin
+                  rrs_start_read = 1'b1;
+                  rrs_start_kind = RRS_KIND_PROBE;
+                end else begin
+                  rrs_val_apply = 1'b1;
+                end
+              end
+              RRS_STEP_TRACK_READ, RRS_STEP_RETRY_READ, RRS_STEP_FINAL_READ: begin
+                if (!rrs_room_any) begin
+                  ctrl_n[RC_STEP+:RRS_STEP_W] = (rrs_step == RRS_STEP_FINAL_READ) ? RRS_STEP_OVER :
+                      RRS_STEP_VALLEY;
+                end else begin
+                  rrs_start_read = 1'b1;
+                  rrs_start_kind = (rrs_step == RRS_STEP_TRACK_READ) ? RRS_KIND_TRACK :
+                      (rrs_step == RRS_STEP_RETRY_READ) ? RRS_KIND_RETRY : RRS_KIND_FINAL;
+                end
+              end
+              RRS_STEP_OVER: begin
+                if (TKN_SOFT == 0) begin
+                  ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_FINAL;
+                end else begin
+                  rrs_enter_soft = 1'b1;
+                  ctrl_n[RC_CENTRE_FIXED] = rrs_val_done;
+                  if (rrs_val_done) begin
+                    data_n[RD_CENTRE_CODE+:RRS_SET_W] = RRS_SET_LEARNED;
+                    data_n[RD_WORK+:TKN_OFFSETS_W] = rrs_alt;
+                  end
+                end
+              end
+              RRS_STEP_SOFT_LOOKUP: begin
+                if (rrs_track_on) begin
+                  ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_LOOKUP;
+                  ctrl_n[RC_RUN] = 1'b0;
+                  lu_push = 1'b1;
+                end else begin
+                  data_n[RD_CENTRE_CODE+:RRS_SET_W] = RRS_SET_DEFAULT;
+                  data_n[RD_WORK+:TKN_OFFSETS_W] = {TKN_OFFSETS_W{1'b0}};
+                  rrs_enter_soft = 1'b1;
+                end
+              end
+              default: begin
+                ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_FINAL;
+              end
+            endcase
+          end
+        end
+
+        RRS_ST_SOFT: begin
+          // Copy the centre of the next codeword once the previous sequence has ended
+          if (rrs_fail == 8'd0) begin
+            rrs_go_idle = 1'b1;
+          end else if (!rrs_prep && (rrs_pending != 8'd0)) begin
+            data_n[RD_SOFT_CW+:TKN_CW_W] = rrs_pending_low;
+            if (rrs_centre_fixed) begin
+              ctrl_n[RC_PREP] = 1'b1;
+            end else begin
+              data_n[RD_CENTRE_CODE+:RRS_SET_W] = rrs_prep_code;
+              rrs_go_table = 1'b1;
+              rrs_go_op = RRS_TBL_EXPAND;
+              rrs_go_code = rrs_prep_code;
+              rrs_go_pur = RRS_PUR_PREP;
+            end
+          end
+        end
+
+        RRS_ST_FINAL: begin
+          // Failures at the end of the ladder, one codeword a pass
+          if (rrs_fail == 8'd0) begin
+            rrs_go_idle = 1'b1;
+          end else begin
+            ctrl_n[RC_FAIL+:TKN_MASK_W] = rrs_fail & ~rrs_low_bit;
+            ctrl_n[RC_RUN] = 1'b1;
+            cpl_push = 1'b1;
+            cpl_record = {
+              rrs_job,
+              rrs_fail_low,
+              rrs_crcmis[rrs_fail_low] ? TKN_ST_CRC_MISMATCH : TKN_ST_UNCORR,
+              {{(TKN_FL_W - 1) {1'b0}}, rrs_rfail[rrs_fail_low]},
+              rrs_last_bf[rrs_fail_low] ? TKN_DEC_BF : TKN_DEC_NONE,
+              {TKN_CORR_W{1'b0}},
+              rrs_last_iters[rrs_fail_low*TKN_ITER_W+:TKN_ITER_W],
+              rrs_fail_low_reads,
+              TKN_CODE_NONE,
+              {TKN_OFFSETS_W{1'b0}}
+            };
+          end
+        end
+
+        default: begin
+        end
+      endcase
+    end
+
+    // Valley point: advance the search of the current level
+    if (rrs_val_apply) begin
+      data_n[RD_VPOINT+:RRS_POINT_W] = rrs_val_next_point;
+      data_n[RD_VPREV_ONES+:TKN_ONES_W] = rrs_val_cur_ones;
+      data_n[RD_VPREV_KNOWN] = rrs_val_cur_known;
+      data_n[RD_VBEST_DIFF+:RRS_DIFF_W] = rrs_val_next_best_diff;
+      data_n[RD_VBEST_POINT+:RRS_POINT_W] = rrs_val_next_best_point;
+      data_n[RD_VMEASURED] = rrs_val_next_measured;
+      data_n[RD_VOFFSET+:TKN_OFS_W] = rrs_val_next_offset;
+    end
+
+    // Read start: count the read for every codeword of its mask and queue the request
+    if (rrs_start_read) begin
+      ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_READ;
+      ctrl_n[RC_KIND+:RRS_KIND_W] = rrs_start_kind;
+      ctrl_n[RC_ATT] = rrs_start_att;
+      ctrl_n[RC_RSP_DONE] = 1'b0;
+      ctrl_n[RC_GOT+:TKN_MASK_W] = 8'd0;
+      ctrl_n[RC_RUN] = 1'b0;
+      if (!rrs_start_att) begin
+        ctrl_n[RC_PROBE_KNOWN] = 1'b0;
+      end
+      for (cw_slot = 0; cw_slot < TKN_CWS; cw_slot = cw_slot + 1) begin
+        if (rrs_start_mask[cw_slot]) begin
+          ctrl_n[RC_READS+cw_slot*TKN_READS_W+:TKN_READS_W] =
+              rrs_reads[cw_slot*TKN_READS_W+:TKN_READS_W] + 1'b1;
+        end
+      end
+      data_n[RD_RD_MASK+:TKN_MASK_W] = rrs_start_mask;
+      req_push = 1'b1;
+    end
+
+    // Soft step: join the soft queue and prepare the first centre
+    if (rrs_enter_soft) begin
+      ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_SOFT;
+      ctrl_n[RC_GOT+:TKN_MASK_W] = 8'd0;
+      ctrl_n[RC_PREP] = 1'b0;
+      ctrl_n[RC_RUN] = 1'b1;
+      soft_push = 1'b1;
+    end
+
+    // Table operation
+    if (rrs_go_table) begin
+      ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_TABLE;
+      ctrl_n[RC_RUN] = 1'b0;
+      data_n[RD_TBL_OP+:RRS_TBL_OP_W] = rrs_go_op;
+      data_n[RD_TBL_CODE+:RRS_SET_W] = rrs_go_code;
+      data_n[RD_TBL_PUR+:RRS_PUR_W] = rrs_go_pur;
+      tbl_push = 1'b1;
+    end
+
+    // Context free again
+    if (rrs_go_idle) begin
+      ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_IDLE;
+      ctrl_n[RC_BUSY] = 1'b0;
+      ctrl_n[RC_RUN] = 1'b0;
+    end
+  end
+
+endmodule
