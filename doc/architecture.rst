@@ -519,11 +519,11 @@ it valid (``best_known`` for the best reads).
      - yes
      - Ladder state and step, kind of the read in flight
    * - Read flags
-     - 11
+     - 10
      - yes
-     - Repeat taken, response seen and its FAIL, soft queue joined, soft
-       centre prepared, soft sequence running, tracking set made, valley
-       done, level valid, centre fixed, pilot probe outcome seen
+     - Repeat taken, response seen and its FAIL, soft centre prepared,
+       tracking set made and still kept, valley done, level valid, centre
+       fixed, pilot probe outcome seen
    * - ``fail``, ``got``, ``rfail``, ``crcmis``, ``last_bf``, ``best_known``
      - 6 x 8
      - yes
@@ -568,22 +568,36 @@ it valid (``best_known`` for the best reads).
      - no
      - Working set and alternate set
    * - Total
-     - 697
+     - 696
      -
-     - 5,576 flops for 8 contexts, 111 of each entry reset
+     - 5,568 flops for 8 contexts, 110 of each entry reset
 
-Every tried set has an offset code: the first read is code 17, a tracking
-read the tracking entry's code (17 when its offsets are all 0), and a retry
-read its entry. Probes and the final valley read are never kept as tried
-sets. A codeword's best read is therefore kept as its code, with its weight
-and ones count, and its offsets are expanded by ``tkn_rrs_table`` when they
-are needed: at valley start for the pilot's base, and for each soft centre
-when valley search did not run. Full offsets exist only twice per context.
-``work`` holds the expanded tracking set during the retry walk, the valley
-base during valley search and the soft centre during the soft step. ``alt``
-holds the retry entry being read and then the valley result being built, so
-that probes keep the other levels at the base. The completion record of a
-success takes its offsets from these sets.
+A context is in use from its allocation until a pass finds all its codewords
+completed with no read in flight. Its read in flight ends only with the
+response and the outcomes of the delivered codewords, so a late response can
+never reach a new page. A context is not reused while its tracking update
+waits in ``tkn_rrs_track``.
+
+Best reads
+~~~~~~~~~~
+
+A codeword's best read is kept as the code of its set, with its syndrome
+weight and ones count, and its offsets are expanded by ``tkn_rrs_table``
+when they are needed: at valley start for the pilot's base, and for each
+soft centre when valley search did not run. The first read is code 17. A
+retry read is its entry. A tracking read is kept as the tracking set itself
+(an internal code 18, or 17 when its offsets are all 0), because the code it
+came with can change meaning when another page of the die writes the
+learned set. Probes and the final valley read are never tried sets.
+
+Full offsets exist only twice per context. ``work`` holds the tracking set
+from the tracking step until valley search replaces it with the base, and
+then the soft centre. ``alt`` holds the retry entry being read, then the
+valley result being built, so that probes keep the other levels at the base.
+When the soft step starts without a valley result, ``alt`` takes the
+tracking set, if ``work`` still held it, for the centres of codewords whose
+best read was the tracking read. The completion record of a success takes its
+offsets from these sets.
 
 Events
 ~~~~~~
@@ -600,8 +614,11 @@ context, so no queue can overflow and no event is dropped.
      - When it is held
    * - Allocation
      - One register
-     - First read of an ``auto`` job, or a soft-policy job
-     - Admission waits while it is full; outcomes are not taken meanwhile
+     - First read of an ``auto`` job, or a soft-policy job, only when a
+       context is free; that context is reserved by the register
+     - Admission of such a job waits while the register is full or no
+       context is free; outcomes are not taken while it is full (at most 2
+       cycles)
    * - Response
      - Response stage of ``tkn_rrs_req``
      - Response port, for a tag owned by a context
@@ -618,44 +635,59 @@ context, so no queue can overflow and no event is dropped.
      - ``tkn_rrs_table``
      - End of an expansion, retry scan or learned-set write
      - The next operation starts only after the result is served
-   * - Soft start, soft end
+   * - Soft end
      - ``tkn_rrs_softq``
-     - Start handshake and end of ``tkn_rrs_soft``
-     - No soft sequence starts while either waits
+     - End of a sequence in ``tkn_rrs_soft``
+     - No soft sequence starts while it waits
+   * - Refresh
+     - One register
+     - Head of the request queue, for a read at a retry entry expanded
+       before a retry-table commit
+     - The request queue waits behind it
    * - Pass
      - ``run`` bit of the entry
      - The engine, when the context can move on without an event
      - Never held
 
-A retry-table commit or ``RLT_FLUSH`` needs no pass. ``tkn_rrs_track`` notes
-it in the cycle it occurs, in a pair of stale bits per context for its read
-in flight and one pair for the running soft sequence, and the engine's
-tracking update reads those bits.
+A soft start needs no pass. The context keeps its prepared centre until the
+end of the sequence, and ``tkn_rrs_softq`` offers no start while a sequence
+runs or an end waits, so an end is always served after its start.
+
+A retry-table commit or ``RLT_FLUSH`` needs no pass either. ``tkn_rrs_track``
+notes it in the cycle it occurs, in a pair of stale bits per context for its
+read in flight and one pair for the running soft sequence, and drops a
+pending update of a flushed die, or one naming a retry entry on a commit.
+The engine's tracking update reads the stale bits. A commit also marks every
+context, and a queued read at a retry entry (a retry read, or a tracking read
+whose code names one) that was expanded before the commit goes back to the
+engine as a refresh, is expanded again and queued again, so every request
+sent after a commit uses the new table.
 
 Engine pipeline
 ~~~~~~~~~~~~~~~
 
 In s1 the engine picks one event and registers its source and context. An
-allocation goes first. The other 14 requesters (six event sources and the 8
-``run`` bits) are served in rotating order from the one after the last
-served. In s2 the engine reads the entry through the table's read
-multiplexer and the event's data from its source, applies the rule and writes
-the entry back at the end of the cycle. The rule is a single instance of the
-ladder logic: lowest-bit searches, level counts, masks, cap checks, valley
-arithmetic and step changes. The source is freed in the same cycle.
+allocation goes first. Events that may complete a codeword (an outcome that
+is written or erased, a soft end, a pass of a context at the end of the
+ladder) take the completion register by reservation: one of them at a time,
+chosen in rotating order, holds the reservation and is served as soon as the
+register is empty. The other 14 requesters (six event sources and the 8
+``run`` bits, less those that may complete a codeword) are served in
+rotating order from the one after the last served. In s2 the engine reads
+the entry through the table's read multiplexer and the event's data from its
+source, applies the rule and writes the entry back at the end of the cycle.
+The rule is a single instance of the ladder logic: lowest-bit searches,
+level counts, masks, cap checks, valley arithmetic and step changes. The
+source is freed in the same cycle.
 
-Two events of one context keep their order by blocking. When the requester
+Two events of one context keep their order by blocking. When the event
 chosen in s1 belongs to the context in s2, s1 waits one cycle and keeps its
 choice. The entry is read in s2, after the write of the pass before, so no
 pass reads a stale entry and nothing is forwarded. The read ports of the
 other units (request fields, soft start, ingest code, table and lookup
 operands, update die and row) read fields that do not change while the
-context waits for that unit.
-
-An event that may complete a codeword (an outcome of a success, a soft end,
-or a pass of a context at the end of the ladder) is served only when the
-engine's completion register is empty and no such event is in s2. When such
-an event has its turn and the register is full, s1 waits with it.
+context waits for that unit. While an allocation waits, the ingest code of
+its context is that of the first read.
 
 Side outputs
 ~~~~~~~~~~~~
@@ -682,14 +714,15 @@ Side outputs
      - Waits; each context joins once
    * - Completion record
      - One register, then ``tkn_rrs_cpl``
-     - Completing events wait in s1
+     - The reserved event waits; no other event does
    * - Tracking update
      - One pending update per context in ``tkn_rrs_track``
      - A newer update of the context replaces it, and a context is not
        reused while its update waits
 
 A request's reads are counted when the engine queues it, because no outcome
-of that context can arrive before the request is sent.
+of that context can arrive before the request is sent. A refreshed request
+is not counted again.
 
 Event rate and service bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -700,15 +733,19 @@ response, at most 8 outcomes, at most two table or lookup results and at most
 8 passes, so the 8 contexts bring well under 20 events per 1,160 cycles to an
 engine that serves one per cycle.
 
-Every requester has its turn within 13 turns of the others, and allocations
-take at most 8 cycles ahead of them because at most 8 contexts are free. A
-turn lasts at most 2 cycles (one blocked cycle), or, for a completing event,
-until the completion register is free. With the completion port always ready,
-``tkn_rrs_cpl`` takes the register within 5 cycles, so a completing turn
-lasts at most 6 cycles. Every event is therefore served within 13 x 6 + 6 + 8
-= 92 cycles, and the specification states 96. The bound checker of
-``tkn_rrs`` asserts it, counting only cycles in which the completion port is
-ready, and asserts that no source is pushed while it is full.
+An event that cannot complete a codeword has its turn within 13 turns of the
+others, and a turn lasts at most 2 cycles (one blocked cycle). Reserved
+events take at most one cycle in three, because the completion register is
+busy for at least two cycles after each, and allocations take at most 8
+cycles because at most 8 contexts are free. In a wait of ``W`` cycles,
+``W <= 26 + W/3 + 8``, so ``W <= 51``. Such an event never waits for the
+completion port. An event that may complete a codeword waits for at most 9
+other reservations, each served within 3 cycles in which the completion
+register is empty, so it is served within 38 cycles not counting those in
+which the register is full. The specification states 64 cycles for both.
+The bound checker of ``tkn_rrs`` asserts it for every requester, prints the
+longest wait it saw, and asserts that no source or side queue is pushed while
+it is full.
 
 Ingest takes a hard slot at a codeword's second beat, after the tag lookup,
 because taking it at the first beat would need a combinational path from

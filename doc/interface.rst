@@ -904,12 +904,15 @@ Service bound
 
 The sequencer serves the events of the pages in recovery one at a time: the
 responses and decoder outcomes of their reads, tracking lookup and
-retry-table results, and the start and end of each soft sequence. Each event
-is served within 96 cycles after it arrives, not counting cycles in which a
-completion record of a page in recovery waits to be written. A response to a
-read of a page in recovery is therefore accepted within 97 such cycles of
-``s_rsp_valid``, unless a response ahead of it waits. Events of different
-pages that arrive together are served in a free order.
+retry-table results, and the end of each soft sequence. An event that cannot
+complete a codeword is served within 64 cycles after it arrives. An event
+that can (an outcome that is written or erased, or the end of a soft
+sequence) is served within 64 cycles, not counting cycles in which the
+previous completion record of a page in recovery waits to be written. A
+response to a read of a page in recovery is therefore accepted within 64
+cycles of ``s_rsp_valid``, unless a response of a job with policy ``hard``
+is held ahead of it. Events of different pages that arrive together are
+served in a free order.
 
 Soft decoding
 -------------

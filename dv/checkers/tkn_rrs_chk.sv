@@ -571,6 +571,8 @@ module tkn_rrs_eng_chk (
     tbl_ctx,
     end_valid,
     end_ctx,
+    ref_valid,
+    res_cpl,
     ev_take,
     wr_valid,
     ev_s2,
@@ -617,7 +619,9 @@ module tkn_rrs_eng_chk (
   input logic [RRS_CTX_W-1:0] tbl_ctx;
   input logic end_valid;
   input logic [RRS_CTX_W-1:0] end_ctx;
-  input logic [RRS_REQ_END:0] ev_take;
+  input logic ref_valid;
+  input logic res_cpl;
+  input logic [RRS_REQ_REF:0] ev_take;
   input logic wr_valid;
   input logic [3:0] ev_s2;
   input logic [RRS_CTX_W-1:0] ctx_s2;
@@ -642,10 +646,12 @@ module tkn_rrs_eng_chk (
   input logic first_valid;
   input logic tblq_valid;
 
-  // Requesters: the allocation, five event sources and one run bit per context
+  // Requesters: the allocation, six event sources and one run bit per context
   logic [WAIT_N-1:0] waiting;
   logic [WAIT_N-1:0] served;
+  logic [WAIT_N-1:0] completing;
   int unsigned wait_cycles[WAIT_N];
+  int unsigned longest_wait;
   logic cpl_held;
   logic [TKN_RCTX-1:0] run_bits;
   logic [RRS_STATE_W-1:0] state_of[TKN_RCTX];
@@ -661,29 +667,39 @@ module tkn_rrs_eng_chk (
       run_bits[ctx] = ctx_ctrl_all[ctx*RC_W+RC_RUN] && ctx_ctrl_all[ctx*RC_W+RC_BUSY];
       state_of[ctx] = ctx_ctrl_all[ctx*RC_W+RC_STATE+:RRS_STATE_W];
     end
-    waiting = {run_bits, end_valid, tbl_valid, lu_valid, res_valid, rsp_valid, alloc_valid};
+    waiting = {run_bits, ref_valid, end_valid, tbl_valid, lu_valid, res_valid, rsp_valid, alloc_valid};
     served = '0;
     served[0] = alloc_take;
-    for (int source = 0; source <= RRS_REQ_END; source++) served[source+1] = ev_take[source];
+    for (int source = 0; source <= RRS_REQ_REF; source++) served[source+1] = ev_take[source];
+    completing = '0;
+    completing[RRS_REQ_RES+1] = res_cpl;
+    completing[RRS_REQ_END+1] = 1'b1;
     for (int ctx = 0; ctx < TKN_RCTX; ctx++) begin
       served[RRS_REQ_RUN+1+ctx] = wr_valid && (ev_s2 == RRS_REQ_RUN[3:0]) && (ctx_s2 == ctx[RRS_CTX_W-1:0]);
+      completing[RRS_REQ_RUN+1+ctx] = (state_of[ctx] == RRS_ST_FINAL);
     end
   end
 
-  // Cycles in which the completion register waits to be taken do not count
-  assign cpl_held = cpl_valid && !cpl_take;
+  // Every other event is served within the bound; one that may complete a codeword
+  // does not count the cycles in which the completion register is full
+  assign cpl_held = cpl_valid;
   assign any_waiting = |waiting;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int source = 0; source < WAIT_N; source++) wait_cycles[source] <= 0;
+      longest_wait <= 0;
     end else begin
       for (int source = 0; source < WAIT_N; source++) begin
         if (!waiting[source] || served[source]) wait_cycles[source] <= 0;
-        else if (!cpl_held) wait_cycles[source] <= wait_cycles[source] + 1;
+        else if (!(completing[source] && cpl_held)) wait_cycles[source] <= wait_cycles[source] + 1;
+        if (wait_cycles[source] > longest_wait) longest_wait <= wait_cycles[source];
       end
     end
   end
+
+  final $display("tkn_rrs_eng_chk: longest wait of an event %0d cycles, bound %0d", longest_wait,
+                 RRS_SERVICE_BOUND);
 
   // Random initial state is cleared at the first clock edge in reset
   logic started = 1'b0;
@@ -810,6 +826,8 @@ bind tkn_rrs tkn_rrs_eng_chk u_rrs_eng_chk (
     .tbl_ctx      (rrs_tbl_ctx),
     .end_valid    (rrs_hold_valid),
     .end_ctx      (rrs_end_ctx),
+    .ref_valid    (rrs_ref_valid),
+    .res_cpl      ((rrs_res_kind == TKN_RES_WRITTEN) || (rrs_res_kind == TKN_RES_ERASED)),
     .ev_take      (rrs_ev_take),
     .wr_valid     (rrs_wr_valid),
     .ev_s2        (rrs_ev_s2),

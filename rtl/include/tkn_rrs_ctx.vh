@@ -49,11 +49,13 @@ localparam [2:0] RRS_PUR_CENTRE = 3'd2;
 localparam [2:0] RRS_PUR_LEARN = 3'd3;
 localparam [2:0] RRS_PUR_BASE = 3'd4;
 localparam [2:0] RRS_PUR_PREP = 3'd5;
+localparam [2:0] RRS_PUR_REFRESH = 3'd6;
 
 // Offset codes 0 to 17 fit in five bits inside the sequencer
 localparam integer RRS_SET_W = 5;
 localparam [4:0] RRS_SET_LEARNED = 5'd16;
 localparam [4:0] RRS_SET_DEFAULT = 5'd17;
+localparam [4:0] RRS_SET_TRACK = 5'd18;
 localparam integer RRS_CTX_W = 3;
 localparam integer RRS_LVL_W = 3;
 localparam integer RRS_POINT_W = 3;
@@ -75,14 +77,15 @@ localparam integer RC_VAL_DONE = 17;
 localparam integer RC_LEVEL_VALID = 18;
 localparam integer RC_CENTRE_FIXED = 19;
 localparam integer RC_PROBE_KNOWN = 20;
-localparam integer RC_FAIL = 21;
-localparam integer RC_GOT = 29;
-localparam integer RC_RFAIL = 37;
-localparam integer RC_CRCMIS = 45;
-localparam integer RC_LAST_BF = 53;
-localparam integer RC_BEST_KNOWN = 61;
-localparam integer RC_READS = 69;
-localparam integer RC_W = 109;
+localparam integer RC_TRK_KEPT = 21;
+localparam integer RC_FAIL = 22;
+localparam integer RC_GOT = 30;
+localparam integer RC_RFAIL = 38;
+localparam integer RC_CRCMIS = 46;
+localparam integer RC_LAST_BF = 54;
+localparam integer RC_BEST_KNOWN = 62;
+localparam integer RC_READS = 70;
+localparam integer RC_W = 110;
 
 // Data part of an entry, written before it is read
 localparam integer RD_JOB = 0;
@@ -122,14 +125,15 @@ localparam integer RD_ALT = 530;
 localparam integer RD_W = 586;
 
 // Engine requesters in rotating order, and the allocation ahead of them
-localparam integer RRS_REQ_N = 13;
+localparam integer RRS_REQ_N = 14;
 localparam integer RRS_REQ_W = 4;
 localparam integer RRS_REQ_RSP = 0;
 localparam integer RRS_REQ_RES = 1;
 localparam integer RRS_REQ_LU = 2;
 localparam integer RRS_REQ_TBL = 3;
 localparam integer RRS_REQ_END = 4;
-localparam integer RRS_REQ_RUN = 5;
+localparam integer RRS_REQ_REF = 5;
+localparam integer RRS_REQ_RUN = 6;
 localparam [3:0] RRS_EV_ALLOC = 4'd15;
 
 // Best read of a codeword: code, syndrome weight, raw ones

@@ -344,6 +344,12 @@ module tkn_rrs (
   wire [TKN_JOB_W-1:0] rrs_reqq_job;
   wire [CTX_W-1:0] rrs_look_ctx;
   wire [TKN_CODE_W-1:0] rrs_look_code;
+  wire [RRS_KIND_W-1:0] rrs_reqq_kind;
+  wire [TKN_RCTX-1:0] rrs_exp_commit;
+  wire rrs_reqq_stale;
+  wire rrs_reqq_pop;
+  reg rrs_ref_valid;
+  reg [CTX_W-1:0] rrs_ref_ctx;
 
   // Responses
   wire rrs_rsp_valid_s1;
@@ -453,7 +459,7 @@ module tkn_rrs (
   wire soft_lad_done_fail;
 
   // Engine and its rule
-  wire [RRS_REQ_END:0] rrs_ev_take;
+  wire [RRS_REQ_REF:0] rrs_ev_take;
   wire rrs_wr_valid;
   wire [CTX_W-1:0] rrs_wr_ctx;
   wire [RC_W-1:0] rrs_wr_ctrl;
@@ -686,15 +692,34 @@ module tkn_rrs (
       .in_ready (rrs_reqq_ready),
       .in_data  (rrs_ctx_s2),
       .out_valid(rrs_reqq_valid),
-      .out_ready(rrs_reqq_grant),
+      .out_ready(rrs_reqq_pop),
       .out_data (rrs_reqq_head),
       .count    (rrs_reqq_count)
   );
 
+  // A read at a retry entry expanded before a commit goes back to the engine to be
+  // expanded again, so that every request sent after a commit uses the new table
+  assign rrs_reqq_kind = rrs_ctx_ctrl_all[rrs_reqq_head*RC_W+RC_KIND+:RRS_KIND_W];
+  assign rrs_reqq_stale = rrs_exp_commit[rrs_reqq_head] && ((rrs_reqq_kind == RRS_KIND_RETRY) ||
+      ((rrs_reqq_kind == RRS_KIND_TRACK) && !rrs_ctx_data_all[rrs_reqq_head*RD_W+RD_TRK_CODE+RRS_SET_W-1]));
+  assign rrs_reqq_pop = rrs_reqq_grant || (rrs_reqq_valid && rrs_reqq_stale && !rrs_ref_valid);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_ref_valid <= 1'b0;
+      rrs_ref_ctx   <= {CTX_W{1'b0}};
+    end else if (rrs_reqq_valid && rrs_reqq_stale && !rrs_ref_valid) begin
+      rrs_ref_valid <= 1'b1;
+      rrs_ref_ctx   <= rrs_reqq_head;
+    end else if (rrs_ev_take[RRS_REQ_REF]) begin
+      rrs_ref_valid <= 1'b0;
+    end
+  end
+
   // Fields of the context at the head, and of the context a delivered tag names
   assign rrs_reqq_mask = rrs_ctx_data_all[rrs_reqq_head*RD_W+RD_RD_MASK+:TKN_MASK_W];
   assign rrs_reqq_offsets = read_offsets(
-      rrs_ctx_ctrl_all[rrs_reqq_head*RC_W+RC_KIND+:RRS_KIND_W],
+      rrs_reqq_kind,
       rrs_ctx_data_all[rrs_reqq_head*RD_W+RD_WORK+:TKN_OFFSETS_W],
       rrs_ctx_data_all[rrs_reqq_head*RD_W+RD_ALT+:TKN_OFFSETS_W],
       rrs_ctx_data_all[rrs_reqq_head*RD_W+RD_LEVEL+:RRS_LVL_W],
@@ -704,7 +729,8 @@ module tkn_rrs (
   assign rrs_reqq_row = rrs_ctx_row_all[rrs_reqq_head*TKN_ROW_W+:TKN_ROW_W];
   assign rrs_reqq_ptype = rrs_ctx_data_all[rrs_reqq_head*RD_W+RD_PTYPE+:TKN_PTYPE_W];
   assign rrs_reqq_job = rrs_ctx_job_all[rrs_reqq_head*TKN_JOB_W+:TKN_JOB_W];
-  assign rrs_look_code = read_code(
+  // A context still waiting for its allocation has only its first read out
+  assign rrs_look_code = (rrs_alloc_valid && (rrs_look_ctx == rrs_alloc_ctx)) ? TKN_CODE_DEFAULT : read_code(
       rrs_ctx_ctrl_all[rrs_look_ctx*RC_W+RC_KIND+:RRS_KIND_W],
       rrs_ctx_data_all[rrs_look_ctx*RD_W+RD_TRK_CODE+:RRS_SET_W],
       rrs_ctx_data_all[rrs_look_ctx*RD_W+RD_RETRY_E+:RRS_SET_W]
@@ -714,7 +740,7 @@ module tkn_rrs (
   tkn_rrs_req u_req (
       .clk              (clk),
       .rst_n            (rst_n),
-      .rec_valid        (rrs_reqq_valid),
+      .rec_valid        (rrs_reqq_valid && !rrs_reqq_stale),
       .rec_grant        (rrs_reqq_grant),
       .rec_ctx          (rrs_reqq_head),
       .rec_mask         (rrs_reqq_mask),
@@ -932,6 +958,9 @@ module tkn_rrs (
       .soft_start_ctx   (rrs_softq_head),
       .alloc_push       (rrs_alloc_push),
       .alloc_ctx        (rrs_ctx_free),
+      .exp_take         (rrs_ev_take[RRS_REQ_TBL]),
+      .exp_ctx          (rrs_tbl_ctx),
+      .exp_commit       (rrs_exp_commit),
       .reg_retry_commit (reg_retry_commit),
       .reg_rlt_flush    (reg_rlt_flush),
       .reg_rlt_flush_die(reg_rlt_flush_die),
@@ -1105,6 +1134,8 @@ module tkn_rrs (
       .tbl_ctx     (rrs_tbl_ctx),
       .end_valid   (rrs_hold_valid),
       .end_ctx     (rrs_end_ctx),
+      .ref_valid   (rrs_ref_valid),
+      .ref_ctx     (rrs_ref_ctx),
       .ctx_ctrl_all(rrs_ctx_ctrl_all),
       .ctx_data_all(rrs_ctx_data_all),
       .ev_take     (rrs_ev_take),
@@ -1243,7 +1274,7 @@ module tkn_rrs (
 
   assign rrs_reg_busy = rrs_req_busy || rrs_hard_busy || rrs_first_out_valid || (|rrs_ctx_busy) ||
       rrs_alloc_valid || rrs_wr_busy || rrs_res_v || rrs_eng_busy || rrs_softq_busy || rrs_reg_cpl_valid ||
-      rrs_track_busy || rrs_tbl_busy || rrs_reqq_valid || rrs_tblq_valid;
+      rrs_track_busy || rrs_tbl_busy || rrs_reqq_valid || rrs_tblq_valid || rrs_ref_valid;
 
   // Inputs that only the top-level units use, and queue levels
   wire rrs_unused_inputs;

@@ -15,6 +15,8 @@ module tkn_rrs_eng (
     tbl_ctx,
     end_valid,
     end_ctx,
+    ref_valid,
+    ref_ctx,
     ctx_ctrl_all,
     ctx_data_all,
     ev_take,
@@ -55,9 +57,11 @@ module tkn_rrs_eng (
   input wire [RRS_CTX_W-1:0] tbl_ctx;
   input wire end_valid;
   input wire [RRS_CTX_W-1:0] end_ctx;
+  input wire ref_valid;
+  input wire [RRS_CTX_W-1:0] ref_ctx;
   input wire [TKN_RCTX*RC_W-1:0] ctx_ctrl_all;
   input wire [TKN_RCTX*RD_W-1:0] ctx_data_all;
-  output wire [RRS_REQ_END:0] ev_take;
+  output wire [RRS_REQ_REF:0] ev_take;
   output wire alloc_take;
   output wire wr_valid;
   output wire [RRS_CTX_W-1:0] wr_ctx;
@@ -76,17 +80,28 @@ module tkn_rrs_eng (
   output reg [RRS_CPL_W-1:0] cpl_record;
   output wire eng_busy;
 
-  // Requesters in rotating order: five event sources, then one run bit per context
+  // Requesters in rotating order: six event sources, then one run bit per context
   reg [RRS_REQ_N-1:0] rrs_rq_valid;
   reg [RRS_REQ_N*RRS_CTX_W-1:0] rrs_rq_ctx;
   reg [RRS_REQ_N-1:0] rrs_rq_cpl;
+  wire [RRS_REQ_N-1:0] rrs_rr_cand;
+  wire [RRS_REQ_N-1:0] rrs_rsv_cand;
   reg [RRS_REQ_W-1:0] rrs_rr_last;
   reg rrs_pick_found;
   reg [RRS_REQ_W-1:0] rrs_pick;
   wire [RRS_CTX_W-1:0] rrs_pick_ctx;
+  reg rrs_next_found;
+  reg [RRS_REQ_W-1:0] rrs_next;
   wire rrs_cpl_busy;
   wire rrs_pick_go;
+  wire rrs_rsv_go;
   wire rrs_alloc_go;
+
+  // Reservation of the completion register for the next completing event
+  reg rrs_rsv_valid;
+  reg [RRS_REQ_W-1:0] rrs_rsv;
+  wire [RRS_CTX_W-1:0] rrs_rsv_ctx;
+  wire rrs_rsv_live;
 
   // Stage s2: source and context of the event in its read-modify-write
   reg rrs_valid_s2;
@@ -113,6 +128,8 @@ module tkn_rrs_eng (
     rrs_rq_valid[RRS_REQ_END] = end_valid;
     rrs_rq_ctx[RRS_REQ_END*RRS_CTX_W+:RRS_CTX_W] = end_ctx;
     rrs_rq_cpl[RRS_REQ_END] = 1'b1;
+    rrs_rq_valid[RRS_REQ_REF] = ref_valid;
+    rrs_rq_ctx[RRS_REQ_REF*RRS_CTX_W+:RRS_CTX_W] = ref_ctx;
     for (index = 0; index < TKN_RCTX; index = index + 1) begin
       rrs_rq_valid[RRS_REQ_RUN+index] = ctx_ctrl_all[index*RC_W+RC_RUN] && ctx_ctrl_all[index*RC_W+RC_BUSY];
       rrs_rq_ctx[(RRS_REQ_RUN+index)*RRS_CTX_W+:RRS_CTX_W] = index[RRS_CTX_W-1:0];
@@ -120,30 +137,59 @@ module tkn_rrs_eng (
     end
   end
 
-  // Pick the first requester after the last one served, wrapping
+  // Events that may complete a codeword take the completion register by
+  // reservation, so that neither they nor the others wait on the completion port
+  assign rrs_rr_cand = rrs_rq_valid & ~rrs_rq_cpl;
+  assign rrs_rsv_cand = rrs_rq_valid & rrs_rq_cpl;
+
+  // Pick the first candidate after the last one served, wrapping
   always @(*) begin
     rrs_pick_found = 1'b0;
     rrs_pick = {RRS_REQ_W{1'b0}};
+    rrs_next_found = 1'b0;
+    rrs_next = {RRS_REQ_W{1'b0}};
     for (pick_index = RRS_REQ_N - 1; pick_index >= 0; pick_index = pick_index - 1) begin
-      if (rrs_rq_valid[pick_index]) begin
+      if (rrs_rr_cand[pick_index]) begin
         rrs_pick_found = 1'b1;
         rrs_pick = pick_index[RRS_REQ_W-1:0];
       end
+      if (rrs_rsv_cand[pick_index]) begin
+        rrs_next_found = 1'b1;
+        rrs_next = pick_index[RRS_REQ_W-1:0];
+      end
     end
     for (pick_index = RRS_REQ_N - 1; pick_index >= 0; pick_index = pick_index - 1) begin
-      if (rrs_rq_valid[pick_index] && (pick_index[RRS_REQ_W-1:0] > rrs_rr_last)) begin
+      if (rrs_rr_cand[pick_index] && (pick_index[RRS_REQ_W-1:0] > rrs_rr_last)) begin
         rrs_pick = pick_index[RRS_REQ_W-1:0];
+      end
+      if (rrs_rsv_cand[pick_index] && (pick_index[RRS_REQ_W-1:0] > rrs_rsv)) begin
+        rrs_next = pick_index[RRS_REQ_W-1:0];
       end
     end
   end
 
   // A context in s2 blocks its next event for one cycle, so no pass reads a stale
-  // entry. An event that may complete a codeword waits for an empty completion register.
+  // entry. The allocation goes first, then the reserved completing event, then the rotation.
   assign rrs_pick_ctx = rrs_rq_ctx[rrs_pick*RRS_CTX_W+:RRS_CTX_W];
+  assign rrs_rsv_ctx = rrs_rq_ctx[rrs_rsv*RRS_CTX_W+:RRS_CTX_W];
+  assign rrs_rsv_live = rrs_rsv_valid && rrs_rsv_cand[rrs_rsv];
   assign rrs_cpl_busy = cpl_valid || (rrs_valid_s2 && rrs_cpl_s2);
   assign rrs_alloc_go = alloc_valid && !(rrs_valid_s2 && (rrs_ctx_s2 == alloc_ctx));
-  assign rrs_pick_go = !alloc_valid && rrs_pick_found && !(rrs_valid_s2 && (rrs_ctx_s2 == rrs_pick_ctx)) &&
-      !(rrs_rq_cpl[rrs_pick] && rrs_cpl_busy);
+  assign rrs_rsv_go = !alloc_valid && rrs_rsv_live && !rrs_cpl_busy && !(rrs_valid_s2 && (rrs_ctx_s2 == rrs_rsv_ctx));
+  assign rrs_pick_go = !alloc_valid && !rrs_rsv_go && rrs_pick_found &&
+      !(rrs_valid_s2 && (rrs_ctx_s2 == rrs_pick_ctx));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_rsv_valid <= 1'b0;
+      rrs_rsv       <= RRS_REQ_N[RRS_REQ_W-1:0] - 1'b1;
+    end else if (rrs_rsv_go || !rrs_rsv_live) begin
+      rrs_rsv_valid <= !rrs_rsv_go && rrs_next_found;
+      if (!rrs_rsv_go && rrs_next_found) begin
+        rrs_rsv <= rrs_next;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,11 +199,14 @@ module tkn_rrs_eng (
       rrs_cpl_s2   <= 1'b0;
       rrs_rr_last  <= RRS_REQ_N[RRS_REQ_W-1:0] - 1'b1;
     end else begin
-      rrs_valid_s2 <= rrs_alloc_go || rrs_pick_go;
-      rrs_cpl_s2   <= rrs_pick_go && rrs_rq_cpl[rrs_pick];
+      rrs_valid_s2 <= rrs_alloc_go || rrs_rsv_go || rrs_pick_go;
+      rrs_cpl_s2   <= rrs_rsv_go;
       if (rrs_alloc_go) begin
         rrs_src_s2 <= RRS_EV_ALLOC;
         rrs_ctx_s2 <= alloc_ctx;
+      end else if (rrs_rsv_go) begin
+        rrs_src_s2 <= rrs_rsv;
+        rrs_ctx_s2 <= rrs_rsv_ctx;
       end else if (rrs_pick_go) begin
         rrs_src_s2  <= rrs_pick;
         rrs_ctx_s2  <= rrs_pick_ctx;
@@ -183,6 +232,7 @@ module tkn_rrs_eng (
   assign ev_take[RRS_REQ_LU] = rrs_valid_s2 && (rrs_src_s2 == RRS_REQ_LU[3:0]);
   assign ev_take[RRS_REQ_TBL] = rrs_valid_s2 && (rrs_src_s2 == RRS_REQ_TBL[3:0]);
   assign ev_take[RRS_REQ_END] = rrs_valid_s2 && (rrs_src_s2 == RRS_REQ_END[3:0]);
+  assign ev_take[RRS_REQ_REF] = rrs_valid_s2 && (rrs_src_s2 == RRS_REQ_REF[3:0]);
   assign alloc_take = rrs_valid_s2 && (rrs_src_s2 == RRS_EV_ALLOC);
 
   // Completion register
@@ -202,6 +252,6 @@ module tkn_rrs_eng (
     end
   end
 
-  assign eng_busy = rrs_valid_s2 || cpl_valid;
+  assign eng_busy = rrs_valid_s2 || cpl_valid || rrs_rsv_valid;
 
 endmodule

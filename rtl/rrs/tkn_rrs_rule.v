@@ -154,6 +154,7 @@ module tkn_rrs_rule (
   wire rrs_level_valid;
   wire rrs_centre_fixed;
   wire rrs_probe_known;
+  wire rrs_trk_kept;
   wire [TKN_MASK_W-1:0] rrs_fail;
   wire [TKN_MASK_W-1:0] rrs_got;
   wire [TKN_MASK_W-1:0] rrs_rfail;
@@ -198,6 +199,7 @@ module tkn_rrs_rule (
   assign rrs_level_valid = ctrl_s2[RC_LEVEL_VALID];
   assign rrs_centre_fixed = ctrl_s2[RC_CENTRE_FIXED];
   assign rrs_probe_known = ctrl_s2[RC_PROBE_KNOWN];
+  assign rrs_trk_kept = ctrl_s2[RC_TRK_KEPT];
   assign rrs_fail = ctrl_s2[RC_FAIL+:TKN_MASK_W];
   assign rrs_got = ctrl_s2[RC_GOT+:TKN_MASK_W];
   assign rrs_rfail = ctrl_s2[RC_RFAIL+:TKN_MASK_W];
@@ -238,6 +240,7 @@ module tkn_rrs_rule (
   wire rrs_ev_lu;
   wire rrs_ev_tbl;
   wire rrs_ev_end;
+  wire rrs_ev_ref;
   wire rrs_ev_run;
 
   assign rrs_ev_alloc = (ev_s2 == RRS_EV_ALLOC);
@@ -246,6 +249,7 @@ module tkn_rrs_rule (
   assign rrs_ev_lu = (ev_s2 == RRS_REQ_LU[3:0]);
   assign rrs_ev_tbl = (ev_s2 == RRS_REQ_TBL[3:0]);
   assign rrs_ev_end = (ev_s2 == RRS_REQ_END[3:0]);
+  assign rrs_ev_ref = (ev_s2 == RRS_REQ_REF[3:0]);
   assign rrs_ev_run = (ev_s2 == RRS_REQ_RUN[3:0]);
 
   // Settings of a step that starts in this pass
@@ -360,9 +364,11 @@ module tkn_rrs_rule (
     endcase
   end
 
-  // Tried set of the read in flight; a tracking read at the default offsets joins the first read's set
+  // Tried set of the read in flight. A tracking read at the default offsets joins the
+  // first read's set; any other tracking read is named by the tracking set itself,
+  // which the context keeps, because the code it came with may change meaning.
   assign rrs_read_set = (rrs_kind == RRS_KIND_FIRST) ? RRS_SET_DEFAULT :
-      (rrs_kind == RRS_KIND_TRACK) ? ((rrs_work == {TKN_OFFSETS_W{1'b0}}) ? RRS_SET_DEFAULT : rrs_trk_code) :
+      (rrs_kind == RRS_KIND_TRACK) ? ((rrs_work == {TKN_OFFSETS_W{1'b0}}) ? RRS_SET_DEFAULT : RRS_SET_TRACK) :
       rrs_retry_e;
 
   // End of a read attempt: response in and every delivered codeword's outcome in
@@ -630,6 +636,7 @@ module tkn_rrs_rule (
       case (rrs_tbl_pur)
         RRS_PUR_TRACK: begin
           ctrl_n[RC_TRK_MADE] = 1'b1;
+          ctrl_n[RC_TRK_KEPT] = 1'b1;
           ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_TRACK_READ;
           data_n[RD_WORK+:TKN_OFFSETS_W] = tbl_offsets;
         end
@@ -648,7 +655,19 @@ module tkn_rrs_rule (
         end
         RRS_PUR_BASE: begin
           data_n[RD_WORK+:TKN_OFFSETS_W] = tbl_offsets;
+          ctrl_n[RC_TRK_KEPT] = 1'b0;
           ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_VALLEY_INIT;
+        end
+        RRS_PUR_REFRESH: begin
+          // Read expanded again after a commit, then queued again without a new count
+          if (rrs_kind == RRS_KIND_RETRY) begin
+            data_n[RD_ALT+:TKN_OFFSETS_W] = tbl_offsets;
+          end else begin
+            data_n[RD_WORK+:TKN_OFFSETS_W] = tbl_offsets;
+          end
+          ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_READ;
+          ctrl_n[RC_RUN] = 1'b0;
+          req_push = 1'b1;
         end
         RRS_PUR_PREP: begin
           data_n[RD_WORK+:TKN_OFFSETS_W] = tbl_offsets;
@@ -661,6 +680,14 @@ module tkn_rrs_rule (
           ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_FINAL_READ;
         end
       endcase
+    end
+
+    if (rrs_ev_ref && (rrs_state == RRS_ST_READ)) begin
+      // Queued read whose retry entry changed with a commit: expand it again
+      rrs_go_table = 1'b1;
+      rrs_go_op = RRS_TBL_EXPAND;
+      rrs_go_code = (rrs_kind == RRS_KIND_RETRY) ? rrs_retry_e : rrs_trk_code;
+      rrs_go_pur = RRS_PUR_REFRESH;
     end
 
     if (rrs_ev_end) begin
@@ -756,10 +783,14 @@ module tkn_rrs_rule (
                 data_n[RD_PILOT+:TKN_CW_W] = rrs_fail_low;
                 if (rrs_valley_go) begin
                   data_n[RD_BASE_ONES+:TKN_ONES_W] = rrs_low_ones;
-                  rrs_go_table = 1'b1;
-                  rrs_go_op = RRS_TBL_EXPAND;
-                  rrs_go_code = rrs_low_code;
-                  rrs_go_pur = RRS_PUR_BASE;
+                  if ((rrs_low_code == RRS_SET_TRACK) && rrs_trk_kept) begin
+                    ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_VALLEY_INIT;
+                  end else begin
+                    rrs_go_table = 1'b1;
+                    rrs_go_op = RRS_TBL_EXPAND;
+                    rrs_go_code = (rrs_low_code == RRS_SET_TRACK) ? rrs_trk_code : rrs_low_code;
+                    rrs_go_pur = RRS_PUR_BASE;
+                  end
                 end else begin
                   ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_OVER;
                 end
@@ -817,6 +848,9 @@ module tkn_rrs_rule (
                   if (rrs_val_done) begin
                     data_n[RD_CENTRE_CODE+:RRS_SET_W] = RRS_SET_LEARNED;
                     data_n[RD_WORK+:TKN_OFFSETS_W] = rrs_alt;
+                  end else if (rrs_trk_kept) begin
+                    // Keep the tracking set in alt for the soft centres
+                    data_n[RD_ALT+:TKN_OFFSETS_W] = rrs_work;
                   end
                 end
               end
@@ -846,11 +880,15 @@ module tkn_rrs_rule (
             data_n[RD_SOFT_CW+:TKN_CW_W] = rrs_pending_low;
             if (rrs_centre_fixed) begin
               ctrl_n[RC_PREP] = 1'b1;
+            end else if ((rrs_prep_code == RRS_SET_TRACK) && rrs_trk_kept) begin
+              data_n[RD_CENTRE_CODE+:RRS_SET_W] = rrs_trk_code;
+              data_n[RD_WORK+:TKN_OFFSETS_W] = rrs_alt;
+              ctrl_n[RC_PREP] = 1'b1;
             end else begin
-              data_n[RD_CENTRE_CODE+:RRS_SET_W] = rrs_prep_code;
+              data_n[RD_CENTRE_CODE+:RRS_SET_W] = (rrs_prep_code == RRS_SET_TRACK) ? rrs_trk_code : rrs_prep_code;
               rrs_go_table = 1'b1;
               rrs_go_op = RRS_TBL_EXPAND;
-              rrs_go_code = rrs_prep_code;
+              rrs_go_code = (rrs_prep_code == RRS_SET_TRACK) ? rrs_trk_code : rrs_prep_code;
               rrs_go_pur = RRS_PUR_PREP;
             end
           end

@@ -28,6 +28,9 @@ module tkn_rrs_track (
     soft_start_ctx,
     alloc_push,
     alloc_ctx,
+    exp_take,
+    exp_ctx,
+    exp_commit,
     reg_retry_commit,
     reg_rlt_flush,
     reg_rlt_flush_die,
@@ -75,6 +78,9 @@ module tkn_rrs_track (
   input wire [RRS_CTX_W-1:0] soft_start_ctx;
   input wire alloc_push;
   input wire [RRS_CTX_W-1:0] alloc_ctx;
+  input wire exp_take;
+  input wire [RRS_CTX_W-1:0] exp_ctx;
+  output reg [TKN_RCTX-1:0] exp_commit;
   input wire reg_retry_commit;
   input wire reg_rlt_flush;
   input wire [TKN_DIE_W-1:0] reg_rlt_flush_die;
@@ -162,6 +168,15 @@ module tkn_rrs_track (
     for (flush_index = 0; flush_index < TKN_RCTX; flush_index = flush_index + 1) begin
       rrs_flush_hit[flush_index] = reg_rlt_flush &&
           (ctx_die_all[flush_index*TKN_DIE_W+:TKN_DIE_W] == reg_rlt_flush_die);
+    end
+  end
+
+  // Commit since a context's last table result, so that a queued read is expanded again
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exp_commit <= {TKN_RCTX{1'b0}};
+    end else begin
+      exp_commit <= (exp_commit & ~({{(TKN_RCTX - 1) {1'b0}}, exp_take} << exp_ctx)) | {TKN_RCTX{reg_retry_commit}};
     end
   end
 
