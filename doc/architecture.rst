@@ -477,7 +477,9 @@ Recovery ladder
 
 The 8 recovery contexts are entries of one context table
 (``tkn_rrs_ctx``), and one pipelined sequencing engine (``tkn_rrs_eng``
-with its rule ``tkn_rrs_rule``) applies the ladder to them. The table holds
+with its rule ``tkn_rrs_rule`` and the conditions ``tkn_rrs_cond`` that the
+rule reads) applies the ladder to them. ``tkn_rrs_lad`` holds these together
+with the units the engine drives. The table holds
 plain flops with one write port and read multiplexers, and no logic per
 entry beyond write enables and the reset of its control fields. Every change
 of an entry is one pass of the engine: it takes one event, reads the entry of
@@ -485,9 +487,9 @@ that event's context, applies the ladder rule of the specification and writes
 the entry back. A job with policy ``auto`` takes a context at its first read,
 so ``STATUS[19:16]`` also counts pages still in their first step.
 
-The other units of ``tkn_rrs`` serve the engine. ``tkn_rrs_req`` arbitrates
-the request port with recovery ahead of first reads and keeps each tag's
-owner. ``tkn_rrs_table`` expands offset codes, walks the retry table and
+The other units of ``tkn_rrs`` serve the engine. ``tkn_rrs_reqq`` queues the
+contexts' read requests and ``tkn_rrs_req`` arbitrates the request port with
+recovery ahead of first reads and keeps each tag's owner. ``tkn_rrs_table`` expands offset codes, walks the retry table and
 holds the learned sets. ``tkn_rrs_track`` makes the tracking lookups, keeps
 one pending tracking update per context and notes commits and flushes that
 make an update stale. ``tkn_rrs_softq`` orders the contexts that reach the

@@ -546,12 +546,12 @@ bind tkn_rrs tkn_rrs_chk u_rrs_chk (
     .rrs_reg_busy       (rrs_reg_busy),
     .rrs_read_sent      (rrs_read_sent),
     .rrs_read_fail      (rrs_read_fail),
-    .soft_lad_done_valid(soft_lad_done_valid),
-    .hold_valid         (rrs_hold_valid),
-    .lad_soft_valid     (lad_soft_valid),
-    .soft_lad_ready     (soft_lad_ready),
-    .lad_soft_ctx       (rrs_softq_head),
-    .lad_soft_cw        (lad_soft_cw)
+    .soft_lad_done_valid(u_lad.u_softq.soft_lad_done_valid),
+    .hold_valid         (u_lad.rrs_end_valid),
+    .lad_soft_valid     (u_lad.u_softq.lad_soft_valid),
+    .soft_lad_ready     (u_lad.u_softq.soft_lad_ready),
+    .lad_soft_ctx       (u_lad.rrs_softq_head),
+    .lad_soft_cw        (u_lad.u_softq.rrs_head_cw)
 );
 
 // Recovery engine checker: service bound, queue overflow, ladder reads
@@ -593,9 +593,7 @@ module tkn_rrs_eng_chk (
     cpl_valid,
     cpl_take,
     lu_resp,
-    s_rsp_valid,
     out_res_valid,
-    first_valid,
     tblq_valid
 );
 
@@ -641,9 +639,7 @@ module tkn_rrs_eng_chk (
   input logic cpl_valid;
   input logic cpl_take;
   input logic lu_resp;
-  input logic s_rsp_valid;
   input logic out_res_valid;
-  input logic first_valid;
   input logic tblq_valid;
 
   // Requesters: the allocation, six event sources and one run bit per context
@@ -787,10 +783,10 @@ module tkn_rrs_eng_chk (
 
   // Each event queue full with the next event waiting behind it
   cov_engine_full_alloc :
-  cover property (@(posedge clk) disable iff (!rst_n) alloc_valid && !alloc_take && first_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_valid && !alloc_take);
 
   cov_engine_full_rsp :
-  cover property (@(posedge clk) disable iff (!rst_n) rsp_valid && !ev_take[RRS_REQ_RSP] && s_rsp_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_valid && !ev_take[RRS_REQ_RSP]);
 
   cov_engine_full_res :
   cover property (@(posedge clk) disable iff (!rst_n) res_valid && !ev_take[RRS_REQ_RES] && out_res_valid);
@@ -810,21 +806,21 @@ module tkn_rrs_eng_chk (
 
 endmodule
 
-bind tkn_rrs tkn_rrs_eng_chk u_rrs_eng_chk (
+bind tkn_rrs_lad tkn_rrs_eng_chk u_rrs_eng_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .alloc_push   (rrs_alloc_push),
+    .alloc_push   (alloc_push),
     .alloc_valid  (rrs_alloc_valid),
     .alloc_take   (rrs_alloc_take),
-    .rsp_valid    (rrs_rsp_ctx_s1),
-    .rsp_ctx      (rrs_rsp_owner_idx_s1),
+    .rsp_valid    (rsp_valid),
+    .rsp_ctx      (rsp_ctx),
     .res_valid    (rrs_res_v && rrs_res_hit && !rrs_res_soft),
     .res_ctx      (rrs_res_idx),
     .lu_valid     (rrs_lu_valid),
     .lu_ctx       (rrs_lu_ctx),
     .tbl_valid    (rrs_tbl_valid),
     .tbl_ctx      (rrs_tbl_ctx),
-    .end_valid    (rrs_hold_valid),
+    .end_valid    (rrs_end_valid),
     .end_ctx      (rrs_end_ctx),
     .ref_valid    (rrs_ref_valid),
     .res_cpl      ((rrs_res_kind == TKN_RES_WRITTEN) || (rrs_res_kind == TKN_RES_ERASED)),
@@ -837,7 +833,7 @@ bind tkn_rrs tkn_rrs_eng_chk u_rrs_eng_chk (
     .ctrl_n       (rrs_ctrl_n),
     .data_n       (rrs_data_n),
     .req_push     (rrs_req_push),
-    .reqq_ready   (rrs_reqq_ready),
+    .reqq_ready   (u_reqq.rrs_in_ready),
     .tbl_push     (rrs_tbl_push),
     .tblq_ready   (rrs_tblq_ready),
     .lu_push      (rrs_lu_push),
@@ -845,12 +841,10 @@ bind tkn_rrs tkn_rrs_eng_chk u_rrs_eng_chk (
     .soft_push    (rrs_soft_push),
     .softq_ready  (u_softq.rrs_in_ready),
     .cpl_push     (rrs_cpl_push),
-    .cpl_valid    (rrs_eng_cpl_valid),
-    .cpl_take     (rrs_src_take[1]),
+    .cpl_valid    (cpl_valid),
+    .cpl_take     (cpl_take),
     .lu_resp      (rlt_rrs_lu_resp),
-    .s_rsp_valid  (s_rsp_valid),
     .out_res_valid(out_rrs_res_valid),
-    .first_valid  (rrs_first_out_valid && rrs_head_auto),
     .tblq_valid   (rrs_tblq_valid)
 );
 
