@@ -539,10 +539,11 @@ it valid (``best_known`` for the best reads).
      - 39
      - no
      - Page, written at allocation
-   * - ``levels``, ``retry_max``, ``probes4``, ``vstep``
-     - 20
+   * - ``levels``, ``retry_max``, ``probes4``, ``vstep``, ``walk_levels``
+     - 27
      - no
-     - ``PAGE_LEVELS`` and ``RR_SPLIT`` fields latched when a step starts
+     - ``PAGE_LEVELS`` and ``RR_SPLIT`` fields latched when a step starts,
+       and the levels of the retry walk
    * - ``rd_mask``, ``dlv``
      - 2 x 8
      - no
@@ -570,9 +571,9 @@ it valid (``best_known`` for the best reads).
      - no
      - Working set and alternate set
    * - Total
-     - 696
+     - 703
      -
-     - 5,568 flops for 8 contexts, 110 of each entry reset
+     - 5,624 flops for 8 contexts, 110 of each entry reset
 
 A context is in use from its allocation until a pass finds all its codewords
 completed with no read in flight. Its read in flight ends only with the
@@ -586,7 +587,9 @@ Best reads
 A codeword's best read is kept as the code of its set, with its syndrome
 weight and ones count, and its offsets are expanded by ``tkn_rrs_table``
 when they are needed: at valley start for the pilot's base, and for each
-soft centre when valley search did not run. The first read is code 17. A
+soft centre when valley search did not run. A retry entry is expanded with
+the page levels of the retry walk, which the context keeps, so the set is the
+one that was read unless the table was committed since. The first read is code 17. A
 retry read is its entry. A tracking read is kept as the tracking set itself
 (an internal code 18, or 17 when its offsets are all 0), because the code it
 came with can change meaning when another page of the die writes the

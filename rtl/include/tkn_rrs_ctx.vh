@@ -122,7 +122,8 @@ localparam integer RD_BASE_ONES = 444;
 localparam integer RD_PROBE_ONES = 459;
 localparam integer RD_WORK = 474;
 localparam integer RD_ALT = 530;
-localparam integer RD_W = 586;
+localparam integer RD_WALK_LEVELS = 586;
+localparam integer RD_W = 593;
 
 // Engine requesters in rotating order, and the allocation ahead of them
 localparam integer RRS_REQ_N = 14;

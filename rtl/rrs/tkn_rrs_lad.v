@@ -274,6 +274,8 @@ module tkn_rrs_lad (
   wire [QUEUE_CNT_W-1:0] rrs_tblq_count;
   wire [RRS_TBL_OP_W-1:0] rrs_tblq_op;
   wire [TKN_OFFSETS_W-1:0] rrs_tblq_set;
+  wire [RRS_PUR_W-1:0] rrs_tblq_pur;
+  wire [TKN_LEVELS-1:0] rrs_tblq_levels;
   wire rrs_tbl_valid;
   wire [CTX_W-1:0] rrs_tbl_ctx;
   wire rrs_tbl_found;
@@ -501,6 +503,12 @@ module tkn_rrs_lad (
       .count    (rrs_tblq_count)
   );
 
+  // A best read is expanded with the levels it was read with
+  assign rrs_tblq_pur = rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TBL_PUR+:RRS_PUR_W];
+  assign rrs_tblq_levels = ((rrs_tblq_pur == RRS_PUR_BASE) || (rrs_tblq_pur == RRS_PUR_PREP)) ?
+      rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_WALK_LEVELS+:TKN_LEVELS] :
+      rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_LEVELS+:TKN_LEVELS];
+
   // Operands of the head context; a learned-set write takes its valley set
   assign rrs_tblq_op = rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TBL_OP+:RRS_TBL_OP_W];
   assign rrs_tblq_set = (rrs_tblq_op == RRS_TBL_WRITE) ? rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_ALT+:TKN_OFFSETS_W] :
@@ -519,7 +527,7 @@ module tkn_rrs_lad (
       .op_trk         (rrs_ctx_ctrl_all[rrs_tblq_head*RC_W+RC_TRK_MADE]),
       .op_set         (rrs_tblq_set),
       .op_die         (rrs_ctx_die_all[rrs_tblq_head*TKN_DIE_W+:TKN_DIE_W]),
-      .op_levels      (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_LEVELS+:TKN_LEVELS]),
+      .op_levels      (rrs_tblq_levels),
       .tbl_valid      (rrs_tbl_valid),
       .tbl_take       (rrs_ev_take[RRS_REQ_TBL]),
       .tbl_ctx        (rrs_tbl_ctx),

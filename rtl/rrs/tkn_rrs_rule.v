@@ -334,6 +334,11 @@ module tkn_rrs_rule (
       data_n[RD_VSTEP+:TKN_OFS_W] = reg_rr_split[TKN_RRS_STEP_LSB+:TKN_OFS_W];
     end
 
+    // Levels of the retry walk, with which a retry entry read as a best read is expanded again
+    if (rrs_step_start && (rrs_step == RRS_STEP_RETRY)) begin
+      data_n[RD_WALK_LEVELS+:TKN_LEVELS] = rrs_levels_reg;
+    end
+
     if (rrs_ev_alloc) begin
       // Allocation: the page's first read is already on its way, or a soft job starts
       ctrl_n = {RC_W{1'b0}};
