@@ -658,7 +658,9 @@ module tkn_rrs (
 
   // Completion requests
   assign rrs_src_valid = {rrs_bat_valid, rrs_wr_cpl_valid, rrs_eng_cpl_valid, rrs_res_hard_valid};
-  assign rrs_src_record = {rrs_bat_record, rrs_wr_cpl_record, rrs_eng_cpl_record, rrs_res_hard_record};
+  assign rrs_src_record = {
+    rrs_bat_record, rrs_wr_cpl_record, rrs_eng_cpl_record, rrs_res_hard_record
+  };
 
   tkn_rrs_cpl u_cpl (
       .clk                (clk),

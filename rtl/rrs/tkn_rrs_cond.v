@@ -299,7 +299,7 @@ module tkn_rrs_cond (
       (({1'b0, rrs_fail_low_reads} + rrs_need) <= (HARD_LIMIT + 1'b1));
 
   // Soft centre of the next codeword: its best read, else the pilot's
-  wire [TKN_CW_W-1:0] rrs_centre_cw;
+  wire [ TKN_CW_W-1:0] rrs_centre_cw;
   wire [RRS_SET_W-1:0] rrs_centre_code_best;
 
   assign rrs_pending = rrs_fail & ~rrs_got;
@@ -389,8 +389,8 @@ module tkn_rrs_cond (
 
   assign rrs_val_point_base = (rrs_vpoint == (rrs_p4 ? 3'd2 : 3'd1));
   assign rrs_val_point_last = (rrs_vpoint == (rrs_p4 ? 3'd4 : 3'd2));
-  assign rrs_val_cur_ones = (rrs_step == RRS_STEP_APPLY) ? rrs_probe_ones : rrs_base_ones;
-  assign rrs_val_cur_known = (rrs_step != RRS_STEP_APPLY) || (rrs_probe_known && !rrs_rsp_fail);
+  assign rrs_val_cur_ones   = (rrs_step == RRS_STEP_APPLY) ? rrs_probe_ones : rrs_base_ones;
+  assign rrs_val_cur_known  = (rrs_step != RRS_STEP_APPLY) || (rrs_probe_known && !rrs_rsp_fail);
 
   tkn_rrs_valley u_valley (
       .val_begin          (rrs_step == RRS_STEP_LEVEL),

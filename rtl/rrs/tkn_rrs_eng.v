@@ -114,8 +114,8 @@ module tkn_rrs_eng (
 
   always @(*) begin
     rrs_rq_valid = {RRS_REQ_N{1'b0}};
-    rrs_rq_ctx   = {(RRS_REQ_N * RRS_CTX_W) {1'b0}};
-    rrs_rq_cpl   = {RRS_REQ_N{1'b0}};
+    rrs_rq_ctx = {(RRS_REQ_N * RRS_CTX_W) {1'b0}};
+    rrs_rq_cpl = {RRS_REQ_N{1'b0}};
     rrs_rq_valid[RRS_REQ_RSP] = rsp_valid;
     rrs_rq_ctx[RRS_REQ_RSP*RRS_CTX_W+:RRS_CTX_W] = rsp_ctx;
     rrs_rq_valid[RRS_REQ_RES] = res_valid;
@@ -139,7 +139,7 @@ module tkn_rrs_eng (
 
   // Events that may complete a codeword take the completion register by
   // reservation, so that neither they nor the others wait on the completion port
-  assign rrs_rr_cand = rrs_rq_valid & ~rrs_rq_cpl;
+  assign rrs_rr_cand  = rrs_rq_valid & ~rrs_rq_cpl;
   assign rrs_rsv_cand = rrs_rq_valid & rrs_rq_cpl;
 
   // Pick the first candidate after the last one served, wrapping

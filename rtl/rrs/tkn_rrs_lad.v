@@ -442,7 +442,7 @@ module tkn_rrs_lad (
 
   // No outcome is taken while an allocation waits, so the new context is matched
   assign rrs_out_res_ready = (!rrs_res_v || rrs_res_retire) && !rrs_alloc_valid;
-  assign rrs_res_take_in = out_rrs_res_valid && rrs_out_res_ready;
+  assign rrs_res_take_in   = out_rrs_res_valid && rrs_out_res_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

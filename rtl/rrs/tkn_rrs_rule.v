@@ -446,7 +446,7 @@ module tkn_rrs_rule (
           if (tbl_found) begin
             data_n[RD_RETRY_E+:RRS_SET_W] = {1'b0, tbl_index};
             data_n[RD_ALT+:TKN_OFFSETS_W] = tbl_offsets;
-            ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY_READ;
+            ctrl_n[RC_STEP+:RRS_STEP_W]   = RRS_STEP_RETRY_READ;
           end else begin
             ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_VALLEY;
           end
@@ -522,14 +522,14 @@ module tkn_rrs_rule (
               case (rrs_kind)
                 RRS_KIND_FIRST: ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_TRACK;
                 RRS_KIND_TRACK: begin
-                  ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY;
+                  ctrl_n[RC_STEP+:RRS_STEP_W]   = RRS_STEP_RETRY;
                   data_n[RD_RETRY_E+:RRS_SET_W] = {RRS_SET_W{1'b0}};
                 end
                 RRS_KIND_RETRY: begin
                   if (rrs_rsp_fail) begin
                     ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_VALLEY;
                   end else begin
-                    ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY;
+                    ctrl_n[RC_STEP+:RRS_STEP_W]   = RRS_STEP_RETRY;
                     data_n[RD_RETRY_E+:RRS_SET_W] = rrs_retry_e + 1'b1;
                   end
                 end
@@ -555,7 +555,7 @@ module tkn_rrs_rule (
                   ctrl_n[RC_RUN] = 1'b0;
                   lu_push = 1'b1;
                 end else begin
-                  ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY;
+                  ctrl_n[RC_STEP+:RRS_STEP_W]   = RRS_STEP_RETRY;
                   data_n[RD_RETRY_E+:RRS_SET_W] = {RRS_SET_W{1'b0}};
                 end
               end

@@ -79,7 +79,7 @@ module tkn_rrs_table (
 
   // Take the next operation once the result of the last one was taken
   assign rrs_start = (rrs_eng == ENG_IDLE) && op_valid && !tbl_valid;
-  assign op_ready = rrs_start;
+  assign op_ready  = rrs_start;
 
   // Byte mask of the levels the page type uses
   always @(*) begin

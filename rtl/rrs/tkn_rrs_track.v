@@ -268,7 +268,7 @@ module tkn_rrs_track (
         end
       end
       if (upd_push && !rrs_upd_stale && !rrs_upd_same) begin
-        upd_pending[upd_ctx]  <= 1'b1;
+        upd_pending[upd_ctx] <= 1'b1;
         rrs_upd_sent[upd_ctx] <= 1'b1;
         rrs_upd_code[upd_ctx*TKN_RLT_CODE_W+:TKN_RLT_CODE_W] <= upd_code;
       end
@@ -276,9 +276,9 @@ module tkn_rrs_track (
   end
 
   assign rrs_rlt_up_valid = (TKN_RLT != 0) && rrs_upd_found;
-  assign rrs_rlt_up_die   = ctx_die_all[rrs_upd_pick*TKN_DIE_W+:TKN_DIE_W];
-  assign rrs_rlt_up_row   = ctx_row_all[rrs_upd_pick*TKN_ROW_W+:TKN_ROW_W];
-  assign rrs_rlt_up_code  = rrs_upd_code[rrs_upd_pick*TKN_RLT_CODE_W+:TKN_RLT_CODE_W];
+  assign rrs_rlt_up_die = ctx_die_all[rrs_upd_pick*TKN_DIE_W+:TKN_DIE_W];
+  assign rrs_rlt_up_row = ctx_row_all[rrs_upd_pick*TKN_ROW_W+:TKN_ROW_W];
+  assign rrs_rlt_up_code = rrs_upd_code[rrs_upd_pick*TKN_RLT_CODE_W+:TKN_RLT_CODE_W];
 
   assign track_busy = rrs_luq_valid || rrs_lu_busy || (|upd_pending);
 
