@@ -683,7 +683,10 @@ the entry through the table's read multiplexer and the event's data from its
 source, applies the rule and writes the entry back at the end of the cycle.
 The rule is a single instance of the ladder logic: lowest-bit searches,
 level counts, masks, cap checks, valley arithmetic and step changes. The
-source is freed in the same cycle.
+source is freed in the same cycle. The valley result of a level takes a pass
+of its own after the level's last point, so that the difference comparison
+and the offset arithmetic do not meet in one cycle behind the read
+multiplexer.
 
 Two events of one context keep their order by blocking. When the event
 chosen in s1 belongs to the context in s2, s1 waits one cycle and keeps its

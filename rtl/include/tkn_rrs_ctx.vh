@@ -28,6 +28,7 @@ localparam [3:0] RRS_STEP_OVER = 4'd9;
 localparam [3:0] RRS_STEP_SOFT_LOOKUP = 4'd10;
 localparam [3:0] RRS_STEP_LEVEL = 4'd11;
 localparam [3:0] RRS_STEP_APPLY = 4'd12;
+localparam [3:0] RRS_STEP_RESULT = 4'd13;
 
 // Kinds of hard read
 localparam integer RRS_KIND_W = 3;

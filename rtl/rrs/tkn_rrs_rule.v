@@ -598,15 +598,14 @@ module tkn_rrs_rule (
               end
               RRS_STEP_APPLY: begin
                 rrs_val_apply = 1'b1;
-                if (rrs_val_point_last) begin
-                  data_n[RD_ALT+rrs_level*TKN_OFS_W+:TKN_OFS_W] = rrs_val_result;
-                  data_n[RD_LEVEL+:RRS_LVL_W] = rrs_level_next;
-                  ctrl_n[RC_LEVEL_VALID] = (rrs_levels_above != {TKN_LEVELS{1'b0}});
-                  ctrl_n[RC_STEP+:RRS_STEP_W] = (rrs_levels_above != {TKN_LEVELS{1'b0}}) ?
-                      RRS_STEP_LEVEL : RRS_STEP_PROBE;
-                end else begin
-                  ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_PROBE;
-                end
+                ctrl_n[RC_STEP+:RRS_STEP_W] = rrs_val_point_last ? RRS_STEP_RESULT : RRS_STEP_PROBE;
+              end
+              RRS_STEP_RESULT: begin
+                data_n[RD_ALT+rrs_level*TKN_OFS_W+:TKN_OFS_W] = rrs_val_result;
+                data_n[RD_LEVEL+:RRS_LVL_W] = rrs_level_next;
+                ctrl_n[RC_LEVEL_VALID] = (rrs_levels_above != {TKN_LEVELS{1'b0}});
+                ctrl_n[RC_STEP+:RRS_STEP_W] = (rrs_levels_above != {TKN_LEVELS{1'b0}}) ?
+                    RRS_STEP_LEVEL : RRS_STEP_PROBE;
               end
               RRS_STEP_PROBE: begin
                 if (!rrs_level_valid) begin

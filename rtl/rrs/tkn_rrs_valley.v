@@ -67,7 +67,7 @@ module tkn_rrs_valley (
     reg signed [WIDE_W-1:0] rrs_value;
     reg [POINT_W-1:0] rrs_centre;
     begin
-      rrs_centre   = p4 ? 3'd2 : 3'd1;
+      rrs_centre = p4 ? 3'd2 : 3'd1;
       rrs_distance = ((point == rrs_centre + 3'd2) || (point + 3'd2 == rrs_centre)) ?
           {2'b00, step, 1'b0} : {3'b000, step};
       if (point == rrs_centre) begin
@@ -100,12 +100,13 @@ module tkn_rrs_valley (
   assign val_next_measured = rrs_first_interval ? rrs_both_known : (val_measured || rrs_both_known);
   assign val_next_offset = point_offset(val_next_point, val_p4, val_base, val_step);
 
-  // Valley of the level: the smallest interval's lower end plus STEP / 2, or the
-  // base when no interval was measured
-  assign rrs_lower = point_offset(val_next_best_point, val_p4, val_base, val_step);
+  // Valley of the level from the finished search: the smallest interval's lower end
+  // plus STEP / 2, or the base when no interval was measured. It takes a pass of its
+  // own, which keeps the difference and the offset arithmetic out of one cycle.
+  assign rrs_lower = point_offset(val_best_point, val_p4, val_base, val_step);
   assign rrs_result_wide = {{(WIDE_W - TKN_OFS_W) {rrs_lower[TKN_OFS_W-1]}}, rrs_lower} +
       {{(WIDE_W - TKN_OFS_W + 1) {1'b0}}, val_step[TKN_OFS_W-1:1]};
-  assign val_result = !val_next_measured ? val_base :
+  assign val_result = !val_measured ? val_base :
       (rrs_result_wide > OFS_MAX) ? OFS_MAX[TKN_OFS_W-1:0] : rrs_result_wide[TKN_OFS_W-1:0];
 
 endmodule
