@@ -479,9 +479,9 @@ The 8 recovery contexts are entries of one context table
 (``tkn_rrs_ctx``), and one pipelined sequencing engine (``tkn_rrs_eng``
 with its rule ``tkn_rrs_rule`` and the conditions ``tkn_rrs_cond`` that the
 rule reads) applies the ladder to them. ``tkn_rrs_lad`` holds these together
-with the units the engine drives. The table holds
-plain flops with one write port and read multiplexers, and no logic per
-entry beyond write enables and the reset of its control fields. Every change
+with the units the engine drives. The table holds plain flops with one write
+port and read multiplexers, and no logic per entry beyond write enables and
+the reset of its control fields. Every change
 of an entry is one pass of the engine: it takes one event, reads the entry of
 that event's context, applies the ladder rule of the specification and writes
 the entry back. A job with policy ``auto`` takes a context at its first read,
@@ -489,8 +489,8 @@ so ``STATUS[19:16]`` also counts pages still in their first step.
 
 The other units of ``tkn_rrs`` serve the engine. ``tkn_rrs_reqq`` queues the
 contexts' read requests and ``tkn_rrs_req`` arbitrates the request port with
-recovery ahead of first reads and keeps each tag's owner. ``tkn_rrs_table`` expands offset codes, walks the retry table and
-holds the learned sets. ``tkn_rrs_track`` makes the tracking lookups, keeps
+recovery ahead of first reads and keeps each tag's owner. ``tkn_rrs_table``
+expands offset codes, walks the retry table and holds the learned sets. ``tkn_rrs_track`` makes the tracking lookups, keeps
 one pending tracking update per context and notes commits and flushes that
 make an update stale. ``tkn_rrs_softq`` orders the contexts that reach the
 soft step and starts one soft sequence at a time in ``tkn_rrs_soft``.
@@ -587,12 +587,12 @@ Best reads
 A codeword's best read is kept as the code of its set, with its syndrome
 weight and ones count, and its offsets are expanded by ``tkn_rrs_table``
 when they are needed: at valley start for the pilot's base, and for each
-soft centre when valley search did not run. A retry entry is expanded with
-the page levels of the retry walk, which the context keeps, so the set is the
-one that was read unless the table was committed since. The first read is code 17. A
-retry read is its entry. A tracking read is kept as the tracking set itself
-(an internal code 18, or 17 when its offsets are all 0), because the code it
-came with can change meaning when another page of the die writes the
+soft centre when valley search did not run. The first read is code 17. A
+retry read is its entry, expanded with the page levels of the retry walk,
+which the context keeps, so the set is the one that was read unless the
+retry table was committed since. A tracking read is kept as the tracking set
+itself (an internal code 18, or 17 when its offsets are all 0), because the
+code it came with can change meaning when another page of the die writes the
 learned set. Probes and the final valley read are never tried sets.
 
 Full offsets exist only twice per context. ``work`` holds the tracking set
