@@ -607,8 +607,8 @@ offsets from these sets.
 Events
 ~~~~~~
 
-Each event source holds at most one event for the engine, or one bit per
-context, so no queue can overflow and no event is dropped.
+Each event source holds at most one event for the engine, one per context,
+or one bit per context, so no queue can overflow and no event is dropped.
 
 .. list-table::
    :header-rows: 1
@@ -625,9 +625,10 @@ context, so no queue can overflow and no event is dropped.
        context is free; outcomes are not taken while it is full (at most 2
        cycles)
    * - Response
-     - Response stage of ``tkn_rrs_req``
+     - FIFO of context number, FAIL and delivered mask, 8 deep
      - Response port, for a tag owned by a context
-     - ``s_rsp_ready`` is low while the stage waits
+     - Never; a context has one read in flight, so ``s_rsp_ready`` never
+       waits for the engine
    * - Decoder outcome
      - Outcome register
      - ``tkn_out``, matched to a context by job at intake

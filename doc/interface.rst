@@ -908,11 +908,11 @@ retry-table results, and the end of each soft sequence. An event that cannot
 complete a codeword is served within 64 cycles after it arrives. An event
 that can (an outcome that is written or erased, or the end of a soft
 sequence) is served within 64 cycles, not counting cycles in which the
-previous completion record of a page in recovery waits to be written. A
-response to a read of a page in recovery is therefore accepted within 64
-cycles of ``s_rsp_valid``, unless a response of a job with policy ``hard``
-is held ahead of it. Events of different pages that arrive together are
-served in a free order.
+previous completion record of a page in recovery waits to be written. The
+response to a read of a page in recovery never waits for the sequencer: it is
+accepted in the cycle it is offered, unless a response of a job with policy
+``hard`` is held ahead of it. Events of different pages that arrive together
+are served in a free order.
 
 Soft decoding
 -------------

@@ -581,6 +581,8 @@ module tkn_rrs_eng_chk (
     ctrl_s2,
     ctrl_n,
     data_n,
+    rsp_push,
+    rspq_ready,
     req_push,
     reqq_ready,
     tbl_push,
@@ -627,6 +629,8 @@ module tkn_rrs_eng_chk (
   input logic [RC_W-1:0] ctrl_s2;
   input logic [RC_W-1:0] ctrl_n;
   input logic [RD_W-1:0] data_n;
+  input logic rsp_push;
+  input logic rspq_ready;
   input logic req_push;
   input logic reqq_ready;
   input logic tbl_push;
@@ -713,6 +717,10 @@ module tkn_rrs_eng_chk (
   a_alloc_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_push |-> !alloc_valid)
   else $error("tkn_rrs_eng_chk: allocation pushed while one waits");
+
+  a_rsp_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_push |-> rspq_ready)
+  else $error("tkn_rrs_eng_chk: response queue full");
 
   a_req_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid && req_push |-> reqq_ready)
@@ -812,8 +820,8 @@ bind tkn_rrs_lad tkn_rrs_eng_chk u_rrs_eng_chk (
     .alloc_push   (alloc_push),
     .alloc_valid  (rrs_alloc_valid),
     .alloc_take   (rrs_alloc_take),
-    .rsp_valid    (rsp_valid),
-    .rsp_ctx      (rsp_ctx),
+    .rsp_valid    (rrs_rspq_valid),
+    .rsp_ctx      (rrs_rspq_ctx),
     .res_valid    (rrs_res_v && rrs_res_hit && !rrs_res_soft),
     .res_ctx      (rrs_res_idx),
     .lu_valid     (rrs_lu_valid),
@@ -832,6 +840,8 @@ bind tkn_rrs_lad tkn_rrs_eng_chk u_rrs_eng_chk (
     .ctrl_s2      (rrs_ctrl_s2),
     .ctrl_n       (rrs_ctrl_n),
     .data_n       (rrs_data_n),
+    .rsp_push     (rsp_valid),
+    .rspq_ready   (rrs_rspq_ready),
     .req_push     (rrs_req_push),
     .reqq_ready   (u_reqq.rrs_in_ready),
     .tbl_push     (rrs_tbl_push),

@@ -335,7 +335,6 @@ module tkn_rrs (
   wire [CTX_W-1:0] rrs_look_ctx;
   wire [TKN_CODE_W-1:0] rrs_look_code;
   wire rrs_rsp_ctx_s1;
-  wire rrs_rsp_take;
   wire rrs_res_hard_valid;
   wire [TKN_RES_W-1:0] rrs_res_kind;
   wire [TKN_JOB_W-1:0] rrs_res_job;
@@ -538,10 +537,10 @@ module tkn_rrs (
       .req_busy         (rrs_req_busy)
   );
 
-  // Responses go to their tag's owner; a context's response waits for the engine
-  assign rrs_rsp_ctx_s1 = rrs_rsp_valid_s1 && (rrs_rsp_owner_s1 == OWN_CTX);
-  assign rrs_rsp_stall = rrs_hard_stall || (rrs_rsp_ctx_s1 && !rrs_rsp_take);
+  // Responses go to their tag's owner; only the hard unit can hold one
+  assign rrs_rsp_stall = rrs_hard_stall;
   assign rrs_rsp_go = rrs_rsp_valid_s1 && !rrs_rsp_stall;
+  assign rrs_rsp_ctx_s1 = rrs_rsp_go && (rrs_rsp_owner_s1 == OWN_CTX);
   assign soft_rsp_valid = rrs_rsp_go && (rrs_rsp_owner_s1 == OWN_SOFT);
   assign soft_rsp_fail = rrs_rsp_fail_s1;
   assign soft_rsp_dlv = |rrs_rsp_dlv_s1;
@@ -615,7 +614,6 @@ module tkn_rrs (
       .rec_ptype          (rrs_rec_ptype),
       .rec_job            (rrs_rec_job),
       .look_code          (rrs_look_code),
-      .rsp_take           (rrs_rsp_take),
       .rrs_out_res_ready  (rrs_out_res_ready),
       .res_hard_valid     (rrs_res_hard_valid),
       .res_kind           (rrs_res_kind),

@@ -63,7 +63,6 @@ module tkn_rrs_lad (
     rec_ptype,
     rec_job,
     look_code,
-    rsp_take,
     rrs_out_res_ready,
     res_hard_valid,
     res_kind,
@@ -176,7 +175,6 @@ module tkn_rrs_lad (
   output wire [TKN_PTYPE_W-1:0] rec_ptype;
   output wire [TKN_JOB_W-1:0] rec_job;
   output wire [TKN_CODE_W-1:0] look_code;
-  output wire rsp_take;
   output wire rrs_out_res_ready;
   output wire res_hard_valid;
   output wire [TKN_RES_W-1:0] res_kind;
@@ -245,6 +243,14 @@ module tkn_rrs_lad (
   wire rrs_ref_valid;
   wire rrs_reqq_busy;
   wire [CTX_W-1:0] rrs_ref_ctx;
+
+  // Responses waiting for the engine
+  wire rrs_rspq_ready;
+  wire rrs_rspq_valid;
+  wire [CTX_W-1:0] rrs_rspq_ctx;
+  wire rrs_rspq_fail;
+  wire [TKN_MASK_W-1:0] rrs_rspq_dlv;
+  wire [QUEUE_CNT_W-1:0] rrs_rspq_count;
 
   // Outcome stage
   reg rrs_res_v;
@@ -424,6 +430,23 @@ module tkn_rrs_lad (
       .ref_take    (rrs_ev_take[RRS_REQ_REF]),
       .ref_ctx     (rrs_ref_ctx),
       .reqq_busy   (rrs_reqq_busy)
+  );
+
+  // Responses of the contexts' reads, at most one per context, so the response port
+  // never waits for the engine
+  tkn_fifo #(
+      .WIDTH(RRS_CTX_W + 1 + TKN_MASK_W),
+      .DEPTH(TKN_RCTX)
+  ) u_rsp_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rsp_valid),
+      .in_ready (rrs_rspq_ready),
+      .in_data  ({rsp_ctx, rsp_fail, rsp_dlv}),
+      .out_valid(rrs_rspq_valid),
+      .out_ready(rrs_ev_take[RRS_REQ_RSP]),
+      .out_data ({rrs_rspq_ctx, rrs_rspq_fail, rrs_rspq_dlv}),
+      .count    (rrs_rspq_count)
   );
 
   // Outcome stage: the job names its context, if any; soft outcomes go to the soft sequence.
@@ -649,8 +672,8 @@ module tkn_rrs_lad (
       .rst_n       (rst_n),
       .alloc_valid (rrs_alloc_valid),
       .alloc_ctx   (rrs_alloc_ctx),
-      .rsp_valid   (rsp_valid),
-      .rsp_ctx     (rsp_ctx),
+      .rsp_valid   (rrs_rspq_valid),
+      .rsp_ctx     (rrs_rspq_ctx),
       .res_valid   (rrs_res_v && rrs_res_hit && !rrs_res_soft),
       .res_ctx     (rrs_res_idx),
       .res_cpl     ((rrs_res_kind == TKN_RES_WRITTEN) || (rrs_res_kind == TKN_RES_ERASED)),
@@ -699,8 +722,8 @@ module tkn_rrs_lad (
       .alloc_mask     (rrs_alloc_mask),
       .alloc_lut      (rrs_alloc_lut),
       .alloc_pairs    (rrs_alloc_pairs),
-      .rsp_fail       (rsp_fail),
-      .rsp_dlv        (rsp_dlv),
+      .rsp_fail       (rrs_rspq_fail),
+      .rsp_dlv        (rrs_rspq_dlv),
       .res_kind       (rrs_res_kind),
       .res_cw         (rrs_res_cw),
       .res_decoded    (rrs_res_decoded),
@@ -747,7 +770,6 @@ module tkn_rrs_lad (
 
 
   // Ports of the request queue head, the outcome stage and the engine
-  assign rsp_take = rrs_ev_take[RRS_REQ_RSP];
   assign res_hard_valid = rrs_res_v && !rrs_res_soft && !rrs_res_hit;
   assign res_kind = rrs_res_kind;
   assign res_job = rrs_res_job;
@@ -761,9 +783,9 @@ module tkn_rrs_lad (
   assign ctx_free = rrs_ctx_free;
 
   assign lad_busy = (|rrs_ctx_busy) || rrs_alloc_valid || rrs_res_v || rrs_eng_busy || rrs_softq_busy ||
-      rrs_track_busy || rrs_tbl_busy || rrs_reqq_busy || rrs_tblq_valid;
+      rrs_track_busy || rrs_tbl_busy || rrs_reqq_busy || rrs_tblq_valid || rrs_rspq_valid;
 
   wire rrs_unused_lad;
-  assign rrs_unused_lad = ^{rrs_tblq_ready, rrs_tblq_count, rrs_ev_s2};
+  assign rrs_unused_lad = ^{rrs_tblq_ready, rrs_tblq_count, rrs_rspq_ready, rrs_rspq_count, rrs_ev_s2};
 
 endmodule
