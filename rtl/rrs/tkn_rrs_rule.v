@@ -325,6 +325,7 @@ module tkn_rrs_rule (
     rrs_go_pur = RRS_PUR_SCAN;
     rrs_go_idle = 1'b0;
     rrs_val_apply = 1'b0;
+    cw_slot = 0;
 
     // Settings of a step that starts
     if (rrs_step_start) begin
