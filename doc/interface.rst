@@ -901,6 +901,21 @@ centre read of a soft sequence ends that codeword's soft sequence, and it
 completes as below. A FAIL on an offset read of a soft sequence ends the
 soft reads, and the decoder runs on the reads merged so far.
 
+Service bound
+~~~~~~~~~~~~~
+
+The sequencer serves the events of the pages in recovery one at a time: the
+responses and decoder outcomes of their reads, tracking lookup and
+retry-table results, and the end of each soft sequence. An event that cannot
+complete a codeword is served within 64 cycles after it arrives. An event
+that can (an outcome that is written or erased, or the end of a soft
+sequence) is served within 64 cycles, not counting cycles in which the
+previous completion record of a page in recovery waits to be written. The
+response to a read of a page in recovery never waits for the sequencer: it is
+accepted in the cycle it is offered, unless a response of a job with policy
+``hard`` is held ahead of it. Events of different pages that arrive together
+are served in a free order.
+
 Soft decoding
 -------------
 
@@ -1473,6 +1488,9 @@ Concurrent requests
      - Takes effect at the next threshold selection
    * - ``ERASE_THR`` write during a codeword
      - Sampled at the codeword's last beat
+   * - Events of two pages in recovery in one cycle
+     - Both are served within the service bound of the recovery section;
+       their order is free
    * - Tracking lookup, update, flush, aging sweep and commit sweep on one
        entry
      - As in the tracking cache section
