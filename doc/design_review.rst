@@ -7,8 +7,10 @@ errors and resets in mid-operation. The budgets were recomputed. Every fault
 below was shown with a failing case, and the architecture was changed to fix
 it. Rows 1 to 18 come from the review of the first plan, rows 19 to 23
 from the review of the fixed plan, row 24 from the model of the
-bit-flipping rule, and rows 25 to 38 from the review of the interfaces of
-the soft path, the recovery ladder, the tracking cache and the write path.
+bit-flipping rule, rows 25 to 38 from the review of the interfaces of
+the soft path, the recovery ladder, the tracking cache and the write path,
+and rows 39 to 46 from the review of the recovery sequencer rebuilt as one
+engine over a context table.
 Each row names the test or run that
 covers it. A test that does not exist yet is marked as not yet written.
 
@@ -397,3 +399,82 @@ costs time or correction power within it.
      - Soft policies use the tracking entry only with ``TKN_RLT`` = 1,
        ``TRACK_EN`` set and a valid entry.
      - ``top_soft_policy_track``
+   * - 39
+     - A codeword's best read is kept as its offset code and expanded again
+       when valley search or a soft centre needs it. A retry-table commit
+       after the pilot's best read at entry 3 (-10) moves the probes to a set
+       that was never read, with the base point of the -10 read. A valley
+       search of another page of the die changes the learned set behind a
+       best read at code 16, and a commit in the walk makes a later entry
+       equal to a set read before without being skipped.
+     - serious
+     - A code stands for a set only while it still names it. A best read of
+       the tracking read is taken from the tracking set, which the context
+       keeps. A best read or tried entry that names a retry entry is
+       expanded from the table as it was when it was read.
+     - ``top_engine_commit`` (a commit between the best retry read and valley
+       start, and in the walk)
+   * - 40
+     - Retry and tracking reads are expanded before they wait in the request
+       queue. While the channel holds ``m_req_ready`` low, a commit makes the
+       queued requests go out after it with the old offsets, and a success
+       of such a read stores a code that now names other offsets.
+     - serious
+     - The queued request carries the code, which is expanded when the
+       request is first offered. Its stale window starts there.
+     - ``top_engine_commit`` (a commit while requests are held)
+   * - 41
+     - All 8 contexts are busy and a soft-policy job is admitted. The
+       allocation register fills, no context frees, and no outcome is taken
+       while the register is full, so no page can finish.
+     - serious
+     - An allocation is pushed only with a free context reserved, and
+       outcomes are never held for the allocation register.
+     - ``top_engine_queues_full`` (a ``soft3`` job and two ``auto`` jobs
+       admitted while all 8 contexts are busy)
+   * - 42
+     - The start event of a soft sequence waits for its turn while the
+       centre read fails at once. Start and end are separate requesters, so
+       the end can be served first, and the context then waits for an end
+       that has passed.
+     - serious
+     - The soft queue presents the start and the end of one sequence in
+       order.
+     - ``top_engine_queues_full`` (soft centre reads answered with FAIL
+       within two cycles during response bursts)
+   * - 43
+     - Both codewords of a read succeed and the channel sends the OK
+       response 2,000 cycles later. A context freed at its last record is
+       taken by the next job, and the late response is taken as that job's.
+     - serious
+     - A context is freed only after the response of its read and after its
+       pending tracking update has left the sequencer.
+     - ``top_engine_wait_table`` (late responses with a job waiting for the
+       context)
+   * - 44
+     - Only outcomes of a success wait for the empty completion register. An
+       erased codeword's outcome right behind another page's success writes
+       the full register, and a record is lost.
+     - serious
+     - Every outcome that can complete a codeword waits for the empty
+       register.
+     - ``top_engine_same_cycle`` (an erased codeword behind a success)
+   * - 45
+     - A context's tracking update waits in the sequencer while the cache is
+       busy, and ``RLT_FLUSH`` of its die is written. The stale bits cover
+       only reads in flight, so the update is applied after the flush with a
+       code read before it.
+     - minor
+     - A pending update of a flushed die, or one naming a retry entry at a
+       commit, is dropped where it waits.
+     - ``top_engine_commit`` (a flush while an update waits behind an aging
+       sweep)
+   * - 46
+     - The service bound at the ports leaves out cycles in which a
+       completion record waits to be written, which cannot be seen at the
+       ports, so no top-level test can check it.
+     - minor
+     - The specification states the bound under conditions seen at the
+       ports. The bound checker keeps the internal form.
+     - ``top_engine_queues_full`` (worst response acceptance with the AXI
+       slave always ready), bound assertions in the ``tkn_rrs`` checker
