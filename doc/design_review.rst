@@ -413,7 +413,8 @@ costs time or correction power within it.
        keeps. A best read or tried entry that names a retry entry is
        expanded from the table as it was when it was read.
      - ``top_engine_commit`` (a commit between the best retry read and valley
-       start, and in the walk)
+       start, and a best read at the learned set while another page moves
+       it), ``top_engine_commit_walk`` (a commit in the walk)
    * - 40
      - Retry and tracking reads are expanded before they wait in the request
        queue. While the channel holds ``m_req_ready`` low, a commit makes the
@@ -422,7 +423,7 @@ costs time or correction power within it.
      - serious
      - The queued request carries the code, which is expanded when the
        request is first offered. Its stale window starts there.
-     - ``top_engine_commit`` (a commit while requests are held)
+     - ``top_engine_commit_queued`` (a commit while requests are held)
    * - 41
      - All 8 contexts are busy and a soft-policy job is admitted. The
        allocation register fills, no context frees, and no outcome is taken
@@ -440,8 +441,8 @@ costs time or correction power within it.
      - serious
      - The soft queue presents the start and the end of one sequence in
        order.
-     - ``top_engine_queues_full`` (soft centre reads answered with FAIL
-       within two cycles during response bursts)
+     - ``top_engine_queues_full`` (soft reads answered with FAIL a few
+       cycles after their request, during response bursts)
    * - 43
      - Both codewords of a read succeed and the channel sends the OK
        response 2,000 cycles later. A context freed at its last record is

@@ -35,9 +35,13 @@ TB_TESTS_default += top_write_page top_enc_framing top_write_backpressure top_wr
   top_write_mixed top_write_fail top_stats
 TB_TESTS_default += top_reset_first_cycle top_reset_ports top_soft_settings top_stats_publish \
   top_step_settings top_reset_apb top_soft_reset_phases
+TB_TESTS_default += top_engine_same_cycle top_engine_wait_table top_engine_queues_full \
+  top_engine_reset_queued top_engine_commit top_engine_commit_walk top_engine_commit_queued
 TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs
 TB_TESTS_soft0 += top_soft0_reset_first_cycle top_soft0_reset_ports
+TB_TESTS_soft0 += top_soft0_engine_queues_full
 TB_TESTS_rlt0 := top_rlt0_smoke top_rlt0_ladder top_rlt0_regs
+TB_TESTS_rlt0 += top_rlt0_engine_queues_full top_rlt0_engine_reset_queued
 
 # Extra simulator arguments, for example +VERBOSE
 TB_RUN_FLAGS ?=

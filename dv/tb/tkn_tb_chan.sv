@@ -39,6 +39,13 @@ module tkn_tb_chan (
   tb_rsp responses[$];
   tb_req active;
   tb_xfer current;
+  tb_rsp offered;
+  longint unsigned offered_at;
+  longint unsigned rsp_last_at;
+  int rsp_run;
+  int rsp_last_die;
+  bit rsp_last_fail;
+  bit bunch_open;
   int beat;
   bit [31:0] outstanding;
   bit hold_for_tag;
@@ -66,13 +73,57 @@ module tkn_tb_chan (
     return reads.size() + programs.size() + responses.size() + (current != null ? 1 : 0);
   endfunction
 
-  function automatic void queue_response(int tag, bit fail, bit is_program);
+  function automatic void queue_response(int tag, bit fail, bit is_program, tb_req req = null);
     tb_rsp rsp = new;
+    int delay = req != null ? env.chan.rsp_delay(req.key, req.read_number) : -1;
     rsp.tag = tag;
     rsp.fail = fail;
     rsp.is_program = is_program;
-    rsp.ready_at = cycle + longint'(rng.range(env.chan.rsp_latency_min, env.chan.rsp_latency_max));
+    if (delay >= 0) rsp.ready_at = cycle + longint'(delay);
+    else rsp.ready_at = cycle + longint'(rng.range(env.chan.rsp_latency_min, env.chan.rsp_latency_max));
+    if (req != null) begin
+      rsp.die = req.die;
+      rsp.bunch = !is_program && req.sense == 0;
+    end
     responses.push_back(rsp);
+  endfunction
+
+  // Hard-read responses ready to go, for the bunch rule
+  function automatic int bunch_ready();
+    int count = 0;
+    foreach (responses[i]) count += responses[i].bunch && responses[i].ready_at <= cycle;
+    return count;
+  endfunction
+
+  // Open a bunch when enough responses are ready or the oldest has waited long enough
+  function automatic void bunch_update();
+    int ready = bunch_ready();
+    if (env.chan.rsp_bunch == 0 || ready == 0) begin
+      bunch_open = 0;
+      return;
+    end
+    if (!bunch_open) begin
+      longint unsigned oldest = cycle;
+      foreach (responses[i])
+        if (responses[i].bunch && responses[i].ready_at <= cycle && responses[i].ready_at < oldest)
+          oldest = responses[i].ready_at;
+      bunch_open = ready >= env.chan.rsp_bunch || cycle - oldest >= longint'(env.chan.rsp_bunch_wait);
+    end
+  endfunction
+
+  // Next response to offer. Without a timing hook this is the oldest one. With a hook, held
+  // hard-read responses let others pass, but never one of the same die.
+  function automatic tb_rsp pick_response();
+    if (env.chan.rsp_bunch == 0 && !env.chan.rsp_hold)
+      return responses.size() > 0 && responses[0].ready_at <= cycle ? responses[0] : null;
+    foreach (responses[i]) begin
+      bit earlier_die = 0;
+      bit held = responses[i].bunch && (env.chan.rsp_hold || (env.chan.rsp_bunch != 0 && !bunch_open));
+      for (int j = 0; j < i; j++) earlier_die |= responses[j].die == responses[i].die;
+      if (responses[i].ready_at <= cycle && !held && !(responses[i].die >= 0 && earlier_die))
+        return responses[i];
+    end
+    return null;
   endfunction
 
   function automatic tb_xfer new_xfer(tb_req req, int cw);
@@ -170,7 +221,7 @@ module tkn_tb_chan (
     for (int die = 0; die < 8; die++) begin
       tb_req front = die_front(die);
       if (front != null && front.fail && front.ready_at <= cycle && front != active) begin
-        queue_response(front.tag, 1, 0);
+        queue_response(front.tag, 1, 0, front);
         remove_read(front);
       end
     end
@@ -199,7 +250,8 @@ module tkn_tb_chan (
 
   // Finish a read whose transfers are all sent
   function automatic void close_read(tb_req req);
-    queue_response(req.tag, 0, 0);
+    env.last_close[req.key] = cycle;
+    queue_response(req.tag, 0, 0, req);
     remove_read(req);
     if (active == req) active = null;
   endfunction
@@ -216,6 +268,9 @@ module tkn_tb_chan (
       reads.delete();
       programs.delete();
       responses.delete();
+      offered = null;
+      bunch_open = 0;
+      rsp_run = 0;
       page_reads.delete();
       active = null;
       current = null;
@@ -246,7 +301,20 @@ module tkn_tb_chan (
 
       // Retire a response
       if (s_rsp_valid && s_rsp_ready) begin
-        automatic tb_rsp rsp = responses.pop_front();
+        automatic tb_rsp rsp = offered;
+        automatic int position = -1;
+        foreach (responses[i]) if (position < 0 && responses[i] == rsp) position = i;
+        responses.delete(position);
+        rsp_run = cycle == rsp_last_at + 1 ? rsp_run + 1 : 1;
+        if (rsp_run > env.rsp_run_max) env.rsp_run_max = rsp_run;
+        if (cycle == rsp_last_at + 1 && rsp.fail && rsp_last_fail && rsp.die != rsp_last_die)
+          env.rsp_fail_pairs++;
+        if (!rsp.is_program && cycle - offered_at > longint'(env.rsp_wait_max))
+          env.rsp_wait_max = int'(cycle - offered_at);
+        rsp_last_at = cycle;
+        rsp_last_die = rsp.die;
+        rsp_last_fail = rsp.fail;
+        env.rsp_taken++;
         outstanding[rsp.tag] = 1'b0;
         if (rsp.fail) fail_responses++;
         env.sb.on_response(rsp.tag, rsp.fail);
@@ -283,7 +351,7 @@ module tkn_tb_chan (
           programs.push_back(req);
         end else begin
           req.fail = env.chan.take(req.key, req.read_number, -1) == F_FAIL ||
-              rng.chance(env.chan.fail_pm);
+              rng.chance(env.chan.fail_pm) || (req.sense == 1 && rng.chance(env.chan.soft_fail_pm));
           if (req.mask == 0) req.fail = 1;
           reads.push_back(req);
         end
@@ -324,7 +392,7 @@ module tkn_tb_chan (
           if (req.program_beats == 8 * CW_WORDS) begin
             automatic bit fail = env.chan.take(req.key, req.read_number, -1) == F_FAIL;
             if (!fail) env.store_page(req.die, req.row, req.ptype, program_words);
-            queue_response(req.tag, fail, 1);
+            queue_response(req.tag, fail, 1, req);
             void'(programs.pop_front());
           end
         end
@@ -405,11 +473,15 @@ module tkn_tb_chan (
       end
 
       // Drive the response port
+      bunch_update();
       if (!(s_rsp_valid && !s_rsp_ready)) begin
-        if (responses.size() > 0 && responses[0].ready_at <= cycle) begin
+        automatic tb_rsp next = pick_response();
+        if (next != null) begin
           s_rsp_valid <= 1'b1;
-          s_rsp_tag <= 5'(responses[0].tag);
-          s_rsp_fail <= responses[0].fail;
+          s_rsp_tag <= 5'(next.tag);
+          s_rsp_fail <= next.fail;
+          offered = next;
+          offered_at = cycle + 1;
         end else begin
           s_rsp_valid <= 1'b0;
         end

@@ -221,6 +221,12 @@ package tkn_tb_pkg;
     bit used;
   endclass
 
+  class tb_late;
+    bit [31:0] key;
+    int read_number;
+    int delay;
+  endclass
+
   class tb_chan_cfg;
     int req_ready_pm = 1000;
     int latency_min = 20;
@@ -239,6 +245,28 @@ package tkn_tb_pkg;
     tb_fault faults[$];
     // Codewords naming no outstanding read, offered as soon as the model runs
     int orphans;
+
+    // Response timing: hard-read responses held until a bunch of them is ready, a hold set by
+    // the test, and fixed delays after a read's last beat
+    int rsp_bunch;
+    int rsp_bunch_wait = 4000;
+    bit rsp_hold;
+    tb_late late[$];
+    int soft_fail_pm;
+
+    function void add_rsp_delay(int die, int row, int ptype, int read_number, int delay);
+      tb_late entry = new;
+      entry.key = page_key(die, row, ptype);
+      entry.read_number = read_number;
+      entry.delay = delay;
+      late.push_back(entry);
+    endfunction
+
+    // Planned response delay of a read, or -1
+    function int rsp_delay(bit [31:0] key, int read_number);
+      foreach (late[i]) if (late[i].key == key && late[i].read_number == read_number) return late[i].delay;
+      return -1;
+    endfunction
 
     function void add_fault(int die, int row, int ptype, int read_number, int cw,
                             tb_fault_kind kind);
@@ -370,6 +398,8 @@ package tkn_tb_pkg;
     bit fail;
     bit is_program;
     longint unsigned ready_at;
+    int die = -1;
+    bit bunch;
   endclass
 
   typedef class tb_job;
@@ -871,8 +901,9 @@ package tkn_tb_pkg;
         program_response(read, fail);
         return;
       end
+      // The channel may answer after the last record of the page, which the model has let go
       if (job.rec) begin
-        rec_response(read, fail);
+        if (!job.done) rec_response(read, fail);
         return;
       end
       for (int k = 0; k < 8; k++) begin
@@ -1426,6 +1457,13 @@ package tkn_tb_pkg;
     int chan_prog_beats;
     int rd_beats_taken;
 
+    // Response port measurements and the last beat of each page's latest read
+    int rsp_taken;
+    int rsp_run_max;
+    int rsp_fail_pairs;
+    int rsp_wait_max;
+    longint unsigned last_close[bit [31:0]];
+
     // Host write stream: beats with TLAST in bit 64
     bit [64:0] host_beats[$];
     int host_gap_pm;
@@ -1501,5 +1539,6 @@ package tkn_tb_pkg;
 `include "tkn_tb_soft_tests.svh"
 `include "tkn_tb_rec_tests.svh"
 `include "tkn_tb_write_tests.svh"
+`include "tkn_tb_engine_tests.svh"
 
 endpackage

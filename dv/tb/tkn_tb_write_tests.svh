@@ -401,4 +401,3 @@
     endtask
   endclass
 
-  typedef tb_write_tests tb_suite;
