@@ -2,6 +2,10 @@
 
   class tb_engine_tests extends tb_write_tests;
 
+    // Cycles within which the specification's service bound has a response of a page in
+    // recovery taken
+    int response_bound = 97;
+
     function new(virtual tkn_tb_if bus, int soft_build, int rlt_build, int address_width,
                  string code_file);
       super.new(bus, soft_build, rlt_build, address_width, code_file);
@@ -217,6 +221,7 @@
       serve_at(extra[1], 0, common_set(-10, 0), noisy_image(extra[1], 0, 1e-3));
       serve_at(extra[2], 0, common_set(-10, 2), noisy_image(extra[2], 0, 1e-3));
       foreach (extra[i]) post(extra[i]);
+      post(new_write(7, fresh_row(), 1));
 
       // First reads, the FAIL round and the repeats go out eight at a time
       wait_taken(24, 400000);
@@ -224,6 +229,8 @@
       wait_done();
       report_responses();
       require(env.rsp_run_max >= 8, "eight responses taken in eight consecutive cycles");
+      require(env.rsp_wait_max <= response_bound,
+              $sformatf("every response taken within %0d cycles of s_rsp_valid", response_bound));
       require(env.rsp_fail_pairs >= 7, "eight FAIL responses of eight dies back to back");
       foreach (pages[i])
         if (i % 2 == 0) require(pages[i].cw[0].last_status == ST_RECOVERED, "even pages recovered at retry entry 1");
@@ -246,7 +253,8 @@
       finish_checks();
       report_recovery();
       report_responses();
-      require(env.rsp_wait_max <= 97, "every response taken within the specification's 97 cycles");
+      require(env.rsp_wait_max <= response_bound,
+              $sformatf("every response taken within %0d cycles of s_rsp_valid", response_bound));
       foreach (quick[i]) require(quick[i].cw[0].last_status == ST_RECOVERED, "quick pages recovered at retry entry 1");
       engine_defaults();
     endtask
