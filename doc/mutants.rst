@@ -58,6 +58,15 @@ operators that apply to its line, in this fixed order:
    * - ``invert_value``
      - A multi-bit right-hand side is inverted bit by bit
 
+When the RTL changes, ``make mutants-check`` (``tools/mutants.py check``)
+lists every row whose old text is neither on its line nor exactly once
+elsewhere in its file, and fails if there is one. ``tools/mutants.py check
+--prune`` removes those rows, and ``tools/mutants.py redraw UNIT`` then draws
+the unit's missing rows of each class from its candidate lines that are not
+yet in the table. The ``shuf`` label of a redraw carries the id of its first
+new row, so each redraw makes its own choice and repeats on the same sources.
+The table is committed after a draw and before its rows run.
+
 Rows M01 to M15 were drawn by an earlier version of the script, whose
 candidate rules and operator list were longer. Their text is in the table,
 so they run unchanged.

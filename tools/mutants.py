@@ -195,9 +195,27 @@ def read_table():
     return header, rows
 
 
+LEFT = "# Rows that left the table:"
+
+
+def used_ids(header, rows):
+    """Every id the table has given, so that no id is given twice."""
+    ids = [int(row["id"][1:]) for row in rows]
+    for line in header:
+        if line.startswith(LEFT):
+            ids += [int(item.strip()[1:]) for item in line[len(LEFT):].split(",") if item.strip()]
+    return ids
+
+
+def write_table(header, rows):
+    with open(TABLE, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(header + ["\t".join(COLUMNS)]
+                               + ["\t".join(row[column] for column in COLUMNS) for row in rows]) + "\n")
+
+
 def draw(units):
     header, rows = read_table()
-    next_id = max(int(row["id"][1:]) for row in rows) + 1
+    next_id = max(used_ids(header, rows)) + 1
     for unit in units:
         if any(row["unit"] == unit for row in rows):
             sys.exit(f"mutants: unit {unit} is already drawn, and a unit is drawn only once")
@@ -213,9 +231,76 @@ def draw(units):
                                  operator=operator, old=line, new=faults[operator], **{"class": class_name}))
                 log(f"[mutants] M{next_id:02d} {key} {class_name} {operator}")
                 next_id += 1
-    with open(TABLE, "w", encoding="utf-8") as handle:
-        handle.write("\n".join(header + ["\t".join(COLUMNS)]
-                               + ["\t".join(row[column] for column in COLUMNS) for row in rows]) + "\n")
+    write_table(header, rows)
+
+
+# Rows whose line is gone leave the table, and their unit draws replacements
+# from its other candidate lines, with the first new row's id in the shuf
+# label so that every later draw is a new one
+
+
+def redraw(unit):
+    header, rows = read_table()
+    next_id = max(used_ids(header, rows)) + 1
+    taken = {(row["file"], row["old"]) for row in rows} | {(row["file"], row["line"]) for row in rows}
+    pool = [entry for entry in candidates(unit)
+            if (entry[0], entry[3]) not in taken and (entry[0], str(entry[1])) not in taken]
+    log(f"[mutants] redraw {unit}: {len(pool)} candidate lines not in the table")
+    label = f"M{next_id:02d}"
+    for class_name, count in zip(("control", "data"), SHARES[unit]):
+        live = sum(1 for row in rows if row["unit"] == unit and row["class"] == class_name)
+        if live >= count:
+            continue
+        entries = {f"{path}:{number}": (path, number, line, faults, test)
+                   for path, number, kind, line, faults, test in pool if kind == class_name}
+        for key in shuf_pick(sorted(entries), count - live, f"{unit}:{class_name}:{label}"):
+            path, number, line, faults, test = entries[key]
+            operator = shuf_pick(list(faults), 1, f"{unit}:{key}:operator")[0]
+            rows.append(dict(id=f"M{next_id:02d}", unit=unit, file=path, line=str(number), test=test,
+                             operator=operator, old=line, new=faults[operator], **{"class": class_name}))
+            log(f"[mutants] M{next_id:02d} {key} {class_name} {operator}")
+            next_id += 1
+    write_table(header, rows)
+
+
+def locate(row, root="."):
+    """Line index of a row's old text, or the reason it cannot be applied."""
+    path = os.path.join(root, row["file"])
+    if not os.path.exists(path):
+        return None, "its file is gone"
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    index = int(row["line"]) - 1
+    if index not in matches:
+        if len(matches) != 1:
+            return None, "its line is gone"
+        index = matches[0]
+    return index, None
+
+
+def check(prune):
+    header, rows = read_table()
+    kept = []
+    gone = 0
+    for row in rows:
+        index, note = locate(row)
+        if note:
+            gone += 1
+            log(f"[mutants] {row['id']} {row['file']}:{row['line']} {note}"
+                + (", removed from the table" if prune else ""))
+            if prune:
+                continue
+        elif index != int(row["line"]) - 1:
+            log(f"[mutants] {row['id']} {row['file']}:{row['line']} moved to line {index + 1}")
+        kept.append(row)
+    if prune and gone:
+        left = sorted(set(used_ids(header, [])) | {int(row["id"][1:]) for row in rows if row not in kept})
+        header = [line for line in header if not line.startswith(LEFT)]
+        header.append(f"{LEFT} {', '.join(f'M{number:02d}' for number in left)}")
+        write_table(header, kept)
+    log(f"[mutants] {len(rows) - gone} of {len(rows)} rows in place")
+    return gone == 0 or prune
 
 
 # Runs: each row on its own copy of the sources, stopped at the first
@@ -223,17 +308,12 @@ def draw(units):
 
 
 def apply_row(row, root):
+    index, note = locate(row, root)
+    if note:
+        return note
     path = os.path.join(root, row["file"])
-    if not os.path.exists(path):
-        return "its file is gone"
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-    index = int(row["line"]) - 1
-    if index not in matches:
-        if len(matches) != 1:
-            return "its line is gone"
-        index = matches[0]
     lines[index] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + row["new"]
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
@@ -528,6 +608,8 @@ def main():
     commands.add_parser("candidates").add_argument("unit")
     commands.add_parser("draw").add_argument("units", nargs="+")
     commands.add_parser("targets").add_argument("units", nargs="+")
+    commands.add_parser("redraw").add_argument("unit")
+    commands.add_parser("check").add_argument("--prune", action="store_true")
     miter = commands.add_parser("miter")
     miter.add_argument("row")
     miter.add_argument("--options", default="")
@@ -554,6 +636,11 @@ def main():
     if arguments.command == "draw":
         draw(arguments.units)
         return 0
+    if arguments.command == "redraw":
+        redraw(arguments.unit)
+        return 0
+    if arguments.command == "check":
+        return 0 if check(arguments.prune) else 1
     if arguments.command == "miter":
         # One row's miter alone, for proofs too long for a run
         _, rows = read_table()
