@@ -12,7 +12,8 @@ the soft path, the recovery ladder, the tracking cache and the write path,
 and rows 39 to 46 from the review of the recovery sequencer rebuilt as one
 engine over a context table.
 Each row names the test or run that
-covers it. A test that does not exist yet is marked as not yet written.
+covers it. A test that does not exist yet is marked as not yet written, and
+a row whose fix is partial says what remains.
 
 A serious fault breaks a requirement of the specification. A minor one
 costs time or correction power within it.
@@ -408,10 +409,11 @@ costs time or correction power within it.
        best read at code 16, and a commit in the walk makes a later entry
        equal to a set read before without being skipped.
      - serious
-     - A code stands for a set only while it still names it. A best read of
-       the tracking read is taken from the tracking set, which the context
-       keeps. A best read or tried entry that names a retry entry is
-       expanded from the table as it was when it was read.
+     - A tracking read is kept as the tracking set itself, which the context
+       holds in ``work`` and, for soft centres without valley search, in
+       ``alt``. A best read at a retry entry is expanded with the page levels
+       of the retry walk. A retry entry committed after it was read still
+       expands to the new offsets (see the known issues).
      - ``top_engine_commit`` (a commit between the best retry read and valley
        start, and a best read at the learned set while another page moves
        it), ``top_engine_commit_walk`` (a commit in the walk)
@@ -421,16 +423,18 @@ costs time or correction power within it.
        queued requests go out after it with the old offsets, and a success
        of such a read stores a code that now names other offsets.
      - serious
-     - The queued request carries the code, which is expanded when the
-       request is first offered. Its stale window starts there.
+     - A commit sends every queued read at a retry entry that was expanded
+       before it back to the engine as a refresh, which expands it again and
+       queues it again without counting it twice.
      - ``top_engine_commit_queued`` (a commit while requests are held)
    * - 41
      - All 8 contexts are busy and a soft-policy job is admitted. The
        allocation register fills, no context frees, and no outcome is taken
        while the register is full, so no page can finish.
      - serious
-     - An allocation is pushed only with a free context reserved, and
-       outcomes are never held for the allocation register.
+     - An allocation is pushed only when a context is free, and the register
+       reserves that context. Admission of a soft-policy job and the first
+       read of an ``auto`` job wait until then.
      - ``top_engine_queues_full`` (a ``soft3`` job and two ``auto`` jobs
        admitted while all 8 contexts are busy)
    * - 42
@@ -439,8 +443,9 @@ costs time or correction power within it.
        the end can be served first, and the context then waits for an end
        that has passed.
      - serious
-     - The soft queue presents the start and the end of one sequence in
-       order.
+     - A soft start needs no pass. The soft queue offers no start while a
+       sequence runs or its end waits, so an end is always served after its
+       start.
      - ``top_engine_queues_full`` (soft reads answered with FAIL a few
        cycles after their request, during response bursts)
    * - 43
@@ -448,8 +453,10 @@ costs time or correction power within it.
        response 2,000 cycles later. A context freed at its last record is
        taken by the next job, and the late response is taken as that job's.
      - serious
-     - A context is freed only after the response of its read and after its
-       pending tracking update has left the sequencer.
+     - A context stays in use until all its codewords are completed with no
+       read in flight, and a read ends only with its response and the
+       outcomes of its delivered codewords. It is not reused while its
+       tracking update waits.
      - ``top_engine_wait_table`` (late responses with a job waiting for the
        context)
    * - 44
@@ -457,8 +464,9 @@ costs time or correction power within it.
        erased codeword's outcome right behind another page's success writes
        the full register, and a record is lost.
      - serious
-     - Every outcome that can complete a codeword waits for the empty
-       register.
+     - Every event that can complete a codeword (an outcome that is written
+       or erased, a soft end, a pass at the end of the ladder) takes the
+       completion register by a rotating reservation.
      - ``top_engine_same_cycle`` (an erased codeword behind a success)
    * - 45
      - A context's tracking update waits in the sequencer while the cache is
@@ -466,8 +474,8 @@ costs time or correction power within it.
        only reads in flight, so the update is applied after the flush with a
        code read before it.
      - minor
-     - A pending update of a flushed die, or one naming a retry entry at a
-       commit, is dropped where it waits.
+     - ``tkn_rrs_track`` drops a pending update of a flushed die, or one
+       naming a retry entry at a commit.
      - ``top_engine_commit`` (a flush while an update waits behind an aging
        sweep)
    * - 46
@@ -475,7 +483,11 @@ costs time or correction power within it.
        completion record waits to be written, which cannot be seen at the
        ports, so no top-level test can check it.
      - minor
-     - The specification states the bound under conditions seen at the
-       ports. The bound checker keeps the internal form.
-     - ``top_engine_queues_full`` (worst response acceptance with the AXI
-       slave always ready), bound assertions in the ``tkn_rrs`` checker
+     - Responses of pages in recovery wait in a queue of 8 (one read in
+       flight per context), so the specification states that such a
+       response is taken in the cycle it is offered unless a response of a
+       ``hard`` job is held ahead of it. The bound checker asserts the
+       internal bound of every event source.
+     - ``top_engine_queues_full`` (the longest wait for ``s_rsp_ready``,
+       with slow output and with the AXI slave always ready), bound
+       assertions in the ``tkn_rrs`` checker

@@ -2,9 +2,9 @@
 
   class tb_engine_tests extends tb_write_tests;
 
-    // Cycles within which the specification's service bound has a response of a page in
-    // recovery taken
-    int response_bound = 97;
+    // Cycles that a response of a page in recovery may wait for s_rsp_ready, by the
+    // specification's service bound
+    int response_bound = 0;
 
     function new(virtual tkn_tb_if bus, int soft_build, int rlt_build, int address_width,
                  string code_file);
@@ -230,7 +230,7 @@
       report_responses();
       require(env.rsp_run_max >= 8, "eight responses taken in eight consecutive cycles");
       require(env.rsp_wait_max <= response_bound,
-              $sformatf("every response taken within %0d cycles of s_rsp_valid", response_bound));
+              $sformatf("every response taken within %0d cycles of its offer", response_bound));
       require(env.rsp_fail_pairs >= 7, "eight FAIL responses of eight dies back to back");
       foreach (pages[i])
         if (i % 2 == 0) require(pages[i].cw[0].last_status == ST_RECOVERED, "even pages recovered at retry entry 1");
@@ -254,7 +254,7 @@
       report_recovery();
       report_responses();
       require(env.rsp_wait_max <= response_bound,
-              $sformatf("every response taken within %0d cycles of s_rsp_valid", response_bound));
+              $sformatf("every response taken within %0d cycles of its offer", response_bound));
       foreach (quick[i]) require(quick[i].cw[0].last_status == ST_RECOVERED, "quick pages recovered at retry entry 1");
       engine_defaults();
     endtask
