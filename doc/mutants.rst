@@ -113,7 +113,7 @@ The shares follow the expected size of each unit.
    * - ``tkn_rrs``
      - 2
      - 1
-     - M32 to M34
+     - M33, M35, M36 (M32 and M34 left the table)
    * - ``tkn_sfb``
      - 1
      - 1
@@ -378,7 +378,8 @@ Results
      - ``tkn_rrs``
      - control
      - ``invert_value``
-     - Killed by ``test-unit_rrs`` (cycle watchdog)
+     - Left the table: its line went when the recovery contexts became one
+       engine over a context table
    * - M33
      - ``tkn_rrs``
      - control
@@ -388,7 +389,17 @@ Results
      - ``tkn_rrs``
      - data
      - ``invert_value``
-     - Killed by ``test-unit_rrs`` (request check)
+     - Left the table with M32
+   * - M35
+     - ``tkn_rrs``
+     - control
+     - ``invert_value``
+     - Killed by ``test-unit_rrs`` (``a_req_fields``); drawn to replace M32
+   * - M36
+     - ``tkn_rrs``
+     - data
+     - ``swap_mux_arms``
+     - Killed by ``test-unit_rrs`` (record check); drawn to replace M34
 
 ``make mutants`` runs all 30 rows. Twenty-five are killed by their unit
 tests. M04, M07, M11 and M13 survive their tests, and ``make mutants``
@@ -396,7 +407,10 @@ proves each of them equivalent (``MUTANT_EQUIVALENT`` in
 ``tools/mutants.mk``), M04, M11 and M13 with a SymbiYosys miter of the unit
 against its mutant and M07 with properties of the original decoder. M25
 survives and is waived. M17 left the table when the encoder's parity
-register was removed, and M31 was drawn for ``tkn_enc`` in its place.
+register was removed, and M31 was drawn for ``tkn_enc`` in its place. M32
+and M34 left it when the recovery contexts of ``tkn_rrs`` became one engine
+over a context table, and ``tools/mutants.py redraw rrs`` drew M35 and M36
+in their place.
 
 Survivors
 ---------
