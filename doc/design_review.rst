@@ -412,11 +412,13 @@ costs time or correction power within it.
      - A tracking read is kept as the tracking set itself, which the context
        holds in ``work`` and, for soft centres without valley search, in
        ``alt``. A best read at a retry entry is expanded with the page levels
-       of the retry walk. A retry entry committed after it was read still
-       expands to the new offsets (see the known issues).
+       of the retry walk. Not fixed: a retry entry committed after it was
+       read still expands to the new offsets, and the walk compares later
+       entries with the committed table (see the known issues).
      - ``top_engine_commit`` (a commit between the best retry read and valley
        start, and a best read at the learned set while another page moves
-       it), ``top_engine_commit_walk`` (a commit in the walk)
+       it) and ``top_engine_commit_walk`` (a commit in the walk), both known
+       failing
    * - 40
      - Retry and tracking reads are expanded before they wait in the request
        queue. While the channel holds ``m_req_ready`` low, a commit makes the
