@@ -7,10 +7,13 @@ errors and resets in mid-operation. The budgets were recomputed. Every fault
 below was shown with a failing case, and the architecture was changed to fix
 it. Rows 1 to 18 come from the review of the first plan, rows 19 to 23
 from the review of the fixed plan, row 24 from the model of the
-bit-flipping rule, and rows 25 to 38 from the review of the interfaces of
-the soft path, the recovery ladder, the tracking cache and the write path.
+bit-flipping rule, rows 25 to 38 from the review of the interfaces of
+the soft path, the recovery ladder, the tracking cache and the write path,
+and rows 39 to 46 from the review of the recovery sequencer rebuilt as one
+engine over a context table.
 Each row names the test or run that
-covers it. A test that does not exist yet is marked as not yet written.
+covers it. A test that does not exist yet is marked as not yet written, and
+a row whose fix is partial says what remains.
 
 A serious fault breaks a requirement of the specification. A minor one
 costs time or correction power within it.
@@ -397,3 +400,96 @@ costs time or correction power within it.
      - Soft policies use the tracking entry only with ``TKN_RLT`` = 1,
        ``TRACK_EN`` set and a valid entry.
      - ``top_soft_policy_track``
+   * - 39
+     - A codeword's best read is kept as its offset code and expanded again
+       when valley search or a soft centre needs it. A retry-table commit
+       after the pilot's best read at entry 3 (-10) moves the probes to a set
+       that was never read, with the base point of the -10 read. A valley
+       search of another page of the die changes the learned set behind a
+       best read at code 16, and a commit in the walk makes a later entry
+       equal to a set read before without being skipped.
+     - serious
+     - A tracking read is kept as the tracking set itself, which the context
+       holds in ``work`` and, for soft centres without valley search, in
+       ``alt``. A best read at a retry entry is expanded with the page levels
+       of the retry walk. Not fixed: a retry entry committed after it was
+       read still expands to the new offsets, and the walk compares later
+       entries with the committed table (see the known issues).
+     - ``top_engine_commit`` (a commit between the best retry read and valley
+       start, and a best read at the learned set while another page moves
+       it) and ``top_engine_commit_walk`` (a commit in the walk), both known
+       failing
+   * - 40
+     - Retry and tracking reads are expanded before they wait in the request
+       queue. While the channel holds ``m_req_ready`` low, a commit makes the
+       queued requests go out after it with the old offsets, and a success
+       of such a read stores a code that now names other offsets.
+     - serious
+     - A commit sends every queued read at a retry entry that was expanded
+       before it back to the engine as a refresh, which expands it again and
+       queues it again without counting it twice.
+     - ``top_engine_commit_queued`` (a commit while requests are held)
+   * - 41
+     - All 8 contexts are busy and a soft-policy job is admitted. The
+       allocation register fills, no context frees, and no outcome is taken
+       while the register is full, so no page can finish.
+     - serious
+     - An allocation is pushed only when a context is free, and the register
+       reserves that context. Admission of a soft-policy job and the first
+       read of an ``auto`` job wait until then.
+     - ``top_engine_queues_full`` (a ``soft3`` job and two ``auto`` jobs
+       admitted while all 8 contexts are busy)
+   * - 42
+     - The start event of a soft sequence waits for its turn while the
+       centre read fails at once. Start and end are separate requesters, so
+       the end can be served first, and the context then waits for an end
+       that has passed.
+     - serious
+     - A soft start needs no pass. The soft queue offers no start while a
+       sequence runs or its end waits, so an end is always served after its
+       start.
+     - ``top_engine_queues_full`` (soft reads answered with FAIL a few
+       cycles after their request, during response bursts)
+   * - 43
+     - Both codewords of a read succeed and the channel sends the OK
+       response 2,000 cycles later. A context freed at its last record is
+       taken by the next job, and the late response is taken as that job's.
+     - serious
+     - A context stays in use until all its codewords are completed with no
+       read in flight, and a read ends only with its response and the
+       outcomes of its delivered codewords. It is not reused while its
+       tracking update waits.
+     - ``top_engine_wait_table`` (late responses with a job waiting for the
+       context)
+   * - 44
+     - Only outcomes of a success wait for the empty completion register. An
+       erased codeword's outcome right behind another page's success writes
+       the full register, and a record is lost.
+     - serious
+     - Every event that can complete a codeword (an outcome that is written
+       or erased, a soft end, a pass at the end of the ladder) takes the
+       completion register by a rotating reservation.
+     - ``top_engine_same_cycle`` (an erased codeword behind a success)
+   * - 45
+     - A context's tracking update waits in the sequencer while the cache is
+       busy, and ``RLT_FLUSH`` of its die is written. The stale bits cover
+       only reads in flight, so the update is applied after the flush with a
+       code read before it.
+     - minor
+     - ``tkn_rrs_track`` drops a pending update of a flushed die, or one
+       naming a retry entry at a commit.
+     - ``top_engine_commit`` (a flush while an update waits behind an aging
+       sweep)
+   * - 46
+     - The service bound at the ports leaves out cycles in which a
+       completion record waits to be written, which cannot be seen at the
+       ports, so no top-level test can check it.
+     - minor
+     - Responses of pages in recovery wait in a queue of 8 (one read in
+       flight per context), so the specification states that such a
+       response is taken in the cycle it is offered unless a response of a
+       ``hard`` job is held ahead of it. The bound checker asserts the
+       internal bound of every event source.
+     - ``top_engine_queues_full`` (the longest wait for ``s_rsp_ready``,
+       with slow output and with the AXI slave always ready), bound
+       assertions in the ``tkn_rrs`` checker
