@@ -37,3 +37,66 @@ bind tkn_ram_1p tkn_ram_chk #(
     .rd_en  (en && !we),
     .rd_addr(addr)
 );
+
+bind tkn_rst_sync tkn_rst_sync_chk u_rst_sync_chk (
+    .clk          (clk),
+    .rst_n_in     (rst_n_in),
+    .rst_n_out    (rst_n_out),
+    .rst_ready_out(rst_ready_out)
+);
+
+bind tkn_rrs_req tkn_rrs_req_chk #(
+    .TAGS    (TKN_TAGS),
+    .TAG_W   (TKN_TAG_W),
+    .REC_N   (REC_N),
+    .FIELDS_W(2 + TKN_DIE_W + TKN_ROW_W + TKN_PTYPE_W + TKN_OFFSETS_W + 2 + TKN_MASK_W + TKN_JOB_W)
+) u_rrs_req_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .rrs_tag_valid     (rrs_tag_valid),
+    .rrs_tag_free      (rrs_tag_free),
+    .rrs_issue         (rrs_issue),
+    .rrs_issue_rec     (rrs_issue_rec),
+    .rrs_rec_valid     (rrs_rec_valid),
+    .base_grant        (base_grant),
+    .base_valid        (base_valid),
+    .ctx_req_grant     (ctx_req_grant),
+    .soft_req_ready    (soft_req_ready),
+    .rrs_req_slot_open (rrs_req_slot_open),
+    .rrs_tag_free_found(rrs_tag_free_found),
+    .m_req_valid       (m_req_valid),
+    .m_req_ready       (m_req_ready),
+    .m_req_tag         (m_req_tag),
+    .m_req_fields      ({
+      m_req_op, m_req_die, m_req_row, m_req_ptype, m_req_offsets, m_req_sense, m_req_mask, req_job
+    }),
+    .rsp_valid_s1      (rsp_valid_s1),
+    .rsp_tag_s1        (rsp_tag_s1),
+    .ing_rrs_tag       (ing_rrs_tag),
+    .rrs_ing_tag_valid (rrs_ing_tag_valid)
+);
+
+bind tkn_rrs_cpl tkn_rrs_cpl_chk #(
+    .SRC_N(SRC_N),
+    .CPL_W(CPL_W)
+) u_rrs_cpl_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .src_valid        (src_valid),
+    .src_take         (src_take),
+    .src_record       (src_record),
+    .rrs_reg_cpl_valid(rrs_reg_cpl_valid),
+    .reg_rrs_cpl_ready(reg_rrs_cpl_ready),
+    .presented        ({
+      rrs_reg_cpl_job,
+      rrs_reg_cpl_cw,
+      rrs_reg_cpl_status,
+      rrs_reg_cpl_flags,
+      rrs_reg_cpl_decoder,
+      rrs_reg_cpl_corr,
+      rrs_reg_cpl_iters,
+      rrs_reg_cpl_reads,
+      rrs_reg_cpl_code,
+      rrs_reg_cpl_offsets
+    })
+);

@@ -17,6 +17,9 @@ module tkn_cbm_chk #(
     input logic [      SLOT_W-1:0] cbm_ing_tail_q,
     input logic [      SLOT_W-1:0] cbm_ing_wr_slot,
     input logic [     COUNT_W-1:0] cbm_wait_count,
+    input logic                    cbm_wait_in_valid,
+    input logic                    cbm_wait_in_ready,
+    input logic                    cbm_start,
     input logic                    cbm_wait_valid,
     input logic [      SLOT_W-1:0] cbm_wait_head,
     input logic                    cbm_dec_busy_q,
@@ -168,6 +171,50 @@ module tkn_cbm_chk #(
     end
   end
 
+  // Shadow of the waiting queue, oldest slot in the low bits
+  logic [SLOTS*SLOT_W-1:0] wait_shadow;
+  logic [SLOTS*SLOT_W-1:0] wait_shifted;
+  logic [COUNT_W-1:0] wait_shadow_count;
+  logic [COUNT_W-1:0] wait_kept;
+  logic wait_owned;
+  logic wait_distinct;
+
+  assign wait_shifted = cbm_start ? (wait_shadow >> SLOT_W) : wait_shadow;
+  assign wait_kept = cbm_start ? wait_shadow_count - 1'b1 : wait_shadow_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_shadow <= '0;
+      wait_shadow_count <= '0;
+    end else begin
+      wait_shadow <= wait_shifted;
+      wait_shadow_count <= wait_kept + COUNT_W'(cbm_wait_in_valid);
+      for (int position = 0; position < SLOTS; position++) begin
+        if (cbm_wait_in_valid && wait_kept == COUNT_W'(position)) begin
+          wait_shadow[position*SLOT_W+:SLOT_W] <= cbm_ing_head_q;
+        end
+      end
+    end
+  end
+
+  // Shadow entries name slots that wait, each slot once
+  always_comb begin
+    wait_owned = 1'b1;
+    wait_distinct = 1'b1;
+    for (int entry = 0; entry < SLOTS; entry++) begin
+      if (entry < int'(wait_shadow_count)) begin
+        if (cbm_owner_q[wait_shadow[entry*SLOT_W+:SLOT_W]*OWN_W+:OWN_W] != OWN_WAIT) begin
+          wait_owned = 1'b0;
+        end
+        for (int other = 0; other < entry; other++) begin
+          if (wait_shadow[other*SLOT_W+:SLOT_W] == wait_shadow[entry*SLOT_W+:SLOT_W]) begin
+            wait_distinct = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // Hard codewords output takes while the soft working set waits for it
   logic [1:0] hard_ahead;
 
@@ -297,6 +344,27 @@ module tkn_cbm_chk #(
   a_copy_start :
   assert property (@(posedge clk) disable iff (!rst_n) cbm_bfd_copy |-> cbm_bfd_start)
   else $error("tkn_cbm_chk: copy without a start");
+
+  // Waiting queue against its shadow: codewords reach the decoder in the
+  // order ingest finished them, and no push finds the queue full
+  a_wait_shadow_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbm_wait_count == wait_shadow_count && count_wait == int'(wait_shadow_count))
+  else $error("tkn_cbm_chk: waiting queue holds %0d, shadow %0d", cbm_wait_count, wait_shadow_count);
+
+  a_wait_shadow_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbm_wait_valid == (wait_shadow_count != '0) &&
+      (!cbm_wait_valid || cbm_wait_head == wait_shadow[SLOT_W-1:0]))
+  else $error("tkn_cbm_chk: waiting queue head differs from its shadow");
+
+  a_wait_shadow_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_owned && wait_distinct)
+  else $error("tkn_cbm_chk: waiting queue names a slot twice or a slot that does not wait");
+
+  a_wait_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cbm_wait_in_valid |-> cbm_wait_in_ready)
+  else $error("tkn_cbm_chk: codeword pushed into a full waiting queue");
 
   a_bfd_done_busy :
   assert property (@(posedge clk) disable iff (!rst_n) bfd_cbm_done |-> cbm_dec_busy_q)
@@ -435,6 +503,9 @@ bind tkn_cbm tkn_cbm_chk #(
     .cbm_ing_tail_q(cbm_ing_tail_q),
     .cbm_ing_wr_slot(cbm_ing_wr_slot),
     .cbm_wait_count(cbm_wait_count),
+    .cbm_wait_in_valid(cbm_wait_in_valid),
+    .cbm_wait_in_ready(cbm_wait_in_ready),
+    .cbm_start(cbm_start),
     .cbm_wait_valid(cbm_wait_valid),
     .cbm_wait_head(cbm_wait_head),
     .cbm_dec_busy_q(cbm_dec_busy_q),

@@ -73,6 +73,39 @@ module tkn_fifo_chk #(
   ))
   else $error("tkn_fifo_chk: output dropped or changed before it was taken");
 
+  // Reference queue, oldest entry in the low bits
+  logic [DEPTH*WIDTH-1:0] ref_data;
+  logic [DEPTH*WIDTH-1:0] ref_shifted;
+  logic [COUNT_W-1:0] ref_count;
+  logic [COUNT_W-1:0] ref_kept;
+
+  assign ref_shifted = pop ? (ref_data >> WIDTH) : ref_data;
+  assign ref_kept = pop ? ref_count - 1'b1 : ref_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_data  <= '0;
+      ref_count <= '0;
+    end else begin
+      ref_data  <= ref_shifted;
+      ref_count <= ref_kept + COUNT_W'(push);
+      for (int position = 0; position < DEPTH; position++) begin
+        if (push && ref_kept == COUNT_W'(position)) begin
+          ref_data[position*WIDTH+:WIDTH] <= in_data;
+        end
+      end
+    end
+  end
+
+  // Data leave in the order they entered, none lost or repeated
+  a_count_ref :
+  assert property (@(posedge clk) disable iff (!rst_n) count == ref_count)
+  else $error("tkn_fifo_chk: count %0d, reference queue holds %0d", count, ref_count);
+
+  a_data_order :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_data == ref_data[WIDTH-1:0])
+  else $error("tkn_fifo_chk: output data out of order");
+
   // Cover full and simultaneous push and pop
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) int'(count) == DEPTH);

@@ -17,12 +17,31 @@ module tkn_rlt_chk (
     up_read,
     up_write,
     lu_read,
-    held_valid
+    held_valid,
+    lu_take,
+    up_take,
+    lu_covered,
+    up_covered,
+    up_wait,
+    up_drop_now,
+    sweep_kind,
+    sweep_dies,
+    sweep_last,
+    sweep_start,
+    pend_commit_next,
+    pend_flush_next,
+    reg_retry_commit,
+    reg_rlt_flush,
+    reg_rlt_age_now
 );
 
 `include "tkn_defs.vh"
 
   localparam int MAX_CODE = 17;
+  localparam int KIND_W = 2;
+  localparam logic [KIND_W-1:0] KIND_COMMIT = 2'd1;
+  localparam logic [KIND_W-1:0] KIND_FLUSH = 2'd2;
+  localparam logic [TKN_DIES-1:0] ALL_DIES = {TKN_DIES{1'b1}};
 
   // An update taken in the first cycle of a full sweep is held through the
   // sweep's remaining 513 cycles and its own read and write cycles
@@ -46,14 +65,24 @@ module tkn_rlt_chk (
   input logic up_write;
   input logic lu_read;
   input logic held_valid;
+  input logic lu_take;
+  input logic up_take;
+  input logic lu_covered;
+  input logic up_covered;
+  input logic up_wait;
+  input logic up_drop_now;
+  input logic [KIND_W-1:0] sweep_kind;
+  input logic [TKN_DIES-1:0] sweep_dies;
+  input logic sweep_last;
+  input logic sweep_start;
+  input logic pend_commit_next;
+  input logic [TKN_DIES-1:0] pend_flush_next;
+  input logic reg_retry_commit;
+  input logic reg_rlt_flush;
+  input logic reg_rlt_age_now;
 
-  logic lu_take;
-  logic up_take;
   logic [1:0] lu_take_history;
   logic [9:0] held_cycles;
-
-  assign lu_take = rrs_rlt_lu_valid && rlt_rrs_lu_ready;
-  assign up_take = rrs_rlt_up_valid && rlt_rrs_up_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,6 +157,93 @@ module tkn_rlt_chk (
   assert property (@(posedge clk) disable iff (!rst_n) int'(held_cycles) <= MAX_HELD_CYCLES)
   else $error("tkn_rlt_chk: update held for %0d cycles", held_cycles);
 
+  // Takes seen at the ports are the ones the cache acts on
+  a_takes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lu_take == (rrs_rlt_lu_valid && rlt_rrs_lu_ready) &&
+      up_take == (rrs_rlt_up_valid && rlt_rrs_up_ready))
+  else $error("tkn_rlt_chk: take differs from its handshake");
+
+  // A sweep is atomic for its entries: only covered requests are taken, and
+  // a covered lookup misses
+  a_lookup_covered :
+  assert property (@(posedge clk) disable iff (!rst_n) lu_take && sweep_active |-> lu_covered)
+  else $error("tkn_rlt_chk: lookup of an uncovered entry taken during a sweep");
+
+  a_update_covered :
+  assert property (@(posedge clk) disable iff (!rst_n) up_take && sweep_active |-> up_covered)
+  else $error("tkn_rlt_chk: update of an uncovered entry taken during a sweep");
+
+  a_lookup_covered_miss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lu_take && sweep_active |-> ##2 !rlt_rrs_lu_hit && rlt_rrs_lu_code == '0)
+  else $error("tkn_rlt_chk: covered lookup did not miss");
+
+  // One update is held, and a second is taken only to be dropped by a commit sweep
+  a_one_update :
+  assert property (@(posedge clk) disable iff (!rst_n) up_take && held_valid |-> up_drop_now)
+  else $error("tkn_rlt_chk: second update taken without being dropped");
+
+  a_drop_retry_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      up_drop_now |-> sweep_active && sweep_kind == KIND_COMMIT)
+  else $error("tkn_rlt_chk: update dropped outside a commit sweep");
+
+  a_drop_leaves_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      up_take && up_drop_now && !held_valid |=> !held_valid)
+  else $error("tkn_rlt_chk: dropped update was held");
+
+  // An update waits only for the sweep that runs, is read right after its
+  // last cycle, and is written in the cycle after its read
+  a_wait_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) up_wait |-> sweep_active && held_valid)
+  else $error("tkn_rlt_chk: update waits outside a sweep");
+
+  a_update_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_valid && !up_wait && !up_write |-> up_read)
+  else $error("tkn_rlt_chk: held update neither waits nor is read");
+
+  a_update_write :
+  assert property (@(posedge clk) disable iff (!rst_n) up_read |=> up_write)
+  else $error("tkn_rlt_chk: update read without its write");
+
+  a_update_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && up_write |-> $past(up_read))
+  else $error("tkn_rlt_chk: update written without its read");
+
+  a_update_done :
+  assert property (@(posedge clk) disable iff (!rst_n) up_write |=> !held_valid || up_take)
+  else $error("tkn_rlt_chk: written update still held");
+
+  a_release_after_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) up_wait && sweep_last |=> up_read && !walking)
+  else $error("tkn_rlt_chk: waiting update not read right after its sweep");
+
+  // Sweeps start in the cycle after their request, commit first, then the
+  // flush of every die that waits, then aging
+  a_sweep_starts_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sweep_active && (reg_retry_commit || reg_rlt_flush || reg_rlt_age_now) |=> sweep_active)
+  else $error("tkn_rlt_chk: idle cache did not start a requested sweep");
+
+  a_commit_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_start |=> (sweep_kind == KIND_COMMIT) == $past(pend_commit_next))
+  else $error("tkn_rlt_chk: commit sweep not started first");
+
+  a_flush_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_start && !pend_commit_next && pend_flush_next != '0 |=>
+      sweep_kind == KIND_FLUSH && sweep_dies == $past(pend_flush_next))
+  else $error("tkn_rlt_chk: waiting flushes not merged into the next sweep");
+
+  a_full_sweeps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_start && (pend_commit_next || pend_flush_next == '0) |=> sweep_dies == ALL_DIES)
+  else $error("tkn_rlt_chk: commit or aging sweep does not cover every die");
+
   c_covered_lookup :
   cover property (@(posedge clk) disable iff (!rst_n) lu_take && sweep_active);
 
@@ -159,5 +275,20 @@ bind tkn_rlt tkn_rlt_chk u_rlt_chk (
     .up_read         (rlt_up_read),
     .up_write        (rlt_up_write_q),
     .lu_read         (rlt_lu_take && !rlt_win_active_q),
-    .held_valid      (rlt_up_valid_q)
+    .held_valid      (rlt_up_valid_q),
+    .lu_take         (rlt_lu_take),
+    .up_take         (rlt_up_take),
+    .lu_covered      (rlt_lu_covered),
+    .up_covered      (rlt_up_covered),
+    .up_wait         (rlt_up_wait_q),
+    .up_drop_now     (rlt_up_drop_now),
+    .sweep_kind      (rlt_win_kind_q),
+    .sweep_dies      (rlt_win_dies_q),
+    .sweep_last      (rlt_win_last),
+    .sweep_start     (rlt_win_start),
+    .pend_commit_next(rlt_pend_commit_next),
+    .pend_flush_next (rlt_pend_flush_next),
+    .reg_retry_commit(reg_retry_commit),
+    .reg_rlt_flush   (reg_rlt_flush),
+    .reg_rlt_age_now (reg_rlt_age_now)
 );

@@ -1,0 +1,130 @@
+// Request port checker
+
+module tkn_rrs_req_chk #(
+    parameter int TAGS = 32,
+    parameter int TAG_W = 5,
+    parameter int REC_N = 9,
+    parameter int FIELDS_W = 102
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic [    TAGS-1:0] rrs_tag_valid,
+    input logic [   TAG_W-1:0] rrs_tag_free,
+    input logic                rrs_issue,
+    input logic                rrs_issue_rec,
+    input logic [   REC_N-1:0] rrs_rec_valid,
+    input logic                base_grant,
+    input logic                base_valid,
+    input logic [   REC_N-2:0] ctx_req_grant,
+    input logic                soft_req_ready,
+    input logic                rrs_req_slot_open,
+    input logic                rrs_tag_free_found,
+    input logic                m_req_valid,
+    input logic                m_req_ready,
+    input logic [   TAG_W-1:0] m_req_tag,
+    input logic [FIELDS_W-1:0] m_req_fields,
+    input logic                rsp_valid_s1,
+    input logic [   TAG_W-1:0] rsp_tag_s1,
+    input logic [   TAG_W-1:0] ing_rrs_tag,
+    input logic                rrs_ing_tag_valid
+);
+
+  // A waiting recovery source sees each other source served once at most
+  localparam int MAX_PASSED = REC_N - 1;
+
+  logic [REC_N-1:0] rec_grant;
+  int grants;
+
+  assign rec_grant = {soft_req_ready, ctx_req_grant};
+
+  always_comb begin
+    grants = int'(base_grant);
+    for (int source = 0; source < REC_N; source++) begin
+      grants += int'(rec_grant[source]);
+    end
+  end
+
+  // Grants to others while each recovery source waits
+  int passed[REC_N];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int source = 0; source < REC_N; source++) passed[source] <= 0;
+    end else begin
+      for (int source = 0; source < REC_N; source++) begin
+        if (!rrs_rec_valid[source] || rec_grant[source]) begin
+          passed[source] <= 0;
+        end else if (rrs_issue_rec && passed[source] < 15) begin
+          passed[source] <= passed[source] + 1;
+        end
+      end
+    end
+  end
+
+  logic waits_in_bound;
+
+  always_comb begin
+    waits_in_bound = 1'b1;
+    for (int source = 0; source < REC_N; source++) begin
+      if (passed[source] > MAX_PASSED) waits_in_bound = 1'b0;
+    end
+  end
+
+  // One grant per issue, to a valid source, recovery ahead of first reads and programs
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) grants == int'(rrs_issue))
+  else $error("tkn_rrs_req_chk: %0d grants with issue %0d", grants, rrs_issue);
+
+  a_grant_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (rec_grant & ~rrs_rec_valid) == '0)
+  else $error("tkn_rrs_req_chk: grant to a source that does not request");
+
+  a_recovery_first :
+  assert property (@(posedge clk) disable iff (!rst_n) base_grant |-> rrs_rec_valid == '0)
+  else $error("tkn_rrs_req_chk: first read or program granted ahead of recovery");
+
+  a_issue_when_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrs_req_slot_open && rrs_tag_free_found && (rrs_rec_valid != '0 || base_valid) |-> rrs_issue)
+  else $error("tkn_rrs_req_chk: request waiting with a free tag and an open slot");
+
+  // A request takes a free tag and keeps it until its response has been handled
+  a_issue_free_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) rrs_issue |-> !rrs_tag_valid[rrs_tag_free])
+  else $error("tkn_rrs_req_chk: request issued on tag %0d in use", rrs_tag_free);
+
+  a_request_tag_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) m_req_valid |-> rrs_tag_valid[m_req_tag])
+  else $error("tkn_rrs_req_chk: request offered on free tag %0d", m_req_tag);
+
+  a_response_tag_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_s1 |-> rrs_tag_valid[rsp_tag_s1])
+  else $error("tkn_rrs_req_chk: response handled on free tag %0d", rsp_tag_s1);
+
+  a_lookup_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rrs_ing_tag_valid |-> rrs_tag_valid[ing_rrs_tag])
+  else $error("tkn_rrs_req_chk: ingest lookup valid on free tag %0d", ing_rrs_tag);
+
+  a_lookup_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrs_ing_tag_valid |-> !(m_req_valid && m_req_tag == ing_rrs_tag))
+  else $error("tkn_rrs_req_chk: ingest lookup valid on a request not yet sent");
+
+  // The request holds until the channel takes it
+  a_request_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_req_valid && !m_req_ready |=> m_req_valid && $stable(m_req_tag) && $stable(m_req_fields))
+  else $error("tkn_rrs_req_chk: request dropped or changed before it was taken");
+
+  // Fairness among recovery sources
+  a_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) waits_in_bound)
+  else $error("tkn_rrs_req_chk: recovery source passed over more than %0d times", MAX_PASSED);
+
+  c_all_tags :
+  cover property (@(posedge clk) disable iff (!rst_n) rrs_tag_valid == '1);
+
+  c_recovery_over_base :
+  cover property (@(posedge clk) disable iff (!rst_n) base_valid && rrs_issue_rec);
+
+endmodule
