@@ -3,52 +3,38 @@
 FORMAL_DIR := dv/formal
 FORMAL_BUILD ?= $(or $(BUILD),build)/formal
 SBY ?= sby
-FORMAL_TIMEOUT := 900
+FORMAL_TIMEOUT ?= 900
 
-# Proofs as name,script,task ("-" for a script without tasks). Every proof
-# is unbounded (abc pdr) and passes only on a proof; a counterexample, an
-# unknown result, an error or the timeout fails it.
+# Proofs as name,script,task ("-" for a script without tasks). Each script
+# names its mode and engine. A prove task passes only on a proof; a bmc task
+# passes only when it reaches its stated depth with no failure. The longest
+# proofs come first, so that make ci does not end waiting on one of them.
 FORMAL_PROOFS := \
+  cbm,cbm,- \
+  rrs_req,rrs_req,- \
+  reg_cq,reg_cq,- \
+  rlt,rlt,- \
+  rrs_cpl,rrs_cpl,- \
   fifo_depth4,fifo,depth4 \
   fifo_depth3,fifo,depth3 \
   fifo_depth2,fifo,depth2 \
   fifo_depth1,fifo,depth1 \
-  rst_sync,rst_sync,- \
-  cbm,cbm,- \
-  rrs_cpl,rrs_cpl,- \
-  rrs_req,rrs_req,- \
-  rlt,rlt,-
+  rst_sync,rst_sync,-
 
-.PHONY: formal
+comma := ,
+formal_field = $(word $(2),$(subst $(comma), ,$(1)))
+
+FORMAL_TARGETS := $(foreach proof,$(FORMAL_PROOFS),formal-$(call formal_field,$(proof),1))
+
+.PHONY: formal $(FORMAL_TARGETS)
+
 formal:
-	@mkdir -p $(FORMAL_BUILD)
-	@if ! command -v $(SBY) >/dev/null; then \
-	  echo "formal: $(SBY) not found"; \
-	  echo "0 passed, 1 failed"; \
-	  exit 1; \
-	fi; \
-	passed=0; \
-	failed=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  set -- $$(echo $$proof | tr , ' '); \
-	  name=$$1; script=$$2; task=$$3; \
-	  [ $$task = - ] && task=; \
-	  echo "formal $$name: proving"; \
-	  start=$$(date +%s); \
-	  timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_BUILD)/$$name $(FORMAL_DIR)/$$script.sby $$task \
-	    > $(FORMAL_BUILD)/$$name.log 2>&1; \
-	  rc=$$?; \
-	  seconds=$$(( $$(date +%s) - start )); \
-	  if [ $$rc -eq 124 ]; then \
-	    verdict="FAIL (ran past $(FORMAL_TIMEOUT) s)"; \
-	  elif [ $$rc -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $(FORMAL_BUILD)/$$name.log; then \
-	    verdict="PASS (proved)"; \
-	  else \
-	    verdict="FAIL ($$(grep -o 'DONE ([A-Z]*' $(FORMAL_BUILD)/$$name.log | tail -n 1 | cut -c7-)" ; \
-	    verdict="$$verdict, $$(grep -c 'Assert failed' $(FORMAL_BUILD)/$$name.log) failed assertions)"; \
-	  fi; \
-	  echo "formal $$name: $$verdict, $$seconds s, log $(FORMAL_BUILD)/$$name.log"; \
-	  case "$$verdict" in PASS*) passed=$$((passed + 1));; *) failed=$$((failed + 1));; esac; \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	@$(RUN_TESTS) formal $(FORMAL_TARGETS)
+
+define formal_rule
+formal-$(call formal_field,$(1),1):
+	@SBY="$(SBY)" $(FORMAL_DIR)/prove.sh $(call formal_field,$(1),1) $(call formal_field,$(1),2) \
+	  $(call formal_field,$(1),3) $(FORMAL_BUILD) $(FORMAL_TIMEOUT)
+endef
+
+$(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_rule,$(proof))))

@@ -30,7 +30,10 @@ module tkn_cbm_props (
     cbm_outq_head,
     cbm_sws_owner,
     cbm_sws_held,
-    cbm_sws_pending
+    cbm_sws_pending,
+    cbm_open_q,
+    bfd_busy,
+    cbm_free_count
 );
 
   localparam int SLOTS = 4;
@@ -78,6 +81,9 @@ module tkn_cbm_props (
   input logic [2:0] cbm_sws_owner;
   input logic cbm_sws_held;
   input logic cbm_sws_pending;
+  input logic cbm_open_q;
+  input logic bfd_busy;
+  input logic [COUNT_W-1:0] cbm_free_count;
 
   function automatic logic [OWN_W-1:0] owner_of(input logic [SLOT_W-1:0] slot);
     owner_of = cbm_owner_q[slot*OWN_W+:OWN_W];
@@ -203,6 +209,14 @@ module tkn_cbm_props (
       a_start_free : assert (!cbm_start || own_free_low == OWN_FREE);
       a_grants_apart : assert (!(ing_cbm_take && cbm_start) || cbm_free_low != cbm_free_high);
 
+      // Progress: ingest never takes the last free slot from a codeword that
+      // waits for an idle decoder, and such a codeword starts at once
+      a_priority :
+      assert (!(ing_cbm_take && cbm_wait_valid && !cbm_dec_busy_q) || cbm_free_count >= 3'd2);
+      a_dispatch :
+      assert (!(cbm_open_q && cbm_wait_valid && !cbm_dec_busy_q && !bfd_busy &&
+                cbm_free_count != '0) || cbm_start);
+
       // Working set: output holds one entry at a time, offers stay until
       // taken, and hard traffic passes a waiting working set at most once
       a_sws_code : assert (cbm_sws_owner <= SWS_LAST);
@@ -275,5 +289,8 @@ bind tkn_cbm tkn_cbm_props u_cbm_props (
     .cbm_outq_head    (cbm_outq_head),
     .cbm_sws_owner    (cbm_sws_owner),
     .cbm_sws_held     (cbm_sws_held),
-    .cbm_sws_pending  (cbm_sws_pending)
+    .cbm_sws_pending  (cbm_sws_pending),
+    .cbm_open_q       (cbm_open_q),
+    .bfd_busy         (bfd_busy),
+    .cbm_free_count   (cbm_free_count)
 );
