@@ -37,7 +37,8 @@ TB_TESTS_default += top_reset_first_cycle top_reset_ports top_soft_settings top_
   top_step_settings top_reset_apb top_soft_reset_phases
 TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs
 TB_TESTS_soft0 += top_soft0_reset_first_cycle top_soft0_reset_ports
-TB_TESTS_rlt0 := top_rlt0_smoke top_rlt0_ladder top_rlt0_regs
+TB_TESTS_rlt0 := top_rlt0_smoke top_rlt0_ladder top_rlt0_regs top_rlt0_reset_first_cycle \
+  top_rlt0_reset_ports
 
 # Extra simulator arguments, for example +VERBOSE
 TB_RUN_FLAGS ?=

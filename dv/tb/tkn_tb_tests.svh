@@ -1272,6 +1272,8 @@
         "top_reset_apb": test_reset_apb();
         "top_soft0_reset_first_cycle": test_reset_first_cycle();
         "top_soft0_reset_ports": test_reset_ports();
+        "top_rlt0_reset_first_cycle": test_reset_first_cycle();
+        "top_rlt0_reset_ports": test_reset_ports();
         "top_axi_backpressure": test_axi_backpressure();
         "top_iter1_clear": test_iter1_clear();
         "top_slow_codewords": test_slow_codewords();

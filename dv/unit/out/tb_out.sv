@@ -239,6 +239,9 @@ module tb_out;
   int r_delay;
   bit stats_active;
   bit stats_saturate;
+  bit stats_all;
+  bit stats_clear_now;
+  bit stats_scan;
 
   // Case results
   int errors = 0;
@@ -314,6 +317,7 @@ module tb_out;
 
   // Statistics model
   longint counter[TKN_CNT_N];
+  int clears_met;
 
   function automatic void model_reset();
     offers.delete();
@@ -334,6 +338,7 @@ module tb_out;
     count_short_bursts = 0;
     count_bursts = 0;
     stats_reads = 0;
+    clears_met = 0;
     bursts_open = 0;
     for (int index = 0; index < TKN_CNT_N; index++) counter[index] = 0;
   endfunction
@@ -606,6 +611,14 @@ module tb_out;
     step[TKN_CNT_READS] = longint'(rrs_read_sent);
     step[TKN_CNT_STREAM_ERR] = longint'(ing_stream_err);
     step[TKN_CNT_READ_FAIL] = longint'(rrs_read_fail);
+    if (reg_out_stats_clear) begin
+      for (int index = 0; index < TKN_CNT_N; index++) begin
+        if (step[index] != 0) begin
+          clears_met++;
+          break;
+        end
+      end
+    end
     for (int index = 0; index < TKN_CNT_N; index++) begin
       if (reg_out_stats_clear) counter[index] = 0;
       else if (counter[index] + step[index] > COUNT_MAX) counter[index] = COUNT_MAX;
@@ -828,8 +841,24 @@ module tb_out;
       rrs_out_res_ready <= chance(p_res_ready);
 
       // Statistics events
-      reg_out_cnt_idx   <= TKN_CNT_IDX_W'(pick(0, TKN_CNT_N - 1));
-      if (stats_saturate) begin
+      if (stats_scan) begin
+        reg_out_cnt_idx <= (int'(reg_out_cnt_idx) == TKN_CNT_N - 1) ? '0 : reg_out_cnt_idx + 1'b1;
+      end else begin
+        reg_out_cnt_idx <= TKN_CNT_IDX_W'(pick(0, TKN_CNT_N - 1));
+      end
+      if (stats_all) begin
+        reg_out_stats_clear <= stats_clear_now;
+        reg_out_cpl_event <= 1'b1;
+        reg_out_cpl_status <= 4'(cycle % 6);
+        reg_out_cpl_corr <= 15'h7FFF;
+        ing_stream_err <= 1'b1;
+        rrs_read_sent <= 1'b1;
+        rrs_read_fail <= 1'b1;
+        bfd_cbm_done <= 1'b1;
+        bfd_cbm_done_iters <= 5'd8;
+        lsd_cbm_done <= 1'b1;
+        lsd_cbm_done_iters <= 5'd20;
+      end else if (stats_saturate) begin
         reg_out_stats_clear <= 1'b0;
         reg_out_cpl_event <= 1'b1;
         reg_out_cpl_status <= TKN_ST_CLEAN;
@@ -885,6 +914,9 @@ module tb_out;
     r_delay = 0;
     stats_active = 1'b0;
     stats_saturate = 1'b0;
+    stats_all = 1'b0;
+    stats_clear_now = 1'b0;
+    stats_scan = 1'b0;
   endtask
 
   task automatic apply_reset(input int cycles);
@@ -1052,6 +1084,64 @@ module tb_out;
     stats_active = 1'b1;
     repeat (2000) @(negedge clk);
     stats_active = 1'b0;
+    if (clears_met == 0) fail_check("no STATS_CLEAR met an increment");
+    end_case($sformatf("%0d counter reads, %0d clears met an increment", stats_reads, clears_met));
+  endtask
+
+  // Check every counter against one expected value, reading each in turn
+  task automatic stats_expect_all(input longint expected, input string what);
+    stats_scan = 1'b1;
+    repeat (TKN_CNT_N + 1) @(negedge clk);
+    stats_scan = 1'b0;
+    for (int index = 0; index < TKN_CNT_N; index++) begin
+      if (counter[index] != expected) begin
+        fail_check($sformatf("counter %0d is %0d %s, expected %0d", index, counter[index], what,
+                             expected));
+      end
+    end
+  endtask
+
+  // Every counter at its limit, then STATS_CLEAR meeting an increment of
+  // every counter in one cycle. The counters start 2 below the limit, loaded
+  // into the statistics block and the model alike, because most of them
+  // take one count a cycle and would need 2^32 cycles from 0.
+  task automatic case_stats_limits();
+    longint start;
+    begin_case("stats_limits", 7);
+    apply_reset(4);
+    start = COUNT_MAX - 2;
+    @(negedge clk);
+    for (int index = 0; index < TKN_CNT_N; index++) begin
+      counter[index] = start;
+      u_dut.u_stats.out_cnt_q[index] = 32'(start);
+    end
+
+    // Saturate every counter and hold it there
+    stats_all = 1'b1;
+    repeat (60) @(negedge clk);
+    stats_all = 1'b0;
+    stats_expect_all(COUNT_MAX, "after 60 cycles of every event");
+
+    // Clear while every counter counts
+    stats_all = 1'b1;
+    stats_clear_now = 1'b1;
+    @(negedge clk);
+    stats_all = 1'b0;
+    stats_clear_now = 1'b0;
+    stats_expect_all(0, "after a clear that met every increment");
+
+    // Count again from zero
+    stats_all = 1'b1;
+    repeat (3) @(negedge clk);
+    stats_all = 1'b0;
+    @(negedge clk);
+    if (counter[TKN_CNT_READS] != 3 || counter[TKN_CNT_BF_ITERS] != 24 ||
+        counter[TKN_CNT_CORR_BITS] != 3 * 32767) begin
+      fail_check("counters did not restart from zero after the clear");
+    end
+    stats_scan = 1'b1;
+    repeat (TKN_CNT_N + 1) @(negedge clk);
+    stats_scan = 1'b0;
     end_case($sformatf("%0d counter reads", stats_reads));
   endtask
 
@@ -1170,6 +1260,7 @@ module tb_out;
     case_slow_reread();
     case_soft();
     case_stats();
+    case_stats_limits();
     case_random(1);
     case_random(2);
     case_random(3);
