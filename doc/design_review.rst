@@ -45,8 +45,9 @@ costs time or correction power within it.
        to ingest. The decoder copies the ingest syndrome only when no older
        codeword waits.
      - ``top_axi_backpressure``, ``make model`` (``slots_no_priority``,
-       ``cbm_cycle_no_hold``), formal progress property of ``tkn_cbm`` (not
-       yet written)
+       ``cbm_cycle_no_hold``), ``a_priority`` and ``a_dispatch`` proved by
+       ``make formal-cbm`` and checked by the ``tkn_cbm`` checker in every
+       test
    * - 3
      - Valley search shifts all read levels together. On a page with two
        levels the ones count rises at one level and falls at the other, so
@@ -88,8 +89,9 @@ costs time or correction power within it.
        delivered intact are read again with a new tag, and a tag is free at
        its response.
      - ``top_stream_errors`` with a scoreboard that fails on a second
-       completion, ``a_rrs_record`` in the ``tkn_reg`` checker and
-       ``a_cpl_once`` in the ``tkn_rrs`` checker, ``make model``
+       completion, ``a_rrs_record`` in the ``tkn_reg`` checker,
+       ``a_cpl_once`` in the ``tkn_rrs`` checker and ``a_accept_reserved``
+       in the ``tkn_reg_cq`` checker, ``make formal-reg_cq``, ``make model``
        (``slots_stream_faults``)
    * - 7
      - The block is reset alone in mid-traffic. An accepted AXI burst is
@@ -102,7 +104,9 @@ costs time or correction power within it.
        and reports idle.
      - ``top_reset_traffic``, ``top_reset_ports`` (a reset with a
        transfer of each port in flight), ``top_reset_first_cycle``
-       (transfers offered in the first cycle after reset), ``top_drain``
+       (transfers offered in the first cycle after reset), both reset tests
+       also on the ``TKN_SOFT=0`` and ``TKN_RLT=0`` builds
+       (``top_soft0_reset_*``, ``top_rlt0_reset_*``), ``top_drain``
    * - 8
      - Policy ``soft3`` uses the whole soft cap of 7 reads, so a FAIL on
        read 4 that is retried makes 8 reads. A retried FAIL on the 16th hard
@@ -143,8 +147,8 @@ costs time or correction power within it.
      - The budget stays in declared bits, because macro capacity depends on
        the fixed macro shapes. The README lists the macros of each array and
        their capacity beside it.
-     - ``make synth`` report of declared bits and macro capacity (not yet
-       written)
+     - ``make synth``, which reports the declared bits and the macro
+       capacity of every array, itemized in the README
    * - 12
      - The standard-cell area of the ``TKN_SOFT=0`` build is estimated near
        50% of the default build, because the hard path keeps three
@@ -155,8 +159,9 @@ costs time or correction power within it.
        which ``tkn_out`` re-reads from the descriptor. The design is
        synthesized early so that the ratio is known before the soft path is
        built.
-     - ``make synth`` of both builds with the ratio in the README (not yet
-       written)
+     - ``make synth`` and ``make synth-soft0``, which print the area share
+       of both builds; the share misses its target (the README's known
+       issues give the figure)
    * - 13
      - Stopping after one iteration without a sign change reports failure for
        a word that becomes a codeword during iteration 20, and costs an extra
@@ -244,7 +249,9 @@ costs time or correction power within it.
      - On a re-read error no data is written, the slot is freed and the
        codeword completes with its status and the bus-error flag. The job
        ring halts only on an error in the admission fetch.
-     - ``top_axi_errors``
+     - ``top_axi_errors``, ``make formal-reg_cq`` and the ``tkn_reg_cq``
+       checker (``CQ_TAIL`` publishes every reserved entry once, in job
+       order, as soon as its record is written)
    * - 23
      - A truncated soft read throws away part of the staging bits of the
        previous good read.
@@ -326,8 +333,9 @@ costs time or correction power within it.
      - A waiting update is written right after the sweep it waited for, so
        it waits for one sweep at most. No outcome of the sequencer waits for
        the cache.
-     - ``unit_rlt`` (``back_to_back``), ``a_update_wait`` in the tracking
-       cache checker
+     - ``unit_rlt`` (``back_to_back``), ``a_held_one_sweep`` and
+       ``a_release_after_sweep`` in the tracking cache checker,
+       ``make formal-rlt``
    * - 31
      - A retry read at entry 3 is sent, firmware commits a new table, and
        the read's later success stores code 3, which now names offsets that
