@@ -48,6 +48,8 @@ if [ $status -eq 124 ]; then
 elif [ $status -ne 0 ] || ! grep -q 'DONE (PASS, rc=0)' "$log"; then
   result=$(grep -o 'DONE ([A-Z]*' "$log" | tail -n 1 | cut -c7-)
   verdict="FAIL (${result:-no result}, $(grep -c 'Assert failed' "$log") failed assertions)"
+elif [ "$mode" = prove ] && grep -q 'successful proof by k-induction' "$log"; then
+  verdict="PASS (proved by k-induction at depth ${depth:-20}, $engine)"
 elif [ "$mode" = prove ]; then
   verdict="PASS (proved, $engine)"
 elif [ "$mode" = bmc ] && [ -n "$depth" ]; then

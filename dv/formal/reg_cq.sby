@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 24
+mode prove
+depth 6
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -I . tkn_reg_cq.v tkn_reg_cq_formal.sv --top tkn_reg_cq_formal

@@ -386,4 +386,140 @@ module tkn_reg_cq_formal (
     end
   end
 
+  // Invariants that tie the block's own state to the reference ring, so that
+  // induction closes: done bits, record slots, the write queue and the rank
+  // of the next record to publish
+  localparam int DONE_BITS = TKN_JOBS * TKN_CWS;
+  localparam int SLOT_STATE_W = 2;
+  localparam logic [SLOT_STATE_W-1:0] SLOT_FREE = 2'd0;
+  localparam logic [SLOT_STATE_W-1:0] SLOT_PENDING = 2'd1;
+  localparam logic [SLOT_STATE_W-1:0] SLOT_ISSUED = 2'd2;
+  localparam logic [SLOT_STATE_W-1:0] SLOT_FAILED = 2'd3;
+
+  logic [3:0] published_first;
+  logic [DONE_BITS-1:0] done_expected;
+  logic [2:0] open_entries;
+  logic [2:0] issued_entries;
+  logic [2:0] busy_slots;
+  logic [2:0] issued_slots;
+  logic slots_ok;
+  logic queue_ok;
+  logic window_ok;
+  logic jobs_ok;
+  logic [1:0] queue_issued;
+  logic [1:0] queue_sent;
+
+  assign published_first = records_of(ref_mask[0]) - 4'(ref_left[0]);
+  assign queue_issued = u_cq.reg_queue_issue_q - u_cq.reg_queue_resp_q;
+  assign queue_sent = u_cq.reg_queue_data_q - u_cq.reg_queue_resp_q;
+
+  always @(*) begin
+    // Done bits: set exactly for the written records not yet published
+    for (int index = 0; index < DONE_BITS; index++) begin
+      logic [TKN_JOB_W-1:0] offset;
+      logic [POS_W-1:0] pos;
+      logic [3:0] rank;
+      offset = TKN_JOB_W'(index / TKN_CWS) - ref_head_id;
+      pos = offset[POS_W-1:0];
+      rank = 4'(index % TKN_CWS);
+      done_expected[index] = offset < TKN_JOB_W'(ref_jobs) && rank < records_of(ref_mask[pos]) &&
+          (pos != '0 || rank >= published_first) &&
+          ref_entry[ref_first[pos]+RING_LOG'(rank)] == ENTRY_WRITTEN;
+    end
+
+    // Entries between the tail and the reservation are in use, the rest empty
+    window_ok = 1'b1;
+    open_entries = '0;
+    issued_entries = '0;
+    for (int entry = 0; entry < RING; entry++) begin
+      logic [RING_LOG-1:0] from_tail;
+      from_tail = RING_LOG'(entry) - ref_tail;
+      if ((from_tail < (ref_resv - ref_tail)) != (ref_entry[entry] != ENTRY_EMPTY)) window_ok = 1'b0;
+      if (ref_entry[entry] > ENTRY_WRITTEN) window_ok = 1'b0;
+      if (ref_entry[entry] == ENTRY_ACCEPTED || ref_entry[entry] == ENTRY_ISSUED) begin
+        open_entries = open_entries + 1'b1;
+      end
+      if (ref_entry[entry] == ENTRY_ISSUED) issued_entries = issued_entries + 1'b1;
+    end
+
+    // Jobs lie back to back from the tail to the reservation
+    jobs_ok = ref_jobs <= POS_W'(JOBS) && ref_tail - ref_head <= ref_resv - ref_head;
+    if (ref_jobs == '0) begin
+      jobs_ok = jobs_ok && ref_tail == ref_resv && u_cq.reg_publish_rank_q == '0;
+    end else begin
+      jobs_ok = jobs_ok && ref_left[0] != '0 && 4'(ref_left[0]) <= records_of(ref_mask[0]) &&
+          ref_tail == ref_first[0] + RING_LOG'(published_first) &&
+          u_cq.reg_publish_rank_q == 3'(published_first) &&
+          ref_resv == ref_first[ref_jobs-1] + RING_LOG'(records_of(ref_mask[ref_jobs-1]));
+      if (ref_jobs == 2'd2) begin
+        jobs_ok = jobs_ok && ref_first[1] == ref_first[0] + RING_LOG'(records_of(ref_mask[0])) &&
+            4'(ref_left[1]) == records_of(ref_mask[1]);
+      end
+    end
+
+    // Every busy slot holds one open record of a job in flight
+    slots_ok = 1'b1;
+    busy_slots = '0;
+    issued_slots = '0;
+    for (int slot = 0; slot < 2; slot++) begin
+      logic [SLOT_STATE_W-1:0] state;
+      logic [TKN_JOB_W-1:0] offset;
+      logic [POS_W-1:0] pos;
+      logic [TKN_CW_W-1:0] rank;
+      logic [RING_LOG-1:0] entry;
+      state = u_cq.reg_slot_state[slot*SLOT_STATE_W+:SLOT_STATE_W];
+      offset = u_cq.reg_slot_job[slot*TKN_JOB_W+:TKN_JOB_W] - ref_head_id;
+      pos = offset[POS_W-1:0];
+      rank = u_cq.reg_slot_rank[slot*TKN_CW_W+:TKN_CW_W];
+      entry = ref_first[pos] + RING_LOG'(rank);
+      if (state != SLOT_FREE) begin
+        busy_slots = busy_slots + 1'b1;
+        slots_ok = slots_ok && offset < TKN_JOB_W'(ref_jobs) && 4'(rank) < records_of(ref_mask[pos]) &&
+            (pos != '0 || 4'(rank) >= published_first) &&
+            u_cq.reg_slot_entry[slot*TKN_RING_IDX_W+:TKN_RING_IDX_W] == TKN_RING_IDX_W'(entry) &&
+            ref_entry[entry] == (state == SLOT_ISSUED ? ENTRY_ISSUED : ENTRY_ACCEPTED);
+      end
+      if (state == SLOT_ISSUED) issued_slots = issued_slots + 1'b1;
+      if (state == SLOT_FAILED) slots_ok = slots_ok && u_cq.reg_halted_q;
+    end
+    if (u_cq.reg_slot_state[1:0] != SLOT_FREE && u_cq.reg_slot_state[3:2] != SLOT_FREE) begin
+      slots_ok = slots_ok &&
+          u_cq.reg_slot_entry[0+:TKN_RING_IDX_W] != u_cq.reg_slot_entry[TKN_RING_IDX_W+:TKN_RING_IDX_W];
+    end
+    if (u_cq.reg_aw_valid_q) begin
+      slots_ok = slots_ok &&
+          u_cq.reg_slot_state[u_cq.reg_aw_slot_q*SLOT_STATE_W+:SLOT_STATE_W] == SLOT_PENDING &&
+          u_cq.reg_aw_addr_q == AW'({u_cq.reg_slot_entry[u_cq.reg_aw_slot_q*TKN_RING_IDX_W+:TKN_RING_IDX_W],
+                                     4'd0});
+    end
+
+    // Issued writes queue in the order of the reference, each on an issued slot
+    queue_ok = issued_count <= 2'd2 && queue_issued == issued_count && queue_sent == bursts_sent &&
+        bursts_sent <= issued_count && (!u_cq.reg_beat_q || queue_sent != queue_issued) &&
+        issued_slots == 3'(issued_count) &&
+        (issued_count != 2'd2 || (u_cq.reg_queue_slot[0] != u_cq.reg_queue_slot[1] &&
+                                  issued[0] != issued[1]));
+    for (int position = 0; position < 2; position++) begin
+      logic [1:0] pointer;
+      logic slot;
+      pointer = u_cq.reg_queue_resp_q + 2'(position);
+      slot = u_cq.reg_queue_slot[pointer[0]];
+      if (2'(position) < issued_count) begin
+        queue_ok = queue_ok &&
+            u_cq.reg_slot_state[slot*SLOT_STATE_W+:SLOT_STATE_W] == SLOT_ISSUED &&
+            u_cq.reg_slot_entry[slot*TKN_RING_IDX_W+:TKN_RING_IDX_W] == TKN_RING_IDX_W'(issued[position]);
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && started) begin
+      a_done_bits : assert (u_cq.reg_done_q == done_expected);
+      a_window : assert (window_ok);
+      a_jobs : assert (jobs_ok);
+      a_slots : assert (slots_ok && busy_slots == open_entries);
+      a_queue : assert (queue_ok && issued_entries == 3'(issued_count));
+    end
+  end
+
 endmodule
