@@ -1,5 +1,12 @@
 // Tracking cache checker
 
+// Meetings on one entry, read by the top-level tests
+package tkn_rlt_chk_pkg;
+  int same_entry_meets = 0;
+  bit both_held = 1'b0;
+  bit meet_hit = 1'b0;
+endpackage
+
 module tkn_rlt_chk (
     clk,
     rst_n,
@@ -11,6 +18,11 @@ module tkn_rlt_chk (
     rrs_rlt_up_valid,
     rlt_rrs_up_ready,
     rrs_rlt_up_code,
+    rrs_rlt_lu_die,
+    rrs_rlt_lu_row,
+    rrs_rlt_up_die,
+    rrs_rlt_up_row,
+    reg_rlt_shift,
     rlt_reg_busy,
     sweep_active,
     walking,
@@ -58,6 +70,11 @@ module tkn_rlt_chk (
   input logic rrs_rlt_up_valid;
   input logic rlt_rrs_up_ready;
   input logic [TKN_CODE_W-1:0] rrs_rlt_up_code;
+  input logic [TKN_DIE_W-1:0] rrs_rlt_lu_die;
+  input logic [TKN_ROW_W-1:0] rrs_rlt_lu_row;
+  input logic [TKN_DIE_W-1:0] rrs_rlt_up_die;
+  input logic [TKN_ROW_W-1:0] rrs_rlt_up_row;
+  input logic [TKN_RLT_SHIFT_W-1:0] reg_rlt_shift;
   input logic rlt_reg_busy;
   input logic sweep_active;
   input logic walking;
@@ -83,6 +100,34 @@ module tkn_rlt_chk (
 
   logic [1:0] lu_take_history;
   logic [9:0] held_cycles;
+  logic same_entry;
+
+  // Lookup and update name one entry: same die and block group
+  assign same_entry = rrs_rlt_lu_die == rrs_rlt_up_die &&
+      7'(rrs_rlt_lu_row >> reg_rlt_shift) == 7'(rrs_rlt_up_row >> reg_rlt_shift);
+
+  // Count meetings on one entry, keep whether the lookup of the last one
+  // hit, and show when both requests are held off
+  logic [1:0] meet_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meet_history <= '0;
+    end else begin
+      meet_history <= {meet_history[0], lu_take && up_take && same_entry && !sweep_active};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && lu_take && up_take && same_entry && !sweep_active) begin
+      tkn_rlt_chk_pkg::same_entry_meets <= tkn_rlt_chk_pkg::same_entry_meets + 1;
+    end
+    if (rst_n && meet_history[1] && rlt_rrs_lu_resp) begin
+      tkn_rlt_chk_pkg::meet_hit <= rlt_rrs_lu_hit;
+    end
+    tkn_rlt_chk_pkg::both_held <= rst_n && rrs_rlt_lu_valid && !rlt_rrs_lu_ready &&
+        rrs_rlt_up_valid && !rlt_rrs_up_ready && same_entry;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,6 +298,9 @@ module tkn_rlt_chk (
   c_same_cycle :
   cover property (@(posedge clk) disable iff (!rst_n) lu_take && up_take);
 
+  c_same_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) lu_take && up_take && same_entry && !sweep_active);
+
   c_write_in_lead :
   cover property (@(posedge clk) disable iff (!rst_n) up_write && sweep_active && !walking);
 
@@ -269,6 +317,11 @@ bind tkn_rlt tkn_rlt_chk u_rlt_chk (
     .rrs_rlt_up_valid(rrs_rlt_up_valid),
     .rlt_rrs_up_ready(rlt_rrs_up_ready),
     .rrs_rlt_up_code (rrs_rlt_up_code),
+    .rrs_rlt_lu_die  (rrs_rlt_lu_die),
+    .rrs_rlt_lu_row  (rrs_rlt_lu_row),
+    .rrs_rlt_up_die  (rrs_rlt_up_die),
+    .rrs_rlt_up_row  (rrs_rlt_up_row),
+    .reg_rlt_shift   (reg_rlt_shift),
     .rlt_reg_busy    (rlt_reg_busy),
     .sweep_active    (rlt_win_active_q),
     .walking         (rlt_walking),

@@ -475,9 +475,41 @@
         wait_cycles(2500);
       end
       reg_write("TKN_RLT_AGE", 0);
+      wait_done();
+      rlt_same_entry();
       finish_checks();
       report_recovery();
       require(job.req_cycle.size() >= 2, "pages recovered under sweeps");
+    endtask
+
+    // A lookup and an update of one entry taken in the same cycle. Flushes of
+    // a die without traffic hold off both, because the cache holds off requests
+    // of the other dies during a flush, so they meet when the flushes stop.
+    task rlt_same_entry();
+      tb_job first;
+      tb_job second;
+      int row;
+      int meets;
+      int waited = 0;
+      tb_info("lookup and update of one entry held off by flushes of die 6");
+      meets = tkn_rlt_chk_pkg::same_entry_meets;
+      row = tlc_fresh_row(1);
+      first = tlc_read(1, same_group_row(1, row, 1), 1, 8'h01, POL_AUTO);
+      post(first);
+      wait_cycles(4000);
+      second = tlc_read(1, same_group_row(1, row, 2), 1, 8'h01, POL_AUTO);
+      post(second);
+      while (!tkn_rlt_chk_pkg::both_held && waited < 60000) begin
+        reg_write("TKN_RLT_FLUSH", 6);
+        wait_cycles(8);
+        waited += 12;
+      end
+      wait_done();
+      tb_info($sformatf("%0d lookups met an update of their entry in one cycle",
+                        tkn_rlt_chk_pkg::same_entry_meets - meets));
+      require(tkn_rlt_chk_pkg::same_entry_meets > meets,
+              "a lookup and an update of one entry taken in one cycle");
+      require(!tkn_rlt_chk_pkg::meet_hit, "the lookup that met the update returned the old entry, a miss");
     endtask
 
     // Reset while pages are in recovery, with an access in the first cycle after it
