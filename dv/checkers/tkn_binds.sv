@@ -48,7 +48,7 @@ bind tkn_rst_sync tkn_rst_sync_chk u_rst_sync_chk (
 bind tkn_rrs_req tkn_rrs_req_chk #(
     .TAGS    (TKN_TAGS),
     .TAG_W   (TKN_TAG_W),
-    .REC_N   (REC_N),
+    .REC_N   (2),
     .FIELDS_W(2 + TKN_DIE_W + TKN_ROW_W + TKN_PTYPE_W + TKN_OFFSETS_W + 2 + TKN_MASK_W + TKN_JOB_W)
 ) u_rrs_req_chk (
     .clk               (clk),
@@ -57,10 +57,10 @@ bind tkn_rrs_req tkn_rrs_req_chk #(
     .rrs_tag_free      (rrs_tag_free),
     .rrs_issue         (rrs_issue),
     .rrs_issue_rec     (rrs_issue_rec),
-    .rrs_rec_valid     (rrs_rec_valid),
+    .rrs_rec_valid     ({soft_req_valid, rec_valid}),
     .base_grant        (base_grant),
     .base_valid        (base_valid),
-    .ctx_req_grant     (ctx_req_grant),
+    .ctx_req_grant     (rec_grant),
     .soft_req_ready    (soft_req_ready),
     .rrs_req_slot_open (rrs_req_slot_open),
     .rrs_tag_free_found(rrs_tag_free_found),

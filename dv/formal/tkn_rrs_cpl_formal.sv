@@ -12,10 +12,10 @@ module tkn_rrs_cpl_formal (
 
   localparam integer CPL_W = TKN_JOB_W + TKN_CW_W + 4 + TKN_FL_W + 2 + TKN_CORR_W + TKN_ITER_W +
       TKN_READS_W + TKN_CODE_W + TKN_OFFSETS_W;
-  localparam integer SRC_N = 5;
+  localparam integer SRC_N = 4;
 
   // Takes of other sources a waiting source can see: one of each
-  localparam logic [2:0] MAX_PASSED = 3'd4;
+  localparam logic [2:0] MAX_PASSED = 3'(SRC_N - 1);
 
   input logic clk;
   input logic rst_n;

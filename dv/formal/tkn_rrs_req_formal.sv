@@ -3,14 +3,15 @@
 module tkn_rrs_req_formal (
     clk,
     rst_n,
-    ctx_req_valid,
-    ctx_req_mask,
-    ctx_cur_offsets,
-    ctx_cur_code,
-    ctx_die,
-    ctx_row,
-    ctx_ptype,
-    ctx_job,
+    rec_valid,
+    rec_ctx,
+    rec_mask,
+    rec_offsets,
+    rec_die,
+    rec_row,
+    rec_ptype,
+    rec_job,
+    look_code,
     soft_req_valid,
     soft_req_die,
     soft_req_row,
@@ -47,14 +48,15 @@ module tkn_rrs_req_formal (
 
   input logic clk;
   input logic rst_n;
-  input logic [TKN_RCTX-1:0] ctx_req_valid;
-  input logic [TKN_RCTX*TKN_MASK_W-1:0] ctx_req_mask;
-  input logic [TKN_RCTX*TKN_OFFSETS_W-1:0] ctx_cur_offsets;
-  input logic [TKN_RCTX*TKN_CODE_W-1:0] ctx_cur_code;
-  input logic [TKN_RCTX*TKN_DIE_W-1:0] ctx_die;
-  input logic [TKN_RCTX*TKN_ROW_W-1:0] ctx_row;
-  input logic [TKN_RCTX*TKN_PTYPE_W-1:0] ctx_ptype;
-  input logic [TKN_RCTX*TKN_JOB_W-1:0] ctx_job;
+  input logic rec_valid;
+  input logic [CTX_W-1:0] rec_ctx;
+  input logic [TKN_MASK_W-1:0] rec_mask;
+  input logic [TKN_OFFSETS_W-1:0] rec_offsets;
+  input logic [TKN_DIE_W-1:0] rec_die;
+  input logic [TKN_ROW_W-1:0] rec_row;
+  input logic [TKN_PTYPE_W-1:0] rec_ptype;
+  input logic [TKN_JOB_W-1:0] rec_job;
+  input logic [TKN_CODE_W-1:0] look_code;
   input logic soft_req_valid;
   input logic [TKN_DIE_W-1:0] soft_req_die;
   input logic [TKN_ROW_W-1:0] soft_req_row;
@@ -83,7 +85,8 @@ module tkn_rrs_req_formal (
   input logic [TKN_TAG_W-1:0] ing_rrs_dlv_tag;
   input logic [TKN_CW_W-1:0] ing_rrs_dlv_cw;
 
-  logic [TKN_RCTX-1:0] ctx_req_grant;
+  logic rec_grant;
+  logic [CTX_W-1:0] look_ctx;
   logic soft_req_ready;
   logic base_grant;
   logic [TKN_TAG_W-1:0] issue_tag;
@@ -120,15 +123,17 @@ module tkn_rrs_req_formal (
   tkn_rrs_req u_req (
       .clk              (clk),
       .rst_n            (rst_n),
-      .ctx_req_valid    (ctx_req_valid),
-      .ctx_req_grant    (ctx_req_grant),
-      .ctx_req_mask     (ctx_req_mask),
-      .ctx_cur_offsets  (ctx_cur_offsets),
-      .ctx_cur_code     (ctx_cur_code),
-      .ctx_die          (ctx_die),
-      .ctx_row          (ctx_row),
-      .ctx_ptype        (ctx_ptype),
-      .ctx_job          (ctx_job),
+      .rec_valid        (rec_valid),
+      .rec_grant        (rec_grant),
+      .rec_ctx          (rec_ctx),
+      .rec_mask         (rec_mask),
+      .rec_offsets      (rec_offsets),
+      .rec_die          (rec_die),
+      .rec_row          (rec_row),
+      .rec_ptype        (rec_ptype),
+      .rec_job          (rec_job),
+      .look_ctx         (look_ctx),
+      .look_code        (look_code),
       .soft_req_valid   (soft_req_valid),
       .soft_req_ready   (soft_req_ready),
       .soft_req_die     (soft_req_die),

@@ -26,11 +26,11 @@ module tkn_rrs_req_props (
 
   localparam int TAGS = 32;
   localparam int TAG_W = 5;
-  localparam int REC_N = 9;
+  localparam int REC_N = 2;
   localparam int FIELDS_W = 102;
 
   // A waiting recovery source sees each other source served once at most
-  localparam logic [3:0] MAX_PASSED = 4'd8;
+  localparam logic [3:0] MAX_PASSED = 4'(REC_N - 1);
 
   input logic clk;
   input logic rst_n;
@@ -139,10 +139,10 @@ bind tkn_rrs_req tkn_rrs_req_props u_req_props (
     .rrs_tag_free(rrs_tag_free),
     .rrs_issue(rrs_issue),
     .rrs_issue_rec(rrs_issue_rec),
-    .rrs_rec_valid(rrs_rec_valid),
+    .rrs_rec_valid({soft_req_valid, rec_valid}),
     .base_grant(base_grant),
     .base_valid(base_valid),
-    .ctx_req_grant(ctx_req_grant),
+    .ctx_req_grant(rec_grant),
     .soft_req_ready(soft_req_ready),
     .rrs_req_slot_open(rrs_req_slot_open),
     .rrs_tag_free_found(rrs_tag_free_found),
