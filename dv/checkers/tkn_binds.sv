@@ -100,3 +100,26 @@ bind tkn_rrs_cpl tkn_rrs_cpl_chk #(
       rrs_reg_cpl_offsets
     })
 );
+
+bind tkn_rrs_eng tkn_rrs_turn_chk #(
+    .REQS (RRS_REQ_N),
+    .REQ_W(RRS_REQ_W)
+) u_rrs_turn_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rr_cand    (rrs_rr_cand),
+    .rsv_cand   (rrs_rsv_cand),
+    .alloc_go   (rrs_alloc_go),
+    .alloc_valid(alloc_valid),
+    .pick_go    (rrs_pick_go),
+    .pick       (rrs_pick),
+    .rsv_go     (rrs_rsv_go),
+    .rsv        (rrs_rsv),
+    .rsv_live   (rrs_rsv_live),
+    .cpl_busy   (rrs_cpl_busy),
+    .valid_s2   (rrs_valid_s2),
+    .src_s2     (rrs_src_s2),
+    .cpl_valid  (cpl_valid),
+    .cpl_push   (cpl_push),
+    .cpl_take   (cpl_take)
+);

@@ -11,6 +11,7 @@ FORMAL_TIMEOUT ?= 900
 # proofs come first, so that make ci does not end waiting on one of them.
 FORMAL_PROOFS := \
   cbm,cbm,- \
+  rrs_eng,rrs_eng,- \
   rrs_req,rrs_req,- \
   reg_cq,reg_cq,- \
   rlt,rlt,- \
