@@ -40,7 +40,8 @@ TB_TESTS_default += top_engine_same_cycle top_engine_wait_table top_engine_queue
 TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs
 TB_TESTS_soft0 += top_soft0_reset_first_cycle top_soft0_reset_ports
 TB_TESTS_soft0 += top_soft0_engine_queues_full
-TB_TESTS_rlt0 := top_rlt0_smoke top_rlt0_ladder top_rlt0_regs
+TB_TESTS_rlt0 := top_rlt0_smoke top_rlt0_ladder top_rlt0_regs top_rlt0_reset_first_cycle \
+  top_rlt0_reset_ports
 TB_TESTS_rlt0 += top_rlt0_engine_queues_full top_rlt0_engine_reset_queued
 
 # Extra simulator arguments, for example +VERBOSE
