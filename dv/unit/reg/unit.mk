@@ -9,7 +9,7 @@ UNIT_TESTS += unit_reg
 
 REG_UNIT_BUILD = $(BUILD)/unit_reg
 REG_UNIT_SOURCES := -Irtl/include -f rtl/common.f -f rtl/reg/reg.f dv/checkers/tkn_fifo_chk.sv \
-	dv/checkers/tkn_ram_chk.sv dv/checkers/tkn_binds.sv dv/checkers/tkn_reg_chk.sv \
+	dv/checkers/tkn_ram_chk.sv dv/checkers/tkn_binds.sv dv/checkers/tkn_reg_chk.sv dv/checkers/tkn_reg_cq_chk.sv \
 	dv/unit/reg/tb_reg.sv
 REG_UNIT_DEPS := $(wildcard rtl/common/*.v rtl/reg/*.v rtl/include/*.vh dv/checkers/*.sv) \
 	rtl/common.f rtl/reg/reg.f dv/unit/reg/tb_reg.sv dv/unit/reg/unit.mk
