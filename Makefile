@@ -39,8 +39,14 @@ BUILD_PARAMS_rlt0 := TKN_RLT=0
 # which saves about a third of each build. Each generated file is compiled on its
 # own (no output groups), so that a mutant copy recompiles only the files that
 # its change touches and takes the rest from the compiler cache.
+# Every simulator build counts line, branch and user coverage, so that make
+# coverage merges the data files of the test runs themselves. The config file
+# keeps line and branch points to the RTL. The unit builds also take the
+# cover points, which bind only to the units they contain.
+COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
+COVERAGE_CHECKERS := $(wildcard dv/checkers/tkn_*_cov.sv) dv/checkers/tkn_cov_binds.sv
 VERILATOR_SIM_FLAGS ?= --binary --timing --assert -j $(JOBS) --output-groups 0 \
-  --x-assign unique --x-initial unique \
+  --x-assign unique --x-initial unique $(COVERAGE_FLAGS) $(COVERAGE_CHECKERS) \
   -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 SIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+seed+1
 
@@ -59,13 +65,16 @@ endif
 MACRO_MODELS := dv/macros/*.v
 
 # Build a Verilator testbench in DIR and run it, passing only when it exits
-# cleanly and prints a summary with no failures.
+# cleanly and prints a summary with no failures. The run leaves its coverage
+# data in DIR/coverage.dat.
 # Usage: $(call tkn_sim,DIR,TOP_MODULE,SOURCES_AND_OPTIONS,RUN_ARGUMENTS)
 define tkn_sim
 	@mkdir -p $(1)
+	@rm -f $(1)/coverage.dat
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(2) -Mdir $(1)/obj -o sim $(3) > $(1)/build.log 2>&1 \
 	  || { cat $(1)/build.log; exit 1; }
-	set -o pipefail; $(1)/obj/sim $(SIM_RUN_FLAGS) $(4) 2>&1 | tee $(1)/run.log
+	set -o pipefail; $(1)/obj/sim $(SIM_RUN_FLAGS) +verilator+coverage+file+$(1)/coverage.dat $(4) 2>&1 \
+	  | tee $(1)/run.log
 	@grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(1)/run.log \
 	  || { echo "$(2): no passing summary line"; exit 1; }
 endef
@@ -83,16 +92,19 @@ include $(wildcard dv/tb/tb.mk)
 include $(wildcard dv/murphi/model.mk)
 include $(wildcard dv/formal/formal.mk)
 include $(wildcard dv/gate/gate.mk)
+include $(wildcard dv/coverage/coverage.mk)
 include $(wildcard syn/*.mk)
 include $(wildcard tools/*.mk)
 
-.PHONY: ci lint elab test model formal clean help
+.PHONY: ci lint elab test coverage model formal clean help
 
-# Continuous integration. The targets of lint, elab, test and the mutant rows
-# run side by side in one list, RUN_JOBS at a time. The top-level builds and
-# the longest tests start first, so that the run does not end waiting on one
-# of them, and the short checks fill the cores at the end.
-CI_LIST = $(TEST_FIRST) $(if $(MUTANT_CI),$(MUTANT_TARGETS)) $(TEST_LAST) $(LINT_TARGETS) $(ELAB_TARGETS)
+# Continuous integration. The targets of lint, elab, test, formal and the
+# mutant rows run side by side in one list, RUN_JOBS at a time. The top-level
+# builds and the longest tests start first, so that the run does not end
+# waiting on one of them, and the short checks fill the cores at the end. The
+# coverage report starts when every test whose data it merges has ended.
+CI_LIST = $(TEST_FIRST) $(FORMAL_TARGETS) $(if $(MUTANT_CI),$(MUTANT_TARGETS)) $(TEST_LAST) \
+  $(LINT_TARGETS) $(ELAB_TARGETS) $(COVERAGE_TARGET)
 
 ci:
 	@$(RUN_TESTS) ci $(CI_LIST)
@@ -168,6 +180,10 @@ TEST_LAST = $(filter-out $(addsuffix @%,$(TEST_LONG)),$(TOP_TEST_TARGETS)) $(fil
 test:
 	@$(RUN_TESTS) test $(TEST_FIRST) $(TEST_LAST)
 
+# The tests, then the coverage report on their data
+coverage:
+	@$(RUN_TESTS) coverage $(TEST_FIRST) $(TEST_LAST) $(COVERAGE_TARGET)
+
 # Murphi models, outside CI
 model:
 	@$(RUN_TESTS) model $(MURPHI_MODELS)
@@ -176,7 +192,7 @@ clean:
 	rm -rf $(BUILD)
 
 help:
-	@echo "Targets: ci lint elab test model formal gate-reset clean, and those of the make fragments"
+	@echo "Targets: ci lint elab test coverage model formal gate-reset clean, and those of the make fragments"
 	@echo "Unit tests: $(UNIT_TEST_TARGETS)"
 	@echo "Model tests: $(MODEL_TESTS)"
 	@echo "Top-level tests: $(TOP_TESTS)"

@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
 # Make target runner
 #
-# Usage: run_tests.sh LABEL TARGET[@AFTER]...
+# Usage: run_tests.sh LABEL TARGET[@AFTER...]...
 # Runs the targets in sub-makes, RUN_JOBS at a time (default 1), keeps going
 # past failures and prints each target's output with one result line as it
 # ends. A target written TARGET@AFTER starts once AFTER has ended, and fails
-# without running when AFTER failed. A failing target named in KNOWN_FAILING
+# without running when AFTER failed; TARGET@A@B waits for both A and B. A failing target named in KNOWN_FAILING
 # (each listed with its reason in the README's known issues) is reported as
 # KNOWN. The last line is "N passed, N failed", where known failures count
 # in neither.
@@ -23,6 +23,7 @@ failed=0
 known=0
 failed_targets=""
 known_targets=""
+cpu_total=0
 start=$(date +%s)
 
 # Refuse an empty list, since nothing would have been checked
@@ -41,6 +42,7 @@ for spec in "$@"; do
   after[$target]=""
   if [[ $spec == *@* ]]; then
     after[$target]=${spec#*@}
+    after[$target]=${after[$target]//@/ }
   fi
   pending+=("$target")
   rm -f "$log_dir/$target.status"
@@ -50,20 +52,33 @@ done
 # the target run one at a time, as the targets here already fill the cores.
 run_target() {
   local target=$1
-  local begin
+  local begin outcome
   begin=$(date +%s)
   if $make_cmd --no-print-directory RUN_JOBS=1 "$target" > "$log_dir/$target.log" 2>&1; then
-    echo "PASS $(($(date +%s) - begin))" > "$log_dir/$target.status"
+    outcome=PASS
   else
-    echo "FAIL $(($(date +%s) - begin))" > "$log_dir/$target.status"
+    outcome=FAIL
   fi
+  times > "$log_dir/$target.times"
+  echo "$outcome $(($(date +%s) - begin)) $(cpu_seconds "$log_dir/$target.times")" > "$log_dir/$target.status"
+}
+
+# User and system seconds of the finished children, from the second line of
+# the times builtin. The builtin runs in the target's own shell, since a
+# subshell would start its counts from zero.
+cpu_seconds() {
+  awk 'NR == 2 {
+    total = 0
+    for (i = 1; i <= 2; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] }
+    printf "%d\n", total + 0.5 }' "$1"
 }
 
 # Report one finished target
 report() {
   local target=$1
-  local outcome seconds
-  read -r outcome seconds < "$log_dir/$target.status"
+  local outcome seconds cpu
+  read -r outcome seconds cpu < "$log_dir/$target.status"
+  cpu_total=$((cpu_total + ${cpu:-0}))
   cat "$log_dir/$target.log"
   result[$target]=$outcome
   if [ "$outcome" = PASS ]; then
@@ -76,14 +91,29 @@ report() {
     failed=$((failed + 1))
     failed_targets="$failed_targets $target"
   fi
-  echo "[$label] $outcome $target ($seconds s)"
+  echo "[$label] $outcome $target ($seconds s, ${cpu:-0} CPU s)"
 }
 
-# A target is ready when it has no predecessor in the list, or when that
-# predecessor has been reported
+# A target is ready when each of its predecessors is missing from the list
+# or has been reported
 ready() {
-  local before=${after[$1]}
-  [ -z "$before" ] || [ -z "${after[$before]+set}" ] || [ -n "${result[$before]:-}" ]
+  local before
+  for before in ${after[$1]}; do
+    if [ -n "${after[$before]+set}" ] && [ -z "${result[$before]:-}" ]; then
+      return 1
+    fi
+  done
+}
+
+# The first predecessor that was reported and did not pass
+failed_before() {
+  local before
+  for before in ${after[$1]}; do
+    if [ -n "${result[$before]:-}" ] && [ "${result[$before]}" != PASS ]; then
+      echo "$before"
+      return
+    fi
+  done
 }
 
 # Start ready targets in list order while a job is free, and report
@@ -103,10 +133,10 @@ while [ ${#pending[@]} -gt 0 ] || [ ${#running[@]} -gt 0 ]; do
   waiting=()
   for target in "${pending[@]}"; do
     if [ ${#running[@]} -lt "$jobs" ] && ready "$target"; then
-      before=${after[$target]}
-      if [ -n "$before" ] && [ -n "${result[$before]:-}" ] && [ "${result[$before]}" != PASS ]; then
+      before=$(failed_before "$target")
+      if [ -n "$before" ]; then
         echo "not run, because $before failed" > "$log_dir/$target.log"
-        echo "FAIL 0" > "$log_dir/$target.status"
+        echo "FAIL 0 0" > "$log_dir/$target.status"
       else
         echo "[$label] RUN  $target"
         run_target "$target" &
@@ -134,6 +164,6 @@ fi
 if [ $failed -ne 0 ]; then
   echo "[$label] failed:$failed_targets"
 fi
-echo "[$label] $passed passed, $failed failed, $known known failing in $(($(date +%s) - start)) s"
+echo "[$label] $passed passed, $failed failed, $known known failing in $(($(date +%s) - start)) s, $cpu_total CPU s"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]

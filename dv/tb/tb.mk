@@ -8,7 +8,7 @@ TKN_F ?= rtl/tkn.f
 # its C++. -O1 runs as fast as the default -Os here and compiles in about 60%
 # of the time.
 TB_SIM_FLAGS ?= --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
-  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+  $(COVERAGE_FLAGS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 RUN_TESTS ?= MAKE="$(MAKE)" tools/run_tests.sh
 
 TB_BUILD = $(BUILD)/tb
@@ -90,15 +90,18 @@ $(TB_BUILD)/%/obj/sim: $(TB_DEPS) $(TB_C_LIB)
 	  $(TB_CHECKERS) $(TB_SV) $(abspath $(TB_C_LIB)) -LDFLAGS -lz \
 	  > $(TB_BUILD)/$*/build.log 2>&1 || { cat $(TB_BUILD)/$*/build.log; exit 1; }
 
-# Run one test on each of its seeds and summarize
+# Run one test on each of its seeds and summarize. Each run leaves its
+# coverage data beside its log.
 define tb_test_rule
 test-$(1): $(TB_BUILD)/$(2)/obj/sim
 	@mkdir -p $(TB_BUILD)/logs
 	@passed=0; failed=0; \
 	for seed in $(call tb_seeds,$(1)); do \
 	  log=$(TB_BUILD)/logs/$(1)-$$$$seed.log; \
+	  rm -f $(TB_BUILD)/logs/$(1)-$$$$seed.dat; \
 	  if $(TB_BUILD)/$(2)/obj/sim +TEST=$(1) +SEED=$$$$seed +verilator+rand+reset+2 \
-	      +verilator+seed+$$$$seed $(TB_RUN_FLAGS) 2>&1 | tee $$$$log && \
+	      +verilator+seed+$$$$seed +verilator+coverage+file+$(TB_BUILD)/logs/$(1)-$$$$seed.dat \
+	      $(TB_RUN_FLAGS) 2>&1 | tee $$$$log && \
 	      grep -q "^RESULT $(1) PASSED" $$$$log && ! grep -q "%Error" $$$$log; then \
 	    passed=$$$$((passed + 1)); \
 	  else \

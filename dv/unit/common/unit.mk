@@ -43,7 +43,8 @@ test-unit_common-ram_collision:
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_ram_collision -Mdir $(COMMON_BUILD)/ram_collision/obj \
 	  -o sim $(COMMON_SOURCES) dv/unit/common/tb_ram_collision.sv > $(COMMON_BUILD)/ram_collision/build.log 2>&1 \
 	  || { cat $(COMMON_BUILD)/ram_collision/build.log; exit 1; }
-	@if $(COMMON_BUILD)/ram_collision/obj/sim $(SIM_RUN_FLAGS) > $(COMMON_BUILD)/ram_collision/run.log 2>&1; then \
+	@if $(COMMON_BUILD)/ram_collision/obj/sim $(SIM_RUN_FLAGS) \
+	    +verilator+coverage+file+$(COMMON_BUILD)/ram_collision/coverage.dat > $(COMMON_BUILD)/ram_collision/run.log 2>&1; then \
 	  cat $(COMMON_BUILD)/ram_collision/run.log; echo "ram_collision: the run ended cleanly"; exit 1; fi
 	@cat $(COMMON_BUILD)/ram_collision/run.log
 	@if grep -q 'a_no_collision' $(COMMON_BUILD)/ram_collision/run.log; then \

@@ -31,8 +31,10 @@ test-unit_reg: $(REG_UNIT_BUILD)/obj/sim
 	for case in $(REG_UNIT_CASES); do \
 		name=$${case%%:*}; seed=$${case#*:}; [ "$$seed" = "$$case" ] && seed=1; \
 		log=$(REG_UNIT_BUILD)/$$name-$$seed.log; \
+		rm -f $(REG_UNIT_BUILD)/$$name-$$seed.dat; \
 		if $(REG_UNIT_BUILD)/obj/sim +TEST=$$name +SEED=$$seed +verilator+seed+$$seed \
-			+verilator+rand+reset+2 > $$log 2>&1 && grep -q "^TEST PASSED" $$log && \
+			+verilator+rand+reset+2 +verilator+coverage+file+$(REG_UNIT_BUILD)/$$name-$$seed.dat \
+			> $$log 2>&1 && grep -q "^TEST PASSED" $$log && \
 			! grep -q "%Error" $$log; then \
 			echo "PASS unit_reg $$name seed $$seed"; passed=$$((passed + 1)); \
 		else \

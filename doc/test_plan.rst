@@ -1,0 +1,374 @@
+Test plan
+=========
+
+Takin-ECC is verified by unit testbenches for the hardest units and by one
+top-level testbench that runs every test on the default, ``TKN_SOFT=0`` and
+``TKN_RLT=0`` builds. Expected values come from the C reference model over
+DPI, from zlib's CRC-32 and from the testbench's own recovery model, all
+written from the Takin-ECC interface specification. The bound checkers in
+``dv/checkers/`` hold the concurrent assertions, which stay on in every run.
+
+The tables below take the specification section by section. Each row names
+a feature or rule, the tests that exercise it and the cover points that show
+the test reached it. A test named ``top_*`` is a top-level test and runs with
+``make test-<name>``. A test named ``unit_*`` is a unit test and runs with
+``make test-<name>``.
+
+Cover points
+------------
+
+A cover point is a cover property in one of the bound files
+``dv/checkers/tkn_*_cov.sv``, which ``dv/checkers/tkn_cov_binds.sv`` binds
+to its unit by module name. The cover points watch the ports of their unit,
+so that they keep their meaning when the unit's internals change. The
+exceptions are the read stalls of ``tkn_lsd``, which are taken from its
+controller's stall signals. The cover properties named ``cov_engine_*`` in
+the recovery sequencer's checker also belong to this plan.
+
+``make coverage`` runs the tests and then merges the coverage data files of
+every unit and top-level run with ``verilator_coverage``. It fails in each
+of these cases:
+
+- a data file of a test is missing;
+- the design's line or branch coverage is below 90%;
+- a cover point in the tables below, or one named ``cov_engine_*``, was
+  never hit;
+- a cover point named ``cov_*`` is missing from the tables below.
+
+Line and branch coverage count the RTL in ``rtl/`` only and are reported
+per unit folder. An excluded line is listed with its reason in
+``dv/coverage/exclusions.txt``. ``make ci`` runs the report after the tests
+whose data it merges, so the suite runs once.
+
+Clock and reset
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule (section)
+     - Tests
+     - Cover points
+   * - No port accepts or offers a transfer in reset or on the first two
+       edges after it (Clock and reset)
+     - ``top_reset_traffic``, ``top_reset_ports``, ``top_reset_apb``,
+       ``top_soft0_reset_ports``, ``unit_common`` (``rst_sync``)
+     - ``cov_reset_apb``
+   * - Reset in mid-traffic on each port (Clock and reset)
+     - ``top_reset_traffic``, ``top_reset_ports``, ``top_soft_reset``,
+       ``top_soft_reset_phases``, ``top_write_reset``,
+       ``top_recovery_reset``, ``top_soft0_reset_ports``
+     - ``cov_reset_read_stream``, ``cov_reset_request``,
+       ``cov_reset_axi_write``, ``cov_reset_axi_read``,
+       ``cov_reset_host_stream``, ``cov_reset_write_stream``,
+       ``cov_reset_soft_decode``
+   * - A transfer offered in the first cycle after reset waits for its
+       ready and is taken once (Clock and reset)
+     - ``top_reset_first_cycle``, ``top_soft0_reset_first_cycle``,
+       ``top_reset_apb``
+     - ``cov_reset_first_apb``, ``cov_reset_first_read_stream``,
+       ``cov_reset_first_host_stream``, ``cov_reset_first_response``
+   * - Drain without reset (Clock and reset)
+     - ``top_drain``, ``unit_reg`` (``drain``)
+     - ``cov_drained``
+
+Descriptors and completion records
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule (section)
+     - Tests
+     - Cover points
+   * - Every completion status (Completion records)
+     - ``top_clean_page``, ``top_corrected_page``, ``top_hard_fail``,
+       ``top_erased_page``, ``top_wrong_codeword_crc``,
+       ``top_recovery_soft``, ``top_random``
+     - ``cov_status_clean``, ``cov_status_corrected``,
+       ``cov_status_recovered``, ``cov_status_erased``,
+       ``cov_status_uncorrectable``, ``cov_status_crc_mismatch``
+   * - Every completion flag (Completion records)
+     - ``top_read_fail_cap``, ``top_axi_errors``, ``top_invalid_desc``,
+       ``top_soft0_policies``, ``top_soft_spill_backpressure``
+     - ``cov_flag_read_fail``, ``cov_flag_bus_error``,
+       ``cov_flag_invalid``, ``cov_flag_unsupported``,
+       ``cov_flag_stats_missing``
+   * - Decoder field of the winning decode (Completion records)
+     - ``top_clean_page``, ``top_corrected_page``, ``top_recovery_soft``
+     - ``cov_decoder_none``, ``cov_decoder_bf``, ``cov_decoder_lsd``
+   * - Invalid descriptors complete without a read (Descriptors)
+     - ``top_invalid_desc``, ``unit_reg`` (``invalid``)
+     - ``cov_flag_invalid``
+
+Rings
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule (section)
+     - Tests
+     - Cover points
+   * - Fetch, admission with completion-entry reservation and wrap
+       (Rings)
+     - ``top_ring_wrap``, ``top_cq_full``, ``unit_reg`` (``ring_wrap``,
+       ``cq_full``)
+     - ``cov_status_clean``
+   * - 32 jobs in flight (Rings)
+     - ``top_jobs_in_flight``, ``unit_reg`` (``jobs32``)
+     - ``cov_jobs_full``
+   * - Records published in job order while written in any order (Rings)
+     - ``top_recovery_order``, ``top_soft_order``, ``top_random``,
+       ``unit_reg`` (``random``)
+     - ``cov_cbm_soft_offer``
+
+Read jobs
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule (section)
+     - Tests
+     - Cover points
+   * - First read at the default levels, recovery ahead of first reads
+       (First reads)
+     - ``top_clean_page``, ``top_recovery_two_pages``
+     - ``cov_ladder_first_read``
+   * - Every stream error discards its codeword alone (Stream errors)
+     - ``top_stream_errors``, ``top_soft_stream_error``,
+       ``top_reset_first_cycle``, ``unit_ing``
+     - ``cov_stream_unknown_tag``, ``cov_stream_not_in_mask``,
+       ``cov_stream_repeat``, ``cov_stream_short``, ``cov_stream_long``,
+       ``cov_irq_stream_error``
+   * - One repeat in the first step, caps of 1 + 16 + 7 reads (Repeats
+       and caps)
+     - ``top_read_fail_cap``, ``top_recovery_caps``, ``unit_rrs``
+     - ``cov_exit_first_repeat``, ``cov_exit_cap``, ``cov_fail_hard_read``
+   * - Full tag pool and request port held (The channel read stream)
+     - ``top_jobs_in_flight``, ``top_random``
+     - ``cov_tags_full``
+
+Hard decoding
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule (section)
+     - Tests
+     - Cover points
+   * - Erased, clean and decoded codewords (Hard decoding)
+     - ``top_erased_page``, ``top_clean_page``, ``top_corrected_page``,
+       ``unit_ing``, ``unit_cbm``
+     - ``cov_cbm_out_erased``, ``cov_cbm_out_clean``
+   * - Bit flipping stops early, at most 8 iterations (Bit-flipping
+       decoder)
+     - ``top_iter1_clear``, ``top_slow_codewords``, ``top_hard_fail``,
+       ``unit_bfd``
+     - ``cov_bfd_first_iteration``, ``cov_bfd_last_iteration``,
+       ``cov_bfd_fail``
+   * - Four hard slots, slot reuse and a held output (CRC check and output)
+     - ``top_slot_collisions``, ``top_axi_backpressure``,
+       ``top_throughput``, ``unit_cbm``
+     - ``cov_cbm_slots_full``
+   * - CRC mismatch on a valid wrong codeword (CRC check and output)
+     - ``top_wrong_codeword_crc``, ``top_recovery_wrong_codeword``,
+       ``top_soft_wrong_codeword``, ``unit_out``
+     - ``cov_status_crc_mismatch``, ``cov_exit_crc_mismatch``
+   * - Policy ``hard`` ends at the first step (CRC check and output)
+     - ``top_hard_fail``, ``top_read_fail_cap``
+     - ``cov_exit_hard_policy``
+
+Recovery
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule (section)
+     - Tests
+     - Cover points
+   * - Tracking read, hit and miss (Recovery)
+     - ``top_recovery_track``, ``top_recovery_stale_track``,
+       ``top_soft_policy_track``, ``unit_rrs``
+     - ``cov_ladder_track_hit``, ``cov_ladder_track_miss``
+   * - Retry walk and its success (Recovery, Offset codes)
+     - ``top_recovery_retry``, ``top_recovery_commit``, ``unit_rrs``
+     - ``cov_ladder_retry_read``, ``cov_exit_retry``
+   * - Valley search, its final read and the learned set (Valley search)
+     - ``top_recovery_valley``, ``top_recovery_valley_base``,
+       ``top_recovery_valley_fail``, ``unit_rrs``
+     - ``cov_ladder_valley_read``, ``cov_ladder_valley_learned``,
+       ``cov_exit_valley``
+   * - Pilot success ends valley search (Valley search)
+     - ``top_recovery_pilot_success``
+     - ``cov_ladder_valley_success``
+   * - Soft step of policy ``auto`` and its failure (Recovery)
+     - ``top_recovery_soft``, ``top_recovery_random``
+     - ``cov_ladder_soft_read``, ``cov_exit_soft``, ``cov_exit_soft_failed``
+   * - Tracking update only on success (Tracking cache)
+     - ``top_recovery_track``, ``top_recovery_commit``, ``unit_rlt``
+     - ``cov_exit_track_update``
+   * - Read failures during recovery (Read failures during recovery)
+     - ``top_recovery_read_fail``, ``top_soft_read_fail``, ``unit_rrs``
+     - ``cov_exit_read_fail``, ``cov_fail_soft_read``
+   * - Eight pages in recovery (Recovery)
+     - ``top_recovery_contexts_full``, ``top_recovery_contexts_busy``
+     - ``cov_contexts_full``
+   * - Settings latched per step (Recovery, Concurrent requests)
+     - ``top_recovery_settings``, ``top_step_settings``,
+       ``top_soft_settings``
+     - ``cov_ladder_valley_read``
+   * - Recovery engine internals
+     - ``unit_rrs``, ``top_recovery_random``
+     - ``cov_engine_*``
+
+Soft decoding
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule (section)
+     - Tests
+     - Cover points
+   * - Soft policies ``soft1`` to ``soft3`` (First reads, Soft decoding)
+     - ``top_soft_mask``, ``top_soft_luts``, ``top_soft3_stats``
+     - ``cov_policy_soft1``, ``cov_policy_soft2``, ``cov_policy_soft3``
+   * - Soft policies in the ``TKN_SOFT=0`` build (Builds and parameters)
+     - ``top_soft0_policies``
+     - ``cov_policy_unsupported``, ``cov_flag_unsupported``
+   * - Every LLR table (LLR conversion)
+     - ``top_soft_luts``, ``unit_sfb``
+     - ``cov_llr_table_0``, ``cov_llr_table_1``, ``cov_llr_table_2``,
+       ``cov_llr_table_3``, ``cov_llr_table_4``, ``cov_llr_table_5``,
+       ``cov_llr_table_6``, ``cov_llr_table_7``
+   * - Bins and the malformed-read rule (Bins)
+     - ``unit_sfb``, ``top_soft_read_fail``, ``top_soft_stream_error``
+     - ``cov_fail_soft_read``
+   * - Layered min-sum with early stop, 20 iterations at most (Layered
+       min-sum)
+     - ``unit_lsd``, ``top_soft_last_iteration``, ``top_recovery_soft``
+     - ``cov_lsd_early_stop``, ``cov_lsd_last_iteration``, ``cov_lsd_fail``
+   * - Read-after-write hazard stall and full message FIFO (Layered
+       min-sum)
+     - ``unit_lsd`` (reversed edge order)
+     - ``cov_lsd_hazard_stall``, ``cov_lsd_full_stall``
+   * - A hard offer of ``tkn_cbm`` held while the soft decoder finishes
+       (Layered min-sum, CRC check and output)
+     - ``top_soft_hard_traffic``, ``unit_cbm``
+     - ``cov_cbm_hard_held_soft_done``, ``cov_cbm_sws_wait``
+   * - Bin spill and read-back, and their error responses (Bin spill)
+     - ``top_soft_spill_backpressure``, ``top_soft3_stats``, ``unit_sfb``
+     - ``cov_axi_spill_error``, ``cov_axi_readback_error``,
+       ``cov_flag_stats_missing``
+
+Tracking cache
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule (section)
+     - Tests
+     - Cover points
+   * - Flush, aging and retry-table commit sweeps (Tracking cache)
+     - ``top_rlt_sweeps``, ``top_recovery_commit``, ``unit_rlt``
+     - ``cov_rlt_flush``, ``cov_rlt_age_now``, ``cov_rlt_commit_sweep``,
+       ``cov_rlt_sweep_request_busy``
+   * - Lookups and updates held by a sweep or a pending update (Tracking
+       cache)
+     - ``unit_rlt``, ``top_rlt_sweeps``
+     - ``cov_rlt_lookup_held``, ``cov_rlt_update_held``
+   * - ``TKN_RLT=0`` skips the tracking read (Builds and parameters)
+     - ``top_rlt0_smoke``, ``top_rlt0_ladder``, ``top_rlt0_regs``
+     - ``cov_ladder_retry_read``
+
+Write jobs
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule (section)
+     - Tests
+     - Cover points
+   * - Program request, encoding and the scrambled stream (Write jobs)
+     - ``top_write_page``, ``top_write_mixed``, ``unit_enc``
+     - ``cov_status_clean``
+   * - Misframed host sectors, short and long (Write jobs)
+     - ``top_enc_framing``, ``unit_enc``
+     - ``cov_enc_short_sector``, ``cov_enc_long_sector``,
+       ``cov_irq_host_error``
+   * - Program FAIL (Write jobs)
+     - ``top_write_fail``
+     - ``cov_fail_program``
+   * - Backpressure on the host and channel write streams (Write jobs)
+     - ``top_write_backpressure``
+     - ``cov_enc_host_wait``, ``cov_enc_channel_wait``
+
+Errors, registers and interrupts
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Feature or rule (section)
+     - Tests
+     - Cover points
+   * - Error response on each kind of AXI access (Errors)
+     - ``top_axi_errors``, ``top_soft_spill_backpressure``,
+       ``unit_reg`` (``fetch_err``, ``cq_err``, ``sfb``)
+     - ``cov_axi_fetch_error``, ``cov_axi_record_error``,
+       ``cov_axi_reread_error``, ``cov_axi_data_error``,
+       ``cov_axi_spill_error``, ``cov_axi_readback_error``
+   * - Job ring and completion ring halt and resume (Errors)
+     - ``top_axi_errors``, ``unit_reg`` (``fetch_err``, ``cq_err``,
+       ``cq_halt``)
+     - ``cov_job_ring_halted``, ``cov_cpl_ring_halted``
+   * - Unmapped APB access (Errors)
+     - ``top_clean_page``, ``unit_reg`` (``regs``)
+     - ``cov_apb_error``
+   * - Register map, table shadows and statistics (Register map)
+     - ``top_stats``, ``top_stats_publish``, ``top_soft3_stats``,
+       ``top_soft0_regs``, ``top_rlt0_regs``, ``unit_reg`` (``regs``,
+       ``soft_regs``)
+     - ``cov_status_corrected``
+   * - Concurrent requests on one register, ring or table (Concurrent
+       requests)
+     - ``top_recovery_commit``, ``top_soft_settings``, ``top_step_settings``,
+       ``top_rlt_sweeps``, ``unit_reg`` (``random``)
+     - ``cov_rlt_sweep_request_busy``
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Target
+     - Tests
+     - Cover points
+   * - Throughput with ``tready`` never dropping
+     - ``top_throughput``
+     - ``cov_bfd_first_iteration``
+   * - At most 700 cycles per soft iteration
+     - ``top_soft_luts``, ``top_soft_last_iteration``,
+       ``top_soft_hard_traffic``, ``top_recovery_soft``
+     - ``cov_lsd_last_iteration``
+   * - Random traffic with backpressure everywhere
+     - ``top_random``, ``top_recovery_random``, ``top_axi_backpressure``
+     - ``cov_tags_full``

@@ -1,0 +1,46 @@
+// Layered decoder cover points
+
+module tkn_lsd_cov (
+    clk,
+    rst_n,
+    lsd_cbm_done,
+    lsd_cbm_done_ok,
+    lsd_cbm_done_iters,
+    reading,
+    rd_valid_s0,
+    stall_wait,
+    stall_full
+);
+
+`include "tkn_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic lsd_cbm_done;
+  input logic lsd_cbm_done_ok;
+  input logic [TKN_ITER_W-1:0] lsd_cbm_done_iters;
+  input logic reading;
+  input logic rd_valid_s0;
+  input logic stall_wait;
+  input logic stall_full;
+
+  // Read held by the hazard scoreboard and by a full message FIFO
+  cov_lsd_hazard_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) reading && rd_valid_s0 && stall_wait);
+
+  cov_lsd_full_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) reading && rd_valid_s0 && stall_full);
+
+  // Early stop, success in the last iteration and failure
+  cov_lsd_early_stop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lsd_cbm_done && lsd_cbm_done_ok && int'(lsd_cbm_done_iters) < TKN_LSD_MAX_ITERS);
+
+  cov_lsd_last_iteration :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lsd_cbm_done && lsd_cbm_done_ok && int'(lsd_cbm_done_iters) == TKN_LSD_MAX_ITERS);
+
+  cov_lsd_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) lsd_cbm_done && !lsd_cbm_done_ok);
+
+endmodule
