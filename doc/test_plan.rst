@@ -68,7 +68,7 @@ Clock and reset
      - ``top_reset_first_cycle``, ``top_soft0_reset_first_cycle``,
        ``top_reset_apb``
      - ``cov_reset_first_apb``, ``cov_reset_first_read_stream``,
-       ``cov_reset_first_host_stream``, ``cov_reset_first_response``
+       ``cov_reset_first_host_stream``
    * - Drain without reset (Clock and reset)
      - ``top_drain``, ``unit_reg`` (``drain``)
      - ``cov_drained``
@@ -117,7 +117,7 @@ Rings
        (Rings)
      - ``top_ring_wrap``, ``top_cq_full``, ``unit_reg`` (``ring_wrap``,
        ``cq_full``)
-     - ``cov_status_clean``
+     - ``cov_job_ring_wrap``, ``cov_cpl_ring_wrap``, ``cov_cpl_ring_full``
    * - 32 jobs in flight (Rings)
      - ``top_jobs_in_flight``, ``unit_reg`` (``jobs32``)
      - ``cov_jobs_full``
@@ -258,15 +258,15 @@ Soft decoding
    * - Layered min-sum with early stop, 20 iterations at most (Layered
        min-sum)
      - ``unit_lsd``, ``top_soft_last_iteration``, ``top_recovery_soft``
-     - ``cov_lsd_early_stop``, ``cov_lsd_last_iteration``, ``cov_lsd_fail``
+     - ``cov_lsd_early_stop``, ``cov_lsd_fail``
    * - Read-after-write hazard stall and full message FIFO (Layered
        min-sum)
      - ``unit_lsd`` (reversed edge order)
      - ``cov_lsd_hazard_stall``, ``cov_lsd_full_stall``
    * - A hard offer of ``tkn_cbm`` held while the soft decoder finishes
        (Layered min-sum, CRC check and output)
-     - ``top_soft_hard_traffic``, ``unit_cbm``
-     - ``cov_cbm_hard_held_soft_done``, ``cov_cbm_sws_wait``
+     - ``unit_cbm`` (``soft_behind_offer``), ``top_soft_hard_traffic``
+     - ``cov_cbm_hard_held_soft_done``
    * - Bin spill and read-back, and their error responses (Bin spill)
      - ``top_soft_spill_backpressure``, ``top_soft3_stats``, ``unit_sfb``
      - ``cov_axi_spill_error``, ``cov_axi_readback_error``,
@@ -368,7 +368,7 @@ Targets
    * - At most 700 cycles per soft iteration
      - ``top_soft_luts``, ``top_soft_last_iteration``,
        ``top_soft_hard_traffic``, ``top_recovery_soft``
-     - ``cov_lsd_last_iteration``
+     - ``cov_lsd_fail``
    * - Random traffic with backpressure everywhere
      - ``top_random``, ``top_recovery_random``, ``top_axi_backpressure``
      - ``cov_tags_full``

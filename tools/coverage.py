@@ -69,6 +69,27 @@ def read_points(path):
     return lines, branches, users, errors
 
 
+# Lines of a source that hold a fragment, or, for "first ... last", every
+# line from one holding the first fragment to the next one holding the last,
+# at most RANGE_LINES further down
+RANGE_LINES = 60
+
+
+def matching_lines(lines, fragment):
+    first, _, last = fragment.partition(" ... ")
+    found = []
+    start = None
+    for number, line in enumerate(lines, 1):
+        if start is not None and number - start > RANGE_LINES:
+            start = None
+        if start is None and first in line:
+            start = number
+        if start is not None and (last or first) in line:
+            found.extend(range(start, number + 1))
+            start = None
+    return found
+
+
 # Each exclusion names a file, a piece of one or more of its lines and a reason
 def read_exclusions(path):
     excluded = set()
@@ -85,12 +106,14 @@ def read_exclusions(path):
             source, fragment, _ = parts
             try:
                 with open(source) as rtl:
-                    found = [n for n, line in enumerate(rtl, 1) if fragment in line]
+                    found = matching_lines(rtl.readlines(), fragment)
             except OSError as error:
                 errors.append(f"{path}:{number}: {error}")
                 continue
             if not found:
                 errors.append(f"{path}:{number}: '{fragment}' is no longer in {source}")
+            else:
+                print(f"coverage: excluded {source} lines {found[0]} to {found[-1]} ({len(found)} lines)")
             excluded.update((source, n) for n in found)
     return excluded, errors
 

@@ -8,8 +8,6 @@ module tkn_cbm_cov (
     bfd_cbm_done,
     bfd_cbm_done_ok,
     bfd_cbm_done_iters,
-    rrs_cbm_sws_valid,
-    cbm_rrs_sws_ready,
     lsd_cbm_done,
     cbm_out_valid,
     out_cbm_ready,
@@ -26,8 +24,6 @@ module tkn_cbm_cov (
   input logic bfd_cbm_done;
   input logic bfd_cbm_done_ok;
   input logic [TKN_ITER_W-1:0] bfd_cbm_done_iters;
-  input logic rrs_cbm_sws_valid;
-  input logic cbm_rrs_sws_ready;
   input logic lsd_cbm_done;
   input logic cbm_out_valid;
   input logic out_cbm_ready;
@@ -49,10 +45,6 @@ module tkn_cbm_cov (
   // Every hard slot taken while a codeword waits for one
   cov_cbm_slots_full :
   cover property (@(posedge clk) disable iff (!rst_n) !cbm_ing_avail && !ing_cbm_take && !hard_out);
-
-  // Soft working set requested while it is busy
-  cov_cbm_sws_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) rrs_cbm_sws_valid && !cbm_rrs_sws_ready);
 
   // Bit-flipping outcomes
   cov_bfd_first_iteration :

@@ -37,7 +37,8 @@ bind tkn_top tkn_top_cov u_top_cov (
 );
 
 bind tkn_reg tkn_reg_cov #(
-    .JOBS_W(JOBS_W)
+    .JOBS_W(JOBS_W),
+    .IDX_W (IDX_W)
 ) u_reg_cov (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -78,7 +79,13 @@ bind tkn_reg tkn_reg_cov #(
     .jq_halted       (jq_halted),
     .cq_halted       (cq_halted),
     .drain           (reg_ctrl_drain),
-    .busy            ((jt_jobs != '0) || jq_busy)
+    .busy            ((jt_jobs != '0) || jq_busy),
+    .jq_head         (jq_head),
+    .jq_mask         (jq_mask),
+    .cq_head         (cq_head),
+    .cq_resv         (cq_resv),
+    .cq_tail         (cq_tail),
+    .cq_mask         (cq_mask)
 );
 
 bind tkn_rrs tkn_rrs_cov u_rrs_cov (
@@ -128,8 +135,6 @@ bind tkn_cbm tkn_cbm_cov u_cbm_cov (
     .bfd_cbm_done      (bfd_cbm_done),
     .bfd_cbm_done_ok   (bfd_cbm_done_ok),
     .bfd_cbm_done_iters(bfd_cbm_done_iters),
-    .rrs_cbm_sws_valid (rrs_cbm_sws_valid),
-    .cbm_rrs_sws_ready (cbm_rrs_sws_ready),
     .lsd_cbm_done      (lsd_cbm_done),
     .cbm_out_valid     (cbm_out_valid),
     .out_cbm_ready     (out_cbm_ready),

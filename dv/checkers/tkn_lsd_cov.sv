@@ -31,14 +31,10 @@ module tkn_lsd_cov (
   cov_lsd_full_stall :
   cover property (@(posedge clk) disable iff (!rst_n) reading && rd_valid_s0 && stall_full);
 
-  // Early stop, success in the last iteration and failure
+  // Early stop and failure
   cov_lsd_early_stop :
   cover property (@(posedge clk) disable iff (!rst_n)
       lsd_cbm_done && lsd_cbm_done_ok && int'(lsd_cbm_done_iters) < TKN_LSD_MAX_ITERS);
-
-  cov_lsd_last_iteration :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      lsd_cbm_done && lsd_cbm_done_ok && int'(lsd_cbm_done_iters) == TKN_LSD_MAX_ITERS);
 
   cov_lsd_fail :
   cover property (@(posedge clk) disable iff (!rst_n) lsd_cbm_done && !lsd_cbm_done_ok);

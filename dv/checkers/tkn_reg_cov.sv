@@ -1,7 +1,8 @@
 // Register and ring cover points
 
 module tkn_reg_cov #(
-    parameter int JOBS_W = 6
+    parameter int JOBS_W = 6,
+    parameter int IDX_W  = 12
 ) (
     clk,
     rst_n,
@@ -42,7 +43,13 @@ module tkn_reg_cov #(
     jq_halted,
     cq_halted,
     drain,
-    busy
+    busy,
+    jq_head,
+    jq_mask,
+    cq_head,
+    cq_resv,
+    cq_tail,
+    cq_mask
 );
 
 `include "tkn_defs.vh"
@@ -94,6 +101,12 @@ module tkn_reg_cov #(
   input logic cq_halted;
   input logic drain;
   input logic busy;
+  input logic [IDX_W-1:0] jq_head;
+  input logic [IDX_W-1:0] jq_mask;
+  input logic [IDX_W-1:0] cq_head;
+  input logic [IDX_W-1:0] cq_resv;
+  input logic [IDX_W-1:0] cq_tail;
+  input logic [IDX_W-1:0] cq_mask;
 
   // Find the first beat of each completion record write. W beats follow
   // the order of their bursts' addresses.
@@ -189,6 +202,26 @@ module tkn_reg_cov #(
 
   cov_axi_readback_error :
   cover property (@(posedge clk) disable iff (!rst_n) reg_sfb_r_valid && sfb_reg_r_ready && reg_sfb_r_err);
+
+  // Ring wrap and a completion ring with every entry reserved
+  logic [IDX_W-1:0] jq_head_q;
+  logic [IDX_W-1:0] cq_tail_q;
+  always @(posedge clk) begin
+    jq_head_q <= jq_head;
+    cq_tail_q <= cq_tail;
+  end
+
+  cov_job_ring_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      jq_mask != '0 && jq_head_q == jq_mask && jq_head == '0);
+
+  cov_cpl_ring_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cq_mask != '0 && cq_tail_q == cq_mask && cq_tail == '0);
+
+  cov_cpl_ring_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cq_mask != '0 && ((cq_resv - cq_head) & cq_mask) == cq_mask);
 
   // Ring and register events
   cov_jobs_full :

@@ -983,6 +983,33 @@ module tkn_cbm_tb;
     end_test();
   endtask
 
+  // Soft decodes that end while output, idle but rarely ready, leaves a hard
+  // offer waiting: the offer must stay, and the working set follows it
+  task automatic test_soft_behind_offer();
+    begin_test("soft_behind_offer", 200);
+    decode_percent = 60;
+    bad_percent = 0;
+    col_gap_min = 1;
+    col_gap_max = 2;
+    idle_max = 2;
+    bfd_latency_max = 100;
+    bfd_bubble_percent = 0;
+    out_ready_percent = 3;
+    out_hold_min = 0;
+    out_hold_max = 20;
+    out_bubble_percent = 0;
+    soft_goal = 20;
+    soft_rate = 50;
+    soft_build_max = 100;
+    soft_decode_max = 300;
+    soft_release_percent = 0;
+    finish_test(20000000);
+    if (soft_ahead == 0) begin
+      fail($sformatf("none of %0d soft codewords served behind a hard offer", soft_served));
+    end
+    end_test();
+  endtask
+
   task automatic test_reset_mid_traffic();
     begin_test("reset_mid_traffic", 1000);
     col_gap_min = 1;
@@ -1049,6 +1076,7 @@ module tkn_cbm_tb;
     test_random_timing();
     test_slow_output();
     test_soft_working_set();
+    test_soft_behind_offer();
     test_reset_mid_traffic();
     $display("%0d passed, %0d failed", passed, failed);
     $finish(0);

@@ -78,7 +78,8 @@ departs from the specification, the known issues below say so.
 | `dv/formal/` | SymbiYosys proofs of FIFO, reset, buffer-manager, request-port and tracking-cache invariants |
 | `dv/gate/` | gate-level reset test of the synthesized `TKN_SOFT=0` netlist in Icarus |
 | `dv/mutants/` | mutant table |
-| `doc/` | `interface.rst` (specification), `architecture.rst`, `design_review.rst`, `model_check.rst`, `mutants.rst` |
+| `dv/coverage/` | coverage configuration, the coverage report's make fragment and the exclusion list |
+| `doc/` | `interface.rst` (specification), `architecture.rst`, `design_review.rst`, `model_check.rst`, `mutants.rst`, `test_plan.rst` |
 | `sw/tkn_regs.h` | register header for software |
 | `syn/` | elaboration checks, synthesis and layout scripts |
 | `tools/` | code generator, test runner, mutant script |
@@ -86,18 +87,27 @@ departs from the specification, the known issues below say so.
 ## Running
 
 The test command is `make ci`. It runs lint, elab, the unit, model and
-top-level tests of the three builds, and the mutant rows of the units whose
-own tests pass, all in one list of targets side by side: each top-level test
-starts once its configuration is built, and each mutant row once the unit
-test that holds it has passed. `.ci/run` installs what it needs, calls
-`make ci` with `RUN_JOBS` set to the core count and ends with the line
-`N passed, N failed`.
+top-level tests of the three builds, the coverage report, the proofs listed
+in `FORMAL_TARGETS` and the mutant rows of the units whose own tests pass,
+all in one list of targets side by side: each top-level test starts once its
+configuration is built, each mutant row once the unit test that holds it has
+passed, and the coverage report once every test whose data it merges has
+ended. `.ci/run` installs what it needs, calls `make ci` with the `RUN_JOBS`
+you give it or else the core count, and ends with the line
+`N passed, N failed`. Each target's result line gives its wall and CPU
+seconds.
+
+Every simulator build counts line, branch and user coverage, and every test
+run leaves its own coverage data file, so the coverage report reads the data
+of the test runs and the suite runs once. `doc/test_plan.rst` lists the
+tests and cover points of each feature of the specification.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default, `TKN_SOFT=0`, `TKN_RLT=0` and macro-tiled views |
 | `make elab` | Yosys reads each build and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | unit tests, model self-tests, a short accuracy run and the top-level tests of the three builds |
+| `make coverage` | the tests, then line and branch coverage of the RTL per unit and the test plan's cover points, merged from the tests' data files; fails under 90% of lines or branches, on a cover point never hit and on a missing data file |
 | `make mutants` | the mutant table's rows of the units whose tests pass |
 | `make accuracy` | the RBER where float scaled min-sum fails 1% of 20,000 codewords, and the fixed-point failures there |
 | `make soft-latency` | the worst cycles per soft iteration seen in the top-level soft tests |
