@@ -138,6 +138,7 @@ has no wire parasitics, so it is optimistic.
 | Soft decoding accuracy, model | at RBER 1.117e-2 (TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with table 0xFBA97321 fails 342 (1.710%); float sum-product fails 98. The model did not change in this release and the run was not repeated | fixed point at most 2% | `make accuracy` |
 | Cycles per soft iteration, top level | worst 603 (562 in steady state, 11 stall cycles) | at most 700 | `make soft-latency` |
 | RTL against the model | final bits, iterations and corrected bits equal on every codeword of the unit and top-level tests | every codeword | `make test` |
+| Coverage of the RTL, unit and top-level tests of the three builds | lines 99.8% (4,059 of 4,067), branches 99.5% (1,448 of 1,456), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 101 test-plan cover points, every one hit | at least 90% of lines and of branches, every cover point hit | `make coverage` |
 | Continuous integration | 135 passed, 0 failed (lint 8, elab 3, 4 simulator builds, 76 top-level tests, 11 unit tests, 4 model and code checks, 29 mutant rows); no test is known failing, mutant row M25 is waived. 668 s on 8 cores shared with a synthesis and a layout run, 3,516 CPU seconds in all | all pass, about ten minutes on 2 cores | `.ci/run` |
 | Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25) | every row killed or proved, at most two waived | `make mutants` |
 | Formal proofs | 9 of 9 proved (FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership, completion arbiter, request port, tracking-cache ordering) | every proof finishes | `make formal` |
@@ -148,6 +149,26 @@ has no wire parasitics, so it is optimistic.
 | Layout of `tkn_bfd` alone | third attempt, syndrome pins dealt over all four edges and two layers per edge: global routing without overflow (66,295 nets, 35.6% of the routing resources), setup slack +0.896 ns after global route, hold repaired with 3,984 buffers; detailed route 30% through its first pass with 15,210 open violations 17 minutes in, then stopped when this release was cut (the first two attempts stopped at global routing with GRT-0116) | no negative slack, every net routed, no DRC | `make pnr` |
 | Declared on-chip RAM | 343,808 bits in 84 macros holding 614,400 bits | at most 344,064 bits | `make synth` |
 | Gate-level reset from unknown state, `TKN_SOFT=0` netlist | PASSED, 163 checks: 14 control and 17 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus, netlist of `make synth-soft0`) | every output known after reset | `make gate-reset` |
+
+Coverage per unit folder of `rtl/`, as `make coverage` reports it. Verilator
+counts the lines of procedural blocks and the branches of `if`, `case` and
+`?:`, so continuous assignments without a condition have no points.
+
+| Unit | Lines | Branches |
+|---|---|---|
+| `bfd` | 297 of 297 | 50 of 50 |
+| `cbm` | 219 of 219 | 124 of 124 |
+| `cnu` | 81 of 81 | 50 of 50 |
+| `common` | 88 of 88 | 46 of 46 |
+| `enc` | 223 of 223 | 96 of 96 |
+| `ing` | 185 of 185 | 78 of 78 |
+| `lsd` | 335 of 335 | 94 of 96 |
+| `out` | 251 of 251 | 86 of 86 |
+| `reg` | 658 of 658 | 221 of 222 |
+| `rlt` | 157 of 157 | 36 of 36 |
+| `rrs` | 1,165 of 1,172 | 438 of 442 |
+| `sfb` | 395 of 396 | 127 of 128 |
+| `top` | 5 of 5 | 2 of 2 |
 
 `make synth` of the default build took 28.5 minutes of Yosys (peak 2.0 GB)
 on a shared machine. Standard-cell area per unit, default build, in mm2:
@@ -256,7 +277,7 @@ reason, or a weakness that a review, a probe or a test found.
   waived: with a tie both scaled minima are equal, so no message can change.
 - The hazard scoreboard of `tkn_lsd` never stalls with the committed code's
   edge order; only the unit test with a reversed edge order exercises it.
-- Coverage is not collected. `make formal` (9 proofs, 5 to 12 minutes) and
+- `make formal` (9 proofs, 5 to 12 minutes) and
   `make model` (11 Murphi runs, about 8 minutes) run outside CI. The proofs
   stub the RAMs, so they prove no data, take the neighbours of `tkn_cbm` and
   `tkn_rrs_req` as assumptions, and leave out the in-order `CQ_TAIL` of
@@ -266,9 +287,13 @@ reason, or a weakness that a review, a probe or a test found.
   `tkn_rlt`, and checkers for `tkn_rrs_req` and `tkn_rst_sync`.
 - The Murphi models leave out tags and the request port's priority, take one
   soft step per cycle, and check hard-read and soft-read faults in separate
-  runs, because together they run past five minutes. The unit test of
-  `tkn_cbm` reaches a hard offer held while the soft decoder finishes only by
-  chance, with no cover point.
+  runs, because together they run past five minutes.
+- No test reaches a soft decode that succeeds only in the check after
+  iteration 20, or a request for the soft working set while it is busy, so
+  neither has a cover point in `doc/test_plan.rst`.
+- A hard offer of `tkn_cbm` held while the soft decoder finishes is reached
+  only by the unit test's `soft_behind_offer` case; no top-level test
+  reaches it.
 - `tkn_rrs.v` (1,471 lines) and `tkn_rrs_ctx.v` (1,016 lines) are past the
   house limit of about 600 lines of logic a file; the request tags, the soft
   queue and the stale-update tracking of `tkn_rrs` could move into modules
