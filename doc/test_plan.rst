@@ -10,9 +10,10 @@ written from the Takin-ECC interface specification. The bound checkers in
 
 The tables below take the specification section by section. Each row names
 a feature or rule, the tests that exercise it and the cover points that show
-the test reached it. A test named ``top_*`` is a top-level test and runs with
-``make test-<name>``. A test named ``unit_*`` is a unit test and runs with
-``make test-<name>``.
+the test reached it. A row without a cover point rests on the checks of its
+tests alone. Every test runs with ``make test-<name>``: ``top_*`` are
+top-level tests and ``unit_*`` are unit tests, with the case or view of a
+unit test in parentheses.
 
 Cover points
 ------------
@@ -226,7 +227,7 @@ Recovery
    * - Settings latched per step (Recovery, Concurrent requests)
      - ``top_recovery_settings``, ``top_step_settings``,
        ``top_soft_settings``
-     - ``cov_ladder_valley_read``
+     - none
    * - Recovery engine internals
      - ``unit_rrs``, ``top_recovery_random``
      - ``cov_engine_*``
@@ -292,7 +293,7 @@ Tracking cache
      - ``cov_rlt_lookup_held``, ``cov_rlt_update_held``
    * - ``TKN_RLT=0`` skips the tracking read (Builds and parameters)
      - ``top_rlt0_smoke``, ``top_rlt0_ladder``, ``top_rlt0_regs``
-     - ``cov_ladder_retry_read``
+     - none
 
 Write jobs
 ----------
@@ -306,7 +307,7 @@ Write jobs
      - Cover points
    * - Program request, encoding and the scrambled stream (Write jobs)
      - ``top_write_page``, ``top_write_mixed``, ``unit_enc``
-     - ``cov_status_clean``
+     - none
    * - Misframed host sectors, short and long (Write jobs)
      - ``top_enc_framing``, ``unit_enc``
      - ``cov_enc_short_sector``, ``cov_enc_long_sector``,
@@ -345,7 +346,7 @@ Errors, registers and interrupts
      - ``top_stats``, ``top_stats_publish``, ``top_soft3_stats``,
        ``top_soft0_regs``, ``top_rlt0_regs``, ``unit_reg`` (``regs``,
        ``soft_regs``)
-     - ``cov_status_corrected``
+     - none
    * - Concurrent requests on one register, ring or table (Concurrent
        requests)
      - ``top_recovery_commit``, ``top_soft_settings``, ``top_step_settings``,
@@ -364,11 +365,11 @@ Targets
      - Cover points
    * - Throughput with ``tready`` never dropping
      - ``top_throughput``
-     - ``cov_bfd_first_iteration``
+     - none
    * - At most 700 cycles per soft iteration
      - ``top_soft_luts``, ``top_soft_last_iteration``,
        ``top_soft_hard_traffic``, ``top_recovery_soft``
-     - ``cov_lsd_fail``
+     - none
    * - Random traffic with backpressure everywhere
      - ``top_random``, ``top_recovery_random``, ``top_axi_backpressure``
      - ``cov_tags_full``
