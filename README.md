@@ -138,7 +138,7 @@ has no wire parasitics, so it is optimistic.
 | Soft decoding accuracy, model | at RBER 1.117e-2 (TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with table 0xFBA97321 fails 342 (1.710%); float sum-product fails 98. The model did not change in this release and the run was not repeated | fixed point at most 2% | `make accuracy` |
 | Cycles per soft iteration, top level | worst 603 (562 in steady state, 11 stall cycles) | at most 700 | `make soft-latency` |
 | RTL against the model | final bits, iterations and corrected bits equal on every codeword of the unit and top-level tests | every codeword | `make test` |
-| Coverage of the RTL, unit and top-level tests of the three builds | lines 99.8% (4,059 of 4,067), branches 99.5% (1,448 of 1,456), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 101 test-plan cover points, every one hit | at least 90% of lines and of branches, every cover point hit | `make coverage` |
+| Coverage of the RTL, unit and top-level tests of the three builds | lines 99.8% (4,059 of 4,067), branches 99.5% (1,448 of 1,456), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 103 test-plan cover points, every one hit | at least 90% of lines and of branches, every cover point hit | `make coverage` |
 | Continuous integration | 135 passed, 0 failed (lint 8, elab 3, 4 simulator builds, 76 top-level tests, 11 unit tests, 4 model and code checks, 29 mutant rows); no test is known failing, mutant row M25 is waived. 668 s on 8 cores shared with a synthesis and a layout run, 3,516 CPU seconds in all | all pass, about ten minutes on 2 cores | `.ci/run` |
 | Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25) | every row killed or proved, at most two waived | `make mutants` |
 | Formal proofs | 9 of 9 proved (FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership, completion arbiter, request port, tracking-cache ordering) | every proof finishes | `make formal` |
