@@ -4,8 +4,8 @@ Test plan
 Takin-ECC is verified by unit testbenches for the hardest units and by one
 top-level testbench that runs every test on the default, ``TKN_SOFT=0`` and
 ``TKN_RLT=0`` builds. Expected values come from the C reference model over
-DPI, from zlib's CRC-32 and from the testbench's own recovery model, all
-written from the Takin-ECC interface specification. The bound checkers in
+DPI, from zlib's CRC-32 and from the testbench's own recovery model. The
+bound checkers in
 ``dv/checkers/`` hold the concurrent assertions, which stay on in every run.
 
 The tables below take the specification section by section. Each row names
@@ -20,10 +20,12 @@ Cover points
 
 A cover point is a cover property in one of the bound files
 ``dv/checkers/tkn_*_cov.sv``, which ``dv/checkers/tkn_cov_binds.sv`` binds
-to its unit by module name. The cover points watch the ports of their unit,
+to its unit by module name. Most cover points watch the ports of their unit,
 so that they keep their meaning when the unit's internals change. The
-exceptions are the read stalls of ``tkn_lsd``, which are taken from its
-controller's stall signals. The cover properties named ``cov_engine_*`` in
+exceptions are the read stalls of ``tkn_lsd``, taken from its controller,
+the ring indices, job count and halt flags of ``tkn_reg``, taken from the
+wires between its register file and its ring logic, and the soft decoder's
+start and end in ``tkn_top``. The cover properties named ``cov_engine_*`` in
 the recovery sequencer's checker also belong to this plan.
 
 ``make coverage`` runs the tests and then merges the coverage data files of
