@@ -139,7 +139,7 @@ has no wire parasitics, so it is optimistic.
 | Cycles per soft iteration, top level | worst 603 (562 in steady state, 11 stall cycles) | at most 700 | `make soft-latency` |
 | RTL against the model | final bits, iterations and corrected bits equal on every codeword of the unit and top-level tests | every codeword | `make test` |
 | Coverage of the RTL, unit and top-level tests of the three builds | lines 99.8% (4,059 of 4,067), branches 99.5% (1,448 of 1,456), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 103 test-plan cover points, every one hit | at least 90% of lines and of branches, every cover point hit | `make coverage` |
-| Continuous integration | 135 passed, 0 failed (lint 8, elab 3, 4 simulator builds, 76 top-level tests, 11 unit tests, 4 model and code checks, 29 mutant rows); no test is known failing, mutant row M25 is waived. 668 s on 8 cores shared with a synthesis and a layout run, 3,516 CPU seconds in all | all pass, about ten minutes on 2 cores | `.ci/run` |
+| Continuous integration | 135 passed, 1 failed (lint 8, elab 3, 4 simulator builds, 76 top-level tests, 11 unit tests, 4 model and code checks, 29 mutant rows, the coverage report); the coverage report failed on cover points of the measured tree that were redefined or dropped afterwards, and `make coverage` on the released tree passes; mutant row M25 is waived. 5,482 s on 2 cores (`taskset -c 0,1`, `RUN_JOBS=2`) of a machine shared with other runs, which gave the run 104% of one core; 5,725 CPU seconds, 5,618 of them in the targets | all pass, about half an hour on 2 cores | `.ci/run` |
 | Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25) | every row killed or proved, at most two waived | `make mutants` |
 | Formal proofs | 9 of 9 proved (FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership, completion arbiter, request port, tracking-cache ordering) | every proof finishes | `make formal` |
 | Murphi models | 11 of 11 runs as expected: 4 pass, each of 7 variants without one design rule stops on its error; largest 754,283 states | every model passes in under 5 minutes | `make model` |
@@ -301,10 +301,21 @@ reason, or a weakness that a review, a probe or a test found.
 - The gate-level reset test (`make gate-reset`) has run on the `TKN_SOFT=0`
   netlist only; the default netlist, with 84 macros and 348,000 cells, was
   not simulated.
-- `.ci/run` is far above the aim of about ten minutes on 2 cores. It took
-  668 s on 8 cores shared with other runs and used 3,516 CPU seconds, so 2
-  cores need at least 29 minutes. The three top-level simulator builds (about
-  190, 135 and 180 CPU seconds), the 76 top-level tests, the unit tests of
-  `tkn_lsd`, `tkn_rrs` and `tkn_sfb` and the mutant proof of M04 are most of
-  it. Running several top-level tests in one simulator process was not
-  tried, because each test starts from its own random initial state.
+- `.ci/run` misses the aim of half an hour on 2 cores. It used 5,725 CPU
+  seconds, so 2 cores need at least 48 minutes, and it took 91 minutes on 2
+  cores shared with other runs. The shares are the unit tests 1,387 CPU
+  seconds (mostly building 16 unit models), the 76 top-level tests 1,624,
+  the mutant rows 1,354, the three top-level builds 956, the model checks
+  144, lint 92 and elab 57. Coverage, which every simulator build now
+  carries so that the tests' own runs give its data, about doubles the run
+  time of a top-level test (`top_throughput` 43.6 against 78.2 CPU seconds)
+  and adds 30 to 45% to a top-level build, because Verilator counts every
+  block and branch of the logic evaluated in each cycle; the 128-lane blocks
+  of `tkn_cnu_lanes` give about 2,900 of the 7,400 counts per cycle of
+  `top_throughput`. Two attempts to win the time back failed. The top-level
+  model compiled at -O2 doubled its build (259 to 513 CPU seconds for
+  `TKN_SOFT=0`) and ran `top_soft0_ladder` in 8.5 against 8.4 CPU seconds,
+  and the Verilator runtime compiled at -O2, whose assertion-control calls
+  take 12% of a top-level run, gave 9.0 CPU seconds. Running several
+  top-level tests in one simulator process was not tried, because each test
+  starts from its own random initial state.
