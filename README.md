@@ -304,12 +304,12 @@ reason, or a weakness that a review, a probe or a test found.
 - `.ci/run` misses the aim of half an hour on 2 cores. It used 5,725 CPU
   seconds, so 2 cores need at least 48 minutes, and it took 91 minutes on 2
   cores shared with other runs. The shares are the unit tests 1,387 CPU
-  seconds (mostly building 16 unit models), the 76 top-level tests 1,624,
+  seconds (mostly building 23 unit models), the 76 top-level tests 1,624,
   the mutant rows 1,354, the three top-level builds 956, the model checks
   144, lint 92 and elab 57. Coverage, which every simulator build now
   carries so that the tests' own runs give its data, about doubles the run
   time of a top-level test (`top_throughput` 43.6 against 78.2 CPU seconds)
-  and adds 30 to 45% to a top-level build, because Verilator counts every
+  and adds a third to a half to a top-level build, because Verilator counts every
   block and branch of the logic evaluated in each cycle; the 128-lane blocks
   of `tkn_cnu_lanes` give about 2,900 of the 7,400 counts per cycle of
   `top_throughput`. Two attempts to win the time back failed. The top-level
