@@ -11,4 +11,5 @@
 -f rtl/sfb/sfb.f
 -f rtl/out/out.f
 -f rtl/enc/enc.f
+rtl/top/tkn_hdp.v
 rtl/top/tkn_top.v

@@ -334,7 +334,6 @@ module tkn_top (
   wire [TKN_CODE_W-1:0] ing_cbm_done_code;
   wire [TKN_WEIGHT_W-1:0] ing_cbm_done_weight;
   wire [TKN_ONES_W-1:0] ing_cbm_done_ones;
-  wire [TKN_SYN_BITS-1:0] ing_bfd_syn;
 
   // Soft reads from ingest to the soft-information builder
   wire ing_sfb_start;
@@ -475,7 +474,7 @@ module tkn_top (
   ) u_reg (
       .clk                (clk),
       .rst_n              (rst_sync_n),
-      .rst_ready           (rst_ready),
+      .rst_ready          (rst_ready),
       .paddr              (paddr),
       .psel               (psel),
       .penable            (penable),
@@ -748,10 +747,10 @@ module tkn_top (
       .rrs_read_fail      (rrs_read_fail)
   );
 
-  // Channel read stream ingest
-  tkn_ing #(
+  // Ingest and bit-flipping decoder, with the syndrome bus inside
+  tkn_hdp #(
       .TKN_SOFT(TKN_SOFT)
-  ) u_ing (
+  ) u_hdp (
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .s_rd_tvalid        (s_rd_tvalid),
@@ -774,6 +773,7 @@ module tkn_top (
       .ing_jt_id          (ing_jt_id),
       .jt_ing_row         (jt_ing_row),
       .reg_erase_thr      (reg_erase_thr),
+      .reg_bf_thr         (reg_bf_thr),
       .cbm_ing_avail      (cbm_ing_avail),
       .ing_cbm_take       (ing_cbm_take),
       .ing_cbm_wr_en      (ing_cbm_wr_en),
@@ -787,7 +787,6 @@ module tkn_top (
       .ing_cbm_done_code  (ing_cbm_done_code),
       .ing_cbm_done_weight(ing_cbm_done_weight),
       .ing_cbm_done_ones  (ing_cbm_done_ones),
-      .ing_bfd_syn        (ing_bfd_syn),
       .ing_sfb_start      (ing_sfb_start),
       .ing_sfb_pair       (ing_sfb_pair),
       .ing_sfb_col_valid  (ing_sfb_col_valid),
@@ -796,7 +795,24 @@ module tkn_top (
       .ing_sfb_end        (ing_sfb_end),
       .ing_sfb_end_good   (ing_sfb_end_good),
       .ing_reg_busy       (ing_reg_busy),
-      .ing_stream_err     (ing_stream_err)
+      .ing_stream_err     (ing_stream_err),
+      .cbm_bfd_start      (cbm_bfd_start),
+      .cbm_bfd_copy       (cbm_bfd_copy),
+      .cbm_bfd_weight     (cbm_bfd_weight),
+      .bfd_busy           (bfd_busy),
+      .bfd_cbm_rx_rd_en   (bfd_cbm_rx_rd_en),
+      .bfd_cbm_rx_rd_col  (bfd_cbm_rx_rd_col),
+      .cbm_bfd_rx_rd_data (cbm_bfd_rx_rd_data),
+      .bfd_cbm_dec_rd_en  (bfd_cbm_dec_rd_en),
+      .bfd_cbm_dec_rd_col (bfd_cbm_dec_rd_col),
+      .cbm_bfd_dec_rd_data(cbm_bfd_dec_rd_data),
+      .bfd_cbm_dec_wr_en  (bfd_cbm_dec_wr_en),
+      .bfd_cbm_dec_wr_col (bfd_cbm_dec_wr_col),
+      .bfd_cbm_dec_wr_data(bfd_cbm_dec_wr_data),
+      .bfd_cbm_done       (bfd_cbm_done),
+      .bfd_cbm_done_ok    (bfd_cbm_done_ok),
+      .bfd_cbm_done_iters (bfd_cbm_done_iters),
+      .bfd_cbm_done_corr  (bfd_cbm_done_corr)
   );
 
   // Hard slots, the soft working set and their ownership
@@ -870,31 +886,6 @@ module tkn_top (
       .cbm_out_rd_data    (cbm_out_rd_data),
       .out_cbm_free       (out_cbm_free),
       .out_cbm_free_rb    (out_cbm_free_rb)
-  );
-
-  // Bit-flipping decoder
-  tkn_bfd u_bfd (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .cbm_bfd_start      (cbm_bfd_start),
-      .cbm_bfd_copy       (cbm_bfd_copy),
-      .cbm_bfd_weight     (cbm_bfd_weight),
-      .ing_bfd_syn        (ing_bfd_syn),
-      .reg_bf_thr         (reg_bf_thr),
-      .bfd_busy           (bfd_busy),
-      .bfd_cbm_rx_rd_en   (bfd_cbm_rx_rd_en),
-      .bfd_cbm_rx_rd_col  (bfd_cbm_rx_rd_col),
-      .cbm_bfd_rx_rd_data (cbm_bfd_rx_rd_data),
-      .bfd_cbm_dec_rd_en  (bfd_cbm_dec_rd_en),
-      .bfd_cbm_dec_rd_col (bfd_cbm_dec_rd_col),
-      .cbm_bfd_dec_rd_data(cbm_bfd_dec_rd_data),
-      .bfd_cbm_dec_wr_en  (bfd_cbm_dec_wr_en),
-      .bfd_cbm_dec_wr_col (bfd_cbm_dec_wr_col),
-      .bfd_cbm_dec_wr_data(bfd_cbm_dec_wr_data),
-      .bfd_cbm_done       (bfd_cbm_done),
-      .bfd_cbm_done_ok    (bfd_cbm_done_ok),
-      .bfd_cbm_done_iters (bfd_cbm_done_iters),
-      .bfd_cbm_done_corr  (bfd_cbm_done_corr)
   );
 
   // CRC check, buffer writes and statistics
