@@ -68,10 +68,13 @@ TKN_SRAM_MACROS = \
   RM_IHPSG13_1P_1024x64_c2_bm_bist \
   RM_IHPSG13_1P_2048x64_c2_bm_bist
 
-export ADDITIONAL_LEFS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LEFS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/lef/$(macro).lef) \
+  $(TKN_BLOCK_LEFS)
 export ADDITIONAL_GDS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/gds/$(macro).gds)
-export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
-export ADDITIONAL_FAST_LIBS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib) \
+  $(TKN_BLOCK_SLOW_LIBS)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib) \
+  $(TKN_BLOCK_FAST_LIBS)
 export ADDITIONAL_TYP_LIBS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
 export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 
@@ -79,18 +82,40 @@ export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 export CORNERS = slow fast
 
 # Block settings
-# The bit-flipping decoder is a 128-lane datapath with 1,920 syndrome flops
-# and wide row selects, so it is placed sparser than the rest.
-ifeq ($(TKN_BLOCK),tkn_bfd)
+# Ingest and the bit-flipping decoder share one block, so the 1,920-bit
+# syndrome stays inside. The decoder's 128-lane datapath and wide row selects
+# are placed sparser than the rest.
+ifeq ($(TKN_BLOCK),tkn_hdp)
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.50
+endif
 
-# Its 1,920 syndrome inputs are dealt over all four edges, a stretch per
-# syndrome row, and the pins of every edge use two layers, four tracks apart.
-export PRE_IO_PLACEMENT_TCL = $(TKN_ROOT)/syn/bfd_pins.tcl
-export IO_PLACER_H = Metal3 Metal5
-export IO_PLACER_V = Metal2 Metal4
-export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
+# The core of the tracking cache is sized by its one macro, 417 um wide with
+# its halo, rather than by its cells.
+ifeq ($(TKN_BLOCK),tkn_rlt)
+export CORE_UTILIZATION ?= 12
+endif
+
+# The 16 slot macros are most of the buffer manager's area.
+ifeq ($(TKN_BLOCK),tkn_cbm)
+export CORE_UTILIZATION ?= 35
+endif
+
+# The check lanes are laid out alone and enter the layered decoder as an
+# abstract, with their own timing model at each corner. The abstract is taken
+# from the finished layout of tkn_cnu, so tkn_cnu runs first.
+TKN_ABSTRACT = $(WORK_HOME)/results/$(PLATFORM)/tkn_cnu/$(FLOW_VARIANT)/tkn_cnu
+ifeq ($(TKN_BLOCK),tkn_cnu)
+export CORE_UTILIZATION ?= 45
+export TKN_PDN_TOP = TopMetal1
+endif
+ifeq ($(TKN_BLOCK),tkn_lsd)
+export CORE_UTILIZATION ?= 55
+export SYNTH_BLACKBOXES = tkn_cnu
+export TKN_BLOCK_MACROS = tkn_cnu
+TKN_BLOCK_LEFS = $(TKN_ABSTRACT).lef
+TKN_BLOCK_SLOW_LIBS = $(TKN_ABSTRACT)_slow.lib
+TKN_BLOCK_FAST_LIBS = $(TKN_ABSTRACT)_fast.lib
 endif
 
 # Floorplan and power grid

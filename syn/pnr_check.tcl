@@ -4,6 +4,7 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 set reports $::env(TKN_REPORTS)
+set block [ord::get_db_block]
 
 # Time with the extracted parasitics
 if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
@@ -13,18 +14,21 @@ if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
   puts "TKN_PARASITICS missing"
 }
 
-# Report setup and hold at both corners
+# Report the worst path and every failing endpoint at both corners
 foreach corner $::env(CORNERS) {
-  report_checks -path_delay max -scenes $corner -group_path_count 1 -sort_by_slack \
-    -digits 3 > $reports/setup_$corner.rpt
-  report_checks -path_delay min -scenes $corner -group_path_count 1 -sort_by_slack \
-    -digits 3 > $reports/hold_$corner.rpt
+  foreach {kind delay} {setup max hold min} {
+    report_checks -path_delay $delay -scenes $corner -group_path_count 1 -sort_by_slack \
+      -digits 3 > $reports/${kind}_$corner.rpt
+    report_checks -path_delay $delay -scenes $corner -group_path_count 1000000 \
+      -endpoint_path_count 1 -unique_paths_to_endpoint -slack_max 0 -format end \
+      -digits 3 > $reports/${kind}_${corner}_failing.rpt
+  }
 }
 
 # Count the signal nets left without wires
 set nets 0
 set unrouted 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if {[lsearch -exact {POWER GROUND} [$net getSigType]] >= 0} {
     continue
   }
@@ -37,5 +41,28 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts "TKN_NETS $nets $unrouted"
-puts "TKN_INSTANCES [llength [[ord::get_db_block] getInsts]]"
+
+# Count cells and area, fill cells apart
+set cells 0
+set cell_area 0.0
+set macros 0
+set macro_area 0.0
+set fill 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {[ord::dbu_to_microns [$master getWidth]] * [ord::dbu_to_microns [$master getHeight]]}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } elseif {[$master isFiller] || [string match sg13g2_fill_* [$master getName]]} {
+    incr fill
+  } else {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set die [$block getDieArea]
+set die_area [expr {[ord::dbu_to_microns [$die dx]] * [ord::dbu_to_microns [$die dy]]}]
+puts "TKN_INSTANCES $cells $fill $macros"
+puts [format "TKN_AREA %.0f %.0f %.0f" $cell_area $macro_area $die_area]
 puts "TKN_DONE"

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Layout summary from the OpenROAD flow."""
+"""Layout summary of every block from the OpenROAD flow."""
 
 import argparse
 import glob
@@ -21,6 +21,16 @@ STAGES = (
 )
 CORNERS = ("slow", "fast")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
+PROGRESS = re.compile(r"Completing (\d+)% with (\d+) violations")
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)")
+ENDPOINT = re.compile(r"^\S+.*\s(-?\d+\.\d+)\s+\((VIOLATED|MET)\)\s*$")
+END_HEADER = re.compile(r"^(\S+ group \S+|Required\s+Actual|Endpoint\s.*Slack|No paths found\.)$")
+STAGE_METRICS = (
+    ("timing__setup__ws", "setup"),
+    ("timing__hold__ws", "hold"),
+    ("design__instance__count", "instances"),
+    ("route__drc_errors", "DRC"),
+)
 
 
 def last_stage(results):
@@ -31,21 +41,20 @@ def last_stage(results):
     return reached
 
 
-STAGE_METRICS = (
-    ("timing__setup__ws", "setup slack"),
-    ("timing__hold__ws", "hold slack"),
-    ("design__instance__count", "instances"),
-    ("design__instance__utilization", "utilization"),
-    ("route__wirelength", "wire length"),
-    ("route__drc_errors", "DRC"),
-)
-PROGRESS = re.compile(r"Completing (\d+)% with (\d+) violations")
-ELAPSED = re.compile(r"^Elapsed time: ([0-9:.]+)")
+def run_time(logs):
+    """Return the elapsed seconds of every flow step that has finished."""
+    seconds = 0.0
+    for path in glob.glob(os.path.join(logs, "*.log")):
+        for line in read_lines(path):
+            match = ELAPSED.match(line)
+            if match:
+                hours, minutes, rest = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
+    return seconds
 
 
 def print_stages(logs):
     """Print the figures of every step the flow has finished so far."""
-    print("Figures of the finished steps (worst corner):")
     for path in sorted(glob.glob(os.path.join(logs, "*.json"))):
         with open(path, encoding="utf-8") as handle:
             try:
@@ -58,30 +67,7 @@ def print_stages(logs):
             if keys:
                 found.append(f"{label} {metrics[keys[0]]}")
         if found:
-            print(f"  {os.path.basename(path)[:-5]:<24} {', '.join(found)}")
-
-    # Show the run time of every step
-    times = []
-    for path in sorted(glob.glob(os.path.join(logs, "[0-9]_*.log"))):
-        for line in read_lines(path):
-            match = ELAPSED.match(line)
-            if match:
-                times.append(f"{os.path.basename(path)[:-4]} {match.group(1)}")
-    if times:
-        print("  run times (elapsed): " + ", ".join(times))
-
-    # Show the global router's overflow per layer
-    path = os.path.join(logs, "5_1_grt.log")
-    if os.path.isfile(path):
-        lines = read_lines(path)
-        starts = [index for index, line in enumerate(lines) if "Final congestion report" in line]
-        if starts:
-            print("  global route, final congestion (resource, demand, usage, overflow H / V / total):")
-            for line in lines[starts[-1] + 1:]:
-                if line.startswith(("Metal", "TopMetal", "Total")):
-                    print(f"    {line}")
-                elif line.startswith("[INFO GRT-0018]"):
-                    break
+            print(f"    {os.path.basename(path)[:-5]:<24} {', '.join(found)}")
 
     # Show how far the detailed router got
     for name in ("5_2_route.log", "5_2_route.tmp.log"):
@@ -90,9 +76,9 @@ def print_stages(logs):
             text = "\n".join(read_lines(path))
             steps = PROGRESS.findall(text)
             counts = VIOLATIONS.findall(text)
-            if steps:
-                print(f"  detailed route: {len(counts)} iterations finished,"
-                      f" last step at {steps[-1][0]}% with {steps[-1][1]} violations")
+            if steps or counts:
+                last = f", last step at {steps[-1][0]}% with {steps[-1][1]} violations" if steps else ""
+                print(f"    detailed route: {len(counts)} iterations finished{last}")
             break
 
 
@@ -100,78 +86,149 @@ def route_violations(logs):
     counts = VIOLATIONS.findall("\n".join(read_lines(os.path.join(logs, "5_2_route.log"))))
     if not counts:
         raise ReportError("no violation count in the detailed route log")
-    return counts[-1]
+    return int(counts[-1])
+
+
+def total_negative(path):
+    """Sum the slack of every failing endpoint in an end-format report."""
+    total = 0.0
+    for line in read_lines(path):
+        text = line.strip()
+        if not text or set(text) <= {"-"} or END_HEADER.match(text):
+            continue
+        match = ENDPOINT.match(text)
+        if not match:
+            raise ReportError(f"{path}: unparsed line '{text}'")
+        total += min(0.0, float(match.group(1)))
+    return total
 
 
 def check_log(path):
     values = {}
     for line in read_lines(path):
         fields = line.split()
-        if not fields or not fields[0].startswith("TKN_"):
-            continue
-        values[fields[0]] = fields[1:]
-    for key in ("TKN_PARASITICS", "TKN_NETS", "TKN_INSTANCES", "TKN_DONE"):
+        if fields and fields[0].startswith("TKN_"):
+            values[fields[0]] = fields[1:]
+    for key in ("TKN_PARASITICS", "TKN_NETS", "TKN_INSTANCES", "TKN_AREA", "TKN_DONE"):
         if key not in values:
             raise ReportError(f"{path}: no {key} line")
     if values["TKN_PARASITICS"] != ["extracted"]:
         raise ReportError("no extracted parasitics")
-    return int(values["TKN_NETS"][0]), int(values["TKN_NETS"][1]), values["TKN_INSTANCES"][0]
+    return {
+        "nets": int(values["TKN_NETS"][0]),
+        "unrouted": int(values["TKN_NETS"][1]),
+        "cells": int(values["TKN_INSTANCES"][0]),
+        "macros": int(values["TKN_INSTANCES"][2]),
+        "cell_area": float(values["TKN_AREA"][0]) / 1e6,
+        "macro_area": float(values["TKN_AREA"][1]) / 1e6,
+        "die_area": float(values["TKN_AREA"][2]) / 1e6,
+    }
+
+
+def finished_block(reports, logs):
+    """Read the checks of a finished layout and return its figures."""
+    figures = check_log(os.path.join(reports, "check.log"))
+    figures["drc"] = route_violations(logs)
+    for kind in ("setup", "hold"):
+        for corner in CORNERS:
+            paths = parse_paths(os.path.join(reports, f"{kind}_{corner}.rpt"))
+            if not paths or any(path["corner"] != corner for path in paths):
+                raise ReportError(f"no {kind} path at the {corner} corner")
+            worst = min(paths, key=lambda path: float(path["slack"]))
+            figures[(kind, corner)] = worst
+            figures[(kind, corner, "tns")] = total_negative(
+                os.path.join(reports, f"{kind}_{corner}_failing.rpt"))
+    return figures
+
+
+def report_block(block, work, reports_root, variant):
+    """Print one block and return its table row and whether it passed."""
+    results = os.path.join(work, "results", "ihp-sg13g2", block, variant)
+    logs = os.path.join(work, "logs", "ihp-sg13g2", block, variant)
+    reports = os.path.join(reports_root, block, variant)
+    stage = last_stage(results)
+    minutes = run_time(logs) / 60
+    row = {"block": block, "stage": stage, "minutes": minutes}
+    print(f"pnr {block}: last stage reached {stage}, {minutes:.0f} min of flow steps")
+    if not os.path.isdir(logs):
+        print(f"pnr {block}: FAIL (not run)")
+        row["result"] = "not run"
+        return row, False
+    if stage != "finish":
+        print_stages(logs)
+        print(f"pnr {block}: FAIL (flow stopped after {stage})")
+        row["result"] = f"stopped after {stage}"
+        return row, False
+    try:
+        figures = finished_block(reports, logs)
+    except ReportError as error:
+        print(f"pnr {block}: FAIL ({error})")
+        row["result"] = "report missing"
+        return row, False
+    row.update(figures)
+
+    # Check every figure of the finished layout
+    misses = []
+
+    def check(name, ok, detail):
+        print(f"    {'PASS' if ok else 'FAIL'}  {name}: {detail}")
+        if not ok:
+            misses.append(name)
+
+    print(f"    {figures['cells']} cells ({figures['cell_area']:.3f} mm2), "
+          f"{figures['macros']} macros ({figures['macro_area']:.3f} mm2), die {figures['die_area']:.3f} mm2")
+    check("every net routed", figures["unrouted"] == 0,
+          f"{figures['unrouted']} of {figures['nets']} nets without wires")
+    check("router DRC", figures["drc"] == 0, f"{figures['drc']} violations")
+    for kind in ("setup", "hold"):
+        for corner in CORNERS:
+            path = figures[(kind, corner)]
+            tns = figures[(kind, corner, "tns")]
+            check(f"{kind} at the {corner} corner", float(path["slack"]) >= 0.0,
+                  f"worst slack {path['slack']} ns, total {tns:.3f} ns, {path['start']} -> {path['end']}")
+    row["result"] = "PASS" if not misses else "FAIL"
+    return row, not misses
+
+
+def print_table(rows):
+    print("| Block | Stage | Nets (unrouted) | DRC | Setup WNS / TNS slow (ns) | Hold WNS fast (ns)"
+          " | Cells | Cell area (mm2) | Macros | Run time (min) | Result |")
+    print("|---|---|---|---|---|---|---|---|---|---|---|")
+    for row in rows:
+        if "nets" in row:
+            setup = row[("setup", "slow")]["slack"]
+            tns = row[("setup", "slow", "tns")]
+            hold = row[("hold", "fast")]["slack"]
+            print(f"| `{row['block']}` | {row['stage']} | {row['nets']:,} ({row['unrouted']}) | {row['drc']}"
+                  f" | {setup} / {tns:.3f} | {hold} | {row['cells']:,} | {row['cell_area']:.3f}"
+                  f" | {row['macros']} | {row['minutes']:.0f} | {row['result']} |")
+        else:
+            print(f"| `{row['block']}` | {row['stage']} | | | | | | | | {row['minutes']:.0f}"
+                  f" | {row['result']} |")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--block", required=True)
-    parser.add_argument("--results", required=True)
-    parser.add_argument("--logs", required=True)
-    parser.add_argument("--reports", required=True)
-    parser.add_argument("--flow-failed", action="store_true")
+    parser.add_argument("--blocks", required=True, help="blocks to report, separated by spaces")
+    parser.add_argument("--work", required=True, help="work folder of the flow")
+    parser.add_argument("--reports", required=True, help="folder of the per-block check reports")
+    parser.add_argument("--variant", default="pnr")
     args = parser.parse_args()
 
-    stage = last_stage(args.results)
-    print(f"== pnr {args.block} on IHP SG13G2 at 80 MHz, last stage reached: {stage} ==")
-    print_stages(args.logs)
-    if args.flow_failed:
-        print(f"pnr {args.block}: FAIL (flow stopped after {stage})")
-        print("0 passed, 1 failed")
+    blocks = args.blocks.split()
+    if not blocks:
+        print("pnr: FAIL (no block given)")
         return 1
-
-    try:
-        nets, unrouted, instances = check_log(os.path.join(args.reports, "check.log"))
-        drc = route_violations(args.logs)
-        slacks = {}
-        for kind in ("setup", "hold"):
-            for corner in CORNERS:
-                paths = parse_paths(os.path.join(args.reports, f"{kind}_{corner}.rpt"))
-                if not paths or any(path["corner"] != corner for path in paths):
-                    raise ReportError(f"no {kind} path at the {corner} corner")
-                slacks[(kind, corner)] = min(paths, key=lambda path: float(path["slack"]))
-    except ReportError as error:
-        print(f"pnr {args.block}: FAIL ({error})")
-        print("0 passed, 1 failed")
-        return 1
-
+    print("== pnr on IHP SG13G2 at 80 MHz ==")
+    rows = []
     passed = 0
-    failed = 0
-
-    def check(name, ok, detail):
-        nonlocal passed, failed
-        print(f"  {'PASS' if ok else 'FAIL'}  {name}: {detail}")
-        if ok:
-            passed += 1
-        else:
-            failed += 1
-
-    print(f"Instances: {instances}, signal nets: {nets}")
-    print("Checks:")
-    check("every net routed", unrouted == 0, f"{unrouted} of {nets} nets without wires")
-    check("router DRC", drc == "0", f"{drc} violations")
-    for kind in ("setup", "hold"):
-        for corner in CORNERS:
-            path = slacks[(kind, corner)]
-            check(f"{kind} at the {corner} corner", float(path["slack"]) >= 0.0,
-                  f"worst slack {path['slack']} ns, {path['start']} -> {path['end']}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    for block in blocks:
+        row, ok = report_block(block, args.work, args.reports, args.variant)
+        rows.append(row)
+        passed += ok
+    print_table(rows)
+    print(f"{passed} passed, {len(blocks) - passed} failed")
+    return 0 if passed == len(blocks) else 1
 
 
 if __name__ == "__main__":

@@ -5,7 +5,8 @@ SYN_WORK = $(abspath $(SYN_BUILD))/orfs
 SYN_FILE_LIST ?= $(TKN_F)
 SYN_TOP ?= $(TOP)
 SYN_CORES ?= 3
-PNR_BLOCKS ?= tkn_bfd
+PNR_BLOCKS ?= tkn_rlt tkn_out tkn_cbm tkn_enc tkn_sfb tkn_hdp tkn_reg tkn_rrs tkn_cnu tkn_lsd
+PNR_ABSTRACTS = tkn_cnu
 STA ?= sta
 
 SYN_PLATFORM = ihp-sg13g2
@@ -94,24 +95,34 @@ synth-soft0: syn-default syn-soft0
 	@$(call syn_summary,soft0,--base $(call syn_reports,$(SYN_TOP),default) \
 	  $(call syn_units,$(SYN_HARD_UNITS),$(SYN_SOFT_UNITS)))
 
-# Place and route each block alone, then check routing, DRC and both corners
+# Place and route each block, then check routing, DRC and both corners. The
+# design is laid out unit by unit, ingest and the bit-flipping decoder as one
+# block (tkn_hdp). tkn_cnu goes before tkn_lsd, which takes its abstract.
+pnr_reports = $(abspath $(SYN_BUILD))/reports
+pnr_summary = PYTHONDONTWRITEBYTECODE=1 $(PYTHON) syn/pnr_report.py --blocks "$(PNR_BLOCKS)" \
+  --work $(SYN_WORK) --reports $(pnr_reports)
+
+.PHONY: pnr-report
+
 pnr: syn-tools
-	@failed=0; for block in $(PNR_BLOCKS); do \
-	  reports=$(abspath $(SYN_BUILD))/reports/$$block/pnr; mkdir -p $$reports; \
-	  echo "pnr $$block: OpenROAD flow, log in $$reports/flow.log"; \
-	  if $(call syn_orfs,pnr,$$block,) finish > $$reports/flow.log 2>&1; then \
-	    echo "pnr $$block: checks on the finished layout"; \
-	    $(call syn_orfs,pnr,$$block,RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl \
-	      RUN_LOG_NAME_STEM=tkn_check TKN_REPORTS=$$reports) run \
-	      > $$reports/check.log 2>&1 || { tail -n 20 $$reports/check.log; failed=1; continue; }; \
-	    PYTHONDONTWRITEBYTECODE=1 $(PYTHON) syn/pnr_report.py --block $$block --reports $$reports \
-	      --results $(SYN_WORK)/results/$(SYN_PLATFORM)/$$block/pnr \
-	      --logs $(SYN_WORK)/logs/$(SYN_PLATFORM)/$$block/pnr || failed=1; \
-	  else \
-	    tail -n 30 $$reports/flow.log; \
-	    PYTHONDONTWRITEBYTECODE=1 $(PYTHON) syn/pnr_report.py --block $$block --reports $$reports --flow-failed \
-	      --results $(SYN_WORK)/results/$(SYN_PLATFORM)/$$block/pnr \
-	      --logs $(SYN_WORK)/logs/$(SYN_PLATFORM)/$$block/pnr; \
-	    failed=1; \
+	@for block in $(PNR_BLOCKS); do \
+	  reports=$(pnr_reports)/$$block/pnr; mkdir -p $$reports; rm -f $$reports/check.log; \
+	  echo "pnr $$block: OpenROAD flow on $(SYN_CORES) cores, log in $$reports/flow.log"; \
+	  if ! $(call syn_orfs,pnr,$$block,) finish > $$reports/flow.log 2>&1; then \
+	    tail -n 30 $$reports/flow.log; echo "pnr $$block: flow failed"; continue; \
 	  fi; \
-	done; exit $$failed
+	  if echo "$(PNR_ABSTRACTS)" | grep -qw $$block; then \
+	    echo "pnr $$block: abstract for the blocks that hold it"; \
+	    $(call syn_orfs,pnr,$$block,) generate_abstract >> $$reports/flow.log 2>&1 \
+	      || { tail -n 20 $$reports/flow.log; echo "pnr $$block: abstract failed"; }; \
+	  fi; \
+	  echo "pnr $$block: checks on the finished layout"; \
+	  $(call syn_orfs,pnr,$$block,RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl \
+	    RUN_LOG_NAME_STEM=tkn_check TKN_REPORTS=$$reports) run \
+	    > $$reports/check.log 2>&1 || tail -n 20 $$reports/check.log; \
+	done
+	@$(pnr_summary)
+
+# Summarize the layouts already run
+pnr-report:
+	@$(pnr_summary)

@@ -9,7 +9,7 @@ import sys
 RAM_BUDGET_BITS = 344064
 FLOP_ARRAY_LIMIT_BITS = 4096
 SOFT0_AREA_SHARE_LIMIT = 0.40
-DECODER_TOPS = ("tkn_top", "tkn_bfd")
+DECODER_TOPS = ("tkn_top", "tkn_hdp", "tkn_bfd")
 
 MACRO_NAME = re.compile(r"^RM_IHPSG13_(1P|2P)_(\d+)x(\d+)_")
 SLACK_LINE = re.compile(r"^\s+(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)\s*$")
