@@ -7,6 +7,7 @@ import json
 import os
 import re
 import sys
+import time
 
 from synth_report import ReportError, parse_paths, read_lines
 
@@ -51,6 +52,19 @@ def run_time(logs):
                 hours, minutes, rest = match.groups()
                 seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
     return seconds
+
+
+def wall_time(reports):
+    """Return the wall-clock minutes from the start of a run to its end, or to now."""
+    times = []
+    for name in ("started", "finished"):
+        path = os.path.join(reports, name)
+        if os.path.isfile(path):
+            times.append(float(read_lines(path)[0]))
+    if not times:
+        return None
+    end = times[1] if len(times) > 1 else time.time()
+    return (end - times[0]) / 60
 
 
 def print_stages(logs):
@@ -148,8 +162,10 @@ def report_block(block, work, reports_root, variant):
     reports = os.path.join(reports_root, block, variant)
     stage = last_stage(results)
     minutes = run_time(logs) / 60
-    row = {"block": block, "stage": stage, "minutes": minutes}
-    print(f"pnr {block}: last stage reached {stage}, {minutes:.0f} min of flow steps")
+    wall = wall_time(reports)
+    row = {"block": block, "stage": stage, "minutes": minutes, "wall": wall}
+    since = "" if wall is None else f", {wall:.0f} min since the run started"
+    print(f"pnr {block}: last stage reached {stage}, {minutes:.0f} min in the flow steps{since}")
     if not os.path.isdir(logs):
         print(f"pnr {block}: FAIL (not run)")
         row["result"] = "not run"
@@ -190,9 +206,14 @@ def report_block(block, work, reports_root, variant):
     return row, not misses
 
 
+def duration(row):
+    wall = "" if row["wall"] is None else f" / {row['wall']:.0f}"
+    return f"{row['minutes']:.0f}{wall}"
+
+
 def print_table(rows):
     print("| Block | Stage | Nets (unrouted) | DRC | Setup WNS / TNS slow (ns) | Hold WNS fast (ns)"
-          " | Cells | Cell area (mm2) | Macros | Run time (min) | Result |")
+          " | Cells | Cell area (mm2) | Macros | Steps / wall time (min) | Result |")
     print("|---|---|---|---|---|---|---|---|---|---|---|")
     for row in rows:
         if "nets" in row:
@@ -201,9 +222,9 @@ def print_table(rows):
             hold = row[("hold", "fast")]["slack"]
             print(f"| `{row['block']}` | {row['stage']} | {row['nets']:,} ({row['unrouted']}) | {row['drc']}"
                   f" | {setup} / {tns:.3f} | {hold} | {row['cells']:,} | {row['cell_area']:.3f}"
-                  f" | {row['macros']} | {row['minutes']:.0f} | {row['result']} |")
+                  f" | {row['macros']} | {duration(row)} | {row['result']} |")
         else:
-            print(f"| `{row['block']}` | {row['stage']} | | | | | | | | {row['minutes']:.0f}"
+            print(f"| `{row['block']}` | {row['stage']} | | | | | | | | {duration(row)}"
                   f" | {row['result']} |")
 
 

@@ -106,7 +106,8 @@ pnr_summary = PYTHONDONTWRITEBYTECODE=1 $(PYTHON) syn/pnr_report.py --blocks "$(
 
 pnr: syn-tools
 	@for block in $(PNR_BLOCKS); do \
-	  reports=$(pnr_reports)/$$block/pnr; mkdir -p $$reports; rm -f $$reports/check.log; \
+	  reports=$(pnr_reports)/$$block/pnr; mkdir -p $$reports; \
+	  rm -f $$reports/check.log $$reports/finished; date +%s > $$reports/started; \
 	  echo "pnr $$block: OpenROAD flow on $(SYN_CORES) cores, log in $$reports/flow.log"; \
 	  if ! $(call syn_orfs,pnr,$$block,) finish > $$reports/flow.log 2>&1; then \
 	    tail -n 30 $$reports/flow.log; echo "pnr $$block: flow failed"; continue; \
@@ -120,6 +121,7 @@ pnr: syn-tools
 	  $(call syn_orfs,pnr,$$block,RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl \
 	    RUN_LOG_NAME_STEM=tkn_check TKN_REPORTS=$$reports) run \
 	    > $$reports/check.log 2>&1 || tail -n 20 $$reports/check.log; \
+	  date +%s > $$reports/finished; \
 	done
 	@$(pnr_summary)
 
