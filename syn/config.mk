@@ -96,9 +96,15 @@ ifeq ($(TKN_BLOCK),tkn_rlt)
 export CORE_UTILIZATION ?= 12
 endif
 
-# The 16 slot macros are most of the buffer manager's area.
+# The 16 slot macros are placed by hand in four rows, with the pins on the
+# left and right edges beside the two channels between them.
 ifeq ($(TKN_BLOCK),tkn_cbm)
-export CORE_UTILIZATION ?= 35
+export DIE_AREA = 0 0 3200 1300
+export CORE_AREA = 20 20 3180 1280
+export MACRO_PLACEMENT_TCL = $(TKN_ROOT)/syn/cbm_macros.tcl
+export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:* \
+  -exclude left:0-220 -exclude left:500-830 -exclude left:1110-1300 \
+  -exclude right:0-220 -exclude right:500-830 -exclude right:1110-1300
 endif
 
 # The check lanes are laid out alone and enter the layered decoder as an
