@@ -125,7 +125,9 @@ TKN_BLOCK_FAST_LIBS = $(TKN_ABSTRACT)_fast.lib
 endif
 
 # Floorplan and power grid
+ifeq ($(DIE_AREA),)
 export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO ?= 40 40
 export PDN_TCL = $(TKN_ROOT)/syn/pdn.tcl
