@@ -114,6 +114,21 @@ def parse_failing(path):
     return sorted(rows, key=lambda row: float(row["slack"]))
 
 
+def parse_through(path):
+    """Return the input-to-output paths through logic alone."""
+    rows = []
+    lines = read_lines(path)
+    if not lines or not re.match(r"^TKN_THROUGH_DONE [1-9]\d* cells cut$", lines[-1]):
+        raise ReportError(f"{path}: incomplete, or no flop was cut")
+    for line in lines[:-1]:
+        fields = line.replace("\\[", "[").replace("\\]", "]").split()
+        if len(fields) != 4 or fields[0] != "TKN_THROUGH" \
+                or not re.match(r"^-?\d+\.\d{3}$", fields[3]):
+            raise ReportError(f"{path}: unparsed line '{line}'")
+        rows.append({"start": fields[1], "end": fields[2], "arrival": fields[3]})
+    return rows
+
+
 def parse_declared(path):
     arrays = []
     for line in read_lines(path):
@@ -198,6 +213,8 @@ def main():
         hold = parse_paths(os.path.join(args.reports, "hold_fast.rpt"))
         reset = parse_paths(os.path.join(args.reports, "reset_slow.rpt"))
         unit_slack = parse_unit_slack(os.path.join(args.reports, "unit_slack.txt"))
+        unit_hold = parse_unit_slack(os.path.join(args.reports, "unit_hold.txt"))
+        through = parse_through(os.path.join(args.reports, "input_output.txt"))
         failing = parse_failing(os.path.join(args.reports, "setup_failing.txt"))
         hold_failing = parse_failing(os.path.join(args.reports, "hold_failing.txt"))
         if not setup or not hold:
@@ -285,10 +302,19 @@ def main():
     print("Worst setup slack per unit, slow corner:")
     for row in unit_slack:
         print(f"  {row['unit']:<22} {row['slack']:>8}  {row['start']} -> {row['end']}")
+    print("Worst hold slack per unit, fast corner, ideal clock before hold repair:")
+    for row in unit_hold:
+        print(f"  {row['unit']:<22} {row['slack']:>8}  {row['start']} -> {row['end']}")
     print_failing("Failing setup endpoints by start and end unit, slow corner", failing)
     print_paths("Worst hold paths, fast corner (1.32 V, -40 C), ideal clock before hold repair",
                 hold)
     print_failing("Failing hold endpoints by start and end unit, fast corner", hold_failing)
+    print("Input ports that reach an output port through logic alone"
+          " (worst start per output, arrival at the slow corner in ns):")
+    if not through:
+        print("  none")
+    for row in through:
+        print(f"  {row['arrival']:>8}  {row['start']} -> {row['end']}")
     if reset:
         print("Reset tree, unbuffered until placement and timed by make pnr:")
         print(f"  worst setup slack {reset[0]['slack']}  {reset[0]['start']} -> {reset[0]['end']}")
@@ -335,6 +361,8 @@ def main():
           f"worst slack {setup[0]['slack']} ns")
     check("hold at the fast corner, before clock tree and hold repair",
           float(hold[0]["slack"]) >= 0.0, f"worst slack {hold[0]['slack']} ns")
+    check("no input reaches an output through logic alone", not through,
+          f"{len(through)} outputs reached")
     summed = total_area + total_macro_area
     check("unit areas add up to the Yosys chip area",
           abs(summed - float(yosys_area)) <= 0.001 * float(yosys_area),

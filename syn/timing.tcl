@@ -131,23 +131,28 @@ puts "TKN_PROGRESS hold paths at the fast corner"
 report_checks -path_delay min -scenes fast -group_path_count $path_count \
   -endpoint_path_count 1 -sort_by_slack -digits 3 -fields {fanout} > $reports/hold_fast.rpt
 
-# Find the worst setup path that ends in each unit
-puts "TKN_PROGRESS worst setup path per unit"
+# Find the worst setup and hold paths that end in each unit
 dict set unit_endpoints "(ports)" [all_outputs]
-set unit_worst [dict create]
-foreach end_unit [lsort [dict keys $unit_endpoints]] {
-  foreach path_end [find_timing_paths -path_delay max -scenes slow \
-      -to [dict get $unit_endpoints $end_unit] -group_path_count 1 -sort_by_slack] {
-    dict set unit_worst $end_unit [format "TKN_UNIT_SLACK %s %.3f %s %s" $end_unit \
-      [get_property $path_end slack] [get_full_name [get_property $path_end startpoint]] \
-      [get_full_name [get_property $path_end endpoint]]]
+proc write_unit_worst {kind scene file_name} {
+  global unit_endpoints
+  puts "TKN_PROGRESS worst $kind path per unit at the $scene corner"
+  set unit_worst [dict create]
+  foreach end_unit [lsort [dict keys $unit_endpoints]] {
+    foreach path_end [find_timing_paths -path_delay $kind -scenes $scene \
+        -to [dict get $unit_endpoints $end_unit] -group_path_count 1 -sort_by_slack] {
+      dict set unit_worst $end_unit [format "TKN_UNIT_SLACK %s %.3f %s %s" $end_unit \
+        [get_property $path_end slack] [get_full_name [get_property $path_end startpoint]] \
+        [get_full_name [get_property $path_end endpoint]]]
+    }
   }
+  set unit_file [open $file_name w]
+  foreach end_unit [lsort [dict keys $unit_worst]] {
+    puts $unit_file [dict get $unit_worst $end_unit]
+  }
+  close $unit_file
 }
-set unit_file [open $reports/unit_slack.txt w]
-foreach end_unit [lsort [dict keys $unit_worst]] {
-  puts $unit_file [dict get $unit_worst $end_unit]
-}
-close $unit_file
+write_unit_worst max slow $reports/unit_slack.txt
+write_unit_worst min fast $reports/unit_hold.txt
 
 # Group every failing endpoint by the units at its two ends
 proc unit_of_pin {pin_name} {
@@ -236,4 +241,28 @@ if {[llength $syndrome_regs] > 0} {
   set empty [open $loop_file w]
   close $empty
 }
+
+# Look for input ports that reach an output port through logic alone. Every
+# flop and macro is cut and the reset exceptions are lifted first, so any path
+# that is left passes through combinational cells and latches only.
+puts "TKN_PROGRESS input to output paths through logic alone"
+unset_path_exceptions -from $reset_sources
+set cut_cells [all_registers -edge_triggered -cells]
+foreach cell [get_cells -hierarchical -filter "is_hierarchical == 0" *] {
+  if {[string match RM_IHPSG13_* [get_property $cell ref_name]]} {
+    lappend cut_cells $cell
+  }
+}
+set_disable_timing $cut_cells
+set through_file [open $reports/input_output.txt w]
+foreach path_end [find_timing_paths -path_delay max -scenes slow -unconstrained \
+    -from [all_inputs -no_clocks] -to [all_outputs] -group_path_count 1000000 \
+    -endpoint_path_count 1 -sort_by_slack] {
+  set delay [get_property [lindex [get_property $path_end points] end] arrival]
+  puts $through_file [format "TKN_THROUGH %s %s %.3f" \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]] $delay]
+}
+puts $through_file "TKN_THROUGH_DONE [llength $cut_cells] cells cut"
+close $through_file
 puts "TKN_PROGRESS done"

@@ -2,13 +2,15 @@
 
 `timescale 1ns / 1ps
 
-module tkn_gate_tb;
+module tkn_gate_tb #(
+    parameter integer TKN_SOFT = 1
+);
 
   localparam ADDR_W = 40;
   localparam PERIOD = 12.5;
   localparam SAMPLE = 5.25;
 
-  // Registers read after reset, with their reset values for TKN_SOFT=0
+  // Registers read after reset
   localparam [11:0] REG_ID = 12'h000;
   localparam [11:0] REG_BUILD = 12'h004;
   localparam [11:0] REG_CTRL = 12'h008;
@@ -33,6 +35,7 @@ module tkn_gate_tb;
   localparam [11:0] REG_CNT_CLEAN = 12'h300;
   localparam [11:0] REG_CNT_READS = 12'h324;
   localparam [11:0] REG_BIN_BITS0 = 12'h380;
+  localparam [31:0] BUILD_VALUE = TKN_SOFT ? 32'h2020_0803 : 32'h2020_0802;
 
   reg clk;
   reg rst_n;
@@ -357,8 +360,8 @@ module tkn_gate_tb;
       checks = checks + 1;
       if ((seen & mask) !== (expected & mask)) begin
         errors = errors + 1;
-        $display("[%0t] ERROR register 0x%03h reads 0x%08h, reset value 0x%08h (mask 0x%08h)", $time, addr,
-                 seen, expected, mask);
+        $display("[%0t] ERROR register 0x%03h reads 0x%08h, reset value 0x%08h (mask 0x%08h)", $time, addr, seen,
+                 expected, mask);
       end
     end
   endtask
@@ -374,7 +377,7 @@ module tkn_gate_tb;
     pwdata = 32'd0;
     pstrb = 4'd0;
     pprot = 3'd0;
-    $display("TEST gate_reset: synthesized TKN_SOFT=0 netlist, every flop and RAM word starting at X");
+    $display("TEST gate_reset: synthesized TKN_SOFT=%0d netlist, every flop and RAM word starting at X", TKN_SOFT);
 
     // Reset asserted between edges, with every flop still unknown
     #(PERIOD / 4);
@@ -385,8 +388,7 @@ module tkn_gate_tb;
     checks = 0;
     if (x_control == 0) fail("no control output unknown before reset, so the flops did not start at X");
     else
-      $display("[%0t] before reset: %0d control and %0d data outputs unknown, as expected", $time, x_control,
-               x_data);
+      $display("[%0t] before reset: %0d control and %0d data outputs unknown, as expected", $time, x_control, x_data);
     rst_n = 1'b0;
     #1;
     check_quiet("right after reset is asserted");
@@ -443,7 +445,7 @@ module tkn_gate_tb;
     // Reset values of the register map
     $display("[%0t] register reset values", $time);
     expect_reg(REG_ID, 32'h544B_4E31, 32'hFFFF_FFFF);
-    expect_reg(REG_BUILD, 32'h2020_0802, 32'hFFFF_FFFF);
+    expect_reg(REG_BUILD, BUILD_VALUE, 32'hFFFF_FFFF);
     expect_reg(REG_CTRL, 32'h0, 32'hFFFF_FFFF);
     expect_reg(REG_STATUS, 32'h1, 32'hFFFF_FFFF);
     expect_reg(REG_IRQ_STATUS, 32'h0, 32'hFFFF_FFFF);
