@@ -83,8 +83,8 @@ $(GATE_BUILD)/%/top/obj/sim: $(GATE_BUILD)/%/netlist_sim.v dv/gate/tkn_gate_top.
 	@echo "gate $*: building the top-level testbench on the netlist in Verilator, log in $(GATE_BUILD)/$*/top/build.log"
 	@rm -f $@
 	@start=$$(date +%s); \
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique -Wno-fatal \
-	  -MAKEFLAGS OPT_FAST=$(GATE_TOP_OPT) -MAKEFLAGS OPT_GLOBAL=$(GATE_TOP_OPT) \
+	$(VERILATOR) --binary --timing --assert -j $(JOBS) --output-groups 0 --x-assign unique --x-initial unique \
+	  -Wno-fatal -MAKEFLAGS OPT_FAST=$(GATE_TOP_OPT) -MAKEFLAGS OPT_SLOW=$(GATE_TOP_OPT) -MAKEFLAGS OPT_GLOBAL=$(GATE_TOP_OPT) \
 	  --timescale 1ns/1ps --top-module tkn_tb -Mdir $(GATE_BUILD)/$*/top/obj -o sim \
 	  -GTKN_SOFT=$(GATE_SOFT_$*) +define+TKN_GATE_SOFT=$(GATE_SOFT_$*) +define+TKN_GATE_RLT=1 \
 	  dv/gate/tkn_gate_top.v $(GATE_BUILD)/$*/netlist_sim.v $(GATE_MACROS) \
