@@ -475,21 +475,286 @@ Conference, section 5, LDPC Decoder).
 Recovery ladder
 ---------------
 
-``tkn_rrs`` keeps 8 recovery contexts (``tkn_rrs_ctx``), one per page, each
-with its failing codewords, per-codeword read counts, each codeword's lowest
-syndrome weight with the offset set and ones count of that read, its own
-copy of the seven working offsets, the settings latched when its step
-started and one pending tracking update. The ladder is the tracking read,
-the retry walk, valley search by one level at a time and the soft sequence
-(``tkn_rrs_soft``). One valley unit (``tkn_rrs_valley``, comparators only)
-serves every context. The context it serves is chosen a cycle ahead and
-registered, so that the arbitration does not sit in front of the
-comparators. One shared unit (``tkn_rrs_table``) expands offset codes
-and holds the learned sets, ``tkn_rrs_req`` arbitrates the request port with
-recovery ahead of first reads and keeps each tag's owner, ``tkn_rrs_hard``
-runs the first step of ``hard`` jobs and ``tkn_rrs_wr`` the write jobs. A
-job with policy ``auto`` takes a context at its first read, so
-``STATUS[19:16]`` also counts pages still in their first step.
+The 8 recovery contexts are entries of one context table
+(``tkn_rrs_ctx``), and one pipelined sequencing engine (``tkn_rrs_eng``
+with its rule ``tkn_rrs_rule`` and the conditions ``tkn_rrs_cond`` that the
+rule reads) applies the ladder to them. ``tkn_rrs_lad`` holds these together
+with the units the engine drives. The table holds plain flops with one write
+port and read multiplexers, and no logic per entry beyond write enables and
+the reset of its control fields. Every change
+of an entry is one pass of the engine: it takes one event, reads the entry of
+that event's context, applies the ladder rule of the specification and writes
+the entry back. A job with policy ``auto`` takes a context at its first read,
+so ``STATUS[19:16]`` also counts pages still in their first step.
+
+The other units of ``tkn_rrs`` serve the engine. ``tkn_rrs_reqq`` queues the
+contexts' read requests and ``tkn_rrs_req`` arbitrates the request port with
+recovery ahead of first reads and keeps each tag's owner. ``tkn_rrs_table``
+expands offset codes, walks the retry table and holds the learned sets. ``tkn_rrs_track`` makes the tracking lookups, keeps
+one pending tracking update per context and notes commits and flushes that
+make an update stale. ``tkn_rrs_softq`` orders the contexts that reach the
+soft step and starts one soft sequence at a time in ``tkn_rrs_soft``.
+``tkn_rrs_valley`` is the valley arithmetic (comparators only) inside the
+rule. ``tkn_rrs_hard`` runs the first step of ``hard`` jobs, ``tkn_rrs_wr``
+the write jobs and ``tkn_rrs_cpl`` the completion port.
+
+Context table
+~~~~~~~~~~~~~
+
+Fields marked "no" take no reset. Each is written before it is read: at
+allocation, when its step starts, or together with the mask bit that makes
+it valid (``best_known`` for the best reads).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Reset
+     - Content
+   * - ``busy``, ``run``
+     - 2
+     - yes
+     - Context in use, context needs a pass without an event
+   * - ``state``, ``step``, ``kind``
+     - 3 + 4 + 3
+     - yes
+     - Ladder state and step, kind of the read in flight
+   * - Read flags
+     - 10
+     - yes
+     - Repeat taken, response seen and its FAIL, soft centre prepared,
+       tracking set made and still kept, valley done, level valid, centre
+       fixed, pilot probe outcome seen
+   * - ``fail``, ``got``, ``rfail``, ``crcmis``, ``last_bf``, ``best_known``
+     - 6 x 8
+     - yes
+     - Per-codeword masks: failing, outcome of the read in flight seen,
+       read failure, CRC mismatch, last decode by ``tkn_bfd``, best read kept
+   * - ``reads``
+     - 8 x 5
+     - yes
+     - Reads per codeword
+   * - ``job``, ``die``, ``row``, ``ptype``, ``lut``, ``pairs``
+     - 39
+     - no
+     - Page, written at allocation
+   * - ``levels``, ``retry_max``, ``probes4``, ``vstep``, ``walk_levels``
+     - 27
+     - no
+     - ``PAGE_LEVELS`` and ``RR_SPLIT`` fields latched when a step starts,
+       and the levels of the retry walk
+   * - ``rd_mask``, ``dlv``
+     - 2 x 8
+     - no
+     - Mask of the read in flight and its delivered codewords
+   * - Codes and indices
+     - 34
+     - no
+     - Tracking code, retry entry, centre code, pilot, valley level, soft
+       codeword, table operation and its code and purpose
+   * - ``last_iters``
+     - 8 x 5
+     - no
+     - Iterations of each codeword's last decode, written at allocation
+   * - Best read
+     - 8 x 31
+     - no
+     - Per codeword: offset code (5), syndrome weight (11), raw ones (15)
+   * - Valley point
+     - 77
+     - no
+     - Point, previous ones and its flag, smallest difference and its
+       interval, measured flag, probe offset, base and probe ones
+   * - ``work``, ``alt``
+     - 2 x 56
+     - no
+     - Working set and alternate set
+   * - Total
+     - 703
+     -
+     - 5,624 flops for 8 contexts, 110 of each entry reset
+
+A context is in use from its allocation until a pass finds all its codewords
+completed with no read in flight. Its read in flight ends only with the
+response and the outcomes of the delivered codewords, so a late response can
+never reach a new page. A context is not reused while its tracking update
+waits in ``tkn_rrs_track``.
+
+Best reads
+~~~~~~~~~~
+
+A codeword's best read is kept as the code of its set, with its syndrome
+weight and ones count, and its offsets are expanded by ``tkn_rrs_table``
+when they are needed: at valley start for the pilot's base, and for each
+soft centre when valley search did not run. The first read is code 17. A
+retry read is its entry, expanded with the page levels of the retry walk,
+which the context keeps, so the set is the one that was read unless the
+retry table was committed since. A tracking read is kept as the tracking set
+itself (an internal code 18, or 17 when its offsets are all 0), because the
+code it came with can change meaning when another page of the die writes the
+learned set. Probes and the final valley read are never tried sets.
+
+Full offsets exist only twice per context. ``work`` holds the tracking set
+from the tracking step until valley search replaces it with the base, and
+then the soft centre. ``alt`` holds the retry entry being read, then the
+valley result being built, so that probes keep the other levels at the base.
+When the soft step starts without a valley result, ``alt`` takes the
+tracking set, if ``work`` still held it, for the centres of codewords whose
+best read was the tracking read. The completion record of a success takes its
+offsets from these sets.
+
+Events
+~~~~~~
+
+Each event source holds at most one event for the engine, one per context,
+or one bit per context, so no queue can overflow and no event is dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Held in
+     - Pushed by
+     - When it is held
+   * - Allocation
+     - One register
+     - First read of an ``auto`` job, or a soft-policy job, only when a
+       context is free; that context is reserved by the register
+     - Admission of such a job waits while the register is full or no
+       context is free; outcomes are not taken while it is full (at most 2
+       cycles)
+   * - Response
+     - FIFO of context number, FAIL and delivered mask, 8 deep
+     - Response port, for a tag owned by a context
+     - Never; a context has one read in flight, so ``s_rsp_ready`` never
+       waits for the engine
+   * - Decoder outcome
+     - Outcome register
+     - ``tkn_out``, matched to a context by job at intake
+     - ``rrs_out_res_ready`` is low while it waits
+   * - Lookup result
+     - ``tkn_rrs_track``
+     - Tracking cache response
+     - The next lookup is sent only after the result is served
+   * - Table result
+     - ``tkn_rrs_table``
+     - End of an expansion, retry scan or learned-set write
+     - The next operation starts only after the result is served
+   * - Soft end
+     - ``tkn_rrs_softq``
+     - End of a sequence in ``tkn_rrs_soft``
+     - No soft sequence starts while it waits
+   * - Refresh
+     - One register
+     - Head of the request queue, for a read at a retry entry expanded
+       before a retry-table commit
+     - The request queue waits behind it
+   * - Pass
+     - ``run`` bit of the entry
+     - The engine, when the context can move on without an event
+     - Never held
+
+A soft start needs no pass. The context keeps its prepared centre until the
+end of the sequence, and ``tkn_rrs_softq`` offers no start while a sequence
+runs or an end waits, so an end is always served after its start.
+
+A retry-table commit or ``RLT_FLUSH`` needs no pass either. ``tkn_rrs_track``
+notes it in the cycle it occurs, in a pair of stale bits per context for its
+read in flight and one pair for the running soft sequence, and drops a
+pending update of a flushed die, or one naming a retry entry on a commit.
+The engine's tracking update reads the stale bits. A commit also marks every
+context, and a queued read at a retry entry (a retry read, or a tracking read
+whose code names one) that was expanded before the commit goes back to the
+engine as a refresh, is expanded again and queued again, so every request
+sent after a commit uses the new table.
+
+Engine pipeline
+~~~~~~~~~~~~~~~
+
+In s1 the engine picks one event and registers its source and context. An
+allocation goes first. Events that may complete a codeword (an outcome that
+is written or erased, a soft end, a pass of a context at the end of the
+ladder) take the completion register by reservation: one of them at a time,
+chosen in rotating order, holds the reservation and is served as soon as the
+register is empty. The other 14 requesters (six event sources and the 8
+``run`` bits, less those that may complete a codeword) are served in
+rotating order from the one after the last served. In s2 the engine reads
+the entry through the table's read multiplexer and the event's data from its
+source, applies the rule and writes the entry back at the end of the cycle.
+The rule is a single instance of the ladder logic: lowest-bit searches,
+level counts, masks, cap checks, valley arithmetic and step changes. The
+source is freed in the same cycle. The valley result of a level takes a pass
+of its own after the level's last point, so that the difference comparison
+and the offset arithmetic do not meet in one cycle behind the read
+multiplexer.
+
+Two events of one context keep their order by blocking. When the event
+chosen in s1 belongs to the context in s2, s1 waits one cycle and keeps its
+choice. The entry is read in s2, after the write of the pass before, so no
+pass reads a stale entry and nothing is forwarded. The read ports of the
+other units (request fields, soft start, ingest code, table and lookup
+operands, update die and row) read fields that do not change while the
+context waits for that unit. While an allocation waits, the ingest code of
+its context is that of the first read.
+
+Side outputs
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Held in
+     - If the consumer is not ready
+   * - Recovery read request
+     - FIFO of context numbers, 8 deep; ``tkn_rrs_req`` reads the fields
+       from the table when it grants the head
+     - Waits; a context has at most one request queued
+   * - Tracking lookup
+     - FIFO of context numbers, 8 deep
+     - Waits; one per context
+   * - Table operation
+     - FIFO of context numbers, 8 deep; the operands are read from the
+       table when the operation starts
+     - Waits; one per context
+   * - Soft step
+     - FIFO of context numbers, 8 deep
+     - Waits; each context joins once
+   * - Completion record
+     - One register, then ``tkn_rrs_cpl``
+     - The reserved event waits; no other event does
+   * - Tracking update
+     - One pending update per context in ``tkn_rrs_track``
+     - A newer update of the context replaces it, and a context is not
+       reused while its update waits
+
+A request's reads are counted when the engine queues it, because no outcome
+of that context can arrive before the request is sent. A refreshed request
+is not counted again.
+
+Event rate and service bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A page read is at least 9,280 stream cycles, and codeword outcomes come at
+most once per 1,160 cycles over the one channel stream. A read brings one
+response, at most 8 outcomes, at most two table or lookup results and at most
+8 passes, so the 8 contexts bring well under 20 events per 1,160 cycles to an
+engine that serves one per cycle.
+
+An event that cannot complete a codeword has its turn within 13 turns of the
+others, and a turn lasts at most 2 cycles (one blocked cycle). Reserved
+events take at most one cycle in three, because the completion register is
+busy for at least two cycles after each, and allocations take at most 8
+cycles because at most 8 contexts are free. In a wait of ``W`` cycles,
+``W <= 26 + W/3 + 8``, so ``W <= 51``. Such an event never waits for the
+completion port. An event that may complete a codeword waits for at most 9
+other reservations, each served within 3 cycles in which the completion
+register is empty, so it is served within 38 cycles not counting those in
+which the register is full. The specification states 64 cycles for both.
+The bound checker of ``tkn_rrs`` asserts it for every requester, prints the
+longest wait it saw, and asserts that no source or side queue is pushed while
+it is full.
 
 Ingest takes a hard slot at a codeword's second beat, after the tag lookup,
 because taking it at the first beat would need a combinational path from

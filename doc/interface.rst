@@ -128,7 +128,8 @@ Ports
    * - ``prdata``
      - out
      - 32
-     - Read data
+     - Read data, registered from the setup phase; 0 outside the access
+       phase of a read
    * - ``pready``
      - out
      - 1
@@ -136,7 +137,8 @@ Ports
    * - ``pslverr``
      - out
      - 1
-     - High for an access to an address that is not in the register map
+     - High in the access phase of an access to an address that is not in
+       the register map, registered from the setup phase
 
 .. list-table:: AXI4 master (64-bit data)
    :header-rows: 1
@@ -899,6 +901,21 @@ centre read of a soft sequence ends that codeword's soft sequence, and it
 completes as below. A FAIL on an offset read of a soft sequence ends the
 soft reads, and the decoder runs on the reads merged so far.
 
+Service bound
+~~~~~~~~~~~~~
+
+The sequencer serves the events of the pages in recovery one at a time: the
+responses and decoder outcomes of their reads, tracking lookup and
+retry-table results, and the end of each soft sequence. An event that cannot
+complete a codeword is served within 64 cycles after it arrives. An event
+that can (an outcome that is written or erased, or the end of a soft
+sequence) is served within 64 cycles, not counting cycles in which the
+previous completion record of a page in recovery waits to be written. The
+response to a read of a page in recovery never waits for the sequencer: it is
+accepted in the cycle it is offered, unless a response of a job with policy
+``hard`` is held ahead of it. Events of different pages that arrive together
+are served in a free order.
+
 Soft decoding
 -------------
 
@@ -1107,6 +1124,27 @@ Register map
 All registers are 32 bits. Reset values not given are 0. Access RW is read
 and write, RO read only (writes ignored), WO write only (reads 0), W1C write
 one to clear.
+
+Every access has one setup phase and one access phase, with no wait state
+once the block is out of reset. The block decodes the address and selects the
+read data in the setup phase (``psel`` high, ``penable`` low) and drives
+``prdata`` and ``pslverr`` in the access phase from registers loaded at the
+end of the setup phase, so no input port reaches an output port through logic
+alone. A read therefore returns the value that the register holds in the
+setup cycle. A change made in the access cycle itself, such as ``CQ_TAIL``
+advancing, a counter incrementing or an ``IRQ_STATUS`` bit being set, is not
+in the returned value and shows at the next read. An access whose setup phase
+is in reset waits for ``pready`` and returns the value held in the cycle
+before the one in which ``pready`` is high.
+
+No read has a side effect: reading a register never changes it or any other
+state of the block. A write takes effect at the end of its access phase, and
+every read whose setup phase comes after that sees it. This includes the
+effects that the block applies one cycle later. The counters at 0x300 to
+0x334 read 0 after a ``STATS_CLEAR`` of bit 0, the bin counters read 0 after
+a ``STATS_CLEAR`` of bit 1, and in a build with the tracking cache
+``RLT_FLUSH`` reads busy after a write to ``RLT_FLUSH`` or ``RLT_AGE_NOW``
+and after a retry-table commit, until the sweep has finished.
 
 .. list-table::
    :header-rows: 1
@@ -1450,6 +1488,9 @@ Concurrent requests
      - Takes effect at the next threshold selection
    * - ``ERASE_THR`` write during a codeword
      - Sampled at the codeword's last beat
+   * - Events of two pages in recovery in one cycle
+     - Both are served within the service bound of the recovery section;
+       their order is free
    * - Tracking lookup, update, flush, aging sweep and commit sweep on one
        entry
      - As in the tracking cache section
