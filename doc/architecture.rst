@@ -262,10 +262,12 @@ Recovery, tracking and tables
      - Signals
      - Rule
    * - Tables to the sequencer
-     - ``reg_retry_act`` (16 x 56), ``reg_retry_commit``, ``reg_rr_split``,
-       ``reg_page_levels``, ``reg_soft_delta``
-     - Register values as the register map gives them; ``reg_retry_commit``
-       pulses in the cycle the active retry table changes
+     - ``reg_retry_act`` (16 x 56), ``reg_retry_kept`` (16 x 56),
+       ``reg_retry_commit``, ``reg_rr_split``, ``reg_page_levels``,
+       ``reg_soft_delta``
+     - Register values as the register map gives them; ``reg_retry_kept``
+       is the active retry table of before the latest commit, and
+       ``reg_retry_commit`` pulses in the cycle both change
    * - Learned sets
      - ``rrs_reg_learned`` (8 x 56)
      - Die ``d`` in bits ``56d+55`` to ``56d``, read by ``LEARNED_*``
@@ -561,6 +563,12 @@ it valid (``best_known`` for the best reads).
      - 8 x 31
      - no
      - Per codeword: offset code (5), syndrome weight (11), raw ones (15)
+   * - Generations
+     - 17
+     - no
+     - Generation bits of the best reads (8), the tracking code and the
+       walk, the walk's split entry (5), and the held flag and generation of
+       the table operation
    * - Valley point
      - 77
      - no
@@ -571,9 +579,9 @@ it valid (``best_known`` for the best reads).
      - no
      - Working set and alternate set
    * - Total
-     - 703
+     - 720
      -
-     - 5,624 flops for 8 contexts, 110 of each entry reset
+     - 5,760 flops for 8 contexts, 110 of each entry reset
 
 A context is in use from its allocation until a pass finds all its codewords
 completed with no read in flight. Its read in flight ends only with the
@@ -589,11 +597,20 @@ weight and ones count, and its offsets are expanded by ``tkn_rrs_table``
 when they are needed: at valley start for the pilot's base, and for each
 soft centre when valley search did not run. The first read is code 17. A
 retry read is its entry, expanded with the page levels of the retry walk,
-which the context keeps, so the set is the one that was read unless the
-retry table was committed since. A tracking read is kept as the tracking set
+which the context keeps. A tracking read is kept as the tracking set
 itself (an internal code 18, or 17 when its offsets are all 0), because the
 code it came with can change meaning when another page of the die writes the
 learned set. Probes and the final valley read are never tried sets.
+
+A retry code keeps its meaning over a commit. ``tkn_reg`` keeps the retry
+table of before the latest commit (``reg_retry_kept``, 896 flops), and
+``tkn_rrs_table`` counts commits in a generation bit. Every kept retry code
+carries the generation of the table its read used, and a code whose bit
+differs from the current one is expanded from the kept copy. The walk keeps
+its generation and a split entry, below which its entries were handled with
+the kept table, so the skip rule compares a new entry with the sets actually
+read. A recovery that spans one commit is exact. After two or more, a code
+follows the parity rule of the specification.
 
 Full offsets exist only twice per context. ``work`` holds the tracking set
 from the tracking step until valley search replaces it with the base, and

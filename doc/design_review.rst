@@ -412,13 +412,15 @@ costs time or correction power within it.
      - A tracking read is kept as the tracking set itself, which the context
        holds in ``work`` and, for soft centres without valley search, in
        ``alt``. A best read at a retry entry is expanded with the page levels
-       of the retry walk. Not fixed: a retry entry committed after it was
-       read still expands to the new offsets, and the walk compares later
-       entries with the committed table (see the known issues).
+       of the retry walk. The register block keeps the retry table of before
+       the latest commit (``reg_retry_kept``), and every kept retry code, and
+       the walk, carries a generation bit, so a code read before a commit is
+       expanded from that copy and the walk compares a new entry with the
+       sets actually read. Exact over one commit per page recovery, and the
+       specification states the rule for more.
      - ``top_engine_commit`` (a commit between the best retry read and valley
        start, and a best read at the learned set while another page moves
-       it) and ``top_engine_commit_walk`` (a commit in the walk), both known
-       failing
+       it) and ``top_engine_commit_walk`` (a commit in the walk)
    * - 40
      - Retry and tracking reads are expanded before they wait in the request
        queue. While the channel holds ``m_req_ready`` low, a commit makes the

@@ -843,6 +843,14 @@ reads of that step and for its completion record. A change to the retry
 table or the die's learned set during the step does not change the step's
 reads.
 
+A tried set is the set its read used, even if the retry table is committed
+later in the page's recovery, and both the retry walk and the valley base
+use it so. The sequencer keeps one copy of the retry table of before the
+latest commit for this, which makes a recovery that spans one commit exact.
+In a recovery that spans more, an entry read before two or more commits is
+taken from the active table if an even number of commits followed its read,
+and from the table of before the latest commit if the number is odd.
+
 Offset codes
 ~~~~~~~~~~~~
 

@@ -139,6 +139,7 @@ module tkn_reg (
     enc_reg_host_err,
     reg_retry_act,
     reg_retry_commit,
+    reg_retry_kept,
     reg_rr_split,
     reg_page_levels,
     reg_soft_delta,
@@ -333,6 +334,7 @@ module tkn_reg (
   // Soft path, recovery and tracking settings
   output wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   output wire reg_retry_commit;
+  output wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
   output wire [31:0] reg_rr_split;
   output wire [31:0] reg_page_levels;
   output wire [31:0] reg_soft_delta;
@@ -534,6 +536,7 @@ module tkn_reg (
       .reg_bf_thr       (reg_bf_thr),
       .reg_retry_act    (reg_retry_act),
       .reg_retry_commit (reg_retry_commit),
+      .reg_retry_kept   (reg_retry_kept),
       .reg_llr_act      (reg_llr_act)
   );
 

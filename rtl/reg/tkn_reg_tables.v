@@ -12,6 +12,7 @@ module tkn_reg_tables (
     reg_bf_thr,
     reg_retry_act,
     reg_retry_commit,
+    reg_retry_kept,
     reg_llr_act
 );
 
@@ -46,6 +47,7 @@ module tkn_reg_tables (
   output wire [THR_TABLE_W-1:0] reg_bf_thr;
   output wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   output wire reg_retry_commit;
+  output reg [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
   output wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
 
   // Byte lanes of a partial write
@@ -271,6 +273,13 @@ module tkn_reg_tables (
   end
 
   assign reg_retry_commit = reg_retry_commit_q;
+
+  // Keep the active retry table of before the commit
+  always @(posedge clk) begin
+    if (reg_retry_commit_req) begin
+      reg_retry_kept <= reg_retry_act;
+    end
+  end
 
   // Select the read data
   always @(*) begin

@@ -71,6 +71,7 @@ module tkn_rrs (
     rrs_reg_cpl_offsets,
     reg_retry_act,
     reg_retry_commit,
+    reg_retry_kept,
     reg_rlt_flush,
     reg_rlt_flush_die,
     reg_rr_split,
@@ -221,6 +222,7 @@ module tkn_rrs (
 
   input wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   input wire reg_retry_commit;
+  input wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
   input wire reg_rlt_flush;
   input wire [TKN_DIE_W-1:0] reg_rlt_flush_die;
   input wire [31:0] reg_rr_split;
@@ -592,6 +594,7 @@ module tkn_rrs (
       .sfb_rrs_rb_missing (sfb_rrs_rb_missing),
       .reg_retry_act      (reg_retry_act),
       .reg_retry_commit   (reg_retry_commit),
+      .reg_retry_kept     (reg_retry_kept),
       .reg_rlt_flush      (reg_rlt_flush),
       .reg_rlt_flush_die  (reg_rlt_flush_die),
       .reg_rr_split       (reg_rr_split),

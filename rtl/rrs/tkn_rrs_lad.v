@@ -41,6 +41,7 @@ module tkn_rrs_lad (
     sfb_rrs_rb_missing,
     reg_retry_act,
     reg_retry_commit,
+    reg_retry_kept,
     reg_rlt_flush,
     reg_rlt_flush_die,
     reg_rr_split,
@@ -153,6 +154,7 @@ module tkn_rrs_lad (
   input wire sfb_rrs_rb_missing;
   input wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   input wire reg_retry_commit;
+  input wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
   input wire reg_rlt_flush;
   input wire [TKN_DIE_W-1:0] reg_rlt_flush_die;
   input wire [31:0] reg_rr_split;
@@ -287,6 +289,8 @@ module tkn_rrs_lad (
   wire rrs_tbl_found;
   wire [3:0] rrs_tbl_index;
   wire [TKN_OFFSETS_W-1:0] rrs_tbl_offsets;
+  wire rrs_tbl_gen;
+  wire [RRS_SET_W-1:0] rrs_tbl_split;
   wire rrs_tbl_busy;
 
   // Tracking lookups and updates
@@ -538,27 +542,35 @@ module tkn_rrs_lad (
       rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_WORK+:TKN_OFFSETS_W];
 
   tkn_rrs_table u_table (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .reg_retry_act  (reg_retry_act),
-      .op_valid       (rrs_tblq_valid),
-      .op_ready       (rrs_tblq_pop),
-      .op_ctx         (rrs_tblq_head),
-      .op_kind        (rrs_tblq_op),
-      .op_code        (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TBL_CODE+:RRS_SET_W]),
-      .op_retry_max   (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_RETRY_MAX+:4]),
-      .op_trk         (rrs_ctx_ctrl_all[rrs_tblq_head*RC_W+RC_TRK_MADE]),
-      .op_set         (rrs_tblq_set),
-      .op_die         (rrs_ctx_die_all[rrs_tblq_head*TKN_DIE_W+:TKN_DIE_W]),
-      .op_levels      (rrs_tblq_levels),
-      .tbl_valid      (rrs_tbl_valid),
-      .tbl_take       (rrs_ev_take[RRS_REQ_TBL]),
-      .tbl_ctx        (rrs_tbl_ctx),
-      .tbl_found      (rrs_tbl_found),
-      .tbl_index      (rrs_tbl_index),
-      .tbl_offsets    (rrs_tbl_offsets),
-      .tbl_busy       (rrs_tbl_busy),
-      .rrs_reg_learned(rrs_reg_learned)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_retry_act   (reg_retry_act),
+      .reg_retry_kept  (reg_retry_kept),
+      .reg_retry_commit(reg_retry_commit),
+      .op_valid        (rrs_tblq_valid),
+      .op_ready        (rrs_tblq_pop),
+      .op_ctx          (rrs_tblq_head),
+      .op_kind         (rrs_tblq_op),
+      .op_code         (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TBL_CODE+:RRS_SET_W]),
+      .op_held         (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TBL_HELD]),
+      .op_gen          (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TBL_GEN]),
+      .op_walk_gen     (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_WALK_GEN]),
+      .op_walk_split   (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_WALK_SPLIT+:RRS_SET_W]),
+      .op_retry_max    (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_RETRY_MAX+:4]),
+      .op_trk          (rrs_ctx_ctrl_all[rrs_tblq_head*RC_W+RC_TRK_MADE]),
+      .op_set          (rrs_tblq_set),
+      .op_die          (rrs_ctx_die_all[rrs_tblq_head*TKN_DIE_W+:TKN_DIE_W]),
+      .op_levels       (rrs_tblq_levels),
+      .tbl_valid       (rrs_tbl_valid),
+      .tbl_take        (rrs_ev_take[RRS_REQ_TBL]),
+      .tbl_ctx         (rrs_tbl_ctx),
+      .tbl_found       (rrs_tbl_found),
+      .tbl_index       (rrs_tbl_index),
+      .tbl_offsets     (rrs_tbl_offsets),
+      .tbl_gen         (rrs_tbl_gen),
+      .tbl_split       (rrs_tbl_split),
+      .tbl_busy        (rrs_tbl_busy),
+      .rrs_reg_learned (rrs_reg_learned)
   );
 
   // Tracking lookups, pending updates and stale reads
@@ -737,6 +749,8 @@ module tkn_rrs_lad (
       .tbl_found      (rrs_tbl_found),
       .tbl_index      (rrs_tbl_index),
       .tbl_offsets    (rrs_tbl_offsets),
+      .tbl_gen        (rrs_tbl_gen),
+      .tbl_split      (rrs_tbl_split),
       .end_cw         (rrs_end_cw),
       .end_kind       (rrs_end_kind),
       .end_iters      (rrs_end_iters),

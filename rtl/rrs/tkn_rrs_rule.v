@@ -26,6 +26,8 @@ module tkn_rrs_rule (
     tbl_found,
     tbl_index,
     tbl_offsets,
+    tbl_gen,
+    tbl_split,
     end_cw,
     end_kind,
     end_iters,
@@ -81,6 +83,8 @@ module tkn_rrs_rule (
   input wire tbl_found;
   input wire [3:0] tbl_index;
   input wire [TKN_OFFSETS_W-1:0] tbl_offsets;
+  input wire tbl_gen;
+  input wire [RRS_SET_W-1:0] tbl_split;
   input wire [TKN_CW_W-1:0] end_cw;
   input wire [TKN_SOFT_RES_W-1:0] end_kind;
   input wire [TKN_ITER_W-1:0] end_iters;
@@ -129,6 +133,9 @@ module tkn_rrs_rule (
   wire [RRS_PUR_W-1:0] rrs_tbl_pur;
   wire [TKN_OFFSETS_W-1:0] rrs_work;
   wire [TKN_OFFSETS_W-1:0] rrs_alt;
+  wire [TKN_MASK_W-1:0] rrs_best_gen;
+  wire rrs_trk_gen;
+  wire rrs_walk_gen;
 
   assign rrs_state = ctrl_s2[RC_STATE+:RRS_STATE_W];
   assign rrs_step = ctrl_s2[RC_STEP+:RRS_STEP_W];
@@ -155,6 +162,9 @@ module tkn_rrs_rule (
   assign rrs_tbl_pur = data_s2[RD_TBL_PUR+:RRS_PUR_W];
   assign rrs_work = data_s2[RD_WORK+:TKN_OFFSETS_W];
   assign rrs_alt = data_s2[RD_ALT+:TKN_OFFSETS_W];
+  assign rrs_best_gen = data_s2[RD_BEST_GEN+:TKN_MASK_W];
+  assign rrs_trk_gen = data_s2[RD_TRK_GEN];
+  assign rrs_walk_gen = data_s2[RD_WALK_GEN];
 
   // Event kinds
   wire rrs_ev_alloc;
@@ -298,6 +308,9 @@ module tkn_rrs_rule (
   reg [1:0] rrs_go_op;
   reg [RRS_SET_W-1:0] rrs_go_code;
   reg [RRS_PUR_W-1:0] rrs_go_pur;
+  reg rrs_go_held;
+  reg rrs_go_gen;
+  wire [TKN_CW_W-1:0] rrs_centre_cw;
   reg rrs_go_idle;
   reg rrs_val_apply;
   integer cw_slot;
@@ -323,6 +336,8 @@ module tkn_rrs_rule (
     rrs_go_op = RRS_TBL_EXPAND;
     rrs_go_code = rrs_retry_e;
     rrs_go_pur = RRS_PUR_SCAN;
+    rrs_go_held = 1'b0;
+    rrs_go_gen = 1'b0;
     rrs_go_idle = 1'b0;
     rrs_val_apply = 1'b0;
     cw_slot = 0;
@@ -399,6 +414,8 @@ module tkn_rrs_rule (
       if (rrs_best_take) begin
         ctrl_n[RC_BEST_KNOWN+:TKN_MASK_W] = rrs_best_known | rrs_res_bit;
         data_n[RD_BEST+res_cw*RRS_BEST_W+:RRS_BEST_W] = {res_ones, res_weight, rrs_read_set};
+        data_n[RD_BEST_GEN+:TKN_MASK_W] = (rrs_best_gen & ~rrs_res_bit) |
+            ({TKN_MASK_W{(rrs_kind == RRS_KIND_RETRY) ? rrs_walk_gen : rrs_trk_gen}} & rrs_res_bit);
       end
       if ((rrs_kind == RRS_KIND_PROBE) && (res_cw == rrs_pilot)) begin
         ctrl_n[RC_PROBE_KNOWN] = 1'b1;
@@ -429,6 +446,7 @@ module tkn_rrs_rule (
         ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY;
         ctrl_n[RC_RUN] = 1'b1;
         data_n[RD_RETRY_E+:RRS_SET_W] = {RRS_SET_W{1'b0}};
+        data_n[RD_WALK_SPLIT+:RRS_SET_W] = {RRS_SET_W{1'b0}};
       end
     end
 
@@ -442,12 +460,15 @@ module tkn_rrs_rule (
           ctrl_n[RC_TRK_KEPT] = 1'b1;
           ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_TRACK_READ;
           data_n[RD_WORK+:TKN_OFFSETS_W] = tbl_offsets;
+          data_n[RD_TRK_GEN] = tbl_gen;
         end
         RRS_PUR_SCAN: begin
           if (tbl_found) begin
             data_n[RD_RETRY_E+:RRS_SET_W] = {1'b0, tbl_index};
             data_n[RD_ALT+:TKN_OFFSETS_W] = tbl_offsets;
-            ctrl_n[RC_STEP+:RRS_STEP_W]   = RRS_STEP_RETRY_READ;
+            data_n[RD_WALK_GEN] = tbl_gen;
+            data_n[RD_WALK_SPLIT+:RRS_SET_W] = tbl_split;
+            ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY_READ;
           end else begin
             ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_VALLEY;
           end
@@ -465,8 +486,14 @@ module tkn_rrs_rule (
           // Read expanded again after a commit, then queued again without a new count
           if (rrs_kind == RRS_KIND_RETRY) begin
             data_n[RD_ALT+:TKN_OFFSETS_W] = tbl_offsets;
+            // Entries before this one were read with the table of before the commit
+            if (tbl_gen != rrs_walk_gen) begin
+              data_n[RD_WALK_GEN] = tbl_gen;
+              data_n[RD_WALK_SPLIT+:RRS_SET_W] = rrs_retry_e;
+            end
           end else begin
             data_n[RD_WORK+:TKN_OFFSETS_W] = tbl_offsets;
+            data_n[RD_TRK_GEN] = tbl_gen;
           end
           ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_READ;
           ctrl_n[RC_RUN] = 1'b0;
@@ -523,8 +550,9 @@ module tkn_rrs_rule (
               case (rrs_kind)
                 RRS_KIND_FIRST: ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_TRACK;
                 RRS_KIND_TRACK: begin
-                  ctrl_n[RC_STEP+:RRS_STEP_W]   = RRS_STEP_RETRY;
+                  ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY;
                   data_n[RD_RETRY_E+:RRS_SET_W] = {RRS_SET_W{1'b0}};
+                  data_n[RD_WALK_SPLIT+:RRS_SET_W] = {RRS_SET_W{1'b0}};
                 end
                 RRS_KIND_RETRY: begin
                   if (rrs_rsp_fail) begin
@@ -556,8 +584,9 @@ module tkn_rrs_rule (
                   ctrl_n[RC_RUN] = 1'b0;
                   lu_push = 1'b1;
                 end else begin
-                  ctrl_n[RC_STEP+:RRS_STEP_W]   = RRS_STEP_RETRY;
+                  ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY;
                   data_n[RD_RETRY_E+:RRS_SET_W] = {RRS_SET_W{1'b0}};
+                  data_n[RD_WALK_SPLIT+:RRS_SET_W] = {RRS_SET_W{1'b0}};
                 end
               end
               RRS_STEP_RETRY: begin
@@ -582,6 +611,8 @@ module tkn_rrs_rule (
                     rrs_go_op = RRS_TBL_EXPAND;
                     rrs_go_code = (rrs_low_code == RRS_SET_TRACK) ? rrs_trk_code : rrs_low_code;
                     rrs_go_pur = RRS_PUR_BASE;
+                    rrs_go_held = 1'b1;
+                    rrs_go_gen = (rrs_low_code == RRS_SET_TRACK) ? rrs_trk_gen : rrs_best_gen[rrs_fail_low];
                   end
                 end else begin
                   ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_OVER;
@@ -681,6 +712,8 @@ module tkn_rrs_rule (
               rrs_go_op = RRS_TBL_EXPAND;
               rrs_go_code = (rrs_prep_code == RRS_SET_TRACK) ? rrs_trk_code : rrs_prep_code;
               rrs_go_pur = RRS_PUR_PREP;
+              rrs_go_held = 1'b1;
+              rrs_go_gen = (rrs_prep_code == RRS_SET_TRACK) ? rrs_trk_gen : rrs_best_gen[rrs_centre_cw];
             end
           end
         end
@@ -750,6 +783,8 @@ module tkn_rrs_rule (
       data_n[RD_TBL_OP+:RRS_TBL_OP_W] = rrs_go_op;
       data_n[RD_TBL_CODE+:RRS_SET_W] = rrs_go_code;
       data_n[RD_TBL_PUR+:RRS_PUR_W] = rrs_go_pur;
+      data_n[RD_TBL_HELD] = rrs_go_held;
+      data_n[RD_TBL_GEN] = rrs_go_gen;
       tbl_push = 1'b1;
     end
 
@@ -760,6 +795,9 @@ module tkn_rrs_rule (
       ctrl_n[RC_RUN] = 1'b0;
     end
   end
+
+  // Codeword whose best read gives the next soft centre
+  assign rrs_centre_cw = rrs_best_known[rrs_pending_low] ? rrs_pending_low : rrs_pilot;
 
   wire rrs_unused_rule;
   assign rrs_unused_rule = ^rrs_cur_code[TKN_CODE_W-1:TKN_RLT_CODE_W];

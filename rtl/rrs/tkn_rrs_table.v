@@ -3,11 +3,17 @@ module tkn_rrs_table (
     clk,
     rst_n,
     reg_retry_act,
+    reg_retry_kept,
+    reg_retry_commit,
     op_valid,
     op_ready,
     op_ctx,
     op_kind,
     op_code,
+    op_held,
+    op_gen,
+    op_walk_gen,
+    op_walk_split,
     op_retry_max,
     op_trk,
     op_set,
@@ -19,6 +25,8 @@ module tkn_rrs_table (
     tbl_found,
     tbl_index,
     tbl_offsets,
+    tbl_gen,
+    tbl_split,
     tbl_busy,
     rrs_reg_learned
 );
@@ -34,11 +42,17 @@ module tkn_rrs_table (
   input wire clk;
   input wire rst_n;
   input wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
+  input wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
+  input wire reg_retry_commit;
   input wire op_valid;
   output wire op_ready;
   input wire [RRS_CTX_W-1:0] op_ctx;
   input wire [RRS_TBL_OP_W-1:0] op_kind;
   input wire [RRS_SET_W-1:0] op_code;
+  input wire op_held;
+  input wire op_gen;
+  input wire op_walk_gen;
+  input wire [RRS_SET_W-1:0] op_walk_split;
   input wire [3:0] op_retry_max;
   input wire op_trk;
   input wire [TKN_OFFSETS_W-1:0] op_set;
@@ -50,6 +64,8 @@ module tkn_rrs_table (
   output reg tbl_found;
   output reg [3:0] tbl_index;
   output reg [TKN_OFFSETS_W-1:0] tbl_offsets;
+  output reg tbl_gen;
+  output wire [RRS_SET_W-1:0] tbl_split;
   output wire tbl_busy;
   output reg [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
 
@@ -63,6 +79,12 @@ module tkn_rrs_table (
   reg [TKN_OFFSETS_W-1:0] rrs_op_set;
   reg [RRS_SET_W-1:0] rrs_cand_index;
   reg [3:0] rrs_cmp_index;
+  reg rrs_gen;
+  reg rrs_old;
+  reg [RRS_SET_W-1:0] rrs_split;
+
+  wire rrs_gen_now;
+  wire rrs_read_kept;
 
   wire rrs_start;
   wire [3:0] rrs_read_index;
@@ -88,10 +110,20 @@ module tkn_rrs_table (
     end
   end
 
+  // Table generation, one bit that toggles at every commit. The active table is already
+  // the new one in the cycle of the commit pulse, so the pulse counts in that cycle.
+  assign rrs_gen_now = rrs_gen ^ reg_retry_commit;
+
+  // A held code read before the latest commit, and a walk entry handled before it, name
+  // the table of before the commit
+  assign rrs_read_kept = ((rrs_eng == ENG_RUN) && rrs_old) ||
+      ((rrs_eng == ENG_CMP) && ({1'b0, rrs_cmp_index} < rrs_split));
+
   // One retry-table read port, shared by expansion and the walk
   assign rrs_read_index = (rrs_eng == ENG_CMP) ? rrs_cmp_index : (rrs_eng == ENG_CAND) ? rrs_cand_index[3:0] :
       rrs_code[3:0];
-  assign rrs_entry = reg_retry_act[rrs_read_index*TKN_OFFSETS_W+:TKN_OFFSETS_W];
+  assign rrs_entry = rrs_read_kept ? reg_retry_kept[rrs_read_index*TKN_OFFSETS_W+:TKN_OFFSETS_W] :
+      reg_retry_act[rrs_read_index*TKN_OFFSETS_W+:TKN_OFFSETS_W];
   assign rrs_entry_masked = rrs_entry & rrs_level_mask;
   assign rrs_learned_masked = rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] & rrs_level_mask;
   assign rrs_learned_kept = rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] & ~rrs_level_mask;
@@ -113,17 +145,22 @@ module tkn_rrs_table (
       rrs_die         <= {TKN_DIE_W{1'b0}};
       rrs_cand_index  <= {RRS_SET_W{1'b0}};
       rrs_cmp_index   <= 4'd0;
+      rrs_gen         <= 1'b0;
+      rrs_old         <= 1'b0;
+      tbl_gen         <= 1'b0;
       tbl_valid       <= 1'b0;
       tbl_ctx         <= {RRS_CTX_W{1'b0}};
       tbl_found       <= 1'b0;
       tbl_index       <= 4'd0;
       rrs_reg_learned <= {TKN_LEARNED_ALL_W{1'b0}};
     end else begin
+      rrs_gen <= rrs_gen_now;
       if (tbl_take) begin
         tbl_valid <= 1'b0;
       end
       if (rrs_finish) begin
         tbl_valid <= 1'b1;
+        tbl_gen   <= rrs_gen_now;
       end
       case (rrs_eng)
         ENG_IDLE: begin
@@ -136,6 +173,7 @@ module tkn_rrs_table (
             rrs_trk        <= op_trk;
             rrs_die        <= op_die;
             rrs_cand_index <= op_code;
+            rrs_old        <= op_held && (op_gen != rrs_gen_now);
           end
         end
         ENG_RUN: begin
@@ -185,6 +223,7 @@ module tkn_rrs_table (
     if (rrs_start) begin
       rrs_level_mask <= rrs_op_mask;
       rrs_op_set <= op_set;
+      rrs_split <= (op_walk_gen == rrs_gen_now) ? op_walk_split : op_code;
     end
     if (rrs_eng == ENG_RUN) begin
       if (rrs_code[4:1] == 4'b1000) begin
@@ -198,6 +237,7 @@ module tkn_rrs_table (
     end
   end
 
-  assign tbl_busy = (rrs_eng != ENG_IDLE) || tbl_valid;
+  assign tbl_split = rrs_split;
+  assign tbl_busy  = (rrs_eng != ENG_IDLE) || tbl_valid;
 
 endmodule

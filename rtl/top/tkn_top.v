@@ -281,6 +281,7 @@ module tkn_top (
   // Tables and settings of recovery and the soft path
   wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   wire reg_retry_commit;
+  wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
   wire [31:0] reg_rr_split;
   wire [31:0] reg_page_levels;
   wire [31:0] reg_soft_delta;
@@ -475,7 +476,7 @@ module tkn_top (
   ) u_reg (
       .clk                (clk),
       .rst_n              (rst_sync_n),
-      .rst_ready           (rst_ready),
+      .rst_ready          (rst_ready),
       .paddr              (paddr),
       .psel               (psel),
       .penable            (penable),
@@ -611,6 +612,7 @@ module tkn_top (
       .enc_reg_host_err   (enc_reg_host_err),
       .reg_retry_act      (reg_retry_act),
       .reg_retry_commit   (reg_retry_commit),
+      .reg_retry_kept     (reg_retry_kept),
       .reg_rr_split       (reg_rr_split),
       .reg_page_levels    (reg_page_levels),
       .reg_soft_delta     (reg_soft_delta),
@@ -704,6 +706,7 @@ module tkn_top (
       .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
       .reg_retry_act      (reg_retry_act),
       .reg_retry_commit   (reg_retry_commit),
+      .reg_retry_kept     (reg_retry_kept),
       .reg_rlt_flush      (reg_rlt_flush),
       .reg_rlt_flush_die  (reg_rlt_flush_die),
       .reg_rr_split       (reg_rr_split),

@@ -137,6 +137,7 @@ module tb_rrs #(
   // Tables and settings
   logic [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   logic reg_retry_commit;
+  logic [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
   logic reg_rlt_flush;
   logic [TKN_DIE_W-1:0] reg_rlt_flush_die;
   logic [31:0] reg_rr_split;
@@ -259,6 +260,7 @@ module tb_rrs #(
       .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
       .reg_retry_act      (reg_retry_act),
       .reg_retry_commit   (reg_retry_commit),
+      .reg_retry_kept     (reg_retry_kept),
       .reg_rlt_flush      (reg_rlt_flush),
       .reg_rlt_flush_die  (reg_rlt_flush_die),
       .reg_rr_split       (reg_rr_split),

@@ -369,6 +369,7 @@
       reg_retry_act[TKN_OFFSETS_W*entry+:TKN_OFFSETS_W] = reset_retry(entry);
     end
     reg_retry_commit = 1'b0;
+    reg_retry_kept = reg_retry_act;
     reg_rlt_flush = 1'b0;
     reg_rlt_flush_die = '0;
     reg_rr_split = TKN_RR_SPLIT_RESET;
@@ -634,6 +635,7 @@
     reg_retry_commit <= 1'b0;
     if (ing_rrs_dlv_valid) s_tag_dlv[ing_rrs_dlv_tag][ing_rrs_dlv_cw] = 1'b1;
     if (rsp_fire && tag_step[s_rsp_tag] >= 0 && steps[tag_step[s_rsp_tag]].commit) begin
+      reg_retry_kept <= reg_retry_act;
       reg_retry_act[TKN_OFFSETS_W*commit_entry+:TKN_OFFSETS_W] <= commit_value;
       reg_retry_commit <= 1'b1;
       commits_done++;

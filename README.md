@@ -218,8 +218,11 @@ reason, or a weakness that a review, a probe or a test found.
   in the default build and -0.185 ns in `TKN_SOFT=0`, all on flop-to-SRAM
   data and address pins). Only the layout of `tkn_bfd`, which has no macro,
   has run hold repair.
-- After a retry-table commit, a retry entry already tried counts with its
-  new offsets for skipping and for the valley base or the soft centre.
+- A tried retry entry keeps the offsets it was read with over one
+  retry-table commit in a page's recovery. Over two or more, it follows the
+  specification's parity rule instead, and a commit that lands while the
+  table unit scans the retry walk or expands a best read (a few cycles) can
+  compare or expand with the wrong copy. Neither case is tested.
 - `STATUS[19:16]` counts pages still in their first step too, because a job
   with policy `auto` takes a recovery context at its first read, and at most
   4 write jobs can be in flight.
