@@ -80,7 +80,8 @@ module tkn_rrs_table (
   reg [RRS_SET_W-1:0] rrs_cand_index;
   reg [3:0] rrs_cmp_index;
   reg rrs_gen;
-  reg rrs_old;
+  reg rrs_held;
+  reg rrs_code_gen;
   reg [RRS_SET_W-1:0] rrs_split;
 
   wire rrs_gen_now;
@@ -116,7 +117,7 @@ module tkn_rrs_table (
 
   // A held code read before the latest commit, and a walk entry handled before it, name
   // the table of before the commit
-  assign rrs_read_kept = ((rrs_eng == ENG_RUN) && rrs_old) ||
+  assign rrs_read_kept = ((rrs_eng == ENG_RUN) && rrs_held && (rrs_code_gen != rrs_gen_now)) ||
       ((rrs_eng == ENG_CMP) && ({1'b0, rrs_cmp_index} < rrs_split));
 
   // One retry-table read port, shared by expansion and the walk
@@ -146,7 +147,8 @@ module tkn_rrs_table (
       rrs_cand_index  <= {RRS_SET_W{1'b0}};
       rrs_cmp_index   <= 4'd0;
       rrs_gen         <= 1'b0;
-      rrs_old         <= 1'b0;
+      rrs_held        <= 1'b0;
+      rrs_code_gen    <= 1'b0;
       tbl_gen         <= 1'b0;
       tbl_valid       <= 1'b0;
       tbl_ctx         <= {RRS_CTX_W{1'b0}};
@@ -173,7 +175,8 @@ module tkn_rrs_table (
             rrs_trk        <= op_trk;
             rrs_die        <= op_die;
             rrs_cand_index <= op_code;
-            rrs_old        <= op_held && (op_gen != rrs_gen_now);
+            rrs_held       <= op_held;
+            rrs_code_gen   <= op_gen;
           end
         end
         ENG_RUN: begin

@@ -221,8 +221,8 @@ reason, or a weakness that a review, a probe or a test found.
 - A tried retry entry keeps the offsets it was read with over one
   retry-table commit in a page's recovery. Over two or more, it follows the
   specification's parity rule instead, and a commit that lands while the
-  table unit scans the retry walk or expands a best read (a few cycles) can
-  compare or expand with the wrong copy. Neither case is tested.
+  table unit scans for the next retry entry (at most about 130 cycles) can
+  compare the earlier entries with the wrong copy. Neither case is tested.
 - `STATUS[19:16]` counts pages still in their first step too, because a job
   with policy `auto` takes a recovery context at its first read, and at most
   4 write jobs can be in flight.
