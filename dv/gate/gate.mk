@@ -26,7 +26,7 @@ GATE_SOFT_default := 1
 GATE_SOFT_soft0 := 0
 
 # Top-level tests run on the default netlist
-GATE_TOP_TESTS ?= top_corrected_page
+GATE_TOP_TESTS ?= top_corrected_page top_clean_page
 GATE_TOP_OPT ?= -O1
 
 .PHONY: gate-reset gate-top $(addprefix gate-netlist-,$(GATE_VARIANTS)) \
@@ -72,6 +72,10 @@ $(GATE_BUILD)/%/netlist_sim.v: $(GATE_SYN_RESULTS)/%/1_2_yosys.v dv/gate/netlist
 	@TKN_NETLIST=$< TKN_OUT=$@ TKN_STDCELL_LIB=$(GATE_STDCELL_LIB) TKN_SRAM_LIB_DIR=$(GATE_SRAM_LIBS) \
 	  $(YOSYS) -q -l $(GATE_BUILD)/$*/netlist_sim.log -c dv/gate/netlist_sim.tcl > /dev/null \
 	  || { rm -f $@; tail -n 20 $(GATE_BUILD)/$*/netlist_sim.log; exit 1; }
+
+# Keep the converted netlist and the Icarus build, which make would otherwise
+# delete as intermediate files of the simulator builds
+.PRECIOUS: $(GATE_BUILD)/%/netlist_sim.v $(GATE_BUILD)/%/reset_sim
 
 GATE_TB_DEPS = $(TB_SV) $(wildcard dv/tb/*.svh) $(wildcard dv/model/*.h dv/model/*.svh sw/*.h)
 
