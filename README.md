@@ -106,7 +106,8 @@ test that holds it has passed. `.ci/run` installs what it needs, calls
 | `make formal` | SymbiYosys proofs, outside CI |
 | `make synth`, `make synth-soft0` | Yosys and OpenSTA on IHP SG13G2 at 80 MHz, slow and fast corners, outside CI |
 | `make gate-reset` | reset from unknown state of the synthesized `TKN_SOFT=0` netlist in Icarus, outside CI |
-| `make pnr` | OpenROAD flow on `tkn_bfd` alone, outside CI |
+| `make pnr` | OpenROAD flow on every layout block of the default build, outside CI |
+| `make pnr-report` | the layout table again, from the runs already made |
 | `make mutant-miter-M07` | whole-decoder miter of mutant M07, outside CI |
 
 A test listed in `KNOWN_FAILING` in the Makefile still runs in every
@@ -135,7 +136,7 @@ has no wire parasitics, so it is optimistic.
 | Setup, default build, slow corner (1.08 V, 125 C), before placement | worst +1.917 ns (`paddr` to `prdata`); worst per unit `tkn_rrs` +2.044, `tkn_reg` +4.811, `tkn_cnu` +4.890, `tkn_sfb` +5.719 ns, the rest above +6 ns | no negative slack | `make synth` |
 | Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair | worst -0.270 ns, 3,009 endpoints, every one a flop-to-SRAM pin | no negative slack after hold repair | `make synth` |
 | Standard-cell area, default and `TKN_SOFT=0` | 6.074 mm2 and 3.798 mm2, a share of 62.5%; in `TKN_SOFT=0`, setup worst +2.173 ns at the slow corner | `TKN_SOFT=0` at most 40% of the default | `make synth-soft0` |
-| Layout of `tkn_bfd` alone | third attempt, syndrome pins dealt over all four edges and two layers per edge: global routing without overflow (66,295 nets, 35.6% of the routing resources), setup slack +0.896 ns after global route, hold repaired with 3,984 buffers; detailed route 30% through its first pass with 15,210 open violations 17 minutes in, then stopped when this release was cut (the first two attempts stopped at global routing with GRT-0116) | no negative slack, every net routed, no DRC | `make pnr` |
+| Layout, unit by unit | 1 of 10 blocks passes (`tkn_rlt`); 6 were stopped before the end and 3 not run, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
 | Declared on-chip RAM | 343,808 bits in 84 macros holding 614,400 bits | at most 344,064 bits | `make synth` |
 | Gate-level reset from unknown state, `TKN_SOFT=0` netlist | PASSED, 163 checks: 14 control and 17 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus, netlist of `make synth-soft0`) | every output known after reset | `make gate-reset` |
 
@@ -174,6 +175,74 @@ the IHP macros hold more.
 
 With `TKN_SOFT=0` only the hard slots and the tracking cache remain.
 
+## Place and route
+
+The default build (about 348,000 cells and 84 macros) is far past what the
+stock OpenROAD flow takes in one run, so `make pnr` lays it out unit by unit,
+from the one configuration in `syn/config.mk` and the one SDC in
+`syn/tkn_top.sdc`. Every unit is a block of its own, with two exceptions:
+
+- Ingest and the bit-flipping decoder form one block, `tkn_hdp`
+  (`rtl/top/tkn_hdp.v`), which `tkn_top` also instantiates. The 1,920-bit
+  syndrome passes from one unit to the other in one cycle, and no real
+  partition would place it on pins, so it stays inside this block.
+- The check-node lanes `tkn_cnu` sit inside the layered decoder. They are
+  laid out first, and their abstract (a LEF view and a timing model at each
+  corner) enters the layout of `tkn_lsd` as a macro. Their power grid stops
+  at TopMetal1, which the grid of `tkn_lsd` straps with TopMetal2.
+
+Every block gets the 80 MHz clock and the port delays of the top level:
+inputs arrive at most 3.75 ns and at least 0.3 ns after the edge, and
+outputs leave 3.75 ns to the peer and hold 0.1 ns. The constraints have no
+timing exception. The slot macros of `tkn_cbm` are placed by hand
+(`syn/cbm_macros.tcl`), the others by the macro placer. A block passes with
+every signal net routed, no violation left by the detailed router, and no
+negative setup or hold slack at the slow (1.08 V, 125 C) and fast (1.32 V,
+-40 C) corners, timed with the extracted parasitics after hold repair. A
+block that was not run, or whose flow stopped, fails.
+
+You select blocks with `PNR_BLOCKS` and the cores of each run with
+`SYN_CORES`, for example `make pnr PNR_BLOCKS=tkn_out SYN_CORES=4`. Blocks
+listed together run one after another, and runs of different blocks can go
+side by side in one build folder.
+
+| Block | Stage | Nets (unrouted) | DRC | Setup WNS / TNS slow (ns) | Hold WNS fast (ns) | Cells | Cell area (mm2) | Macros | Steps / wall time (min) | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `tkn_rlt` | finish | 1,561 (0) | 0 | 1.834 / 0.000 | 0.109 | 1,428 | 0.019 | 1 | 79 / 111 | PASS |
+| `tkn_out` | global route | | | | | | | | 76 / 200 | stopped after global route |
+| `tkn_cbm` | clock tree | | | | | | | | 35 / 57 | stopped after clock tree |
+| `tkn_enc` | global route | | | | | | | | 105 / 126 | stopped after global route |
+| `tkn_sfb` | clock tree | | | | | | | | 47 / 102 | stopped after clock tree |
+| `tkn_hdp` | clock tree | | | | | | | | 123 / 197 | stopped after clock tree |
+| `tkn_reg` | none | | | | | | | | 0 | not run |
+| `tkn_rrs` | floorplan | | | | | | | | 30 / 55 | stopped after floorplan |
+| `tkn_cnu` | none | | | | | | | | 0 | not run |
+| `tkn_lsd` | none | | | | | | | | 0 | not run |
+
+The runs for this table went side by side on 8 cores shared with other
+work, at a load of 15 to 38, with 2 cores each (`SYN_CORES=2`), so their
+wall times say little about an idle machine. Only `tkn_rlt`
+finished. The other runs were stopped where the table shows, with these
+figures at the last step they finished (worst slack of the slow and fast
+corners, estimated parasitics, clock propagated from the clock tree on):
+
+| Block | Synthesized cells | Attempt | Last step finished | Setup slack (ns) | Hold slack (ns) | State when stopped |
+|---|---|---|---|---|---|---|
+| `tkn_out` | 9,219 | 1 | global route, no overflow | +0.958 | +0.204 | detailed route, second pass 20% through, 6,108 violations after the first |
+| `tkn_cbm` | 4,984 and 16 macros | 2 | clock tree | +0.012 | +0.201 | global route, pin access |
+| `tkn_enc` | 20,410 | 1 | clock tree | +4.513 | +0.200 | end of global route, no overflow and no setup violation |
+| `tkn_sfb` | 22,471 | 1 | clock tree | +1.962 | +0.200 | global route, pin access |
+| `tkn_hdp` | 53,421 | 1 | clock tree (1,489 hold buffers) | +0.797 | +0.200 | global route, pin access |
+| `tkn_rrs` | 46,737 | 1 | floorplan | +0.96 on data paths | | global placement |
+
+The first attempt at `tkn_cbm` left its 16 macros to the macro placer,
+which ringed the core with them. Global routing then overflowed at 12,168
+spots after 5 of its 30 extra iterations, all in the cells squeezed between
+the macros, and was stopped. The second attempt places them by hand.
+`tkn_rrs` ran with the recovery engine. Its +0.96 ns is the path from
+`ing_rrs_tag` to `rrs_ing_tag_code`, before placement. `tkn_reg`, `tkn_cnu`
+and `tkn_lsd` were not run.
+
 ## Known issues
 
 Each line is a target not met or not measured, a test that fails with its
@@ -195,17 +264,27 @@ reason, or a weakness that a review, a probe or a test found.
   both builds share, and the on-chip RAM budget has 256 bits left, so no
   table can move into RAM. A clock-gate wrapper for the per-codeword groups
   of `tkn_rrs` (about 0.065 mm2 of hold multiplexers) was not tried.
-- The layout of `tkn_bfd` alone has not finished. The first two attempts
-  stopped at global routing (GRT-0116), with every congested spot beside
-  the west edge, where 1,193 of the 1,920 syndrome input pins sat. The third
-  attempt deals the pins over all four edges and two layers per edge and
-  routes globally without overflow (setup +0.896 ns after global route), but
-  its detailed router was 30% through its first pass with 15,210 open
-  violations after 17 minutes and was stopped when this release was cut, so
-  routed nets, router DRC and slack after
-  routing are not known. The pins of a block laid out alone are not those
-  of the integrated design, where the syndrome bus comes from `tkn_ing`
-  inside the die.
+- `make pnr` has finished one block of ten: `tkn_rlt` passes every check
+  (setup +1.834 ns, hold +0.109 ns, every net routed, no DRC). `tkn_out`,
+  `tkn_cbm`, `tkn_enc`, `tkn_sfb`, `tkn_hdp` and `tkn_rrs` were stopped
+  before the end, at the steps the place-and-route section gives, so their
+  routing, DRC and slack after routing are not known. `tkn_reg`, `tkn_cnu`
+  and `tkn_lsd` were not run, so the abstract of `tkn_cnu` and its power
+  straps inside `tkn_lsd` have not been tried.
+- The stock flow spends most of a small block's time in pin access, before
+  global routing and again before detailed routing (31 and 36 minutes of
+  the 79 for the 1,428 cells of `tkn_rlt` on a shared machine).
+- `tkn_rrs` has a combinational path from its input `ing_rrs_tag` to its
+  outputs `rrs_ing_tag_*` (the tag lookup of ingest). With 3.75 ns of each
+  port budget taken by the neighbours, it had +0.96 ns before placement,
+  the least of any data path seen in the layouts.
+- Feedthrough paths from an input to an output of a block have 5 ns at
+  most, and hold repair lengthens them: after the clock tree of `tkn_cbm`,
+  `bfd_busy` to `cbm_bfd_copy` had +0.012 ns with two delay cells (2 ns)
+  that hold repair put on `bfd_busy`. The input minimum delays (0.3 ns) are
+  taken from the ideal clock at the port, while the block's own flops see
+  the latency of its clock tree (0.7 to 2 ns), so the hold repair of every
+  block delays its inputs by about that latency.
 - Timing is known only before placement, without wire parasitics. The
   closest unit is `tkn_rrs` (+2.044 ns, from the registered choice of the
   context that the shared valley unit serves to a context's registers).
@@ -216,8 +295,8 @@ reason, or a weakness that a review, a probe or a test found.
   the decoder and to the output port.
 - Hold at the fast corner fails before the flow's hold repair (-0.270 ns
   in the default build and -0.185 ns in `TKN_SOFT=0`, all on flop-to-SRAM
-  data and address pins). Only the layout of `tkn_bfd`, which has no macro,
-  has run hold repair.
+  data and address pins). The layouts that reached the clock tree repair
+  it, `tkn_rlt` with its macro included.
 - After a retry-table commit, a retry entry already tried counts with its
   new offsets for skipping and for the valley base or the soft centre.
 - `STATUS[19:16]` counts pages still in their first step too, because a job
