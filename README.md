@@ -209,13 +209,13 @@ side by side in one build folder.
 | Block | Stage | Nets (unrouted) | DRC | Setup WNS / TNS slow (ns) | Hold WNS fast (ns) | Cells | Cell area (mm2) | Macros | Steps / wall time (min) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `tkn_rlt` | finish | 1,561 (0) | 0 | 1.834 / 0.000 | 0.109 | 1,428 | 0.019 | 1 | 79 / 111 | PASS |
-| `tkn_out` | global route | | | | | | | | 76 / 200 | stopped after global route |
-| `tkn_cbm` | clock tree | | | | | | | | 35 / 57 | stopped after clock tree |
-| `tkn_enc` | global route | | | | | | | | 105 / 126 | stopped after global route |
-| `tkn_sfb` | clock tree | | | | | | | | 47 / 102 | stopped after clock tree |
-| `tkn_hdp` | clock tree | | | | | | | | 123 / 197 | stopped after clock tree |
+| `tkn_out` | global route | | | | | | | | 76 / 213 | stopped after global route |
+| `tkn_cbm` | clock tree | | | | | | | | 35 / 70 | stopped after clock tree |
+| `tkn_enc` | global route | | | | | | | | 105 / 139 | stopped after global route |
+| `tkn_sfb` | clock tree | | | | | | | | 47 / 115 | stopped after clock tree |
+| `tkn_hdp` | clock tree | | | | | | | | 123 / 210 | stopped after clock tree |
 | `tkn_reg` | none | | | | | | | | 0 | not run |
-| `tkn_rrs` | floorplan | | | | | | | | 30 / 55 | stopped after floorplan |
+| `tkn_rrs` | floorplan | | | | | | | | 30 / 68 | stopped after floorplan |
 | `tkn_cnu` | none | | | | | | | | 0 | not run |
 | `tkn_lsd` | none | | | | | | | | 0 | not run |
 
@@ -228,11 +228,11 @@ corners, estimated parasitics, clock propagated from the clock tree on):
 
 | Block | Synthesized cells | Attempt | Last step finished | Setup slack (ns) | Hold slack (ns) | State when stopped |
 |---|---|---|---|---|---|---|
-| `tkn_out` | 9,219 | 1 | global route, no overflow | +0.958 | +0.204 | detailed route, second pass 20% through, 6,108 violations after the first |
+| `tkn_out` | 9,219 | 1 | global route, no overflow | +0.958 | +0.204 | detailed route, second pass 50% through with 5,271 violations, 6,108 after the first |
 | `tkn_cbm` | 4,984 and 16 macros | 2 | clock tree | +0.012 | +0.201 | global route, pin access |
-| `tkn_enc` | 20,410 | 1 | clock tree | +4.513 | +0.200 | end of global route, no overflow and no setup violation |
+| `tkn_enc` | 20,410 | 1 | global route, no overflow | +4.286 | +0.205 | detailed route, pin access |
 | `tkn_sfb` | 22,471 | 1 | clock tree | +1.962 | +0.200 | global route, pin access |
-| `tkn_hdp` | 53,421 | 1 | clock tree (1,489 hold buffers) | +0.797 | +0.200 | global route, pin access |
+| `tkn_hdp` | 53,421 | 1 | clock tree (1,489 hold buffers) | +0.797 | +0.200 | global route, pin access (2,000 of 2,143 cell patterns) |
 | `tkn_rrs` | 46,737 | 1 | floorplan | +0.96 on data paths | | global placement |
 
 The first attempt at `tkn_cbm` left its 16 macros to the macro placer,
@@ -277,14 +277,14 @@ reason, or a weakness that a review, a probe or a test found.
 - `tkn_rrs` has a combinational path from its input `ing_rrs_tag` to its
   outputs `rrs_ing_tag_*` (the tag lookup of ingest). With 3.75 ns of each
   port budget taken by the neighbours, it had +0.96 ns before placement,
-  the least of any data path seen in the layouts.
+  the least of any block at that step.
 - Feedthrough paths from an input to an output of a block have 5 ns at
   most, and hold repair lengthens them: after the clock tree of `tkn_cbm`,
   `bfd_busy` to `cbm_bfd_copy` had +0.012 ns with two delay cells (2 ns)
   that hold repair put on `bfd_busy`. The input minimum delays (0.3 ns) are
   taken from the ideal clock at the port, while the block's own flops see
-  the latency of its clock tree (0.7 to 2 ns), so the hold repair of every
-  block delays its inputs by about that latency.
+  the latency of its clock tree (0.7 ns in `tkn_out`, 2 ns in `tkn_cbm`),
+  so hold repair puts delay cells on inputs.
 - Timing is known only before placement, without wire parasitics. The
   closest unit is `tkn_rrs` (+2.044 ns, from the registered choice of the
   context that the shared valley unit serves to a context's registers).
