@@ -37,24 +37,32 @@ departs from the specification, the known issues below say so.
   of both rings; descriptor fetch and admission with completion-entry
   reservation; 32 jobs in flight; record writes in any order with `CQ_TAIL`
   published in job order; statistics counted when `CQ_TAIL` publishes a
-  record; `PREADY` from the reset synchronizer's own register.
+  record; `PREADY` from the reset synchronizer's own register; `PRDATA` and
+  `PSLVERR` selected in the setup phase and held in registers, so no input
+  port reaches an output port through logic alone (checked by `make elab`).
 - Ingest of the 16-bit stream at one beat per cycle with descrambling, raw
   ones count, erased detection and the on-the-fly syndrome; soft reads go to
   the soft-information builder and never take a hard slot.
 - Column-serial gradient bit-flipping decoder, 128 bits per cycle, at most
   8 iterations with no bubble, the decoder start registered inside the unit.
+  Ingest and the decoder sit in one hierarchy module, `tkn_hdp`, so that the
+  1,920-bit syndrome bus stays inside one layout block.
 - Soft decoding: centre read and up to three delta pairs merged into 3-bit
   bins with a staging bit and the malformed-read rule, conversion through
   the job's LLR table, the bin spill and read-back over AXI with per-bin
   counters, and a layered min-sum decoder (7-bit APP memory, two 128-lane
   rotators, V2C FIFO, hazard scoreboard, exact early stop, at most 20
   iterations) that matches the bit-exact model on every codeword tested.
-- Recovery ladder for policy `auto` with 8 contexts: tracking read, retry
-  walk that keeps room for valley search, valley search one level at a time
-  from the pilot's best read (ended at once if the pilot succeeds), then
-  soft decoding centred on the valley result or each codeword's best read;
-  settings latched per step; soft policies `soft1` to `soft3`; read caps of
-  1 + 16 + 7 per codeword.
+- Recovery ladder for policy `auto` with 8 pages in flight, kept as entries
+  of one context table of flops and served by one pipelined sequencing
+  engine: tracking read, retry walk that keeps room for valley search,
+  valley search one level at a time from the pilot's best read (ended at
+  once if the pilot succeeds), then soft decoding centred on the valley
+  result or each codeword's best read; best reads kept as offset codes, with
+  the retry table as it was before the last commit kept beside the active
+  one; settings latched per step; soft policies `soft1` to `soft3`; read caps
+  of 1 + 16 + 7 per codeword; every event served within the specification's
+  bound of 64 cycles.
 - Tracking cache of 1,024 entries with aging, flush and commit sweeps, and
   one pending update per recovery context, dropped when a commit or a flush
   of its die came after its read.
@@ -75,8 +83,8 @@ departs from the specification, the known issues below say so.
 | `dv/unit/` | unit testbenches |
 | `dv/checkers/` | bound SystemVerilog checkers |
 | `dv/murphi/` | Murphi models of slot ownership, the soft working set and the buffer manager's cycle |
-| `dv/formal/` | SymbiYosys proofs of FIFO, reset, buffer-manager, request-port and tracking-cache invariants |
-| `dv/gate/` | gate-level reset test of the synthesized `TKN_SOFT=0` netlist in Icarus |
+| `dv/formal/` | SymbiYosys proofs of FIFO, reset, buffer-manager, request-port, completion-arbiter, tracking-cache, `CQ_TAIL` publication and recovery-engine invariants |
+| `dv/gate/` | gate-level reset testbench for Icarus, the netlist wrapper and the Yosys script that turns a netlist into Liberty functions for Verilator |
 | `dv/mutants/` | mutant table |
 | `dv/coverage/` | coverage configuration, the coverage report's make fragment and the exclusion list |
 | `doc/` | `interface.rst` (specification), `architecture.rst`, `design_review.rst`, `model_check.rst`, `mutants.rst`, `test_plan.rst` |
@@ -113,9 +121,10 @@ tests and cover points of each feature of the specification.
 | `make soft-latency` | the worst cycles per soft iteration seen in the top-level soft tests |
 | `make bf-rate` | bit-flipping success rate of the model at RBER 1e-3 |
 | `make model` | Murphi models (Debian package `rumur`), outside CI |
-| `make formal` | SymbiYosys proofs, outside CI |
+| `make formal` | the SymbiYosys proofs, one target each (`make formal-cbm` and so on) |
 | `make synth`, `make synth-soft0` | Yosys and OpenSTA on IHP SG13G2 at 80 MHz, slow and fast corners, outside CI |
-| `make gate-reset` | reset from unknown state of the synthesized `TKN_SOFT=0` netlist in Icarus, outside CI |
+| `make gate-reset` | reset from unknown state of the synthesized default and `TKN_SOFT=0` netlists in Icarus, outside CI |
+| `make gate-top` | `top_corrected_page` and `top_clean_page` of the top-level testbench on the synthesized default netlist in Verilator, outside CI |
 | `make pnr` | OpenROAD flow on every layout block of the default build, outside CI |
 | `make pnr-report` | the layout table again, from the runs already made |
 | `make mutant-miter-M07` | whole-decoder miter of mutant M07, outside CI |
@@ -142,14 +151,15 @@ has no wire parasitics, so it is optimistic.
 | Coverage of the RTL, unit and top-level tests of the three builds | lines 99.8% (4,059 of 4,067), branches 99.5% (1,448 of 1,456), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 103 test-plan cover points, every one hit | at least 90% of lines and of branches, every cover point hit | `make coverage` |
 | Continuous integration | 135 passed, 1 failed (lint 8, elab 3, 4 simulator builds, 76 top-level tests, 11 unit tests, 4 model and code checks, 29 mutant rows, the coverage report); the coverage report failed on cover points of the measured tree that were redefined or dropped afterwards, and `make coverage` on the released tree passes; mutant row M25 is waived. 5,482 s on 2 cores (`taskset -c 0,1`, `RUN_JOBS=2`) of a machine shared with other runs, which gave the run 104% of one core; 5,725 CPU seconds, 5,618 of them in the targets | all pass, about half an hour on 2 cores | `.ci/run` |
 | Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25) | every row killed or proved, at most two waived | `make mutants` |
-| Formal proofs | 9 of 9 proved (FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership, completion arbiter, request port, tracking-cache ordering) | every proof finishes | `make formal` |
+| Formal proofs | 11 of 11 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority (705 s), completion arbiter, request port, tracking-cache ordering and recovery-engine turns (541 s) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6 (82 s); 845 s one after another on a shared machine | every proof finishes | `make formal` |
 | Murphi models | 11 of 11 runs as expected: 4 pass, each of 7 variants without one design rule stops on its error; largest 754,283 states | every model passes in under 5 minutes | `make model` |
-| Setup, default build, slow corner (1.08 V, 125 C), before placement | worst +1.917 ns (`paddr` to `prdata`); worst per unit `tkn_rrs` +2.044, `tkn_reg` +4.811, `tkn_cnu` +4.890, `tkn_sfb` +5.719 ns, the rest above +6 ns | no negative slack | `make synth` |
-| Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair | worst -0.270 ns, 3,009 endpoints, every one a flop-to-SRAM pin | no negative slack after hold repair | `make synth` |
-| Standard-cell area, default and `TKN_SOFT=0` | 6.074 mm2 and 3.798 mm2, a share of 62.5%; in `TKN_SOFT=0`, setup worst +2.173 ns at the slow corner | `TKN_SOFT=0` at most 40% of the default | `make synth-soft0` |
+| Setup, default build, slow corner (1.08 V, 125 C), before placement | worst +3.238 ns (`tkn_rrs`, engine context select to a context entry); no failing endpoint; no input reaches an output through logic alone | no negative slack, no input-to-output path | `make synth` |
+| Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair | worst -0.270 ns, 2,999 endpoints in `tkn_cnu`, `tkn_lsd`, `tkn_cbm` and `tkn_rlt`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
+| Standard-cell area, default and `TKN_SOFT=0` | 5.746 mm2 and 3.318 mm2, a share of 57.7%; in `TKN_SOFT=0`, setup worst +3.134 ns at the slow corner, hold -0.185 ns before repair | `TKN_SOFT=0` at most 40% of the default | `make synth-soft0` |
 | Layout, unit by unit | 1 of 10 blocks passes (`tkn_rlt`); 6 were stopped before the end and 3 not run, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
 | Declared on-chip RAM | 343,808 bits in 84 macros holding 614,400 bits | at most 344,064 bits | `make synth` |
-| Gate-level reset from unknown state, `TKN_SOFT=0` netlist | PASSED, 163 checks: 14 control and 17 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus, netlist of `make synth-soft0`) | every output known after reset | `make gate-reset` |
+| Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus 13, cell models without timing, 135 s and 51 s of simulation) | every control output known after reset | `make gate-reset` |
+| Gate-level top-level test, default netlist | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 47 corrected and 1 uncorrectable codeword, 58,384 cycles in 128 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,501 cycles in 53 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values | passes one top-level test | `make gate-top` |
 
 Coverage per unit folder of `rtl/`, as `make coverage` reports it. Verilator
 counts the lines of procedural blocks and the branches of `if`, `case` and
@@ -171,23 +181,57 @@ counts the lines of procedural blocks and the branches of `if`, `case` and
 | `sfb` | 395 of 396 | 127 of 128 |
 | `top` | 5 of 5 | 2 of 2 |
 
-`make synth` of the default build took 28.5 minutes of Yosys (peak 2.0 GB)
-on a shared machine. Standard-cell area per unit, default build, in mm2:
+`make synth` and `make synth-soft0` were run on the RTL before the kept
+copy of the retry table was added (estimated at 0.085 mm2 of `tkn_reg` and
+`tkn_rrs`, not synthesized) and before ingest and the decoder were grouped
+in `tkn_hdp`, which changes no logic. `make synth` of the default build took
+33.5 minutes of Yosys (peak 1.8 GB) on a shared machine, and
+`make synth-soft0` 21 minutes (peak 1.2 GB). The slack of a unit is that of
+the worst path ending at one of its flops or macro pins, so the hold figure
+of `tkn_cbm` is from the decoder's flops to the slot macros.
 
-| Unit | Cells | Macros |
+| Unit | Cells (mm2) | Macros (mm2) | Setup, slow (ns) | Hold, fast, before repair (ns) |
+|---|---|---|---|---|
+| `tkn_cnu` | 1.119 | 1.731 (11) | +4.890 | -0.270 |
+| `tkn_rrs` | 1.068 | | +3.238 | +0.146 |
+| `tkn_reg` | 0.883 | | +4.407 | +0.170 |
+| `tkn_lsd` without `tkn_cnu` | 0.821 | 4.169 (56) | +6.903 | -0.263 |
+| `tkn_bfd` | 0.577 | | +7.477 | +0.123 |
+| `tkn_sfb` | 0.379 | | +5.463 | +0.129 |
+| `tkn_enc` | 0.352 | | +7.070 | +0.123 |
+| `tkn_ing` | 0.267 | | +6.741 | +0.128 |
+| `tkn_out` | 0.164 | | +5.874 | +0.123 |
+| `tkn_cbm` | 0.099 | 1.540 (16) | +6.618 | -0.185 |
+| `tkn_rlt` | 0.017 | 0.049 (1) | +6.414 | -0.142 |
+| Output ports | | | +4.213 | +0.030 |
+| Total | 5.746 | 7.489 (84) | +3.238 | -0.270 |
+
+The `TKN_SOFT=0` build, by `make synth-soft0`, in mm2 of standard cells:
+
+| Unit | Cells (mm2) | Share of the build |
 |---|---|---|
-| `tkn_rrs` | 1.414 | |
-| `tkn_cnu` | 1.100 | 1.731 (11) |
-| `tkn_reg` | 0.880 | |
-| `tkn_lsd` without `tkn_cnu` | 0.819 | 4.169 (56) |
-| `tkn_bfd` | 0.590 | |
-| `tkn_sfb` | 0.383 | |
-| `tkn_enc` | 0.346 | |
-| `tkn_ing` | 0.264 | |
-| `tkn_out` | 0.162 | |
-| `tkn_cbm` | 0.099 | 1.540 (16) |
-| `tkn_rlt` | 0.016 | 0.049 (1) |
-| Total | 6.074 | 7.489 (84) |
+| `tkn_rrs` | 0.968 | 29.2% |
+| `tkn_reg` | 0.882 | 26.6% |
+| `tkn_bfd` | 0.587 | 17.7% |
+| `tkn_enc` | 0.349 | 10.5% |
+| `tkn_ing` | 0.263 | 7.9% |
+| `tkn_out` | 0.156 | 4.7% |
+| `tkn_cbm` | 0.095 | 2.9% |
+| `tkn_rlt` | 0.017 | 0.5% |
+| Total | 3.318 | 57.7% of the default's 5.746 |
+
+The gate-level tests take the netlists of `make synth` and
+`make synth-soft0`. The reset test runs in Icarus with the kit's cell models
+(`libs.ref/sg13g2_stdcell/verilog`, `-gno-specify`) and the SRAM models of
+`dv/macros`, so every flop and RAM word starts at X. Icarus runs the default
+netlist at a few cycles a second, too slow for a page, so `make gate-top`
+runs the top-level testbench in Verilator instead. Yosys reads the cells
+from their Liberty functions (typical corner) and flattens the netlist
+around the macros, and a wrapper named `tkn_top` stands in for the RTL.
+Verilator starts every flop at a random value, not X, and the bound
+checkers of `dv/checkers` are left out, because they name RTL signals. The
+build took 6 minutes of Yosys (peak 8.8 GB) and 32 minutes of Verilator and
+the C++ compiler on 2 jobs (peak 5.2 GB) on a shared machine.
 
 ## On-chip RAM
 
@@ -277,38 +321,45 @@ and `tkn_lsd` were not run.
 ## Known issues
 
 Each line is a target not met or not measured, a test that fails with its
-reason, or a weakness that a review, a probe or a test found.
+reason, or a weakness that a review, a probe or a test found. Release 1.0
+needs every layout block to pass `make pnr`, so this release is not 1.0:
+the layout line below says where the runs stand.
 
 - The `TKN_SOFT=0` build misses its area target: `make synth-soft0` gives
-  3.798 of 6.074 mm2, a share of 62.5% against at most 40%. The largest contributors of that build are
-  `tkn_rrs` 1.347 mm2 (35.5%), `tkn_reg` 0.881 (23.2%), `tkn_bfd` 0.689
-  (18.2%), `tkn_enc` 0.349 and `tkn_ing` 0.264 mm2. Two attempts were
-  made. The first, in the architecture, removed the bit-flipping decoder's
-  return rotators and keeps rarely used job fields in memory; the second cut
-  `tkn_enc` by 25% (parity rows updated in the rotation cycle, no parity
-  register), `tkn_reg` by 6% and `tkn_bfd` by 3.5% (table and job-table
-  reads as AND-OR over a decoded index, the syndrome row update as AND-OR),
-  and shared one valley unit among the recovery contexts. The review fixes
-  of the recovery ladder then added each codeword's best read to every
-  context (448 flops a context), so `tkn_rrs` grew from 1.11 to 1.41 mm2 in
-  its own synthesis. Reaching 40% would need about 2 mm2 less logic that
-  both builds share, and the on-chip RAM budget has 256 bits left, so no
-  table can move into RAM. A clock-gate wrapper for the per-codeword groups
-  of `tkn_rrs` (about 0.065 mm2 of hold multiplexers) was not tried.
+  3.318 of 5.746 mm2, a share of 57.7% against at most 40%, after three
+  attempts. The largest contributors of that build are `tkn_rrs` 0.968 mm2
+  (29.2%), `tkn_reg` 0.882 (26.6%), `tkn_bfd` 0.587 (17.7%), `tkn_enc` 0.349
+  and `tkn_ing` 0.263 mm2. The third attempt rebuilt the recovery ladder as
+  one engine over a context table (`tkn_rrs` from 1.414 to 1.068 mm2 in the
+  default build) and reviewed the flop storage of `tkn_reg`, `tkn_bfd`,
+  `tkn_enc` and `tkn_ing`: their per-job fields are under 1% of each unit,
+  and the job-table fields are looked up cycle by cycle by the first reads,
+  ingest and the record writer, so none moved to memory. The largest store
+  left in flops is the per-record statistics of `tkn_reg_cq` (256 records of
+  16 bits, up to 0.32 mm2), read once when `CQ_TAIL` publishes a record;
+  moving it to memory needs a read-back of the completion ring, which the
+  specification does not allow today. The on-chip RAM budget has 256 bits
+  left, so no table can move into RAM. Reaching 40% needs about 1.0 mm2
+  less logic that both builds share. Clock-gate wrappers for held flop
+  groups (about 16 um2 of hold multiplexer per flop) were not tried. The
+  kept copy of the retry table, added after these runs, adds an estimated
+  0.085 mm2 to both builds.
 - `make pnr` has finished one block of ten: `tkn_rlt` passes every check
   (setup +1.834 ns, hold +0.109 ns, every net routed, no DRC). `tkn_out`,
   `tkn_cbm`, `tkn_enc`, `tkn_sfb`, `tkn_hdp` and `tkn_rrs` were stopped
   before the end, at the steps the place-and-route section gives, so their
   routing, DRC and slack after routing are not known. `tkn_reg`, `tkn_cnu`
   and `tkn_lsd` were not run, so the abstract of `tkn_cnu` and its power
-  straps inside `tkn_lsd` have not been tried.
+  straps inside `tkn_lsd` have not been tried. Only `tkn_rlt` and `tkn_cbm`
+  have had a second attempt.
 - The stock flow spends most of a small block's time in pin access, before
   global routing and again before detailed routing (31 and 36 minutes of
   the 79 for the 1,428 cells of `tkn_rlt` on a shared machine).
 - `tkn_rrs` has a combinational path from its input `ing_rrs_tag` to its
   outputs `rrs_ing_tag_*` (the tag lookup of ingest). With 3.75 ns of each
   port budget taken by the neighbours, it had +0.96 ns before placement,
-  the least of any block at that step.
+  the least of any block at that step. Registering the lookup would change
+  the port timing of both `tkn_rrs` and `tkn_ing`.
 - Feedthrough paths from an input to an output of a block have 5 ns at
   most, and hold repair lengthens them: after the clock tree of `tkn_cbm`,
   `bfd_busy` to `cbm_bfd_copy` had +0.012 ns with two delay cells (2 ns)
@@ -316,18 +367,15 @@ reason, or a weakness that a review, a probe or a test found.
   taken from the ideal clock at the port, while the block's own flops see
   the latency of its clock tree (0.7 ns in `tkn_out`, 2 ns in `tkn_cbm`),
   so hold repair puts delay cells on inputs.
-- Timing is known only before placement, without wire parasitics. The
-  closest unit is `tkn_rrs` (+2.044 ns, from the registered choice of the
-  context that the shared valley unit serves to a context's registers).
-  In the layout of `tkn_bfd`, about 5 ns of slack went between synthesis
-  and the clock tree, so `tkn_rrs` and `tkn_cnu` may miss once placed.
-  Inside each APP slice the read address passes one multiplexer after its
-  flops before it reaches 4 macros; registering it would add a cycle to
-  the decoder and to the output port.
+- Timing of the whole design is known only before placement, without wire
+  parasitics. The closest unit is `tkn_rrs` (+3.238 ns). Inside each APP
+  slice the read address passes one multiplexer after its flops before it
+  reaches 4 macros; registering it would add a cycle to the decoder and to
+  the output port.
 - Hold at the fast corner fails before the flow's hold repair (-0.270 ns
-  in the default build and -0.185 ns in `TKN_SOFT=0`, all on flop-to-SRAM
-  data and address pins). The layouts that reached the clock tree repair
-  it, `tkn_rlt` with its macro included.
+  in the default build and -0.185 ns in `TKN_SOFT=0`, the worst of each
+  group on an SRAM data or address pin). The layouts that reached the clock
+  tree repair it, `tkn_rlt` with its macro included.
 - A tried retry entry keeps the offsets it was read with over one
   retry-table commit in a page's recovery. Over two or more, it follows the
   specification's parity rule instead, and a commit that lands while the
@@ -345,13 +393,13 @@ reason, or a weakness that a review, a probe or a test found.
   the timing of tables, sweeps and settings within 32 cycles. It takes a
   stream error on a hard re-read as a FAIL (repeated once), skips valley
   search when the pilot has no delivered read, and counts skipped retry
-  entries toward `RETRY_MAX`.
-- `top_rlt_sweeps` cannot force a tracking lookup and an update of one entry
-  into the same cycle from the ports; the unit test of `tkn_rlt` and the
-  tracking-cache proof of `make formal` cover that ordering.
-- Counter saturation and `STATS_CLEAR` meeting an increment in the same cycle
-  are not tested, because neither can be reached from the ports in a test's
-  time. The reset tests do not run on the `TKN_RLT=0` build.
+  entries toward `RETRY_MAX`. It releases a page at its last record, so a
+  response that arrives after that is checked only against the open tags.
+- `top_rlt_sweeps` lines up a tracking lookup and an update of one entry in
+  one cycle only on an entry never written, because the scoreboard accepts
+  either reading there.
+- Counter saturation is driven by the statistics case of the unit test of
+  `tkn_out`; from the ports only `CNT_CORR_BITS` saturates from zero.
 - The short accuracy run in `make test` sits exactly at its limit (9
   failures of 9 allowed), and the reset LLR table `0xFDB97531` fails 9.5% at
   the accuracy RBER, against 1.7% for the table computed from the channel.
@@ -359,45 +407,54 @@ reason, or a weakness that a review, a probe or a test found.
   waived: with a tie both scaled minima are equal, so no message can change.
 - The hazard scoreboard of `tkn_lsd` never stalls with the committed code's
   edge order; only the unit test with a reversed edge order exercises it.
-- `make formal` (9 proofs, 5 to 12 minutes) and
-  `make model` (11 Murphi runs, about 8 minutes) run outside CI. The proofs
-  stub the RAMs, so they prove no data, take the neighbours of `tkn_cbm` and
-  `tkn_rrs_req` as assumptions, and leave out the in-order `CQ_TAIL` of
-  `tkn_reg_cq` and the sweep lengths of `tkn_rlt`. Several proof properties
-  have no concurrent twin in the bound checkers yet: the FIFO data order,
-  the waiting queue of `tkn_cbm` against a shadow, the ordering rules of
-  `tkn_rlt`, and checkers for `tkn_rrs_req` and `tkn_rst_sync`.
-- The Murphi models leave out tags and the request port's priority, take one
+- The proofs stub the RAMs, so they prove no data, take the neighbours of
+  `tkn_cbm`, `tkn_rrs_req`, `tkn_reg_cq` and `tkn_rrs_eng` as assumptions,
+  and leave out the sweep lengths of `tkn_rlt`. `formal-rrs_eng` proves the
+  engine's turns (each waiting event sees every other event of its class
+  served at most once, and neither the rotation nor the reservation loses
+  two cycles in a row), not the 64-cycle bound itself, which was undecided
+  after 25 minutes; the bound is asserted in the checker of `tkn_rrs` in
+  every test. The side queues of `tkn_rrs` are not proved. `formal-cbm`
+  takes 705 s.
+- The checkers of `tkn_rst_sync` and of the recovery engine's request port,
+  completion arbiter and turns run in the top-level tests only, not in the
+  unit tests of `dv/unit/common` and `dv/unit/rrs`.
+- `make model` (11 Murphi runs, about 8 minutes) runs outside CI. The
+  Murphi models leave out tags and the request port's priority, take one
   soft step per cycle, and check hard-read and soft-read faults in separate
-  runs, because together they run past five minutes.
+  runs, because together they run past five minutes. They were not run
+  again in this release.
 - No test reaches a soft decode that succeeds only in the check after
   iteration 20, or a request for the soft working set while it is busy, so
   neither has a cover point in `doc/test_plan.rst`.
 - A hard offer of `tkn_cbm` held while the soft decoder finishes is reached
   only by the unit test's `soft_behind_offer` case; no top-level test
   reaches it.
-- `tkn_rrs.v` (1,471 lines) and `tkn_rrs_ctx.v` (1,016 lines) are past the
-  house limit of about 600 lines of logic a file; the request tags, the soft
-  queue and the stale-update tracking of `tkn_rrs` could move into modules
-  of their own.
-- The gate-level reset test (`make gate-reset`) has run on the `TKN_SOFT=0`
-  netlist only; the default netlist, with 84 macros and 348,000 cells, was
-  not simulated.
-- `.ci/run` misses the aim of half an hour on 2 cores. It used 5,725 CPU
-  seconds, so 2 cores need at least 48 minutes, and it took 91 minutes on 2
-  cores shared with other runs. The shares are the unit tests 1,387 CPU
-  seconds (mostly building 23 unit models), the 76 top-level tests 1,624,
-  the mutant rows 1,354, the three top-level builds 956, the model checks
-  144, lint 92 and elab 57. Coverage, which every simulator build now
-  carries so that the tests' own runs give its data, about doubles the run
-  time of a top-level test (`top_throughput` 43.6 against 78.2 CPU seconds)
-  and adds a third to a half to a top-level build, because Verilator counts every
-  block and branch of the logic evaluated in each cycle; the 128-lane blocks
-  of `tkn_cnu_lanes` give about 2,900 of the 7,400 counts per cycle of
-  `top_throughput`. Two attempts to win the time back failed. The top-level
-  model compiled at -O2 doubled its build (259 to 513 CPU seconds for
-  `TKN_SOFT=0`) and ran `top_soft0_ladder` in 8.5 against 8.4 CPU seconds,
-  and the Verilator runtime compiled at -O2, whose assertion-control calls
-  take 12% of a top-level run, gave 9.0 CPU seconds. Running several
-  top-level tests in one simulator process was not tried, because each test
-  starts from its own random initial state.
+- `tkn_rrs.v`, `tkn_rrs_lad.v` and `tkn_rrs_rule.v` are 720 to 791 lines
+  long, most of it port lists and declarations; each has under 600 lines of
+  logic.
+- The gate-level top-level tests run in Verilator from random initial
+  values, not from X, and without the bound checkers; only the reset test
+  starts from X, in Icarus. `make gate-top` needs about 9 GB and about 40
+  minutes, so it stays outside CI. The gate-level runs used the netlist of
+  the RTL before the kept retry table was added.
+- `.ci/run` misses the aim of half an hour on 2 cores, after two attempts.
+  Before the formal proofs joined it, it used 5,725 CPU seconds, so 2 cores
+  need at least 48 minutes; it took 91 minutes on 2 cores shared with other
+  runs. The shares were the unit tests 1,387 CPU seconds (mostly building 23
+  unit models), the top-level tests 1,624, the mutant rows 1,354, the three
+  top-level builds 956, the model checks 144, lint 92 and elab 57. The
+  proofs add about 1,400 CPU seconds (`formal-cbm` 705 and
+  `formal-rrs_eng` 541). Coverage, which every simulator build carries so
+  that the tests' own runs give its data, about doubles the run time of a
+  top-level test (`top_throughput` 43.6 against 78.2 CPU seconds) and adds
+  a third to a half to a top-level build, because Verilator counts every
+  block and branch of the logic evaluated in each cycle; the 128-lane
+  blocks of `tkn_cnu_lanes` give about 2,900 of the 7,400 counts per cycle
+  of `top_throughput`. The top-level model compiled at -O2 doubled its build
+  (259 to 513 CPU seconds for `TKN_SOFT=0`) and ran `top_soft0_ladder` in
+  8.5 against 8.4 CPU seconds, and the Verilator runtime compiled at -O2,
+  whose assertion-control calls take 12% of a top-level run, gave 9.0 CPU
+  seconds, so neither was kept. Running several top-level tests in one
+  simulator process was not tried, because each test starts from its own
+  random initial state.
