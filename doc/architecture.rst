@@ -587,7 +587,9 @@ A context is in use from its allocation until a pass finds all its codewords
 completed with no read in flight. Its read in flight ends only with the
 response and the outcomes of the delivered codewords, so a late response can
 never reach a new page. A context is not reused while its tracking update
-waits in ``tkn_rrs_track``.
+waits in ``tkn_rrs_track``. A context asks for a table or lookup result only
+between reads, so no outcome of its own can arrive while it waits for one;
+the checker of ``tkn_rrs`` asserts this.
 
 Best reads
 ~~~~~~~~~~

@@ -784,10 +784,12 @@ module tkn_rrs_eng_chk (
       ($rose(rsp_valid) && $rose(tbl_valid) && rsp_ctx != tbl_ctx) ||
       ($rose(res_valid) && $rose(end_valid) && res_ctx != end_ctx));
 
-  // An outcome while its context waits for a table or lookup result
-  cov_engine_outcome_waiting :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      res_valid && (state_of[res_ctx] == RRS_ST_TABLE || state_of[res_ctx] == RRS_ST_LOOKUP));
+  // A context asks for a table or lookup result only with no read in flight,
+  // so no outcome of its own can arrive while it waits for one
+  a_engine_no_outcome_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid |-> !(state_of[res_ctx] == RRS_ST_TABLE || state_of[res_ctx] == RRS_ST_LOOKUP))
+  else $error("tkn_rrs_eng_chk: outcome of context %0d while it waits for a table or lookup result", res_ctx);
 
   // Each event queue full with the next event waiting behind it
   cov_engine_full_alloc :

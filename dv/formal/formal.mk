@@ -3,7 +3,9 @@
 FORMAL_DIR := dv/formal
 FORMAL_BUILD ?= $(or $(BUILD),build)/formal
 SBY ?= sby
-FORMAL_TIMEOUT ?= 900
+# The two longest proofs take 11 to 12 minutes alone and ran past 15 under
+# the load of make ci, so each proof gets 30 minutes before it counts as failed
+FORMAL_TIMEOUT ?= 1800
 
 # Proofs as name,script,task ("-" for a script without tasks). Each script
 # names its mode and engine. A prove task passes only on a proof; a bmc task
