@@ -314,7 +314,8 @@ The first attempt at `tkn_cbm` left its 16 macros to the macro placer,
 which ringed the core with them. Global routing then overflowed at 12,168
 spots after 5 of its 30 extra iterations, all in the cells squeezed between
 the macros, and was stopped. The second attempt places them by hand.
-`tkn_rrs` ran with the recovery engine. Its +0.96 ns is the path from
+`tkn_rrs` ran with the recovery engine, before the kept copy of the retry
+table was added to it and to `tkn_reg`. Its +0.96 ns is the path from
 `ing_rrs_tag` to `rrs_ing_tag_code`, before placement. `tkn_reg`, `tkn_cnu`
 and `tkn_lsd` were not run.
 
