@@ -146,12 +146,12 @@ has no wire parasitics, so it is optimistic.
 | Throughput, 64 pages (512 codewords) from the cell model, output always ready | cell model target 1.077e-3, realized RBER 1.026e-3; `s_rd_tready` never dropped; 512 of 512 (100%) finished in `tkn_bfd` | never drops at RBER 1e-3; at least 99.5% | `make test-top_throughput` |
 | Bit-flipping success within 8 iterations, model, BSC RBER 1e-3 | 1,996 of 2,000 (99.80%), no wrong codeword | at least 99.5% | `make bf-rate` |
 | Soft decoding accuracy, model | at RBER 1.117e-2 (TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with table 0xFBA97321 fails 342 (1.710%); float sum-product fails 98. The model did not change in this release and the run was not repeated | fixed point at most 2% | `make accuracy` |
-| Cycles per soft iteration, top level | worst 603 (562 in steady state, 11 stall cycles) | at most 700 | `make soft-latency` |
+| Cycles per soft iteration, top level | worst 603 (11 stall cycles), as the checker of `tkn_lsd` reported it in the soft tests of `make ci` | at most 700 | `make soft-latency` |
 | RTL against the model | final bits, iterations and corrected bits equal on every codeword of the unit and top-level tests | every codeword | `make test` |
-| Coverage of the RTL, unit and top-level tests of the three builds | lines 99.8% (4,059 of 4,067), branches 99.5% (1,448 of 1,456), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 103 test-plan cover points, every one hit | at least 90% of lines and of branches, every cover point hit | `make coverage` |
-| Continuous integration | 135 passed, 1 failed (lint 8, elab 3, 4 simulator builds, 76 top-level tests, 11 unit tests, 4 model and code checks, 29 mutant rows, the coverage report); the coverage report failed on cover points of the measured tree that were redefined or dropped afterwards, and `make coverage` on the released tree passes; mutant row M25 is waived. 5,482 s on 2 cores (`taskset -c 0,1`, `RUN_JOBS=2`) of a machine shared with other runs, which gave the run 104% of one core; 5,725 CPU seconds, 5,618 of them in the targets | all pass, about half an hour on 2 cores | `.ci/run` |
+| Coverage of the RTL, unit and top-level tests of the three builds | lines 99.6% (4,140 of 4,157), branches 98.8% (1,432 of 1,450), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 111 test-plan cover points, every one hit | at least 90% of lines and of branches, every cover point hit | `make coverage` |
+| Continuous integration | 159 passed, 0 failed: lint 8, elab 3, 4 simulator builds, 88 top-level tests, 11 unit tests, 4 model and code checks, 11 proofs, 29 mutant rows and the coverage report; no test is known failing, mutant row M25 is waived. 1,121 s on 8 cores of an otherwise idle machine, 7,330 CPU seconds in the targets, so 2 cores need at least 61 minutes | all pass, about half an hour on 2 cores | `.ci/run` |
 | Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25) | every row killed or proved, at most two waived | `make mutants` |
-| Formal proofs | 11 of 11 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority (705 s), completion arbiter, request port, tracking-cache ordering and recovery-engine turns (541 s) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6 (82 s); 845 s one after another on a shared machine | every proof finishes | `make formal` |
+| Formal proofs | 11 of 11 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority, completion arbiter, request port, tracking-cache ordering and recovery-engine turns by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-rrs_eng` and `formal-cbm`, took 659 s and 436 s inside `make ci` on 8 cores | every proof finishes | `make formal` |
 | Murphi models | 11 of 11 runs as expected: 4 pass, each of 7 variants without one design rule stops on its error; largest 754,283 states | every model passes in under 5 minutes | `make model` |
 | Setup, default build, slow corner (1.08 V, 125 C), before placement | worst +3.238 ns (`tkn_rrs`, engine context select to a context entry); no failing endpoint; no input reaches an output through logic alone | no negative slack, no input-to-output path | `make synth` |
 | Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair | worst -0.270 ns, 2,999 endpoints in `tkn_cnu`, `tkn_lsd`, `tkn_cbm` and `tkn_rlt`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
@@ -175,9 +175,9 @@ counts the lines of procedural blocks and the branches of `if`, `case` and
 | `ing` | 185 of 185 | 78 of 78 |
 | `lsd` | 335 of 335 | 94 of 96 |
 | `out` | 251 of 251 | 86 of 86 |
-| `reg` | 658 of 658 | 221 of 222 |
+| `reg` | 663 of 663 | 227 of 228 |
 | `rlt` | 157 of 157 | 36 of 36 |
-| `rrs` | 1,165 of 1,172 | 438 of 442 |
+| `rrs` | 1,241 of 1,257 | 416 of 430 |
 | `sfb` | 395 of 396 | 127 of 128 |
 | `top` | 5 of 5 | 2 of 2 |
 
@@ -415,8 +415,14 @@ the layout line below says where the runs stand.
   served at most once, and neither the rotation nor the reservation loses
   two cycles in a row), not the 64-cycle bound itself, which was undecided
   after 25 minutes; the bound is asserted in the checker of `tkn_rrs` in
-  every test. The side queues of `tkn_rrs` are not proved. `formal-cbm`
-  takes 705 s.
+  every test. The side queues of `tkn_rrs` are not proved. `formal-rrs_eng`
+  takes 11 minutes alone and `formal-cbm` up to 12, so each proof is given
+  30 minutes before it counts as failed.
+- The engine rules out the case of an outcome that arrives while its
+  context waits for a table or lookup result (a context asks for one only
+  between reads), so `top_engine_wait_table` checks that case at the ports
+  and the checker of `tkn_rrs` asserts that it never occurs; it has no
+  cover point.
 - The checkers of `tkn_rst_sync` and of the recovery engine's request port,
   completion arbiter and turns run in the top-level tests only, not in the
   unit tests of `dv/unit/common` and `dv/unit/rrs`.
@@ -440,13 +446,15 @@ the layout line below says where the runs stand.
   minutes, so it stays outside CI. The gate-level runs used the netlist of
   the RTL before the kept retry table was added.
 - `.ci/run` misses the aim of half an hour on 2 cores, after two attempts.
-  Before the formal proofs joined it, it used 5,725 CPU seconds, so 2 cores
-  need at least 48 minutes; it took 91 minutes on 2 cores shared with other
-  runs. The shares were the unit tests 1,387 CPU seconds (mostly building 23
+  With the proofs it used 7,330 CPU seconds in its targets (1,121 s on 8
+  cores), so 2 cores need at least 61 minutes. Measured on 2 cores
+  (`taskset -c 0,1`, `RUN_JOBS=2`) before the proofs joined it, it used
+  5,725 CPU seconds and took 91 minutes on cores shared with other runs.
+  The shares of that run were the unit tests 1,387 CPU seconds (mostly building 23
   unit models), the top-level tests 1,624, the mutant rows 1,354, the three
   top-level builds 956, the model checks 144, lint 92 and elab 57. The
-  proofs add about 1,400 CPU seconds (`formal-cbm` 705 and
-  `formal-rrs_eng` 541). Coverage, which every simulator build carries so
+  proofs add about 930 CPU seconds (`formal-rrs_eng` 504 and `formal-cbm`
+  323 inside `make ci`). Coverage, which every simulator build carries so
   that the tests' own runs give its data, about doubles the run time of a
   top-level test (`top_throughput` 43.6 against 78.2 CPU seconds) and adds
   a third to a half to a top-level build, because Verilator counts every
