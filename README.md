@@ -340,8 +340,9 @@ the layout line below says where the runs stand.
   16 bits, up to 0.32 mm2), read once when `CQ_TAIL` publishes a record;
   moving it to memory needs a read-back of the completion ring, which the
   specification does not allow today. The on-chip RAM budget has 256 bits
-  left, so no table can move into RAM. Reaching 40% needs about 1.0 mm2
-  less logic that both builds share. Clock-gate wrappers for held flop
+  left, so no table can move into RAM. The soft units add 2.428 mm2 to the
+  default build, so the share reaches 40% only when the logic that both
+  builds share shrinks from 3.318 mm2 to about 1.62 mm2, by about 1.70 mm2. Clock-gate wrappers for held flop
   groups (about 16 um2 of hold multiplexer per flop) were not tried. The
   kept copy of the retry table, added after these runs, adds an estimated
   0.085 mm2 to both builds.
