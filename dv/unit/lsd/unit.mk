@@ -54,3 +54,11 @@ test-unit_lsd-reversed: $(UNIT_LSD_MODEL_OBJS) $(UNIT_LSD_REVERSED_INC)/tkn_code
 	  +seed=$(UNIT_LSD_SEED) +count=$(UNIT_LSD_REVERSED_COUNT) \
 	  +code=$(UNIT_LSD_REVERSED_INC)/tkn_code.vh +expect_waits)
 	@grep -E '^lsd: worst iteration' $(UNIT_LSD_BUILD)/reversed/run.log
+
+# Search program for the check-pass cases in dv/tests/cases, run by hand
+.PHONY: lsd-case-search
+lsd-case-search: $(UNIT_LSD_BUILD)/lsd_case_search
+
+$(UNIT_LSD_BUILD)/lsd_case_search: dv/model/lsd_case_search.c $(filter-out %_open.c,$(UNIT_LSD_MODEL_SRCS))
+	@mkdir -p $(dir $@)
+	$(CC) $(UNIT_LSD_C_FLAGS) -o $@ $^ -lz -lm
