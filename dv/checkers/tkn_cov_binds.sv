@@ -151,7 +151,8 @@ bind tkn_lsd tkn_lsd_cov u_lsd_cov (
     .reading           (u_ctrl.lsd_reading),
     .rd_valid_s0       (u_ctrl.lsd_rd_valid_s0),
     .stall_wait        (u_ctrl.lsd_stall_wait),
-    .stall_full        (u_ctrl.lsd_stall_full)
+    .stall_full        (u_ctrl.lsd_stall_full),
+    .check_entered     (u_ctrl.lsd_enter_check)
 );
 
 bind tkn_enc tkn_enc_cov u_enc_cov (

@@ -9,7 +9,8 @@ module tkn_lsd_cov (
     reading,
     rd_valid_s0,
     stall_wait,
-    stall_full
+    stall_full,
+    check_entered
 );
 
 `include "tkn_defs.vh"
@@ -23,6 +24,16 @@ module tkn_lsd_cov (
   input logic rd_valid_s0;
   input logic stall_wait;
   input logic stall_full;
+  input logic check_entered;
+
+  // Track the check pass after the last iteration until the decode ends
+  logic in_check_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_check_q <= 1'b0;
+    else if (check_entered) in_check_q <= 1'b1;
+    else if (lsd_cbm_done) in_check_q <= 1'b0;
+  end
 
   // Read held by the hazard scoreboard and by a full message FIFO
   cov_lsd_hazard_stall :
@@ -38,5 +49,14 @@ module tkn_lsd_cov (
 
   cov_lsd_fail :
   cover property (@(posedge clk) disable iff (!rst_n) lsd_cbm_done && !lsd_cbm_done_ok);
+
+  // Outcome decided by the check pass
+  cov_lsd_check_success :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lsd_cbm_done && lsd_cbm_done_ok && in_check_q && int'(lsd_cbm_done_iters) == TKN_LSD_MAX_ITERS);
+
+  cov_lsd_check_failure :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lsd_cbm_done && !lsd_cbm_done_ok && in_check_q && int'(lsd_cbm_done_iters) == TKN_LSD_MAX_ITERS);
 
 endmodule

@@ -15,6 +15,7 @@ module tb_lsd;
   localparam int LLR_LIMIT = 7;
   localparam int APP_LIMIT = 63;
   localparam int SEARCH_LIMIT = 400;
+  localparam int SOFT_PAIRS = 3;
 
   // Cycles from start to done beyond the iterations: pipeline fill and drain
   localparam int DECODE_SLACK = 64;
@@ -70,6 +71,22 @@ module tb_lsd;
         if (v < -limit) v = -limit;
         llr[n] = 8'(v);
       end
+    endfunction
+
+    // Make the soft reads that give these bins, then merge and convert them
+    // through the model's builder. Pair k disagrees with h below level k.
+    function void from_bins(byte unsigned bin_values[N], int unsigned table_word);
+      block_t cols[COLS];
+      tkn_model_sfb_start();
+      for (int pair = 0; pair <= SOFT_PAIRS; pair++) begin
+        for (int n = 0; n < N; n++) begin
+          bit low;
+          low = pair > 0 && int'(bin_values[n][1:0]) < pair;
+          cols[n/TKN_Z][n%TKN_Z] = codeword[n] ^ bin_values[n][2] ^ low;
+        end
+        tkn_model_sfb_read(pair, cols, 1);
+      end
+      tkn_model_sfb_llr(table_word, llr);
     endfunction
 
     // Ask the model for the decode and its final APP values
@@ -462,6 +479,97 @@ module tb_lsd;
           "%0d columns differ from the model's final APP values", wrong_app));
   endtask
 
+  // Case files of the check-pass search
+  typedef struct {
+    string code;
+    int unsigned sector;
+    int unsigned table_word;
+    int ok;
+    int iters;
+    int weight;
+  } case_file_t;
+
+  function automatic bit read_case_file(string path, output case_file_t info,
+                                        output byte unsigned bin_values[N]);
+    int fd;
+    int column;
+    string line;
+    info = '{code: "", sector: 0, table_word: 0, ok: -1, iters: -1, weight: -1};
+    fd = $fopen(path, "r");
+    if (fd == 0) return 0;
+    column = 0;
+    while ($fgets(line, fd) != 0) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if (line[0] >= "0" && line[0] <= "9") begin
+        if (column >= COLS || line.len() < TKN_Z) begin
+          $fclose(fd);
+          return 0;
+        end
+        for (int k = 0; k < TKN_Z; k++) begin
+          if (line[k] < "0" || line[k] > "7") begin
+            $fclose(fd);
+            return 0;
+          end
+          bin_values[TKN_Z*column+k] = 8'(line[k] - "0");
+        end
+        column++;
+      end else if (line.substr(0, 4) == "code ") begin
+        void'($sscanf(line, "code %s", info.code));
+      end else if (line.substr(0, 6) == "sector ") begin
+        void'($sscanf(line, "sector %d", info.sector));
+      end else if (line.substr(0, 5) == "table ") begin
+        void'($sscanf(line, "table %h", info.table_word));
+      end else if (line.substr(0, 7) == "outcome ") begin
+        void'($sscanf(line, "outcome %d %d %d", info.ok, info.iters, info.weight));
+      end
+    end
+    $fclose(fd);
+    return column == COLS && info.ok >= 0 && info.code != "";
+  endfunction
+
+  // Run a case file; its recorded outcome holds only for the code it was found with
+  task automatic run_case_file(string path, string code_path, output bit applies);
+    case_t c;
+    case_file_t info;
+    byte unsigned bin_values[N];
+    applies = 1'b0;
+    if (!read_case_file(path, info, bin_values)) begin
+      check($sformatf("case file %s", path), 1'b0, "missing or malformed");
+      return;
+    end
+    c = new();
+    c.name = path;
+    c.encode(info.sector);
+    c.from_bins(bin_values, info.table_word);
+    c.predict();
+    applies = info.code == code_path;
+    $display("[unit_lsd] %s: sector seed %0d, table 0x%08h, model ok %0d after %0d iterations",
+             path, info.sector, info.table_word, c.expect_ok, c.expect_iters);
+    if (applies) begin
+      check($sformatf("%s model outcome", path),
+            c.expect_ok == info.ok && c.expect_iters == info.iters &&
+            c.expect_weight == info.weight && c.expect_layers == TKN_CODE_ROWS * MAX_ITERS,
+            $sformatf(
+            "model ok %0d iterations %0d weight %0d layers %0d, the file says ok %0d iterations %0d weight %0d",
+            c.expect_ok,
+            c.expect_iters,
+            c.expect_weight,
+            c.expect_layers,
+            info.ok,
+            info.iters,
+            info.weight
+            ));
+    end else begin
+      $display("[unit_lsd] %s was found with %s, so only the model's outcome is expected", path,
+               info.code);
+    end
+    run_case(c, 1'b1, 1'b0);
+    if (applies) begin
+      check($sformatf("%s check pass", path), went_check,
+            "the decode ended without the check pass that the model reached");
+    end
+  endtask
+
   // Search for a case whose model outcome matches
   // Noise levels tried in turn for a codeword that converges late
   localparam real late_sigmas[4] = '{0.46, 0.48, 0.50, 0.52};
@@ -565,6 +673,7 @@ module tb_lsd;
     int status;
     int failing;
     int cycles;
+    bit cases_apply[2];
 
     sigmas = '{0.30, 0.40, 0.45, 0.46, 0.47, 0.34};
     gains = '{6.0, 6.0, 6.0, 6.0, 6.0, 3.0};
@@ -646,6 +755,11 @@ module tb_lsd;
     end
     check("failing codewords", failing >= 2, $sformatf("only %0d of 3 fail in the model", failing));
 
+    // Decodes that the check pass after iteration 20 decides, found by the case search
+    $display("[unit_lsd] check-pass cases");
+    run_case_file("dv/tests/cases/lsd_check_pass.txt", code_path, cases_apply[0]);
+    run_case_file("dv/tests/cases/lsd_check_fail.txt", code_path, cases_apply[1]);
+
     // Worst case: every iteration runs, then the check pass
     $display("[unit_lsd] worst case");
     c = new();
@@ -725,6 +839,11 @@ module tb_lsd;
         "[unit_lsd] %0d decodes, %0d iterations, check pass decided %0d successes and %0d failures",
         decodes, total_iters, check_pass_ok, check_pass_fail);
     $display("[unit_lsd] %0d read cycles waited on the scoreboard", total_waits);
+    if (cases_apply[0] && cases_apply[1]) begin
+      check("check pass outcomes", check_pass_ok > 0 && check_pass_fail > 0, $sformatf(
+            "%0d successes and %0d failures decided by the check pass", check_pass_ok,
+            check_pass_fail));
+    end
     if ($test$plusargs("expect_waits")) begin
       check("scoreboard stalls", total_waits > 0, "this edge order should make reads wait");
     end
