@@ -22,10 +22,11 @@ A cover point is a cover property in one of the bound files
 ``dv/checkers/tkn_*_cov.sv``, which ``dv/checkers/tkn_cov_binds.sv`` binds
 to its unit by module name. Most cover points watch the ports of their unit,
 so that they keep their meaning when the unit's internals change. The
-exceptions are the read stalls of ``tkn_lsd``, taken from its controller,
-the ring indices, job count and halt flags of ``tkn_reg``, taken from the
-wires between its register file and its ring logic, and the soft decoder's
-start and end in ``tkn_top``. The cover properties named ``cov_engine_*`` in
+exceptions are the read stalls of ``tkn_lsd`` and its entry to the check
+after the last iteration, taken from its controller, the ring indices, job
+count and halt flags of ``tkn_reg``, taken from the wires between its
+register file and its ring logic, and the soft decoder's start and end in
+``tkn_top``. The cover properties named ``cov_engine_*`` in
 the recovery sequencer's checker also belong to this plan.
 
 ``make coverage`` runs the tests and then merges the coverage data files of
@@ -262,6 +263,10 @@ Soft decoding
        min-sum)
      - ``unit_lsd``, ``top_soft_last_iteration``, ``top_recovery_soft``
      - ``cov_lsd_early_stop``, ``cov_lsd_fail``
+   * - The check after iteration 20 decides success, or failure, for a
+       decode whose flags are not all set (Layered min-sum)
+     - ``unit_lsd``, ``top_soft_check_pass``
+     - ``cov_lsd_check_success``, ``cov_lsd_check_failure``
    * - Read-after-write hazard stall and full message FIFO (Layered
        min-sum)
      - ``unit_lsd`` (reversed edge order)

@@ -25,6 +25,7 @@ TB_TESTS_default := top_clean_page top_corrected_page top_hard_fail top_erased_p
 TB_TESTS_default += top_soft_luts top_soft_mask top_soft_read_fail top_soft_stream_error \
   top_soft_wrong_codeword top_soft_order top_soft_hard_traffic top_soft_spill_backpressure \
   top_soft3_stats top_soft_last_iteration top_soft_reset
+TB_TESTS_default += top_soft_check_pass
 TB_TESTS_default += top_recovery_track top_recovery_retry top_recovery_valley top_recovery_soft \
   top_recovery_stale_track top_recovery_two_pages top_recovery_commit top_recovery_read_fail \
   top_recovery_caps top_recovery_order top_recovery_contexts_busy top_recovery_erased \

@@ -483,6 +483,142 @@
       require(env.sb.soft_iters_worst >= 17, "a soft decode of at least 17 iterations");
     endtask
 
+    // Case file of the check-pass search: the code it was found with, the
+    // sector seed, the LLR table, the model's outcome and the bins relative
+    // to the codeword (error in bit 2, level in bits 1 and 0)
+    function bit read_check_case(string path, output string code, output int unsigned sector_seed,
+                                 output int unsigned table_word, output int outcome[3],
+                                 output byte unsigned bin_values[CW_BITS]);
+      int fd;
+      int column = 0;
+      string line;
+      code = "";
+      sector_seed = 0;
+      table_word = 0;
+      outcome = '{-1, -1, -1};
+      fd = $fopen(path, "r");
+      if (fd == 0) return 0;
+      while ($fgets(line, fd) != 0) begin
+        if (line.len() == 0 || line[0] == "#") continue;
+        if (line[0] >= "0" && line[0] <= "9") begin
+          if (column >= CW_BITS / 128 || line.len() < 128) begin
+            $fclose(fd);
+            return 0;
+          end
+          for (int k = 0; k < 128; k++) begin
+            if (line[k] < "0" || line[k] > "7") begin
+              $fclose(fd);
+              return 0;
+            end
+            bin_values[128*column+k] = 8'(line[k] - "0");
+          end
+          column++;
+        end else if (line.substr(0, 4) == "code ") begin
+          void'($sscanf(line, "code %s", code));
+        end else if (line.substr(0, 6) == "sector ") begin
+          void'($sscanf(line, "sector %d", sector_seed));
+        end else if (line.substr(0, 5) == "table ") begin
+          void'($sscanf(line, "table %h", table_word));
+        end else if (line.substr(0, 7) == "outcome ") begin
+          void'($sscanf(line, "outcome %d %d %d", outcome[0], outcome[1], outcome[2]));
+        end
+      end
+      $fclose(fd);
+      return column == CW_BITS / 128 && outcome[0] >= 0 && code != "";
+    endfunction
+
+    // Offset set of soft read pos (1 to 6) of a soft sequence centred on the
+    // default levels, with the reset SOFT_DELTA and PAGE_LEVELS
+    function bit [55:0] default_soft_offsets(int ptype, int pos);
+      bit [31:0] levels = tb_const("TKN_PAGE_LEVELS_RESET");
+      bit [31:0] deltas = tb_const("TKN_SOFT_DELTA_RESET");
+      int pair = (pos + 1) / 2;
+      int delta = int'(deltas[8*(pair-1)+:8]);
+      bit [55:0] offsets = 0;
+      for (int l = 0; l < 7; l++) if (levels[8*ptype+l]) offsets[8*l+:8] = 8'(pos % 2 == 1 ? -delta : delta);
+      return offsets;
+    endfunction
+
+    // soft3 job on an image page whose seven reads give the bins of a case file:
+    // the centre read carries the errors, and the read of each pair on the
+    // cell's side of the centre disagrees with it below the pair's level
+    function tb_job check_case_job(string path, int die, int index, int lut, output int outcome[3]);
+      tb_job job;
+      tb_image centre;
+      string code;
+      int unsigned seed;
+      int unsigned table_word;
+      byte unsigned bin_values[CW_BITS];
+      byte unsigned sector[SECTOR_BYTES];
+      shortint unsigned words[CW_WORDS];
+      if (!read_check_case(path, code, seed, table_word, outcome, bin_values)) begin
+        tb_error($sformatf("case file %s is missing or malformed", path));
+        return null;
+      end
+      if (code != code_path)
+        tb_error($sformatf("case file %s was found with the code %s, this run uses %s", path, code, code_path));
+      if (table_word != tkn_model_get_reg(int'(reg_addr("TKN_LLR_ACT", lut))))
+        tb_error($sformatf("case file %s wants LLR table 0x%08h in table %0d", path, table_word, lut));
+
+      job = new_read(die, fresh_row(), 1, 8'h01 << index, POL_SOFT3);
+      set_lut(job, lut);
+      tkn_model_make_sector(seed, sector);
+      tkn_model_encode(sector, job.row, index, words);
+      centre = image_for(job, index);
+      job.cw[index].sector = sector;
+      for (int n = 0; n < CW_BITS; n++) if (bin_values[n][2]) words[n/16][n%16] = ~words[n/16][n%16];
+      centre.words = words;
+
+      for (int pos = 1; pos <= 6; pos++) begin
+        tb_image read = new;
+        int pair = (pos + 1) / 2;
+        bit minus = pos % 2 == 1;
+        read.words = words;
+        for (int n = 0; n < CW_BITS; n++)
+          if (int'(bin_values[n][1:0]) < pair && words[n/16][n%16] == minus) read.words[n/16][n%16] = !minus;
+        env.pages[page_key(job.die, job.row, job.ptype)].at_offsets[{3'(index), default_soft_offsets(job.ptype, pos)}] = read;
+      end
+      tb_info($sformatf("%s: row 0x%0h cw %0d, sector seed %0d, table 0x%08h, the model's search recorded success %0d after %0d iterations, weight %0d",
+                        path, job.row, index, seed, table_word, outcome[0], outcome[1], outcome[2]));
+      return job;
+    endfunction
+
+    // soft3 decodes that the check pass after iteration 20 decides: one that
+    // succeeds there and one that still fails
+    task test_soft_check_pass();
+      string paths[2] = '{"dv/tests/cases/lsd_check_pass.txt", "dv/tests/cases/lsd_check_fail.txt"};
+      int indices[2] = '{2, 5};
+      int outcomes[2][3];
+      tb_job jobs[2];
+      int lut = 6;
+      setup(5, 8);
+      reg_write("TKN_LLR", tb_const("TKN_LLR_RESET"), lut);
+      reg_write("TKN_TABLE_COMMIT", tb_const("TKN_TABLE_COMMIT_LLR"));
+      reg_expect("TKN_LLR_ACT", tb_const("TKN_LLR_RESET"), lut);
+      foreach (paths[i]) begin
+        int outcome[3];
+        jobs[i] = check_case_job(paths[i], i, indices[i], lut, outcome);
+        outcomes[i] = outcome;
+      end
+      foreach (jobs[i]) if (jobs[i] != null) post(jobs[i]);
+      finish_checks();
+      report_soft();
+      foreach (jobs[i]) begin
+        tb_cw entry;
+        if (jobs[i] == null) continue;
+        entry = jobs[i].cw[indices[i]];
+        require(entry.soft_decoded, $sformatf("%s decoded softly", paths[i]));
+        require(entry.soft_result[0] == outcomes[i][0] && entry.soft_result[2] == outcomes[i][1] &&
+                entry.soft_result[20] == outcomes[i][2],
+                $sformatf("%s: the model decodes the delivered reads as the file records (success %0d, %0d iterations, weight %0d)",
+                          paths[i], entry.soft_result[0], entry.soft_result[2], entry.soft_result[20]));
+        require(entry.completed && entry.last_status == (outcomes[i][0] != 0 ? ST_RECOVERED : ST_UNCORR),
+                $sformatf("%s completed as %s", paths[i], outcomes[i][0] != 0 ? "recovered" : "uncorrectable"));
+      end
+      require(seen(ST_RECOVERED, 20) == 1, "one codeword recovered with 20 iterations");
+      require(seen(ST_UNCORR, 20) == 1, "one codeword uncorrectable with 20 iterations");
+    endtask
+
     // Reset while a codeword decodes softly, with an access in the first cycle after it
     task test_soft_reset();
       tb_job job;
@@ -563,6 +699,7 @@
         "top_soft_reset": test_soft_reset();
         "top_soft_settings": test_soft_settings();
         "top_soft_reset_phases": test_soft_reset_phases();
+        "top_soft_check_pass": test_soft_check_pass();
         default: super.run(name);
       endcase
     endtask
