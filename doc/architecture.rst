@@ -564,11 +564,11 @@ it valid (``best_known`` for the best reads).
      - no
      - Per codeword: offset code (5), syndrome weight (11), raw ones (15)
    * - Generations
-     - 17
+     - 44
      - no
      - Generation bits of the best reads (8), the tracking code and the
-       walk, the walk's split entry (5), and the held flag and generation of
-       the table operation
+       walk, the walk's tried entries and the generation of each (2 x 16),
+       and the held flag and generation of the table operation
    * - Valley point
      - 77
      - no
@@ -579,9 +579,9 @@ it valid (``best_known`` for the best reads).
      - no
      - Working set and alternate set
    * - Total
-     - 720
+     - 747
      -
-     - 5,760 flops for 8 contexts, 110 of each entry reset
+     - 5,976 flops for 8 contexts, 110 of each entry reset
 
 A context is in use from its allocation until a pass finds all its codewords
 completed with no read in flight. Its read in flight ends only with the
@@ -608,11 +608,15 @@ A retry code keeps its meaning over a commit. ``tkn_reg`` keeps the retry
 table of before the latest commit (``reg_retry_kept``, 896 flops), and
 ``tkn_rrs_table`` counts commits in a generation bit. Every kept retry code
 carries the generation of the table its read used, and a code whose bit
-differs from the current one is expanded from the kept copy. The walk keeps
-its generation and a split entry, below which its entries were handled with
-the kept table, so the skip rule compares a new entry with the sets actually
-read. A recovery that spans one commit is exact. After two or more, a code
-follows the parity rule of the specification.
+differs from the current one is expanded from the kept copy. The walk marks
+each entry whose read it made, with the generation that read used, so the
+skip rule compares a new entry only with the sets actually read, each taken
+from the copy its generation selects. The scan for the next entry compares
+one earlier entry per cycle, up to about 130 cycles. A commit in any cycle of
+the scan starts it again from its first candidate, so one scan reads the
+tables of one generation throughout, the one its result carries. A recovery
+that spans one commit is exact. After two or more, a code follows the parity
+rule of the specification.
 
 Full offsets exist only twice per context. ``work`` holds the tracking set
 from the tracking step until valley search replaces it with the base, and
@@ -683,10 +687,14 @@ notes it in the cycle it occurs, in a pair of stale bits per context for its
 read in flight and one pair for the running soft sequence, and drops a
 pending update of a flushed die, or one naming a retry entry on a commit.
 The engine's tracking update reads the stale bits. A commit also marks every
-context, and a queued read at a retry entry (a retry read, or a tracking read
-whose code names one) that was expanded before the commit goes back to the
-engine as a refresh, is expanded again and queued again, so every request
-sent after a commit uses the new table.
+context until the context's next table result is made, and a queued read at
+a retry entry (a retry read, or a tracking read whose code names one) whose
+result was made before the commit goes back to the engine as a refresh. A
+retry read is scanned for again from its entry and a tracking read is
+expanded again, and either is queued again without a new count, so every
+request sent after a commit uses the new table and the walk still skips the
+tried sets. A refresh scan that finds no untried entry ends the walk and
+takes the read back out of the codewords' counts.
 
 Engine pipeline
 ~~~~~~~~~~~~~~~

@@ -850,6 +850,12 @@ latest commit for this, which makes a recovery that spans one commit exact.
 In a recovery that spans more, an entry read before two or more commits is
 taken from the active table if an even number of commits followed its read,
 and from the table of before the latest commit if the number is odd.
+A commit that lands in any cycle of the sequencer's search for the next walk
+entry restarts that search, so the whole search reads the tables as they stand
+after the commit and counts the commits up to its result. A retry read that
+still waits for the request port when a commit lands is searched for again
+from its own entry, and if no untried entry is left, the walk ends without
+that read, which is not counted.
 
 Offset codes
 ~~~~~~~~~~~~

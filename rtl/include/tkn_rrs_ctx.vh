@@ -127,10 +127,11 @@ localparam integer RD_WALK_LEVELS = 586;
 localparam integer RD_BEST_GEN = 593;
 localparam integer RD_TRK_GEN = 601;
 localparam integer RD_WALK_GEN = 602;
-localparam integer RD_WALK_SPLIT = 603;
-localparam integer RD_TBL_HELD = 608;
-localparam integer RD_TBL_GEN = 609;
-localparam integer RD_W = 610;
+localparam integer RD_TRIED = 603;
+localparam integer RD_TRIED_GEN = 619;
+localparam integer RD_TBL_HELD = 635;
+localparam integer RD_TBL_GEN = 636;
+localparam integer RD_W = 637;
 
 // Engine requesters in rotating order, and the allocation ahead of them
 localparam integer RRS_REQ_N = 14;

@@ -290,7 +290,7 @@ module tkn_rrs_lad (
   wire [3:0] rrs_tbl_index;
   wire [TKN_OFFSETS_W-1:0] rrs_tbl_offsets;
   wire rrs_tbl_gen;
-  wire [RRS_SET_W-1:0] rrs_tbl_split;
+  wire rrs_tbl_done;
   wire rrs_tbl_busy;
 
   // Tracking lookups and updates
@@ -554,8 +554,8 @@ module tkn_rrs_lad (
       .op_code         (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TBL_CODE+:RRS_SET_W]),
       .op_held         (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TBL_HELD]),
       .op_gen          (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TBL_GEN]),
-      .op_walk_gen     (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_WALK_GEN]),
-      .op_walk_split   (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_WALK_SPLIT+:RRS_SET_W]),
+      .op_tried        (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TRIED+:TKN_RETRY_ENTRIES]),
+      .op_tried_gen    (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TRIED_GEN+:TKN_RETRY_ENTRIES]),
       .op_retry_max    (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_RETRY_MAX+:4]),
       .op_trk          (rrs_ctx_ctrl_all[rrs_tblq_head*RC_W+RC_TRK_MADE]),
       .op_set          (rrs_tblq_set),
@@ -563,12 +563,12 @@ module tkn_rrs_lad (
       .op_levels       (rrs_tblq_levels),
       .tbl_valid       (rrs_tbl_valid),
       .tbl_take        (rrs_ev_take[RRS_REQ_TBL]),
+      .tbl_done        (rrs_tbl_done),
       .tbl_ctx         (rrs_tbl_ctx),
       .tbl_found       (rrs_tbl_found),
       .tbl_index       (rrs_tbl_index),
       .tbl_offsets     (rrs_tbl_offsets),
       .tbl_gen         (rrs_tbl_gen),
-      .tbl_split       (rrs_tbl_split),
       .tbl_busy        (rrs_tbl_busy),
       .rrs_reg_learned (rrs_reg_learned)
   );
@@ -605,7 +605,7 @@ module tkn_rrs_lad (
       .soft_start_ctx   (rrs_softq_head),
       .alloc_push       (alloc_push),
       .alloc_ctx        (rrs_ctx_free),
-      .exp_take         (rrs_ev_take[RRS_REQ_TBL]),
+      .exp_done         (rrs_tbl_done),
       .exp_ctx          (rrs_tbl_ctx),
       .exp_commit       (rrs_exp_commit),
       .reg_retry_commit (reg_retry_commit),
@@ -750,7 +750,6 @@ module tkn_rrs_lad (
       .tbl_index      (rrs_tbl_index),
       .tbl_offsets    (rrs_tbl_offsets),
       .tbl_gen        (rrs_tbl_gen),
-      .tbl_split      (rrs_tbl_split),
       .end_cw         (rrs_end_cw),
       .end_kind       (rrs_end_kind),
       .end_iters      (rrs_end_iters),

@@ -27,7 +27,6 @@ module tkn_rrs_rule (
     tbl_index,
     tbl_offsets,
     tbl_gen,
-    tbl_split,
     end_cw,
     end_kind,
     end_iters,
@@ -84,7 +83,6 @@ module tkn_rrs_rule (
   input wire [3:0] tbl_index;
   input wire [TKN_OFFSETS_W-1:0] tbl_offsets;
   input wire tbl_gen;
-  input wire [RRS_SET_W-1:0] tbl_split;
   input wire [TKN_CW_W-1:0] end_cw;
   input wire [TKN_SOFT_RES_W-1:0] end_kind;
   input wire [TKN_ITER_W-1:0] end_iters;
@@ -136,6 +134,9 @@ module tkn_rrs_rule (
   wire [TKN_MASK_W-1:0] rrs_best_gen;
   wire rrs_trk_gen;
   wire rrs_walk_gen;
+  wire [TKN_RETRY_ENTRIES-1:0] rrs_tried;
+  wire [TKN_RETRY_ENTRIES-1:0] rrs_tried_gen;
+  wire [TKN_RETRY_ENTRIES-1:0] rrs_retry_bit;
 
   assign rrs_state = ctrl_s2[RC_STATE+:RRS_STATE_W];
   assign rrs_step = ctrl_s2[RC_STEP+:RRS_STEP_W];
@@ -165,6 +166,9 @@ module tkn_rrs_rule (
   assign rrs_best_gen = data_s2[RD_BEST_GEN+:TKN_MASK_W];
   assign rrs_trk_gen = data_s2[RD_TRK_GEN];
   assign rrs_walk_gen = data_s2[RD_WALK_GEN];
+  assign rrs_tried = data_s2[RD_TRIED+:TKN_RETRY_ENTRIES];
+  assign rrs_tried_gen = data_s2[RD_TRIED_GEN+:TKN_RETRY_ENTRIES];
+  assign rrs_retry_bit = {{(TKN_RETRY_ENTRIES - 1) {1'b0}}, 1'b1} << rrs_retry_e[3:0];
 
   // Event kinds
   wire rrs_ev_alloc;
@@ -446,7 +450,8 @@ module tkn_rrs_rule (
         ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY;
         ctrl_n[RC_RUN] = 1'b1;
         data_n[RD_RETRY_E+:RRS_SET_W] = {RRS_SET_W{1'b0}};
-        data_n[RD_WALK_SPLIT+:RRS_SET_W] = {RRS_SET_W{1'b0}};
+        data_n[RD_TRIED+:TKN_RETRY_ENTRIES] = {TKN_RETRY_ENTRIES{1'b0}};
+        data_n[RD_TRIED_GEN+:TKN_RETRY_ENTRIES] = {TKN_RETRY_ENTRIES{1'b0}};
       end
     end
 
@@ -467,7 +472,6 @@ module tkn_rrs_rule (
             data_n[RD_RETRY_E+:RRS_SET_W] = {1'b0, tbl_index};
             data_n[RD_ALT+:TKN_OFFSETS_W] = tbl_offsets;
             data_n[RD_WALK_GEN] = tbl_gen;
-            data_n[RD_WALK_SPLIT+:RRS_SET_W] = tbl_split;
             ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY_READ;
           end else begin
             ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_VALLEY;
@@ -483,21 +487,29 @@ module tkn_rrs_rule (
           ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_VALLEY_INIT;
         end
         RRS_PUR_REFRESH: begin
-          // Read expanded again after a commit, then queued again without a new count
-          if (rrs_kind == RRS_KIND_RETRY) begin
-            data_n[RD_ALT+:TKN_OFFSETS_W] = tbl_offsets;
-            // Entries before this one were read with the table of before the commit
-            if (tbl_gen != rrs_walk_gen) begin
-              data_n[RD_WALK_GEN] = tbl_gen;
-              data_n[RD_WALK_SPLIT+:RRS_SET_W] = rrs_retry_e;
+          // Read looked up again after a commit, then queued again without a new count
+          if ((rrs_kind == RRS_KIND_RETRY) && !tbl_found) begin
+            // No untried entry is left: the walk ends and the read is not counted
+            ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_VALLEY;
+            for (cw_slot = 0; cw_slot < TKN_CWS; cw_slot = cw_slot + 1) begin
+              if (rrs_rd_mask[cw_slot]) begin
+                ctrl_n[RC_READS+cw_slot*TKN_READS_W+:TKN_READS_W] =
+                    rrs_reads[cw_slot*TKN_READS_W+:TKN_READS_W] - 1'b1;
+              end
             end
           end else begin
-            data_n[RD_WORK+:TKN_OFFSETS_W] = tbl_offsets;
-            data_n[RD_TRK_GEN] = tbl_gen;
+            if (rrs_kind == RRS_KIND_RETRY) begin
+              data_n[RD_RETRY_E+:RRS_SET_W] = {1'b0, tbl_index};
+              data_n[RD_ALT+:TKN_OFFSETS_W] = tbl_offsets;
+              data_n[RD_WALK_GEN] = tbl_gen;
+            end else begin
+              data_n[RD_WORK+:TKN_OFFSETS_W] = tbl_offsets;
+              data_n[RD_TRK_GEN] = tbl_gen;
+            end
+            ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_READ;
+            ctrl_n[RC_RUN] = 1'b0;
+            req_push = 1'b1;
           end
-          ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_READ;
-          ctrl_n[RC_RUN] = 1'b0;
-          req_push = 1'b1;
         end
         RRS_PUR_PREP: begin
           data_n[RD_WORK+:TKN_OFFSETS_W] = tbl_offsets;
@@ -513,9 +525,10 @@ module tkn_rrs_rule (
     end
 
     if (rrs_ev_ref && (rrs_state == RRS_ST_READ)) begin
-      // Queued read whose retry entry changed with a commit: expand it again
+      // Queued read whose retry entry may have changed with a commit: a retry read
+      // searches the walk again from its entry, a tracking read is expanded again
       rrs_go_table = 1'b1;
-      rrs_go_op = RRS_TBL_EXPAND;
+      rrs_go_op = (rrs_kind == RRS_KIND_RETRY) ? RRS_TBL_SCAN : RRS_TBL_EXPAND;
       rrs_go_code = (rrs_kind == RRS_KIND_RETRY) ? rrs_retry_e : rrs_trk_code;
       rrs_go_pur = RRS_PUR_REFRESH;
     end
@@ -539,6 +552,12 @@ module tkn_rrs_rule (
           // Attempt over: note the missing codewords, repeat once or move on
           if (rrs_rd_complete) begin
             ctrl_n[RC_RFAIL+:TKN_MASK_W] = rrs_rfail | rrs_rd_missing;
+            // Note the retry entry as tried, with the generation its read used
+            if (rrs_kind == RRS_KIND_RETRY) begin
+              data_n[RD_TRIED+:TKN_RETRY_ENTRIES] = rrs_tried | rrs_retry_bit;
+              data_n[RD_TRIED_GEN+:TKN_RETRY_ENTRIES] = (rrs_tried_gen & ~rrs_retry_bit) |
+                  ({TKN_RETRY_ENTRIES{rrs_walk_gen}} & rrs_retry_bit);
+            end
             if (rrs_rd_again) begin
               rrs_start_read = 1'b1;
               rrs_start_kind = rrs_kind;
@@ -552,7 +571,8 @@ module tkn_rrs_rule (
                 RRS_KIND_TRACK: begin
                   ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY;
                   data_n[RD_RETRY_E+:RRS_SET_W] = {RRS_SET_W{1'b0}};
-                  data_n[RD_WALK_SPLIT+:RRS_SET_W] = {RRS_SET_W{1'b0}};
+                  data_n[RD_TRIED+:TKN_RETRY_ENTRIES] = {TKN_RETRY_ENTRIES{1'b0}};
+                  data_n[RD_TRIED_GEN+:TKN_RETRY_ENTRIES] = {TKN_RETRY_ENTRIES{1'b0}};
                 end
                 RRS_KIND_RETRY: begin
                   if (rrs_rsp_fail) begin
@@ -586,7 +606,8 @@ module tkn_rrs_rule (
                 end else begin
                   ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY;
                   data_n[RD_RETRY_E+:RRS_SET_W] = {RRS_SET_W{1'b0}};
-                  data_n[RD_WALK_SPLIT+:RRS_SET_W] = {RRS_SET_W{1'b0}};
+                  data_n[RD_TRIED+:TKN_RETRY_ENTRIES] = {TKN_RETRY_ENTRIES{1'b0}};
+                  data_n[RD_TRIED_GEN+:TKN_RETRY_ENTRIES] = {TKN_RETRY_ENTRIES{1'b0}};
                 end
               end
               RRS_STEP_RETRY: begin

@@ -12,8 +12,8 @@ module tkn_rrs_table (
     op_code,
     op_held,
     op_gen,
-    op_walk_gen,
-    op_walk_split,
+    op_tried,
+    op_tried_gen,
     op_retry_max,
     op_trk,
     op_set,
@@ -21,12 +21,12 @@ module tkn_rrs_table (
     op_levels,
     tbl_valid,
     tbl_take,
+    tbl_done,
     tbl_ctx,
     tbl_found,
     tbl_index,
     tbl_offsets,
     tbl_gen,
-    tbl_split,
     tbl_busy,
     rrs_reg_learned
 );
@@ -51,8 +51,8 @@ module tkn_rrs_table (
   input wire [RRS_SET_W-1:0] op_code;
   input wire op_held;
   input wire op_gen;
-  input wire op_walk_gen;
-  input wire [RRS_SET_W-1:0] op_walk_split;
+  input wire [TKN_RETRY_ENTRIES-1:0] op_tried;
+  input wire [TKN_RETRY_ENTRIES-1:0] op_tried_gen;
   input wire [3:0] op_retry_max;
   input wire op_trk;
   input wire [TKN_OFFSETS_W-1:0] op_set;
@@ -60,12 +60,12 @@ module tkn_rrs_table (
   input wire [TKN_LEVELS-1:0] op_levels;
   output reg tbl_valid;
   input wire tbl_take;
+  output wire tbl_done;
   output reg [RRS_CTX_W-1:0] tbl_ctx;
   output reg tbl_found;
   output reg [3:0] tbl_index;
   output reg [TKN_OFFSETS_W-1:0] tbl_offsets;
   output reg tbl_gen;
-  output wire [RRS_SET_W-1:0] tbl_split;
   output wire tbl_busy;
   output reg [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
 
@@ -82,9 +82,12 @@ module tkn_rrs_table (
   reg rrs_gen;
   reg rrs_held;
   reg rrs_code_gen;
-  reg [RRS_SET_W-1:0] rrs_split;
+  reg [TKN_RETRY_ENTRIES-1:0] rrs_tried;
+  reg [TKN_RETRY_ENTRIES-1:0] rrs_tried_gen;
 
   wire rrs_gen_now;
+  wire rrs_scanning;
+  wire rrs_restart;
   wire rrs_read_kept;
 
   wire rrs_start;
@@ -96,6 +99,8 @@ module tkn_rrs_table (
   reg [TKN_OFFSETS_W-1:0] rrs_op_mask;
   wire rrs_cand_end;
   wire rrs_cand_dup;
+  wire rrs_cmp_hit;
+  wire rrs_cmp_last;
   wire rrs_finish;
 
   integer level_index;
@@ -115,10 +120,17 @@ module tkn_rrs_table (
   // the new one in the cycle of the commit pulse, so the pulse counts in that cycle.
   assign rrs_gen_now = rrs_gen ^ reg_retry_commit;
 
-  // A held code read before the latest commit, and a walk entry handled before it, name
-  // the table of before the commit
+  // A commit during a walk scan starts the scan again from its first candidate. Every
+  // entry it reads then comes from the tables of one generation, the one its result
+  // carries, and no commit ever falls between two reads of one scan.
+  assign rrs_scanning = ((rrs_eng == ENG_RUN) && (rrs_op == RRS_TBL_SCAN)) || (rrs_eng == ENG_CAND) ||
+      (rrs_eng == ENG_CMP);
+  assign rrs_restart = rrs_scanning && reg_retry_commit;
+
+  // A held code, and a tried walk entry, read an odd number of commits ago name the
+  // table of before the latest commit
   assign rrs_read_kept = ((rrs_eng == ENG_RUN) && rrs_held && (rrs_code_gen != rrs_gen_now)) ||
-      ((rrs_eng == ENG_CMP) && ({1'b0, rrs_cmp_index} < rrs_split));
+      ((rrs_eng == ENG_CMP) && (rrs_tried_gen[rrs_cmp_index] != rrs_gen));
 
   // One retry-table read port, shared by expansion and the walk
   assign rrs_read_index = (rrs_eng == ENG_CMP) ? rrs_cmp_index : (rrs_eng == ENG_CAND) ? rrs_cand_index[3:0] :
@@ -129,12 +141,15 @@ module tkn_rrs_table (
   assign rrs_learned_masked = rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] & rrs_level_mask;
   assign rrs_learned_kept = rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] & ~rrs_level_mask;
 
-  // Walk: an entry is skipped when it equals the default set, the tracking set or an earlier entry
+  // Walk: a candidate is skipped when it equals the default set, the tracking set or a
+  // tried entry before it. Untried entries are compared too, but never match.
   assign rrs_cand_end = rrs_cand_index[RRS_SET_W-1] || (rrs_cand_index[3:0] >= rrs_retry_max);
   assign rrs_cand_dup = (rrs_entry_masked == {TKN_OFFSETS_W{1'b0}}) || (rrs_trk && (rrs_entry_masked == rrs_op_set));
-  assign rrs_finish = ((rrs_eng == ENG_RUN) && (rrs_op != RRS_TBL_SCAN)) ||
-      ((rrs_eng == ENG_CAND) && (rrs_cand_end || (!rrs_cand_dup && (rrs_cand_index == {RRS_SET_W{1'b0}})))) ||
-      ((rrs_eng == ENG_CMP) && (rrs_entry_masked != tbl_offsets) && (rrs_cmp_index + 1'b1 == rrs_cand_index[3:0]));
+  assign rrs_cmp_hit = rrs_tried[rrs_cmp_index] && (rrs_entry_masked == tbl_offsets);
+  assign rrs_cmp_last = (rrs_cmp_index + 1'b1 == rrs_cand_index[3:0]);
+  assign rrs_finish = ((rrs_eng == ENG_RUN) && (rrs_op != RRS_TBL_SCAN)) || (!reg_retry_commit &&
+      (((rrs_eng == ENG_CAND) && (rrs_cand_end || (!rrs_cand_dup && (rrs_cand_index == {RRS_SET_W{1'b0}})))) ||
+       ((rrs_eng == ENG_CMP) && !rrs_cmp_hit && rrs_cmp_last)));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,6 +164,8 @@ module tkn_rrs_table (
       rrs_gen         <= 1'b0;
       rrs_held        <= 1'b0;
       rrs_code_gen    <= 1'b0;
+      rrs_tried       <= {TKN_RETRY_ENTRIES{1'b0}};
+      rrs_tried_gen   <= {TKN_RETRY_ENTRIES{1'b0}};
       tbl_gen         <= 1'b0;
       tbl_valid       <= 1'b0;
       tbl_ctx         <= {RRS_CTX_W{1'b0}};
@@ -164,60 +181,67 @@ module tkn_rrs_table (
         tbl_valid <= 1'b1;
         tbl_gen   <= rrs_gen_now;
       end
-      case (rrs_eng)
-        ENG_IDLE: begin
-          if (rrs_start) begin
-            rrs_eng        <= ENG_RUN;
-            tbl_ctx        <= op_ctx;
-            rrs_op         <= op_kind;
-            rrs_code       <= op_code;
-            rrs_retry_max  <= op_retry_max;
-            rrs_trk        <= op_trk;
-            rrs_die        <= op_die;
-            rrs_cand_index <= op_code;
-            rrs_held       <= op_held;
-            rrs_code_gen   <= op_gen;
+      if (rrs_restart) begin
+        rrs_cand_index <= rrs_code;
+        rrs_eng        <= ENG_CAND;
+      end else begin
+        case (rrs_eng)
+          ENG_IDLE: begin
+            if (rrs_start) begin
+              rrs_eng        <= ENG_RUN;
+              tbl_ctx        <= op_ctx;
+              rrs_op         <= op_kind;
+              rrs_code       <= op_code;
+              rrs_retry_max  <= op_retry_max;
+              rrs_trk        <= op_trk;
+              rrs_die        <= op_die;
+              rrs_cand_index <= op_code;
+              rrs_held       <= op_held;
+              rrs_code_gen   <= op_gen;
+              rrs_tried      <= op_tried;
+              rrs_tried_gen  <= op_tried_gen;
+            end
           end
-        end
-        ENG_RUN: begin
-          if (rrs_op == RRS_TBL_WRITE) begin
-            // Write only the levels of the page type
-            rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] <= rrs_learned_kept | (rrs_op_set & rrs_level_mask);
-            rrs_eng <= ENG_IDLE;
-          end else if (rrs_op == RRS_TBL_SCAN) begin
-            rrs_eng <= ENG_CAND;
-          end else begin
-            rrs_eng <= ENG_IDLE;
+          ENG_RUN: begin
+            if (rrs_op == RRS_TBL_WRITE) begin
+              // Write only the levels of the page type
+              rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] <= rrs_learned_kept | (rrs_op_set & rrs_level_mask);
+              rrs_eng <= ENG_IDLE;
+            end else if (rrs_op == RRS_TBL_SCAN) begin
+              rrs_eng <= ENG_CAND;
+            end else begin
+              rrs_eng <= ENG_IDLE;
+            end
           end
-        end
-        ENG_CAND: begin
-          if (rrs_cand_end) begin
-            tbl_found <= 1'b0;
-            rrs_eng   <= ENG_IDLE;
-          end else if (rrs_cand_dup) begin
-            rrs_cand_index <= rrs_cand_index + 1'b1;
-          end else if (rrs_cand_index == {RRS_SET_W{1'b0}}) begin
-            tbl_found <= 1'b1;
-            tbl_index <= rrs_cand_index[3:0];
-            rrs_eng   <= ENG_IDLE;
-          end else begin
-            rrs_cmp_index <= 4'd0;
-            rrs_eng       <= ENG_CMP;
+          ENG_CAND: begin
+            if (rrs_cand_end) begin
+              tbl_found <= 1'b0;
+              rrs_eng   <= ENG_IDLE;
+            end else if (rrs_cand_dup) begin
+              rrs_cand_index <= rrs_cand_index + 1'b1;
+            end else if (rrs_cand_index == {RRS_SET_W{1'b0}}) begin
+              tbl_found <= 1'b1;
+              tbl_index <= rrs_cand_index[3:0];
+              rrs_eng   <= ENG_IDLE;
+            end else begin
+              rrs_cmp_index <= 4'd0;
+              rrs_eng       <= ENG_CMP;
+            end
           end
-        end
-        default: begin
-          if (rrs_entry_masked == tbl_offsets) begin
-            rrs_cand_index <= rrs_cand_index + 1'b1;
-            rrs_eng        <= ENG_CAND;
-          end else if (rrs_cmp_index + 1'b1 == rrs_cand_index[3:0]) begin
-            tbl_found <= 1'b1;
-            tbl_index <= rrs_cand_index[3:0];
-            rrs_eng   <= ENG_IDLE;
-          end else begin
-            rrs_cmp_index <= rrs_cmp_index + 1'b1;
+          default: begin
+            if (rrs_cmp_hit) begin
+              rrs_cand_index <= rrs_cand_index + 1'b1;
+              rrs_eng        <= ENG_CAND;
+            end else if (rrs_cmp_last) begin
+              tbl_found <= 1'b1;
+              tbl_index <= rrs_cand_index[3:0];
+              rrs_eng   <= ENG_IDLE;
+            end else begin
+              rrs_cmp_index <= rrs_cmp_index + 1'b1;
+            end
           end
-        end
-      endcase
+        endcase
+      end
     end
   end
 
@@ -226,7 +250,6 @@ module tkn_rrs_table (
     if (rrs_start) begin
       rrs_level_mask <= rrs_op_mask;
       rrs_op_set <= op_set;
-      rrs_split <= (op_walk_gen == rrs_gen_now) ? op_walk_split : op_code;
     end
     if (rrs_eng == ENG_RUN) begin
       if (rrs_code[4:1] == 4'b1000) begin
@@ -240,7 +263,8 @@ module tkn_rrs_table (
     end
   end
 
-  assign tbl_split = rrs_split;
-  assign tbl_busy  = (rrs_eng != ENG_IDLE) || tbl_valid;
+  // Result made in this cycle, for the stale-read marks of its context
+  assign tbl_done = rrs_finish;
+  assign tbl_busy = (rrs_eng != ENG_IDLE) || tbl_valid;
 
 endmodule

@@ -28,7 +28,7 @@ module tkn_rrs_track (
     soft_start_ctx,
     alloc_push,
     alloc_ctx,
-    exp_take,
+    exp_done,
     exp_ctx,
     exp_commit,
     reg_retry_commit,
@@ -78,7 +78,7 @@ module tkn_rrs_track (
   input wire [RRS_CTX_W-1:0] soft_start_ctx;
   input wire alloc_push;
   input wire [RRS_CTX_W-1:0] alloc_ctx;
-  input wire exp_take;
+  input wire exp_done;
   input wire [RRS_CTX_W-1:0] exp_ctx;
   output reg [TKN_RCTX-1:0] exp_commit;
   input wire reg_retry_commit;
@@ -171,12 +171,13 @@ module tkn_rrs_track (
     end
   end
 
-  // Commit since a context's last table result, so that a queued read is expanded again
+  // Commit since the last table result of a context was made, so that a queued read is
+  // looked up again
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exp_commit <= {TKN_RCTX{1'b0}};
     end else begin
-      exp_commit <= (exp_commit & ~({{(TKN_RCTX - 1) {1'b0}}, exp_take} << exp_ctx)) | {TKN_RCTX{reg_retry_commit}};
+      exp_commit <= (exp_commit & ~({{(TKN_RCTX - 1) {1'b0}}, exp_done} << exp_ctx)) | {TKN_RCTX{reg_retry_commit}};
     end
   end
 
