@@ -860,17 +860,40 @@ bind tkn_rrs_lad tkn_rrs_eng_chk u_rrs_eng_chk (
     .tblq_valid   (rrs_tblq_valid)
 );
 
-// Learned-set checker of the retry-table unit
+// Learned-set and walk-scan checker of the retry-table unit
 module tkn_rrs_table_chk (
     clk,
     rst_n,
     learn_write,
     die,
     level_mask,
-    learned
+    learned,
+    retry_act,
+    retry_kept,
+    retry_commit,
+    op_start,
+    op_kind,
+    op_code,
+    op_tried,
+    op_tried_gen,
+    op_retry_max,
+    op_trk,
+    op_set,
+    op_mask,
+    scanning,
+    eng,
+    cand_index,
+    done,
+    tbl_found,
+    tbl_index,
+    tbl_offsets,
+    tbl_gen
 );
 
 `include "tkn_defs.vh"
+
+  localparam logic [1:0] OP_SCAN = 2'd1;
+  localparam logic [1:0] ENG_CAND = 2'd2;
 
   input logic clk;
   input logic rst_n;
@@ -878,6 +901,26 @@ module tkn_rrs_table_chk (
   input logic [TKN_DIE_W-1:0] die;
   input logic [TKN_OFFSETS_W-1:0] level_mask;
   input logic [TKN_LEARNED_ALL_W-1:0] learned;
+  input logic [TKN_RETRY_ALL_W-1:0] retry_act;
+  input logic [TKN_RETRY_ALL_W-1:0] retry_kept;
+  input logic retry_commit;
+  input logic op_start;
+  input logic [1:0] op_kind;
+  input logic [4:0] op_code;
+  input logic [TKN_RETRY_ENTRIES-1:0] op_tried;
+  input logic [TKN_RETRY_ENTRIES-1:0] op_tried_gen;
+  input logic [3:0] op_retry_max;
+  input logic op_trk;
+  input logic [TKN_OFFSETS_W-1:0] op_set;
+  input logic [TKN_OFFSETS_W-1:0] op_mask;
+  input logic scanning;
+  input logic [1:0] eng;
+  input logic [4:0] cand_index;
+  input logic done;
+  input logic tbl_found;
+  input logic [3:0] tbl_index;
+  input logic [TKN_OFFSETS_W-1:0] tbl_offsets;
+  input logic tbl_gen;
 
   logic write_q;
   logic [TKN_DIE_W-1:0] die_q;
@@ -910,13 +953,135 @@ module tkn_rrs_table_chk (
       !write_q |-> learned == learned_q)
   else $error("tkn_rrs_table_chk: learned set changed without a final valley read");
 
+  // Walk scan: the operands latched at its start, the checker's own table generation,
+  // and the result expected from the tables of the result's cycle
+  logic gen;
+  logic scan_open;
+  logic [4:0] scan_code;
+  logic [3:0] scan_max;
+  logic [TKN_RETRY_ENTRIES-1:0] scan_tried;
+  logic [TKN_RETRY_ENTRIES-1:0] scan_tried_gen;
+  logic scan_trk;
+  logic [TKN_OFFSETS_W-1:0] scan_set;
+  logic [TKN_OFFSETS_W-1:0] scan_mask;
+  logic check_q;
+  logic exp_found_q;
+  logic [3:0] exp_index_q;
+  logic [TKN_OFFSETS_W-1:0] exp_offsets_q;
+  logic exp_gen_q;
+  logic exp_found;
+  logic [3:0] exp_index;
+  logic [TKN_OFFSETS_W-1:0] exp_offsets;
+
+  // First untried entry from the scan's start that is not a tried set, each tried entry
+  // taken by the parity of the commits since its read
+  always_comb begin
+    logic [TKN_OFFSETS_W-1:0] candidate;
+    logic [TKN_OFFSETS_W-1:0] earlier;
+    logic repeated;
+    logic gen_now;
+    gen_now = gen ^ retry_commit;
+    exp_found = 1'b0;
+    exp_index = 4'd0;
+    exp_offsets = '0;
+    for (int entry = 0; entry < TKN_RETRY_ENTRIES; entry++) begin
+      candidate = retry_act[entry*TKN_OFFSETS_W+:TKN_OFFSETS_W] & scan_mask;
+      repeated = (candidate == '0) || (scan_trk && candidate == scan_set);
+      for (int prior = 0; prior < entry; prior++) begin
+        earlier = ((scan_tried_gen[prior] != gen_now) ? retry_kept[prior*TKN_OFFSETS_W+:TKN_OFFSETS_W] :
+            retry_act[prior*TKN_OFFSETS_W+:TKN_OFFSETS_W]) & scan_mask;
+        if (scan_tried[prior] && earlier == candidate) repeated = 1'b1;
+      end
+      if (!exp_found && !scan_code[4] && entry >= int'(scan_code) && entry < int'(scan_max) && !repeated) begin
+        exp_found = 1'b1;
+        exp_index = 4'(entry);
+        exp_offsets = candidate;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen <= 1'b0;
+      scan_open <= 1'b0;
+      check_q <= 1'b0;
+    end else begin
+      gen <= gen ^ retry_commit;
+      check_q <= scan_open && done;
+      if (op_start) begin
+        scan_open <= (op_kind == OP_SCAN);
+      end else if (done) begin
+        scan_open <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_start) begin
+      scan_code <= op_code;
+      scan_max <= op_retry_max;
+      scan_tried <= op_tried;
+      scan_tried_gen <= op_tried_gen;
+      scan_trk <= op_trk;
+      scan_set <= op_set;
+      scan_mask <= op_mask;
+    end
+    exp_found_q <= exp_found;
+    exp_index_q <= exp_index;
+    exp_offsets_q <= exp_offsets;
+    exp_gen_q <= gen ^ retry_commit;
+  end
+
+  // A commit during a scan starts it again from its first candidate, so one scan reads
+  // the tables of one generation throughout
+  a_scan_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scanning && retry_commit |=> (eng == ENG_CAND) && (cand_index == scan_code))
+  else $error("tkn_rrs_table_chk: commit during the scan from entry %0d did not restart it", scan_code);
+
+  a_scan_no_commit_at_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_open && done |-> !retry_commit)
+  else $error("tkn_rrs_table_chk: scan result made in the cycle of a commit");
+
+  cov_scan_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) scanning && retry_commit);
+
+  // The result is the one a scan of the result's tables gives
+  a_scan_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_q |-> (tbl_found == exp_found_q) && (tbl_gen == exp_gen_q) &&
+          (!exp_found_q || ((tbl_index == exp_index_q) && (tbl_offsets == exp_offsets_q))))
+  else $error("tkn_rrs_table_chk: scan from entry %0d gave found %0d entry %0d, expected found %0d entry %0d",
+              scan_code, tbl_found, tbl_index, exp_found_q, exp_index_q);
+
 endmodule
 
 bind tkn_rrs_table tkn_rrs_table_chk u_rrs_table_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .learn_write((rrs_eng == 2'd1) && (rrs_op == 2'd2)),
-    .die        (rrs_die),
-    .level_mask (rrs_level_mask),
-    .learned    (rrs_reg_learned)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .learn_write ((rrs_eng == 2'd1) && (rrs_op == 2'd2)),
+    .die         (rrs_die),
+    .level_mask  (rrs_level_mask),
+    .learned     (rrs_reg_learned),
+    .retry_act   (reg_retry_act),
+    .retry_kept  (reg_retry_kept),
+    .retry_commit(reg_retry_commit),
+    .op_start    (rrs_start),
+    .op_kind     (op_kind),
+    .op_code     (op_code),
+    .op_tried    (op_tried),
+    .op_tried_gen(op_tried_gen),
+    .op_retry_max(op_retry_max),
+    .op_trk      (op_trk),
+    .op_set      (op_set),
+    .op_mask     (rrs_op_mask),
+    .scanning    (rrs_scanning),
+    .eng         (rrs_eng),
+    .cand_index  (rrs_cand_index),
+    .done        (tbl_done),
+    .tbl_found   (tbl_found),
+    .tbl_index   (tbl_index),
+    .tbl_offsets (tbl_offsets),
+    .tbl_gen     (tbl_gen)
 );

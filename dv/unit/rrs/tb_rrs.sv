@@ -1295,6 +1295,9 @@ module tb_rrs #(
     case_ladder_all_busy();
     case_ladder_commit();
     case_ladder_commit_soft();
+    case_ladder_commit_scan(1);
+    case_ladder_commit_scan(2);
+    case_ladder_commit_scan(3);
     case_ladder_crc_end();
     case_ladder_pilot_done();
     case_ladder_no_weight();

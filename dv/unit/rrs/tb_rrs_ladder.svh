@@ -151,6 +151,16 @@
   logic [TKN_OFFSETS_W-1:0] commit_value;
   int commits_done;
 
+  // Retry-table commit made a number of cycles after the retry walk's table unit starts
+  // the scan from a given entry; the whole table is replaced
+  int scan_commit_code;
+  int scan_commit_delay;
+  int scan_commit_wait;
+  bit scan_commit_armed;
+  bit scan_commit_made;
+  int scan_commit_hits;
+  logic [TKN_RETRY_ALL_W-1:0] scan_commit_table;
+
   // Offset sets of the specification
   function automatic logic [TKN_OFFSETS_W-1:0] uniform_set(input int value);
     logic [TKN_OFFSETS_W-1:0] result;
@@ -361,6 +371,13 @@
     commit_entry = 0;
     commit_value = '0;
     commits_done = 0;
+    scan_commit_code = -1;
+    scan_commit_delay = 0;
+    scan_commit_wait = 0;
+    scan_commit_armed = 1'b0;
+    scan_commit_made = 1'b0;
+    scan_commit_hits = 0;
+    scan_commit_table = '0;
   endfunction
 
   // Register values after reset
@@ -446,6 +463,28 @@
     steps.push_back(item);
     return steps.size() - 1;
   endfunction
+
+  // Commit at a set cycle of a walk scan. The pulse of the last step is seen in the cycle
+  // it was driven for, so a hit counts a commit that fell while the table unit scanned.
+  task automatic scan_commit_step();
+    if (reg_retry_commit && scan_commit_made && u_dut.u_lad.u_table.rrs_scanning) scan_commit_hits++;
+    if (scan_commit_code >= 0 && !scan_commit_armed && u_dut.u_lad.u_table.rrs_start &&
+        (u_dut.u_lad.u_table.op_kind == 2'd1) && (int'(u_dut.u_lad.u_table.op_code) == scan_commit_code)) begin
+      scan_commit_armed = 1'b1;
+      scan_commit_wait = scan_commit_delay;
+    end
+    if (scan_commit_armed && !scan_commit_made) begin
+      if (scan_commit_wait == 0) begin
+        reg_retry_kept <= reg_retry_act;
+        reg_retry_act <= scan_commit_table;
+        reg_retry_commit <= 1'b1;
+        commits_done++;
+        scan_commit_made = 1'b1;
+      end else begin
+        scan_commit_wait--;
+      end
+    end
+  endtask
 
   // A request handshake: match it with the next step of its job
   function automatic void s_take_request();
@@ -640,6 +679,7 @@
       reg_retry_commit <= 1'b1;
       commits_done++;
     end
+    scan_commit_step();
     if (rsp_fire) begin
       if (chan.size() == 0 || chan[0].tag != int'(s_rsp_tag)) begin
         fail_check($sformatf("response for tag %0d accepted out of turn", s_rsp_tag));
@@ -1445,6 +1485,87 @@
     end
     script_finish(CASE_CYCLES);
     script_end();
+  endtask
+
+  // Retry walk on a one-level page with the last of one to three commits landed at a
+  // chosen cycle of the scan for the entry after 3. Entries 4 to 12 repeat entry 3, so
+  // the scan runs about 60 cycles. Earlier commits fall at the responses of the reads
+  // of entries 1 (two commits) or 0 and 1 (three), and set entry 0 to 11.
+  //   One: entry 0 becomes 50 and entry 13 becomes 10, the set entry 0 was read with,
+  //   so 13 is skipped and 14 (60) is read.
+  //   Two: entry 0 was read two commits before the scan and is taken from the active
+  //   table (12). Entry 13 becomes 12 and is skipped, entry 14 becomes 10 and is read.
+  //   Three: entry 0 was read three commits before (kept table, 11) and entry 1 two
+  //   (active, 21). Entry 12 becomes 21 and 13 becomes 11, both skipped, and entry 14
+  //   becomes 10 and is read.
+  task automatic commit_scan_script(input int job, input int delay, input int commits);
+    int index;
+    logic [TKN_OFFSETS_W-1:0] read_set;
+    reg_rr_split = 32'h0104020F;
+    for (int entry = 0; entry < TKN_RETRY_ENTRIES; entry++) begin
+      reg_retry_act[TKN_OFFSETS_W*entry+:TKN_OFFSETS_W] =
+          uniform_set((entry < 3) ? 10 * (entry + 1) : (entry < 13) ? 40 : 10 * (entry - 8));
+    end
+    reg_retry_kept = reg_retry_act;
+    scan_commit_table = reg_retry_act;
+    commit_entry = 0;
+    commit_value = uniform_set(11);
+    case (commits)
+      1: begin
+        scan_commit_table[TKN_OFFSETS_W*0+:TKN_OFFSETS_W] = uniform_set(50);
+        scan_commit_table[TKN_OFFSETS_W*13+:TKN_OFFSETS_W] = uniform_set(10);
+        read_set = used_only(uniform_set(60), 3);
+      end
+      2: begin
+        scan_commit_table[TKN_OFFSETS_W*0+:TKN_OFFSETS_W] = uniform_set(12);
+        scan_commit_table[TKN_OFFSETS_W*13+:TKN_OFFSETS_W] = uniform_set(12);
+        scan_commit_table[TKN_OFFSETS_W*14+:TKN_OFFSETS_W] = uniform_set(10);
+        read_set = used_only(uniform_set(10), 3);
+      end
+      default: begin
+        scan_commit_table[TKN_OFFSETS_W*0+:TKN_OFFSETS_W] = uniform_set(12);
+        scan_commit_table[TKN_OFFSETS_W*1+:TKN_OFFSETS_W] = uniform_set(21);
+        scan_commit_table[TKN_OFFSETS_W*12+:TKN_OFFSETS_W] = uniform_set(21);
+        scan_commit_table[TKN_OFFSETS_W*13+:TKN_OFFSETS_W] = uniform_set(11);
+        scan_commit_table[TKN_OFFSETS_W*14+:TKN_OFFSETS_W] = uniform_set(10);
+        read_set = used_only(uniform_set(10), 3);
+      end
+    endcase
+    scan_commit_code = 4;
+    scan_commit_delay = delay;
+    add_job(job, 2, 3, 8'h01, TKN_POL_AUTO, 0);
+    exp_lookups[job] = (TB_RLT != 0) ? 1 : 0;
+    index = hard_read(job, 8'h01, '0, TKN_CODE_DEFAULT);
+    set_out(index, 0, dec_fail(400, 9000));
+    for (int entry = 0; entry < 4; entry++) begin
+      index = hard_read(job, 8'h01, used_only(uniform_set(10 * (entry + 1)), 3), TKN_CODE_W'(entry));
+      set_out(index, 0, dec_fail(300 + entry, 9000));
+      if ((commits == 2 && entry == 1) || (commits == 3 && entry < 2)) steps[index].commit = 1'b1;
+    end
+    index = hard_read(job, 8'h01, read_set, 8'd14);
+    set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 3, 17, 80, 9000));
+    expect_record(job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 17, 3, 6, 8'd14, read_set);
+    expect_update(job, 14);
+  endtask
+
+  task automatic case_ladder_commit_scan(input int commits);
+    int delays[$] = '{0, 1, 2, 3, 4, 5, 6, 8, 11, 15, 20, 26, 33, 41, 47, 52, 56, 58, 59, 60};
+    int hits = 0;
+    foreach (delays[index]) begin
+      script_begin($sformatf("ladder_commit_scan_%0d_%0d", commits, delays[index]), 40 + index);
+      commit_scan_script(20, delays[index], commits);
+      script_finish(CASE_CYCLES);
+      if (commits_done != commits) begin
+        fail_check($sformatf("%0d commits made, expected %0d", commits_done, commits));
+      end
+      hits += scan_commit_hits;
+      script_end();
+    end
+    $display("[unit_rrs] last commit inside the scan in %0d of %0d runs with %0d commit(s)", hits,
+             delays.size(), commits);
+    if (hits < delays.size() - 2) begin
+      fail_check($sformatf("only %0d of %0d commits fell inside the scan", hits, delays.size()));
+    end
   endtask
 
   // Ladder ending in a CRC mismatch, with a soft read that is not delivered intact
