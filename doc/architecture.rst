@@ -86,7 +86,8 @@ every valid/ready pair follows the AXI handshake rules.
      - One transfer per admitted valid descriptor, with the job-table index
    * - Job-table lookups
      - ``rrs_jt_id``, ``ing_jt_id``, ``out_jt_id``
-     - Combinational reads of the job table, valid while the job is in flight
+     - Combinational reads of the job table, valid while the job is in
+       flight; ``ing_jt_id`` comes from an ingest register
    * - Completion requests
      - ``rrs_reg_cpl_*``
      - Exactly one per codeword of every admitted job
@@ -96,8 +97,10 @@ every valid/ready pair follows the AXI handshake rules.
        per client
    * - Tag lookup and delivery
      - ``ing_rrs_tag``, ``rrs_ing_tag_*``, ``ing_rrs_dlv_*``
-     - A tag is valid from its request until its response; delivery marks a
-       codeword that passed every stream check
+     - ``ing_rrs_tag`` comes from a register and ``rrs_ing_tag_*`` is
+       registered in ``tkn_rrs``, so a result describes the tag presented one
+       cycle before. A tag is valid from its request until its response;
+       delivery marks a codeword that passed every stream check
    * - Slots
      - ``cbm_ing_avail``, ``ing_cbm_*``
      - Ingest takes one free slot and keeps it through discarded codewords
@@ -360,7 +363,7 @@ Buffers and ownership
 
 Each hard slot is a 145 x 128-bit one-read one-write RAM and has exactly one
 owner: free, ingest, waiting, decoder received word, decoder decision word,
-output queue or output. Ingest takes a free slot at a codeword's second beat
+output queue or output. Ingest takes a free slot at a codeword's fourth beat
 and drops ``s_rd_tready`` only when none is free. At the last beat the slot
 goes to the output queue (erased or clean) or waits for the decoder.
 
@@ -379,7 +382,7 @@ Both grants are decided from the slot states at the start of a cycle, and a
 slot freed in a cycle can be granted from the next one. The decoder takes
 the lowest-numbered free slot and ingest the highest. When exactly one slot
 is free and a codeword waits for the decoder, that slot is held for the
-decoder, so the two are never given the same slot. ``s_rd_tready`` drops at a codeword's second beat only
+decoder, so the two are never given the same slot. ``s_rd_tready`` drops at a codeword's fourth beat only
 when no slot is free or the only free slot is held for a waiting codeword's
 decision word. When a decision slot and an ingest slot join the output queue
 in the same cycle, the decision slot goes first. The recovery sequencer
@@ -775,9 +778,17 @@ The bound checker of ``tkn_rrs`` asserts it for every requester, prints the
 longest wait it saw, and asserts that no source or side queue is pushed while
 it is full.
 
-Ingest takes a hard slot at a codeword's second beat, after the tag lookup,
-because taking it at the first beat would need a combinational path from
-``s_rd_tid`` to ``s_rd_tready``.
+Ingest presents a codeword's tag to ``tkn_rrs`` from a register in the cycle
+after the first beat, and ``tkn_rrs`` registers the result, so the lookup
+starts and ends at a flop in both units. Ingest takes the result one cycle
+later with the first beat in its second stage, registers it, and from there
+reads the job's row and seeds the descrambler in the third stage. The beat
+pipeline is four stages deep, so the lookup costs latency but no cycle of
+``s_rd_tready``. Ingest takes a hard slot at a codeword's fourth beat, the
+first beat at which its registered lookup says whether the codeword is hard,
+so ``s_rd_tready`` depends on no other unit's lookup logic. Taking the slot
+earlier would need a combinational path from ``s_rd_tid`` or from
+``tkn_rrs`` to ``s_rd_tready``.
 
 On-chip RAM
 -----------

@@ -26,10 +26,11 @@ module tkn_ing_chk #(
     input logic                ing_skip_q,
     input logic                ing_slot_q,
     input logic                ing_open_q,
-    input logic                ing_soft_s1
+    input logic                ing_soft_q
 );
 
   localparam int SYN_HOLD = 4;
+  localparam int SLOT_BEAT = 3;
   localparam int COLS = 145;
   localparam int COL_GAP = 8;
 
@@ -51,7 +52,7 @@ module tkn_ing_chk #(
     if (!rst_n) begin
       good_pending <= '0;
     end else begin
-      good_pending <= good_pending + 2'(ing_rrs_dlv_valid && !ing_soft_s1) - 2'(ing_cbm_done_valid);
+      good_pending <= good_pending + 2'(ing_rrs_dlv_valid && !ing_soft_q) - 2'(ing_cbm_done_valid);
     end
   end
 
@@ -102,18 +103,19 @@ module tkn_ing_chk #(
   assert property (@(posedge clk) started && !rst_n |-> !s_rd_tready)
   else $error("tkn_ing_chk: s_rd_tready high in reset");
 
-  // The stream stalls only at the second beat of a hard codeword without a slot
+  // The stream stalls only at the fourth beat of a hard codeword without a
+  // slot, once the registered tag lookup has said that it is hard
   a_ready_inside :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_open_q && (ing_beat_q != BEAT_W'(1) || ing_skip_q || ing_slot_q || ing_soft_s1) |->
+      ing_open_q && (ing_beat_q != BEAT_W'(SLOT_BEAT) || ing_skip_q || ing_slot_q || ing_soft_q) |->
           s_rd_tready)
   else $error("tkn_ing_chk: s_rd_tready low outside a slot wait");
 
   // Soft data never takes a hard slot or writes one
   a_soft_no_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_cbm_take |-> !ing_soft_s1 && ing_beat_q == BEAT_W'(1))
-  else $error("tkn_ing_chk: slot taken for a soft read or away from the second beat");
+      ing_cbm_take |-> !ing_soft_q && ing_beat_q == BEAT_W'(SLOT_BEAT))
+  else $error("tkn_ing_chk: slot taken for a soft read or away from the fourth beat");
 
   // The builder sees whole codewords: start, columns in order, one end
   a_sfb_start :
@@ -231,5 +233,5 @@ bind tkn_ing tkn_ing_chk #(
     .ing_skip_q        (ing_skip_q),
     .ing_slot_q        (ing_slot_q),
     .ing_open_q        (ing_open_q),
-    .ing_soft_s1       (ing_soft_s1)
+    .ing_soft_q        (ing_soft_q)
 );

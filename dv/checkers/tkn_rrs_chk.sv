@@ -379,18 +379,42 @@ module tkn_rrs_chk (
       s_rsp_valid && !s_rsp_ready |=> s_rsp_valid && $stable({s_rsp_tag, s_rsp_fail}))
   else $error("tkn_rrs_chk: response dropped or changed before it was taken");
 
-  // Tag lookup and delivery marks
+  // Tag lookup and delivery marks. The lookup is registered, so its result
+  // is checked against the tag's state in the cycle the tag was presented.
+  logic look_read_q;
+  logic look_program_q;
+  logic [TKN_TAG_W-1:0] look_tag_q;
+  logic [TKN_MASK_W-1:0] look_mask_q;
+  logic [1:0] look_sense_q;
+  logic [TKN_MASK_W-1:0] look_dlv_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_read_q <= 1'b0;
+      look_program_q <= 1'b0;
+      look_tag_q <= '0;
+      look_mask_q <= '0;
+      look_sense_q <= '0;
+      look_dlv_q <= '0;
+    end else begin
+      look_read_q <= outstanding[ing_rrs_tag] && sent_sense[ing_rrs_tag] != TKN_SENSE_PROGRAM;
+      look_program_q <= outstanding[ing_rrs_tag] && sent_sense[ing_rrs_tag] == TKN_SENSE_PROGRAM;
+      look_tag_q <= ing_rrs_tag;
+      look_mask_q <= sent_mask[ing_rrs_tag];
+      look_sense_q <= sent_sense[ing_rrs_tag];
+      look_dlv_q <= seen_dlv[ing_rrs_tag];
+    end
+  end
+
   a_lookup_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
-      outstanding[ing_rrs_tag] && sent_sense[ing_rrs_tag] != TKN_SENSE_PROGRAM |-> rrs_ing_tag_valid &&
-          rrs_ing_tag_mask == sent_mask[ing_rrs_tag] && rrs_ing_tag_sense == sent_sense[ing_rrs_tag] &&
-          rrs_ing_tag_dlv == seen_dlv[ing_rrs_tag])
-  else $error("tkn_rrs_chk: lookup of outstanding tag %0d disagrees with the request", ing_rrs_tag);
+      look_read_q |-> rrs_ing_tag_valid && rrs_ing_tag_mask == look_mask_q &&
+          rrs_ing_tag_sense == look_sense_q && rrs_ing_tag_dlv == look_dlv_q)
+  else $error("tkn_rrs_chk: lookup of outstanding tag %0d disagrees with the request", look_tag_q);
 
   a_lookup_program :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      outstanding[ing_rrs_tag] && sent_sense[ing_rrs_tag] == TKN_SENSE_PROGRAM |-> !rrs_ing_tag_valid)
-  else $error("tkn_rrs_chk: lookup of program tag %0d valid", ing_rrs_tag);
+  assert property (@(posedge clk) disable iff (!rst_n) look_program_q |-> !rrs_ing_tag_valid)
+  else $error("tkn_rrs_chk: lookup of program tag %0d valid", look_tag_q);
 
   a_dlv_known :
   assert property (@(posedge clk) disable iff (!rst_n) ing_rrs_dlv_valid |-> dlv_known)

@@ -101,13 +101,27 @@ module tkn_rrs_req_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_s1 |-> rrs_tag_valid[rsp_tag_s1])
   else $error("tkn_rrs_req_chk: response handled on free tag %0d", rsp_tag_s1);
 
+  // The ingest lookup is registered: its result describes the tag presented
+  // in the cycle before
+  logic look_tag_valid_q;
+  logic look_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_tag_valid_q <= 1'b0;
+      look_pending_q   <= 1'b0;
+    end else begin
+      look_tag_valid_q <= rrs_tag_valid[ing_rrs_tag];
+      look_pending_q   <= m_req_valid && m_req_tag == ing_rrs_tag;
+    end
+  end
+
   a_lookup_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) rrs_ing_tag_valid |-> rrs_tag_valid[ing_rrs_tag])
-  else $error("tkn_rrs_req_chk: ingest lookup valid on free tag %0d", ing_rrs_tag);
+  assert property (@(posedge clk) disable iff (!rst_n) rrs_ing_tag_valid |-> look_tag_valid_q)
+  else $error("tkn_rrs_req_chk: ingest lookup valid on a free tag");
 
   a_lookup_not_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rrs_ing_tag_valid |-> !(m_req_valid && m_req_tag == ing_rrs_tag))
+  assert property (@(posedge clk) disable iff (!rst_n) rrs_ing_tag_valid |-> !look_pending_q)
   else $error("tkn_rrs_req_chk: ingest lookup valid on a request not yet sent");
 
   // The request holds until the channel takes it

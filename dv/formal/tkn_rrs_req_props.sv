@@ -59,6 +59,8 @@ module tkn_rrs_req_props (
   logic offer_q;
   logic [FIELDS_W-1:0] offer_fields_q;
   logic [TAG_W-1:0] offer_tag_q;
+  logic look_tag_valid_q;
+  logic look_pending_q;
 
   assign rec_grant = {soft_req_ready, ctx_req_grant};
 
@@ -81,6 +83,17 @@ module tkn_rrs_req_props (
     end
   end
 
+  // The ingest lookup result describes the tag presented one cycle before
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_tag_valid_q <= 1'b0;
+      look_pending_q <= 1'b0;
+    end else begin
+      look_tag_valid_q <= rrs_tag_valid[ing_rrs_tag];
+      look_pending_q <= m_req_valid && m_req_tag == ing_rrs_tag;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       // One grant per cycle, to a valid source, recovery ahead of first
@@ -97,9 +110,8 @@ module tkn_rrs_req_props (
       a_issue_free_tag : assert (!rrs_issue || !rrs_tag_valid[rrs_tag_free]);
       a_request_tag_valid : assert (!m_req_valid || rrs_tag_valid[m_req_tag]);
       a_response_tag_valid : assert (!rsp_valid_s1 || rrs_tag_valid[rsp_tag_s1]);
-      a_lookup_valid : assert (!rrs_ing_tag_valid || rrs_tag_valid[ing_rrs_tag]);
-      a_lookup_not_pending :
-      assert (!rrs_ing_tag_valid || !(m_req_valid && m_req_tag == ing_rrs_tag));
+      a_lookup_valid : assert (!rrs_ing_tag_valid || look_tag_valid_q);
+      a_lookup_not_pending : assert (!rrs_ing_tag_valid || !look_pending_q);
 
       // The request holds until the channel takes it
       a_request_hold :

@@ -59,7 +59,7 @@ module tkn_ing (
   localparam integer ERASE_SUM_W = TKN_ONES_W + 1;
 
   localparam [BEAT_W-1:0] FIRST_BEAT = 0;
-  localparam [BEAT_W-1:0] SLOT_BEAT = 1;
+  localparam [BEAT_W-1:0] SLOT_BEAT = 3;
   localparam integer LAST_BEAT_INDEX = TKN_CW_BEATS - 1;
   localparam integer LAST_WORD_INDEX = TKN_BEATS_PER_COL - 1;
   localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_INDEX[BEAT_W-1:0];
@@ -143,17 +143,32 @@ module tkn_ing (
   reg                     ing_first_s1;
   reg                     ing_end_s1;
   reg                     ing_good_s1;
-  reg  [      WORD_W-1:0] ing_data_s1;
   reg  [      BEAT_W-1:0] ing_beat_s1;
+  reg  [      WORD_W-1:0] ing_data_s1;
   reg                     ing_valid_s2;
   reg                     ing_first_s2;
   reg                     ing_end_s2;
   reg                     ing_good_s2;
-  reg                     ing_soft_s2;
-  reg                     ing_fwd_s2;
-  reg  [  TKN_PAIR_W-1:0] ing_pair_s2;
   reg  [      BEAT_W-1:0] ing_beat_s2;
   reg  [      WORD_W-1:0] ing_data_s2;
+  reg                     ing_valid_s3;
+  reg                     ing_first_s3;
+  reg                     ing_end_s3;
+  reg                     ing_good_s3;
+  reg                     ing_soft_s3;
+  reg                     ing_fwd_s3;
+  reg  [  TKN_PAIR_W-1:0] ing_pair_s3;
+  reg  [      BEAT_W-1:0] ing_beat_s3;
+  reg  [      WORD_W-1:0] ing_data_s3;
+  reg                     ing_valid_s4;
+  reg                     ing_first_s4;
+  reg                     ing_end_s4;
+  reg                     ing_good_s4;
+  reg                     ing_soft_s4;
+  reg                     ing_fwd_s4;
+  reg  [  TKN_PAIR_W-1:0] ing_pair_s4;
+  reg  [      BEAT_W-1:0] ing_beat_s4;
+  reg  [      WORD_W-1:0] ing_data_s4;
   reg  [TKN_Z-WORD_W-1:0] ing_block_q;
 
   // Codeword fields and the finished codeword
@@ -176,10 +191,11 @@ module tkn_ing (
   wire                    ing_end_in;
   wire                    ing_good_in;
   wire                    ing_long_in;
+  wire                    ing_look_s2;
   wire                    ing_tag_ok;
   wire                    ing_tag_soft;
-  wire                    ing_soft_s1;
-  wire                    ing_fwd_s1;
+  wire                    ing_soft_s2;
+  wire                    ing_fwd_s2;
   wire [ WORD_ONES_W-1:0] ing_word_ones;
   wire [  TKN_ONES_W-1:0] ing_ones_sum;
   wire [ ERASE_SUM_W-1:0] ing_erase_sum;
@@ -207,10 +223,11 @@ module tkn_ing (
     end
   end
 
-  // A hard codeword takes its slot at its second beat, once its tag has been
-  // looked up; ready never depends on the tag beat itself. Soft codewords
+  // A hard codeword takes its slot at its fourth beat. The tag lookup of its
+  // first beat has returned two cycles later and been registered here by
+  // then, so ready depends on no other unit's lookup logic. Soft codewords
   // never take a slot, and a slot kept from a discarded codeword is reused.
-  assign ing_need_slot = (ing_beat_q == SLOT_BEAT) && !ing_skip_q && !ing_slot_q && !ing_soft_s1;
+  assign ing_need_slot = (ing_beat_q == SLOT_BEAT) && !ing_skip_q && !ing_slot_q && !ing_soft_q;
   assign s_rd_tready = ing_open_q && (!ing_need_slot || cbm_ing_avail);
   assign ing_accept = s_rd_tvalid && s_rd_tready;
   assign ing_cbm_take = ing_accept && ing_need_slot;
@@ -285,35 +302,6 @@ module tkn_ing (
     end
   end
 
-  // Look up the tag one cycle after the first beat
-  assign ing_rrs_tag = ing_tag_q;
-  assign ing_jt_id = rrs_ing_tag_job;
-  assign ing_tag_ok = rrs_ing_tag_valid && rrs_ing_tag_mask[ing_cw_q] && !rrs_ing_tag_dlv[ing_cw_q];
-  assign ing_tag_soft = (TKN_SOFT != 0) && rrs_ing_tag_valid &&
-      (rrs_ing_tag_sense == TKN_SENSE_SOFT);
-
-  // Soft reads, and those forwarded to the builder, for the beat in stage 1.
-  // A codeword cut at its first beat carries no column and is not forwarded.
-  assign ing_soft_s1 = (ing_valid_s1 && ing_first_s1) ? ing_tag_soft : ing_soft_q;
-  assign ing_fwd_s1 = (ing_valid_s1 && ing_first_s1) ?
-      (ing_tag_soft && ing_tag_ok && !ing_end_s1) : ing_fwd_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ing_bad_q  <= 1'b0;
-      ing_soft_q <= 1'b0;
-      ing_fwd_q  <= 1'b0;
-      ing_job_q  <= {TKN_JOB_W{1'b0}};
-      ing_code_q <= {TKN_CODE_W{1'b0}};
-    end else if (ing_valid_s1 && ing_first_s1) begin
-      ing_bad_q  <= !ing_tag_ok;
-      ing_soft_q <= ing_tag_soft;
-      ing_fwd_q  <= ing_tag_soft && ing_tag_ok && !ing_end_s1;
-      ing_job_q  <= rrs_ing_tag_job;
-      ing_code_q <= rrs_ing_tag_code;
-    end
-  end
-
   // Count ones on the raw data
   tkn_ing_pop #(
       .LEVELS(WORD_POP_LEVELS)
@@ -334,7 +322,8 @@ module tkn_ing (
     end
   end
 
-  // Report the codeword's end
+  // Report the codeword's end. A good codeword is a whole one, so its tag
+  // lookup has long been taken.
   assign ing_rrs_dlv_valid = ing_valid_s1 && ing_end_s1 && ing_good_s1;
   assign ing_rrs_dlv_tag = ing_tag_q;
   assign ing_rrs_dlv_cw = ing_cw_q;
@@ -350,7 +339,7 @@ module tkn_ing (
       ing_fin_tag_q    <= {TKN_TAG_W{1'b0}};
       ing_fin_code_q   <= {TKN_CODE_W{1'b0}};
       ing_fin_ones_q   <= {TKN_ONES_W{1'b0}};
-    end else if (ing_rrs_dlv_valid && !ing_soft_s1) begin
+    end else if (ing_rrs_dlv_valid && !ing_soft_q) begin
       ing_fin_q        <= 1'b1;
       ing_fin_erased_q <= (ing_erase_sum >= CW_BITS);
       ing_fin_job_q    <= ing_job_q;
@@ -363,26 +352,13 @@ module tkn_ing (
     end
   end
 
-  // Descramble
-  tkn_scr_lfsr u_lfsr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .load     (ing_valid_s1 && ing_first_s1),
-      .seed_cw  (ing_cw_q),
-      .seed_row (jt_ing_row),
-      .advance  (ing_valid_s1 && !ing_first_s1),
-      .keystream(ing_keystream)
-  );
-
+  // Carry the beat while the tag is looked up
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_valid_s2 <= 1'b0;
       ing_first_s2 <= 1'b0;
       ing_end_s2   <= 1'b0;
       ing_good_s2  <= 1'b0;
-      ing_soft_s2  <= 1'b0;
-      ing_fwd_s2   <= 1'b0;
-      ing_pair_s2  <= {TKN_PAIR_W{1'b0}};
       ing_beat_s2  <= FIRST_BEAT;
     end else begin
       ing_valid_s2 <= ing_valid_s1;
@@ -390,12 +366,7 @@ module tkn_ing (
         ing_first_s2 <= ing_first_s1;
         ing_end_s2   <= ing_end_s1;
         ing_good_s2  <= ing_good_s1;
-        ing_soft_s2  <= ing_soft_s1;
-        ing_fwd_s2   <= ing_fwd_s1;
         ing_beat_s2  <= ing_beat_s1;
-      end
-      if (ing_valid_s1 && ing_first_s1) begin
-        ing_pair_s2 <= rrs_ing_tag_pair;
       end
     end
   end
@@ -406,19 +377,126 @@ module tkn_ing (
     end
   end
 
-  assign ing_word_clear = ing_data_s2 ^ ing_keystream;
+  // Present the tag in the cycle after the first beat and take the
+  // registered result one cycle later, with the first beat in stage 2
+  assign ing_rrs_tag = ing_tag_q;
+  assign ing_look_s2 = ing_valid_s2 && ing_first_s2;
+  assign ing_tag_ok = rrs_ing_tag_valid && rrs_ing_tag_mask[ing_cw_q] && !rrs_ing_tag_dlv[ing_cw_q];
+  assign ing_tag_soft = (TKN_SOFT != 0) && rrs_ing_tag_valid &&
+      (rrs_ing_tag_sense == TKN_SENSE_SOFT);
+
+  // Soft reads, and those forwarded to the builder, for the beat in stage 2.
+  // A codeword cut at its first beat carries no column and is not forwarded.
+  assign ing_soft_s2 = ing_look_s2 ? ing_tag_soft : ing_soft_q;
+  assign ing_fwd_s2 = ing_look_s2 ? (ing_tag_soft && ing_tag_ok && !ing_end_s2) : ing_fwd_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_bad_q  <= 1'b0;
+      ing_soft_q <= 1'b0;
+      ing_fwd_q  <= 1'b0;
+      ing_job_q  <= {TKN_JOB_W{1'b0}};
+      ing_code_q <= {TKN_CODE_W{1'b0}};
+    end else if (ing_look_s2) begin
+      ing_bad_q  <= !ing_tag_ok;
+      ing_soft_q <= ing_tag_soft;
+      ing_fwd_q  <= ing_tag_soft && ing_tag_ok && !ing_end_s2;
+      ing_job_q  <= rrs_ing_tag_job;
+      ing_code_q <= rrs_ing_tag_code;
+    end
+  end
+
+  // Read the job's row from the registered job
+  assign ing_jt_id = ing_job_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_valid_s3 <= 1'b0;
+      ing_first_s3 <= 1'b0;
+      ing_end_s3   <= 1'b0;
+      ing_good_s3  <= 1'b0;
+      ing_soft_s3  <= 1'b0;
+      ing_fwd_s3   <= 1'b0;
+      ing_pair_s3  <= {TKN_PAIR_W{1'b0}};
+      ing_beat_s3  <= FIRST_BEAT;
+    end else begin
+      ing_valid_s3 <= ing_valid_s2;
+      if (ing_valid_s2) begin
+        ing_first_s3 <= ing_first_s2;
+        ing_end_s3   <= ing_end_s2;
+        ing_good_s3  <= ing_good_s2;
+        ing_soft_s3  <= ing_soft_s2;
+        ing_fwd_s3   <= ing_fwd_s2;
+        ing_beat_s3  <= ing_beat_s2;
+      end
+      if (ing_look_s2) begin
+        ing_pair_s3 <= rrs_ing_tag_pair;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ing_valid_s2) begin
+      ing_data_s3 <= ing_data_s2;
+    end
+  end
+
+  // Descramble, seeding in stage 3 once the job's row is known
+  tkn_scr_lfsr u_lfsr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .load     (ing_valid_s3 && ing_first_s3),
+      .seed_cw  (ing_cw_q),
+      .seed_row (jt_ing_row),
+      .advance  (ing_valid_s3 && !ing_first_s3),
+      .keystream(ing_keystream)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_valid_s4 <= 1'b0;
+      ing_first_s4 <= 1'b0;
+      ing_end_s4   <= 1'b0;
+      ing_good_s4  <= 1'b0;
+      ing_soft_s4  <= 1'b0;
+      ing_fwd_s4   <= 1'b0;
+      ing_pair_s4  <= {TKN_PAIR_W{1'b0}};
+      ing_beat_s4  <= FIRST_BEAT;
+    end else begin
+      ing_valid_s4 <= ing_valid_s3;
+      if (ing_valid_s3) begin
+        ing_first_s4 <= ing_first_s3;
+        ing_end_s4   <= ing_end_s3;
+        ing_good_s4  <= ing_good_s3;
+        ing_soft_s4  <= ing_soft_s3;
+        ing_fwd_s4   <= ing_fwd_s3;
+        ing_beat_s4  <= ing_beat_s3;
+      end
+      if (ing_valid_s3 && ing_first_s3) begin
+        ing_pair_s4 <= ing_pair_s3;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ing_valid_s3) begin
+      ing_data_s4 <= ing_data_s3;
+    end
+  end
+
+  assign ing_word_clear = ing_data_s4 ^ ing_keystream;
 
   // Assemble eight words into a column block
-  assign ing_word_sel   = ing_beat_s2[WORD_SEL_W-1:0];
-  assign ing_col_valid  = ing_valid_s2 && (ing_word_sel == LAST_WORD);
-  assign ing_col_index  = ing_beat_s2[BEAT_W-1:WORD_SEL_W];
+  assign ing_word_sel   = ing_beat_s4[WORD_SEL_W-1:0];
+  assign ing_col_valid  = ing_valid_s4 && (ing_word_sel == LAST_WORD);
+  assign ing_col_index  = ing_beat_s4[BEAT_W-1:WORD_SEL_W];
   assign ing_col_data   = {ing_word_clear, ing_block_q};
 
   genvar word;
   generate
     for (word = 0; word < TKN_BEATS_PER_COL - 1; word = word + 1) begin : g_word
       always @(posedge clk) begin
-        if (ing_valid_s2 && ing_word_sel == word) begin
+        if (ing_valid_s4 && ing_word_sel == word) begin
           ing_block_q[word*WORD_W+:WORD_W] <= ing_word_clear;
         end
       end
@@ -426,7 +504,7 @@ module tkn_ing (
   endgenerate
 
   // Forward soft column blocks; the builder takes one every 8 beats
-  assign ing_sfb_col_valid = ing_col_valid && ing_fwd_s2;
+  assign ing_sfb_col_valid = ing_col_valid && ing_fwd_s4;
   assign ing_sfb_col = ing_col_index;
   assign ing_sfb_col_data = ing_col_data;
 
@@ -440,19 +518,19 @@ module tkn_ing (
       ing_sfb_end      <= 1'b0;
       ing_sfb_end_good <= 1'b0;
     end else begin
-      ing_sfb_start <= ing_valid_s2 && ing_first_s2 && ing_fwd_s2;
-      ing_sfb_end   <= ing_valid_s2 && ing_end_s2 && ing_fwd_s2;
-      if (ing_valid_s2 && ing_first_s2) begin
-        ing_sfb_pair <= ing_pair_s2;
+      ing_sfb_start <= ing_valid_s4 && ing_first_s4 && ing_fwd_s4;
+      ing_sfb_end   <= ing_valid_s4 && ing_end_s4 && ing_fwd_s4;
+      if (ing_valid_s4 && ing_first_s4) begin
+        ing_sfb_pair <= ing_pair_s4;
       end
-      if (ing_valid_s2 && ing_end_s2) begin
-        ing_sfb_end_good <= ing_good_s2;
+      if (ing_valid_s4 && ing_end_s4) begin
+        ing_sfb_end_good <= ing_good_s4;
       end
     end
   end
 
   // Syndrome and weight of hard codewords only
-  assign ing_hard_col_valid = ing_col_valid && !ing_soft_s2;
+  assign ing_hard_col_valid = ing_col_valid && !ing_soft_s4;
 
   tkn_ing_syn u_syn (
       .clk            (clk),
@@ -487,6 +565,7 @@ module tkn_ing (
   assign ing_cbm_done_ones = ing_fin_ones_q;
 
   assign ing_reg_busy = (ing_beat_q != FIRST_BEAT) || ing_skip_q || ing_valid_s1 ||
-      ing_valid_s2 || ing_sfb_start || ing_sfb_end || ing_fin_q || ing_syn_busy;
+      ing_valid_s2 || ing_valid_s3 || ing_valid_s4 || ing_sfb_start || ing_sfb_end || ing_fin_q ||
+      ing_syn_busy;
 
 endmodule

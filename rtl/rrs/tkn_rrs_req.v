@@ -150,13 +150,13 @@ module tkn_rrs_req (
   output wire [TKN_MASK_W-1:0] rsp_dlv_s1;
 
   input wire [TKN_TAG_W-1:0] ing_rrs_tag;
-  output wire rrs_ing_tag_valid;
-  output wire [TKN_JOB_W-1:0] rrs_ing_tag_job;
-  output wire [TKN_MASK_W-1:0] rrs_ing_tag_mask;
-  output wire [TKN_MASK_W-1:0] rrs_ing_tag_dlv;
+  output reg rrs_ing_tag_valid;
+  output reg [TKN_JOB_W-1:0] rrs_ing_tag_job;
+  output reg [TKN_MASK_W-1:0] rrs_ing_tag_mask;
+  output reg [TKN_MASK_W-1:0] rrs_ing_tag_dlv;
   output reg [TKN_CODE_W-1:0] rrs_ing_tag_code;
   output reg [1:0] rrs_ing_tag_sense;
-  output wire [TKN_PAIR_W-1:0] rrs_ing_tag_pair;
+  output reg [TKN_PAIR_W-1:0] rrs_ing_tag_pair;
   input wire ing_rrs_dlv_valid;
   input wire [TKN_TAG_W-1:0] ing_rrs_dlv_tag;
   input wire [TKN_CW_W-1:0] ing_rrs_dlv_cw;
@@ -201,6 +201,12 @@ module tkn_rrs_req (
   wire [TKN_MASK_W-1:0] rrs_rsp_dlv_bypass;
   wire [OWN_W-1:0] rrs_look_owner;
   wire [CTX_W-1:0] rrs_look_idx;
+
+  // Tag lookup
+  wire rrs_look_valid;
+  wire [TKN_PAIR_W-1:0] rrs_look_pair;
+  reg [TKN_CODE_W-1:0] rrs_look_code;
+  reg [1:0] rrs_look_sense;
 
   integer free_index;
   integer table_index;
@@ -372,37 +378,57 @@ module tkn_rrs_req (
     end
   end
 
-  // Tag lookup for ingest: reads only, from the request handshake until the response is accepted
+  // Tag lookup for ingest: reads only, from the request handshake until the
+  // response is accepted
   assign rrs_look_owner = rrs_tag_owner[ing_rrs_tag];
   assign rrs_look_idx = rrs_tag_owner_idx[ing_rrs_tag];
   assign look_ctx = rrs_look_idx;
-  assign rrs_ing_tag_valid = rrs_tag_valid[ing_rrs_tag] && (rrs_look_owner != OWN_WRITE) &&
+  assign rrs_look_valid = rrs_tag_valid[ing_rrs_tag] && (rrs_look_owner != OWN_WRITE) &&
       !(m_req_valid && (m_req_tag == ing_rrs_tag)) &&
       !(rsp_valid_s1 && (rsp_tag_s1 == ing_rrs_tag));
-  assign rrs_ing_tag_job = rrs_tag_job[ing_rrs_tag];
-  assign rrs_ing_tag_mask = rrs_tag_mask[ing_rrs_tag];
-  assign rrs_ing_tag_dlv = rrs_tag_dlv[ing_rrs_tag];
-  assign rrs_ing_tag_pair = (rrs_look_owner == OWN_SOFT) ? rrs_soft_pair_q : {TKN_PAIR_W{1'b0}};
+  assign rrs_look_pair = (rrs_look_owner == OWN_SOFT) ? rrs_soft_pair_q : {TKN_PAIR_W{1'b0}};
 
   always @(*) begin
     case (rrs_look_owner)
       OWN_CTX: begin
-        rrs_ing_tag_code  = look_code;
-        rrs_ing_tag_sense = TKN_SENSE_HARD;
+        rrs_look_code  = look_code;
+        rrs_look_sense = TKN_SENSE_HARD;
       end
       OWN_SOFT: begin
-        rrs_ing_tag_code  = soft_tag_code;
-        rrs_ing_tag_sense = TKN_SENSE_SOFT;
+        rrs_look_code  = soft_tag_code;
+        rrs_look_sense = TKN_SENSE_SOFT;
       end
       OWN_WRITE: begin
-        rrs_ing_tag_code  = TKN_CODE_NONE;
-        rrs_ing_tag_sense = TKN_SENSE_PROGRAM;
+        rrs_look_code  = TKN_CODE_NONE;
+        rrs_look_sense = TKN_SENSE_PROGRAM;
       end
       default: begin
-        rrs_ing_tag_code  = TKN_CODE_DEFAULT;
-        rrs_ing_tag_sense = TKN_SENSE_HARD;
+        rrs_look_code  = TKN_CODE_DEFAULT;
+        rrs_look_sense = TKN_SENSE_HARD;
       end
     endcase
+  end
+
+  // Register the result, so that the lookup starts and ends at a flop on
+  // both sides; ingest takes it in the cycle after it presents the tag
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_ing_tag_valid <= 1'b0;
+      rrs_ing_tag_job   <= {TKN_JOB_W{1'b0}};
+      rrs_ing_tag_mask  <= {TKN_MASK_W{1'b0}};
+      rrs_ing_tag_dlv   <= {TKN_MASK_W{1'b0}};
+      rrs_ing_tag_code  <= TKN_CODE_DEFAULT;
+      rrs_ing_tag_sense <= TKN_SENSE_HARD;
+      rrs_ing_tag_pair  <= {TKN_PAIR_W{1'b0}};
+    end else begin
+      rrs_ing_tag_valid <= rrs_look_valid;
+      rrs_ing_tag_job   <= rrs_tag_job[ing_rrs_tag];
+      rrs_ing_tag_mask  <= rrs_tag_mask[ing_rrs_tag];
+      rrs_ing_tag_dlv   <= rrs_tag_dlv[ing_rrs_tag];
+      rrs_ing_tag_code  <= rrs_look_code;
+      rrs_ing_tag_sense <= rrs_look_sense;
+      rrs_ing_tag_pair  <= rrs_look_pair;
+    end
   end
 
   assign req_busy = (|rrs_tag_valid) || m_req_valid || rsp_valid_s1;

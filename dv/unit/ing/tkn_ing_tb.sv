@@ -152,6 +152,9 @@ module tkn_ing_tb;
 
   localparam int SYN_HOLD = 4;
 
+  // A hard codeword takes its slot at this beat, after the registered lookup
+  localparam int SLOT_BEAT = 3;
+
   // Clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -260,7 +263,7 @@ module tkn_ing_tb;
   );
 
   // Tag table of the recovery sequencer: the delivered bit is set from the
-  // cycle after the delivery
+  // cycle after the delivery, and the lookup result is registered
   bit tag_valid[32];
   bit [TKN_JOB_W-1:0] tag_job[32];
   bit [TKN_MASK_W-1:0] tag_mask[32];
@@ -270,13 +273,15 @@ module tkn_ing_tb;
   bit [TKN_PAIR_W-1:0] tag_pair[32];
   bit [TKN_ROW_W-1:0] job_row[32];
 
-  assign rrs_ing_tag_valid = tag_valid[ing_rrs_tag];
-  assign rrs_ing_tag_job = tag_job[ing_rrs_tag];
-  assign rrs_ing_tag_mask = tag_mask[ing_rrs_tag];
-  assign rrs_ing_tag_dlv = tag_dlv[ing_rrs_tag];
-  assign rrs_ing_tag_code = tag_code[ing_rrs_tag];
-  assign rrs_ing_tag_sense = tag_sense[ing_rrs_tag];
-  assign rrs_ing_tag_pair = tag_pair[ing_rrs_tag];
+  always @(posedge clk) begin
+    rrs_ing_tag_valid <= tag_valid[ing_rrs_tag];
+    rrs_ing_tag_job   <= tag_job[ing_rrs_tag];
+    rrs_ing_tag_mask  <= tag_mask[ing_rrs_tag];
+    rrs_ing_tag_dlv   <= tag_dlv[ing_rrs_tag];
+    rrs_ing_tag_code  <= tag_code[ing_rrs_tag];
+    rrs_ing_tag_sense <= tag_sense[ing_rrs_tag];
+    rrs_ing_tag_pair  <= tag_pair[ing_rrs_tag];
+  end
   assign jt_ing_row = job_row[ing_jt_id];
 
   always @(posedge clk) begin
@@ -325,7 +330,7 @@ module tkn_ing_tb;
   int beat_index = 0;
   bit slot_held = 1'b0;
   bit drive_first = 1'b0;
-  bit drive_second = 1'b0;
+  bit drive_slot = 1'b0;
   bit drive_soft = 1'b0;
   bit [127:0] image[145];
   bit [TKN_SYN_BITS-1:0] syn_expect;
@@ -343,7 +348,7 @@ module tkn_ing_tb;
       // Stalls, and stalls inside a codeword
       if (s_rd_tvalid && !s_rd_tready) begin
         stalls++;
-        if (beat_index > 1) begin
+        if (beat_index > SLOT_BEAT) begin
           inner_stalls++;
         end
       end
@@ -447,13 +452,13 @@ module tkn_ing_tb;
         fail("s_rd_tready low for a soft read");
       end
 
-      // Slot takes: exactly at the second beat of a hard read while no slot is held
-      if (s_rd_tvalid && s_rd_tready && drive_second && !drive_soft) begin
+      // Slot takes: exactly at the slot beat of a hard read while no slot is held
+      if (s_rd_tvalid && s_rd_tready && drive_slot && !drive_soft) begin
         if (ing_cbm_take != !slot_held) begin
-          fail($sformatf("take %0d at a second beat with slot held %0d", ing_cbm_take, slot_held));
+          fail($sformatf("take %0d at a slot beat with slot held %0d", ing_cbm_take, slot_held));
         end
       end else if (ing_cbm_take) begin
-        fail("take outside the second beat of a hard read");
+        fail("take outside the slot beat of a hard read");
       end
       if (ing_cbm_take) begin
         takes++;
@@ -567,7 +572,7 @@ module tkn_ing_tb;
       reg_erase_thr = (b == length - 1) ? item.thr_last[TKN_ONES_W-1:0] :
           item.thr_early[TKN_ONES_W-1:0];
       drive_first = (b == 0);
-      drive_second = (b == 1);
+      drive_slot = (b == SLOT_BEAT);
       drive_soft = item.is_soft;
       beat_index = b;
       #1;
@@ -584,7 +589,7 @@ module tkn_ing_tb;
     #1;
     s_rd_tvalid  = 1'b0;
     drive_first  = 1'b0;
-    drive_second = 1'b0;
+    drive_slot   = 1'b0;
     drive_soft   = 1'b0;
     beat_index   = 0;
   endtask
@@ -759,8 +764,10 @@ module tkn_ing_tb;
         cbm_ing_avail = 1'b1;
       end
     join
-    if (stalls < 38 || stalls > 41) begin
-      fail($sformatf("%0d stalls while no slot was offered, expected about 40", stalls));
+    // Ready drops at the slot beat, SLOT_BEAT cycles into the 40 without a slot
+    if (stalls < 39 - SLOT_BEAT || stalls > 42 - SLOT_BEAT) begin
+      fail($sformatf("%0d stalls while no slot was offered, expected about %0d", stalls,
+                     40 - SLOT_BEAT));
     end
 
     // Next codeword waits for a slot after a good one

@@ -678,30 +678,58 @@ module tb_rrs #(
     end
   endfunction
 
-  // Check the tag lookup of this cycle
+  // Expected result of the tag presented this cycle. The lookup is
+  // registered, so the expectation is compared with the outputs one cycle
+  // later.
+  typedef struct {
+    bit pending;
+    int tag;
+    bit open;
+    int job;
+    logic [TKN_MASK_W-1:0] mask;
+    logic [TKN_MASK_W-1:0] dlv;
+    bit strict;
+    bit held;
+  } lookup_t;
+
+  lookup_t look_q;
+
+  // Check last cycle's tag lookup and note this cycle's
   function automatic void check_lookup();
     int tag;
     bit offered;
+    lookup_t last;
+    last = look_q;
     tag = int'(ing_rrs_tag);
     offered = m_req_valid && m_req_ready && int'(m_req_tag) == tag;
-    if (tag_open[tag]) begin
+    look_q = '{
+        pending: 1'b1,
+        tag: tag,
+        open: tag_open[tag],
+        job: tag_job[tag],
+        mask: tag_mask[tag],
+        dlv: tag_dlv[tag],
+        strict: strict_lookup && !offered,
+        held: m_req_valid && int'(m_req_tag) == tag
+    };
+    if (!last.pending) return;
+    if (last.open) begin
       lookups_checked++;
-      if (!rrs_ing_tag_valid || int'(rrs_ing_tag_job) != tag_job[tag] ||
-          rrs_ing_tag_mask != tag_mask[tag] || rrs_ing_tag_dlv != tag_dlv[tag] ||
+      if (!rrs_ing_tag_valid || int'(rrs_ing_tag_job) != last.job ||
+          rrs_ing_tag_mask != last.mask || rrs_ing_tag_dlv != last.dlv ||
           rrs_ing_tag_code != CODE_FIRST || rrs_ing_tag_sense != TKN_SENSE_HARD) begin
         fail_check($sformatf(
             "lookup of tag %0d: valid %0d job %0d mask %h dlv %h code %0d sense %0d, expected 1 %0d %h %h %0d 0",
-            tag, rrs_ing_tag_valid, rrs_ing_tag_job, rrs_ing_tag_mask, rrs_ing_tag_dlv,
-            rrs_ing_tag_code, rrs_ing_tag_sense, tag_job[tag], tag_mask[tag], tag_dlv[tag],
-            CODE_FIRST));
+            last.tag, rrs_ing_tag_valid, rrs_ing_tag_job, rrs_ing_tag_mask, rrs_ing_tag_dlv,
+            rrs_ing_tag_code, rrs_ing_tag_sense, last.job, last.mask, last.dlv, CODE_FIRST));
       end
-    end else if (strict_lookup && !offered) begin
+    end else if (last.strict) begin
       lookups_checked++;
-      if (rrs_ing_tag_valid && m_req_valid && int'(m_req_tag) == tag) begin
+      if (rrs_ing_tag_valid && last.held) begin
         fail_check($sformatf("lookup of tag %0d valid while its request is offered but not taken",
-                             tag));
+                             last.tag));
       end else if (rrs_ing_tag_valid) begin
-        fail_check($sformatf("lookup of tag %0d valid after its response was accepted", tag));
+        fail_check($sformatf("lookup of tag %0d valid after its response was accepted", last.tag));
       end
     end
   endfunction
@@ -940,6 +968,8 @@ module tb_rrs #(
       out_rrs_res_valid <= 1'b0;
       reg_rrs_cpl_ready <= 1'b0;
       ing_rrs_tag <= TKN_TAG_W'(random_word());
+      look_q.pending = 1'b0;
+      s_look_q.pending = 1'b0;
       drive_idle();
       script_reset_step();
     end else begin

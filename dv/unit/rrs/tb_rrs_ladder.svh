@@ -503,27 +503,46 @@
                      wait_cycles: pick(0, s_gap)});
   endfunction
 
-  // Ingest's lookup of an open tag
+  // Ingest's lookup of an open tag, compared one cycle after the tag was
+  // presented because the lookup is registered
+  typedef struct {
+    bit pending;
+    int tag;
+    bit open;
+    step_t item;
+    logic [TKN_MASK_W-1:0] dlv;
+  } s_lookup_t;
+
+  s_lookup_t s_look_q;
+
   function automatic void s_check_lookup();
     int tag;
+    s_lookup_t last;
     step_t item;
+    last = s_look_q;
     tag = int'(ing_rrs_tag);
-    if (!s_tag_open[tag]) return;
-    item = steps[tag_step[tag]];
+    s_look_q.pending = 1'b1;
+    s_look_q.tag = tag;
+    s_look_q.open = s_tag_open[tag];
+    s_look_q.dlv = s_tag_dlv[tag];
+    if (s_tag_open[tag]) s_look_q.item = steps[tag_step[tag]];
+    if (!last.pending || !last.open) return;
+    tag = last.tag;
+    item = last.item;
     lookups_checked++;
     if (item.op == TKN_REQ_OP_PROGRAM) begin
       if (rrs_ing_tag_valid) fail_check($sformatf("lookup of program tag %0d valid", tag));
       return;
     end
     if (!rrs_ing_tag_valid || int'(rrs_ing_tag_job) != item.job || rrs_ing_tag_mask != item.mask ||
-        rrs_ing_tag_dlv != s_tag_dlv[tag] || rrs_ing_tag_sense != item.sense ||
+        rrs_ing_tag_dlv != last.dlv || rrs_ing_tag_sense != item.sense ||
         (!item.any_code && rrs_ing_tag_code != item.code) ||
         (item.sense == TKN_SENSE_SOFT && item.pair >= 0 && int'(rrs_ing_tag_pair) != item.pair)) begin
       fail_check($sformatf(
           "lookup of tag %0d: valid %0d job %0d mask %h dlv %h sense %0d code %0d pair %0d, expected job %0d mask %h dlv %h sense %0d code %0d pair %0d",
           tag, rrs_ing_tag_valid, rrs_ing_tag_job, rrs_ing_tag_mask, rrs_ing_tag_dlv,
           rrs_ing_tag_sense, rrs_ing_tag_code, rrs_ing_tag_pair, item.job, item.mask,
-          s_tag_dlv[tag], item.sense, item.code, item.pair));
+          last.dlv, item.sense, item.code, item.pair));
     end
   endfunction
 
