@@ -790,6 +790,12 @@ so ``s_rd_tready`` depends on no other unit's lookup logic. Taking the slot
 earlier would need a combinational path from ``s_rd_tid`` or from
 ``tkn_rrs`` to ``s_rd_tready``.
 
+The buffer manager starts the decoder from its own record of the dispatch
+(set at the start, cleared at the decoder's done pulse), which matches the
+decoder's busy flag in every cycle. It does not read that flag, so no path
+runs from ``tkn_bfd`` through ``tkn_cbm`` and back. The decoder's checker
+asserts that every start finds the decoder idle.
+
 On-chip RAM
 -----------
 

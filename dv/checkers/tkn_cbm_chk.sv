@@ -42,7 +42,6 @@ module tkn_cbm_chk #(
     input logic                    ing_cbm_done_valid,
     input logic                    cbm_bfd_start,
     input logic                    cbm_bfd_copy,
-    input logic                    bfd_busy,
     input logic                    bfd_cbm_rx_rd_en,
     input logic                    bfd_cbm_dec_rd_en,
     input logic                    bfd_cbm_dec_wr_en,
@@ -163,7 +162,7 @@ module tkn_cbm_chk #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dispatch_wait <= '0;
-    end else if (cbm_open_q && cbm_wait_valid && !cbm_dec_busy_q && !bfd_busy && cbm_free_mask != '0 &&
+    end else if (cbm_open_q && cbm_wait_valid && !cbm_dec_busy_q && cbm_free_mask != '0 &&
                  !cbm_bfd_start) begin
       dispatch_wait <= dispatch_wait + 8'd1;
     end else begin
@@ -333,7 +332,7 @@ module tkn_cbm_chk #(
   a_start_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
       cbm_bfd_start |-> cbm_wait_valid && own_wait_head == OWN_WAIT && own_free_low == OWN_FREE &&
-          !bfd_busy && !cbm_dec_busy_q)
+          !cbm_dec_busy_q)
   else $error("tkn_cbm_chk: decoder started without a waiting and a free slot");
 
   a_start_apart :
@@ -528,7 +527,6 @@ bind tkn_cbm tkn_cbm_chk #(
     .ing_cbm_done_valid(ing_cbm_done_valid),
     .cbm_bfd_start(cbm_bfd_start),
     .cbm_bfd_copy(cbm_bfd_copy),
-    .bfd_busy(bfd_busy),
     .bfd_cbm_rx_rd_en(bfd_cbm_rx_rd_en),
     .bfd_cbm_dec_rd_en(bfd_cbm_dec_rd_en),
     .bfd_cbm_dec_wr_en(bfd_cbm_dec_wr_en),

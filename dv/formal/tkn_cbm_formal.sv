@@ -15,7 +15,6 @@ module tkn_cbm_formal (
     ing_cbm_done_code,
     ing_cbm_done_weight,
     ing_cbm_done_ones,
-    bfd_busy,
     bfd_cbm_rx_rd_en,
     bfd_cbm_rx_rd_col,
     bfd_cbm_dec_rd_en,
@@ -62,7 +61,6 @@ module tkn_cbm_formal (
   input logic [TKN_CODE_W-1:0] ing_cbm_done_code;
   input logic [TKN_WEIGHT_W-1:0] ing_cbm_done_weight;
   input logic [TKN_ONES_W-1:0] ing_cbm_done_ones;
-  input logic bfd_busy;
   input logic bfd_cbm_rx_rd_en;
   input logic [TKN_COL_W-1:0] bfd_cbm_rx_rd_col;
   input logic bfd_cbm_dec_rd_en;
@@ -139,7 +137,6 @@ module tkn_cbm_formal (
       .cbm_bfd_start      (cbm_bfd_start),
       .cbm_bfd_copy       (cbm_bfd_copy),
       .cbm_bfd_weight     (cbm_bfd_weight),
-      .bfd_busy           (bfd_busy),
       .bfd_cbm_rx_rd_en   (bfd_cbm_rx_rd_en),
       .bfd_cbm_rx_rd_col  (bfd_cbm_rx_rd_col),
       .cbm_bfd_rx_rd_data (cbm_bfd_rx_rd_data),

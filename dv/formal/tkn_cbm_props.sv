@@ -32,7 +32,6 @@ module tkn_cbm_props (
     cbm_sws_held,
     cbm_sws_pending,
     cbm_open_q,
-    bfd_busy,
     cbm_free_count
 );
 
@@ -82,7 +81,6 @@ module tkn_cbm_props (
   input logic cbm_sws_held;
   input logic cbm_sws_pending;
   input logic cbm_open_q;
-  input logic bfd_busy;
   input logic [COUNT_W-1:0] cbm_free_count;
 
   function automatic logic [OWN_W-1:0] owner_of(input logic [SLOT_W-1:0] slot);
@@ -214,8 +212,8 @@ module tkn_cbm_props (
       a_priority :
       assert (!(ing_cbm_take && cbm_wait_valid && !cbm_dec_busy_q) || cbm_free_count >= 3'd2);
       a_dispatch :
-      assert (!(cbm_open_q && cbm_wait_valid && !cbm_dec_busy_q && !bfd_busy &&
-                cbm_free_count != '0) || cbm_start);
+      assert (!(cbm_open_q && cbm_wait_valid && !cbm_dec_busy_q && cbm_free_count != '0) ||
+              cbm_start);
 
       // Working set: output holds one entry at a time, offers stay until
       // taken, and hard traffic passes a waiting working set at most once
@@ -291,6 +289,5 @@ bind tkn_cbm tkn_cbm_props u_cbm_props (
     .cbm_sws_held     (cbm_sws_held),
     .cbm_sws_pending  (cbm_sws_pending),
     .cbm_open_q       (cbm_open_q),
-    .bfd_busy         (bfd_busy),
     .cbm_free_count   (cbm_free_count)
 );

@@ -18,7 +18,6 @@ module tkn_cbm (
     cbm_bfd_start,
     cbm_bfd_copy,
     cbm_bfd_weight,
-    bfd_busy,
     bfd_cbm_rx_rd_en,
     bfd_cbm_rx_rd_col,
     cbm_bfd_rx_rd_data,
@@ -132,7 +131,6 @@ module tkn_cbm (
   output wire cbm_bfd_start;
   output wire cbm_bfd_copy;
   output wire [TKN_WEIGHT_W-1:0] cbm_bfd_weight;
-  input wire bfd_busy;
   input wire bfd_cbm_rx_rd_en;
   input wire [TKN_COL_W-1:0] bfd_cbm_rx_rd_col;
   output wire [TKN_Z-1:0] cbm_bfd_rx_rd_data;
@@ -353,8 +351,10 @@ module tkn_cbm (
 
   assign cbm_ing_wr_slot = (ing_cbm_wr_col == FIRST_COL) ? cbm_ing_tail_q : cbm_ing_wr_q;
 
-  // Dispatch the oldest waiting codeword with a free decision slot
-  assign cbm_start = cbm_open_q && !cbm_dec_busy_q && !bfd_busy && cbm_wait_valid && cbm_free_any;
+  // Dispatch the oldest waiting codeword with a free decision slot. The
+  // decoder is idle exactly while no dispatch is open, so the decoder's own
+  // busy flag is not consulted and no path crosses the block from it.
+  assign cbm_start = cbm_open_q && !cbm_dec_busy_q && cbm_wait_valid && cbm_free_any;
   assign cbm_dec_done = cbm_dec_busy_q && bfd_cbm_done;
 
   assign cbm_bfd_start = cbm_start;

@@ -48,7 +48,6 @@ module tkn_hdp (
     cbm_bfd_start,
     cbm_bfd_copy,
     cbm_bfd_weight,
-    bfd_busy,
     bfd_cbm_rx_rd_en,
     bfd_cbm_rx_rd_col,
     cbm_bfd_rx_rd_data,
@@ -133,7 +132,6 @@ module tkn_hdp (
   input wire cbm_bfd_start;
   input wire cbm_bfd_copy;
   input wire [TKN_WEIGHT_W-1:0] cbm_bfd_weight;
-  output wire bfd_busy;
   output wire bfd_cbm_rx_rd_en;
   output wire [TKN_COL_W-1:0] bfd_cbm_rx_rd_col;
   input wire [TKN_Z-1:0] cbm_bfd_rx_rd_data;
@@ -151,6 +149,10 @@ module tkn_hdp (
   // The syndrome of a whole codeword passes from ingest to the decoder in
   // one cycle, so both units are placed as one block to keep it off pins.
   wire [TKN_SYN_BITS-1:0] ing_bfd_syn;
+
+  // The buffer manager tracks decoder occupancy itself, so the decoder's busy
+  // flag stays inside the block
+  wire bfd_busy_unused;
 
   // Channel read stream ingest
   tkn_ing #(
@@ -212,7 +214,7 @@ module tkn_hdp (
       .cbm_bfd_weight     (cbm_bfd_weight),
       .ing_bfd_syn        (ing_bfd_syn),
       .reg_bf_thr         (reg_bf_thr),
-      .bfd_busy           (bfd_busy),
+      .bfd_busy           (bfd_busy_unused),
       .bfd_cbm_rx_rd_en   (bfd_cbm_rx_rd_en),
       .bfd_cbm_rx_rd_col  (bfd_cbm_rx_rd_col),
       .cbm_bfd_rx_rd_data (cbm_bfd_rx_rd_data),

@@ -362,7 +362,6 @@ module tkn_top (
   wire bfd_cbm_done_ok;
   wire [TKN_ITER_W-1:0] bfd_cbm_done_iters;
   wire [TKN_CORR_W-1:0] bfd_cbm_done_corr;
-  wire bfd_busy;
 
   // Buffer manager and output
   wire cbm_out_valid;
@@ -802,7 +801,6 @@ module tkn_top (
       .cbm_bfd_start      (cbm_bfd_start),
       .cbm_bfd_copy       (cbm_bfd_copy),
       .cbm_bfd_weight     (cbm_bfd_weight),
-      .bfd_busy           (bfd_busy),
       .bfd_cbm_rx_rd_en   (bfd_cbm_rx_rd_en),
       .bfd_cbm_rx_rd_col  (bfd_cbm_rx_rd_col),
       .cbm_bfd_rx_rd_data (cbm_bfd_rx_rd_data),
@@ -840,7 +838,6 @@ module tkn_top (
       .cbm_bfd_start      (cbm_bfd_start),
       .cbm_bfd_copy       (cbm_bfd_copy),
       .cbm_bfd_weight     (cbm_bfd_weight),
-      .bfd_busy           (bfd_busy),
       .bfd_cbm_rx_rd_en   (bfd_cbm_rx_rd_en),
       .bfd_cbm_rx_rd_col  (bfd_cbm_rx_rd_col),
       .cbm_bfd_rx_rd_data (cbm_bfd_rx_rd_data),

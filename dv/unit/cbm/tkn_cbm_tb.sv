@@ -110,7 +110,6 @@ module tkn_cbm_tb;
       .cbm_bfd_start      (cbm_bfd_start),
       .cbm_bfd_copy       (cbm_bfd_copy),
       .cbm_bfd_weight     (cbm_bfd_weight),
-      .bfd_busy           (bfd_busy),
       .bfd_cbm_rx_rd_en   (bfd_cbm_rx_rd_en),
       .bfd_cbm_rx_rd_col  (bfd_cbm_rx_rd_col),
       .cbm_bfd_rx_rd_data (cbm_bfd_rx_rd_data),
