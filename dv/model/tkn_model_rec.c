@@ -12,11 +12,13 @@
 /*
  * Each page under policy auto or a soft policy is followed from its first
  * request to its last record. Where the specification leaves a choice open
- * (the exact cycle in which a table change or a tracking sweep is seen, the
- * order of the probes of one level, which failing codeword is decoded softly
- * first, ties of the valley base, the meaning of "moves to its next step"),
- * a page keeps every state that the choices allow, and each request of the
- * design keeps only the states that could have issued it.
+ * (the exact cycle in which a step or a soft centre copies a set or latches a
+ * setting, or a tracking sweep is seen, the order of the probes of one level,
+ * which failing codeword is decoded softly first, ties of the valley base,
+ * the meaning of "moves to its next step"), a page keeps every state that the
+ * choices allow, and each request of the design keeps only the states that
+ * could have issued it. A hard read at a retry entry has no such choice: it
+ * uses the table in effect in the cycle it is sent.
  */
 
 #define REC_MAX_STATES  32
@@ -29,6 +31,7 @@
 #define REC_CODE_NONE   0xFF
 #define REC_CODE_ANY    (-2)
 #define REC_LARGE       0x7FFFFFFF
+#define REC_COMMITS     64
 
 /* Cycles in which an earlier table value or a running sweep may still be seen */
 #define REC_TABLE_WINDOW 32
@@ -73,6 +76,9 @@ typedef struct {
     uint64_t full;
     int code;
     int probe;
+    int retry;
+    long long read_at;
+    uint32_t read_levels;
     int have[REC_CWS];
     int weight[REC_CWS];
     int ones[REC_CWS];
@@ -206,6 +212,13 @@ static struct {
     long long flush_at[8];
     int age_period;
     long long age_since;
+
+    /* Retry tables after each commit, by commit number, with the stamp of each commit */
+    int stamped;
+    long long stamp;
+    long long commits;
+    long long commit_stamp[REC_COMMITS];
+    uint64_t tables[REC_COMMITS][16];
     char msg[4096];
 } rec;
 
@@ -316,6 +329,77 @@ static void ver_write(rec_ver_t *ver, uint64_t value)
     ver->prev = ver->cur;
     ver->cur = value;
     ver->at = rec.now;
+}
+
+/* Retry-table commits */
+void tkn_rec_stamp(long long stamp)
+{
+    rec.stamp = stamp;
+    rec.stamped = 1;
+}
+
+static long long rec_when(void)
+{
+    return rec.stamped ? rec.stamp : rec.now;
+}
+
+/*
+ * Commits in effect at a time. A commit takes effect at the end of its access
+ * phase, so a request sent in that cycle still reads the table before it.
+ */
+static long long commits_before(long long when)
+{
+    long long n = rec.commits;
+
+    while (n > 0 && n > rec.commits - REC_COMMITS + 1 &&
+           rec.commit_stamp[n % REC_COMMITS] >= when)
+        n--;
+    return n;
+}
+
+static uint64_t table_entry(long long commit, int entry)
+{
+    return rec.tables[commit % REC_COMMITS][entry & 15];
+}
+
+/* Retry entry as a request sent now reads it */
+static uint64_t retry_now(int entry)
+{
+    return table_entry(commits_before(rec_when()), entry);
+}
+
+/* Values of an offset code for a hard read sent now */
+static int read_values(int die, int code, uint64_t *out)
+{
+    if (code >= 0 && code < 16) {
+        out[0] = retry_now(code);
+        return 1;
+    }
+    return code_values(die, code, out);
+}
+
+/*
+ * A tried set of a retry read stands for its entry in the active table after
+ * an even number of later commits, and in the table of before the latest
+ * commit after an odd number. Over none or one commit that is the set it read.
+ */
+static uint64_t tried_full(const rec_tried_t *t)
+{
+    long long active;
+    long long followed;
+
+    if (!t->retry)
+        return t->full;
+    active = commits_before(rec_when());
+    followed = active - commits_before(t->read_at);
+    return table_entry((followed & 1) ? active - 1 : active, t->code) & 0x00FFFFFFFFFFFFFFull;
+}
+
+static uint64_t tried_offsets(int ptype, const rec_tried_t *t)
+{
+    if (!t->retry)
+        return t->offsets;
+    return off_mask(tried_full(t), t->read_levels, ptype);
 }
 
 /* Note changes of the settings that a step or a soft sequence latches */
@@ -498,8 +582,12 @@ void tkn_rec_retry_commit(void)
     int maybe = rec.now - rec.sweep_at < REC_SWEEP_WINDOW;
 
     rec.commit_at = rec.now;
-    for (int e = 0; e < 16; e++)
+    rec.commits++;
+    rec.commit_stamp[rec.commits % REC_COMMITS] = rec_when();
+    for (int e = 0; e < 16; e++) {
+        rec.tables[rec.commits % REC_COMMITS][e] = retry_active(e);
         ver_write(&rec.retry[e], retry_active(e));
+    }
     for (int i = 0; i < RLT_ENTRIES; i++)
         rlt_sweep(i, rlt_commit_of, maybe);
     rec.sweep_at = rec.now;
@@ -574,7 +662,9 @@ void tkn_rec_reset(int has_soft, int has_rlt)
         rec.retry[e].cur = retry_active(e);
         rec.retry[e].prev = rec.retry[e].cur;
         rec.retry[e].at = -(1ll << 40);
+        rec.tables[0][e] = rec.retry[e].cur;
     }
+    rec.commit_stamp[0] = -(1ll << 40);
     for (int d = 0; d < 8; d++) {
         rec.learned[d].at = -(1ll << 40);
         rec.learned_full[d].at = -(1ll << 40);
@@ -673,10 +763,10 @@ static int hard_room(const rec_state_t *s, int mask)
     return out;
 }
 
-static int tried_find(const rec_state_t *s, uint64_t offsets)
+static int tried_find(const rec_page_t *page, const rec_state_t *s, uint64_t offsets)
 {
     for (int t = 0; t < s->ntried; t++)
-        if (!s->tried[t].probe && s->tried[t].offsets == offsets)
+        if (!s->tried[t].probe && tried_offsets(page->ptype, &s->tried[t]) == offsets)
             return t;
     return -1;
 }
@@ -727,7 +817,7 @@ static int emit_hard(const rec_page_t *page, const rec_state_t *s, int kind, int
     }
     /* Probes are kept apart from the tried sets, since their code is open */
     if (!s->repeat && (kind == K_FIRST || kind == K_TRACK || kind == K_RETRY || kind == K_PROBE)) {
-        int index = kind == K_PROBE ? -1 : tried_find(&t, t.offsets);
+        int index = kind == K_PROBE ? -1 : tried_find(page, &t, t.offsets);
         if (index < 0 && t.ntried < REC_MAX_TRIED) {
             index = t.ntried++;
             memset(&t.tried[index], 0, sizeof t.tried[index]);
@@ -735,6 +825,9 @@ static int emit_hard(const rec_page_t *page, const rec_state_t *s, int kind, int
             t.tried[index].full = offsets & 0x00FFFFFFFFFFFFFFull;
             t.tried[index].code = kind == K_PROBE ? REC_CODE_ANY : code;
             t.tried[index].probe = kind == K_PROBE;
+            t.tried[index].retry = kind == K_RETRY;
+            t.tried[index].read_at = rec_when();
+            t.tried[index].read_levels = s->levels;
         }
         t.cur_tried = index;
     } else if (kind == K_FINAL) {
@@ -1017,7 +1110,7 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                 }
                 if (codes[i] >= 0 && codes[i] < RLT_CODES) {
                     uint64_t values[4];
-                    int nv = code_values(page->die, codes[i], values);
+                    int nv = read_values(page->die, codes[i], values);
                     for (int v = 0; v < nv; v++) {
                         if (!emit_hard(page, s, K_TRACK, codes[i], values[v], phase_mask(s, CW_FAILING))) {
                             static rec_state_t t;
@@ -1032,7 +1125,7 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                     /* An unknown entry may name any code */
                     for (int c = 0; c < RLT_CODES; c++) {
                         uint64_t values[4];
-                        int nv = code_values(page->die, c, values);
+                        int nv = read_values(page->die, c, values);
                         for (int v = 0; v < nv; v++)
                             emit_hard(page, s, K_TRACK, c, values[v], phase_mask(s, CW_FAILING));
                     }
@@ -1044,9 +1137,8 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
         case S_RETRY: {
             int entry = s->retry_next;
             int retry_max;
-            uint64_t values[4];
-            int nv;
-            int emitted = 0;
+            static rec_state_t t;
+            uint64_t value;
             if (s->latch_for != LATCH_RETRY) {
                 latch_step(page, s, LATCH_RETRY);
                 goto out;
@@ -1065,23 +1157,17 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                     continue;
                 }
             }
-            nv = code_values(page->die, entry, values);
-            for (int v = 0; v < nv; v++) {
-                static rec_state_t t;
-                memcpy(&t, s, sizeof t);
-                t.retry_next = entry + 1;
-                if (tried_find(&t, off_mask(values[v], s->levels, page->ptype)) >= 0) {
-                    gen(page, &t);
-                } else if (!emit_hard(page, &t, K_RETRY, entry, values[v], phase_mask(s, CW_FAILING))) {
-                    t.step = S_VALLEY;
-                    gen(page, &t);
-                }
-                emitted = 1;
+            /* Skip or read the entry on the table that the read would be sent with */
+            value = retry_now(entry);
+            memcpy(&t, s, sizeof t);
+            t.retry_next = entry + 1;
+            if (tried_find(page, &t, off_mask(value, s->levels, page->ptype)) >= 0) {
+                gen(page, &t);
+            } else if (!emit_hard(page, &t, K_RETRY, entry, value, phase_mask(s, CW_FAILING))) {
+                t.step = S_VALLEY;
+                gen(page, &t);
             }
-            if (emitted)
-                goto out;
-            s->step = S_VALLEY;
-            continue;
+            goto out;
         }
 
         case S_VALLEY: {
@@ -1121,9 +1207,9 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                     continue;
                 memcpy(&u, s, sizeof u);
                 u.base_tried = t;
-                u.base = s->tried[t].offsets;
+                u.base = tried_offsets(page->ptype, &s->tried[t]);
                 u.work = u.base;
-                u.base_full = s->tried[t].full;
+                u.base_full = tried_full(&s->tried[t]);
                 u.work_full = u.base_full;
                 u.step = S_PROBE;
                 if (u.nlev > 0)
@@ -1260,7 +1346,8 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                     int centres[REC_MAX_TRIED];
                     int nc = own_centres(s, c, centres);
                     for (int i = 0; i < nc; i++)
-                        soft_at(page, s, c, s->tried[centres[i]].offsets, s->tried[centres[i]].code);
+                        soft_at(page, s, c, tried_offsets(page->ptype, &s->tried[centres[i]]),
+                                s->tried[centres[i]].code);
                     /* A codeword without a delivered hard read has no lowest weight */
                     if (nc == 0)
                         soft_at(page, s, c, 0, REC_CODE_DEFAULT);

@@ -34,10 +34,15 @@ extern "C" {
 /*
  * Every call names the job by its testbench id. Time is the cycle count of
  * the testbench, used for the windows in which a table change or a tracking
- * sweep may or may not be seen by a request.
+ * sweep may or may not be seen by a request. A stamp is the simulation time
+ * of a clock edge: that of the cycle a request was first offered, of a
+ * response or of the end of a retry-table commit's access phase. Stamps order
+ * a commit and a request in one cycle the same from every process of the
+ * testbench; without them the cycle count is used.
  */
 void tkn_rec_reset(int has_soft, int has_rlt);
 void tkn_rec_time(long long cycle);
+void tkn_rec_stamp(long long stamp);
 int tkn_rec_job(int job, int die, int row, int ptype, int mask, int policy, int lut);
 int tkn_rec_request(int job, int tag, int sense, int mask, long long offsets,
                     long long valid_since);

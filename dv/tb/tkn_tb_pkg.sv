@@ -927,6 +927,7 @@ package tkn_tb_pkg;
     function void rec_request(tb_read read, bit [55:0] offsets, longint unsigned since);
       tb_job job = read.job;
       tkn_rec_time(longint'(cycle));
+      tkn_rec_stamp(rec_stamp_now() - (since != 0 && since <= cycle ? longint'(cycle - since) * REC_EDGE_PS : 0));
       if (tkn_rec_request(job.id, read.tag, read.sense, read.mask, longint'(offsets),
                           longint'(since == 0 ? cycle : since)) != 0) begin
         rec_desync++;
@@ -985,6 +986,7 @@ package tkn_tb_pkg;
     function void rec_response(tb_read read, bit fail);
       int result;
       tkn_rec_time(longint'(cycle));
+      tkn_rec_stamp(rec_stamp_now());
       result = tkn_rec_response(read.job.id, read.tag, fail);
       if (result < 0) begin
         rec_desync++;

@@ -2,6 +2,7 @@
 
   import "DPI-C" function void tkn_rec_reset(input int has_soft, input int has_rlt);
   import "DPI-C" function void tkn_rec_time(input longint cycle);
+  import "DPI-C" function void tkn_rec_stamp(input longint stamp);
   import "DPI-C" function int tkn_rec_job(input int job, input int die, input int row,
                                           input int ptype, input int mask, input int policy,
                                           input int lut);
@@ -56,3 +57,11 @@
   localparam int REC_F_SOFT = 10;
   localparam int REC_F_ANY_CODE = 11;
   localparam int REC_RSP_DECODE = 'h100;
+
+  // Clock period of the testbench, for the stamp of the cycle a request was first offered
+  localparam longint REC_EDGE_PS = 12500;
+
+  // Time of the current clock edge in picoseconds, the same in every process
+  function automatic longint rec_stamp_now();
+    return longint'($realtime * 1000.0);
+  endfunction
