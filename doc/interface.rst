@@ -849,7 +849,16 @@ use it so. The sequencer keeps one copy of the retry table of before the
 latest commit for this, which makes a recovery that spans one commit exact.
 In a recovery that spans more, an entry read before two or more commits is
 taken from the active table if an even number of commits followed its read,
-and from the table of before the latest commit if the number is odd.
+and from the table of before the latest commit if the number is odd. A
+read counts as sent in the first cycle in which it is offered on the request
+port, because the port holds a request unchanged until it is accepted, and a
+commit whose access phase ends in that cycle follows the read.
+
+The walk picks each retry read on the retry table that the read is sent
+with, whichever cycle of the walk's comparisons a commit lands in. A retry
+read sent after a commit reads the first entry after the walk's previous
+retry read (from entry 0 at the start of the walk) whose offsets in the new
+table differ from every tried set, and the entries between are skipped.
 
 Offset codes
 ~~~~~~~~~~~~

@@ -206,6 +206,15 @@ Recovery
    * - Retry walk and its success (Recovery, Offset codes)
      - ``top_recovery_retry``, ``top_recovery_commit``, ``unit_rrs``
      - ``cov_ladder_retry_read``, ``cov_exit_retry``
+   * - Retry-table commit during the walk's comparisons, at offsets drawn
+       over four seeds (Recovery)
+     - ``top_commit_scan``, ``top_engine_commit_walk``,
+       ``top_engine_commit_queued``
+     - none
+   * - Tried sets over two and three commits in one recovery, the parity
+       rule (Recovery)
+     - ``top_commit_parity``
+     - none
    * - Valley search, its final read and the learned set (Valley search)
      - ``top_recovery_valley``, ``top_recovery_valley_base``,
        ``top_recovery_valley_fail``, ``unit_rrs``

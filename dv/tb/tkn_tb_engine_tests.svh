@@ -462,5 +462,3 @@
       endcase
     endtask
   endclass
-
-  typedef tb_engine_tests tb_suite;

@@ -1542,5 +1542,6 @@ package tkn_tb_pkg;
 `include "tkn_tb_rec_tests.svh"
 `include "tkn_tb_write_tests.svh"
 `include "tkn_tb_engine_tests.svh"
+`include "tkn_tb_commit_tests.svh"
 
 endpackage
