@@ -843,3 +843,211 @@ mapping it found.
 The total of declared bits is within the specification's 336 Kibit (344,064
 bits). With ``TKN_SOFT=0`` only the hard slots and the tracking cache
 remain.
+
+Layout
+------
+
+``make pnr`` lays the design out block by block with the stock OpenROAD
+flow, from ``syn/config.mk`` and ``syn/tkn_top.sdc``. Every block is a whole
+unit at full size. None is split or reduced.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Contents
+     - Treatment
+   * - ``tkn_hdp``
+     - ``tkn_ing`` and ``tkn_bfd``
+     - Whole, one block, so that the 1,920-bit syndrome stays inside
+   * - ``tkn_cbm``, ``tkn_out``, ``tkn_enc``, ``tkn_sfb``, ``tkn_rrs``,
+       ``tkn_rlt``, ``tkn_reg``
+     - The unit of the same name
+     - Whole
+   * - ``tkn_cnu``
+     - The check-node lanes and their message memories
+     - Whole, laid out first, and placed in ``tkn_lsd`` as an abstract (LEF
+       view and a timing model at each corner)
+   * - ``tkn_lsd``
+     - The layered decoder with ``tkn_cnu`` as a black box
+     - Whole
+
+Port timing
+~~~~~~~~~~~
+
+Every block is timed against neighbours that sit on the same clock tree.
+Its port delays refer to a virtual clock, ``clk_port``, with the period of
+``clk`` and a source latency equal to the insertion delay that the block's
+own flops see after clock-tree synthesis. A port therefore behaves like a
+neighbour's flop on that tree, and the minimum input delay holds against the
+block's propagated clock. Without that latency the inputs arrive a whole
+insertion delay early against the block's flops, and hold repair pads every
+input with delay cells (``bfd_busy`` in ``tkn_cbm`` was one). The figure is
+set once per block (``TKN_CLOCK_LATENCY_<block>`` in ``syn/config.mk``), and
+the layout report prints the insertion delay measured after the clock tree
+beside it. You should change the figure when the two differ by more than a
+few tenths of a nanosecond. Synthesis times an ideal clock and sets no
+latency.
+
+Inputs arrive at most 30% of the period and at least 0.3 ns after the
+virtual clock edge. Outputs must leave 30% of the period to the peer and
+hold 0.1 ns. Minimum and maximum delays are set apart on every port, and the
+constraints hold no timing exception.
+
+Floorplan
+~~~~~~~~~
+
+A block's pins are placed by the flow along the edges of its die, on Metal2
+at the top and bottom and Metal3 at the left and right, at least 3 tracks
+apart, so that a wide bus is spread along the edge instead of packed at the
+minimum pitch beside the cells it drives. A die sized by utilization alone
+holds the pins of most blocks at well under one pin per 2 um of perimeter.
+The table gives each block's port bits, the die edge that its default
+floorplan gives from the synthesized cell area, and the pins per um of
+perimeter that result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Port bits
+     - Cells (mm2)
+     - Macros (mm2)
+     - Die edge (um)
+     - Pins per um
+   * - ``tkn_hdp``
+     - 1,021
+     - 0.844
+     -
+     - 1,712 (30%)
+     - 0.15
+   * - ``tkn_cbm``
+     - 1,020
+     - 0.099
+     - 1.540
+     - 3,200 x 1,300, pins on 1,120 um
+     - 0.91
+   * - ``tkn_out``
+     - 635
+     - 0.164
+     -
+     - 675 (40%)
+     - 0.24
+   * - ``tkn_enc``
+     - 144
+     - 0.352
+     -
+     - 973 (40%)
+     - 0.04
+   * - ``tkn_sfb``
+     - 2,545
+     - 0.379
+     -
+     - 1,008 (40%), set to 1,280
+     - 0.63, then 0.50
+   * - ``tkn_rrs``
+     - 2,955
+     - 1.068
+     -
+     - 1,669 (40%)
+     - 0.44
+   * - ``tkn_rlt``
+     - 122
+     - 0.017
+     - 0.049
+     - 777 (12%)
+     - 0.04
+   * - ``tkn_reg``
+     - 4,045
+     - 0.883
+     -
+     - 1,521 (40%), set to 2,040
+     - 0.66, then 0.50
+   * - ``tkn_cnu``
+     - 2,235
+     - 1.119
+     - 1.731
+     - 2,552 (45%)
+     - 0.22
+   * - ``tkn_lsd``
+     - 1,960
+     - 0.821
+     - 4.169
+     - 4,572 (55%, with the ``tkn_cnu`` abstract)
+     - 0.11
+
+The die of ``tkn_sfb`` and of ``tkn_reg`` is sized from the pin count at
+2 um a pin instead. The 16 slot macros of ``tkn_cbm`` are placed by hand in
+four rows, and its pins can only sit on the left and right edges beside the
+two channels between the rows, so they take Metal5 as well as Metal3 there.
+Cell areas are those of ``make synth``, and a die edge includes the margin
+of 17.5 um around the core.
+
+Input-to-output paths
+~~~~~~~~~~~~~~~~~~~~~
+
+Paths from one block to another start or end at a flop, so that each block
+can be timed alone against its port delays. A path from an input to an
+output through logic alone crosses the block within one cycle, and its
+budget is shared with the blocks on either side, which the port delays do
+not model. ``make elab-blocks`` lists every such path of every layout block
+in the RTL (with ``tkn_cnu`` as a black box of ``tkn_lsd``) and fails on one
+that is not in the table below. The layout report gives the setup and hold
+slack of each path that OpenSTA finds in the finished block.
+
+.. list-table:: Kept input-to-output paths
+   :header-rows: 1
+
+   * - Block
+     - Input
+     - Output
+     - Reason
+   * - ``tkn_hdp``
+     - ``cbm_ing_avail``
+     - ``s_rd_tready``
+     - ``s_rd_tready`` must drop at a codeword's second beat in the cycle
+       in which no slot is free, as the specification gives it. The path is
+       one gate from a flop of ``tkn_cbm`` to the top-level port.
+   * - ``tkn_out``
+     - ``reg_out_cnt_idx``
+     - ``out_reg_cnt_data``
+     - An APB access has no wait state, and ``tkn_reg`` samples the read
+       data at the end of the setup phase. The counter index is PADDR wired
+       through ``tkn_reg``, and the counter multiplexer answers in the same
+       cycle.
+   * - ``tkn_sfb``
+     - ``reg_sfb_bin_idx``
+     - ``sfb_reg_bin_data``
+     - The same APB read, for the bin counters
+   * - ``tkn_reg``
+     - ``paddr``
+     - ``reg_out_cnt_idx``
+     - The same APB read, a wire from the port
+   * - ``tkn_reg``
+     - ``paddr``
+     - ``reg_sfb_bin_idx``
+     - The same APB read, a wire from the port
+   * - ``tkn_reg``
+     - ``rst_ready``
+     - ``pready``
+     - A wire. PREADY follows the reset synchronizer's own copy of its last
+       stage, so that it rises with the internal release.
+   * - ``tkn_cnu``
+     - ``lsd_cnu_rd_pos_s2``
+     - ``cnu_lsd_rd_msg_s2``
+     - ``tkn_cnu`` is placed inside ``tkn_lsd``, whose layout times these
+       paths from flop to flop through the abstract's timing arcs. The old
+       and new messages are rebuilt from the stored row in s2, and a
+       register there would add a stage to every layer.
+   * - ``tkn_cnu``
+     - ``lsd_cnu_wr_pos_s2``
+     - ``cnu_lsd_wr_msg_s2``
+     - As above
+   * - ``tkn_cnu``
+     - ``lsd_cnu_wr_sign_s2``
+     - ``cnu_lsd_wr_msg_s2``
+     - As above
+   * - ``tkn_cnu``
+     - ``lsd_cnu_wr_set_s2``
+     - ``cnu_lsd_wr_msg_s2``
+     - As above

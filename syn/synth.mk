@@ -95,6 +95,27 @@ synth-soft0: syn-default syn-soft0
 	@$(call syn_summary,soft0,--base $(call syn_reports,$(SYN_TOP),default) \
 	  $(call syn_units,$(SYN_HARD_UNITS),$(SYN_SOFT_UNITS)))
 
+# List the paths from an input to an output through logic alone in every
+# layout block, and fail on one that the architecture document does not keep
+# with a reason. A black box of a block is checked as a block of its own.
+PNR_BLACKBOXES_tkn_lsd = tkn_cnu
+ELAB_BLOCK_TARGETS = $(addprefix elab-block-,$(PNR_BLOCKS))
+
+.PHONY: elab-blocks
+
+elab-blocks:
+	@$(RUN_TESTS) elab-blocks $(ELAB_BLOCK_TARGETS)
+
+elab-block-%:
+	@mkdir -p $(BUILD)/elab/blocks
+	@rm -f $(BUILD)/elab/blocks/$*.txt
+	@TKN_BLOCK=$* TKN_BLACKBOXES="$(PNR_BLACKBOXES_$*)" TKN_FILE_LIST=$(TKN_F) \
+	  TKN_KEPT_DOC=doc/architecture.rst TKN_OUT=$(BUILD)/elab/blocks/$*.txt \
+	  $(YOSYS) -q -l $(BUILD)/elab/blocks/$*.log -c syn/port_paths.tcl \
+	  || { tail -n 20 $(BUILD)/elab/blocks/$*.log; echo "elab-blocks $*: Yosys failed"; exit 1; }
+	@cat $(BUILD)/elab/blocks/$*.txt
+	@tail -n 1 $(BUILD)/elab/blocks/$*.txt | grep -q ': PASS$$'
+
 # Place and route each block, then check routing, DRC and both corners. The
 # design is laid out unit by unit, ingest and the bit-flipping decoder as one
 # block (tkn_hdp). tkn_cnu goes before tkn_lsd, which takes its abstract.
