@@ -97,14 +97,29 @@ export CORE_UTILIZATION ?= 12
 endif
 
 # The 16 slot macros are placed by hand in four rows, with the pins on the
-# left and right edges beside the two channels between them.
+# left and right edges beside the two channels between them. That leaves
+# 1,120 um of edge for 1,020 pin bits, so the pins take Metal5 as well as
+# Metal3 to stay 3 tracks apart.
 ifeq ($(TKN_BLOCK),tkn_cbm)
 export DIE_AREA = 0 0 3200 1300
 export CORE_AREA = 20 20 3180 1280
 export MACRO_PLACEMENT_TCL = $(TKN_ROOT)/syn/cbm_macros.tcl
-export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:* \
+export IO_PLACER_H = Metal3 Metal5
+export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks -exclude top:* -exclude bottom:* \
   -exclude left:0-220 -exclude left:500-830 -exclude left:1110-1300 \
   -exclude right:0-220 -exclude right:500-830 -exclude right:1110-1300
+endif
+
+# The soft builder (2,545 pin bits) and the register block (4,045, most of
+# them the shadowed tables) have more pins than the edge of a 40% core
+# holds at 2 um a pin, so their die is sized from the pin count instead.
+ifeq ($(TKN_BLOCK),tkn_sfb)
+export DIE_AREA = 0 0 1280 1280
+export CORE_AREA = 20 20 1260 1260
+endif
+ifeq ($(TKN_BLOCK),tkn_reg)
+export DIE_AREA = 0 0 2040 2040
+export CORE_AREA = 20 20 2020 2020
 endif
 
 # The check lanes are laid out alone and enter the layered decoder as an
@@ -145,6 +160,10 @@ export TKN_CLOCK_LATENCY ?= $(TKN_CLOCK_LATENCY_$(TKN_BLOCK))
 ifeq ($(DIE_AREA),)
 export CORE_UTILIZATION ?= 40
 endif
+
+# Keep 3 tracks between pins, so that a wide bus is spread along the edge
+# instead of packed at the minimum pitch beside the cells it drives
+export PLACE_PINS_ARGS ?= -min_distance 3 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO ?= 40 40
 export PDN_TCL = $(TKN_ROOT)/syn/pdn.tcl
