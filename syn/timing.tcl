@@ -138,8 +138,12 @@ proc write_unit_worst {kind scene file_name} {
   puts "TKN_PROGRESS worst $kind path per unit at the $scene corner"
   set unit_worst [dict create]
   foreach end_unit [lsort [dict keys $unit_endpoints]] {
+    # Keep the first path, as each clock (clk, clk_port) brings its own group
     foreach path_end [find_timing_paths -path_delay $kind -scenes $scene \
         -to [dict get $unit_endpoints $end_unit] -group_path_count 1 -sort_by_slack] {
+      if {[dict exists $unit_worst $end_unit]} {
+        break
+      }
       dict set unit_worst $end_unit [format "TKN_UNIT_SLACK %s %.3f %s %s" $end_unit \
         [get_property $path_end slack] [get_full_name [get_property $path_end startpoint]] \
         [get_full_name [get_property $path_end endpoint]]]
