@@ -883,10 +883,11 @@ neighbour's flop on that tree, and the minimum input delay holds against the
 block's propagated clock. Without that latency the inputs arrive a whole
 insertion delay early against the block's flops, and hold repair pads every
 input with delay cells (``bfd_busy`` in ``tkn_cbm`` was one). The figure is
-set once per block (``TKN_CLOCK_LATENCY_<block>`` in ``syn/config.mk``), and
-the layout report prints the insertion delay measured after the clock tree
-beside it. You should change the figure when the two differ by more than a
-few tenths of a nanosecond. Synthesis times an ideal clock and sets no
+set once per block (``TKN_CLOCK_LATENCY_<block>`` in ``syn/config.mk``).
+The layout report prints beside it the insertion delay measured at the
+block's register clock pins at the slow corner, and notes a mean that
+differs from it by more than 0.2 ns, in which case you should update the
+figure and run the block again. Synthesis times an ideal clock and sets no
 latency.
 
 Inputs arrive at most 30% of the period and at least 0.3 ns after the
@@ -992,8 +993,12 @@ output through logic alone crosses the block within one cycle, and its
 budget is shared with the blocks on either side, which the port delays do
 not model. ``make elab-blocks`` lists every such path of every layout block
 in the RTL (with ``tkn_cnu`` as a black box of ``tkn_lsd``) and fails on one
-that is not in the table below. The layout report gives the setup and hold
-slack of each path that OpenSTA finds in the finished block.
+that is not in the table below. Yosys maps the bitwise logic to single-bit
+gates and follows each input bit forward to the outputs, stopping at flops,
+latches and RAM write ports. Adders, shifters and wide multiplexers are
+followed as whole cells, so the list can hold a path that a gate netlist
+lacks but never misses one. The layout report gives the setup and hold slack
+of each path that OpenSTA finds in the finished block.
 
 .. list-table:: Kept input-to-output paths
    :header-rows: 1
@@ -1005,9 +1010,10 @@ slack of each path that OpenSTA finds in the finished block.
    * - ``tkn_hdp``
      - ``cbm_ing_avail``
      - ``s_rd_tready``
-     - ``s_rd_tready`` must drop at a codeword's second beat in the cycle
-       in which no slot is free, as the specification gives it. The path is
-       one gate from a flop of ``tkn_cbm`` to the top-level port.
+     - ``s_rd_tready`` drops at a codeword's second beat in the cycle in
+       which no slot is free (see Buffers and ownership). The path is two
+       gates from the slot state of ``tkn_cbm`` to the top-level port, and a
+       registered ready would need a skid buffer on the stream.
    * - ``tkn_out``
      - ``reg_out_cnt_idx``
      - ``out_reg_cnt_data``
