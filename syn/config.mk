@@ -110,6 +110,13 @@ export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks -exclude top:* 
   -exclude right:0-220 -exclude right:500-830 -exclude right:1110-1300
 endif
 
+# The output unit's CRC over a 128-bit column is a dense XOR tree with four
+# signal layers above it. A lower target density spreads it over a core that
+# is only 40% used.
+ifeq ($(TKN_BLOCK),tkn_out)
+export PLACE_DENSITY ?= 0.50
+endif
+
 # The soft builder (2,545 pin bits) and the register block (4,045, most of
 # them the shadowed tables) have more pins than the edge of a 40% core
 # holds at 2 um a pin, so their die is sized from the pin count instead.
