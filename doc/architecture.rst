@@ -981,8 +981,11 @@ The die of ``tkn_sfb`` and of ``tkn_reg`` is sized from the pin count at
 2 um a pin instead. The 16 slot macros of ``tkn_cbm`` are placed by hand in
 four rows, and its pins can only sit on the left and right edges beside the
 two channels between the rows, so they take Metal5 as well as Metal3 there.
-Cell areas are those of ``make synth``, and a die edge includes the margin
-of 17.5 um around the core.
+``tkn_out`` is placed at a target density of 0.50 instead of 0.60. Its CRC
+takes a 128-bit column from the input pins in one cycle, and at the higher
+density the XOR tree gathers beside those pins. Cell areas are those of
+``make synth``, and a die edge includes the margin of 17.5 um around the
+core.
 
 Input-to-output paths
 ~~~~~~~~~~~~~~~~~~~~~
