@@ -25,6 +25,70 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Measure the clock insertion delay at the register clock pins at the slow
+# corner, beside the figure that the port delays assume
+set configured [expr {[info exists ::env(TKN_CLOCK_LATENCY)] ? $::env(TKN_CLOCK_LATENCY) : ""}]
+puts "TKN_CLOCK_LATENCY [expr {$configured eq "" ? "unset" : $configured}]"
+report_clock_latency -clocks clk -scenes slow -digits 3 > $reports/clock_latency_slow.rpt
+set clock_pins [all_registers -clock_pins]
+set latencies {}
+foreach pin $clock_pins {
+  set arrival [get_property $pin arrival_max_rise]
+  if {$arrival ne "" && [string is double $arrival]} {
+    lappend latencies $arrival
+  }
+}
+if {[llength $latencies] > 0} {
+  set sorted [lsort -real $latencies]
+  set sum 0.0
+  foreach latency $sorted {
+    set sum [expr {$sum + $latency}]
+  }
+  puts [format "TKN_INSERTION %.3f %.3f %.3f %d %d" [lindex $sorted 0] \
+    [expr {$sum / [llength $sorted]}] [lindex $sorted end] [llength $sorted] [llength $clock_pins]]
+} else {
+  puts "TKN_INSERTION none 0 [llength $clock_pins]"
+}
+
+# List the paths from an input to an output through logic alone, with the
+# worst setup slack at the slow corner and hold slack at the fast corner of
+# each pair of ports. A path between two ports cannot pass through a flop.
+proc port_name {pin} {
+  regsub {\[[0-9]+\]$} [get_full_name $pin] {} name
+  return $name
+}
+set input_ports [dict create]
+foreach port [all_inputs -no_clocks] {
+  dict lappend input_ports [port_name $port] $port
+}
+set pair_slack [dict create]
+dict for {input from} $input_ports {
+  foreach {kind delay scene} {setup max slow hold min fast} {
+    foreach path_end [find_timing_paths -from $from -to [all_outputs] -path_delay $delay \
+        -scenes $scene -group_path_count 1000000 -endpoint_path_count 1] {
+      set key [list $input [port_name [get_property $path_end endpoint]] $kind]
+      set slack [get_property $path_end slack]
+      if {![dict exists $pair_slack $key] || $slack < [dict get $pair_slack $key]} {
+        dict set pair_slack $key $slack
+      }
+    }
+  }
+}
+set port_paths 0
+set rpt [open $reports/port_paths.rpt w]
+foreach key [lsort [dict keys $pair_slack]] {
+  lassign $key input output kind
+  if {$kind ne "setup"} continue
+  set hold [expr {[dict exists $pair_slack [list $input $output hold]] ?
+    [format %.3f [dict get $pair_slack [list $input $output hold]]] : "none"}]
+  set line [format "TKN_PORT_PATH %s %s %.3f %s" $input $output [dict get $pair_slack $key] $hold]
+  puts $line
+  puts $rpt $line
+  incr port_paths
+}
+close $rpt
+puts "TKN_PORT_PATHS_DONE $port_paths"
+
 # Count the signal nets left without wires
 set nets 0
 set unrouted 0

@@ -21,6 +21,7 @@ STAGES = (
     ("6_final.odb", "finish"),
 )
 CORNERS = ("slow", "fast")
+LATENCY_TOLERANCE = 0.2
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
 PROGRESS = re.compile(r"Completing (\d+)% with (\d+) violations")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)")
@@ -119,16 +120,39 @@ def total_negative(path):
 
 def check_log(path):
     values = {}
+    port_paths = []
     for line in read_lines(path):
         fields = line.split()
-        if fields and fields[0].startswith("TKN_"):
+        if not fields or not fields[0].startswith("TKN_"):
+            continue
+        if fields[0] == "TKN_PORT_PATH":
+            if len(fields) != 5:
+                raise ReportError(f"{path}: unparsed line '{line.strip()}'")
+            port_paths.append({"input": fields[1], "output": fields[2],
+                               "setup": float(fields[3]),
+                               "hold": None if fields[4] == "none" else float(fields[4])})
+        else:
             values[fields[0]] = fields[1:]
-    for key in ("TKN_PARASITICS", "TKN_NETS", "TKN_INSTANCES", "TKN_AREA", "TKN_DONE"):
+    for key in ("TKN_PARASITICS", "TKN_CLOCK_LATENCY", "TKN_INSERTION", "TKN_PORT_PATHS_DONE",
+                "TKN_NETS", "TKN_INSTANCES", "TKN_AREA", "TKN_DONE"):
         if key not in values:
             raise ReportError(f"{path}: no {key} line")
     if values["TKN_PARASITICS"] != ["extracted"]:
         raise ReportError("no extracted parasitics")
+    if int(values["TKN_PORT_PATHS_DONE"][0]) != len(port_paths):
+        raise ReportError(f"{path}: {len(port_paths)} input-to-output paths listed, "
+                          f"{values['TKN_PORT_PATHS_DONE'][0]} counted")
+    configured = values["TKN_CLOCK_LATENCY"][0]
+    if configured == "unset":
+        raise ReportError("TKN_CLOCK_LATENCY was not passed to the checks")
+    insertion = values["TKN_INSERTION"]
+    if insertion[0] == "none":
+        raise ReportError("no clock arrival at any register clock pin")
     return {
+        "configured_latency": float(configured),
+        "insertion": tuple(float(value) for value in insertion[:3]),
+        "clock_pins": int(insertion[3]),
+        "port_paths": port_paths,
         "nets": int(values["TKN_NETS"][0]),
         "unrouted": int(values["TKN_NETS"][1]),
         "cells": int(values["TKN_INSTANCES"][0]),
@@ -202,6 +226,25 @@ def report_block(block, work, reports_root, variant):
             tns = figures[(kind, corner, "tns")]
             check(f"{kind} at the {corner} corner", float(path["slack"]) >= 0.0,
                   f"worst slack {path['slack']} ns, total {tns:.3f} ns, {path['start']} -> {path['end']}")
+
+    # Clock insertion delay against the latency of the port delays
+    low, mean, high = figures["insertion"]
+    configured = figures["configured_latency"]
+    note = ""
+    if abs(mean - configured) > LATENCY_TOLERANCE:
+        note = f"; the mean differs by {mean - configured:+.3f} ns, so TKN_CLOCK_LATENCY_{block} wants updating"
+    print(f"    clock insertion delay at {figures['clock_pins']} register clock pins, slow corner:"
+          f" min {low:.3f}, mean {mean:.3f}, max {high:.3f} ns; configured {configured:.3f} ns{note}")
+
+    # Input-to-output paths through logic alone
+    for path in figures["port_paths"]:
+        hold = "none" if path["hold"] is None else f"{path['hold']:.3f}"
+        print(f"    input-to-output path {path['input']} -> {path['output']}:"
+              f" setup slack {path['setup']:.3f} ns slow, hold slack {hold} ns fast")
+    failing = [path for path in figures["port_paths"]
+               if path["setup"] < 0.0 or (path["hold"] is not None and path["hold"] < 0.0)]
+    check("input-to-output paths", not failing,
+          f"{len(figures['port_paths'])} port pairs, {len(failing)} with negative slack")
     row["result"] = "PASS" if not misses else "FAIL"
     return row, not misses
 
@@ -213,18 +256,29 @@ def duration(row):
 
 def print_table(rows):
     print("| Block | Stage | Nets (unrouted) | DRC | Setup WNS / TNS slow (ns) | Hold WNS fast (ns)"
+          " | Clock insertion min / mean / max, configured (ns) | Input-to-output paths"
           " | Cells | Cell area (mm2) | Macros | Steps / wall time (min) | Result |")
-    print("|---|---|---|---|---|---|---|---|---|---|---|")
+    print("|---|---|---|---|---|---|---|---|---|---|---|---|---|")
     for row in rows:
         if "nets" in row:
             setup = row[("setup", "slow")]["slack"]
             tns = row[("setup", "slow", "tns")]
             hold = row[("hold", "fast")]["slack"]
+            low, mean, high = row["insertion"]
+            ports = row["port_paths"]
+            worst = ""
+            if ports:
+                worst_setup = min(path["setup"] for path in ports)
+                holds = [path["hold"] for path in ports if path["hold"] is not None]
+                worst_hold = f"{min(holds):.3f}" if holds else "none"
+                worst = f", worst {worst_setup:.3f} / {worst_hold}"
             print(f"| `{row['block']}` | {row['stage']} | {row['nets']:,} ({row['unrouted']}) | {row['drc']}"
-                  f" | {setup} / {tns:.3f} | {hold} | {row['cells']:,} | {row['cell_area']:.3f}"
+                  f" | {setup} / {tns:.3f} | {hold}"
+                  f" | {low:.3f} / {mean:.3f} / {high:.3f}, {row['configured_latency']:.3f}"
+                  f" | {len(ports)}{worst} | {row['cells']:,} | {row['cell_area']:.3f}"
                   f" | {row['macros']} | {duration(row)} | {row['result']} |")
         else:
-            print(f"| `{row['block']}` | {row['stage']} | | | | | | | | {duration(row)}"
+            print(f"| `{row['block']}` | {row['stage']} | | | | | | | | | | {duration(row)}"
                   f" | {row['result']} |")
 
 
