@@ -1045,10 +1045,11 @@ retry entry, or before an ``RLT_FLUSH`` of its die, since the code may no
 longer name the offsets that were read.
 
 Operations meeting on one entry are ordered as follows. A sweep is atomic
-for the entries it covers: lookups of a covered entry return a miss while the
-sweep runs, and updates of a covered entry wait until the sweep ends and are
-then applied, except that an update naming a retry entry made during a
-commit sweep is dropped. A lookup and an update of the same entry in the same
+for the entries it covers. While an aging or commit sweep runs, or a flush of
+all 8 dies, lookups return a miss, and updates wait until the sweep ends and
+are then applied, except that an update naming a retry entry made during a
+commit sweep is dropped. While a flush of fewer dies runs, the cache takes no
+lookup or update, so each one is made after the flush. A lookup and an update of the same entry in the same
 cycle return the old entry. A sweep requested while one runs starts when it
 ends; requests of the same kind are merged.
 
@@ -1101,13 +1102,13 @@ cycle of an aging or commit sweep, for example, is written in the two cycles
 after that sweep's last cycle, and the next update can be taken 516 cycles
 after it, even when the sweeps run back to back.
 
-The cache takes a lookup in any cycle and holds one update. An update is
-written in the two cycles after it is taken, or after the last cycle of the
-sweep it waited for. The cache holds off lookups in those two cycles, unless
-a sweep covering the lookup's entry runs (the lookup then misses). It holds
-off further updates while one waits or is being written (except those that
-a commit sweep drops at once), and, during a flush, lookups and updates of
-dies that the flush does not cover.
+The cache holds one update. An update is written in the two cycles after it
+is taken, or after the last cycle of the sweep it waited for. The cache holds
+off lookups in those two cycles, unless a sweep of every entry runs (the
+lookup then misses). It holds off further updates while one waits or is being
+written, and every lookup and update while a flush of fewer than 8 dies runs.
+Whether the cache takes a request depends only on its own state, never on the
+request's die, row or code.
 
 Write jobs
 ----------

@@ -32,8 +32,6 @@ module tkn_rlt_chk (
     held_valid,
     lu_take,
     up_take,
-    lu_covered,
-    up_covered,
     up_wait,
     up_drop_now,
     sweep_kind,
@@ -84,8 +82,6 @@ module tkn_rlt_chk (
   input logic held_valid;
   input logic lu_take;
   input logic up_take;
-  input logic lu_covered;
-  input logic up_covered;
   input logic up_wait;
   input logic up_drop_now;
   input logic [KIND_W-1:0] sweep_kind;
@@ -101,6 +97,14 @@ module tkn_rlt_chk (
   logic [1:0] lu_take_history;
   logic [9:0] held_cycles;
   logic same_entry;
+  logic lu_covered;
+  logic up_covered;
+  logic partial_flush;
+
+  // Entries of the running sweep, and a flush of fewer than every die
+  assign lu_covered = sweep_active && sweep_dies[rrs_rlt_lu_die];
+  assign up_covered = sweep_active && sweep_dies[rrs_rlt_up_die];
+  assign partial_flush = sweep_active && sweep_dies != ALL_DIES;
 
   // Lookup and update name one entry: same die and block group
   assign same_entry = rrs_rlt_lu_die == rrs_rlt_up_die &&
@@ -192,10 +196,16 @@ module tkn_rlt_chk (
   assert property (@(posedge clk) disable iff (!rst_n) sweep_active |-> rlt_reg_busy)
   else $error("tkn_rlt_chk: sweep running while not busy");
 
-  // While an update is held, only updates that a commit sweep drops are taken
+  // No update is taken while one is held
   a_held_one :
-  assert property (@(posedge clk) disable iff (!rst_n) up_take && held_valid |-> sweep_active)
-  else $error("tkn_rlt_chk: second update taken while one is held");
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> !rlt_rrs_up_ready)
+  else $error("tkn_rlt_chk: update port open while an update is held");
+
+  // A flush of fewer than every die holds off every lookup and update
+  a_partial_flush_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      partial_flush |-> !rlt_rrs_lu_ready && !rlt_rrs_up_ready)
+  else $error("tkn_rlt_chk: request port open during a flush of dies %b", sweep_dies);
 
   // A held update is written within one sweep, even when sweeps run back to back
   a_held_one_sweep :
@@ -223,11 +233,6 @@ module tkn_rlt_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       lu_take && sweep_active |-> ##2 !rlt_rrs_lu_hit && rlt_rrs_lu_code == '0)
   else $error("tkn_rlt_chk: covered lookup did not miss");
-
-  // One update is held, and a second is taken only to be dropped by a commit sweep
-  a_one_update :
-  assert property (@(posedge clk) disable iff (!rst_n) up_take && held_valid |-> up_drop_now)
-  else $error("tkn_rlt_chk: second update taken without being dropped");
 
   a_drop_retry_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -331,8 +336,6 @@ bind tkn_rlt tkn_rlt_chk u_rlt_chk (
     .held_valid      (rlt_up_valid_q),
     .lu_take         (rlt_lu_take),
     .up_take         (rlt_up_take),
-    .lu_covered      (rlt_lu_covered),
-    .up_covered      (rlt_up_covered),
     .up_wait         (rlt_up_wait_q),
     .up_drop_now     (rlt_up_drop_now),
     .sweep_kind      (rlt_win_kind_q),

@@ -16,8 +16,10 @@ module tkn_rlt_props (
     rlt_up_valid_q,
     rlt_up_wait_q,
     rlt_up_drop_now,
-    rlt_lu_covered,
-    rlt_up_covered,
+    rrs_rlt_lu_die,
+    rrs_rlt_up_die,
+    rlt_rrs_lu_ready,
+    rlt_rrs_up_ready,
     rlt_pend_commit_next,
     rlt_pend_flush_next,
     rlt_pend_age_next,
@@ -31,6 +33,7 @@ module tkn_rlt_props (
 );
 
   localparam int DIES = 8;
+  localparam int DIE_W = 3;
   localparam int KIND_W = 2;
   localparam int CODE_W = 8;
   localparam logic [KIND_W-1:0] KIND_COMMIT = 2'd1;
@@ -52,8 +55,10 @@ module tkn_rlt_props (
   input logic rlt_up_valid_q;
   input logic rlt_up_wait_q;
   input logic rlt_up_drop_now;
-  input logic rlt_lu_covered;
-  input logic rlt_up_covered;
+  input logic [DIE_W-1:0] rrs_rlt_lu_die;
+  input logic [DIE_W-1:0] rrs_rlt_up_die;
+  input logic rlt_rrs_lu_ready;
+  input logic rlt_rrs_up_ready;
   input logic rlt_pend_commit_next;
   input logic [DIES-1:0] rlt_pend_flush_next;
   input logic rlt_pend_age_next;
@@ -66,6 +71,14 @@ module tkn_rlt_props (
   input logic rlt_reg_busy;
 
   logic [2:0] ram_users;
+  logic rlt_lu_covered;
+  logic rlt_up_covered;
+  logic partial_flush;
+
+  // Entries of the running sweep, and a flush of fewer than every die
+  assign rlt_lu_covered = rlt_win_active_q && rlt_win_dies_q[rrs_rlt_lu_die];
+  assign rlt_up_covered = rlt_win_active_q && rlt_win_dies_q[rrs_rlt_up_die];
+  assign partial_flush = rlt_win_active_q && rlt_win_dies_q != ALL_DIES;
 
   assign ram_users = 3'(rlt_walking) + 3'(rlt_up_read) + 3'(rlt_up_write_q) +
       3'(rlt_lu_take && !rlt_win_active_q);
@@ -125,8 +138,11 @@ module tkn_rlt_props (
       a_lookup_covered : assert (!(rlt_lu_take && rlt_win_active_q) || rlt_lu_covered);
       a_update_covered : assert (!(rlt_up_take && rlt_win_active_q) || rlt_up_covered);
 
-      // One update is held; a second one is taken only to be dropped
-      a_one_update : assert (!(rlt_up_take && rlt_up_valid_q) || rlt_up_drop_now);
+      // One update is held, and no other is taken meanwhile
+      a_one_update : assert (!rlt_up_valid_q || !rlt_rrs_up_ready);
+
+      // A flush of fewer than every die holds off every lookup and update
+      a_partial_flush_closed : assert (!partial_flush || (!rlt_rrs_lu_ready && !rlt_rrs_up_ready));
       a_drop_retry_commit :
       assert (!rlt_up_drop_now || (rlt_win_active_q && rlt_win_kind_q == KIND_COMMIT));
 
@@ -178,8 +194,10 @@ bind tkn_rlt tkn_rlt_props u_rlt_props (
     .rlt_up_valid_q      (rlt_up_valid_q),
     .rlt_up_wait_q       (rlt_up_wait_q),
     .rlt_up_drop_now     (rlt_up_drop_now),
-    .rlt_lu_covered      (rlt_lu_covered),
-    .rlt_up_covered      (rlt_up_covered),
+    .rrs_rlt_lu_die      (rrs_rlt_lu_die),
+    .rrs_rlt_up_die      (rrs_rlt_up_die),
+    .rlt_rrs_lu_ready    (rlt_rrs_lu_ready),
+    .rlt_rrs_up_ready    (rlt_rrs_up_ready),
     .rlt_pend_commit_next(rlt_pend_commit_next),
     .rlt_pend_flush_next (rlt_pend_flush_next),
     .rlt_pend_age_next   (rlt_pend_age_next),

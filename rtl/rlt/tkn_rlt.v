@@ -128,8 +128,7 @@ module tkn_rlt (
   wire [ROW_PAD_W-TKN_RLT_GROUP_W-1:0] rlt_lu_row_high_unused;
   wire [ROW_PAD_W-TKN_RLT_GROUP_W-1:0] rlt_up_row_high_unused;
   wire [TKN_CODE_W-TKN_RLT_CODE_W-1:0] rlt_up_code_high_unused;
-  wire rlt_lu_covered;
-  wire rlt_up_covered;
+  wire rlt_win_all;
   wire rlt_lu_take;
   wire rlt_up_take;
   wire rlt_up_retry;
@@ -167,26 +166,29 @@ module tkn_rlt (
   assign rlt_up_code_high_unused = rrs_rlt_up_code[TKN_CODE_W-1:TKN_RLT_CODE_W];
   assign rlt_up_retry = (rrs_rlt_up_code < RETRY_CODES);
 
-  // Entries covered by the running sweep: every entry, or the flushed dies
-  assign rlt_lu_covered = rlt_win_active_q && rlt_win_dies_q[rrs_rlt_lu_die];
-  assign rlt_up_covered = rlt_win_active_q && rlt_win_dies_q[rrs_rlt_up_die];
+  // Sweep of every entry: aging, commit or a flush of every die
+  assign rlt_win_all = (rlt_win_dies_q == ALL_DIES);
 
   // Read an update's word in the cycle after it is taken, or after the last
   // cycle of the sweep it waits for, and write the word in the next cycle
   assign rlt_up_read = rlt_up_valid_q && !rlt_up_write_q && !rlt_up_wait_q;
 
+  // Both readies come from flops alone, so that no path crosses the block
+  // from the sequencer's die or code back to the sequencer. A flush of some
+  // dies therefore holds off every lookup and update, not only those of the
+  // other dies, and a held update holds off every further one.
+
   // A lookup outside a sweep reads the RAM in the cycle it is taken, so it
-  // waits out an update's read-modify-write. During a sweep only covered
-  // lookups are taken, and they miss without a read.
-  assign rlt_rrs_lu_ready = rlt_live_q && (rlt_win_active_q ? rlt_lu_covered :
+  // waits out an update's read-modify-write. During a sweep of every die it
+  // is taken and misses without a read.
+  assign rlt_rrs_lu_ready = rlt_live_q && (rlt_win_active_q ? rlt_win_all :
       !(rlt_up_read || rlt_up_write_q));
   assign rlt_lu_take = rrs_rlt_lu_valid && rlt_rrs_lu_ready;
 
-  // One update is held at a time. During a sweep only covered updates are
-  // taken. They wait, or a commit sweep drops them at once without room.
-  assign rlt_up_drop_now = rlt_up_covered && (rlt_win_kind_q == KIND_COMMIT) && rlt_up_retry;
-  assign rlt_rrs_up_ready = rlt_live_q && (!rlt_up_valid_q || rlt_up_drop_now) &&
-      (!rlt_win_active_q || rlt_up_covered);
+  // One update is held at a time. During a sweep of every die it waits, or a
+  // commit sweep drops it at once.
+  assign rlt_up_drop_now = rlt_win_active_q && (rlt_win_kind_q == KIND_COMMIT) && rlt_up_retry;
+  assign rlt_rrs_up_ready = rlt_live_q && !rlt_up_valid_q && (!rlt_win_active_q || rlt_win_all);
   assign rlt_up_take = rrs_rlt_up_valid && rlt_rrs_up_ready;
 
   // Release a waiting update in the last cycle of its sweep. Its
@@ -205,7 +207,7 @@ module tkn_rlt (
       rlt_up_write_q <= rlt_up_read;
       if (rlt_up_take && !rlt_up_drop_now) begin
         rlt_up_valid_q <= 1'b1;
-        rlt_up_wait_q  <= rlt_up_covered && !rlt_win_last;
+        rlt_up_wait_q  <= rlt_win_active_q && !rlt_win_last;
         rlt_up_addr_q  <= {rrs_rlt_up_die, rlt_up_group[TKN_RLT_GROUP_W-1:LANE_W]};
         rlt_up_lane_q  <= rlt_up_group[LANE_W-1:0];
         rlt_up_code_q  <= rrs_rlt_up_code[TKN_RLT_CODE_W-1:0];

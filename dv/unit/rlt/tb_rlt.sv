@@ -212,6 +212,7 @@ module tb_rlt;
     int up_index;
     bit tick;
     bit drop_now;
+    bit sweep_all;
     bit lu_ready_model;
     bit up_ready_model;
 
@@ -224,11 +225,14 @@ module tb_rlt;
 
     // Ports open from the second cycle after reset. A held update is written
     // in the two cycles after it is taken, or after the last cycle of the
-    // sweep it waits for, and lookups outside a sweep are held off then.
+    // sweep it waits for, and lookups outside a sweep are held off then. A
+    // held update holds off every further one, and a flush of fewer than
+    // every die holds off every request.
     if (update_held && cycle > update_done) update_held = 1'b0;
+    sweep_all = sweep_on && sweep_dies == '1;
     drop_now = covers(up_index) && sweep_kind == KIND_COMMIT && int'(up_code) < RETRY_CODES;
-    lu_ready_model = cycle != 0 && (sweep_on ? covers(lu_index) : !update_held);
-    up_ready_model = cycle != 0 && (!update_held || drop_now) && (!sweep_on || covers(up_index));
+    lu_ready_model = cycle != 0 && (sweep_on ? sweep_all : !update_held);
+    up_ready_model = cycle != 0 && !update_held && (!sweep_on || sweep_all);
     if (lu_valid && lu_ready != lu_ready_model) begin
       fail_check($sformatf("lookup ready %0d for entry %0d, model %0d", lu_ready, lu_index,
                            lu_ready_model));
@@ -605,7 +609,8 @@ module tb_rlt;
     end_case();
   endtask
 
-  // Flush of one die under lookups of every die; merged flushes of two dies
+  // Flush of one die, which holds off lookups and updates of every die;
+  // merged flushes of two dies
   task automatic case_flush();
     begin_case("flush");
     for (int group = 0; group < 32; group++) begin
@@ -630,8 +635,8 @@ module tb_rlt;
     end_case();
   endtask
 
-  // Commit sweep: retry codes invalidated, waiting updates naming a retry
-  // entry dropped, others applied after the sweep
+  // Commit sweep: retry codes invalidated, an update naming a retry entry
+  // dropped when taken, others applied after the sweep
   task automatic case_commit();
     begin_case("commit");
     for (int group = 0; group < 36; group++) queue_update(group % 2, group << shift, group % 18);
