@@ -804,6 +804,17 @@ decoder's busy flag in every cycle. It does not read that flag, so no path
 runs from ``tkn_bfd`` through ``tkn_cbm`` and back. The decoder's checker
 asserts that every start finds the decoder idle.
 
+The readies of ``tkn_rrs`` and ``tkn_rlt`` come from flops alone, so neither
+block is crossed from an input to an output through logic. A response of a
+``hard`` job stalls on the queue that any codeword of its read could need
+(the repeat queue, or the batch queue after a repeat), whether or not the
+codeword was delivered, so the delivery marks that ``tkn_ing`` sends in that
+cycle never reach ``s_rsp_ready``. The outcome register takes an outcome only
+while it is empty, which costs one cycle between two outcomes and keeps
+``reg_rrs_cpl_ready`` away from ``rrs_out_res_ready``. The tracking cache holds
+off every lookup and update during a flush of fewer than 8 dies, and every
+update while one is held, instead of choosing by the request's die or code.
+
 On-chip RAM
 -----------
 

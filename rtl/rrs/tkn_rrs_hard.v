@@ -95,6 +95,8 @@ module tkn_rrs_hard (
   reg [TKN_MASK_W-1:0] rrs_rsp_repeat_used;
   wire [TKN_MASK_W-1:0] rrs_rsp_again;
   wire [TKN_MASK_W-1:0] rrs_rsp_given_up;
+  wire rrs_rsp_may_give_up;
+  wire rrs_rsp_may_repeat;
   wire rrs_rsp_go;
 
   wire rrs_repeat_in_valid;
@@ -146,8 +148,14 @@ module tkn_rrs_hard (
 
   assign rrs_rsp_again = rrs_rsp_missing & ~rrs_rsp_repeat_used;
   assign rrs_rsp_given_up = rrs_rsp_missing & rrs_rsp_repeat_used;
+
+  // Stall on the queue that any codeword of the read could need, delivered or
+  // not. The delivery marks of this cycle then never reach s_rsp_ready, at the
+  // cost of holding a fully delivered read while that queue is full.
+  assign rrs_rsp_may_give_up = |(rsp_mask_s1 & rrs_rsp_repeat_used);
+  assign rrs_rsp_may_repeat = |(rsp_mask_s1 & ~rrs_rsp_repeat_used);
   assign rsp_stall = rrs_rsp_here &&
-      (((|rrs_rsp_given_up) && !rrs_batch_in_ready) || ((|rrs_rsp_again) && !rrs_repeat_in_ready));
+      ((rrs_rsp_may_give_up && !rrs_batch_in_ready) || (rrs_rsp_may_repeat && !rrs_repeat_in_ready));
   assign rrs_rsp_go = rrs_rsp_here && !rsp_stall;
 
   // Admission waits while a response may push the batch queue in the same cycle

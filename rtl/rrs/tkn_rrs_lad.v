@@ -467,8 +467,10 @@ module tkn_rrs_lad (
     end
   end
 
-  // No outcome is taken while an allocation waits, so the new context is matched
-  assign rrs_out_res_ready = (!rrs_res_v || rrs_res_retire) && !rrs_alloc_valid;
+  // No outcome is taken while an allocation waits, so the new context is matched.
+  // The register takes an outcome only when empty, not in the cycle it
+  // retires one, because a retirement can hang on the completion port's ready.
+  assign rrs_out_res_ready = !rrs_res_v && !rrs_alloc_valid;
   assign rrs_res_take_in   = out_rrs_res_valid && rrs_out_res_ready;
 
   always @(posedge clk or negedge rst_n) begin
