@@ -3,21 +3,27 @@
 FORMAL_DIR := dv/formal
 FORMAL_BUILD ?= $(or $(BUILD),build)/formal
 SBY ?= sby
-# The two longest proofs take 11 to 12 minutes alone and ran past 15 under
-# the load of make ci, so each proof gets 30 minutes before it counts as failed
+# The longest proof, cbm, takes up to 12 minutes alone and can run past 15
+# under the load of make ci, so each proof gets 30 minutes before it counts
+# as failed
 FORMAL_TIMEOUT ?= 1800
 
 # Proofs as name,script,task ("-" for a script without tasks). Each script
 # names its mode and engine. A prove task passes only on a proof; a bmc task
 # passes only when it reaches its stated depth with no failure. The longest
 # proofs come first, so that make ci does not end waiting on one of them.
+# The recovery engine's proof runs as three tasks, its round-robin turns, its
+# reserved turns and the completion register, because PDR closes each group
+# alone in a third of the time it needs for all of them together.
 FORMAL_PROOFS := \
   cbm,cbm,- \
-  rrs_eng,rrs_eng,- \
+  rrs_eng_turns,rrs_eng,turns \
+  rrs_eng_reserved,rrs_eng,reserved \
   rrs_req,rrs_req,- \
   reg_cq,reg_cq,- \
-  rlt,rlt,- \
   rrs_cpl,rrs_cpl,- \
+  rlt,rlt,- \
+  rrs_eng_cpl,rrs_eng,cpl \
   fifo_depth4,fifo,depth4 \
   fifo_depth3,fifo,depth3 \
   fifo_depth2,fifo,depth2 \
