@@ -25,7 +25,7 @@ test-unit_common-lfsr:
 # zlib's crc32() is the reference
 test-unit_common-crc:
 	$(call tkn_sim,$(COMMON_BUILD)/crc,tb_crc,$(COMMON_SOURCES) dv/unit/common/tb_crc.sv \
-	  $(CURDIR)/dv/unit/common/crc_dpi.c -CFLAGS -O2 -LDFLAGS -lz,)
+	  $(CURDIR)/dv/unit/common/crc_dpi.c -LDFLAGS -lz,)
 
 test-unit_common-ram:
 	$(call tkn_sim,$(COMMON_BUILD)/ram,tb_ram,$(COMMON_SOURCES) dv/unit/common/tb_ram.sv,)
