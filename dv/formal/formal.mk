@@ -3,9 +3,8 @@
 FORMAL_DIR := dv/formal
 FORMAL_BUILD ?= $(or $(BUILD),build)/formal
 SBY ?= sby
-# The longest proof, cbm, takes up to 12 minutes alone and can run past 15
-# under the load of make ci, so each proof gets 30 minutes before it counts
-# as failed
+# The longest proofs have run past 15 minutes under the load of make ci, so
+# each proof gets 30 minutes before it counts as failed
 FORMAL_TIMEOUT ?= 1800
 
 # Proofs as name,script,task ("-" for a script without tasks). Each script
