@@ -1049,10 +1049,82 @@ of each path that OpenSTA finds in the finished block.
    * - ``tkn_hdp``
      - ``cbm_ing_avail``
      - ``s_rd_tready``
-     - ``s_rd_tready`` drops at a codeword's second beat in the cycle in
+     - ``s_rd_tready`` drops at a codeword's fourth beat in the cycle in
        which no slot is free (see Buffers and ownership). The path is two
        gates from the slot state of ``tkn_cbm`` to the top-level port, and a
        registered ready would need a skid buffer on the stream.
+   * - ``tkn_hdp``
+     - ``cbm_ing_avail``, ``s_rd_tvalid``
+     - ``ing_cbm_take``
+     - The slot grant is a handshake within the cycle, one gate behind the
+       slot state of ``tkn_cbm``. A registered take would need a two-beat
+       buffer on the stream or a reserved offer in ``tkn_cbm``, which would
+       break the rule that a freed slot goes to a waiting decision word
+       first.
+   * - ``tkn_cbm``
+     - ``lsd_cbm_rd_sign``
+     - ``cbm_out_rd_data``
+     - A 2:1 multiplexer between the registered slot read port and the APP
+       sign read of ``tkn_lsd``, so that ``tkn_out`` sees one read port with
+       two cycles of latency. A register here would add a cycle to every
+       read of ``tkn_out`` and 128 flops.
+   * - ``tkn_cbm``
+     - ``out_cbm_rd_en``, ``out_cbm_ready``
+     - ``cbm_lsd_rd_en``
+     - The enable is ANDed with the working set's owner. Registering it
+       would make soft reads of ``tkn_out`` one cycle slower than hard-slot
+       reads, which costs what the row above costs.
+   * - ``tkn_cbm``
+     - ``out_cbm_rd_col``
+     - ``cbm_lsd_rd_col``
+     - A wire, for the same reason
+   * - ``tkn_sfb``
+     - ``cbm_sws_owner``, ``ing_sfb_start``
+     - ``sfb_rrs_conv_ready``
+     - The registered ready is ANDed with these two flop outputs so that it
+       drops in the cycle in which the working set is released or a soft
+       read starts. A registered version could grant one conversion a cycle
+       late into a released working set.
+   * - ``tkn_reg``
+     - ``rrs_jt_id``
+     - ``jt_rrs_die``, ``jt_rrs_row``, ``jt_rrs_ptype``, ``jt_rrs_mask``, ``jt_rrs_policy``
+     - Job-table reads. Each reader presents the job from a flop and
+       registers the fields, so the path runs from flop to flop through one
+       32-way multiplexer in ``tkn_reg``. A register inside ``tkn_reg`` would
+       add a cycle to the first reads, ingest's seed and the descriptor
+       fetch.
+   * - ``tkn_reg``
+     - ``out_jt_id``
+     - ``jt_out_desc_addr``
+     - The same job-table read, with the descriptor address adder
+   * - ``tkn_reg``
+     - ``ing_jt_id``
+     - ``jt_ing_row``
+     - The same job-table read
+   * - ``tkn_reg``
+     - ``out_reg_aw_valid``, ``sfb_reg_aw_valid``
+     - ``reg_out_aw_ready``, ``reg_sfb_aw_ready``
+     - The AXI arbiter grants an address channel to one client in the cycle
+       in which the clients' valids arrive. A registered grant would cost a
+       cycle per burst or a skid buffer per client.
+   * - ``tkn_reg``
+     - ``out_reg_ar_valid``, ``sfb_reg_ar_valid``
+     - ``reg_out_ar_ready``, ``reg_sfb_ar_ready``
+     - The same grant, for the read address channel
+   * - ``tkn_reg``
+     - ``m_axi_awready``
+     - ``reg_out_aw_ready``, ``reg_sfb_aw_ready``
+     - The memory's ready is passed to the granted client, as AXI allows.
+       Registering it needs a two-entry skid buffer per client and channel
+       to keep one beat per cycle.
+   * - ``tkn_reg``
+     - ``m_axi_arready``
+     - ``reg_out_ar_ready``, ``reg_sfb_ar_ready``
+     - As above, for the read address channel
+   * - ``tkn_reg``
+     - ``m_axi_wready``
+     - ``reg_out_w_ready``, ``reg_sfb_w_ready``
+     - As above, for the write data channel
    * - ``tkn_out``
      - ``reg_out_cnt_idx``
      - ``out_reg_cnt_data``

@@ -7,11 +7,24 @@ set blackboxes $::env(TKN_BLACKBOXES)
 set result_file $::env(TKN_OUT)
 
 # Read the kept paths from the architecture document. Each row of the table
-# names a block, an input and an output, with its reason beside them.
+# names a block, its inputs and its outputs, with the reason beside them. A
+# cell may list several ports, and every input of a row is kept to every
+# output of that row.
 set kept [dict create]
 set doc [open $::env(TKN_KEPT_DOC)]
 set in_table 0
 set row {}
+proc keep_row {row} {
+  global kept
+  if {[llength $row] < 3} {
+    return
+  }
+  foreach input [split [lindex $row 1] ","] {
+    foreach output [split [lindex $row 2] ","] {
+      dict set kept [join [list [lindex $row 0] [string trim $input] [string trim $output]]] 1
+    }
+  }
+}
 foreach line [split [read $doc] "\n"] {
   if {[string match "*list-table:: Kept input-to-output paths*" $line]} {
     set in_table 1
@@ -22,17 +35,13 @@ foreach line [split [read $doc] "\n"] {
     break
   }
   if {[regexp {^\s+\* - (.*)$} $line -> cell]} {
-    if {[llength $row] >= 3} {
-      dict set kept [join [lrange $row 0 2]] 1
-    }
+    keep_row $row
     set row [list [string map {`` ""} [string trim $cell]]]
   } elseif {[regexp {^\s+- (.*)$} $line -> cell]} {
     lappend row [string map {`` ""} [string trim $cell]]
   }
 }
-if {[llength $row] >= 3} {
-  dict set kept [join [lrange $row 0 2]] 1
-}
+keep_row $row
 close $doc
 if {!$in_table} {
   error "no table of kept input-to-output paths in $::env(TKN_KEPT_DOC)"
