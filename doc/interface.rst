@@ -743,10 +743,13 @@ A codeword is read at most 1 + 16 + 7 times: its first read, at most 16 hard
 re-reads and at most 7 soft reads. The cap is checked before every request,
 repeats included, per codeword. The first step allows one repeat of the
 first read, after a FAIL or after the codeword was not delivered intact; it
-counts as a hard re-read. A codeword that fails its first step again (a
-second FAIL or a second stream error) continues as a failing codeword with
-the read-failure flag noted: policy ``auto`` enters recovery, policy
-``hard`` completes uncorrectable with the read-failure flag.
+counts as a hard re-read. The repeat is still a first-step read: a codeword
+that succeeds on it completes as ``CLEAN`` or ``CORRECTED`` with
+``LEVEL_CODE`` 17, and the tracking cache is not updated. A codeword that
+fails its first step again (a second FAIL or a second stream error)
+continues as a failing codeword with the read-failure flag noted: policy
+``auto`` enters recovery, policy ``hard`` completes uncorrectable with the
+read-failure flag.
 
 Hard decoding
 -------------
@@ -829,13 +832,12 @@ first read and can succeed at any step.
 
 1. Tracking read at the offset code cached for the die and block group, when
    ``TKN_RLT=1``, ``RR_SPLIT.TRACK_EN`` is set and the entry is valid.
-2. Retry walk over entries 0, 1, 2 and so on of the retry table, at most
-   ``RR_SPLIT.RETRY_MAX`` entries, skipping an entry whose offsets equal
-   those of a set already tried for the page.
+2. Retry walk over entries 0 to ``RR_SPLIT.RETRY_MAX`` - 1 of the retry
+   table in order, skipping an entry whose offsets equal those of a set
+   already tried for the page. A skipped entry counts toward ``RETRY_MAX``.
 3. Valley search (below).
-4. Soft decode of each codeword still failing, one at a time, centred on the
-   valley result, or, if valley search did not run, on the tried set with
-   the lowest syndrome weight. Not with ``TKN_SOFT=0``.
+4. Soft decode of each codeword still failing, one at a time in increasing
+   codeword index. Not with ``TKN_SOFT=0``.
 
 Each context keeps its own copy of the seven working offsets. It copies them
 when valley search or a soft sequence starts and uses only that copy for the
@@ -851,6 +853,21 @@ In a recovery that spans more, an entry read before two or more commits is
 taken from the active table if an even number of commits followed its read,
 and from the table of before the latest commit if the number is odd.
 
+Every failing codeword keeps one best read: the offset set, code,
+syndrome weight and raw ones count of its read with the lowest syndrome
+weight so far. The first read, the tracking read and the retry reads can
+become the best read, and a later read replaces it only with a strictly
+lower weight, so of two reads with equal weight the earlier one is kept.
+Probes and the final valley read never become a best read. A read in which
+the codeword got a FAIL or was not delivered intact leaves its best read
+unchanged.
+
+The soft sequence of a codeword is centred on the valley set (offset code
+16) when valley search made its final read. Otherwise it is centred on the
+codeword's own best read, with that read's code and offsets, or, if the
+codeword has none, on the best read of the pilot (see valley search). If the
+pilot has none either, the centre is the default levels (offset code 17).
+
 Offset codes
 ~~~~~~~~~~~~
 
@@ -863,51 +880,84 @@ levels that the page type does not use are sent as 0.
 Valley search
 ~~~~~~~~~~~~~
 
-The base is the tried offset set whose read gave the lowest syndrome weight
-for the page's pilot codeword, the lowest-index codeword failing when valley
-search starts. Valley search treats the page type's levels one at a time, in
-increasing level order, with the other levels at the base. For level ``L``
-it makes ``P = RR_SPLIT.PROBES`` probe reads (2 or 4) at
-``base_L + m * STEP`` for ``m`` in -P/2 to -1 and 1 to P/2. Together with the
-base read, that gives ``P + 1`` points in offset order and ``P`` differences
-of the pilot's raw ones counts between neighbours. The interval with the
-smallest absolute difference (the first in offset order on a tie) holds the
-valley, and the level's new offset is the interval's lower end plus
-``STEP / 2`` (rounded down). A probe in which the pilot was not delivered
-intact, or got a FAIL, gives both its intervals the largest difference, and
-a probe is never repeated. A level whose intervals all carry the largest
-difference keeps its base offset. Probe offsets and valley results saturate
-to -128 and +127. Each probe requests the failing codewords and the pilot.
-After all levels, one final read is made at the valley set, and the
-offsets of the page type's levels (and only those) are written to the die's
-learned set.
+The base is the best read of the page's pilot codeword, the lowest-index
+codeword failing when valley search starts. Valley search treats the page
+type's levels one at a time, in increasing level order, with the other
+levels at the base. For level ``L`` it makes ``P = RR_SPLIT.PROBES`` probe
+reads (2 or 4) at ``base_L + m * STEP``, one at a time in increasing offset
+order, for ``m`` = -P/2 to -1 and then 1 to P/2 (with 4 probes, ``m`` = -2,
+-1, 1, 2). Together with the base read, that gives ``P + 1`` points in
+offset order and ``P`` differences of the pilot's raw ones counts between
+neighbours. The interval with the smallest absolute difference (the first in
+offset order on a tie) holds the valley, and the level's new offset is the
+interval's lower end plus ``STEP / 2`` (rounded down). A probe in which the
+pilot was not delivered intact, or got a FAIL, gives both its intervals the
+largest difference, and a probe is never repeated. A level whose intervals
+all carry the largest difference keeps its base offset. Probe offsets and
+valley results saturate to -128 and +127. Each probe requests the failing
+codewords and the pilot. After all levels, one final read is made at the
+valley set, and the offsets of the page type's levels (and only those) are
+written to the die's learned set.
 
-The base read's point is the pilot's raw ones count of that read, so the
-block keeps, for every failing codeword, its lowest syndrome weight so far
-with the offset set and the raw ones count of that read. The pilot is fixed
-when valley search starts. If the pilot succeeds during valley search, the
-search ends at once: no further probe and no final read are made, the
-learned set is not changed, and the codewords still failing go on to the
-soft step.
+The base read's point is the pilot's raw ones count of its best read. The
+pilot is fixed when valley search starts. If the pilot succeeds during
+valley search, the search ends at once: no further probe and no final read
+are made, the learned set is not changed, and the codewords still failing go
+on to the soft step.
+
+A codeword that succeeds on a probe or on the final read completes as
+``RECOVERED`` with ``LEVEL_CODE`` 16 and the offsets of that read, and its
+tracking entry is updated with code 16. A probe does not write the learned
+set, so the code names the die's learned set as valley search leaves it, not
+the probe's offsets.
 
 The 16 hard re-reads are split by ``RR_SPLIT``: 1 tracking read, at most
 ``RETRY_MAX`` retry reads, ``P`` probes per level and 1 final valley read.
 The retry walk stops early when another retry read would leave the page's
 lowest-index failing codeword fewer hard re-reads than valley search needs
 (``P`` per level of the page type, plus 1). Valley search runs only when its
-pilot has room for all of its reads, and is skipped otherwise. A step that
-would exceed the cap of any of its codewords reads only the codewords with
-room left. Each context latches ``RR_SPLIT`` and ``PAGE_LEVELS`` when a step
-starts and uses those values for the whole step.
+pilot has a best read and room for all of its reads, and is skipped
+otherwise. A step that would exceed the cap of any of its codewords reads
+only the codewords with room left. Each context latches ``RR_SPLIT`` and
+``PAGE_LEVELS`` when a step starts and uses those values for the whole step.
 
 Read failures during recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A FAIL on a hard re-read is repeated once if the cap allows. On a second
-FAIL, or without cap, the ladder moves to its next step. A FAIL on the
-centre read of a soft sequence ends that codeword's soft sequence, and it
-completes as below. A FAIL on an offset read of a soft sequence ends the
-soft reads, and the decoder runs on the reads merged so far.
+A hard re-read that got a FAIL, or in which a failing codeword was not
+delivered intact, is repeated once for those codewords if the cap allows.
+Probes are never repeated. What follows depends on the response to the last
+attempt, the repeat or the read that could not be repeated:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read
+     - After a FAIL
+     - After an OK with a codeword not delivered intact
+   * - Tracking read
+     - Retry walk
+     - Retry walk
+   * - Retry read
+     - Valley search (the walk ends)
+     - Next retry entry
+   * - Probe
+     - Next probe
+     - Next probe
+   * - Final valley read
+     - Soft step
+     - Soft step
+
+A FAIL on the centre read of a soft sequence ends that codeword's soft
+sequence, and it completes as below. A FAIL on an offset read of a soft
+sequence ends the soft reads, and the decoder runs on the reads merged so
+far.
+
+A codeword's record is written at its outcome, so the last record of a page
+can be written before the response to the page's last read arrives. That
+response is still accepted. It writes no record and starts no read, the
+read's tag is free from then on, and the page keeps its recovery context
+until it has arrived.
 
 Service bound
 ~~~~~~~~~~~~~
@@ -1025,9 +1075,11 @@ Tracking cache
 
 The tracking cache holds 1,024 entries, one per die and block group. The
 block group of a row is ``(ROW >> RLT_CFG.SHIFT) mod 128``. An entry holds a
-valid bit, an age bit and an offset code. It is written only when a re-read
-or soft decode of the die and group succeeds, with the winning code, and it
-is then valid and young. An aging tick (``RLT_AGE`` period or a write to
+valid bit, an age bit and an offset code. It is written only when a read of
+the recovery ladder (tracking, retry, probe or final valley read) or a soft
+decode of the die and group succeeds, with the winning code, and it is then
+valid and young. The first read and its repeat never write it, nor does an
+erased codeword. An aging tick (``RLT_AGE`` period or a write to
 ``RLT_AGE_NOW``) starts a sweep that marks young entries old and invalidates
 old ones. ``RLT_FLUSH`` starts a sweep that invalidates the 128 entries of one
 die. A retry-table commit starts a sweep that invalidates every entry whose
@@ -1039,12 +1091,13 @@ retry entry, or before an ``RLT_FLUSH`` of its die, since the code may no
 longer name the offsets that were read.
 
 Operations meeting on one entry are ordered as follows. A sweep is atomic
-for the entries it covers: lookups of a covered entry return a miss while the
-sweep runs, and updates of a covered entry wait until the sweep ends and are
-then applied, except that an update naming a retry entry made during a
-commit sweep is dropped. A lookup and an update of the same entry in the same
-cycle return the old entry. A sweep requested while one runs starts when it
-ends; requests of the same kind are merged.
+for the entries it covers: lookups of a covered entry return a miss while
+the sweep runs, and updates of a covered entry wait until the sweep ends and
+are then applied, except that an update naming a retry entry made during a
+commit sweep is dropped. When the cache takes a lookup and an update of the
+same entry in the same cycle, the lookup returns the entry as it was before
+the update (a miss, or the code of an earlier update). A sweep requested
+while one runs starts when it ends; requests of the same kind are merged.
 
 A sweep starts in the cycle after its request, or in the cycle after the last
 cycle of the sweep that runs. When sweeps of several kinds wait, the commit
