@@ -11,11 +11,10 @@
 
 /*
  * Each page under policy auto or a soft policy is followed from its first
- * request to its last record. Where the specification leaves a choice open
- * (the exact cycle in which a table change or a tracking sweep is seen, the
- * order of the probes of one level, which failing codeword is decoded softly
- * first, ties of the valley base, the meaning of "moves to its next step"),
- * a page keeps every state that the choices allow, and each request of the
+ * request to the response of its last read. The ladder's choices are those of
+ * the specification, one outcome each. Only timing is left open: the cycle in
+ * which a table change, a setting or a tracking sweep is seen by a request. A
+ * page keeps every state that those windows allow, and each request of the
  * design keeps only the states that could have issued it.
  */
 
@@ -27,7 +26,7 @@
 #define REC_CODE_LEARNED 16
 #define REC_CODE_DEFAULT 17
 #define REC_CODE_NONE   0xFF
-#define REC_CODE_ANY    (-2)
+#define REC_CODE_PROBE  REC_CODE_LEARNED
 #define REC_LARGE       0x7FFFFFFF
 
 /* Cycles in which an earlier table value or a running sweep may still be seen */
@@ -124,7 +123,6 @@ typedef struct {
     uint64_t base_full;
     uint64_t work_full;
     int base_tried;
-    int valley_cut;
     int probe_m;
     int probe_done;
     int probe_have[5];
@@ -151,6 +149,8 @@ typedef struct {
     int desync;
     int in_recovery;
     int published;
+    int released;
+    rec_record_t final[REC_CWS];
     int track_pending[REC_CWS];
     uint64_t rlt_open;
     uint64_t rlt_hist_open;
@@ -180,7 +180,6 @@ typedef struct {
 #define RLT_YOUNG(c)   (1ull << (c))
 #define RLT_OLD(c)     (1ull << (RLT_CODES + (c)))
 #define RLT_INVALID    (1ull << (2 * RLT_CODES))
-#define RLT_ANY        (1ull << (2 * RLT_CODES + 1))
 #define RLT_YOUNG_ALL  ((1ull << RLT_CODES) - 1)
 #define RLT_RETRY_ALL  ((1ull << 16) - 1)
 
@@ -350,7 +349,7 @@ static uint64_t rlt_age_of(uint64_t p)
 {
     uint64_t young = p & RLT_YOUNG_ALL;
     uint64_t old = (p >> RLT_CODES) & RLT_YOUNG_ALL;
-    uint64_t out = p & (RLT_INVALID | RLT_ANY);
+    uint64_t out = p & RLT_INVALID;
 
     out |= young << RLT_CODES;
     if (old)
@@ -372,7 +371,7 @@ static uint64_t rlt_commit_of(uint64_t p)
 static void rlt_sweep(int index, uint64_t (*op)(uint64_t), int maybe)
 {
     uint64_t before = rec.rlt[index];
-    uint64_t after = op ? op(before) : ((before & RLT_ANY) | RLT_INVALID);
+    uint64_t after = op ? op(before) : RLT_INVALID;
 
     if (maybe || rec.rlt_pending[index] > 0 || rec.now - rec.sweep_at < REC_SWEEP_WINDOW)
         rec.rlt[index] = before | after;
@@ -400,16 +399,12 @@ static int rlt_update_begin(int die, int row, int code, long long sent_lo, long 
     if (changed > sent + REC_TABLE_WINDOW)
         return 0;
     if (changed >= sent_lo - REC_TABLE_WINDOW) {
-        if (code >= 0)
-            rec.rlt[index] |= RLT_YOUNG(code);
+        rec.rlt[index] |= RLT_YOUNG(code);
         rec.rlt_hist[index] |= rec.rlt[index];
         return 0;
     }
     rec.rlt_pending[index]++;
-    if (code == REC_CODE_ANY)
-        rec.rlt[index] |= RLT_ANY;
-    else
-        rec.rlt[index] |= RLT_YOUNG(code);
+    rec.rlt[index] |= RLT_YOUNG(code);
     rec.rlt_hist[index] |= rec.rlt[index];
     return 1;
 }
@@ -422,15 +417,13 @@ static void rlt_update_end(int die, int row, int code, long long begun)
         return;
     if (rec.rlt_pending[index] > 0)
         rec.rlt_pending[index]--;
-    if (code == REC_CODE_ANY)
-        return;
     if (rec.rlt_pending[index] == 0 && rec.rlt_sweep_at[index] < begun - REC_SWEEP_WINDOW &&
         rec.sweep_at < begun - REC_SWEEP_WINDOW &&
         rec.age_period == 0)
         rec.rlt[index] = RLT_YOUNG(code);
 }
 
-/* Possible lookup results: codes 0..17, RLT_CODES for a miss, -1 for anything */
+/* Possible lookup results: codes 0..17, RLT_CODES for a miss */
 static int rlt_lookup_more(int die, int row, uint64_t more, int *out)
 {
     int index = rlt_index(die, row);
@@ -439,13 +432,9 @@ static int rlt_lookup_more(int die, int row, uint64_t more, int *out)
 
     if (rec.age_period > 0)
         p |= rlt_age_of(p) | rlt_age_of(rlt_age_of(p));
-    if (rec.since - rec.sweep_at < REC_SWEEP_WINDOW ||
-        rec.since - rec.rlt_sweep_at[index] < REC_SWEEP_WINDOW)
+    /* A sweep makes lookups of its own entries miss; a flush only holds off other dies */
+    if (rec.since - rec.rlt_sweep_at[index] < REC_SWEEP_WINDOW)
         p |= RLT_INVALID;
-    if (p & RLT_ANY) {
-        out[n++] = -1;
-        return n;
-    }
     for (int c = 0; c < RLT_CODES; c++)
         if (p & (RLT_YOUNG(c) | RLT_OLD(c)))
             out[n++] = c;
@@ -510,8 +499,6 @@ int tkn_rec_rlt_state(int die, int row)
     uint64_t p = rec.rlt[rlt_index(die, row)];
     int code = -1;
 
-    if (p & RLT_ANY)
-        return -2;
     for (int c = 0; c < RLT_CODES; c++) {
         if (p & (RLT_YOUNG(c) | RLT_OLD(c))) {
             if (code >= 0)
@@ -725,7 +712,7 @@ static int emit_hard(const rec_page_t *page, const rec_state_t *s, int kind, int
         if (kind == K_FIRST || kind == K_REPEAT1)
             t.cw[c].first_reads++;
     }
-    /* Probes are kept apart from the tried sets, since their code is open */
+    /* Probes are kept apart from the tried sets, so that no walk or base uses them */
     if (!s->repeat && (kind == K_FIRST || kind == K_TRACK || kind == K_RETRY || kind == K_PROBE)) {
         int index = kind == K_PROBE ? -1 : tried_find(&t, t.offsets);
         if (index < 0 && t.ntried < REC_MAX_TRIED) {
@@ -733,7 +720,7 @@ static int emit_hard(const rec_page_t *page, const rec_state_t *s, int kind, int
             memset(&t.tried[index], 0, sizeof t.tried[index]);
             t.tried[index].offsets = t.offsets;
             t.tried[index].full = offsets & 0x00FFFFFFFFFFFFFFull;
-            t.tried[index].code = kind == K_PROBE ? REC_CODE_ANY : code;
+            t.tried[index].code = code;
             t.tried[index].probe = kind == K_PROBE;
         }
         t.cur_tried = index;
@@ -855,32 +842,22 @@ static void start_level(rec_state_t *s)
 }
 
 /*
- * Soft centres of one codeword when valley search gave no result: the tried
- * sets with its lowest syndrome weight, counted without the probes and with
- * them, every tie allowed
+ * Best read of one codeword: the earliest of its reads that reached its lowest
+ * syndrome weight, probes and the final valley read left out, or -1 when none
+ * of its reads was delivered
  */
-static int own_centres(const rec_state_t *s, int c, int *indices)
+static int own_centre(const rec_state_t *s, int c)
 {
-    int n = 0;
+    int best = REC_LARGE;
+    int index = -1;
 
-    for (int pass = 0; pass < 2; pass++) {
-        int best = REC_LARGE;
-        for (int t = 0; t < s->ntried; t++)
-            if (s->tried[t].have[c] && (pass || !s->tried[t].probe) && s->tried[t].weight[c] < best)
-                best = s->tried[t].weight[c];
-        if (best == REC_LARGE)
-            continue;
-        for (int t = 0; t < s->ntried; t++) {
-            int dup = 0;
-            if (!s->tried[t].have[c] || !(pass || !s->tried[t].probe) || s->tried[t].weight[c] != best)
-                continue;
-            for (int i = 0; i < n; i++)
-                dup |= indices[i] == t;
-            if (!dup)
-                indices[n++] = t;
+    for (int t = 0; t < s->ntried; t++) {
+        if (s->tried[t].have[c] && !s->tried[t].probe && s->tried[t].weight[c] < best) {
+            best = s->tried[t].weight[c];
+            index = t;
         }
     }
-    return n;
+    return index;
 }
 
 /* Hard reads valley search needs: P per level of the page type, and the final read */
@@ -1007,15 +984,15 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
             }
             n = rlt_lookup(page->die, page->row, codes);
             for (int i = 0; i < n; i++) {
-                if (codes[i] == RLT_CODES || codes[i] < 0) {
-                    /* A miss, or an entry that may hold anything: the walk starts */
+                if (codes[i] == RLT_CODES) {
+                    /* A miss: the walk starts */
                     static rec_state_t t;
                     memcpy(&t, s, sizeof t);
                     t.step = S_RETRY;
                     t.retry_next = 0;
                     gen(page, &t);
                 }
-                if (codes[i] >= 0 && codes[i] < RLT_CODES) {
+                if (codes[i] < RLT_CODES) {
                     uint64_t values[4];
                     int nv = code_values(page->die, codes[i], values);
                     for (int v = 0; v < nv; v++) {
@@ -1026,15 +1003,6 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                             t.retry_next = 0;
                             gen(page, &t);
                         }
-                    }
-                }
-                if (codes[i] < 0) {
-                    /* An unknown entry may name any code */
-                    for (int c = 0; c < RLT_CODES; c++) {
-                        uint64_t values[4];
-                        int nv = code_values(page->die, c, values);
-                        for (int v = 0; v < nv; v++)
-                            emit_hard(page, s, K_TRACK, c, values[v], phase_mask(s, CW_FAILING));
                     }
                 }
             }
@@ -1114,23 +1082,21 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                 if ((levels >> l) & 1)
                     s->levels_of_page[s->nlev++] = l;
             s->lev_i = 0;
-            /* Which of several sets with the pilot's lowest weight is the base is open */
+            /* Take the earliest read that reached the pilot's lowest weight as the base */
             for (int t = 0; t < s->ntried; t++) {
-                static rec_state_t u;
                 if (!s->tried[t].have[s->pilot] || s->tried[t].probe || s->tried[t].weight[s->pilot] != best)
                     continue;
-                memcpy(&u, s, sizeof u);
-                u.base_tried = t;
-                u.base = s->tried[t].offsets;
-                u.work = u.base;
-                u.base_full = s->tried[t].full;
-                u.work_full = u.base_full;
-                u.step = S_PROBE;
-                if (u.nlev > 0)
-                    start_level(&u);
-                gen(page, &u);
+                s->base_tried = t;
+                s->base = s->tried[t].offsets;
+                s->work = s->base;
+                s->base_full = s->tried[t].full;
+                s->work_full = s->base_full;
+                s->step = S_PROBE;
+                if (s->nlev > 0)
+                    start_level(s);
+                break;
             }
-            goto out;
+            continue;
         }
 
         case S_PROBE: {
@@ -1140,7 +1106,6 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
             if (s->cw[s->pilot].phase == CW_FINAL) {
                 s->step = S_SOFT_START;
                 s->valley_ran = 0;
-                s->valley_cut = 1;
                 continue;
             }
             if (s->lev_i >= s->nlev) {
@@ -1153,7 +1118,8 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                     start_level(s);
                 continue;
             }
-            for (int i = 0; i <= s->probes; i++) {
+            /* Probe the level in offset order, from -P/2 steps up to +P/2 */
+            for (int i = 0; i <= s->probes && !emitted; i++) {
                 static rec_state_t t;
                 int level = s->levels_of_page[s->lev_i];
                 uint64_t offsets;
@@ -1164,7 +1130,7 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                 t.probe_done |= 1 << i;
                 t.probes_issued++;
                 offsets = off_set(s->base, level, probe_offset(s, level, i));
-                if (!emit_hard(page, &t, K_PROBE, REC_CODE_ANY, offsets,
+                if (!emit_hard(page, &t, K_PROBE, REC_CODE_PROBE, offsets,
                                phase_mask(s, CW_FAILING) | (1 << s->pilot))) {
                     t.probes_issued--;
                     t.probes_cut++;
@@ -1186,7 +1152,6 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
             }
             if (s->cw[s->pilot].phase == CW_FINAL) {
                 s->step = S_SOFT_START;
-                s->valley_cut = 1;
                 continue;
             }
             s->valley_ran = 1;
@@ -1227,7 +1192,7 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                 latch_step(page, s, LATCH_SOFT);
                 goto out;
             }
-            /* Which failing codeword is decoded first is open */
+            /* Decode the lowest-index failing codeword first */
             for (int c = 0; c < REC_CWS; c++) {
                 if (!((candidates >> c) & 1))
                     continue;
@@ -1244,30 +1209,25 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                     if (n == 0)
                         codes[n++] = RLT_CODES;
                     for (int i = 0; i < n; i++) {
-                        int first = codes[i] < 0 ? 0 : codes[i];
-                        int last = codes[i] < 0 ? RLT_CODES : codes[i];
-                        for (int code = first; code <= last; code++) {
-                            int use = code == RLT_CODES ? REC_CODE_DEFAULT : code;
-                            uint64_t values[4];
-                            int nv = code_values(page->die, use, values);
-                            for (int v = 0; v < nv; v++)
-                                soft_at(page, s, c, values[v], use);
-                        }
+                        int use = codes[i] == RLT_CODES ? REC_CODE_DEFAULT : codes[i];
+                        uint64_t values[4];
+                        int nv = code_values(page->die, use, values);
+                        for (int v = 0; v < nv; v++)
+                            soft_at(page, s, c, values[v], use);
                     }
                 } else if (s->valley_ran) {
                     soft_at(page, s, c, s->work, REC_CODE_LEARNED);
                 } else {
-                    int centres[REC_MAX_TRIED];
-                    int nc = own_centres(s, c, centres);
-                    for (int i = 0; i < nc; i++)
-                        soft_at(page, s, c, s->tried[centres[i]].offsets, s->tried[centres[i]].code);
-                    /* A codeword without a delivered hard read has no lowest weight */
-                    if (nc == 0)
+                    int centre = own_centre(s, c);
+                    /* Without a best read of its own, take the pilot's, else the default levels */
+                    if (centre < 0 && s->pilot >= 0)
+                        centre = own_centre(s, s->pilot);
+                    if (centre < 0)
                         soft_at(page, s, c, 0, REC_CODE_DEFAULT);
-                    /* After a pilot success the search's partial set is a possible centre too */
-                    if (s->valley_cut)
-                        soft_at(page, s, c, s->work, REC_CODE_ANY);
+                    else
+                        soft_at(page, s, c, s->tried[centre].offsets, s->tried[centre].code);
                 }
+                break;
             }
             goto out;
         }
@@ -1491,7 +1451,7 @@ static void hard_outcome(rec_page_t *page, rec_state_t *s, int c, const int *inf
         cw->phase = CW_FINAL;
         memset(&cw->rec, 0, sizeof cw->rec);
         cw->rec.reads = cw->reads;
-        cw->rec.code = s->kind == K_PROBE ? REC_CODE_ANY : s->code;
+        cw->rec.code = s->code;
         cw->rec.offsets = s->offsets;
         if (kind == TKN_MODEL_ERASED) {
             cw->rec.status = TKN_ST_ERASED;
@@ -1531,14 +1491,11 @@ void tkn_rec_hard_outcome(int job, int tag, int cw, const int *info)
         hard_outcome(page, s, cw, info);
         if (success && !was_final && !updated && page->track_pending[cw] == 0) {
             if (s->kind == K_TRACK || s->kind == K_RETRY || s->kind == K_PROBE || s->kind == K_FINAL) {
-                int code = s->kind == K_PROBE ? REC_CODE_ANY : s->code;
+                int code = s->code;
                 if (rlt_update_begin(page->die, page->row, code, s->req_since, s->req_at))
-                    page->track_pending[cw] = code == REC_CODE_ANY ? 100 : code + 1;
+                    page->track_pending[cw] = code + 1;
                 page->track_begun[cw] = rec.now;
                 updated = 1;
-            } else if (s->kind == K_REPEAT1 && rec.has_rlt) {
-                /* Whether a first-step repeat counts as a re-read that updates the cache is open */
-                rec.rlt[rlt_index(page->die, page->row)] |= RLT_YOUNG(REC_CODE_DEFAULT);
             }
         }
     }
@@ -1634,14 +1591,14 @@ static int response_state(const rec_page_t *page, const rec_state_t *in, int fai
         }
         s->repeat = 0;
 
-        /* Continue the walk */
+        /* Continue the walk; a FAIL that is not repeated ends the retry walk */
         switch (kind) {
         case K_TRACK:
             s->step = S_RETRY;
             s->retry_next = 0;
             break;
         case K_RETRY:
-            s->step = S_RETRY;
+            s->step = fail ? S_VALLEY : S_RETRY;
             break;
         case K_PROBE:
             s->step = S_PROBE;
@@ -1650,22 +1607,11 @@ static int response_state(const rec_page_t *page, const rec_state_t *in, int fai
             s->step = S_SOFT_START;
             break;
         }
-
-        /* A read that failed twice may also move the ladder to its next numbered step */
-        if (fail && kind == K_RETRY) {
-            rec_state_t *t = &out[1];
-            memcpy(t, s, sizeof *t);
-            if (kind == K_RETRY) {
-                t->step = S_VALLEY;
-            } else {
-                t->step = S_SOFT_START;
-                t->valley_ran = 0;
-            }
-            n = 2;
-        }
     }
     return n;
 }
+
+static int late_response(int job, rec_page_t *page);
 
 int tkn_rec_response(int job, int tag, int fail)
 {
@@ -1676,8 +1622,10 @@ int tkn_rec_response(int job, int tag, int fail)
     int result = 0;
 
     rec.msg[0] = 0;
-    if (!page)
+    if (!page) {
+        rec_msg("response for tag %d of a page whose last record was written with no read open", tag);
         return -1;
+    }
     if (page->desync)
         return 0;
     for (int i = 0; i < page->nstates; i++) {
@@ -1704,6 +1652,8 @@ int tkn_rec_response(int job, int tag, int fail)
     memcpy(page->states, next, sizeof(rec_state_t) * (size_t)n);
     page->nstates = n;
     settle(page);
+    if (page->released)
+        return late_response(job, page);
     return result;
 }
 
@@ -1784,16 +1734,26 @@ int tkn_rec_record(int job, int cw, int *fields)
     fields[TKN_REC_F_CORR] = seen[want].corr;
     fields[TKN_REC_F_ITERS] = seen[want].iters;
     fields[TKN_REC_F_READS] = seen[want].reads;
-    fields[TKN_REC_F_CODE] = seen[want].code == REC_CODE_ANY ? 0 : seen[want].code;
+    fields[TKN_REC_F_CODE] = seen[want].code;
     fields[TKN_REC_F_OFF_LO] = (int)(uint32_t)seen[want].offsets;
     fields[TKN_REC_F_OFF_HI] = (int)(uint32_t)(seen[want].offsets >> 32);
     fields[TKN_REC_F_WRITTEN] = seen[want].written;
     fields[TKN_REC_F_SOFT] = seen[want].soft_ok;
-    fields[TKN_REC_F_ANY_CODE] = seen[want].code == REC_CODE_ANY;
     return n;
 }
 
-/* A record was published: keep the states that agree with it */
+static int page_reading(const rec_page_t *page)
+{
+    for (int i = 0; i < page->nstates; i++)
+        if (page->states[i].step == S_WAIT)
+            return 1;
+    return 0;
+}
+
+/*
+ * A record was published. After the page's last record the page is kept
+ * until the response of its open read, which must then end the page.
+ */
 void tkn_rec_published(int job, int cw)
 {
     rec_page_t *page = page_of(job);
@@ -1803,13 +1763,45 @@ void tkn_rec_published(int job, int cw)
         return;
     code = page->track_pending[cw];
     if (code > 0) {
-        rlt_update_end(page->die, page->row, code == 100 ? REC_CODE_ANY : code - 1,
-                       page->track_begun[cw]);
+        rlt_update_end(page->die, page->row, code - 1, page->track_begun[cw]);
         page->track_pending[cw] = -1;
     }
+    if (page->nstates > 0)
+        page->final[cw] = page->states[0].cw[cw].rec;
     page->published |= 1 << cw;
-    if (page->published == page->mask)
+    if (page->published != page->mask)
+        return;
+    if (page_reading(page))
+        page->released = 1;
+    else
         page_free(job);
+}
+
+/* Response of a read that was open when the page's last record was written */
+static int late_response(int job, rec_page_t *page)
+{
+    int bad = 0;
+
+    page_alts(page);
+    for (int a = 0; a < alt_count; a++)
+        bad |= !alt_buf[a].end;
+    if (bad)
+        rec_msg("response after the page's last record leads to a further read; ");
+    for (int i = 0; i < page->nstates; i++) {
+        for (int c = 0; c < REC_CWS; c++) {
+            const rec_cw_t *w = &page->states[i].cw[c];
+            if (!((page->mask >> c) & 1))
+                continue;
+            if (w->phase != CW_FINAL || w->rec.status != page->final[c].status ||
+                w->rec.reads != page->final[c].reads || w->rec.code != page->final[c].code) {
+                rec_msg("response after the page's last record changes the outcome of codeword %d; ", c);
+                bad = 1;
+            }
+        }
+    }
+    if (!page_reading(page))
+        page_free(job);
+    return bad ? -1 : 0;
 }
 
 /* Keep only the states whose record of a codeword matches the published one */
@@ -1823,7 +1815,7 @@ void tkn_rec_keep(int job, int cw, int status, int reads, int code)
     for (int i = 0; i < page->nstates; i++) {
         const rec_cw_t *w = &page->states[i].cw[cw];
         if (w->phase == CW_FINAL && w->rec.status == status && w->rec.reads == reads &&
-            (w->rec.code == code || w->rec.code == REC_CODE_ANY)) {
+            w->rec.code == code) {
             if (n != i)
                 memcpy(&page->states[n], &page->states[i], sizeof page->states[0]);
             n++;

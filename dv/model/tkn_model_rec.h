@@ -25,16 +25,15 @@ extern "C" {
 #define TKN_REC_F_OFF_HI   8
 #define TKN_REC_F_WRITTEN  9
 #define TKN_REC_F_SOFT     10
-#define TKN_REC_F_ANY_CODE 11
-#define TKN_REC_FIELDS     12
+#define TKN_REC_FIELDS     11
 
 /* Return bits of tkn_rec_response */
 #define TKN_REC_RSP_DECODE 0x100
 
 /*
  * Every call names the job by its testbench id. Time is the cycle count of
- * the testbench, used for the windows in which a table change or a tracking
- * sweep may or may not be seen by a request.
+ * the testbench, used for the windows in which a table change, a setting or
+ * a tracking sweep may or may not be seen by a request.
  */
 void tkn_rec_reset(int has_soft, int has_rlt);
 void tkn_rec_time(long long cycle);

@@ -557,6 +557,7 @@ package tkn_tb_pkg;
     int records_by_decoder[4];
     int recovered_by_code[256];
     int rec_desync;
+    int late_responses;
     int program_mismatches;
     int programs_done;
     longint unsigned cq_write_cycle[int];
@@ -901,11 +902,14 @@ package tkn_tb_pkg;
         program_response(read, fail);
         return;
       end
-      // The channel may answer after the last record of the page, which the model has let go
+      // The channel may answer after the page's last record; the page's state must expect it
       if (job.rec) begin
-        if (!job.done) rec_response(read, fail);
+        rec_response(read, fail);
         return;
       end
+      if (job.done && (fail || (read.mask & ~read.delivered) != 0))
+        tb_error($sformatf("job %0d: response to tag %0d after the last record, with codewords of mask 0x%02h not delivered",
+                           job.id, tag, read.mask & ~read.delivered));
       for (int k = 0; k < 8; k++) begin
         if (read.mask[k] && job.cw[k] != null && (fail || !read.delivered[k])) begin
           tb_cw entry = job.cw[k];
@@ -986,6 +990,7 @@ package tkn_tb_pkg;
       int result;
       tkn_rec_time(longint'(cycle));
       result = tkn_rec_response(read.job.id, read.tag, fail);
+      if (read.job.done) late_responses++;
       if (result < 0) begin
         rec_desync++;
         tb_error($sformatf("job %0d: %s", read.job.id, tkn_rec_message()));
@@ -1080,7 +1085,7 @@ package tkn_tb_pkg;
         diff = {diff, $sformatf(" ITERS %0d (expected %0d)", fields[6], want[REC_F_ITERS])};
       if (fields[7] != want[REC_F_READS])
         diff = {diff, $sformatf(" READS %0d (expected %0d)", fields[7], want[REC_F_READS])};
-      if (want[REC_F_ANY_CODE] == 0 && fields[8] != want[REC_F_CODE])
+      if (fields[8] != want[REC_F_CODE])
         diff = {diff, $sformatf(" LEVEL_CODE 0x%02h (expected 0x%02h)", fields[8], want[REC_F_CODE])};
       if (w1[63:8] != offsets)
         diff = {diff, $sformatf(" LEVEL_OFFSETS 0x%014h (expected 0x%014h)", w1[63:8], offsets)};

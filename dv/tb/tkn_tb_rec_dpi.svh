@@ -54,5 +54,4 @@
   localparam int REC_F_OFF_HI = 8;
   localparam int REC_F_WRITTEN = 9;
   localparam int REC_F_SOFT = 10;
-  localparam int REC_F_ANY_CODE = 11;
   localparam int REC_RSP_DECODE = 'h100;

@@ -157,7 +157,7 @@ static void run_page(int job, int die, int row, int ptype, int mask, int policy,
             continue;
         }
         run->status[c] = fields[TKN_REC_F_STATUS];
-        run->code[c] = fields[TKN_REC_F_ANY_CODE] ? -2 : fields[TKN_REC_F_CODE];
+        run->code[c] = fields[TKN_REC_F_CODE];
         run->decoder[c] = fields[TKN_REC_F_DECODER];
         run->offsets[c] = (long long)(((unsigned long long)(unsigned int)fields[TKN_REC_F_OFF_HI] << 32) |
                                       (unsigned int)fields[TKN_REC_F_OFF_LO]);
@@ -165,13 +165,10 @@ static void run_page(int job, int die, int row, int ptype, int mask, int policy,
             printf("  cw %d status %d code %d decoder %d iters %d corr %d reads %d flags 0x%x\n", c,
                    run->status[c], run->code[c], run->decoder[c], fields[TKN_REC_F_ITERS],
                    fields[TKN_REC_F_CORR], fields[TKN_REC_F_READS], fields[TKN_REC_F_FLAGS]);
-        if (fields[TKN_REC_F_READS] != run->total[c] &&
-            !(run->status[c] == TKN_ST_RECOVERED && run->code[c] == -2))
+        if (fields[TKN_REC_F_READS] != run->total[c])
             printf("job %d cw %d: record READS %d, reads issued %d\n", job, c,
                    fields[TKN_REC_F_READS], run->total[c]);
-        check(fields[TKN_REC_F_READS] == run->total[c] ||
-                  (run->status[c] == TKN_ST_RECOVERED && run->code[c] == -2),
-              "record READS equals the reads issued");
+        check(fields[TKN_REC_F_READS] == run->total[c], "record READS equals the reads issued");
         tkn_rec_keep(job, c, fields[TKN_REC_F_STATUS], fields[TKN_REC_F_READS], fields[TKN_REC_F_CODE]);
         tkn_rec_published(job, c);
     }
