@@ -214,15 +214,43 @@ Recovery
    * - Pilot success ends valley search (Valley search)
      - ``top_recovery_pilot_success``
      - ``cov_ladder_valley_success``
+   * - Probes of a level one at a time in increasing offset order (Valley
+       search)
+     - ``top_recovery_probe_order``, ``top_recovery_valley_base``
+     - none
+   * - The earliest of equal best reads is the valley base and the soft
+       centre (Recovery, Valley search)
+     - ``top_recovery_base_tie``
+     - none
+   * - ``LEVEL_CODE`` 16 and a tracking update with code 16 on a probe
+       success (Valley search)
+     - ``top_recovery_pilot_success``
+     - none
+   * - Soft centre of a codeword without a best read: the pilot's best read,
+       else the default levels (Recovery)
+     - ``top_recovery_soft_centre``
+     - none
+   * - Soft sequences in increasing codeword index (Recovery)
+     - ``top_recovery_soft``
+     - none
    * - Soft step of policy ``auto`` and its failure (Recovery)
      - ``top_recovery_soft``, ``top_recovery_random``
      - ``cov_ladder_soft_read``, ``cov_exit_soft``, ``cov_exit_soft_failed``
    * - Tracking update only on success (Tracking cache)
      - ``top_recovery_track``, ``top_recovery_commit``, ``unit_rlt``
      - ``cov_exit_track_update``
-   * - Read failures during recovery (Read failures during recovery)
+   * - No tracking update on a success of the first-step repeat (Repeats
+       and caps, Tracking cache)
+     - ``top_recovery_repeat_track``
+     - none
+   * - Read failures during recovery, a second FAIL of a retry read ends
+       the walk (Read failures during recovery)
      - ``top_recovery_read_fail``, ``top_soft_read_fail``, ``unit_rrs``
      - ``cov_exit_read_fail``, ``cov_fail_soft_read``
+   * - A response after the page's last record, and the context kept until
+       it arrives (Read failures during recovery)
+     - ``top_recovery_late_response``
+     - none
    * - Eight pages in recovery (Recovery)
      - ``top_recovery_contexts_full``, ``top_recovery_contexts_busy``
      - ``cov_contexts_full``
@@ -293,6 +321,10 @@ Tracking cache
        cache)
      - ``unit_rlt``, ``top_rlt_sweeps``
      - ``cov_rlt_lookup_held``, ``cov_rlt_update_held``
+   * - A lookup and an update of one written entry in one cycle return the
+       old entry (Tracking cache)
+     - ``top_rlt_sweeps``, ``unit_rlt``
+     - none
    * - ``TKN_RLT=0`` skips the tracking read (Builds and parameters)
      - ``top_rlt0_smoke``, ``top_rlt0_ladder``, ``top_rlt0_regs``
      - none

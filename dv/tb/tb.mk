@@ -37,6 +37,8 @@ TB_TESTS_default += top_reset_first_cycle top_reset_ports top_soft_settings top_
   top_step_settings top_reset_apb top_soft_reset_phases
 TB_TESTS_default += top_engine_same_cycle top_engine_wait_table top_engine_queues_full \
   top_engine_reset_queued top_engine_commit top_engine_commit_walk top_engine_commit_queued
+TB_TESTS_default += top_recovery_probe_order top_recovery_base_tie top_recovery_repeat_track \
+  top_recovery_soft_centre top_recovery_late_response
 TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs
 TB_TESTS_soft0 += top_soft0_reset_first_cycle top_soft0_reset_ports
 TB_TESTS_soft0 += top_soft0_engine_queues_full

@@ -175,6 +175,17 @@
       finish_checks();
       report_recovery();
       require(env.sb.soft_ok_seen >= 4, "at least four codewords recovered by the soft decoder");
+      foreach (env.sb.jobs[j]) begin
+        tb_job page = env.sb.jobs[j];
+        int last = -1;
+        foreach (page.req_sense[r]) begin
+          if (page.req_sense[r] != 1) continue;
+          if ($clog2(page.req_mask[r]) < last)
+            tb_error($sformatf("job %0d: soft sequence of codeword %0d after codeword %0d", page.id,
+                               $clog2(page.req_mask[r]), last));
+          last = $clog2(page.req_mask[r]);
+        end
+      end
     endtask
 
     // A stale tracking entry: the walk does not repeat its set, and valley search still runs
@@ -310,6 +321,10 @@
               "the failed re-read repeated at the same set");
       require(job.req_offsets[3] == job.req_offsets[4], "the second failed re-read repeated once");
       require(job.req_offsets[5] != job.req_offsets[4], "the ladder moved on after the second FAIL");
+      for (int e = 0; e < 16; e++)
+        if (job.req_offsets[5] == common_set(e == 4 ? -10 : 6 + e, 1))
+          tb_error($sformatf("read 5 at retry entry %0d: the second FAIL of a retry read must end the walk", e));
+      require(request_at(job, common_set(-10, 1)) < 0, "retry entry 4 never read after the walk ended");
       tb_info("FAIL on the centre read of a soft sequence in recovery");
       reg_write("TKN_RR_SPLIT", rr_split(0, 2, 2, 0));
       centre = tlc_read(1, tlc_fresh_row(1), 1, 8'h01, POL_AUTO);
@@ -482,22 +497,40 @@
       require(job.req_cycle.size() >= 2, "pages recovered under sweeps");
     endtask
 
-    // A lookup and an update of one entry taken in the same cycle. Flushes of
-    // a die without traffic hold off both, because the cache holds off requests
+    // A lookup and an update of one written entry taken in the same cycle. Flushes
+    // of a die without traffic hold off both, because the cache holds off requests
     // of the other dies during a flush, so they meet when the flushes stop.
     task rlt_same_entry();
+      tb_job seed;
       tb_job first;
       tb_job second;
-      int row;
+      int offsets[16];
+      int row = fresh_row();
       int meets;
       int waited = 0;
-      tb_info("lookup and update of one entry held off by flushes of die 6");
+      bit [55:0] entry0;
+      bit [55:0] entry2;
+      for (int e = 0; e < 16; e++) offsets[e] = 6 + e;
+      offsets[2] = -10;
+      load_retry(offsets);
+      set_split(rr_split(8, 2, 4, 1));
+      entry0 = common_set(offsets[0], 1);
+      entry2 = common_set(offsets[2], 1);
+      tb_info("a page of die 1 writes its tracking entry with retry entry 2");
+      seed = image_page(1, row, 1, 8'h01, POL_AUTO, 1.4e-2);
+      serve_at(seed, 0, entry2, noisy_image(seed, 0, 1e-3));
+      post(seed);
+      wait_done();
+      require(seed.cw[0].last_status == ST_RECOVERED, "the first page recovered at retry entry 2");
+
+      tb_info("update to retry entry 0 and a lookup of the same entry held off by flushes of die 6");
       meets = tkn_rlt_chk_pkg::same_entry_meets;
-      row = tlc_fresh_row(1);
-      first = tlc_read(1, same_group_row(1, row, 1), 1, 8'h01, POL_AUTO);
+      first = image_page(1, group_row(row, 1), 1, 8'h01, POL_AUTO, 1.4e-2);
+      serve_at(first, 0, entry0, noisy_image(first, 0, 1e-3));
+      second = image_page(1, group_row(row, 2), 1, 8'h01, POL_AUTO, 1.4e-2);
+      serve_at(second, 0, entry2, noisy_image(second, 0, 1e-3));
       post(first);
-      wait_cycles(4000);
-      second = tlc_read(1, same_group_row(1, row, 2), 1, 8'h01, POL_AUTO);
+      wait_requests(first, 2);
       post(second);
       while (!tkn_rlt_chk_pkg::both_held && waited < 60000) begin
         reg_write("TKN_RLT_FLUSH", 6);
@@ -509,7 +542,10 @@
                         tkn_rlt_chk_pkg::same_entry_meets - meets));
       require(tkn_rlt_chk_pkg::same_entry_meets > meets,
               "a lookup and an update of one entry taken in one cycle");
-      require(!tkn_rlt_chk_pkg::meet_hit, "the lookup that met the update returned the old entry, a miss");
+      require(first.req_offsets.size() == 3 && first.req_offsets[1] == entry2 && first.req_offsets[2] == entry0,
+              "the updating page read the tracked entry 2, then recovered at retry entry 0");
+      require(second.req_offsets.size() > 1 && second.req_offsets[1] == entry2,
+              "the lookup that met the update returned the old entry, retry entry 2");
     endtask
 
     // Reset while pages are in recovery, with an access in the first cycle after it
@@ -792,14 +828,16 @@
         tb_error($sformatf("LEARNED[%0d] is 0x%014h, expected 0x%014h: %s", die, {hi[23:0], lo}, set, what));
     endtask
 
-    // The pilot succeeds on a probe: no further probe, no final read, the learned set unchanged
+    // The pilot succeeds on a probe: no further probe, no final read, the learned set unchanged, code 16
     task test_recovery_pilot_success();
       tb_job pages[2];
+      tb_job tracked;
       int types[2] = '{0, 2};
       int masks[2] = '{8'h03, 8'h1C};
       int pilots[2] = '{0, 2};
       int first_level[2] = '{1, 3};
       int second_level[2] = '{5, 7};
+      bit [55:0] entry0 = common_set(-2, 0);
       setup(5, 8);
       set_split(rr_split(0, 2, 4, 0));
       foreach (pages[i]) begin
@@ -807,6 +845,14 @@
         serve_at(pages[i], pilots[i], lv(first_level[i], 4), noisy_image(pages[i], pilots[i], 1e-3));
         post(pages[i]);
       end
+      wait_done();
+      foreach (pages[i])
+        expect_learned(1 + i, 0, "the learned set is not changed by a search that the pilot ended");
+      tb_info("a page of the first pilot's group with TRACK_EN set");
+      set_split(rr_split(1, 2, 4, 1));
+      tracked = image_page(1, group_row(pages[0].row, 3), 0, 8'h01, POL_AUTO, 1.4e-2);
+      serve_at(tracked, 0, entry0, noisy_image(tracked, 0, 1e-3));
+      post(tracked);
       finish_checks();
       report_recovery();
       foreach (pages[i]) begin
@@ -820,8 +866,10 @@
             tb_error($sformatf("page %0d: request %0d probes level %0d after the pilot succeeded", i, r,
                                second_level[i]));
         require(soft_reads_of(pages[i]) == 7 * others, "the other codewords went on to the soft step");
-        expect_learned(1 + i, 0, "the learned set is not changed by a search that the pilot ended");
       end
+      require(env.sb.recovered_by_code[16] == 2, "both pilots recovered with LEVEL_CODE 16");
+      require(tracked.req_offsets.size() == 3 && tracked.req_offsets[1] == 0 && tracked.req_offsets[2] == entry0,
+              "tracking read at code 16, the die's unchanged learned set, then retry entry 0");
     endtask
 
     // The valley base is the pilot's best read with the ones count of that read
@@ -849,9 +897,9 @@
       post(job);
       finish_checks();
       report_recovery();
-      first_probe = job.req_offsets.size() > 3 ? 3 : 0;
-      require(job.req_offsets[first_probe] == lv(1, -10, e0) || job.req_offsets[first_probe] == lv(1, -2, e0),
-              "the first probe is at entry 0's set, the pilot's best");
+      first_probe = job.req_offsets.size() > 4 ? 3 : 0;
+      require(job.req_offsets[first_probe] == lv(1, -10, e0) && job.req_offsets[first_probe + 1] == lv(1, -2, e0),
+              "the probes go up from entry 0's set, the pilot's best");
       // Level 1: -10 + 4/2; level 5: a tie of the default reads takes the lower interval, -10 + 2
       expect_learned(2, lv(5, -8, lv(1, -8)), "valley result from the stored base ones count");
     endtask
@@ -1072,6 +1120,209 @@
       reg_write("TKN_RR_SPLIT", tb_const("TKN_RR_SPLIT_RESET"));
     endtask
 
+    // Used levels of a page type as a mask over an offset set
+    function bit [55:0] level_bits(int ptype);
+      return common_set(-1, ptype);
+    endfunction
+
+    function int first_soft(tb_job job);
+      foreach (job.req_sense[i]) if (job.req_sense[i] == 1) return i;
+      return -1;
+    endfunction
+
+    task read_contexts(output int count);
+      bit [31:0] status;
+      reg_read("TKN_STATUS", status);
+      count = int'((status & tb_const("TKN_STATUS_RCTX_MASK")) >> tb_const("TKN_STATUS_RCTX_SHIFT"));
+    endtask
+
+    // Probes of each level one at a time in increasing offset order, with four and with two probes
+    task test_recovery_probe_order();
+      tb_job pages[2];
+      int types[2] = '{0, 2};
+      int probes[2] = '{4, 2};
+      setup(5, 8);
+      foreach (pages[i]) begin
+        set_split(rr_split(0, probes[i], 4, 0));
+        pages[i] = image_page(1 + i, fresh_row(), types[i], 8'h01, POL_AUTO, 2.6e-2);
+        post(pages[i]);
+        wait_done();
+      end
+      finish_checks();
+      report_recovery();
+      foreach (pages[i]) begin
+        bit [55:0] want[$];
+        bit [55:0] levels = level_bits(types[i]);
+        for (int l = 1; l <= 7; l++) begin
+          if (levels[8*(l-1)] == 1'b0) continue;
+          for (int m = -probes[i] / 2; m <= probes[i] / 2; m++) if (m != 0) want.push_back(lv(l, 4 * m));
+        end
+        tb_info($sformatf("page type %0d: %0d probes expected", types[i], want.size()));
+        require(pages[i].req_offsets.size() > want.size(), "every probe of the page was sent");
+        foreach (want[r])
+          if (r + 1 < pages[i].req_offsets.size() && pages[i].req_offsets[r + 1] != want[r])
+            tb_error($sformatf("page type %0d: probe %0d at 0x%014h, expected 0x%014h", types[i], r,
+                               pages[i].req_offsets[r + 1], want[r]));
+      end
+    endtask
+
+    // Reads of equal syndrome weight: the earliest is the valley base and the soft centre
+    task test_recovery_base_tie();
+      tb_job job;
+      tb_job cut;
+      bit [55:0] e0 = lv(5, -6, lv(1, -6));
+      bit [55:0] e1 = lv(5, 6, lv(1, 6));
+      int centre;
+      setup(5, 8);
+      load_retry('{0: -6, 1: 6, default: 20});
+      set_split(rr_split(2, 2, 4, 0));
+      tb_info("the pilot reads the same image at the default levels and at entries 0 and 1");
+      job = image_page(3, fresh_row(), 0, 8'h01, POL_AUTO, 2.6e-2);
+      post(job);
+      wait_done();
+      require(job.req_offsets.size() > 4 && job.req_offsets[1] == e0 && job.req_offsets[2] == e1,
+              "retry reads at entries 0 and 1");
+      require(job.req_offsets.size() > 4 && job.req_offsets[3] == lv(1, -4) && job.req_offsets[4] == lv(1, 4),
+              "probes around the default levels, the earliest of three reads with equal weight");
+
+      tb_info("the pilot ends the search, and codeword 1 takes the earliest of its equal reads as centre");
+      cut = image_page(4, fresh_row(), 0, 8'h03, POL_AUTO, 2.6e-2);
+      serve_at(cut, 0, lv(1, -4), noisy_image(cut, 0, 1e-3));
+      post(cut);
+      finish_checks();
+      report_recovery();
+      centre = first_soft(cut);
+      require(cut.cw[0].last_status == ST_RECOVERED, "the pilot recovered at the first probe");
+      require(centre > 0 && cut.req_mask[centre] == 8'h02 && cut.req_offsets[centre] == 0,
+              "codeword 1 centred on its first read at the default levels");
+    endtask
+
+    // A success on the first-step repeat leaves the tracking entry as it was
+    task test_recovery_repeat_track();
+      tb_job seed;
+      tb_job repeated;
+      tb_job after;
+      int offsets[16];
+      int row = fresh_row();
+      bit [55:0] entry3 = common_set(-10, 3);
+      setup(5, 8);
+      for (int e = 0; e < 16; e++) offsets[e] = 6 + e;
+      offsets[3] = -10;
+      load_retry(offsets);
+      set_split(rr_split(8, 2, 4, 1));
+      tb_info("a page that writes the tracking entry with retry entry 3");
+      seed = image_page(4, row, 3, 8'h01, POL_AUTO, 1.4e-2);
+      serve_at(seed, 0, entry3, noisy_image(seed, 0, 1e-3));
+      post(seed);
+      wait_done();
+      require(seed.cw[0].last_status == ST_RECOVERED, "the first page recovered at retry entry 3");
+      tb_info("a page of the same group whose first read fails and whose repeat succeeds");
+      repeated = new_read(4, group_row(row, 3), 3, 8'h01, POL_AUTO);
+      cw_noisy(repeated, 0, 1e-3);
+      env.chan.add_fault(repeated.die, repeated.row, repeated.ptype, 1, -1, F_FAIL);
+      post(repeated);
+      wait_done();
+      require(repeated.req_offsets.size() == 2 && repeated.req_offsets[1] == 0,
+              "the first read repeated at the default levels");
+      require(repeated.cw[0].last_status == ST_CORRECTED || repeated.cw[0].last_status == ST_CLEAN,
+              "the repeat completed as a first-step read");
+      after = image_page(4, group_row(row, 6), 3, 8'h01, POL_AUTO, 1.4e-2);
+      serve_at(after, 0, entry3, noisy_image(after, 0, 1e-3));
+      post(after);
+      finish_checks();
+      report_recovery();
+      require(after.req_offsets.size() > 1 && after.req_offsets[1] == entry3,
+              "the next page's tracking read still at retry entry 3");
+    endtask
+
+    // Soft centre of a codeword without a delivered read: the pilot's best read, else the default levels
+    task test_recovery_soft_centre();
+      tb_job job;
+      tb_job lone;
+      bit [55:0] e0 = lv(5, -6, lv(1, -6));
+      int centre;
+      setup(5, 8);
+      load_retry('{0: -6, default: 20});
+      set_split(rr_split(1, 2, 4, 0));
+      tb_info("codeword 1 never delivered intact on a hard read, the pilot ends valley search");
+      job = image_page(5, fresh_row(), 0, 8'h03, POL_AUTO, 2.6e-2);
+      serve_at(job, 0, e0, noisy_image(job, 0, 1.7e-2));
+      serve_at(job, 0, lv(1, -10, e0), noisy_image(job, 0, 1e-3));
+      for (int r = 1; r <= 5; r++) env.chan.add_fault(job.die, job.row, job.ptype, r, 1, F_SHORT);
+      post(job);
+      wait_done();
+      centre = first_soft(job);
+      require(job.req_offsets.size() > 4 && job.req_offsets[4] == lv(1, -10, e0),
+              "the first probe around entry 0, the pilot's best read");
+      require(job.cw[0].last_status == ST_RECOVERED, "the pilot recovered at the probe");
+      require(centre > 0 && job.req_mask[centre] == 8'h02 && job.req_offsets[centre] == e0,
+              "codeword 1 centred on the pilot's best read at entry 0");
+
+      tb_info("a lone codeword never delivered intact: valley search skipped, default centre");
+      set_split(rr_split(0, 2, 4, 0));
+      lone = image_page(6, fresh_row(), 1, 8'h01, POL_AUTO, 2.6e-2);
+      for (int r = 1; r <= 2; r++) env.chan.add_fault(lone.die, lone.row, lone.ptype, r, 0, F_SHORT);
+      post(lone);
+      finish_checks();
+      report_recovery();
+      centre = first_soft(lone);
+      require(centre == 2 && lone.req_offsets[centre] == 0, "no valley search, soft centre at the default levels");
+    endtask
+
+    // Responses that arrive after the page's last record
+    task test_recovery_late_response();
+      tb_job job;
+      tb_job hard;
+      bit [55:0] entry0 = common_set(-10, 1);
+      int late;
+      int held = 0;
+      int busy;
+      int waited = 0;
+      setup(5, 8);
+      load_retry('{0: -10, default: 20});
+      set_split(rr_split(4, 2, 4, 0));
+      tb_info("both codewords recover at retry entry 0, whose response comes 30,000 cycles late");
+      job = image_page(2, fresh_row(), 1, 8'h03, POL_AUTO, 1.4e-2);
+      for (int k = 0; k < 2; k++) serve_at(job, k, entry0, noisy_image(job, k, 1e-3));
+      env.chan.add_rsp_delay(job.die, job.row, job.ptype, 2, 30000);
+      late = env.sb.late_responses;
+      post(job);
+      while (!job.done && waited < 200000) begin
+        wait_cycles(100);
+        waited += 100;
+      end
+      require(job.done, "the page's last record written");
+      require(env.sb.late_responses == late, "the records came before the response");
+      while (env.sb.late_responses == late && waited < 400000) begin
+        read_contexts(busy);
+        if (busy != 0) held++;
+        wait_cycles(100);
+        waited += 100;
+      end
+      require(env.sb.late_responses == late + 1, "the response arrived after the last record");
+      tb_info($sformatf("a recovery context busy at %0d of the checks before the response", held));
+      require(held > 100, "the page kept its recovery context until the response");
+      wait_cycles(200);
+      read_contexts(busy);
+      require(busy == 0, "the context free after the response");
+
+      tb_info("a page of policy hard whose response comes after its record");
+      hard = new_read(3, fresh_row(), 0, 8'h01, POL_HARD);
+      cw_noisy(hard, 0, 1e-3);
+      env.chan.add_rsp_delay(hard.die, hard.row, hard.ptype, 1, 20000);
+      post(hard);
+      wait_done();
+      require(env.sb.open_reads.num() == 1, "the hard page's record written before its response");
+      while (env.sb.open_reads.num() != 0 && waited < 400000) begin
+        wait_cycles(100);
+        waited += 100;
+      end
+      finish_checks();
+      report_recovery();
+      require(job.cw[0].last_status == ST_RECOVERED && job.cw[1].last_status == ST_RECOVERED,
+              "both codewords recovered at entry 0");
+    endtask
+
     task run(string name);
       case (name)
         "top_recovery_track": test_recovery_track();
@@ -1100,6 +1351,11 @@
         "top_recovery_valley_fail": test_recovery_valley_fail();
         "top_recovery_settings": test_recovery_settings();
         "top_soft_policy_track": test_soft_policy_track();
+        "top_recovery_probe_order": test_recovery_probe_order();
+        "top_recovery_base_tie": test_recovery_base_tie();
+        "top_recovery_repeat_track": test_recovery_repeat_track();
+        "top_recovery_soft_centre": test_recovery_soft_centre();
+        "top_recovery_late_response": test_recovery_late_response();
         default: super.run(name);
       endcase
     endtask
