@@ -108,7 +108,20 @@
         require(env.sb.recovered_by_code[goods[i]] >= 1,
                 $sformatf("a codeword recovered at retry entry %0d", goods[i]));
       end
-      finish_checks();
+      begin
+        tb_job job;
+        bit [55:0] entry3 = common_set(-10, 0);
+        tb_info("RETRY_MAX 3 with entry 1 skipped: entry 3 is past the walk");
+        load_retry('{0: 10, 1: 10, 2: 12, 3: -10, default: 20});
+        set_split(rr_split(3, 2, 4, 0));
+        job = image_page(7, fresh_row(), 0, 8'h01, POL_AUTO, 2.6e-2);
+        serve_at(job, 0, entry3, noisy_image(job, 0, 1e-3));
+        post(job);
+        finish_checks();
+        require(job.req_offsets.size() > 3 && job.req_offsets[1] == common_set(10, 0) &&
+                job.req_offsets[2] == common_set(12, 0), "retry reads at entries 0 and 2");
+        require(request_at(job, entry3) < 0, "entry 3 not read, the skipped entry 1 counted toward RETRY_MAX");
+      end
       report_recovery();
     endtask
 
