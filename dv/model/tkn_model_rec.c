@@ -199,6 +199,8 @@ static struct {
     uint64_t rlt[RLT_ENTRIES];
     uint64_t rlt_hist[RLT_ENTRIES];
     int rlt_pending[RLT_ENTRIES];
+    uint64_t rlt_before[RLT_ENTRIES];
+    int rlt_met[RLT_ENTRIES];
     long long rlt_sweep_at[RLT_ENTRIES];
     long long sweep_at;
     long long commit_at;
@@ -398,6 +400,8 @@ static int rlt_update_begin(int die, int row, int code, long long sent_lo, long 
         changed = rec.commit_at;
     if (changed > sent + REC_TABLE_WINDOW)
         return 0;
+    if (rec.rlt_pending[index] == 0)
+        rec.rlt_before[index] = rec.rlt[index];
     if (changed >= sent_lo - REC_TABLE_WINDOW) {
         rec.rlt[index] |= RLT_YOUNG(code);
         rec.rlt_hist[index] |= rec.rlt[index];
@@ -427,7 +431,7 @@ static void rlt_update_end(int die, int row, int code, long long begun)
 static int rlt_lookup_more(int die, int row, uint64_t more, int *out)
 {
     int index = rlt_index(die, row);
-    uint64_t p = rec.rlt[index] | more;
+    uint64_t p = (rec.rlt_met[index] ? rec.rlt_before[index] : rec.rlt[index]) | more;
     int n = 0;
 
     if (rec.age_period > 0)
@@ -492,6 +496,15 @@ void tkn_rec_retry_commit(void)
     for (int i = 0; i < RLT_ENTRIES; i++)
         rlt_sweep(i, rlt_commit_of, maybe);
     rec.sweep_at = rec.now;
+}
+
+/* A lookup was taken in the same cycle as the pending update of its entry */
+void tkn_rec_rlt_met(int die, int row)
+{
+    int index = rlt_index(die, row);
+
+    if (rec.rlt_pending[index] > 0)
+        rec.rlt_met[index] = 1;
 }
 
 int tkn_rec_rlt_state(int die, int row)
@@ -1344,6 +1357,7 @@ int tkn_rec_request(int job, int tag, int sense, int mask, long long offsets,
     uint64_t got = (uint64_t)offsets & 0x00FFFFFFFFFFFFFFull;
     int n = 0;
     int shown = 0;
+    int looked = 0;
 
     rec.msg[0] = 0;
     if (!page) {
@@ -1352,6 +1366,8 @@ int tkn_rec_request(int job, int tag, int sense, int mask, long long offsets,
     }
     if (page->desync)
         return 0;
+    for (int i = 0; i < page->nstates; i++)
+        looked |= page->states[i].step == S_TRACK;
     rec.since = valid_since < rec.now ? valid_since : rec.now;
     page_alts(page);
     for (int a = 0; a < alt_count; a++) {
@@ -1383,6 +1399,8 @@ int tkn_rec_request(int job, int tag, int sense, int mask, long long offsets,
     }
     memcpy(page->states, next, sizeof(rec_state_t) * (size_t)n);
     page->nstates = n;
+    if (looked)
+        rec.rlt_met[rlt_index(page->die, page->row)] = 0;
     return 0;
 }
 

@@ -59,6 +59,7 @@ void tkn_rec_rlt_flush(int die);
 void tkn_rec_rlt_age(void);
 void tkn_rec_rlt_period(int period);
 void tkn_rec_retry_commit(void);
+void tkn_rec_rlt_met(int die, int row);
 int tkn_rec_rlt_state(int die, int row);
 long long tkn_rec_learned(int die);
 long long tkn_rec_learned_full(int die);

@@ -29,6 +29,7 @@
   import "DPI-C" function void tkn_rec_rlt_age();
   import "DPI-C" function void tkn_rec_rlt_period(input int period);
   import "DPI-C" function void tkn_rec_retry_commit();
+  import "DPI-C" function void tkn_rec_rlt_met(input int die, input int row);
   import "DPI-C" function int tkn_rec_rlt_state(input int die, input int row);
   import "DPI-C" function longint tkn_rec_learned(input int die);
   import "DPI-C" function longint tkn_rec_learned_full(input int die);

@@ -45,6 +45,7 @@ typedef struct {
     int decoder[8];
     long long offsets[8];
     long long last_offsets;
+    long long requests[201];
     int error;
 } run_t;
 
@@ -123,6 +124,7 @@ static void run_page(int job, int die, int row, int ptype, int mask, int policy,
             }
         }
         run->last_offsets = offsets;
+        run->requests[run->reads] = offsets;
         response = tkn_rec_response(job, tag, fail);
         if (response < 0) {
             printf("response refused: %s\n", tkn_rec_message());
@@ -338,6 +340,37 @@ static void test_latch(void)
     tkn_model_set_reg((int)TKN_RR_SPLIT, (int)TKN_RR_SPLIT_RESET);
 }
 
+/* Two FAILs of retry entry 0 end the walk, and the probes go up in offset order */
+static void test_outcomes(void)
+{
+    run_t run;
+    plan_t plan;
+    long long want[4] = {0xF8, 0xFC, 0x04, 0x08};
+    int ok;
+
+    printf("second FAIL of a retry read and the probe order\n");
+    memset(&plan, 0, sizeof plan);
+    plan.fail_reads[0] = 1;
+    plan.fail_reads[1] = 2;
+    plan.nfail = 2;
+    plan.miss_read = -1;
+    tkn_model_set_reg((int)TKN_RR_SPLIT, 0x00040404);
+    tkn_model_tlc_config(2.5, 0.0, 11u);
+    tkn_model_tlc_fill_row(5, 0x4800, 11u);
+    force_fail = 1;
+    run_page(400, 5, 0x4800, 0, 0x01, TKN_POLICY_AUTO, 0, &plan, &run);
+    force_fail = 0;
+    ok = !run.error && run.reads > 7 && run.requests[1] == run.requests[2];
+    for (int i = 0; i < 4 && ok; i++)
+        ok = run.requests[3 + i] == want[i];
+    if (!ok && run.reads > 7)
+        printf("  requests 1 to 7: 0x%014llx 0x%014llx 0x%014llx 0x%014llx 0x%014llx 0x%014llx 0x%014llx\n",
+               run.requests[1], run.requests[2], run.requests[3], run.requests[4], run.requests[5],
+               run.requests[6], run.requests[7]);
+    check(ok, "valley search after the repeat's FAIL, level 1 probed at -8, -4, +4 and +8");
+    tkn_model_set_reg((int)TKN_RR_SPLIT, (int)TKN_RR_SPLIT_RESET);
+}
+
 /* One page through the whole ladder with its steps printed, for tuning tests */
 static void explore(int argc, char **argv)
 {
@@ -374,6 +407,7 @@ int main(int argc, char **argv)
     test_valley_per_type();
     test_caps();
     test_latch();
+    test_outcomes();
     printf("%d passed, %d failed\n", checks - failures, failures);
     return failures != 0;
 }

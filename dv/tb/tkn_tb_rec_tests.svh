@@ -545,6 +545,14 @@
       post(first);
       wait_requests(first, 2);
       post(second);
+      // Tell the recovery model when the two meet, so that it expects the old entry
+      fork
+        begin
+          wait (tkn_rlt_chk_pkg::same_entry_meets > meets);
+          tb_info("the second page's lookup met the first page's update");
+          tkn_rec_rlt_met(second.die, second.row);
+        end
+      join_none
       while (!tkn_rlt_chk_pkg::both_held && waited < 60000) begin
         reg_write("TKN_RLT_FLUSH", 6);
         wait_cycles(8);
