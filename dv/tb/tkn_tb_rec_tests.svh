@@ -320,6 +320,7 @@
       tb_job job;
       tb_job centre;
       tb_job middle;
+      tb_job walk;
       setup(5, 8);
       tlc_drift(2.0);
       retry_with_good(4);
@@ -347,12 +348,21 @@
       middle = image_page(2, fresh_row(), 1, 8'h01, POL_AUTO, 1.4e-2);
       env.chan.add_fault(middle.die, middle.row, middle.ptype, 1 + 7 + 3, -1, F_FAIL);
       post(middle);
+      wait_done();
+      tb_info("stream errors on a retry read and on its repeat: the walk goes on to the next entry");
+      set_split(rr_split(3, 2, 4, 0));
+      walk = image_page(3, fresh_row(), 1, 8'h01, POL_AUTO, 1.4e-2);
+      for (int r = 2; r <= 3; r++) env.chan.add_fault(walk.die, walk.row, walk.ptype, r, 0, F_SHORT);
+      post(walk);
       finish_checks();
       report_recovery();
       require(soft_reads_of(middle) == 3, "the soft reads ended at the FAIL, the decoder ran on two merged reads");
       require(env.sb.cnt_read_fail == 5, "five FAIL responses");
       require(centre.cw[0].last_status == ST_UNCORR || centre.cw[0].last_status == ST_CRC,
               "the codeword whose soft centre read failed did not recover");
+      require(walk.req_offsets.size() > 3 && walk.req_offsets[1] == common_set(6, 1) &&
+              walk.req_offsets[2] == common_set(6, 1) && walk.req_offsets[3] == common_set(7, 1),
+              "retry entry 0 repeated once after its stream error, then entry 1");
     endtask
 
     // Reads of a codeword up to 1 + 16 + 7 under settings that would need more
