@@ -25,20 +25,19 @@ extern "C" {
 #define TKN_REC_F_OFF_HI   8
 #define TKN_REC_F_WRITTEN  9
 #define TKN_REC_F_SOFT     10
-#define TKN_REC_F_ANY_CODE 11
-#define TKN_REC_FIELDS     12
+#define TKN_REC_FIELDS     11
 
 /* Return bits of tkn_rec_response */
 #define TKN_REC_RSP_DECODE 0x100
 
 /*
  * Every call names the job by its testbench id. Time is the cycle count of
- * the testbench, used for the windows in which a table change or a tracking
- * sweep may or may not be seen by a request. A stamp is the simulation time
- * of a clock edge: that of the cycle a request was first offered, of a
- * response or of the end of a retry-table commit's access phase. Stamps order
- * a commit and a request in one cycle the same from every process of the
- * testbench; without them the cycle count is used.
+ * the testbench, used for the windows in which a table change, a setting or
+ * a tracking sweep may or may not be seen by a request. A stamp is the
+ * simulation time of a clock edge: that of the cycle a request was first
+ * offered, of a response or of the end of a retry-table commit's access
+ * phase. Stamps order a commit and a request in one cycle the same from
+ * every process of the testbench; without them the cycle count is used.
  */
 void tkn_rec_reset(int has_soft, int has_rlt);
 void tkn_rec_time(long long cycle);
@@ -65,6 +64,7 @@ void tkn_rec_rlt_flush(int die);
 void tkn_rec_rlt_age(void);
 void tkn_rec_rlt_period(int period);
 void tkn_rec_retry_commit(void);
+void tkn_rec_rlt_met(int die, int row);
 int tkn_rec_rlt_state(int die, int row);
 long long tkn_rec_learned(int die);
 long long tkn_rec_learned_full(int die);

@@ -30,6 +30,7 @@
   import "DPI-C" function void tkn_rec_rlt_age();
   import "DPI-C" function void tkn_rec_rlt_period(input int period);
   import "DPI-C" function void tkn_rec_retry_commit();
+  import "DPI-C" function void tkn_rec_rlt_met(input int die, input int row);
   import "DPI-C" function int tkn_rec_rlt_state(input int die, input int row);
   import "DPI-C" function longint tkn_rec_learned(input int die);
   import "DPI-C" function longint tkn_rec_learned_full(input int die);
@@ -55,7 +56,6 @@
   localparam int REC_F_OFF_HI = 8;
   localparam int REC_F_WRITTEN = 9;
   localparam int REC_F_SOFT = 10;
-  localparam int REC_F_ANY_CODE = 11;
   localparam int REC_RSP_DECODE = 'h100;
 
   // Clock period of the testbench, for the stamp of the cycle a request was first offered
