@@ -5,12 +5,16 @@ The architecture was reviewed before any design work, by working concrete
 cases through it: operations that meet on the same state, full queues, and
 errors and resets in mid-operation. The budgets were recomputed. Every fault
 below was shown with a failing case, and the architecture was changed to fix
-it. Rows 1 to 18 come from the review of the first plan, rows 19 to 23
+it, except that the fixes given for rows 47 to 54 are still to be made.
+Rows 1 to 18 come from the review of the first plan, rows 19 to 23
 from the review of the fixed plan, row 24 from the model of the
 bit-flipping rule, rows 25 to 38 from the review of the interfaces of
 the soft path, the recovery ladder, the tracking cache and the write path,
-and rows 39 to 46 from the review of the recovery sequencer rebuilt as one
-engine over a context table.
+rows 39 to 46 from the review of the recovery sequencer rebuilt as one
+engine over a context table, and rows 47 to 54 from the review of the
+registered tag lookup, retry-table commits during the walk, the readies of
+the sequencer and the tracking cache taken from flops, and the port timing
+of the block layout.
 Each row names the test or run that
 covers it. A test that does not exist yet is marked as not yet written, and
 a row whose fix is partial says what remains.
@@ -503,3 +507,120 @@ costs time or correction power within it.
      - ``top_engine_queues_full`` (the longest wait for ``s_rsp_ready``,
        with slow output and with the AXI slave always ready), bound
        assertions in the ``tkn_rrs`` checker
+   * - 47
+     - A page reads retry entry 0 (-4). Entry 1 also holds -4 and is
+       skipped, and the read at entry 2 (+6) waits in the request queue while
+       the channel holds ``m_req_ready`` low. A commit changes entry 1 to -8.
+       The specification has the next retry read take entry 1, the first
+       entry after entry 0 whose offsets in the new table differ from every
+       tried set. The refresh scans again from entry 2 and reads +6, so -8 is
+       never read.
+     - serious
+     - A refresh scans from the entry after the walk's previous retry read,
+       the first candidate of the scan that chose the read. The refreshed
+       read's own entry is not a tried set, because it was never sent.
+     - not yet written
+   * - 48
+     - A retry read at entry 2 (-6) gets a FAIL, and its repeat waits in the
+       request queue. A commit changes entry 9 only. The repeat goes back as
+       a refresh, the scan from entry 2 finds -6 equal to the tried set of
+       the failed read, and the walk goes on to entry 3 without the repeat
+       that the specification requires after a FAIL. If the commit changes
+       entry 2 to -20 instead, the refresh reads -20 while the recovery model
+       repeats at -6.
+     - serious
+     - A repeat is refreshed by expanding its entry again, as a tracking read
+       is, with no skip test. The specification states that a repeat reads
+       its entry on the table it is sent with, and the model follows it. The
+       walk keeps one generation per entry, so the specification must also
+       say whether the set of the failed read stays a tried set.
+     - not yet written
+   * - 49
+     - Firmware writes ``TABLE_COMMIT`` every 64 cycles while it steps
+       through retry settings, and a walk's scan needs more than 64 cycles
+       (it can take about 130). Every commit restarts the scan, so it never
+       gives a result. The table unit serves one operation at a time, so the
+       valley starts, soft centres and learned-set writes of the other
+       contexts wait behind it, and every page in recovery stops until the
+       commits stop. The specification gives no bound for this.
+     - minor
+     - None in the design, because a scan must compare on one table
+       throughout. The specification states that a walk's next retry read,
+       and every table operation queued behind its scan, waits while
+       commits come closer together than the longest scan.
+     - not yet written
+   * - 50
+     - A soft codeword arrives with a beat in every cycle. The registered tag
+       lookup says that it is soft no earlier than the cycle of its fourth
+       beat, but the soft stream group of the architecture still gives
+       ``ing_sfb_start`` at the first beat, so a testbench or checker of
+       ``tkn_sfb`` written from it expects the start three cycles early.
+     - minor
+     - The group gives the start with the registered lookup, no earlier than
+       the cycle of the fourth beat and before the first column block, with
+       start, column blocks and end in the order that the ``tkn_ing``
+       checker asserts.
+     - not yet written
+   * - 51
+     - The channel controller takes no request while it holds a response,
+       which the specification allows. It answers hard first reads with FAIL
+       in consecutive cycles, so their repeats fill the repeat queue while
+       ``m_req_ready`` is low. It then offers the OK response of another
+       ``hard`` read whose codewords were all delivered, followed by the
+       response of a page in recovery. The OK response stalls on the full
+       repeat queue although it needs no repeat, ``s_rsp_ready`` stays low
+       with a response still offered, the controller never raises
+       ``m_req_ready``, and the block hangs.
+     - serious
+     - Size the repeat and batch queues for all 32 jobs in flight, so that a
+       response of a ``hard`` job never stalls, or require the controller to
+       take requests without waiting for a response to be accepted.
+     - not yet written
+   * - 52
+     - An APB read of ``CNT_READS`` runs in the setup cycle from ``paddr``
+       through ``tkn_reg`` to ``reg_out_cnt_idx``, through the counter
+       multiplexer of ``tkn_out`` to ``out_reg_cnt_data``, and back into the
+       read-data register of ``tkn_reg``. Each block is timed alone, so
+       ``paddr`` may arrive at 3.75 ns, each of the two kept paths may take
+       5 ns and the last segment 8.75 ns, 22.5 ns against the 12.5 ns period,
+       and both blocks still report positive slack. The bin counters of
+       ``tkn_sfb`` form the same chain.
+     - serious
+     - Give ``reg_out_cnt_idx``, ``reg_sfb_bin_idx``, ``out_reg_cnt_data``
+       and ``sfb_reg_bin_data`` port delays of their own in both blocks,
+       which together with the 3.75 ns of ``paddr`` add up to one period, or
+       time the assembled chain in OpenSTA from the blocks' timing models.
+     - not yet written
+   * - 53
+     - A kept path gets the 5 ns between two 3.75 ns port budgets, which
+       holds only when the neighbours on both sides launch and capture at
+       bare flops. The column on ``cbm_out_rd_data`` leaves the 2:1
+       multiplexer of ``tkn_cbm`` and goes straight into the CRC tree of
+       ``tkn_out``, which times it from an arrival at 3.75 ns, so the tree may
+       take 8.75 ns. The multiplexer may take 5 ns, and the path then needs up
+       to 17.5 ns although both blocks pass. The AXI readies that ``tkn_reg`` passes on
+       from ``m_axi_awready``, ``m_axi_arready`` and ``m_axi_wready`` into
+       the channel logic of ``tkn_out`` and ``tkn_sfb`` are further cases. No
+       check finds a port with logic on both sides.
+     - serious
+     - Register the far side of every kept path, or give it a port delay
+       that includes the feedthrough (8.75 ns on ``cbm_out_rd_data`` in
+       ``tkn_out``). ``make elab-blocks`` lists the ports that are driven
+       through logic and those that feed logic, and fails on a connection
+       with logic on both sides.
+     - not yet written
+   * - 54
+     - Every block assumes that its inputs hold for 0.3 ns after the edge,
+       but guarantees only 0.1 ns on its outputs (a minimum output delay of
+       -0.1 ns). A flop of ``tkn_rlt`` that drives ``rlt_rrs_lu_ready`` may
+       change 0.1 ns after the edge and pass, while ``tkn_rrs`` repairs hold
+       on that input against 0.3 ns. The 0.2 ns between them, and the 0.2 ns
+       by which a block's latency figure may differ from its measured
+       insertion delay, are counted by neither block, so two blocks that
+       each pass can fail hold between them at the fast corner.
+     - serious
+     - Set the minimum output delay to -0.3 ns, so that every output holds
+       as long as every input is assumed to, or lower the minimum input
+       delay to 0.1 ns, and keep a margin for the tolerance of the latency
+       figure on one side.
+     - not yet written
