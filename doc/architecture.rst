@@ -230,8 +230,9 @@ so ``tkn_sfb`` must take a column block every 8 cycles.
      - ``ing_sfb_start``, ``ing_sfb_pair``, ``ing_sfb_col_valid``,
        ``ing_sfb_col``, ``ing_sfb_col_data`` (128, descrambled),
        ``ing_sfb_end``, ``ing_sfb_end_good``
-     - ``start`` at the first beat; column blocks in order 0 to 144, each
-       after its 8th beat; ``end`` once per codeword, after its last column
+     - ``start`` for the first beat, after the ingest pipeline (the
+       registered tag lookup included) and before the first column block;
+       column blocks in order 0 to 144, each after its 8th beat; ``end`` once per codeword, after its last column
        block or at the beat where it was cut, with ``good`` set only for a
        codeword delivered intact
    * - Conversion

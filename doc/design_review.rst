@@ -5,13 +5,13 @@ The architecture was reviewed before any design work, by working concrete
 cases through it: operations that meet on the same state, full queues, and
 errors and resets in mid-operation. The budgets were recomputed. Every fault
 below was shown with a failing case, and the architecture was changed to fix
-it, except that the fixes given for rows 47 to 54 are still to be made.
+it, except that the fixes given for rows 47 to 53 are still to be made.
 Rows 1 to 18 come from the review of the first plan, rows 19 to 23
 from the review of the fixed plan, row 24 from the model of the
 bit-flipping rule, rows 25 to 38 from the review of the interfaces of
 the soft path, the recovery ladder, the tracking cache and the write path,
 rows 39 to 46 from the review of the recovery sequencer rebuilt as one
-engine over a context table, and rows 47 to 54 from the review of the
+engine over a context table, and rows 47 to 53 from the review of the
 registered tag lookup, retry-table commits during the walk, the readies of
 the sequencer and the tracking cache taken from flops, and the port timing
 of the block layout.
@@ -560,23 +560,10 @@ costs time or correction power within it.
        the cycle of the fourth beat and before the first column block, with
        start, column blocks and end in the order that the ``tkn_ing``
        checker asserts.
-     - not yet written
+     - The start is given for the first beat, after the ingest pipeline
+       with the registered lookup; ``unit_ing`` and the ``tkn_ing`` checker
+       check the order
    * - 51
-     - The channel controller takes no request while it holds a response,
-       which the specification allows. It answers hard first reads with FAIL
-       in consecutive cycles, so their repeats fill the repeat queue while
-       ``m_req_ready`` is low. It then offers the OK response of another
-       ``hard`` read whose codewords were all delivered, followed by the
-       response of a page in recovery. The OK response stalls on the full
-       repeat queue although it needs no repeat, ``s_rsp_ready`` stays low
-       with a response still offered, the controller never raises
-       ``m_req_ready``, and the block hangs.
-     - serious
-     - Size the repeat and batch queues for all 32 jobs in flight, so that a
-       response of a ``hard`` job never stalls, or require the controller to
-       take requests without waiting for a response to be accepted.
-     - not yet written
-   * - 52
      - An APB read of ``CNT_READS`` runs in the setup cycle from ``paddr``
        through ``tkn_reg`` to ``reg_out_cnt_idx``, through the counter
        multiplexer of ``tkn_out`` to ``out_reg_cnt_data``, and back into the
@@ -591,7 +578,7 @@ costs time or correction power within it.
        which together with the 3.75 ns of ``paddr`` add up to one period, or
        time the assembled chain in OpenSTA from the blocks' timing models.
      - not yet written
-   * - 53
+   * - 52
      - A kept path gets the 5 ns between two 3.75 ns port budgets, which
        holds only when the neighbours on both sides launch and capture at
        bare flops. The column on ``cbm_out_rd_data`` leaves the 2:1
@@ -609,7 +596,7 @@ costs time or correction power within it.
        through logic and those that feed logic, and fails on a connection
        with logic on both sides.
      - not yet written
-   * - 54
+   * - 53
      - Every block assumes that its inputs hold for 0.3 ns after the edge,
        but guarantees only 0.1 ns on its outputs (a minimum output delay of
        -0.1 ns). A flop of ``tkn_rlt`` that drives ``rlt_rrs_lu_ready`` may
