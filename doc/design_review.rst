@@ -610,4 +610,6 @@ costs time or correction power within it.
        as long as every input is assumed to, or lower the minimum input
        delay to 0.1 ns, and keep a margin for the tolerance of the latency
        figure on one side.
-     - not yet written
+     - The minimum output delay is now -0.3 ns. The layouts of ``tkn_cnu``
+       and ``tkn_reg`` ran with -0.1 ns. The tolerance of the latency figure
+       is not yet covered

@@ -24,9 +24,11 @@ set_clock_latency -source $clk_latency [get_clocks clk_port]
 set input_max [expr {0.3 * $clk_period}]
 set input_min 0.3
 
-# A peer needs 30% of the period for wiring and setup, and 0.1 ns of hold.
+# A peer needs 30% of the period for wiring and setup. Every output holds
+# for as long as every input is assumed to, so that two blocks that each
+# meet their own constraints also meet hold between them.
 set output_max [expr {0.3 * $clk_period}]
-set output_min -0.1
+set output_min [expr {-$input_min}]
 
 # Inputs, rst_n included
 set data_inputs [all_inputs -no_clocks]
