@@ -929,9 +929,8 @@ latency.
 
 Inputs arrive at most 30% of the period and at least 0.3 ns after the
 virtual clock edge. Outputs must leave 30% of the period to the peer and
-hold 0.3 ns, as long as inputs are assumed to. Minimum and maximum delays are
-set apart on every port, and the
-constraints hold no timing exception.
+hold 0.3 ns, as long as inputs are assumed to. Minimum and maximum delays
+are set apart on every port, and the constraints hold no timing exception.
 
 Floorplan
 ~~~~~~~~~
