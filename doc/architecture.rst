@@ -692,12 +692,17 @@ pending update of a flushed die, or one naming a retry entry on a commit.
 The engine's tracking update reads the stale bits. A commit also marks every
 context until the context's next table result is made, and a queued read at
 a retry entry (a retry read, or a tracking read whose code names one) whose
-result was made before the commit goes back to the engine as a refresh. A
-retry read is scanned for again from its entry and a tracking read is
-expanded again, and either is queued again without a new count, so every
-request sent after a commit uses the new table and the walk still skips the
-tried sets. A refresh scan that finds no untried entry ends the walk and
-takes the read back out of the codewords' counts.
+result was made before the commit goes back to the engine as a refresh. The
+queue also holds such a read back in the cycle of the commit pulse itself,
+because a read granted then is first offered in the next cycle, on the new
+table. A retry read is chosen again by a scan from the same start as the scan
+that chose it, the entry after the walk's previous retry read, which the
+context's table code still holds. A tracking read is expanded again. Either
+is queued again without a new count, so every request offered after a commit
+uses the new table and the walk still skips the tried sets. A refresh scan
+that finds no untried entry ends the walk and takes the read back out of the
+codewords' counts. A FAIL repeat of a retry read is not refreshed: it repeats
+the set of the read it repeats, whose entry is already tried.
 
 Engine pipeline
 ~~~~~~~~~~~~~~~

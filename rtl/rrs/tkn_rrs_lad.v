@@ -417,6 +417,7 @@ module tkn_rrs_lad (
       .push_valid  (rrs_wr_valid && rrs_req_push),
       .push_ctx    (rrs_ctx_s2),
       .exp_commit  (rrs_exp_commit),
+      .retry_commit(reg_retry_commit),
       .alloc_valid (rrs_alloc_valid),
       .alloc_ctx   (rrs_alloc_ctx),
       .look_ctx    (look_ctx),

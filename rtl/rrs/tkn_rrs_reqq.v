@@ -7,6 +7,7 @@ module tkn_rrs_reqq (
     push_valid,
     push_ctx,
     exp_commit,
+    retry_commit,
     alloc_valid,
     alloc_ctx,
     look_ctx,
@@ -36,6 +37,7 @@ module tkn_rrs_reqq (
   input wire push_valid;
   input wire [RRS_CTX_W-1:0] push_ctx;
   input wire [TKN_RCTX-1:0] exp_commit;
+  input wire retry_commit;
   input wire alloc_valid;
   input wire [RRS_CTX_W-1:0] alloc_ctx;
   input wire [RRS_CTX_W-1:0] look_ctx;
@@ -61,6 +63,8 @@ module tkn_rrs_reqq (
   wire [CTX_W-1:0] rrs_reqq_head;
   wire [3:0] rrs_reqq_count;
   wire [RRS_KIND_W-1:0] rrs_reqq_kind;
+  wire rrs_reqq_att;
+  wire rrs_reqq_commit;
   wire rrs_reqq_stale;
   wire rrs_reqq_pop;
 
@@ -113,10 +117,14 @@ module tkn_rrs_reqq (
       .count    (rrs_reqq_count)
   );
 
-  // A read at a retry entry expanded before a commit goes back to the engine to be
-  // expanded again, so that every request sent after a commit uses the new table
+  // A read at a retry entry chosen before a commit goes back to the engine to be chosen
+  // again, so that every request offered after a commit uses the new table. The commit
+  // pulse counts in its own cycle too, since a grant then is offered in the next. A
+  // FAIL repeat keeps the set of the read it repeats.
   assign rrs_reqq_kind = ctx_ctrl_all[rrs_reqq_head*RC_W+RC_KIND+:RRS_KIND_W];
-  assign rrs_reqq_stale = exp_commit[rrs_reqq_head] && ((rrs_reqq_kind == RRS_KIND_RETRY) ||
+  assign rrs_reqq_att = ctx_ctrl_all[rrs_reqq_head*RC_W+RC_ATT];
+  assign rrs_reqq_commit = exp_commit[rrs_reqq_head] || retry_commit;
+  assign rrs_reqq_stale = rrs_reqq_commit && (((rrs_reqq_kind == RRS_KIND_RETRY) && !rrs_reqq_att) ||
       ((rrs_reqq_kind == RRS_KIND_TRACK) && !ctx_data_all[rrs_reqq_head*RD_W+RD_TRK_CODE+RRS_SET_W-1]));
   assign rrs_reqq_pop = rec_grant || (rrs_reqq_valid && rrs_reqq_stale && !ref_valid);
 

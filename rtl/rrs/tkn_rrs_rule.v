@@ -129,6 +129,7 @@ module tkn_rrs_rule (
   wire [TKN_CW_W-1:0] rrs_pilot;
   wire [RRS_LVL_W-1:0] rrs_level;
   wire [RRS_PUR_W-1:0] rrs_tbl_pur;
+  wire [RRS_SET_W-1:0] rrs_tbl_code;
   wire [TKN_OFFSETS_W-1:0] rrs_work;
   wire [TKN_OFFSETS_W-1:0] rrs_alt;
   wire [TKN_MASK_W-1:0] rrs_best_gen;
@@ -161,6 +162,7 @@ module tkn_rrs_rule (
   assign rrs_pilot = data_s2[RD_PILOT+:TKN_CW_W];
   assign rrs_level = data_s2[RD_LEVEL+:RRS_LVL_W];
   assign rrs_tbl_pur = data_s2[RD_TBL_PUR+:RRS_PUR_W];
+  assign rrs_tbl_code = data_s2[RD_TBL_CODE+:RRS_SET_W];
   assign rrs_work = data_s2[RD_WORK+:TKN_OFFSETS_W];
   assign rrs_alt = data_s2[RD_ALT+:TKN_OFFSETS_W];
   assign rrs_best_gen = data_s2[RD_BEST_GEN+:TKN_MASK_W];
@@ -525,11 +527,13 @@ module tkn_rrs_rule (
     end
 
     if (rrs_ev_ref && (rrs_state == RRS_ST_READ)) begin
-      // Queued read whose retry entry may have changed with a commit: a retry read
-      // searches the walk again from its entry, a tracking read is expanded again
+      // Queued read whose set may have changed with a commit. A retry read is chosen
+      // again by a scan from the start of the scan that chose it, the entry after the
+      // walk's previous retry read, which its table code still holds. A tracking read
+      // is expanded again.
       rrs_go_table = 1'b1;
       rrs_go_op = (rrs_kind == RRS_KIND_RETRY) ? RRS_TBL_SCAN : RRS_TBL_EXPAND;
-      rrs_go_code = (rrs_kind == RRS_KIND_RETRY) ? rrs_retry_e : rrs_trk_code;
+      rrs_go_code = (rrs_kind == RRS_KIND_RETRY) ? rrs_tbl_code : rrs_trk_code;
       rrs_go_pur = RRS_PUR_REFRESH;
     end
 
