@@ -1071,6 +1071,24 @@ module tkn_rrs_table_chk (
   cov_scan_restart :
   cover property (@(posedge clk) disable iff (!rst_n) scanning && retry_commit);
 
+  // A walk scan starts at the entry after the walk's previous retry read, the highest
+  // tried entry, or at entry 0 when none was tried. A read chosen again after a commit
+  // starts there too.
+  logic [4:0] walk_start;
+
+  always_comb begin
+    walk_start = 5'd0;
+    for (int entry = 0; entry < TKN_RETRY_ENTRIES; entry++) begin
+      if (op_tried[entry]) walk_start = 5'(entry + 1);
+    end
+  end
+
+  a_scan_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_start && (op_kind == OP_SCAN) |-> op_code == walk_start)
+  else $error("tkn_rrs_table_chk: scan from entry %0d, expected entry %0d after the walk's previous read",
+              op_code, walk_start);
+
   // The result is the one a scan of the result's tables gives
   a_scan_result :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1108,4 +1126,70 @@ bind tkn_rrs_table tkn_rrs_table_chk u_rrs_table_chk (
     .tbl_index   (tbl_index),
     .tbl_offsets (tbl_offsets),
     .tbl_gen     (tbl_gen)
+);
+
+// Retry reads offered on the table of their choice
+module tkn_rrs_offer_chk (
+    clk,
+    rst_n,
+    retry_act,
+    retry_commit,
+    rec_grant,
+    rec_ctx,
+    rec_offsets,
+    ctx_ctrl_all,
+    ctx_data_all
+);
+
+`include "tkn_defs.vh"
+`include "tkn_rrs_ctx.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [TKN_RETRY_ALL_W-1:0] retry_act;
+  input logic retry_commit;
+  input logic rec_grant;
+  input logic [RRS_CTX_W-1:0] rec_ctx;
+  input logic [TKN_OFFSETS_W-1:0] rec_offsets;
+  input logic [TKN_RCTX*RC_W-1:0] ctx_ctrl_all;
+  input logic [TKN_RCTX*RD_W-1:0] ctx_data_all;
+
+  logic first_retry;
+  logic [3:0] entry;
+  logic [TKN_LEVELS-1:0] levels;
+  logic [TKN_OFFSETS_W-1:0] mask;
+  logic [TKN_OFFSETS_W-1:0] expected;
+
+  always_comb begin
+    first_retry = (ctx_ctrl_all[rec_ctx*RC_W+RC_KIND+:RRS_KIND_W] == RRS_KIND_RETRY) &&
+        !ctx_ctrl_all[rec_ctx*RC_W+RC_ATT];
+    entry = ctx_data_all[rec_ctx*RD_W+RD_RETRY_E+:4];
+    levels = ctx_data_all[rec_ctx*RD_W+RD_LEVELS+:TKN_LEVELS];
+    for (int level = 0; level < TKN_LEVELS; level++) mask[level*TKN_OFS_W+:TKN_OFS_W] = {TKN_OFS_W{levels[level]}};
+    expected = retry_act[entry*TKN_OFFSETS_W+:TKN_OFFSETS_W] & mask;
+  end
+
+  // A walk read granted here is first offered in the next cycle. It carries its entry
+  // of the table active in the grant cycle, and no commit starts a new table then.
+  a_offer_active_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_grant && first_retry |-> !retry_commit && (rec_offsets == expected))
+  else $error("tkn_rrs_offer_chk: retry read of context %0d at entry %0d offered with 0x%014h, active table 0x%014h",
+              rec_ctx, entry, rec_offsets, expected);
+
+  cov_offer_walk_read :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_grant && first_retry && (rec_offsets == expected));
+
+endmodule
+
+bind tkn_rrs_lad tkn_rrs_offer_chk u_rrs_offer_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .retry_act   (reg_retry_act),
+    .retry_commit(reg_retry_commit),
+    .rec_grant   (rec_grant),
+    .rec_ctx     (rec_ctx),
+    .rec_offsets (rec_offsets),
+    .ctx_ctrl_all(rrs_ctx_ctrl_all),
+    .ctx_data_all(rrs_ctx_data_all)
 );
