@@ -1328,6 +1328,7 @@ module tb_rrs #(
     case_ladder_commit_scan(1);
     case_ladder_commit_scan(2);
     case_ladder_commit_scan(3);
+    case_ladder_commit_waiting();
     case_ladder_crc_end();
     case_ladder_pilot_done();
     case_ladder_no_weight();

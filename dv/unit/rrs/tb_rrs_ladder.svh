@@ -160,6 +160,9 @@
   bit scan_commit_made;
   int scan_commit_hits;
   logic [TKN_RETRY_ALL_W-1:0] scan_commit_table;
+  bit scan_commit_after_done;
+  bit scan_commit_done_seen;
+  int scan_commit_waiting;
 
   // Offset sets of the specification
   function automatic logic [TKN_OFFSETS_W-1:0] uniform_set(input int value);
@@ -378,6 +381,9 @@
     scan_commit_made = 1'b0;
     scan_commit_hits = 0;
     scan_commit_table = '0;
+    scan_commit_after_done = 1'b0;
+    scan_commit_done_seen = 1'b0;
+    scan_commit_waiting = 0;
   endfunction
 
   // Register values after reset
@@ -464,16 +470,24 @@
     return steps.size() - 1;
   endfunction
 
-  // Commit at a set cycle of a walk scan. The pulse of the last step is seen in the cycle
-  // it was driven for, so a hit counts a commit that fell while the table unit scanned.
+  // Commit at a set cycle of a walk scan, or of the wait of its result. The pulse of the
+  // last step is seen in the cycle it was driven for, so a hit counts a commit that fell
+  // while the table unit scanned. After the result, a second scan from the same entry
+  // counts as the rescan of the waiting read.
   task automatic scan_commit_step();
     if (reg_retry_commit && scan_commit_made && u_dut.u_lad.u_table.rrs_scanning) scan_commit_hits++;
+    if (scan_commit_made && scan_commit_after_done && u_dut.u_lad.u_table.rrs_start &&
+        (u_dut.u_lad.u_table.op_kind == 2'd1) && (int'(u_dut.u_lad.u_table.op_code) == scan_commit_code)) begin
+      scan_commit_waiting++;
+    end
     if (scan_commit_code >= 0 && !scan_commit_armed && u_dut.u_lad.u_table.rrs_start &&
         (u_dut.u_lad.u_table.op_kind == 2'd1) && (int'(u_dut.u_lad.u_table.op_code) == scan_commit_code)) begin
       scan_commit_armed = 1'b1;
       scan_commit_wait = scan_commit_delay;
     end
-    if (scan_commit_armed && !scan_commit_made) begin
+    if (scan_commit_armed && scan_commit_after_done && !scan_commit_done_seen) begin
+      scan_commit_done_seen = u_dut.u_lad.u_table.tbl_done;
+    end else if (scan_commit_armed && !scan_commit_made) begin
       if (scan_commit_wait == 0) begin
         reg_retry_kept <= reg_retry_act;
         reg_retry_act <= scan_commit_table;
@@ -1578,12 +1592,60 @@
         fail_check($sformatf("%0d commits made, expected %0d", commits_done, commits));
       end
       hits += scan_commit_hits;
+
+      // Check the count within the last case, so that a shortfall fails it
+      if (index == delays.size() - 1) begin
+        $display("[unit_rrs] last commit inside the scan in %0d of %0d runs with %0d commit(s)", hits,
+                 delays.size(), commits);
+        if (hits < delays.size() - 2) begin
+          fail_check($sformatf("only %0d of %0d commits fell inside the scan", hits, delays.size()));
+        end
+      end
       script_end();
     end
-    $display("[unit_rrs] last commit inside the scan in %0d of %0d runs with %0d commit(s)", hits,
-             delays.size(), commits);
-    if (hits < delays.size() - 2) begin
-      fail_check($sformatf("only %0d of %0d commits fell inside the scan", hits, delays.size()));
+  endtask
+
+  // Walk on the tables of commit_scan_script with one commit landing 1 to 3 cycles after
+  // the result of the scan from entry 4, while its read at entry 13 (50) waits to be
+  // offered. The new table sets entry 5 to 90, so the read is chosen again from entry 4,
+  // the entry after the previous retry read, and entry 5 is read. A scan from the waiting
+  // read's own entry would read entry 13 again.
+  task automatic case_ladder_commit_waiting();
+    int delays[$] = '{0, 1, 2};
+    int index;
+    logic [TKN_OFFSETS_W-1:0] read_set;
+    foreach (delays[run]) begin
+      script_begin($sformatf("ladder_commit_waiting_%0d", delays[run]), 70 + run);
+      reg_rr_split = 32'h0104020F;
+      for (int entry = 0; entry < TKN_RETRY_ENTRIES; entry++) begin
+        reg_retry_act[TKN_OFFSETS_W*entry+:TKN_OFFSETS_W] =
+            uniform_set((entry < 3) ? 10 * (entry + 1) : (entry < 13) ? 40 : 10 * (entry - 8));
+      end
+      reg_retry_kept = reg_retry_act;
+      scan_commit_table = reg_retry_act;
+      scan_commit_table[TKN_OFFSETS_W*5+:TKN_OFFSETS_W] = uniform_set(90);
+      scan_commit_code = 4;
+      scan_commit_delay = delays[run];
+      scan_commit_after_done = 1'b1;
+      read_set = used_only(uniform_set(90), 3);
+      add_job(22, 2, 3, 8'h01, TKN_POL_AUTO, 0);
+      exp_lookups[22] = (TB_RLT != 0) ? 1 : 0;
+      index = hard_read(22, 8'h01, '0, TKN_CODE_DEFAULT);
+      set_out(index, 0, dec_fail(400, 9000));
+      for (int entry = 0; entry < 4; entry++) begin
+        index = hard_read(22, 8'h01, used_only(uniform_set(10 * (entry + 1)), 3), TKN_CODE_W'(entry));
+        set_out(index, 0, dec_fail(300 + entry, 9000));
+      end
+      index = hard_read(22, 8'h01, read_set, 8'd5);
+      set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 3, 17, 80, 9000));
+      expect_record(22, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 17, 3, 6, 8'd5, read_set);
+      expect_update(22, 5);
+      script_finish(CASE_CYCLES);
+      if (commits_done != 1) fail_check($sformatf("%0d commits made, expected 1", commits_done));
+      if (scan_commit_waiting != 1) begin
+        fail_check($sformatf("%0d scans from entry 4 after the commit, expected 1", scan_commit_waiting));
+      end
+      script_end();
     end
   endtask
 
