@@ -369,6 +369,16 @@ the layout line below says where the runs stand.
   taken from the ideal clock at the port, while the block's own flops see
   the latency of its clock tree (0.7 ns in `tkn_out`, 2 ns in `tkn_cbm`),
   so hold repair puts delay cells on inputs.
+- `top_commit_scan` fails on all four seeds, at the one commit offset whose
+  access phase ends in the cycle in which the walk's next retry read is
+  granted. The read is offered in the next cycle with the entry of the table
+  before the commit, where the specification wants the new table's choice.
+  `tkn_rrs` learns of a commit from the commit pulse of `tkn_reg`, which
+  comes in the first cycle of the new table, one cycle after the access
+  phase, so the grant in that cycle cannot be held back. Closing it needs
+  the commit strobe of the access phase at `tkn_rrs`, or a request stage
+  that offers a retry read one cycle after its grant and returns it on a
+  commit pulse. Every other offset of the test gives the expected read.
 - Timing of the whole design is known only before placement, without wire
   parasitics. The closest unit is `tkn_rrs` (+3.238 ns). Inside each APP
   slice the read address passes one multiplexer after its flops before it
