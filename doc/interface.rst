@@ -853,8 +853,10 @@ In a recovery that spans more, an entry read before two or more commits is
 taken from the active table if an even number of commits followed its read,
 and from the table of before the latest commit if the number is odd. A
 read counts as sent in the first cycle in which it is offered on the request
-port, because the port holds a request unchanged until it is accepted, and a
-commit whose access phase ends in that cycle follows the read.
+port, because the port holds a request unchanged until it is accepted. The
+sequencer sees a commit in the cycle after its access phase, so a commit
+whose access phase ends in the cycle before that first offer, or in the same
+cycle, follows the read.
 
 The walk picks each retry read on the retry table that the read is sent
 with, whichever cycle of the walk's comparisons a commit lands in. A retry

@@ -345,8 +345,9 @@ static long long rec_when(void)
 }
 
 /*
- * Commits in effect at a time. A commit takes effect at the end of its access
- * phase, so a request sent in that cycle still reads the table before it.
+ * Commits in effect at a time. A commit is stamped one cycle after the end of
+ * its access phase, so a request first offered in that cycle or the one
+ * before still reads the table before it.
  */
 static long long commits_before(long long when)
 {

@@ -98,7 +98,8 @@
     // Register writes that act on the recovery model or the expected counters
     function void model_event(int unsigned addr, bit [31:0] data);
       tkn_rec_time(longint'(cycle));
-      tkn_rec_stamp(rec_stamp_now());
+      // The sequencer sees a commit one cycle after its access phase
+      tkn_rec_stamp(rec_stamp_now() + REC_EDGE_PS);
       if (addr == reg_addr("TKN_TABLE_COMMIT") && data[0]) tkn_rec_retry_commit();
       if (addr == reg_addr("TKN_RLT_FLUSH")) tkn_rec_rlt_flush(int'(data[2:0]));
       if (addr == reg_addr("TKN_RLT_AGE_NOW")) tkn_rec_rlt_age();
