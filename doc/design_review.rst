@@ -519,7 +519,8 @@ costs time or correction power within it.
      - A refresh scans from the entry after the walk's previous retry read,
        the first candidate of the scan that chose the read. The refreshed
        read's own entry is not a tried set, because it was never sent.
-     - not yet written
+       Made as proposed.
+     - ``unit_rrs`` (``ladder_commit_waiting``), ``top_commit_scan``
    * - 48
      - A retry read at entry 2 (-6) gets a FAIL, and its repeat waits in the
        request queue. A commit changes entry 9 only. The repeat goes back as
@@ -533,8 +534,11 @@ costs time or correction power within it.
        is, with no skip test. The specification states that a repeat reads
        its entry on the table it is sent with, and the model follows it. The
        walk keeps one generation per entry, so the specification must also
-       say whether the set of the failed read stays a tried set.
-     - not yet written
+       say whether the set of the failed read stays a tried set. Fixed the
+       other way: a repeat is never chosen again and sends the failed read's
+       offsets, whose set stays the tried set of its entry, as the
+       specification now states and the model does.
+     - not yet written (no test lands a commit while a repeat waits)
    * - 49
      - Firmware writes ``TABLE_COMMIT`` every 64 cycles while it steps
        through retry settings, and a walk's scan needs more than 64 cycles

@@ -866,7 +866,10 @@ table differ from every tried set, and the entries between are skipped. A
 commit that lands during the search for the next walk entry therefore
 restarts that search, and a retry read that has been chosen but not yet
 offered when a commit lands is chosen again. If no untried entry is left,
-the walk ends without that read, which is not counted.
+the walk ends without that read, which is not counted. A repeat after a FAIL
+is not chosen again: it sends the offsets of the failed read whatever
+commits land before it, and the failed read's set stays the tried set of its
+entry.
 
 Every failing codeword keeps one best read: the offset set, code,
 syndrome weight and raw ones count of its read with the lowest syndrome
