@@ -135,8 +135,8 @@ lint-verilator-%:
 lint-slang-%:
 	$(SLANG) $(SLANG_LINT_FLAGS) -f $(TKN_F) --top $(TOP) $(addprefix -G ,$(BUILD_PARAMS_$*))
 
-# Elaboration checks
-ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
+# Elaboration checks, with the input-to-output paths of every layout block
+ELAB_TARGETS = $(addprefix elab-,$(BUILDS)) $(ELAB_BLOCK_TARGETS)
 
 elab:
 	@$(RUN_TESTS) elab $(ELAB_TARGETS)
