@@ -42,7 +42,9 @@ departs from the specification, the known issues below say so.
   port reaches an output port through logic alone (checked by `make elab`).
 - Ingest of the 16-bit stream at one beat per cycle with descrambling, raw
   ones count, erased detection and the on-the-fly syndrome; soft reads go to
-  the soft-information builder and never take a hard slot.
+  the soft-information builder and never take a hard slot. The tag lookup in
+  the sequencer is registered, and ingest takes a hard slot at a codeword's
+  fourth beat with no bubble in `s_rd_tready`.
 - Column-serial gradient bit-flipping decoder, 128 bits per cycle, at most
   8 iterations with no bubble, the decoder start registered inside the unit.
   Ingest and the decoder sit in one hierarchy module, `tkn_hdp`, so that the
@@ -52,7 +54,8 @@ departs from the specification, the known issues below say so.
   the job's LLR table, the bin spill and read-back over AXI with per-bin
   counters, and a layered min-sum decoder (7-bit APP memory, two 128-lane
   rotators, V2C FIFO, hazard scoreboard, exact early stop, at most 20
-  iterations) that matches the bit-exact model on every codeword tested.
+  iterations, then a read-only check pass) that matches the bit-exact model
+  on every codeword tested, decodes decided by the check pass included.
 - Recovery ladder for policy `auto` with 8 pages in flight, kept as entries
   of one context table of flops and served by one pipelined sequencing
   engine: tracking read, retry walk that keeps room for valley search,
@@ -60,12 +63,17 @@ departs from the specification, the known issues below say so.
   once if the pilot succeeds), then soft decoding centred on the valley
   result or each codeword's best read; best reads kept as offset codes, with
   the retry table as it was before the last commit kept beside the active
-  one; settings latched per step; soft policies `soft1` to `soft3`; read caps
-  of 1 + 16 + 7 per codeword; every event served within the specification's
-  bound of 64 cycles.
+  one and the generation of every tried retry entry; settings latched per
+  step; soft policies `soft1` to `soft3`; read caps of 1 + 16 + 7 per
+  codeword; every event served within the specification's bound of 64
+  cycles. Every choice of the ladder has one specified outcome, and a
+  retry-table commit in any cycle of a walk gives the read the specification
+  states (the search restarts, and a chosen read not yet offered is chosen
+  again).
 - Tracking cache of 1,024 entries with aging, flush and commit sweeps, and
   one pending update per recovery context, dropped when a commit or a flush
-  of its die came after its read.
+  of its die came after its read. Its readies, like those of the sequencer's
+  response port and outcome register, come from flops alone.
 - Write path: host sectors with CRC insertion and misframe handling,
   dual-diagonal encoding, scrambled 16-bit channel stream with no idle cycle
   between the codewords of a page.
@@ -113,7 +121,7 @@ tests and cover points of each feature of the specification.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default, `TKN_SOFT=0`, `TKN_RLT=0` and macro-tiled views |
-| `make elab` | Yosys reads each build and fails on any latch, combinational loop, undriven or multiply driven net |
+| `make elab` | Yosys reads each build and fails on any latch, combinational loop, undriven or multiply driven net; then lists the paths from an input to an output through logic alone in every layout block (`make elab-blocks`) and fails on one that `doc/architecture.rst` does not keep with a reason |
 | `make test` | unit tests, model self-tests, a short accuracy run and the top-level tests of the three builds |
 | `make coverage` | the tests, then line and branch coverage of the RTL per unit and the test plan's cover points, merged from the tests' data files; fails under 90% of lines or branches, on a cover point never hit and on a missing data file |
 | `make mutants` | the mutant table's rows of the units whose tests pass |
