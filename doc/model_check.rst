@@ -13,8 +13,9 @@ written at the smallest size at which requests collide.
 
 SymbiYosys proofs then check the RTL itself: the common FIFO, the reset
 synchronizer, the slot and working-set tables of ``tkn_cbm``, the request
-port and the completion arbiter of ``tkn_rrs``, and the sweep and update
-ordering of ``tkn_rlt``.
+port, the completion arbiter and the event turns of the recovery engine in
+``tkn_rrs``, the sweep and update ordering of ``tkn_rlt``, and the in-order
+publication of completions by ``tkn_reg_cq``.
 
 Running the models
 ------------------
@@ -44,25 +45,25 @@ is a shortest one.
      - No error
      - 144,496
      - 580,453
-     - 25 s
+     - 14 s
    * - ``slots_stream_faults``
      - ``STREAM_FAULTS=2``, ``RESULT_FAILURES=false``
      - No error
      - 397,305
      - 1,707,648
-     - 57 s
+     - 30 s
    * - ``slots_soft_faults``
      - ``STREAM_FAULTS=1``, ``SOFT_FAULTS_ONLY=true``
      - No error
      - 754,283
      - 3,655,772
-     - 126 s
+     - 82 s
    * - ``slots_no_priority``
      - ``PRIORITY_RULE=false``
      - Deadlock
      - 5,293
      - 15,487
-     - 1 s
+     - below 1 s
    * - ``slots_blocking_report``
      - ``FAILURE_STORE=false``
      - Deadlock
@@ -74,43 +75,44 @@ is a shortest one.
      - Hard traffic passes the working set twice
      - 108,066
      - 429,800
-     - 8 s
+     - 7 s
    * - ``cbm_cycle``
      - Cycle model as written
      - No error
-     - 132,367
-     - 1,963,597
-     - 96 s
+     - 196,527
+     - 3,281,389
+     - 116 s
    * - ``cbm_cycle_shared_encoder``
      - ``INGEST_HIGH=false``
      - Two owner changes of one slot in one cycle
-     - 239
-     - 1,006
+     - 1,415
+     - 8,343
      - below 1 s
    * - ``cbm_cycle_no_hold``
      - ``PRIORITY_HOLD=false``
      - Two owner changes of one slot in one cycle
-     - 20,011
-     - 193,905
-     - 5 s
+     - 62,098
+     - 798,751
+     - 19 s
    * - ``cbm_cycle_no_offer_hold``
      - ``OFFER_HOLD=false``
      - Output offer changed before it was taken
-     - 73,611
-     - 901,210
-     - 24 s
+     - 58,635
+     - 758,407
+     - 20 s
    * - ``cbm_cycle_hard_first``
      - ``SOFT_FIRST=false``
      - Hard traffic passes the working set twice
-     - 103,464
-     - 1,377,793
-     - 37 s
+     - 101,633
+     - 1,441,158
+     - 39 s
 
-The whole ``make model`` took 467 s, generation and compilation included,
+The whole ``make model`` took 382 s, generation and compilation included,
 with rumur 2025.02.02 on a machine shared with other jobs (load average
-about 25 on 8 cores), so the times are upper bounds. Every run passed: the
+about 12 on 8 cores), so the times are upper bounds. Every run passed: the
 models as written find no error, and every variant stops on its expected
-error.
+error. The longest run, ``cbm_cycle``, stays well within the five-minute
+limit.
 
 Message model
 -------------
@@ -128,7 +130,7 @@ undefined, which keeps the state space small and turns any read of a stale
 slot into an error.
 
 Ingest looks a codeword's tag up at its first beat and takes a hard slot at
-its second, so the stream waits there, and only there, for a slot. A soft
+its fourth, so the stream waits there, and only there, for a slot. A soft
 codeword never takes a slot. It goes to the builder, and the model checks
 that the builder holds the working set for exactly that codeword.
 
@@ -181,22 +183,25 @@ The model checks the following properties.
 Cycle model
 -----------
 
-The cycle model has one rule per clock cycle. Its inputs are the beat of
-the cycle (a first beat of a hard, bad or soft codeword, a codeword cut at
-its first beat, the second beat, cut or not, and a good or cut last beat),
-the done of an ended codeword with its kind, the decoder finishing,
-output ready, output freeing what it holds (with or without the read-back)
-and one step of the soft side. ``tkn_cbm`` keeps its tables as the RTL does:
-an owner code per slot, the ingest count with its head and tail, the waiting
-FIFO, the decoder pair, the output queue, the output slot, the held offer
-and the working-set owner. It decides everything from the registers at the
-start of the cycle, with these rules.
+The cycle model has one rule per clock cycle. Its inputs are the beat of the
+cycle (a first beat of a hard, bad or soft codeword, a codeword cut at its
+first beat, a second or third beat, a fourth beat, each cut or not, and a
+good or cut last beat), the done of an ended codeword with its kind, the
+decoder finishing, output ready, output freeing what it holds (with or
+without the read-back) and one step of the soft side. ``tkn_cbm`` keeps its
+tables as the RTL does: an owner code per slot, the ingest count with its
+head and tail, the waiting FIFO, the decoder pair, the output queue, the
+output slot, the held offer and the working-set owner. It decides everything
+from the registers at the start of the cycle, with these rules.
 
 - The decoder starts on the oldest waiting codeword with the lowest free
   slot as its decision slot.
-- Ingest takes the highest free slot at the second beat of a hard or bad
+- Ingest takes the highest free slot at the fourth beat of a hard or bad
   codeword, unless it still holds the slot of a discarded codeword. A soft
   codeword takes none.
+- ``s_rd_tready`` is low only at a fourth beat that needs a slot while
+  ``cbm_ing_avail`` is low. Every other beat, including every beat of a soft
+  codeword, is taken in the cycle it is sent.
 - Ingest is refused a slot when at most one slot is free and a codeword
   waits for an idle decoder.
 - A codeword joins the waiting queue at its done and is seen there from the
@@ -209,23 +214,31 @@ start of the cycle, with these rules.
   output holds nothing, and an offer that output is not ready for stays as
   it is until it is taken.
 
-Ingest holds up to two slots, the one being filled and the one whose done
-has not been sent. The done comes before the next good last beat of a hard
-codeword. The soft side raises the grant request, is granted the set, sends
-up to 2 soft reads one at a time, takes each response after the read's last
-beat, and then converts or, when the centre read was cut, releases the set
-one cycle later. The decode and the read-back end after any number of
-cycles. The model runs 4 numbered codewords and one use of the working set
-and then starts again from reset. Every owner change of a cycle is applied
-in the order of the RTL's statements, and a second change of the same slot
-in one cycle is an error, because the RTL would resolve it silently. The
-model checks exclusive ownership and that the owner codes agree with the
-tables, slot contents, that no codeword is lost or duplicated, that the
-decoder takes codewords in arrival order, that output holds one entry at a
-time, that an offer stays until it is taken, that hard traffic passes a
-waiting working set at most once, that every codeword finishes, that the
-working set returns to ``FREE``, and that the decoder never idles for two
-cycles in a row while a codeword waits and a slot is free.
+Ingest expects the second, third and fourth beats in turn, and the stream
+can pause before any beat. A codeword gets its kind at its first beat in the
+model. The RTL registers the kind from the tag lookup three cycles after the
+first beat, which is the earliest cycle of the fourth beat, the only beat
+that reads it. A codeword cut at its second or third beat ends without a
+slot. One cut at its fourth beat waits for a slot and takes it like an
+intact one, and ingest keeps that slot for the next hard codeword. Ingest
+holds up to two slots, the one being filled and the one whose done has not
+been sent. The done comes before the next good last beat of a hard codeword.
+
+The soft side raises the grant request, is granted the set, sends up to 2
+soft reads one at a time, takes each response after the read's last beat,
+and then converts or, when the centre read was cut, releases the set one
+cycle later. The decode and the read-back end after any number of cycles.
+The model runs 4 numbered codewords and one use of the working set and then
+starts again from reset. Every owner change of a cycle is applied in the
+order of the RTL's statements, and a second change of the same slot in one
+cycle is an error, because the RTL would resolve it silently. The model
+checks exclusive ownership and that the owner codes agree with the tables,
+slot contents, that no codeword is lost or duplicated, that the decoder
+takes codewords in arrival order, that output holds one entry at a time,
+that an offer stays until it is taken, that hard traffic passes a waiting
+working set at most once, that every codeword finishes, that the working set
+returns to ``FREE``, and that the decoder never idles for two cycles in a
+row while a codeword waits and a slot is free.
 
 The rules above were taken from the ``tkn_cbm`` and ``tkn_ing`` RTL by
 reading it. The proof of ``tkn_cbm`` below checks the same ownership and
@@ -248,7 +261,9 @@ What the models leave out
   the tracking read, the retry walk, valley search and the soft decode.
 - Soft offset reads in the message model, which sends the centre read only,
   and FAIL responses of soft reads in the cycle model, where a cut codeword
-  stands for them.
+  stands for them. The cycle model cuts a soft codeword at its second beat
+  or later, never at its first, which ingest does not forward to
+  ``tkn_sfb``.
 - In the message model, the cycles between a codeword's last beat and its
   done, and the order of the soft result and the release of the set, which
   it takes as one step. The cycle model in turn leaves out recovery and
@@ -279,7 +294,7 @@ reaches its end. The variants show six faults that these rules prevent.
    are enough.
 3. If ingest and the decoder both take the lowest free slot, they take the
    same one in the cycle in which the decoder starts on a codeword while a
-   second beat needs a slot.
+   fourth beat needs a slot.
 4. Without the hold on the last free slot, the two priority encoders pick
    that slot for both ingest and the decoder. The hold therefore also keeps
    the encoders apart.
@@ -299,10 +314,10 @@ Decisions for the specification
 
 Writing the models needed the following rules. The RTL follows each one.
 
-- ``s_rd_tready`` drops only at the second beat of a hard codeword, when no
-  slot is free or the only free slot is held for a waiting codeword's
-  decision word. The last slot is held while a codeword waits for an idle
-  decoder. Soft codewords never wait for a slot.
+- ``s_rd_tready`` drops only at the fourth beat of a codeword that is not a
+  soft read, when no slot is free or the only free slot is held for a
+  waiting codeword's decision word. The last slot is held while a codeword
+  waits for an idle decoder. Soft codewords never wait for a slot.
 - The decoder takes the lowest free slot and ingest the highest. Grants
   follow the slot state at the start of the cycle, so a slot freed in a
   cycle is granted from the next cycle on.
@@ -311,9 +326,10 @@ Writing the models needed the following rules. The RTL follows each one.
   good last beat, so ingest never holds more than two slots.
 - When a decision slot and an ingest codeword join the output queue in the
   same cycle, the decision slot goes first.
-- Ingest keeps its slot through a discarded codeword, including one cut at
-  its second beat, and uses it for the next hard codeword. The runs show
-  that this does not block the decoder.
+- A codeword cut before its fourth beat takes no slot. Ingest keeps its
+  slot through a discarded codeword, including one cut at its fourth beat,
+  and uses it for the next hard codeword. The runs show that this does not
+  block the decoder.
 - The working set is offered ahead of the hard queue whenever output holds
   nothing, and an offer stays until output takes it, so a working set waits
   for at most one hard codeword.
@@ -349,26 +365,26 @@ specification.
    * - ``slots_no_priority``
      - Four or more codewords with a nonzero syndrome in a row while AXI
        writes are held back
-     - 5,293
-     - 15,487
-     - 1 s
+     - ``s_rd_tready`` drops only at a fourth beat; every codeword
+       completes in order
+     - ``top_axi_backpressure``
    * - ``slots_blocking_report``
      - More pages with failures than recovery contexts, with a codeword of
        the oldest page queued behind them
-     - 10,113
-     - 32,474
-     - 1 s
-     - A second beat that needs a slot in the cycle in which the decoder
+     - Every codeword completes in job order
+     - ``top_recovery_contexts_full``
+   * - ``cbm_cycle_shared_encoder``
+     - A fourth beat that needs a slot in the cycle in which the decoder
        starts on a codeword
      - No ``tkn_cbm`` checker error; every codeword completes
      - ``top_slot_collisions``, which places each first beat 0 to 24
        cycles after the previous last beat
    * - ``cbm_cycle_no_hold``
      - Three slots held (one waiting, two in the output queue or at output),
-       the decoder idle and a second beat that needs a slot
-     - 20,011
-     - 193,905
-     - 5 s
+       the decoder idle and a fourth beat that needs a slot
+     - ``s_rd_tready`` low at that beat until the decoder has started
+     - ``top_slot_collisions`` and ``top_axi_backpressure``
+   * - ``slots_hard_first`` and ``cbm_cycle_hard_first``
      - A codeword that reaches the soft decode while a later job keeps two
        or more clean codewords queued at output
      - The soft working set is written after at most one of them
@@ -378,20 +394,31 @@ specification.
    * - ``cbm_cycle_no_offer_hold``
      - A clean codeword offered to output with ``out_cbm_ready`` low in the
        cycle in which ``lsd_cbm_done`` arrives
-     - 73,611
-     - 901,210
-     - 24 s
+     - The offer stays on the clean codeword until it is taken
+       (``a_out_hold``), and the working set follows it
+     - The ``tkn_cbm`` unit test's soft working-set test, whose random
        ``out_cbm_ready`` can reach this cycle; no cover point shows that it
        does
 
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys proofs in ``dv/formal``. It is not part
-of CI. Each proof is unbounded (engine ``abc pdr``), so a pass holds for
-every cycle after reset, and a proof that ends with a counterexample, an
-unknown result or after 900 seconds fails. The output of each run is kept
-in ``build/formal/<proof>.log`` and its work folder beside it.
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``, one target
+each (``make formal-cbm`` and so on), and ``make ci`` runs the same targets.
+Every proof is unbounded, so a pass holds for every cycle after reset. All
+but one use the engine ``abc pdr``. ``formal-reg_cq`` is proved by
+k-induction at depth 6 with ``smtbmc yices``, and the runner prints the
+depth with its verdict. A proof that ends with a counterexample, an unknown
+result or an error, or that runs past 1,800 seconds (``FORMAL_TIMEOUT``),
+fails. The longest proofs have run past 15 minutes under the load of
+``make ci``, which is why the limit is that high. The output of each run is
+kept in ``build/formal/<proof>.log`` and its work folder beside it.
+
+The recovery engine's proof runs as three tasks of one script
+(``formal-rrs_eng_turns``, ``formal-rrs_eng_reserved`` and
+``formal-rrs_eng_cpl``). Each task removes the other tasks' assertions and
+checks the count of those it keeps, because PDR closes each group alone in
+about a third of the time it needs for all of them together.
 
 Every proof starts in reset and lets reset return at any cycle. The
 harnesses read the RTL with ``read_slang`` and write each property as an
@@ -410,8 +437,16 @@ finishes only after a start; output frees only what it holds; and
 ``sfb_cbm_rb_done`` come only in the owner states that the microarchitecture
 gives for them. For ``tkn_rrs_req`` the channel controller answers only a
 tag that it was sent and has not answered yet, and ingest reports
-deliveries only for such a tag. ``tkn_rlt`` and ``tkn_rrs_cpl`` have no
-assumption besides the reset.
+deliveries only for such a tag. In the proof of ``tkn_rrs_eng`` an event
+source holds its event until the engine takes it, an allocation names a
+free context, and only the event that reserved the completion register
+pushes a record. The context table is modelled in the harness and changes
+only by the engine's write. For ``tkn_reg_cq``, admission stays within the
+ring's room and the job limit, firmware moves ``CQ_HEAD`` only up to the
+tail, each reserved record is offered by one source until it is taken, a
+write response comes only after its burst, and the ring is cleared only
+while it is idle. ``tkn_rlt`` and ``tkn_rrs_cpl`` have no assumption
+besides the reset.
 
 The wait bounds of the two round-robin arbiters are exact: with the bound
 one lower, each proof fails with a trace.
@@ -422,21 +457,15 @@ one lower, each proof fails with a trace.
    * - Proof
      - Unit and size
      - Properties
-     - Result
-     - Time
    * - ``fifo_depth4`` to ``fifo_depth1``
      - ``tkn_fifo``, 2 bits wide, depths 4, 3, 2 and 1
      - No push when full, no pop when empty, count and ``out_valid`` follow
        a reference queue, ``in_ready`` exactly when there is room, and
        ``out_data`` is the oldest entry of the reference queue (data order)
-     - Proved
-     - 1 to 3 s each
    * - ``rst_sync``
      - ``tkn_rst_sync``
      - Reset out is asserted with reset in, is released at the second clock
        edge after reset in is released, and ``rst_ready_out`` equals it
-     - Proved
-     - 2 s
    * - ``cbm``
      - ``tkn_cbm``, 4 slots, with its waiting FIFO
      - Every slot's owner code is legal and agrees with the ingest count,
@@ -446,8 +475,6 @@ one lower, each proof fails with a trace.
        free slots and never to one slot twice in a cycle; output holds one
        entry at a time; an offer stays until it is taken; hard traffic
        passes a waiting working set at most once
-     - Proved
-     - 217 s
    * - ``rrs_cpl``
      - ``tkn_rrs_cpl``, 5 sources
      - One take per cycle, only of a valid source and only when the
@@ -455,8 +482,6 @@ one lower, each proof fails with a trace.
        is valid and the register is open; the register presents the record
        of the source taken and holds it until ``reg_rrs_cpl_ready``; a
        source that stays valid sees at most 4 takes of others before its own
-     - Proved
-     - 11 s
    * - ``rrs_req``
      - ``tkn_rrs_req``, 32 tags, 8 contexts and the soft sequence
      - One grant per cycle, to a valid source, recovery reads ahead of
@@ -467,8 +492,28 @@ one lower, each proof fails with a trace.
        such a tag and never for the request still waiting; the request
        holds until the channel takes it; a recovery source that stays
        valid sees at most 8 grants of others before its own
-     - Proved
-     - 28 s
+   * - ``rrs_eng_turns``
+     - ``tkn_rrs_eng``, 8 contexts, 6 event sources and the 8 run bits
+     - A waiting event sees every other event of its class served at most
+       once by the rotation (13 turns), and the rotation never loses two
+       cycles in a row
+   * - ``rrs_eng_reserved``
+     - As above
+     - The same two rules for events that may complete a codeword, served
+       through the completion reservation
+   * - ``rrs_eng_cpl``
+     - As above
+     - The completion register is never written while it holds a record
+       that has not been taken
+   * - ``reg_cq``
+     - ``tkn_reg_cq``, a ring of 4 entries, 2 jobs of up to 2 codewords
+     - ``CQ_TAIL``, the reserved index and the free count follow a reference
+       ring; the entry at the tail is published as soon as its record is
+       written, exactly once, and ``CQ_TAIL`` never passes an entry still to
+       be written; a job is released with its last completion; each record
+       write goes once to the entry of an accepted record as one two-beat
+       burst; each response ends the write of an issued entry, and at most
+       two writes are outstanding
    * - ``rlt``
      - ``tkn_rlt``, full size
      - One RAM user per cycle and the walk only in a sweep; only covered
@@ -480,12 +525,9 @@ one lower, each proof fails with a trace.
        sweep; a request to an idle cache starts its sweep in the next cycle;
        commit sweeps start before flushes, flushes merge their dies, and
        aging and commit sweeps cover every die
-     - Proved
-     - 2 s
 
-The whole ``make formal`` took 270 s with SymbiYosys 0.68 and Yosys 0.69 on
-the shared machine, and every proof passed. The ``cbm`` proof took 414 s in
-an earlier run under heavier load, which is within its 900-second limit.
+This document gives no times for the proofs. Each proof is a target of
+``make ci``, so a passing CI run means that every proof above was proved.
 
 What the proofs leave out
 -------------------------
@@ -493,13 +535,18 @@ What the proofs leave out
 - Data. The slot RAMs and the tracking RAM are stubs, so the proofs say
   nothing about what a slot or an entry holds. The Murphi models check slot
   contents, and the unit tests check both.
-- The neighbours of ``tkn_cbm`` and ``tkn_rrs_req``. Their interface rules
-  are assumed, not proved, so a neighbour that breaks them is found only by
-  simulation, through the bound checkers.
+- The neighbours of ``tkn_cbm``, ``tkn_rrs_req``, ``tkn_rrs_eng`` and
+  ``tkn_reg_cq``. Their interface rules are assumed, not proved, so a
+  neighbour that breaks them is found only by simulation, through the bound
+  checkers.
 - The 515-cycle bound on a held tracking update. An unbounded proof of the
   counter did not converge within five minutes, so the proof checks the
   local rules that give the bound instead (an update waits only for the
   running sweep, is read right after its last cycle, and is written in the
   next). The fixed sweep lengths themselves are not proved.
-- The soft decode, the recovery contexts and ``tkn_reg``'s in-order
-  ``CQ_TAIL``, which only the Murphi models and simulation check.
+- The 64-cycle service bound of the recovery engine. The proofs of
+  ``tkn_rrs_eng`` prove the turns from which the architecture derives it,
+  and the bound itself is asserted by the checker of ``tkn_rrs`` in every
+  test. The side queues of ``tkn_rrs`` are not proved.
+- The soft decode and the recovery contexts, which only the Murphi models
+  and simulation check.

@@ -28,9 +28,10 @@ type
   owner_t: enum { OWN_FREE, OWN_ING, OWN_WAIT, OWN_BFD_RX, OWN_BFD_DEC, OWN_OUTQ, OWN_OUT };
   sws_t: enum { SWS_FREE, SWS_BUILD, SWS_DECODE, SWS_OUTPUT, SWS_READBACK };
 
-  -- Position of ingest in the codeword on the stream: idle, first beat
-  -- taken (tag looked up), or past the second beat
-  phase_t: enum { STREAM_IDLE, STREAM_TAG, STREAM_BODY };
+  -- Beat that ingest expects next on the stream. The tag lookup of the
+  -- first beat is registered before the fourth, which takes the slot.
+  phase_t: enum { STREAM_IDLE, STREAM_SECOND, STREAM_THIRD, STREAM_FOURTH,
+                  STREAM_BODY };
 
   -- A bad codeword has an unknown tag, an index outside the mask or an index
   -- already delivered. It takes a slot like a hard one and is discarded at
@@ -38,9 +39,10 @@ type
   class_t: enum { HARD, BAD, SOFT };
 
   -- Beat of the cycle. FIRST_CUT is a codeword whose first beat carries
-  -- TLAST. SECOND_CUT ends at the second beat and LAST_CUT later.
+  -- TLAST. MIDDLE is its second or third beat and MIDDLE_CUT ends there,
+  -- FOURTH_CUT ends at the fourth beat and LAST_CUT later.
   beat_t: enum { NO_BEAT, FIRST_HARD, FIRST_BAD, FIRST_SOFT, FIRST_CUT,
-                 SECOND, SECOND_CUT, LAST_GOOD, LAST_CUT };
+                 MIDDLE, MIDDLE_CUT, FOURTH, FOURTH_CUT, LAST_GOOD, LAST_CUT };
   done_t: enum { NO_DONE, DONE_CLEAN, DONE_DECODE };
   free_t: enum { NO_FREE, FREE_PLAIN, FREE_RB };
 
@@ -178,7 +180,13 @@ end;
 
 function need_slot(): boolean;
 begin
-  return phase = STREAM_TAG & receive_class != SOFT & !ing_slot;
+  return phase = STREAM_FOURTH & receive_class != SOFT & !ing_slot;
+end;
+
+-- s_rd_tready, low only at a fourth beat that needs a slot it cannot have
+function stream_ready(): boolean;
+begin
+  return !need_slot() | ing_avail();
 end;
 
 function sws_pending(): boolean;
@@ -276,8 +284,10 @@ ruleset beat: beat_t; done: done_t; decoder_done: boolean; out_ready: boolean;
     (beat != FIRST_HARD & beat != FIRST_BAD & beat != FIRST_CUT |
      (phase = STREAM_IDLE & next_codeword < CODEWORDS)) &
     (beat != FIRST_SOFT | (phase = STREAM_IDLE & read_out & !read_sent)) &
-    -- The second beat waits for a slot when it needs one
-    (beat != SECOND & beat != SECOND_CUT | (phase = STREAM_TAG & (!need_slot() | ing_avail()))) &
+    (beat != MIDDLE & beat != MIDDLE_CUT | phase = STREAM_SECOND | phase = STREAM_THIRD) &
+    (beat != FOURTH & beat != FOURTH_CUT | phase = STREAM_FOURTH) &
+    -- The fourth beat waits for a slot when it needs one
+    (beat = NO_BEAT | stream_ready()) &
     -- A good end of a hard codeword comes after the done of the one before
     (beat != LAST_GOOD | (phase = STREAM_BODY & receive_class != BAD &
                           (receive_class = SOFT | !ended_valid))) &
@@ -317,7 +327,7 @@ ruleset beat: beat_t; done: done_t; decoder_done: boolean; out_ready: boolean;
       grant := free_low;
     endif;
     start := !dec_busy & waiting.count > 0 & free_low < SLOTS;
-    take := (beat = SECOND | beat = SECOND_CUT) & need_slot();
+    take := (beat = FOURTH | beat = FOURTH_CUT) & need_slot();
     pending_before := sws_pending();
     sws0 := sws;
 
@@ -351,7 +361,7 @@ ruleset beat: beat_t; done: done_t; decoder_done: boolean; out_ready: boolean;
     endif;
     offer := new_offer;
 
-    -- Ingest takes the highest free slot at a second beat
+    -- Ingest takes the highest free slot at a fourth beat
     if take then
       assert grant < SLOTS "ingest took a slot while none was free";
       hand(touched, grant, OWN_ING);
@@ -528,7 +538,7 @@ ruleset beat: beat_t; done: done_t; decoder_done: boolean; out_ready: boolean;
     -- Ingest
     switch beat
     case FIRST_HARD, FIRST_BAD:
-      phase := STREAM_TAG;
+      phase := STREAM_SECOND;
       receive_class := (beat = FIRST_HARD) ? HARD : BAD;
       receive_codeword := next_codeword;
       next_codeword := next_codeword + 1;
@@ -537,15 +547,17 @@ ruleset beat: beat_t; done: done_t; decoder_done: boolean; out_ready: boolean;
       next_codeword := next_codeword + 1;
     case FIRST_SOFT:
       assert sws0 = SWS_BUILD "soft read outside the build";
-      phase := STREAM_TAG;
+      phase := STREAM_SECOND;
       receive_class := SOFT;
       read_sent := true;
-    case SECOND:
+    case MIDDLE:
+      phase := (phase = STREAM_SECOND) ? STREAM_THIRD : STREAM_FOURTH;
+    case FOURTH:
       phase := STREAM_BODY;
       if take then
         ing_slot := true;
       endif;
-    case SECOND_CUT, LAST_CUT, LAST_GOOD:
+    case MIDDLE_CUT, FOURTH_CUT, LAST_CUT, LAST_GOOD:
       if take then
         ing_slot := true;
       endif;

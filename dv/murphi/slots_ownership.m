@@ -74,7 +74,7 @@ var
   sws_codeword: codeword_t;
 
   -- tkn_ing
-  -- A codeword that needs a slot waits at its second beat (TAG); a soft one,
+  -- A codeword that needs a slot waits at its fourth beat (TAG); a soft one,
   -- or one that reuses the kept slot, never does.
   ingest_has_slot: boolean;
   ingest_slot: slot_t;
@@ -189,7 +189,7 @@ begin
 end;
 
 -- Ingest keeps its slot through discarded codewords. A hard codeword looks
--- its tag up at the first beat and takes a slot at the second.
+-- its tag up at the first beat and takes a slot at the fourth.
 procedure ingest_start(c: codeword_t; keep: boolean; soft: boolean);
 begin
   ingest_active := true;
@@ -446,7 +446,7 @@ ruleset p: page_t do
 end;
 
 ruleset s: slot_t do
-  rule "ingest takes a slot at the second beat"
+  rule "ingest takes a slot at the fourth beat"
     ingest_active & ingest_stage = TAG & free[s] & ingest_may_take()
   ==>
   begin
@@ -497,7 +497,7 @@ ruleset p: page_t do
   end;
 end;
 
--- A codeword cut before its second beat ends without a slot.
+-- A codeword cut before its fourth beat ends without a slot.
 ruleset outcome: outcome_t do
   rule "ingest ends the codeword at its last beat"
     ingest_active & (ingest_stage = BODY | outcome = MALFORMED) &
