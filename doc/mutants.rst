@@ -129,7 +129,7 @@ The shares follow the expected size of each unit.
    * - ``tkn_rlt``
      - 1
      - 1
-     - M18, M19
+     - M18, M37 (M19 left the table)
    * - ``tkn_enc``
      - 1
      - 1
@@ -328,7 +328,8 @@ Results
      - ``tkn_rlt``
      - data
      - ``invert_value``
-     - Killed by ``test-unit_rlt``
+     - Left the table: its line went when the cache's readies were taken
+       from flops alone
    * - M20
      - ``tkn_sfb``
      - control
@@ -400,6 +401,11 @@ Results
      - data
      - ``swap_mux_arms``
      - Killed by ``test-unit_rrs`` (record check); drawn to replace M34
+   * - M37
+     - ``tkn_rlt``
+     - data
+     - ``invert_value``
+     - Killed by ``test-unit_rlt`` (``a_full_sweeps``); drawn to replace M19
 
 ``make mutants`` runs all 30 rows. Twenty-five are killed by their unit
 tests. M04, M07, M11 and M13 survive their tests, and ``make mutants``
@@ -410,7 +416,8 @@ survives and is waived. M17 left the table when the encoder's parity
 register was removed, and M31 was drawn for ``tkn_enc`` in its place. M32
 and M34 left it when the recovery contexts of ``tkn_rrs`` became one engine
 over a context table, and ``tools/mutants.py redraw rrs`` drew M35 and M36
-in their place.
+in their place. M19 left it when the readies of ``tkn_rlt`` were taken from
+flops alone, and ``tools/mutants.py redraw rlt`` drew M37.
 
 Survivors
 ---------

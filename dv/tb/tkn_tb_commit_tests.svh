@@ -131,7 +131,9 @@
         tb_error($sformatf("job %0d: retry read at 0x%014h, neither entry %0d of the old table nor entry %0d of the new",
                            page.id, page.req_offsets[2], pick_old, pick_new));
       if (repeated_sets(page) != 0) tb_error($sformatf("job %0d: the walk read a tried set again", page.id));
-      if (land >= 0 && delay >= landed + 2 && !took_new)
+      // The sequencer sees the commit a cycle after its access phase, and the
+      // cycle counts here are known to one cycle; the model times it exactly
+      if (land >= 0 && delay >= landed + 3 && !took_new)
         tb_error($sformatf("job %0d: read sent %0d cycles after the commit on the old table", page.id, delay - landed));
       if (land >= 0 && delay >= 0 && delay < landed && took_new)
         tb_error($sformatf("job %0d: read sent before the commit on the new table", page.id));
