@@ -78,11 +78,15 @@ int tkn_model_desc_check(const unsigned long long *desc, int addr_w);
 /*
  * Layered min-sum, bit-exact. llr[n] is the initial APP value of bit n
  * (-63 to +63). Returns 1 on success. info[0] success, [1] iteration
- * count, [2] layers processed, [3] final syndrome weight, [4..7] 0.
- * tkn_model_lms_app gives the final APP values of the last decode.
+ * count, [2] layers processed, [3] final syndrome weight, [4] 1 when the
+ * check after iteration 20 decided the outcome and 0 when every flag was
+ * set, [5..7] 0. tkn_model_lms_app gives the final APP values of the last
+ * decode, and tkn_model_lms_check_pass its info[4], for callers that decode
+ * through another part of the model.
  */
 int tkn_model_lms_decode(const char *llr, svBitVecVal *dec, int *info);
 void tkn_model_lms_app(char *app);
+int tkn_model_lms_check_pass(void);
 
 /*
  * Soft-information builder. Start a sequence, then pass each soft read in

@@ -51,6 +51,7 @@ import "DPI-C" function int tkn_model_lms_decode(input byte llr[18560],
                                                  output bit [127:0] dec[145],
                                                  output int info[8]);
 import "DPI-C" function void tkn_model_lms_app(output byte app[18560]);
+import "DPI-C" function int tkn_model_lms_check_pass();
 
 // Soft-information builder
 import "DPI-C" function void tkn_model_sfb_start();

@@ -18,6 +18,7 @@ static int lms_layers_loaded;
 
 static int8_t lms_app[TKN_MODEL_N];
 static int8_t lms_msg[TKN_MODEL_EDGES][TKN_MODEL_Z];
+static int lms_last_check;
 
 static int clip(int value, int limit)
 {
@@ -202,6 +203,7 @@ int tkn_model_lms_run(const int8_t *llr, uint8_t *decision, tkn_model_lms_t *res
         result->success = result->weight == 0;
         result->final_check = 1;
     }
+    lms_last_check = result->final_check;
     return result->success;
 }
 
@@ -226,7 +228,13 @@ int tkn_model_lms_decode(const char *llr, svBitVecVal *dec, int *info)
     info[1] = result.iterations;
     info[2] = result.layers;
     info[3] = result.weight;
+    info[4] = result.final_check;
     return result.success;
+}
+
+int tkn_model_lms_check_pass(void)
+{
+    return lms_last_check;
 }
 
 void tkn_model_lms_app(char *app)

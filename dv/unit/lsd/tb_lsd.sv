@@ -36,6 +36,7 @@ module tb_lsd;
     int expect_iters;
     int expect_layers;
     int expect_weight;
+    int expect_check;
 
     static function void load_keystream();
       for (int w = 0; w < WORDS; w++) keystream[w] = 16'(tkn_model_scrambler_word(0, 0, w));
@@ -102,6 +103,7 @@ module tb_lsd;
       expect_iters = info[1];
       expect_layers = info[2];
       expect_weight = info[3];
+      expect_check = info[4];
     endfunction
 
     function void random_case(string label, real sigma, real gain, int limit);
@@ -282,6 +284,14 @@ module tb_lsd;
   // Layers processed up to the stop, counted as the model counts them
   int stop_layers = 0;
 
+  // Entry to the check pass after the last iteration
+  bit entered_check = 1'b0;
+
+  always @(posedge clk) begin
+    if (start) entered_check <= 1'b0;
+    else if (rst_n && u_dut.u_ctrl.lsd_enter_check) entered_check <= 1'b1;
+  end
+
   always @(posedge clk) begin
     if (start) begin
       stop_layers <= 0;
@@ -448,6 +458,10 @@ module tb_lsd;
 
     check($sformatf("%s stop layer", c.name), stop_layers == c.expect_layers, $sformatf(
           "stopped after %0d layers, model after %0d", stop_layers, c.expect_layers));
+
+    check($sformatf("%s end", c.name), entered_check == c.expect_check[0], $sformatf(
+          "%s, the model %s", entered_check ? "entered the check pass" : "stopped on the flags",
+          c.expect_check != 0 ? "ended at the check pass" : "stopped on the flags"));
 
     // The memory now holds the model's final APP values
     for (int j = 0; j < COLS; j++) begin
@@ -830,6 +844,9 @@ module tb_lsd;
             c.expect_ok,
             c.expect_iters
             ));
+      check($sformatf("%s end", c.name), entered_check == c.expect_check[0], $sformatf(
+            "%s, the model %s", entered_check ? "entered the check pass" : "stopped on the flags",
+            c.expect_check != 0 ? "ended at the check pass" : "stopped on the flags"));
       decodes++;
       total_iters += int'(done_iters);
     end
