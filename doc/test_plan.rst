@@ -7,6 +7,11 @@ top-level testbench that runs every test on the default, ``TKN_SOFT=0`` and
 DPI, from zlib's CRC-32 and from the testbench's own recovery model. The
 bound checkers in
 ``dv/checkers/`` hold the concurrent assertions, which stay on in every run.
+Two probes of the top-level testbench are bound to ``tkn_lsd`` and
+``tkn_cbm``. The first tells the scoreboard whether each layered decode
+ended with all flags set or at the check after iteration 20, which the
+scoreboard compares with the model at the codeword's completion. The second
+counts the buffer-manager events that a test must reach.
 
 The tables below take the specification section by section. Each row names
 a feature or rule, the tests that exercise it and the cover points that show
@@ -265,16 +270,26 @@ Soft decoding
      - ``cov_lsd_early_stop``, ``cov_lsd_fail``
    * - The check after iteration 20 decides success, or failure, for a
        decode whose flags are not all set (Layered min-sum)
-     - ``unit_lsd``, ``top_soft_check_pass``
+     - ``unit_lsd``, ``top_soft_check_pass``, ``top_soft_working_set_busy``
      - ``cov_lsd_check_success``, ``cov_lsd_check_failure``
+   * - Every decode ends as the model's does, with all flags set or at the
+       check after iteration 20 (Layered min-sum)
+     - ``unit_lsd``, every top-level test with a soft decode
+     - ``cov_lsd_early_stop``, ``cov_lsd_check_success``
    * - Read-after-write hazard stall and full message FIFO (Layered
        min-sum)
      - ``unit_lsd`` (reversed edge order)
      - ``cov_lsd_hazard_stall``, ``cov_lsd_full_stall``
    * - A hard offer of ``tkn_cbm`` held while the soft decoder finishes
        (Layered min-sum, CRC check and output)
-     - ``unit_cbm`` (``soft_behind_offer``), ``top_soft_hard_traffic``
+     - ``unit_cbm`` (``soft_behind_offer``), ``top_soft_hard_traffic``,
+       ``top_soft_working_set_busy``
      - ``cov_cbm_hard_held_soft_done``
+   * - Codewords of two soft pages wait for the working set and take it in
+       request order, after a recovered codeword, a CRC mismatch, a failed
+       decode and a failed centre read (Soft decoding)
+     - ``top_soft_working_set_busy``, ``top_soft_mask``
+     - ``cov_cbm_sws_regrant``
    * - Bin spill and read-back, and their error responses (Bin spill)
      - ``top_soft_spill_backpressure``, ``top_soft3_stats``, ``unit_sfb``
      - ``cov_axi_spill_error``, ``cov_axi_readback_error``,

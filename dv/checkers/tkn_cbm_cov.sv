@@ -9,6 +9,9 @@ module tkn_cbm_cov (
     bfd_cbm_done_ok,
     bfd_cbm_done_iters,
     lsd_cbm_done,
+    rrs_cbm_sws_valid,
+    cbm_rrs_sws_ready,
+    cbm_sws_owner,
     cbm_out_valid,
     out_cbm_ready,
     cbm_out_soft,
@@ -25,6 +28,9 @@ module tkn_cbm_cov (
   input logic bfd_cbm_done_ok;
   input logic [TKN_ITER_W-1:0] bfd_cbm_done_iters;
   input logic lsd_cbm_done;
+  input logic rrs_cbm_sws_valid;
+  input logic cbm_rrs_sws_ready;
+  input logic [TKN_SWS_W-1:0] cbm_sws_owner;
   input logic cbm_out_valid;
   input logic out_cbm_ready;
   input logic cbm_out_soft;
@@ -37,6 +43,24 @@ module tkn_cbm_cov (
   cov_cbm_hard_held_soft_done :
   cover property (@(posedge clk) disable iff (!rst_n)
       cbm_out_valid && !cbm_out_soft && !out_cbm_ready && lsd_cbm_done);
+
+  // Working set granted to a codeword that waited for it. The sequencer keeps
+  // a waiting codeword in its own queue and asks only once the set is free, so
+  // the wait shows as a grant within twice its 64-cycle service bound of the
+  // release. A request that finds the set taken never reaches tkn_cbm.
+  localparam int REGRANT_CYCLES = 128;
+
+  int free_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) free_cycles <= REGRANT_CYCLES;
+    else if (cbm_sws_owner != TKN_SWS_FREE) free_cycles <= 0;
+    else if (free_cycles < REGRANT_CYCLES) free_cycles <= free_cycles + 1;
+  end
+
+  cov_cbm_sws_regrant :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rrs_cbm_sws_valid && cbm_rrs_sws_ready && free_cycles < REGRANT_CYCLES);
 
   // Soft working set taken by the output
   cov_cbm_soft_offer :

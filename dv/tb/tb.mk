@@ -26,6 +26,7 @@ TB_TESTS_default += top_soft_luts top_soft_mask top_soft_read_fail top_soft_stre
   top_soft_wrong_codeword top_soft_order top_soft_hard_traffic top_soft_spill_backpressure \
   top_soft3_stats top_soft_last_iteration top_soft_reset
 TB_TESTS_default += top_soft_check_pass
+TB_TESTS_default += top_soft_working_set_busy
 TB_TESTS_default += top_recovery_track top_recovery_retry top_recovery_valley top_recovery_soft \
   top_recovery_stale_track top_recovery_two_pages top_recovery_commit top_recovery_read_fail \
   top_recovery_caps top_recovery_order top_recovery_contexts_busy top_recovery_erased \
@@ -60,7 +61,9 @@ TB_CHECKERS = $(wildcard dv/checkers/*.sv)
 TB_MODEL_SRCS = $(or $(MODEL_SRCS),$(filter-out %selftest.c,$(wildcard dv/model/*.c)))
 TB_SV := dv/tb/tkn_tb_if.sv dv/tb/tkn_tb_pkg.sv dv/tb/tkn_tb_axi.sv dv/tb/tkn_tb_chan.sv \
   dv/tb/tkn_tb_host_stream.sv dv/tb/tkn_tb.sv
-TB_DEPS = $(TB_SV) $(wildcard dv/tb/*.svh) $(wildcard dv/checkers/*.sv) \
+# Probes bound into the RTL units for the scoreboard; the gate-level build has no units to bind to
+TB_PROBES := dv/tb/tkn_tb_lsd_probe.sv dv/tb/tkn_tb_cbm_probe.sv
+TB_DEPS = $(TB_SV) $(TB_PROBES) $(wildcard dv/tb/*.svh) $(wildcard dv/checkers/*.sv) \
   $(TB_MODEL_SRCS) $(wildcard dv/model/*.h dv/model/*.svh sw/*.h) $(TKN_F) \
   $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/include/*.vh)
 
@@ -93,7 +96,7 @@ $(TB_BUILD)/%/obj/sim: $(TB_DEPS) $(TB_C_LIB)
 	@rm -f $@
 	@flock $(TB_BUILD)/$*.lock $(VERILATOR) $(TB_SIM_FLAGS) -Wno-fatal --timescale 1ns/1ps --top-module tkn_tb \
 	  -Mdir $(TB_BUILD)/$*/obj -o sim $(TB_PARAMS_$*) -f $(TKN_F) +incdir+dv/model +incdir+dv/tb \
-	  $(TB_CHECKERS) $(TB_SV) $(abspath $(TB_C_LIB)) -LDFLAGS -lz \
+	  $(TB_CHECKERS) $(TB_SV) $(TB_PROBES) $(abspath $(TB_C_LIB)) -LDFLAGS -lz \
 	  > $(TB_BUILD)/$*/build.log 2>&1 || { cat $(TB_BUILD)/$*/build.log; exit 1; }
 
 # Run one test on each of its seeds and summarize. Each run leaves its

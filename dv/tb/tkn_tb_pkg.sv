@@ -434,6 +434,11 @@ package tkn_tb_pkg;
     bit soft_rb_err[3];
     int soft_rb_beats;
 
+    // How the model's decode and the design's ended
+    bit soft_check;
+    int lsd_ends;
+    bit lsd_check;
+
     longint unsigned record_cycle;
 
     // Write jobs: host sector framing and the expected program stream
@@ -550,6 +555,13 @@ package tkn_tb_pkg;
     int soft_ok_seen;
     int soft_iters_worst;
     int soft_missing_seen;
+    int soft_check_seen;
+    int lsd_check_seen;
+    int lsd_done_seen;
+    int sws_busy_requests;
+    int sws_waiting_grants;
+    int hard_held_decode_cycles;
+    int hard_held_soft_done;
     bit [63:0] scratch;
     tb_cw soft_owner;
     longint unsigned spill_expect[870];
@@ -604,6 +616,13 @@ package tkn_tb_pkg;
       soft_ok_seen = 0;
       soft_iters_worst = 0;
       soft_missing_seen = 0;
+      soft_check_seen = 0;
+      lsd_check_seen = 0;
+      lsd_done_seen = 0;
+      sws_busy_requests = 0;
+      sws_waiting_grants = 0;
+      hard_held_decode_cycles = 0;
+      hard_held_soft_done = 0;
       foreach (records_by_decoder[i]) records_by_decoder[i] = 0;
       foreach (recovered_by_code[i]) recovered_by_code[i] = 0;
       programs_done = 0;
@@ -1010,6 +1029,10 @@ package tkn_tb_pkg;
       entry.soft_rb_rounds = 0;
       entry.soft_rb_err = '{default: 0};
       entry.soft_rb_beats = 0;
+      entry.soft_check = tkn_model_lms_check_pass() != 0;
+      entry.lsd_ends = 0;
+      entry.lsd_check = 0;
+      if (entry.soft_check) soft_check_seen++;
       spill_expect = spill;
       soft_owner = entry;
       cnt_soft_decodes++;
@@ -1018,8 +1041,36 @@ package tkn_tb_pkg;
       if (result[0] != 0 && result[1] != 0) soft_ok_seen++;
       if (result[2] > soft_iters_worst) soft_iters_worst = result[2];
       tkn_rec_soft_result(job.id, index, result[0], result[1], result[2], result[3]);
-      tb_info($sformatf("job %0d cw %0d: soft decode with table 0x%08h: success %0d, CRC %0d, %0d iterations, %0d corrected",
-                        job.id, index, table_word, result[0], result[1], result[2], result[3]));
+      tb_info($sformatf("job %0d cw %0d: soft decode with table 0x%08h: success %0d, CRC %0d, %0d iterations, %0d corrected%s",
+                        job.id, index, table_word, result[0], result[1], result[2], result[3],
+                        entry.soft_check ? ", decided by the check pass" : ""));
+    endfunction
+
+    // End of a layered decode at the design's decoder port
+    function void on_lsd_done(bit ok, int iters, bit check);
+      lsd_done_seen++;
+      if (soft_owner == null) begin
+        if (rec_desync == 0) tb_error($sformatf("layered decoder done (ok %0d, %0d iterations) with no soft decode", ok, iters));
+        return;
+      end
+      soft_owner.lsd_ends++;
+      soft_owner.lsd_check = check;
+      if (check) lsd_check_seen++;
+      tb_debug($sformatf("job %0d cw %0d: layered decoder done, ok %0d, %0d iterations, %s",
+                         soft_owner.job.id, soft_owner.index, ok, iters,
+                         check ? "after the check pass" : "on the flags"));
+    endfunction
+
+    // The design's decode must end as the model's did: on the flags or at the check pass
+    function void check_soft_end(tb_cw expected, string where);
+      if (expected.lsd_ends != 1) begin
+        tb_error($sformatf("%s: %0d layered decoder ends for one soft decode", where, expected.lsd_ends));
+        return;
+      end
+      if (expected.lsd_check != expected.soft_check)
+        tb_error($sformatf("%s: the layered decoder ended %s, the model %s", where,
+                           expected.lsd_check ? "at the check pass" : "on the flags",
+                           expected.soft_check ? "at the check pass" : "on the flags"));
     endfunction
 
     // Bin spill writes, compared beat by beat with the model's bins
@@ -1111,6 +1162,7 @@ package tkn_tb_pkg;
         if (expected.soft_rb_err[1] && expected.soft_rb_rounds < 2)
           tb_error($sformatf("%s: read-back error not followed by a second read-back", where));
       end
+      if (expected.soft_decoded) check_soft_end(expected, where);
       if ((fields[3] & FL_BUS_ERR) != 0 && !expected.bus_err && job.reread_errs > 0) begin
         job.reread_errs--;
         expected.reread_err = 1;

@@ -615,8 +615,150 @@
         require(entry.completed && entry.last_status == (outcomes[i][0] != 0 ? ST_RECOVERED : ST_UNCORR),
                 $sformatf("%s completed as %s", paths[i], outcomes[i][0] != 0 ? "recovered" : "uncorrectable"));
       end
+      require(env.sb.soft_check_seen == 2 && env.sb.lsd_check_seen == 2,
+              $sformatf("both decodes decided by the check pass, in the model (%0d) and in the design (%0d)",
+                        env.sb.soft_check_seen, env.sb.lsd_check_seen));
       require(seen(ST_RECOVERED, 20) == 1, "one codeword recovered with 20 iterations");
       require(seen(ST_UNCORR, 20) == 1, "one codeword uncorrectable with 20 iterations");
+    endtask
+
+    // Post a hard page behind the last read of each soft sequence, so that
+    // its codewords stream while the decoder runs, and slow the block's AXI
+    // reads from the end of the bin spill to the end of the decode, to keep
+    // the output unit on its descriptor reads while they arrive. The decoder
+    // waits for the spill to drain, so the slow reads start after it.
+    bit hard_run;
+
+    task hard_pages_behind_soft_reads(tb_job soft_pages[$]);
+      int reads_seen = 0;
+      int since_decode = 0;
+      int decodes_seen = 0;
+      int posted = 0;
+      while (hard_run) begin
+        int reads = 0;
+        @(posedge vif.clk);
+        foreach (soft_pages[i]) reads += soft_reads_of(soft_pages[i]);
+        if (env.sb.soft_seen > decodes_seen) begin
+          decodes_seen = env.sb.soft_seen;
+          since_decode = 0;
+        end
+        since_decode += reads - reads_seen;
+        reads_seen = reads;
+        if (since_decode >= 7) begin
+          tb_job job = new_read(5 + posted % 3, fresh_row(), posted % 3, 8'hFF, POL_HARD);
+          page_noisy(job, 1e-3);
+          post(job);
+          posted++;
+          since_decode = -100;
+        end
+      end
+    endtask
+
+    task slow_reads_during_decodes();
+      int handled = 0;
+      int latency_min = env.axi.rd_latency_min;
+      int latency_max = env.axi.rd_latency_max;
+      while (hard_run) begin
+        @(posedge vif.clk);
+        if (env.sb.soft_seen > handled) begin
+          int waited = 0;
+          handled = env.sb.soft_seen;
+          while (env.sb.lsd_done_seen < handled &&
+                 !(env.sb.soft_owner != null && env.sb.soft_owner.soft_spill_beats >= 870) && waited < 40000) begin
+            @(posedge vif.clk);
+            waited++;
+          end
+          env.axi.rd_latency_min = 3000;
+          env.axi.rd_latency_max = 4000;
+          while (env.sb.lsd_done_seen < handled && waited < 80000) begin
+            @(posedge vif.clk);
+            waited++;
+          end
+          if (env.sb.lsd_done_seen < handled)
+            tb_error($sformatf("soft decode %0d did not end within %0d cycles of its last read", handled, waited));
+          env.axi.rd_latency_min = latency_min;
+          env.axi.rd_latency_max = latency_max;
+        end
+      end
+    endtask
+
+    // Soft3 pages whose codewords queue for the working set, one ending at a
+    // failed centre read, others without a read-back of the bins (CRC
+    // mismatch, decode failure) and two decided by the check pass, among hard
+    // pages whose codewords wait at the output when a soft decode ends
+    task test_soft_working_set_busy();
+      string paths[2] = '{"dv/tests/cases/lsd_check_pass.txt", "dv/tests/cases/lsd_check_fail.txt"};
+      tb_job soft_pages[$];
+      tb_job job;
+      int outcome[3];
+      int decodes = 0;
+      int lut = 6;
+      int ready_pm = 500;
+      setup(6, 9);
+      tlc_drift(2.0);
+      reg_write("TKN_LLR", tb_const("TKN_LLR_RESET"), lut);
+      reg_write("TKN_TABLE_COMMIT", tb_const("TKN_TABLE_COMMIT_LLR"));
+      reg_expect("TKN_LLR_ACT", tb_const("TKN_LLR_RESET"), lut);
+      env.axi.w_ready_pm = ready_pm;
+      env.axi.b_latency_min = 10;
+      env.axi.b_latency_max = 60;
+      env.chan.latency_min = 5;
+      env.chan.latency_max = 20;
+
+      // Centre read of codeword 2 failed, then codeword 5 of the same page
+      job = soft_job(0, 1, 8'h24, POL_SOFT3, 0);
+      env.chan.add_fault(job.die, job.row, job.ptype, 1, -1, F_FAIL);
+      soft_pages.push_back(job);
+      decodes -= 1;
+
+      // Recovered codewords, valid wrong codewords and the check-pass cases
+      soft_pages.push_back(soft_job(1, 2, 8'h81, POL_SOFT3, 0));
+      soft_pages.push_back(soft_image_job(2, 8'h05, POL_SOFT3, 4e-3, 0.0, 1));
+      foreach (paths[i]) begin
+        job = check_case_job(paths[i], 3 + i, 1 + 2 * i, lut, outcome);
+        if (job != null) soft_pages.push_back(job);
+      end
+      foreach (soft_pages[i]) begin
+        decodes += $countones(soft_pages[i].mask);
+        post(soft_pages[i]);
+      end
+
+      // Hard pages behind them, and one more behind each soft sequence
+      for (int p = 0; p < 8; p++) begin
+        job = new_read(4 + p % 4, fresh_row(), p % 3, 8'hFF, POL_HARD);
+        page_noisy(job, 1e-3);
+        post(job);
+      end
+      hard_run = 1;
+      fork
+        hard_pages_behind_soft_reads(soft_pages);
+        slow_reads_during_decodes();
+      join_none
+      wait_done();
+      hard_run = 0;
+      finish_checks();
+      report_soft();
+      tb_info($sformatf("%0d working-set grants to a codeword that waited for the set, %0d requests presented while the set was taken",
+                        env.sb.sws_waiting_grants, env.sb.sws_busy_requests));
+      tb_info($sformatf("%0d cycles of a hard codeword held at the output while the layered decoder ran, %0d soft decodes ended with one held",
+                        env.sb.hard_held_decode_cycles, env.sb.hard_held_soft_done));
+
+      // Check that every soft codeword completed, decoded unless its centre read failed
+      foreach (soft_pages[i]) begin
+        for (int k = 0; k < 8; k++) begin
+          tb_cw entry = soft_pages[i].cw[k];
+          if (!soft_pages[i].mask[k] || entry == null) continue;
+          require(entry.completed && entry.soft_decoded == !(i == 0 && k == 2),
+                  $sformatf("job %0d cw %0d completed, %s", soft_pages[i].id, k,
+                            i == 0 && k == 2 ? "without a decode" : "decoded softly"));
+        end
+      end
+      require(env.sb.soft_seen == decodes && env.sb.lsd_done_seen == decodes,
+              $sformatf("%0d soft decodes in the model and in the design", decodes));
+      require(seen(ST_CRC) >= 1, "a soft decode to a valid wrong codeword");
+      require(env.sb.lsd_check_seen == 2, "two soft decodes decided by the check pass");
+      require(env.sb.sws_waiting_grants >= 1, "a codeword that waited for the working set granted it at its release");
+      require(env.sb.hard_held_soft_done >= 1, "a hard codeword held at the output when a soft decode ended");
     endtask
 
     // Reset while a codeword decodes softly, with an access in the first cycle after it
@@ -700,6 +842,7 @@
         "top_soft_settings": test_soft_settings();
         "top_soft_reset_phases": test_soft_reset_phases();
         "top_soft_check_pass": test_soft_check_pass();
+        "top_soft_working_set_busy": test_soft_working_set_busy();
         default: super.run(name);
       endcase
     endtask
