@@ -622,11 +622,12 @@
       require(seen(ST_UNCORR, 20) == 1, "one codeword uncorrectable with 20 iterations");
     endtask
 
-    // Post a hard page behind the last read of each soft sequence, so that
-    // its codewords stream while the decoder runs, and slow the block's AXI
-    // reads from the end of the bin spill to the end of the decode, to keep
-    // the output unit on its descriptor reads while they arrive. The decoder
-    // waits for the spill to drain, so the slow reads start after it.
+    // Post a clean hard page behind the last read of each soft sequence, so
+    // that its codewords stream while the decoder runs, and hold the buffer
+    // writes from the end of the bin spill to the end of the decode. The output
+    // unit then fills, and a clean codeword, which needs no decision slot,
+    // stays offered to it. The decoder waits for the spill to drain, so the
+    // hold starts after it.
     bit hard_run;
 
     task hard_pages_behind_soft_reads(tb_job soft_pages[$]);
@@ -646,7 +647,6 @@
         reads_seen = reads;
         if (since_decode >= 7) begin
           tb_job job = new_read(5 + posted % 3, fresh_row(), posted % 3, 8'hFF, POL_HARD);
-          page_noisy(job, 1e-3);
           post(job);
           posted++;
           since_decode = -100;
@@ -654,10 +654,8 @@
       end
     endtask
 
-    task slow_reads_during_decodes();
+    task hold_writes_during_decodes(int ready_pm);
       int handled = 0;
-      int latency_min = env.axi.rd_latency_min;
-      int latency_max = env.axi.rd_latency_max;
       while (hard_run) begin
         @(posedge vif.clk);
         if (env.sb.soft_seen > handled) begin
@@ -668,16 +666,15 @@
             @(posedge vif.clk);
             waited++;
           end
-          env.axi.rd_latency_min = 3000;
-          env.axi.rd_latency_max = 4000;
+          env.axi.w_ready_pm = 0;
           while (env.sb.lsd_done_seen < handled && waited < 80000) begin
             @(posedge vif.clk);
             waited++;
           end
           if (env.sb.lsd_done_seen < handled)
             tb_error($sformatf("soft decode %0d did not end within %0d cycles of its last read", handled, waited));
-          env.axi.rd_latency_min = latency_min;
-          env.axi.rd_latency_max = latency_max;
+          wait_cycles(20);
+          env.axi.w_ready_pm = ready_pm;
         end
       end
     endtask
@@ -732,7 +729,7 @@
       hard_run = 1;
       fork
         hard_pages_behind_soft_reads(soft_pages);
-        slow_reads_during_decodes();
+        hold_writes_during_decodes(ready_pm);
       join_none
       wait_done();
       hard_run = 0;
