@@ -1097,12 +1097,9 @@ of each path that OpenSTA finds in the finished block.
      - Job-table reads. Each reader presents the job from a flop and
        registers the fields, so the path runs from flop to flop through one
        32-way multiplexer in ``tkn_reg``. A register inside ``tkn_reg`` would
-       add a cycle to the first reads, ingest's seed and the descriptor
-       fetch.
-   * - ``tkn_reg``
-     - ``out_jt_id``
-     - ``jt_out_desc_addr``
-     - The same job-table read, with the descriptor address adder
+       add a cycle to the first reads and ingest's seed. The descriptor
+       address for ``tkn_out``, whose adder made its lookup the longest, is
+       registered in ``tkn_reg``.
    * - ``tkn_reg``
      - ``ing_jt_id``
      - ``jt_ing_row``

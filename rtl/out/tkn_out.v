@@ -190,6 +190,7 @@ module tkn_out (
   reg [TKN_ONES_W-1:0] out_cur_ones;
 
   // Descriptor re-read
+  reg out_desc_lookup;
   reg out_desc_load;
   reg out_desc_ar_pending;
   reg [AW-1:0] out_desc_addr;
@@ -321,7 +322,7 @@ module tkn_out (
           end
         end
         ST_CHECK: begin
-          if (!out_desc_load && !out_desc_ar_pending && !out_desc_r_pending) begin
+          if (!out_desc_lookup && !out_desc_load && !out_desc_ar_pending && !out_desc_r_pending) begin
             if (!out_crc_match || out_desc_err) begin
               out_cbm_free        <= 1'b1;
               out_cbm_free_rb     <= out_cur_soft && out_crc_match;
@@ -368,8 +369,9 @@ module tkn_out (
   assign out_rrs_res_ones    = out_cur_ones;
   assign out_rrs_res_soft    = out_cur_soft;
 
-  // Descriptor words 2 and 3, fetched while the CRC pass runs. The address
-  // read from the job table is registered before the request, so that no
+  // Descriptor words 2 and 3, fetched while the CRC pass runs. The job table
+  // answers the lookup from a register one cycle after the job is presented,
+  // and the address is registered here again before the request, so that no
   // path runs from the job table through this unit to the AXI arbiter.
   assign out_jt_id           = out_cur_job;
   assign out_reg_ar_valid    = out_desc_ar_pending;
@@ -379,6 +381,7 @@ module tkn_out (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      out_desc_lookup     <= 1'b0;
       out_desc_load       <= 1'b0;
       out_desc_ar_pending <= 1'b0;
       out_desc_addr       <= {AW{1'b0}};
@@ -388,7 +391,8 @@ module tkn_out (
       out_data_base       <= {AW{1'b0}};
       out_meta_base       <= {AW{1'b0}};
     end else begin
-      out_desc_load <= out_take && out_zero_syndrome;
+      out_desc_lookup <= out_take && out_zero_syndrome;
+      out_desc_load   <= out_desc_lookup;
       if (out_take && out_zero_syndrome) begin
         out_desc_r_pending <= 1'b1;
         out_desc_beat      <= 1'b0;

@@ -78,7 +78,7 @@ module tkn_reg_jt (
   input wire [TKN_JOB_W-1:0] ing_jt_id;
   output wire [TKN_ROW_W-1:0] jt_ing_row;
   input wire [TKN_JOB_W-1:0] out_jt_id;
-  output wire [AW-1:0] jt_out_desc_addr;
+  output reg [AW-1:0] jt_out_desc_addr;
   input wire [TKN_JOB_W-1:0] cq_jt_id;
   output wire [FIRST_W-1:0] jt_cq_first;
   output wire [TKN_MASK_W-1:0] jt_cq_mask;
@@ -209,10 +209,18 @@ module tkn_reg_jt (
   assign reg_base_high = jq_base[AW-1:LOW_W];
   assign reg_base_high_next = reg_base_high + 1'b1;
   assign reg_base_low_unused = jq_base[DESC_SHIFT-1:0];
-  assign jt_out_desc_addr = {
-    reg_desc_low_sum[IDX_W] ? reg_base_high_next : reg_base_high,
-    reg_desc_low_sum[IDX_W-1:0],
-    DESC_WORD2
-  };
+
+  // Register the address, so that the lookup ends at a flop of this unit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jt_out_desc_addr <= {AW{1'b0}};
+    end else begin
+      jt_out_desc_addr <= {
+        reg_desc_low_sum[IDX_W] ? reg_base_high_next : reg_base_high,
+        reg_desc_low_sum[IDX_W-1:0],
+        DESC_WORD2
+      };
+    end
+  end
 
 endmodule

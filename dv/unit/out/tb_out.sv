@@ -94,9 +94,11 @@ module tb_out;
   wire out_cbm_free;
   wire out_cbm_free_rb;
 
-  // Job table stand-in
+  // Job table stand-in, which answers from a register
   wire [TKN_JOB_W-1:0] out_jt_id;
-  wire [AW-1:0] jt_out_desc_addr = JQ_BASE + AW'(32) * AW'(out_jt_id) + AW'(16);
+  logic [AW-1:0] jt_out_desc_addr = '0;
+
+  always @(posedge clk) jt_out_desc_addr <= JQ_BASE + AW'(32) * AW'(out_jt_id) + AW'(16);
 
   // AXI client
   wire out_reg_ar_valid;

@@ -1059,6 +1059,7 @@ module tb_reg;
 
   typedef enum int {
     OUT_IDLE,
+    OUT_WAIT,
     OUT_LOOKUP,
     OUT_AR,
     OUT_R,
@@ -1091,9 +1092,11 @@ module tb_reg;
             out_item = out_q.pop_front();
             out_busy = 1'b1;
             out_jt_id <= 5'(out_item.job);
-            out_state = OUT_LOOKUP;
+            out_state = OUT_WAIT;
           end
         end
+        // The job table answers a cycle after the job is presented
+        OUT_WAIT: out_state = OUT_LOOKUP;
         OUT_LOOKUP: begin
           automatic logic [AW-1:0] wanted = JQ_BASE_ADDR + AW'(32 * descs[out_item.seq].index + 16);
           expect_eq("descriptor address lookup", jt_out_desc_addr, wanted);
