@@ -153,14 +153,14 @@ has no wire parasitics, so it is optimistic.
 |---|---|---|---|
 | Throughput, 64 pages (512 codewords) from the cell model, output always ready | cell model target 1.077e-3, realized RBER 1.026e-3; `s_rd_tready` never dropped; 512 of 512 (100%) finished in `tkn_bfd` | never drops at RBER 1e-3; at least 99.5% | `make test-top_throughput` |
 | Bit-flipping success within 8 iterations, model, BSC RBER 1e-3 | 1,996 of 2,000 (99.80%), no wrong codeword | at least 99.5% | `make bf-rate` |
-| Soft decoding accuracy, model | at RBER 1.117e-2 (TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with table 0xFBA97321 fails 342 (1.710%); float sum-product fails 98. The model did not change in this release and the run was not repeated | fixed point at most 2% | `make accuracy` |
+| Soft decoding accuracy, model | at RBER 1.117e-2 (target 1.1174e-2, TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with the table computed from the channel (0xFBA97321) fails 342 (1.710%), with the reset table 1,909 (9.545%); float sum-product fails 98; no wrong codeword | fixed point at most 2% | `make accuracy` |
 | Cycles per soft iteration, top level | worst 603 (11 stall cycles), as the checker of `tkn_lsd` reported it in the soft tests of `make ci` | at most 700 | `make soft-latency` |
 | RTL against the model | final bits, iterations and corrected bits equal on every codeword of the unit and top-level tests | every codeword | `make test` |
 | Coverage of the RTL, unit and top-level tests of the three builds | lines 99.6% (4,140 of 4,157), branches 98.8% (1,432 of 1,450), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 111 test-plan cover points, every one hit | at least 90% of lines and of branches, every cover point hit | `make coverage` |
 | Continuous integration | 159 passed, 0 failed: lint 8, elab 3, 4 simulator builds, 88 top-level tests, 11 unit tests, 4 model and code checks, 11 proofs, 29 mutant rows and the coverage report; no test is known failing, mutant row M25 is waived. 1,121 s on 8 cores of an otherwise idle machine, 7,330 CPU seconds in the targets, so 2 cores need at least 61 minutes | all pass, about half an hour on 2 cores | `.ci/run` |
-| Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25) | every row killed or proved, at most two waived | `make mutants` |
+| Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M37 replaces M19, whose line is gone | every row killed or proved, at most two waived | `make mutants` |
 | Formal proofs | 11 of 11 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority, completion arbiter, request port, tracking-cache ordering and recovery-engine turns by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-rrs_eng` and `formal-cbm`, took 659 s and 436 s inside `make ci` on 8 cores | every proof finishes | `make formal` |
-| Murphi models | 11 of 11 runs as expected: 4 pass, each of 7 variants without one design rule stops on its error; largest 754,283 states | every model passes in under 5 minutes | `make model` |
+| Murphi models | 11 of 11 runs as expected: 4 pass, each of 7 variants without one design rule stops on its error; largest 754,283 states, the cycle model with the slot taken at the fourth beat 196,527 states in 116 s; 382 s in all | every model passes in under 5 minutes | `make model` |
 | Setup, default build, slow corner (1.08 V, 125 C), before placement | worst +3.238 ns (`tkn_rrs`, engine context select to a context entry); no failing endpoint; no input reaches an output through logic alone | no negative slack, no input-to-output path | `make synth` |
 | Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair | worst -0.270 ns, 2,999 endpoints in `tkn_cnu`, `tkn_lsd`, `tkn_cbm` and `tkn_rlt`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
 | Standard-cell area, default and `TKN_SOFT=0` | 5.746 mm2 and 3.318 mm2, a share of 57.7%; in `TKN_SOFT=0`, setup worst +3.134 ns at the slow corner, hold -0.185 ns before repair | `TKN_SOFT=0` at most 40% of the default | `make synth-soft0` |
