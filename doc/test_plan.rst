@@ -213,10 +213,11 @@ Recovery
      - ``top_recovery_retry``, ``top_recovery_commit``, ``unit_rrs``
      - ``cov_ladder_retry_read``, ``cov_exit_retry``
    * - Retry-table commit during the walk's comparisons, at offsets drawn
-       over four seeds (Recovery)
+       over four seeds, and a chosen read chosen again (Recovery)
      - ``top_commit_scan``, ``top_engine_commit_walk``,
-       ``top_engine_commit_queued``
-     - none
+       ``top_engine_commit_queued``, ``unit_rrs`` (``ladder_commit_scan``,
+       ``ladder_commit_waiting``)
+     - ``cov_scan_restart``
    * - Tried sets over two and three commits in one recovery, the parity
        rule (Recovery)
      - ``top_commit_parity``
