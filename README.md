@@ -154,20 +154,20 @@ has no wire parasitics, so it is optimistic.
 | Throughput, 64 pages (512 codewords) from the cell model, output always ready | cell model target 1.077e-3, realized RBER 1.026e-3; `s_rd_tready` never dropped; 512 of 512 (100%) finished in `tkn_bfd` | never drops at RBER 1e-3; at least 99.5% | `make test-top_throughput` |
 | Bit-flipping success within 8 iterations, model, BSC RBER 1e-3 | 1,996 of 2,000 (99.80%), no wrong codeword | at least 99.5% | `make bf-rate` |
 | Soft decoding accuracy, model | at RBER 1.117e-2 (target 1.1174e-2, TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with the table computed from the channel (0xFBA97321) fails 342 (1.710%), with the reset table 1,909 (9.545%); float sum-product fails 98; no wrong codeword | fixed point at most 2% | `make accuracy` |
-| Cycles per soft iteration, top level | worst 603 (11 stall cycles), as the checker of `tkn_lsd` reported it in the soft tests of `make ci` | at most 700 | `make soft-latency` |
+| Cycles per soft iteration, top level | worst 603 (11 stall cycles), as the checker of `tkn_lsd` reported it in the soft tests of `.ci/run` | at most 700 | `make soft-latency` |
 | RTL against the model | final bits, iterations and corrected bits equal on every codeword of the unit and top-level tests | every codeword | `make test` |
-| Coverage of the RTL, unit and top-level tests of the three builds | lines 99.6% (4,140 of 4,157), branches 98.8% (1,432 of 1,450), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 111 test-plan cover points, every one hit | at least 90% of lines and of branches, every cover point hit | `make coverage` |
-| Continuous integration | 159 passed, 0 failed: lint 8, elab 3, 4 simulator builds, 88 top-level tests, 11 unit tests, 4 model and code checks, 11 proofs, 29 mutant rows and the coverage report; no test is known failing, mutant row M25 is waived. 1,121 s on 8 cores of an otherwise idle machine, 7,330 CPU seconds in the targets, so 2 cores need at least 61 minutes | all pass, about half an hour on 2 cores | `.ci/run` |
+| Coverage of the RTL, unit and top-level tests of the three builds | lines 99.5% (4,214 of 4,237), branches 98.6% (1,453 of 1,474), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 116 test-plan cover points, every one hit | at least 90% of lines and of branches, every cover point hit | `make coverage` |
+| Continuous integration | 180 passed, 0 failed: lint 8, elab 3 and the input-to-output listing of 10 layout blocks, 3 simulator builds, 97 top-level tests, 11 unit tests, 4 model and code checks, 13 proofs, 29 mutant rows and the coverage report; no test is known failing, mutant row M25 is waived. 3,088 s (51.5 minutes) on 2 cores (`taskset -c 0,1`, `RUN_JOBS=2`, a cold build folder and compiler cache, package installation included) while layouts ran on the other six cores, 5,579 CPU seconds in the targets | all pass, about half an hour on 2 cores | `.ci/run` |
 | Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M37 replaces M19, whose line is gone | every row killed or proved, at most two waived | `make mutants` |
-| Formal proofs | 11 of 11 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority, completion arbiter, request port, tracking-cache ordering and recovery-engine turns by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-rrs_eng` and `formal-cbm`, took 659 s and 436 s inside `make ci` on 8 cores | every proof finishes | `make formal` |
+| Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority, completion arbiter, request port, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-cbm` and `formal-rrs_eng_turns`, took 162 s and 148 s inside `.ci/run` on 2 cores | every proof finishes | `make formal` |
 | Murphi models | 11 of 11 runs as expected: 4 pass, each of 7 variants without one design rule stops on its error; largest 754,283 states, the cycle model with the slot taken at the fourth beat 196,527 states in 116 s; 382 s in all | every model passes in under 5 minutes | `make model` |
-| Setup, default build, slow corner (1.08 V, 125 C), before placement | worst +3.238 ns (`tkn_rrs`, engine context select to a context entry); no failing endpoint; no input reaches an output through logic alone | no negative slack, no input-to-output path | `make synth` |
-| Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair | worst -0.270 ns, 2,999 endpoints in `tkn_cnu`, `tkn_lsd`, `tkn_cbm` and `tkn_rlt`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
-| Standard-cell area, default and `TKN_SOFT=0` | 5.746 mm2 and 3.318 mm2, a share of 57.7%; in `TKN_SOFT=0`, setup worst +3.134 ns at the slow corner, hold -0.185 ns before repair | `TKN_SOFT=0` at most 40% of the default | `make synth-soft0` |
-| Layout, unit by unit | 1 of 10 blocks passes (`tkn_rlt`); 6 were stopped before the end and 3 not run, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
-| Declared on-chip RAM | 343,808 bits in 84 macros holding 614,400 bits | at most 344,064 bits | `make synth` |
-| Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus 13, cell models without timing, 135 s and 51 s of simulation) | every control output known after reset | `make gate-reset` |
-| Gate-level top-level test, default netlist | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 47 corrected and 1 uncorrectable codeword, 58,384 cycles in 128 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,501 cycles in 53 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values | passes one top-level test | `make gate-top` |
+| Setup, default build, slow corner (1.08 V, 125 C), before placement, RTL of the previous release | worst +3.238 ns (`tkn_rrs`, engine context select to a context entry); no failing endpoint; no input reaches an output through logic alone | no negative slack, no input-to-output path | `make synth` |
+| Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, RTL of the previous release | worst -0.270 ns, 2,999 endpoints in `tkn_cnu`, `tkn_lsd`, `tkn_cbm` and `tkn_rlt`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
+| Standard-cell area, default and `TKN_SOFT=0`, RTL of the previous release | 5.746 mm2 and 3.318 mm2, a share of 57.7%; in `TKN_SOFT=0`, setup worst +3.134 ns at the slow corner, hold -0.185 ns before repair | `TKN_SOFT=0` at most 40% of the default | `make synth-soft0` |
+| Layout, unit by unit | no block passes in this release: `tkn_out` routes with no DRC and +0.438 ns setup but fails hold at the fast corner by 0.093 ns on 78 output ports; `tkn_reg`, `tkn_cnu` and `tkn_hdp` were stopped in their flows; `tkn_rlt` passed in the previous release, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
+| Declared on-chip RAM, RTL of the previous release (no array changed since) | 343,808 bits in 84 macros holding 614,400 bits | at most 344,064 bits | `make synth` |
+| Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of the previous release | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus 13, cell models without timing, 135 s and 51 s of simulation) | every control output known after reset | `make gate-reset` |
+| Gate-level top-level test, default netlist of the previous release | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 47 corrected and 1 uncorrectable codeword, 58,384 cycles in 128 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,501 cycles in 53 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values | passes one top-level test | `make gate-top` |
 
 Coverage per unit folder of `rtl/`, as `make coverage` reports it. Verilator
 counts the lines of procedural blocks and the branches of `if`, `case` and
@@ -189,10 +189,12 @@ counts the lines of procedural blocks and the branches of `if`, `case` and
 | `sfb` | 395 of 396 | 127 of 128 |
 | `top` | 5 of 5 | 2 of 2 |
 
-`make synth` and `make synth-soft0` were run on the RTL before the kept
-copy of the retry table was added (estimated at 0.085 mm2 of `tkn_reg` and
-`tkn_rrs`, not synthesized) and before ingest and the decoder were grouped
-in `tkn_hdp`, which changes no logic. `make synth` of the default build took
+`make synth` and `make synth-soft0` were not run on the RTL of this
+release. Their figures are from the RTL before the kept copy of the retry
+table was added (estimated at 0.085 mm2 of `tkn_reg` and `tkn_rrs`, not
+synthesized), before ingest and the decoder were grouped in `tkn_hdp`, which
+changes no logic, and before this release's registers on the paths between
+units and the tried-entry generations of the recovery contexts. `make synth` of the default build took
 33.5 minutes of Yosys (peak 1.8 GB) on a shared machine, and
 `make synth-soft0` 21 minutes (peak 1.2 GB). The slack of a unit is that of
 the worst path ending at one of its flops or macro pins, so the hold figure
