@@ -276,58 +276,71 @@ from the one configuration in `syn/config.mk` and the one SDC in
   corner) enters the layout of `tkn_lsd` as a macro. Their power grid stops
   at TopMetal1, which the grid of `tkn_lsd` straps with TopMetal2.
 
-Every block gets the 80 MHz clock and the port delays of the top level:
-inputs arrive at most 3.75 ns and at least 0.3 ns after the edge, and
-outputs leave 3.75 ns to the peer and hold 0.1 ns. The constraints have no
-timing exception. The slot macros of `tkn_cbm` are placed by hand
+Every block gets the 80 MHz clock. Its port delays refer to a virtual clock
+whose source latency is the insertion delay that the block's own flops see
+after the clock tree (`TKN_CLOCK_LATENCY` in `syn/config.mk`, measured for
+`tkn_out`, `tkn_cbm`, `tkn_reg` and `tkn_cnu`, estimated for the others), so
+a port models a neighbour's flop on the same tree: inputs arrive at most
+3.75 ns and at least 0.3 ns after that edge, and outputs leave 3.75 ns to
+the peer and hold 0.3 ns. The constraints have no timing exception. Pins
+are spread along the die's edges at least 3 tracks apart, and the dies of
+`tkn_reg` and `tkn_sfb` are sized by their pin counts (`doc/architecture.rst`,
+Layout). The slot macros of `tkn_cbm` are placed by hand
 (`syn/cbm_macros.tcl`), the others by the macro placer. A block passes with
-every signal net routed, no violation left by the detailed router, and no
+every signal net routed, no violation left by the detailed router, no
 negative setup or hold slack at the slow (1.08 V, 125 C) and fast (1.32 V,
--40 C) corners, timed with the extracted parasitics after hold repair. A
-block that was not run, or whose flow stopped, fails.
+-40 C) corners, timed with the extracted parasitics after hold repair, and
+no negative slack on a path kept from an input to an output. The report
+also gives the measured insertion delay beside the configured one. A block
+that was not run, or whose flow stopped, fails.
 
-You select blocks with `PNR_BLOCKS` and the cores of each run with
-`SYN_CORES`, for example `make pnr PNR_BLOCKS=tkn_out SYN_CORES=4`. Blocks
-listed together run one after another, and runs of different blocks can go
-side by side in one build folder.
+Every block is laid out whole so far; none is split or reduced. You select
+blocks with `PNR_BLOCKS` and the cores of each run with `SYN_CORES`, for
+example `make pnr PNR_BLOCKS=tkn_out SYN_CORES=3`. Blocks listed together
+run one after another, and runs of different blocks can go side by side in
+one build folder.
 
-| Block | Stage | Nets (unrouted) | DRC | Setup WNS / TNS slow (ns) | Hold WNS fast (ns) | Cells | Cell area (mm2) | Macros | Steps / wall time (min) | Result |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `tkn_rlt` | finish | 1,561 (0) | 0 | 1.834 / 0.000 | 0.109 | 1,428 | 0.019 | 1 | 79 / 111 | PASS |
-| `tkn_out` | global route | | | | | | | | 76 / 213 | stopped after global route |
-| `tkn_cbm` | clock tree | | | | | | | | 35 / 70 | stopped after clock tree |
-| `tkn_enc` | global route | | | | | | | | 105 / 139 | stopped after global route |
-| `tkn_sfb` | clock tree | | | | | | | | 47 / 115 | stopped after clock tree |
-| `tkn_hdp` | clock tree | | | | | | | | 123 / 210 | stopped after clock tree |
-| `tkn_reg` | none | | | | | | | | 0 | not run |
-| `tkn_rrs` | floorplan | | | | | | | | 30 / 68 | stopped after floorplan |
-| `tkn_cnu` | none | | | | | | | | 0 | not run |
-| `tkn_lsd` | none | | | | | | | | 0 | not run |
+Four blocks ran in this release, on 3 cores each (`SYN_CORES=3`), two at a
+time, beside CI runs and simulations on the other cores, at a load of 8 to
+14 on 8 cores:
 
-The runs for this table went side by side on 8 cores shared with other
-work, at a load of 15 to 38, with 2 cores each (`SYN_CORES=2`), so their
-wall times say little about an idle machine. Only `tkn_rlt`
-finished. The other runs were stopped where the table shows, with these
-figures at the last step they finished (worst slack of the slow and fast
-corners, estimated parasitics, clock propagated from the clock tree on):
+| Block | Cells | Stage reached | Nets (unrouted) | DRC | Setup WNS slow (ns) | Hold WNS fast (ns) | Clock insertion min / mean / max, configured (ns) | Wall time (min) | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `tkn_out` | 10,933 (0.186 mm2) | finish | 11,180 (0) | 0 | +0.438 | -0.093 (78 output ports) | 0.570 / 0.612 / 0.636, 0.700 | 40 | FAIL, hold |
+| `tkn_reg` | 51,771 synthesized, 71,084 placed | detailed route, third pass 40% through with 46,255 violations | | | -0.229 after global route | +0.175 after global route | 1.484 / 1.565 / 1.694 after the clock tree, 1.0 | 165 | stopped |
+| `tkn_cnu` | 71,361 synthesized, 90,937 placed, 11 macros | detailed route, first pass 80% through with 39,359 violations | | | -0.068 after global route | +0.201 after global route | 1.991 / 2.227 / 2.456 after the clock tree, 1.2 | 107 | stopped |
+| `tkn_hdp` | 57,407 synthesized | placement | | | | | 1.0 | 15 | stopped |
 
-| Block | Synthesized cells | Attempt | Last step finished | Setup slack (ns) | Hold slack (ns) | State when stopped |
-|---|---|---|---|---|---|---|
-| `tkn_out` | 9,219 | 1 | global route, no overflow | +0.958 | +0.204 | detailed route, second pass 50% through with 5,271 violations, 6,108 after the first |
-| `tkn_cbm` | 4,984 and 16 macros | 2 | clock tree | +0.012 | +0.201 | global route, pin access |
-| `tkn_enc` | 20,410 | 1 | global route, no overflow | +4.286 | +0.205 | detailed route, pin access |
-| `tkn_sfb` | 22,471 | 1 | clock tree | +1.962 | +0.200 | global route, pin access |
-| `tkn_hdp` | 53,421 | 1 | clock tree (1,489 hold buffers) | +0.797 | +0.200 | global route, pin access (2,000 of 2,143 cell patterns) |
-| `tkn_rrs` | 46,737 | 1 | floorplan | +0.96 on data paths | | global placement |
+`tkn_out` routed completely and meets setup, but 78 of its output ports fail
+hold at the fast corner by up to 0.093 ns. The virtual clock carries one
+latency for both corners, the block's insertion delay at the slow corner
+(0.612 ns measured), while its flops see 0.317 ns at the fast corner, so the
+fast corner's hold check wants each output to hold until 1.0 ns after the
+edge. The cure is a latency per corner, or a minimum latency for hold,
+which the constraints do not have yet. Its first pass ended with 1,492
+violations and the router cleared them all, against 6,108 after the first
+pass of the previous release's run at a higher density. `tkn_reg` ran on the
+RTL before its descriptor address was registered: the path from `out_jt_id`
+to `jt_out_desc_addr` had -0.229 ns after global routing, which is why it is
+now registered. Its detailed routing had 75,658 violations after the first
+pass and 46,524 after the second. `tkn_cnu` was stopped after 107 minutes,
+in the first pass of detailed routing, to free its cores for `tkn_out`. At
+that pace it cannot finish in four hours on 3 cores, so by the layout rules
+of the architecture it is to be split into groups of lanes laid out as
+abstracts. Its worst setup path after the clock tree (-0.159 ns) started at
+`rst_n`. The configured latencies of `tkn_reg` and `tkn_cnu` were
+estimates, and `syn/config.mk` now holds their measured means. `tkn_reg` and `tkn_cnu` ran with outputs holding 0.1 ns,
+`tkn_out` and `tkn_hdp` with 0.3 ns.
 
-The first attempt at `tkn_cbm` left its 16 macros to the macro placer,
-which ringed the core with them. Global routing then overflowed at 12,168
-spots after 5 of its 30 extra iterations, all in the cells squeezed between
-the macros, and was stopped. The second attempt places them by hand.
-`tkn_rrs` ran with the recovery engine, before the kept copy of the retry
-table was added to it and to `tkn_reg`. Its +0.96 ns is the path from
-`ing_rrs_tag` to `rrs_ing_tag_code`, before placement. `tkn_reg`, `tkn_cnu`
-and `tkn_lsd` were not run.
+The other blocks keep the state of their runs in the previous release, on
+the RTL and constraints of that release, at 2 cores each and a load of 15
+to 38. `tkn_rlt` passed every check (setup +1.834 ns, hold +0.109 ns, 1,561
+nets routed, no DRC, 79 steps in 111 minutes). `tkn_cbm` (second attempt,
+hand-placed macros) was stopped in global routing after its clock tree
+(+0.012 ns setup), `tkn_enc` in detailed routing (+4.286 ns after global
+routing), `tkn_sfb` in global routing after its clock tree (+1.962 ns), and
+`tkn_rrs` in global placement. `tkn_lsd`
+has not been run, since it takes the abstract of a finished `tkn_cnu`.
 
 ## Known issues
 
@@ -352,74 +365,90 @@ the layout line below says where the runs stand.
   specification does not allow today. The on-chip RAM budget has 256 bits
   left, so no table can move into RAM. The soft units add 2.428 mm2 to the
   default build, so the share reaches 40% only when the logic that both
-  builds share shrinks from 3.318 mm2 to about 1.62 mm2, by about 1.70 mm2. Clock-gate wrappers for held flop
-  groups (about 16 um2 of hold multiplexer per flop) were not tried. The
-  kept copy of the retry table, added after these runs, adds an estimated
-  0.085 mm2 to both builds.
-- `make pnr` has finished one block of ten: `tkn_rlt` passes every check
-  (setup +1.834 ns, hold +0.109 ns, every net routed, no DRC). `tkn_out`,
-  `tkn_cbm`, `tkn_enc`, `tkn_sfb`, `tkn_hdp` and `tkn_rrs` were stopped
-  before the end, at the steps the place-and-route section gives, so their
-  routing, DRC and slack after routing are not known. `tkn_reg`, `tkn_cnu`
-  and `tkn_lsd` were not run, so the abstract of `tkn_cnu` and its power
-  straps inside `tkn_lsd` have not been tried. Only `tkn_rlt` and `tkn_cbm`
-  have had a second attempt.
+  builds share shrinks from 3.318 mm2 to about 1.62 mm2, by about 1.70 mm2.
+  Clock-gate wrappers for held flop groups (about 16 um2 of hold multiplexer
+  per flop) were not tried. These figures are of the RTL before the kept
+  copy of the retry table (estimated at 0.085 mm2 in both builds) and before
+  the tried-entry generations of the recovery contexts and the registered
+  tag lookup (about 250 and 100 flops more), none of which was synthesized.
+- `make synth`, `make synth-soft0`, `make gate-reset` and `make gate-top`
+  did not run on the RTL of this release, because the layout runs held six
+  of the eight cores and synthesis waits until they end. Every synthesis,
+  timing and gate-level figure in this README is from the RTL before the
+  kept retry table was added.
+- `make pnr` has no block that passes in this release. `tkn_out` routes
+  with no DRC and meets setup but fails hold at the fast corner on 78 output
+  ports (-0.093 ns), because the port delays carry one clock latency for
+  both corners; the constraints need a latency per corner. `tkn_reg`,
+  `tkn_cnu` and `tkn_hdp` were stopped in their flows, as the
+  place-and-route section gives, and `tkn_cnu` did not show that it can
+  finish in four hours on 3 cores, so it is to be split. `tkn_rlt` passed
+  in the previous release, on the constraints of that release. `tkn_cbm`,
+  `tkn_enc`, `tkn_sfb` and `tkn_rrs` were not run again, and `tkn_lsd` has
+  not been run.
 - The stock flow spends most of a small block's time in pin access, before
   global routing and again before detailed routing (31 and 36 minutes of
   the 79 for the 1,428 cells of `tkn_rlt` on a shared machine).
-- `tkn_rrs` has a combinational path from its input `ing_rrs_tag` to its
-  outputs `rrs_ing_tag_*` (the tag lookup of ingest). With 3.75 ns of each
-  port budget taken by the neighbours, it had +0.96 ns before placement,
-  the least of any block at that step. Registering the lookup would change
-  the port timing of both `tkn_rrs` and `tkn_ing`.
-- Feedthrough paths from an input to an output of a block have 5 ns at
-  most, and hold repair lengthens them: after the clock tree of `tkn_cbm`,
-  `bfd_busy` to `cbm_bfd_copy` had +0.012 ns with two delay cells (2 ns)
-  that hold repair put on `bfd_busy`. The input minimum delays (0.3 ns) are
-  taken from the ideal clock at the port, while the block's own flops see
-  the latency of its clock tree (0.7 ns in `tkn_out`, 2 ns in `tkn_cbm`),
-  so hold repair puts delay cells on inputs.
-- `top_commit_scan` fails on all four seeds, at the one commit offset whose
-  access phase ends in the cycle in which the walk's next retry read is
-  granted. The read is offered in the next cycle with the entry of the table
-  before the commit, where the specification wants the new table's choice.
-  `tkn_rrs` learns of a commit from the commit pulse of `tkn_reg`, which
-  comes in the first cycle of the new table, one cycle after the access
-  phase, so the grant in that cycle cannot be held back. Closing it needs
-  the commit strobe of the access phase at `tkn_rrs`, or a request stage
-  that offers a retry read one cycle after its grant and returns it on a
-  commit pulse. Every other offset of the test gives the expected read.
+- Each block is timed alone against port budgets of 3.75 ns on each side,
+  so a path kept from an input to an output through logic has 5 ns. Budgets
+  that chain through two blocks are not covered by a block's own layout: the
+  APB counter read runs from `paddr` through `tkn_reg` and the counter
+  multiplexer of `tkn_out` (or of `tkn_sfb`) back into `tkn_reg`, and
+  `cbm_out_rd_data` leaves the multiplexer of `tkn_cbm` into the CRC tree of
+  `tkn_out` (rows 51 and 52 of `doc/design_review.rst`). Only `make synth`
+  times these chains whole, before placement. The kept paths are listed with
+  their reasons in `doc/architecture.rst`; those of `tkn_reg` (job-table
+  reads and the AXI arbiter's readies, 20 of its 23) could be registered at
+  the cost of a cycle per job-table read and a skid buffer per AXI client,
+  which was not done. The descriptor address, whose path from `out_jt_id`
+  missed by 0.229 ns after global routing of `tkn_reg`, is now registered,
+  and no layout has run since.
+- `TKN_CLOCK_LATENCY` in `syn/config.mk` is measured for `tkn_out` and
+  `tkn_cbm` (earlier clock trees) and for `tkn_reg` and `tkn_cnu` (this
+  release's clock trees); the other blocks carry
+  estimates until their clock-tree step has run. A block's measured
+  insertion delay may differ from its figure by up to 0.2 ns before the
+  report notes it, and neither block of a connection counts that difference
+  in hold (row 53).
+- The minimum output delay is now -0.3 ns, as long as inputs are assumed to
+  hold. The layouts of `tkn_reg` and `tkn_cnu` in this release ran with
+  -0.1 ns.
 - Timing of the whole design is known only before placement, without wire
-  parasitics. The closest unit is `tkn_rrs` (+3.238 ns). Inside each APP
+  parasitics. The closest unit was `tkn_rrs` (+3.238 ns). Inside each APP
   slice the read address passes one multiplexer after its flops before it
   reaches 4 macros; registering it would add a cycle to the decoder and to
   the output port.
 - Hold at the fast corner fails before the flow's hold repair (-0.270 ns
   in the default build and -0.185 ns in `TKN_SOFT=0`, the worst of each
   group on an SRAM data or address pin). The layouts that reached the clock
-  tree repair it, `tkn_rlt` with its macro included.
-- A tried retry entry keeps the offsets it was read with over one
-  retry-table commit in a page's recovery. Over two or more, it follows the
-  specification's parity rule instead, and a commit that lands while the
-  table unit scans for the next retry entry (at most about 130 cycles) can
-  compare the earlier entries with the wrong copy. Neither case is tested.
+  tree repair it.
+- The specification's parity rule for retry entries read before two or
+  more retry-table commits of one page's recovery keeps two copies of the
+  table, so after two commits the walk can read a tried set again or skip
+  one never tried. Commits closer together than a walk's search (up to about
+  130 cycles) restart it each time and hold off that page's walk and every
+  table operation behind it, with no bound in the specification (row 49). No
+  test lands a commit while a FAIL repeat waits (row 48).
+- A success on a valley probe reports `LEVEL_CODE` 16 with the probe's
+  offsets and writes the tracking entry with code 16, but a probe does not
+  write the die's learned set, so the next page's tracking read of that
+  block group reads the learned set, not the probe's offsets.
+- A response of a `hard` job waits while the queue that any codeword of its
+  read could need is full, even when every codeword was delivered, because
+  the response port's ready no longer looks at this cycle's delivery marks.
+  The batch queue (8 entries) fills only while completions are held back,
+  and no test aims at it.
 - `STATUS[19:16]` counts pages still in their first step too, because a job
   with policy `auto` takes a recovery context at its first read, and at most
   4 write jobs can be in flight.
-- The scoreboard's recovery model accepts either reading where the
-  specification still leaves a choice open: the probe order within a level,
-  which failing codeword is soft-decoded first, ties of the valley base, what
-  a second FAIL on a retry read moves to, the `LEVEL_CODE` of a success on a
-  probe, whether a success on the first-step repeat updates the tracking
-  cache, the soft fallback centre when a codeword has no delivered read, and
-  the timing of tables, sweeps and settings within 32 cycles. It takes a
-  stream error on a hard re-read as a FAIL (repeated once), skips valley
-  search when the pilot has no delivered read, and counts skipped retry
-  entries toward `RETRY_MAX`. It releases a page at its last record, so a
-  response that arrives after that is checked only against the open tags.
-- `top_rlt_sweeps` lines up a tracking lookup and an update of one entry in
-  one cycle only on an entry never written, because the scoreboard accepts
-  either reading there.
+- The scoreboard's recovery model checks one outcome for every choice of the
+  ladder, and leaves open only timing: a table or setting change may be seen
+  up to 32 cycles after it and a sweep up to 4,096 cycles, except the retry
+  table of a hard read, which is exact. A tracking lookup made between a
+  success and its published record may return the old or the new code, since
+  the specification gives that window no length in cycles, and
+  `top_rlt_sweeps` learns the cycle in which a lookup and an update meet from
+  the checker of `tkn_rlt`.
 - Counter saturation is driven by the statistics case of the unit test of
   `tkn_out`; from the ports only `CNT_CORR_BITS` saturates from zero.
 - The short accuracy run in `make test` sits exactly at its limit (9
@@ -431,14 +460,12 @@ the layout line below says where the runs stand.
   edge order; only the unit test with a reversed edge order exercises it.
 - The proofs stub the RAMs, so they prove no data, take the neighbours of
   `tkn_cbm`, `tkn_rrs_req`, `tkn_reg_cq` and `tkn_rrs_eng` as assumptions,
-  and leave out the sweep lengths of `tkn_rlt`. `formal-rrs_eng` proves the
-  engine's turns (each waiting event sees every other event of its class
-  served at most once, and neither the rotation nor the reservation loses
-  two cycles in a row), not the 64-cycle bound itself, which was undecided
-  after 25 minutes; the bound is asserted in the checker of `tkn_rrs` in
-  every test. The side queues of `tkn_rrs` are not proved. `formal-rrs_eng`
-  takes 11 minutes alone and `formal-cbm` up to 12, so each proof is given
-  30 minutes before it counts as failed.
+  and leave out the sweep lengths of `tkn_rlt`. The engine proof, in three
+  tasks (`formal-rrs_eng_turns`, `_reserved`, `_cpl`), proves the engine's
+  turns, not the 64-cycle bound itself, which was undecided after 25
+  minutes; the bound is asserted in the checker of `tkn_rrs` in every test.
+  The side queues of `tkn_rrs` are not proved. Each proof is given 30
+  minutes before it counts as failed.
 - The engine rules out the case of an outcome that arrives while its
   context waits for a table or lookup result (a context asks for one only
   between reads), so `top_engine_wait_table` checks that case at the ports
@@ -447,44 +474,43 @@ the layout line below says where the runs stand.
 - The checkers of `tkn_rst_sync` and of the recovery engine's request port,
   completion arbiter and turns run in the top-level tests only, not in the
   unit tests of `dv/unit/common` and `dv/unit/rrs`.
-- `make model` (11 Murphi runs, about 8 minutes) runs outside CI. The
-  Murphi models leave out tags and the request port's priority, take one
+- The Murphi models leave out tags and the request port's priority, take one
   soft step per cycle, and check hard-read and soft-read faults in separate
-  runs, because together they run past five minutes. They were not run
-  again in this release.
-- No test reaches a soft decode that succeeds only in the check after
-  iteration 20, or a request for the soft working set while it is busy, so
-  neither has a cover point in `doc/test_plan.rst`.
-- A hard offer of `tkn_cbm` held while the soft decoder finishes is reached
-  only by the unit test's `soft_behind_offer` case; no top-level test
-  reaches it.
-- `tkn_rrs.v`, `tkn_rrs_lad.v` and `tkn_rrs_rule.v` are 720 to 791 lines
+  runs, because together they run past five minutes. The cycle model gives a
+  codeword its kind at the first beat and keeps TREADY high except at a
+  fourth beat that needs a slot by construction, not by an invariant.
+- No test sends a request for the soft working set while it is taken:
+  `tkn_rrs` keeps a waiting codeword in its own soft queue and asks only
+  after the set is free again, so `cov_cbm_sws_regrant` counts a grant
+  within 128 cycles of the set coming free instead. The held hard offer is
+  reached at the top level only with clean hard codewords behind a soft
+  sequence, since decoded ones wait for a decision slot while the output is
+  held.
+- `tkn_rrs.v`, `tkn_rrs_lad.v` and `tkn_rrs_rule.v` are 723 to 830 lines
   long, most of it port lists and declarations; each has under 600 lines of
   logic.
+- `make elab-blocks` follows adders and wide multiplexers as whole cells,
+  so it can list a path that does not exist, though it never misses one.
 - The gate-level top-level tests run in Verilator from random initial
   values, not from X, and without the bound checkers; only the reset test
   starts from X, in Icarus. `make gate-top` needs about 9 GB and about 40
-  minutes, so it stays outside CI. The gate-level runs used the netlist of
-  the RTL before the kept retry table was added.
-- `.ci/run` misses the aim of half an hour on 2 cores, after two attempts.
-  With the proofs it used 7,330 CPU seconds in its targets (1,121 s on 8
-  cores), so 2 cores need at least 61 minutes. Measured on 2 cores
-  (`taskset -c 0,1`, `RUN_JOBS=2`) before the proofs joined it, it used
-  5,725 CPU seconds and took 91 minutes on cores shared with other runs.
-  The shares of that run were the unit tests 1,387 CPU seconds (mostly building 23
-  unit models), the top-level tests 1,624, the mutant rows 1,354, the three
-  top-level builds 956, the model checks 144, lint 92 and elab 57. The
-  proofs add about 930 CPU seconds (`formal-rrs_eng` 504 and `formal-cbm`
-  323 inside `make ci`). Coverage, which every simulator build carries so
-  that the tests' own runs give its data, about doubles the run time of a
-  top-level test (`top_throughput` 43.6 against 78.2 CPU seconds) and adds
-  a third to a half to a top-level build, because Verilator counts every
-  block and branch of the logic evaluated in each cycle; the 128-lane
-  blocks of `tkn_cnu_lanes` give about 2,900 of the 7,400 counts per cycle
-  of `top_throughput`. The top-level model compiled at -O2 doubled its build
-  (259 to 513 CPU seconds for `TKN_SOFT=0`) and ran `top_soft0_ladder` in
-  8.5 against 8.4 CPU seconds, and the Verilator runtime compiled at -O2,
-  whose assertion-control calls take 12% of a top-level run, gave 9.0 CPU
-  seconds, so neither was kept. Running several top-level tests in one
-  simulator process was not tried, because each test starts from its own
-  random initial state.
+  minutes, so it stays outside CI.
+- `.ci/run` meets the bound of 75 minutes on 2 cores but misses the
+  specification's aim of half an hour, after three attempts: it took 51.5
+  minutes (3,088 s, 5,579 CPU seconds in its targets) with `taskset -c 0,1`
+  and `RUN_JOBS=2`, from a cold build folder and compiler cache, while the
+  layouts ran on the other six cores. The largest targets were the unit test
+  of `tkn_lsd` (406 CPU seconds for its three views), `tkn_rrs`'s random
+  recovery test (296), the default top-level build (297) and the proofs of
+  `tkn_cbm` and the engine's turns (155 and 146). The engine proof now runs
+  as three tasks. One simulator build per unit testbench is not possible
+  without dropping a view, because no unit testbench has runs that differ
+  only in plusargs: the `TKN_SOFT`, `TKN_RLT`, synthesis and reversed-code
+  views each elaborate other RTL. Coverage, which every simulator build
+  carries so that the tests' own runs give its data, about doubles the run
+  time of a top-level test (`top_throughput` 43.6 against 78.2 CPU seconds
+  in an earlier measurement), because Verilator counts every block and
+  branch of the logic evaluated in each cycle.
+- The checker cover point `c_all_tags` (every read tag in use at once) is
+  never hit; it is not one of the test plan's cover points, so the coverage
+  report only names it.
