@@ -87,7 +87,9 @@ every valid/ready pair follows the AXI handshake rules.
    * - Job-table lookups
      - ``rrs_jt_id``, ``ing_jt_id``, ``out_jt_id``
      - Combinational reads of the job table, valid while the job is in
-       flight; ``ing_jt_id`` comes from an ingest register
+       flight; ``ing_jt_id`` comes from an ingest register. The descriptor
+       address for ``out_jt_id`` (``jt_out_desc_addr``) comes from a register
+       of ``tkn_reg`` one cycle after the job is presented
    * - Completion requests
      - ``rrs_reg_cpl_*``
      - Exactly one per codeword of every admitted job
