@@ -156,10 +156,10 @@ has no wire parasitics, so it is optimistic.
 | Soft decoding accuracy, model | at RBER 1.117e-2 (target 1.1174e-2, TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with the table computed from the channel (0xFBA97321) fails 342 (1.710%), with the reset table 1,909 (9.545%); float sum-product fails 98; no wrong codeword | fixed point at most 2% | `make accuracy` |
 | Cycles per soft iteration, top level | worst 603 (11 stall cycles), as the checker of `tkn_lsd` reported it in the soft tests of `.ci/run` | at most 700 | `make soft-latency` |
 | RTL against the model | final bits, iterations and corrected bits equal on every codeword of the unit and top-level tests | every codeword | `make test` |
-| Coverage of the RTL, unit and top-level tests of the three builds | lines 99.5% (4,214 of 4,237), branches 98.6% (1,453 of 1,474), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 116 test-plan cover points, every one hit | at least 90% of lines and of branches, every cover point hit | `make coverage` |
-| Continuous integration | 180 passed, 0 failed: lint 8, elab 3 and the input-to-output listing of 10 layout blocks, 3 simulator builds, 97 top-level tests, 11 unit tests, 4 model and code checks, 13 proofs, 29 mutant rows and the coverage report; no test is known failing, mutant row M25 is waived. 3,088 s (51.5 minutes) on 2 cores (`taskset -c 0,1`, `RUN_JOBS=2`, a cold build folder and compiler cache, package installation included) while layouts ran on the other six cores, 5,579 CPU seconds in the targets | all pass, about half an hour on 2 cores | `.ci/run` |
+| Coverage of the RTL, unit and top-level tests of the three builds | lines 99.5% (4,224 of 4,247), branches 98.6% (1,455 of 1,476), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 116 test-plan cover points, every one hit | at least 90% of lines and of branches, every cover point hit | `make coverage` |
+| Continuous integration | 180 passed, 0 failed: lint 8, elab 3 and the input-to-output listing of 10 layout blocks, 3 simulator builds, 97 top-level tests, 11 unit tests, 4 model and code checks, 13 proofs, 29 mutant rows and the coverage report; no test is known failing, mutant row M25 is waived. 2,783 s (46.4 minutes) on 2 cores (`taskset -c 0,1`, `RUN_JOBS=2`, a cold build folder and compiler cache, package installation included) while layouts ran on the other six cores, 5,096 CPU seconds in the targets | all pass, about half an hour on 2 cores | `.ci/run` |
 | Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M37 replaces M19, whose line is gone | every row killed or proved, at most two waived | `make mutants` |
-| Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority, completion arbiter, request port, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-cbm` and `formal-rrs_eng_turns`, took 162 s and 148 s inside `.ci/run` on 2 cores | every proof finishes | `make formal` |
+| Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority, completion arbiter, request port, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-rrs_eng_turns` and `formal-cbm`, took 157 s and 102 s inside `.ci/run` on 2 cores | every proof finishes | `make formal` |
 | Murphi models | 11 of 11 runs as expected: 4 pass, each of 7 variants without one design rule stops on its error; largest 754,283 states, the cycle model with the slot taken at the fourth beat 196,527 states in 116 s; 382 s in all | every model passes in under 5 minutes | `make model` |
 | Setup, default build, slow corner (1.08 V, 125 C), before placement, RTL of the previous release | worst +3.238 ns (`tkn_rrs`, engine context select to a context entry); no failing endpoint; no input reaches an output through logic alone | no negative slack, no input-to-output path | `make synth` |
 | Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, RTL of the previous release | worst -0.270 ns, 2,999 endpoints in `tkn_cnu`, `tkn_lsd`, `tkn_cbm` and `tkn_rlt`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
@@ -307,9 +307,9 @@ time, beside CI runs and simulations on the other cores, at a load of 8 to
 | Block | Cells | Stage reached | Nets (unrouted) | DRC | Setup WNS slow (ns) | Hold WNS fast (ns) | Clock insertion min / mean / max, configured (ns) | Wall time (min) | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | `tkn_out` | 10,933 (0.186 mm2) | finish | 11,180 (0) | 0 | +0.438 | -0.093 (78 output ports) | 0.570 / 0.612 / 0.636, 0.700 | 40 | FAIL, hold |
-| `tkn_reg` | 51,771 synthesized, 71,084 placed | detailed route, third pass 40% through with 46,255 violations | | | -0.229 after global route | +0.175 after global route | 1.484 / 1.565 / 1.694 after the clock tree, 1.0 | 165 | stopped |
+| `tkn_reg` | 51,771 synthesized, 71,084 placed | detailed route, fourth pass 80% through with 13,984 violations | | | -0.229 after global route | +0.175 after global route | 1.484 / 1.565 / 1.694 after the clock tree, 1.0 | 216 | stopped |
 | `tkn_cnu` | 71,361 synthesized, 90,937 placed, 11 macros | detailed route, first pass 80% through with 39,359 violations | | | -0.068 after global route | +0.201 after global route | 1.991 / 2.227 / 2.456 after the clock tree, 1.2 | 107 | stopped |
-| `tkn_hdp` | 57,407 synthesized | placement | | | | | 1.0 | 15 | stopped |
+| `tkn_hdp` | 57,407 synthesized | detailed route, first pass 40% through with 15,204 violations | | | | | 1.0 | 66 | stopped |
 
 `tkn_out` routed completely and meets setup, but 78 of its output ports fail
 hold at the fast corner by up to 0.093 ns. The virtual clock carries one
@@ -323,7 +323,8 @@ pass of the previous release's run at a higher density. `tkn_reg` ran on the
 RTL before its descriptor address was registered: the path from `out_jt_id`
 to `jt_out_desc_addr` had -0.229 ns after global routing, which is why it is
 now registered. Its detailed routing had 75,658 violations after the first
-pass and 46,524 after the second. `tkn_cnu` was stopped after 107 minutes,
+pass, 46,524 after the second and 43,327 after the third, so it was far
+from finishing when it was stopped. `tkn_cnu` was stopped after 107 minutes,
 in the first pass of detailed routing, to free its cores for `tkn_out`. At
 that pace it cannot finish in four hours on 3 cores, so by the layout rules
 of the architecture it is to be split into groups of lanes laid out as
@@ -496,21 +497,21 @@ the layout line below says where the runs stand.
   starts from X, in Icarus. `make gate-top` needs about 9 GB and about 40
   minutes, so it stays outside CI.
 - `.ci/run` meets the bound of 75 minutes on 2 cores but misses the
-  specification's aim of half an hour, after three attempts: it took 51.5
-  minutes (3,088 s, 5,579 CPU seconds in its targets) with `taskset -c 0,1`
+  specification's aim of half an hour, after three attempts: it took 46.4
+  minutes (2,783 s, 5,096 CPU seconds in its targets) with `taskset -c 0,1`
   and `RUN_JOBS=2`, from a cold build folder and compiler cache, while the
   layouts ran on the other six cores. The largest targets were the unit test
-  of `tkn_lsd` (406 CPU seconds for its three views), `tkn_rrs`'s random
-  recovery test (296), the default top-level build (297) and the proofs of
-  `tkn_cbm` and the engine's turns (155 and 146). The engine proof now runs
-  as three tasks. One simulator build per unit testbench is not possible
-  without dropping a view, because no unit testbench has runs that differ
-  only in plusargs: the `TKN_SOFT`, `TKN_RLT`, synthesis and reversed-code
-  views each elaborate other RTL. Coverage, which every simulator build
-  carries so that the tests' own runs give its data, about doubles the run
-  time of a top-level test (`top_throughput` 43.6 against 78.2 CPU seconds
-  in an earlier measurement), because Verilator counts every block and
-  branch of the logic evaluated in each cycle.
+  of `tkn_lsd` (368 CPU seconds for its three views), the default top-level
+  build (274), the random recovery test (263) and the proof of the engine's
+  turns (154). The engine proof now runs as three tasks. One simulator build
+  per unit testbench is not possible without dropping a view, because no
+  unit testbench has runs that differ only in plusargs: the `TKN_SOFT`,
+  `TKN_RLT`, synthesis and reversed-code views each elaborate other RTL.
+  Coverage, which every simulator build carries so that the tests' own runs
+  give its data, about doubles the run time of a top-level test
+  (`top_throughput` 43.6 against 78.2 CPU seconds in an earlier
+  measurement), because Verilator counts every block and branch of the logic
+  evaluated in each cycle.
 - The checker cover point `c_all_tags` (every read tag in use at once) is
   never hit; it is not one of the test plan's cover points, so the coverage
   report only names it.
