@@ -146,24 +146,6 @@ TKN_BLOCK_SLOW_LIBS = $(TKN_ABSTRACT)_slow.lib
 TKN_BLOCK_FAST_LIBS = $(TKN_ABSTRACT)_fast.lib
 endif
 
-# Insertion delay of each block's clock tree, which the port delays of
-# syn/tkn_top.sdc refer to. tkn_out, tkn_cbm, tkn_reg and tkn_cnu are the
-# mean delays their clock trees gave at the slow corner (the trees of
-# tkn_cbm and tkn_cnu span their macros); the others are estimated from the
-# block's size and flop count until their own clock-tree step has run, and
-# pnr-report prints the measured figure beside this one.
-TKN_CLOCK_LATENCY_tkn_rlt = 0.5
-TKN_CLOCK_LATENCY_tkn_out = 0.7
-TKN_CLOCK_LATENCY_tkn_cbm = 2.0
-TKN_CLOCK_LATENCY_tkn_enc = 0.8
-TKN_CLOCK_LATENCY_tkn_sfb = 0.8
-TKN_CLOCK_LATENCY_tkn_hdp = 1.0
-TKN_CLOCK_LATENCY_tkn_reg = 1.6
-TKN_CLOCK_LATENCY_tkn_rrs = 1.0
-TKN_CLOCK_LATENCY_tkn_cnu = 2.2
-TKN_CLOCK_LATENCY_tkn_lsd = 1.5
-export TKN_CLOCK_LATENCY ?= $(TKN_CLOCK_LATENCY_$(TKN_BLOCK))
-
 # Floorplan and power grid
 ifeq ($(DIE_AREA),)
 export CORE_UTILIZATION ?= 40

@@ -25,29 +25,45 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Measure the clock insertion delay at the register clock pins at the slow
-# corner, beside the figure that the port delays assume
-set configured [expr {[info exists ::env(TKN_CLOCK_LATENCY)] ? $::env(TKN_CLOCK_LATENCY) : ""}]
-puts "TKN_CLOCK_LATENCY [expr {$configured eq "" ? "unset" : $configured}]"
-report_clock_latency -clocks clk -scenes slow -digits 3 > $reports/clock_latency_slow.rpt
-set clock_pins [all_registers -clock_pins]
-set latencies {}
-foreach pin $clock_pins {
-  set arrival [get_property $pin arrival_max_rise]
-  if {$arrival ne "" && [string is double $arrival]} {
-    lappend latencies $arrival
+# Measure the clock insertion delay at the register clock pins at both
+# corners (the latest arrival is the slow corner's, the earliest the fast
+# one's), and that of the reference flop the port delays refer to
+proc insertion_line {tag pins} {
+  foreach {kind property} {slow arrival_max_rise fast arrival_min_rise} {
+    set values($kind) {}
+    foreach pin $pins {
+      set arrival [get_property $pin $property]
+      if {$arrival ne "" && [string is double $arrival]} {
+        lappend values($kind) $arrival
+      }
+    }
   }
+  if {[llength $values(slow)] == 0 || [llength $values(fast)] == 0} {
+    return "$tag none 0 [llength $pins]"
+  }
+  set line $tag
+  foreach kind {slow fast} {
+    set sorted [lsort -real $values($kind)]
+    set sum 0.0
+    foreach value $sorted {
+      set sum [expr {$sum + $value}]
+    }
+    append line [format " %.3f %.3f %.3f" [lindex $sorted 0] [expr {$sum / [llength $sorted]}] \
+      [lindex $sorted end]]
+  }
+  return "$line [llength $values(slow)] [llength $pins]"
 }
-if {[llength $latencies] > 0} {
-  set sorted [lsort -real $latencies]
-  set sum 0.0
-  foreach latency $sorted {
-    set sum [expr {$sum + $latency}]
-  }
-  puts [format "TKN_INSERTION %.3f %.3f %.3f %d %d" [lindex $sorted 0] \
-    [expr {$sum / [llength $sorted]}] [lindex $sorted end] [llength $sorted] [llength $clock_pins]]
+report_clock_latency -clocks clk -scenes slow -digits 3 > $reports/clock_latency_slow.rpt
+report_clock_latency -clocks clk -scenes fast -digits 3 > $reports/clock_latency_fast.rpt
+puts [insertion_line TKN_INSERTION [all_registers -clock_pins]]
+set sdc_file [open $::env(RESULTS_DIR)/6_final.sdc r]
+set sdc_text [read $sdc_file]
+close $sdc_file
+if {[regexp -- {-reference_pin \[get_pins \{([^\}]+)\}\]} $sdc_text -> ref_name]} {
+  puts "TKN_REFERENCE_PIN $ref_name"
+  puts [insertion_line TKN_REFERENCE [get_pins $ref_name]]
 } else {
-  puts "TKN_INSERTION none 0 [llength $clock_pins]"
+  puts "TKN_REFERENCE_PIN none"
 }
 
 # List the paths from an input to an output through logic alone, with the

@@ -133,7 +133,7 @@ def check_log(path):
                                "hold": None if fields[4] == "none" else float(fields[4])})
         else:
             values[fields[0]] = fields[1:]
-    for key in ("TKN_PARASITICS", "TKN_CLOCK_LATENCY", "TKN_INSERTION", "TKN_PORT_PATHS_DONE",
+    for key in ("TKN_PARASITICS", "TKN_INSERTION", "TKN_REFERENCE_PIN", "TKN_PORT_PATHS_DONE",
                 "TKN_NETS", "TKN_INSTANCES", "TKN_AREA", "TKN_DONE"):
         if key not in values:
             raise ReportError(f"{path}: no {key} line")
@@ -142,16 +142,20 @@ def check_log(path):
     if int(values["TKN_PORT_PATHS_DONE"][0]) != len(port_paths):
         raise ReportError(f"{path}: {len(port_paths)} input-to-output paths listed, "
                           f"{values['TKN_PORT_PATHS_DONE'][0]} counted")
-    configured = values["TKN_CLOCK_LATENCY"][0]
-    if configured == "unset":
-        raise ReportError("TKN_CLOCK_LATENCY was not passed to the checks")
+    if values["TKN_REFERENCE_PIN"] == ["none"]:
+        raise ReportError("the final constraints name no reference pin for the port delays")
     insertion = values["TKN_INSERTION"]
-    if insertion[0] == "none":
-        raise ReportError("no clock arrival at any register clock pin")
+    if insertion[0] == "none" or len(insertion) != 8:
+        raise ReportError("no clock arrival at the register clock pins at both corners")
+    reference = values.get("TKN_REFERENCE", ["none"])
+    if reference[0] == "none" or len(reference) != 8:
+        raise ReportError("no clock arrival at the reference pin of the port delays")
     return {
-        "configured_latency": float(configured),
-        "insertion": tuple(float(value) for value in insertion[:3]),
-        "clock_pins": int(insertion[3]),
+        "reference_pin": values["TKN_REFERENCE_PIN"][0],
+        "reference": {"slow": float(reference[1]), "fast": float(reference[4])},
+        "insertion": {"slow": tuple(float(value) for value in insertion[0:3]),
+                      "fast": tuple(float(value) for value in insertion[3:6])},
+        "clock_pins": int(insertion[6]),
         "port_paths": port_paths,
         "nets": int(values["TKN_NETS"][0]),
         "unrouted": int(values["TKN_NETS"][1]),
@@ -227,14 +231,16 @@ def report_block(block, work, reports_root, variant):
             check(f"{kind} at the {corner} corner", float(path["slack"]) >= 0.0,
                   f"worst slack {path['slack']} ns, total {tns:.3f} ns, {path['start']} -> {path['end']}")
 
-    # Clock insertion delay against the latency of the port delays
-    low, mean, high = figures["insertion"]
-    configured = figures["configured_latency"]
-    note = ""
-    if abs(mean - configured) > LATENCY_TOLERANCE:
-        note = f"; the mean differs by {mean - configured:+.3f} ns, so TKN_CLOCK_LATENCY_{block} wants updating"
-    print(f"    clock insertion delay at {figures['clock_pins']} register clock pins, slow corner:"
-          f" min {low:.3f}, mean {mean:.3f}, max {high:.3f} ns; configured {configured:.3f} ns{note}")
+    # Clock insertion delay of the block against that of the reference flop
+    for corner in CORNERS:
+        low, mean, high = figures["insertion"][corner]
+        ref = figures["reference"][corner]
+        note = ""
+        if abs(mean - ref) > LATENCY_TOLERANCE:
+            note = (f"; the reference differs from the mean by {ref - mean:+.3f} ns, more than"
+                    f" {LATENCY_TOLERANCE} ns")
+        print(f"    clock insertion delay at {figures['clock_pins']} register clock pins, {corner} corner:"
+              f" min {low:.3f}, mean {mean:.3f}, max {high:.3f} ns; reference flop {ref:.3f} ns{note}")
 
     # Input-to-output paths through logic alone
     for path in figures["port_paths"]:
@@ -256,7 +262,7 @@ def duration(row):
 
 def print_table(rows):
     print("| Block | Stage | Nets (unrouted) | DRC | Setup WNS / TNS slow (ns) | Hold WNS fast (ns)"
-          " | Clock insertion min / mean / max, configured (ns) | Input-to-output paths"
+          " | Clock insertion min / mean / max slow, fast; reference slow, fast (ns) | Input-to-output paths"
           " | Cells | Cell area (mm2) | Macros | Steps / wall time (min) | Result |")
     print("|---|---|---|---|---|---|---|---|---|---|---|---|---|")
     for row in rows:
@@ -264,7 +270,9 @@ def print_table(rows):
             setup = row[("setup", "slow")]["slack"]
             tns = row[("setup", "slow", "tns")]
             hold = row[("hold", "fast")]["slack"]
-            low, mean, high = row["insertion"]
+            slow = "/".join(f"{value:.3f}" for value in row["insertion"]["slow"])
+            fast = "/".join(f"{value:.3f}" for value in row["insertion"]["fast"])
+            ref = row["reference"]
             ports = row["port_paths"]
             worst = ""
             if ports:
@@ -274,7 +282,7 @@ def print_table(rows):
                 worst = f", worst {worst_setup:.3f} / {worst_hold}"
             print(f"| `{row['block']}` | {row['stage']} | {row['nets']:,} ({row['unrouted']}) | {row['drc']}"
                   f" | {setup} / {tns:.3f} | {hold}"
-                  f" | {low:.3f} / {mean:.3f} / {high:.3f}, {row['configured_latency']:.3f}"
+                  f" | {slow}, {fast}; {ref['slow']:.3f}, {ref['fast']:.3f}"
                   f" | {len(ports)}{worst} | {row['cells']:,} | {row['cell_area']:.3f}"
                   f" | {row['macros']} | {duration(row)} | {row['result']} |")
         else:

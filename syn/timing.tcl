@@ -138,7 +138,7 @@ proc write_unit_worst {kind scene file_name} {
   puts "TKN_PROGRESS worst $kind path per unit at the $scene corner"
   set unit_worst [dict create]
   foreach end_unit [lsort [dict keys $unit_endpoints]] {
-    # Keep the first path, as each clock (clk, clk_port) brings its own group
+    # Keep the first path of the worst group
     foreach path_end [find_timing_paths -path_delay $kind -scenes $scene \
         -to [dict get $unit_endpoints $end_unit] -group_path_count 1 -sort_by_slack] {
       if {[dict exists $unit_worst $end_unit]} {

@@ -4,39 +4,104 @@
 set clk_period 12.5
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Port delays refer to a virtual clock on the same tree. Its source latency
-# is the insertion delay that the block's own flops see after the clock-tree
-# step (TKN_CLOCK_LATENCY, one figure per layout block in syn/config.mk), so
-# a port models a neighbour's flop on that tree. The minimum input delay then
-# holds against the block's propagated clock, and hold repair leaves the
-# inputs alone. Synthesis times an ideal clock, so it sets no latency. The
-# latency is given as source latency because the flow drops a virtual
-# clock's network latency after the clock tree.
-set clk_latency 0.0
-if {[info exists ::env(TKN_CLOCK_LATENCY)] && $::env(TKN_CLOCK_LATENCY) ne ""} {
-  set clk_latency $::env(TKN_CLOCK_LATENCY)
+# Port delays refer to the clock that a flop of the block itself sees. A
+# port models a neighbour's flop on the same tree, which gets the clock about
+# when the block's own flops do, and that insertion delay differs by corner
+# (0.612 ns at the slow corner and 0.317 ns at the fast one on tkn_out), so
+# no single latency figure holds setup at the slow corner and hold at the
+# fast one together. Each port delay is therefore given against the clock
+# arrival at one reference flop (-reference_pin): before the clock tree the
+# clock is ideal and the arrival is zero; after it the arrival is the
+# propagated insertion delay of that flop at each corner. The reference is
+# the first standard-cell flop by name, so that every step picks the same one;
+# the layout checks print its arrival beside the block's mean at both
+# corners. The minimum input delay then holds against the block's propagated
+# clock, and hold repair leaves the inputs alone.
+set ref_names {}
+foreach ref_cell [all_registers -edge_triggered -cells] {
+  if {[string match sg13g2_* [get_property $ref_cell ref_name]]} {
+    lappend ref_names [get_full_name $ref_cell]
+  }
 }
-create_clock -name clk_port -period $clk_period
-set_clock_latency -source $clk_latency [get_clocks clk_port]
+if {[llength $ref_names] == 0} {
+  error "no standard-cell flop to refer the port delays to"
+}
+set ref_pin [get_pins -of_objects [get_cells [lindex [lsort $ref_names] 0]] -filter "direction == input && is_clock"]
+if {[llength $ref_pin] != 1} {
+  error "the reference flop [lindex [lsort $ref_names] 0] has no single clock pin"
+}
 
 # Every peer runs on the same clock. Its outputs settle within 30% of the
 # period and hold for at least 0.3 ns after the edge.
 set input_max [expr {0.3 * $clk_period}]
 set input_min 0.3
 
-# A peer needs 30% of the period for wiring and setup. Every output holds
+# Every output settles as early as every input is assumed to, so that a
+# path from one block to another fits in one period wherever the logic sits:
+# the driving block has 30% of the period from its flop to its pin and the
+# receiving block the other 70% from its pin to its flop. Every output holds
 # for as long as every input is assumed to, so that two blocks that each
 # meet their own constraints also meet hold between them.
-set output_max [expr {0.3 * $clk_period}]
+set output_max [expr {$clk_period - $input_max}]
 set output_min [expr {-$input_min}]
+
+# A kept input-to-output path (doc/architecture.rst, Input-to-output paths)
+# crosses its block within the cycle, so its output settles later than 30%
+# of the period. Each such port is given the time after the edge by which
+# it settles: its block's output delay leaves the rest of the period to the
+# receiver, and the block that receives it, where the port has the same
+# name, assumes that arrival. The figure grows along a chain by the budget
+# of each path in it, and make elab-blocks fails on a kept path whose output
+# does not settle later than each of its inputs.
+set settle_budget {
+  s_rd_tready        6.25
+  ing_cbm_take       6.25
+  cbm_out_rd_data    5.25
+  cbm_lsd_rd_en      5.25
+  cbm_lsd_rd_col     5.25
+  sfb_rrs_conv_ready 5.25
+  jt_rrs_die         6.25
+  jt_rrs_row         6.25
+  jt_rrs_ptype       6.25
+  jt_rrs_mask        6.25
+  jt_rrs_policy      6.25
+  jt_ing_row         6.25
+  reg_out_aw_ready   5.75
+  reg_sfb_aw_ready   5.75
+  reg_out_ar_ready   5.75
+  reg_sfb_ar_ready   5.75
+  reg_out_w_ready    5.75
+  reg_sfb_w_ready    5.75
+  reg_out_cnt_idx    4.75
+  reg_sfb_bin_idx    4.75
+  out_reg_cnt_data   7.75
+  sfb_reg_bin_data   7.75
+  pready             5.25
+  cnu_lsd_rd_msg_s2  8.25
+  cnu_lsd_wr_msg_s2  8.25
+}
 
 # Inputs, rst_n included
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk_port -max $input_max $data_inputs
-set_input_delay -clock clk_port -min $input_min $data_inputs
+set_input_delay -clock clk -reference_pin $ref_pin -max $input_max $data_inputs
+set_input_delay -clock clk -reference_pin $ref_pin -min $input_min $data_inputs
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 
 # Outputs
-set_output_delay -clock clk_port -max $output_max [all_outputs]
-set_output_delay -clock clk_port -min $output_min [all_outputs]
+set_output_delay -clock clk -reference_pin $ref_pin -max $output_max [all_outputs]
+set_output_delay -clock clk -reference_pin $ref_pin -min $output_min [all_outputs]
 set_load 0.02 [all_outputs]
+
+# Ports of the kept paths, by the time at which they settle
+foreach {port_name settle} $settle_budget {
+  set pattern [format {%s(\[[0-9]+\])?} $port_name]
+  set budget_inputs [get_ports -quiet -regexp -filter "direction == input" $pattern]
+  if {[llength $budget_inputs] > 0} {
+    set_input_delay -clock clk -reference_pin $ref_pin -max $settle $budget_inputs
+  }
+  set budget_outputs [get_ports -quiet -regexp -filter "direction == output" $pattern]
+  if {[llength $budget_outputs] > 0} {
+    set_output_delay -clock clk -reference_pin $ref_pin -max [expr {$clk_period - $settle}] \
+      $budget_outputs
+  }
+}
