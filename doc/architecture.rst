@@ -920,24 +920,63 @@ Port timing
 ~~~~~~~~~~~
 
 Every block is timed against neighbours that sit on the same clock tree.
-Its port delays refer to a virtual clock, ``clk_port``, with the period of
-``clk`` and a source latency equal to the insertion delay that the block's
-own flops see after clock-tree synthesis. A port therefore behaves like a
-neighbour's flop on that tree, and the minimum input delay holds against the
-block's propagated clock. Without that latency the inputs arrive a whole
-insertion delay early against the block's flops, and hold repair pads every
-input with delay cells (``bfd_busy`` in ``tkn_cbm`` was one). The figure is
-set once per block (``TKN_CLOCK_LATENCY_<block>`` in ``syn/config.mk``).
-The layout report prints beside it the insertion delay measured at the
-block's register clock pins at the slow corner, and notes a mean that
-differs from it by more than 0.2 ns, in which case you should update the
-figure and run the block again. Synthesis times an ideal clock and sets no
-latency.
+Its port delays are given against the clock as it arrives at one flop of
+the block itself (``-reference_pin`` in ``syn/tkn_top.sdc``), the first
+standard-cell flop by name. Before clock-tree synthesis the clock is ideal
+and that arrival is zero. After it, the arrival is the propagated insertion
+delay of that flop, which differs by corner (0.612 ns at the slow corner and
+0.317 ns at the fast one in ``tkn_out``). A port therefore behaves like a
+neighbour's flop on the same tree at each corner, so the minimum input
+delay holds against the block's propagated clock and hold repair leaves the
+inputs alone. One latency figure for both corners cannot do this: with the
+slow corner's figure, fast-corner hold on 78 outputs of ``tkn_out`` failed
+by 0.093 ns. The layout report prints the reference flop's arrival beside
+the minimum, mean and maximum of all the block's register clock pins at
+both corners, and notes a reference that lies more than 0.2 ns from the
+mean.
 
 Inputs arrive at most 30% of the period and at least 0.3 ns after the
-virtual clock edge. Outputs must leave 30% of the period to the peer and
-hold 0.3 ns, as long as inputs are assumed to. Minimum and maximum delays
+clock edge. Outputs must settle within the same 30% and hold 0.3 ns, so
+every output meets what every input assumes: a path from one block to
+another has 30% of the period from its flop to the pin and 70% from the pin
+to the receiving flop, wherever the logic sits. Minimum and maximum delays
 are set apart on every port, and the constraints hold no timing exception.
+
+A kept input-to-output path (below) crosses its block within the cycle, so
+its output settles later. The table ``settle_budget`` in
+``syn/tkn_top.sdc`` gives each such port the time after the edge by which it
+settles. The block that drives the port leaves the rest of the period to
+the receiver, and every block that receives a port of that name assumes the
+same arrival. A chain grows by the budget of each path in it. The APB
+counter read, for example, leaves ``tkn_reg`` on ``reg_out_cnt_idx`` at
+4.75 ns, the counter multiplexer of ``tkn_out`` answers on
+``out_reg_cnt_data`` by 7.75 ns, and ``tkn_reg`` has the remaining 4.75 ns
+to its read-data register.
+
+.. list-table:: Settle times of the kept paths' outputs
+   :header-rows: 1
+
+   * - Ports
+     - Settle (ns)
+     - Budget of the path (ns)
+   * - ``reg_out_cnt_idx``, ``reg_sfb_bin_idx``
+     - 4.75
+     - 1.00 from ``paddr``
+   * - ``cbm_out_rd_data``, ``cbm_lsd_rd_en``, ``cbm_lsd_rd_col``, ``sfb_rrs_conv_ready``, ``pready``
+     - 5.25
+     - 1.50
+   * - ``reg_out_aw_ready``, ``reg_sfb_aw_ready``, ``reg_out_ar_ready``, ``reg_sfb_ar_ready``, ``reg_out_w_ready``, ``reg_sfb_w_ready``
+     - 5.75
+     - 2.00
+   * - ``s_rd_tready``, ``ing_cbm_take``, ``jt_rrs_die``, ``jt_rrs_row``, ``jt_rrs_ptype``, ``jt_rrs_mask``, ``jt_rrs_policy``, ``jt_ing_row``
+     - 6.25
+     - 2.50
+   * - ``out_reg_cnt_data``, ``sfb_reg_bin_data``
+     - 7.75
+     - 3.00 from the index
+   * - ``cnu_lsd_rd_msg_s2``, ``cnu_lsd_wr_msg_s2``
+     - 8.25
+     - 4.50, inside ``tkn_lsd``
 
 Floorplan
 ~~~~~~~~~
@@ -1034,18 +1073,20 @@ core.
 Input-to-output paths
 ~~~~~~~~~~~~~~~~~~~~~
 
-Paths from one block to another start or end at a flop, so that each block
-can be timed alone against its port delays. A path from an input to an
-output through logic alone crosses the block within one cycle, and its
-budget is shared with the blocks on either side, which the port delays do
-not model. ``make elab-blocks`` lists every such path of every layout block
+Paths from one block to another start and end at flops of the two blocks,
+so that each block can be timed alone against its port delays. A path from
+an input to an output through logic alone crosses the block within one
+cycle, and its budget is shared with the blocks on either side, which only
+the settle times of its ports model. ``make elab-blocks`` lists every such path of every layout block
 in the RTL (with ``tkn_cnu`` as a black box of ``tkn_lsd``) and fails on one
 that is not in the table below. Yosys maps the bitwise logic to single-bit
 gates and follows each input bit forward to the outputs, stopping at flops,
 latches and RAM write ports. Adders, shifters and wide multiplexers are
 followed as whole cells, so the list can hold a path that a gate netlist
-lacks but never misses one. The layout report gives the setup and hold slack
-of each path that OpenSTA finds in the finished block.
+lacks but never misses one. It also fails on a kept path whose output does
+not settle later than its inputs in the table above. The layout report
+gives the setup and hold slack of each path that OpenSTA finds in the
+finished block.
 
 .. list-table:: Kept input-to-output paths
    :header-rows: 1

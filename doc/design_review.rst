@@ -5,7 +5,7 @@ The architecture was reviewed before any design work, by working concrete
 cases through it: operations that meet on the same state, full queues, and
 errors and resets in mid-operation. The budgets were recomputed. Every fault
 below was shown with a failing case, and the architecture was changed to fix
-it, except that the fixes given for rows 47 to 53 are still to be made.
+it.
 Rows 1 to 18 come from the review of the first plan, rows 19 to 23
 from the review of the fixed plan, row 24 from the model of the
 bit-flipping rule, rows 25 to 38 from the review of the interfaces of
@@ -14,7 +14,8 @@ rows 39 to 46 from the review of the recovery sequencer rebuilt as one
 engine over a context table, and rows 47 to 53 from the review of the
 registered tag lookup, retry-table commits during the walk, the readies of
 the sequencer and the tracking cache taken from flops, and the port timing
-of the block layout.
+of the block layout, and rows 54 and 55 from the first layouts with those
+port constraints.
 Each row names the test or run that
 covers it. A test that does not exist yet is marked as not yet written, and
 a row whose fix is partial says what remains.
@@ -581,7 +582,11 @@ costs time or correction power within it.
        and ``sfb_reg_bin_data`` port delays of their own in both blocks,
        which together with the 3.75 ns of ``paddr`` add up to one period, or
        time the assembled chain in OpenSTA from the blocks' timing models.
-     - not yet written
+     - The ports have settle times of their own (Port timing in
+       ``doc/architecture.rst``): the index 4.75 ns, the counter data
+       7.75 ns. ``make elab-blocks`` checks that each kept path's output
+       settles after its inputs, and ``make pnr`` of ``tkn_out``,
+       ``tkn_sfb`` and ``tkn_reg`` times each part
    * - 52
      - A kept path gets the 5 ns between two 3.75 ns port budgets, which
        holds only when the neighbours on both sides launch and capture at
@@ -599,7 +604,12 @@ costs time or correction power within it.
        ``tkn_out``). ``make elab-blocks`` lists the ports that are driven
        through logic and those that feed logic, and fails on a connection
        with logic on both sides.
-     - not yet written
+     - Every output now settles within 30% of the period, as every input
+       assumes, so a connection may carry logic on both sides and the check
+       of such connections is not needed. The outputs of the kept paths
+       settle by their budgets (Port timing in ``doc/architecture.rst``),
+       which ``make elab-blocks`` checks against the paths it finds;
+       ``make pnr`` times them in each block
    * - 53
      - Every block assumes that its inputs hold for 0.3 ns after the edge,
        but guarantees only 0.1 ns on its outputs (a minimum output delay of
@@ -614,6 +624,31 @@ costs time or correction power within it.
        as long as every input is assumed to, or lower the minimum input
        delay to 0.1 ns, and keep a margin for the tolerance of the latency
        figure on one side.
-     - The minimum output delay is now -0.3 ns. The layouts of ``tkn_cnu``
-       and ``tkn_reg`` ran with -0.1 ns. The tolerance of the latency figure
-       is not yet covered
+     - The minimum output delay is now -0.3 ns. The latency figure is gone
+       (row 54), and what neither block counts is the skew between a
+       neighbour's flop and that neighbour's reference flop, which the
+       layout report prints for each block
+   * - 54
+     - The port delays refer to a virtual clock with one latency, the
+       block's insertion delay at the slow corner. At the fast corner the
+       block's own flops see about half of it (0.317 against 0.612 ns in
+       ``tkn_out``), so the outputs are held against a capture edge 0.3 ns
+       too late, and ``tkn_out`` failed hold on 78 outputs by 0.093 ns after
+       routing. A fast-corner figure instead would let slow-corner hold
+       repair pad every input.
+     - serious
+     - Give every port delay against the clock pin of one flop of the
+       block (``-reference_pin``), whose propagated arrival OpenSTA takes
+       at each corner, and report that flop's arrival beside the block's
+       mean.
+     - ``make pnr`` of every block
+   * - 55
+     - An input is assumed to arrive 3.75 ns after the edge, but an output
+       was only required 3.75 ns before the next edge. A block could drive
+       an output through logic until 8.75 ns while its neighbour assumed
+       3.75 ns and spent 8.75 ns more on its own logic, and both blocks
+       passed.
+     - serious
+     - Require every output to settle within 30% of the period (a maximum
+       output delay of 8.75 ns), the time every input assumes.
+     - ``make pnr`` of every block

@@ -47,6 +47,24 @@ if {!$in_table} {
   error "no table of kept input-to-output paths in $::env(TKN_KEPT_DOC)"
 }
 
+# Read the times at which ports settle from the constraints. A port that is
+# not in the budget table settles at the input delay, 30% of the period.
+set sdc [open $::env(TKN_SDC)]
+set sdc_text [read $sdc]
+close $sdc
+if {![regexp {set clk_period ([0-9.]+)} $sdc_text -> clk_period]
+    || ![regexp {set settle_budget \{([^\}]*)\}} $sdc_text -> settle_budget]} {
+  error "no clock period or settle budget table in $::env(TKN_SDC)"
+}
+set default_settle [expr {0.3 * $clk_period}]
+proc settle_time {port} {
+  global settle_budget default_settle
+  if {[dict exists $settle_budget $port]} {
+    return [dict get $settle_budget $port]
+  }
+  return $default_settle
+}
+
 # Elaborate the simulation view of the block. A black box needs the
 # hierarchy kept until it is marked.
 set hierarchy {}
@@ -116,7 +134,13 @@ foreach input $inputs {
   foreach output [lsort $reached] {
     incr paths
     if {[dict exists $kept "$block $input $output"]} {
-      set note kept
+      set budget [expr {[settle_time $output] - [settle_time $input]}]
+      if {$budget > 0.0} {
+        set note [format "kept, %.2f ns" $budget]
+      } else {
+        set note [format "kept, but settles %.2f ns after its input" $budget]
+        incr unkept
+      }
     } else {
       set note "not kept"
       incr unkept
@@ -136,6 +160,6 @@ foreach key [dict keys $kept] {
     }
   }
 }
-puts $out [format "elab-blocks %s: %d input-to-output logic paths, %d not kept: %s" \
+puts $out [format "elab-blocks %s: %d input-to-output logic paths, %d not kept or without budget: %s" \
   $block $paths $unkept [expr {$unkept == 0 ? "PASS" : "FAIL"}]]
 close $out

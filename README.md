@@ -276,13 +276,14 @@ from the one configuration in `syn/config.mk` and the one SDC in
   corner) enters the layout of `tkn_lsd` as a macro. Their power grid stops
   at TopMetal1, which the grid of `tkn_lsd` straps with TopMetal2.
 
-Every block gets the 80 MHz clock. Its port delays refer to a virtual clock
-whose source latency is the insertion delay that the block's own flops see
-after the clock tree (`TKN_CLOCK_LATENCY` in `syn/config.mk`, measured for
-`tkn_out`, `tkn_cbm`, `tkn_reg` and `tkn_cnu`, estimated for the others), so
-a port models a neighbour's flop on the same tree: inputs arrive at most
-3.75 ns and at least 0.3 ns after that edge, and outputs leave 3.75 ns to
-the peer and hold 0.3 ns. The constraints have no timing exception. Pins
+Every block gets the 80 MHz clock. Its port delays are given against the
+clock as it arrives at one flop of the block (`-reference_pin` in
+`syn/tkn_top.sdc`), so at each corner a port models a neighbour's flop on
+the same tree: inputs arrive at most 3.75 ns and at least 0.3 ns after that
+edge, and outputs settle within the same 3.75 ns and hold 0.3 ns. The
+outputs of the paths kept from an input to an output settle later, by the
+budgets of the table `settle_budget` in the same file, and the blocks that
+receive them assume that arrival (`doc/architecture.rst`, Port timing). The constraints have no timing exception. Pins
 are spread along the die's edges at least 3 tracks apart, and the dies of
 `tkn_reg` and `tkn_sfb` are sized by their pin counts (`doc/architecture.rst`,
 Layout). The slot macros of `tkn_cbm` are placed by hand
@@ -291,7 +292,8 @@ every signal net routed, no violation left by the detailed router, no
 negative setup or hold slack at the slow (1.08 V, 125 C) and fast (1.32 V,
 -40 C) corners, timed with the extracted parasitics after hold repair, and
 no negative slack on a path kept from an input to an output. The report
-also gives the measured insertion delay beside the configured one. A block
+also gives the insertion delay of the reference flop beside the block's
+minimum, mean and maximum at both corners. A block
 that was not run, or whose flow stopped, fails.
 
 Every block is laid out whole so far; none is split or reduced. You select
@@ -390,30 +392,16 @@ the layout line below says where the runs stand.
 - The stock flow spends most of a small block's time in pin access, before
   global routing and again before detailed routing (31 and 36 minutes of
   the 79 for the 1,428 cells of `tkn_rlt` on a shared machine).
-- Each block is timed alone against port budgets of 3.75 ns on each side,
-  so a path kept from an input to an output through logic has 5 ns. Budgets
-  that chain through two blocks are not covered by a block's own layout: the
-  APB counter read runs from `paddr` through `tkn_reg` and the counter
-  multiplexer of `tkn_out` (or of `tkn_sfb`) back into `tkn_reg`, and
-  `cbm_out_rd_data` leaves the multiplexer of `tkn_cbm` into the CRC tree of
-  `tkn_out` (rows 51 and 52 of `doc/design_review.rst`). Only `make synth`
-  times these chains whole, before placement. The kept paths are listed with
-  their reasons in `doc/architecture.rst`; those of `tkn_reg` (job-table
-  reads and the AXI arbiter's readies, 20 of its 23) could be registered at
-  the cost of a cycle per job-table read and a skid buffer per AXI client,
-  which was not done. The descriptor address, whose path from `out_jt_id`
-  missed by 0.229 ns after global routing of `tkn_reg`, is now registered,
-  and no layout has run since.
-- `TKN_CLOCK_LATENCY` in `syn/config.mk` is measured for `tkn_out` and
-  `tkn_cbm` (earlier clock trees) and for `tkn_reg` and `tkn_cnu` (this
-  release's clock trees); the other blocks carry
-  estimates until their clock-tree step has run. A block's measured
-  insertion delay may differ from its figure by up to 0.2 ns before the
-  report notes it, and neither block of a connection counts that difference
-  in hold (row 53).
-- The minimum output delay is now -0.3 ns, as long as inputs are assumed to
-  hold. The layouts of `tkn_reg` and `tkn_cnu` in this release ran with
-  -0.1 ns.
+- Each block is timed alone against its port budgets. The paths kept from
+  an input to an output through logic get the budgets of `settle_budget` in
+  `syn/tkn_top.sdc`, which no run has yet shown to be enough for the job-table
+  reads and AXI readies of `tkn_reg`, whose layout has not finished. Those 20
+  kept paths of `tkn_reg` could be registered at the cost of a cycle per
+  job-table read and a skid buffer per AXI client, which was not done.
+- The port delays refer to one flop of each block, the first standard-cell
+  flop by name. Neither block of a connection counts the skew between a
+  neighbour's flop and that neighbour's reference flop, which the layout
+  report prints.
 - Timing of the whole design is known only before placement, without wire
   parasitics. The closest unit was `tkn_rrs` (+3.238 ns). Inside each APP
   slice the read address passes one multiplexer after its flops before it
