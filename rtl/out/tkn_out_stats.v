@@ -105,13 +105,12 @@ module tkn_out_stats (
     end
   end
 
-  // Read port
+  // Read port, an AND-OR tree over one-hot selects
   always @(*) begin
     out_reg_cnt_data = 32'd0;
     for (read_index = 0; read_index < CNT_USED; read_index = read_index + 1) begin
-      if (reg_out_cnt_idx == read_index[TKN_CNT_IDX_W-1:0]) begin
-        out_reg_cnt_data = out_cnt_q[read_index];
-      end
+      out_reg_cnt_data = out_reg_cnt_data |
+          ({CNT_W{reg_out_cnt_idx == read_index[TKN_CNT_IDX_W-1:0]}} & out_cnt_q[read_index]);
     end
   end
 
