@@ -949,8 +949,8 @@ settles. The block that drives the port leaves the rest of the period to
 the receiver, and every block that receives a port of that name assumes the
 same arrival. A chain grows by the budget of each path in it. The APB
 counter read, for example, leaves ``tkn_reg`` on ``reg_out_cnt_idx`` at
-4.75 ns, the counter multiplexer of ``tkn_out`` answers on
-``out_reg_cnt_data`` by 7.75 ns, and ``tkn_reg`` has the remaining 4.75 ns
+5.25 ns, the counter multiplexer of ``tkn_out`` answers on
+``out_reg_cnt_data`` by 8.25 ns, and ``tkn_reg`` has the remaining 4.25 ns
 to its read-data register.
 
 .. list-table:: Settle times of the kept paths' outputs
@@ -959,24 +959,32 @@ to its read-data register.
    * - Ports
      - Settle (ns)
      - Budget of the path (ns)
-   * - ``reg_out_cnt_idx``, ``reg_sfb_bin_idx``
-     - 4.75
-     - 1.00 from ``paddr``
    * - ``cbm_out_rd_data``, ``cbm_lsd_rd_en``, ``cbm_lsd_rd_col``, ``sfb_rrs_conv_ready``, ``pready``
      - 5.25
      - 1.50
-   * - ``reg_out_aw_ready``, ``reg_sfb_aw_ready``, ``reg_out_ar_ready``, ``reg_sfb_ar_ready``, ``reg_out_w_ready``, ``reg_sfb_w_ready``
-     - 5.75
-     - 2.00
-   * - ``s_rd_tready``, ``ing_cbm_take``, ``jt_rrs_die``, ``jt_rrs_row``, ``jt_rrs_ptype``, ``jt_rrs_mask``, ``jt_rrs_policy``, ``jt_ing_row``
+   * - ``reg_out_cnt_idx``, ``reg_sfb_bin_idx``
+     - 5.25
+     - 1.50 from ``paddr``
+   * - ``s_rd_tready``, ``ing_cbm_take``
      - 6.25
      - 2.50
+   * - ``reg_out_aw_ready``, ``reg_sfb_aw_ready``, ``reg_out_ar_ready``, ``reg_sfb_ar_ready``, ``reg_out_w_ready``, ``reg_sfb_w_ready``
+     - 6.75
+     - 3.00
+   * - ``jt_rrs_die``, ``jt_rrs_row``, ``jt_rrs_ptype``, ``jt_rrs_mask``, ``jt_rrs_policy``, ``jt_ing_row``
+     - 7.00
+     - 3.25
    * - ``out_reg_cnt_data``, ``sfb_reg_bin_data``
-     - 7.75
+     - 8.25
      - 3.00 from the index
    * - ``cnu_lsd_rd_msg_s2``, ``cnu_lsd_wr_msg_s2``
      - 8.25
      - 4.50, inside ``tkn_lsd``
+
+The budgets of ``tkn_reg`` include the wire across its die, which the pin
+count sizes at 2,040 um. After its clock tree, the AXI readies needed
+2.65 ns and the job-table reads 2.68 ns from the input pin to the output
+pin, about half of it in buffers along the wire.
 
 Floorplan
 ~~~~~~~~~

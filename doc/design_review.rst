@@ -583,8 +583,8 @@ costs time or correction power within it.
        which together with the 3.75 ns of ``paddr`` add up to one period, or
        time the assembled chain in OpenSTA from the blocks' timing models.
      - The ports have settle times of their own (Port timing in
-       ``doc/architecture.rst``): the index 4.75 ns, the counter data
-       7.75 ns. ``make elab-blocks`` checks that each kept path's output
+       ``doc/architecture.rst``): the index 5.25 ns, the counter data
+       8.25 ns. ``make elab-blocks`` checks that each kept path's output
        settles after its inputs, and ``make pnr`` of ``tkn_out``,
        ``tkn_sfb`` and ``tkn_reg`` times each part
    * - 52

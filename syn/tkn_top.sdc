@@ -60,22 +60,22 @@ set settle_budget {
   cbm_lsd_rd_en      5.25
   cbm_lsd_rd_col     5.25
   sfb_rrs_conv_ready 5.25
-  jt_rrs_die         6.25
-  jt_rrs_row         6.25
-  jt_rrs_ptype       6.25
-  jt_rrs_mask        6.25
-  jt_rrs_policy      6.25
-  jt_ing_row         6.25
-  reg_out_aw_ready   5.75
-  reg_sfb_aw_ready   5.75
-  reg_out_ar_ready   5.75
-  reg_sfb_ar_ready   5.75
-  reg_out_w_ready    5.75
-  reg_sfb_w_ready    5.75
-  reg_out_cnt_idx    4.75
-  reg_sfb_bin_idx    4.75
-  out_reg_cnt_data   7.75
-  sfb_reg_bin_data   7.75
+  jt_rrs_die         7.00
+  jt_rrs_row         7.00
+  jt_rrs_ptype       7.00
+  jt_rrs_mask        7.00
+  jt_rrs_policy      7.00
+  jt_ing_row         7.00
+  reg_out_aw_ready   6.75
+  reg_sfb_aw_ready   6.75
+  reg_out_ar_ready   6.75
+  reg_sfb_ar_ready   6.75
+  reg_out_w_ready    6.75
+  reg_sfb_w_ready    6.75
+  reg_out_cnt_idx    5.25
+  reg_sfb_bin_idx    5.25
+  out_reg_cnt_data   8.25
+  sfb_reg_bin_data   8.25
   pready             5.25
   cnu_lsd_rd_msg_s2  8.25
   cnu_lsd_wr_msg_s2  8.25
