@@ -959,13 +959,16 @@ to its read-data register.
    * - Ports
      - Settle (ns)
      - Budget of the path (ns)
-   * - ``cbm_out_rd_data``, ``cbm_lsd_rd_en``, ``cbm_lsd_rd_col``, ``sfb_rrs_conv_ready``, ``pready``
+   * - ``pready``
      - 5.25
      - 1.50
    * - ``reg_out_cnt_idx``, ``reg_sfb_bin_idx``
      - 5.25
      - 1.50 from ``paddr``
-   * - ``s_rd_tready``, ``ing_cbm_take``
+   * - ``sfb_rrs_conv_ready``
+     - 5.75
+     - 2.00
+   * - ``s_rd_tready``, ``ing_cbm_take``, ``cbm_out_rd_data``, ``cbm_lsd_rd_en``, ``cbm_lsd_rd_col``
      - 6.25
      - 2.50
    * - ``reg_out_aw_ready``, ``reg_sfb_aw_ready``, ``reg_out_ar_ready``, ``reg_sfb_ar_ready``, ``reg_out_w_ready``, ``reg_sfb_w_ready``
@@ -981,8 +984,9 @@ to its read-data register.
      - 8.25
      - 4.50, inside ``tkn_lsd``
 
-The budgets of ``tkn_reg`` include the wire across its die, which the pin
-count sizes at 2,040 um. After its clock tree, the AXI readies needed
+The budgets include the wire across the block's die, which is 2,040 um wide
+in ``tkn_reg`` (sized by its pin count), 3,200 um in ``tkn_cbm`` and
+1,280 um in ``tkn_sfb``. After its clock tree, the AXI readies needed
 2.65 ns and the job-table reads 2.68 ns from the input pin to the output
 pin, about half of it in buffers along the wire.
 

@@ -56,10 +56,10 @@ set output_min [expr {-$input_min}]
 set settle_budget {
   s_rd_tready        6.25
   ing_cbm_take       6.25
-  cbm_out_rd_data    5.25
-  cbm_lsd_rd_en      5.25
-  cbm_lsd_rd_col     5.25
-  sfb_rrs_conv_ready 5.25
+  cbm_out_rd_data    6.25
+  cbm_lsd_rd_en      6.25
+  cbm_lsd_rd_col     6.25
+  sfb_rrs_conv_ready 5.75
   jt_rrs_die         7.00
   jt_rrs_row         7.00
   jt_rrs_ptype       7.00
