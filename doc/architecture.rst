@@ -633,6 +633,19 @@ tracking set, if ``work`` still held it, for the centres of codewords whose
 best read was the tracking read. The completion record of a success takes its
 offsets from these sets.
 
+Learned sets
+~~~~~~~~~~~~
+
+``tkn_rrs_table`` holds the 8 learned sets in flops and writes them in two
+ways, each on the levels of the writing step only. The valley result is a
+table operation that the context queues after its last level, before the
+final read. A probe success is written by the engine itself, in the cycle of
+the pass that serves the outcome, with the context's die, the step's levels
+and the probe set (``work`` with the probed level at its probe offset), so
+it needs no table operation while the context has a read in flight. When a
+valley result and a probe success meet on one die in the same cycle, the
+probe's levels are written last.
+
 Events
 ~~~~~~
 
@@ -814,14 +827,24 @@ asserts that every start finds the decoder idle.
 
 The readies of ``tkn_rrs`` and ``tkn_rlt`` come from flops alone, so neither
 block is crossed from an input to an output through logic. A response of a
-``hard`` job stalls on the queue that any codeword of its read could need
-(the repeat queue, or the batch queue after a repeat), whether or not the
-codeword was delivered, so the delivery marks that ``tkn_ing`` sends in that
-cycle never reach ``s_rsp_ready``. The outcome register takes an outcome only
-while it is empty, which costs one cycle between two outcomes and keeps
-``reg_rrs_cpl_ready`` away from ``rrs_out_res_ready``. The tracking cache holds
-off every lookup and update during a flush of fewer than 8 dies, and every
-update while one is held, instead of choosing by the request's die or code.
+``hard`` job stalls only on the queue that an undelivered codeword of its read
+needs (the repeat queue, or the batch queue after a repeat), judged by the
+delivery marks registered before the cycle in which the response is processed.
+The mark that ``tkn_ing`` sends in that cycle is left out, so it never reaches
+``s_rsp_ready``. Ingest marks a codeword in the cycle after its last beat, and
+the response comes after that beat and is processed one cycle after it is
+accepted, so with ``tkn_ing`` the registered marks are always complete. A
+later mark, which ``tkn_ing`` never sends, costs one held cycle while the
+queue is full. The repeat queue holds 32 entries, one per job, and a job has
+at most one repeat waiting, so it never stalls a response. The batch queue (8
+entries) drains through the completion arbiter, which serves it at least every
+fourth record, and the completion port waits only for the AXI port, so a held
+response waits for at most 32 records and nothing on that path waits for the
+response port. The outcome register takes an outcome only while it is empty,
+which costs one cycle between two outcomes and keeps ``reg_rrs_cpl_ready``
+away from ``rrs_out_res_ready``. The tracking cache holds off every lookup and
+update during a flush of fewer than 8 dies, and every update while one is
+held, instead of choosing by the request's die or code.
 
 On-chip RAM
 -----------

@@ -11,10 +11,11 @@ from the review of the fixed plan, row 24 from the model of the
 bit-flipping rule, rows 25 to 38 from the review of the interfaces of
 the soft path, the recovery ladder, the tracking cache and the write path,
 rows 39 to 46 from the review of the recovery sequencer rebuilt as one
-engine over a context table, and rows 47 to 53 from the review of the
+engine over a context table, rows 47 to 53 from the review of the
 registered tag lookup, retry-table commits during the walk, the readies of
 the sequencer and the tracking cache taken from flops, and the port timing
-of the block layout.
+of the block layout, and rows 54 and 55 from the sequencer's learned sets
+after a probe success and its hold of a ``hard`` job's response.
 Each row names the test or run that
 covers it. A test that does not exist yet is marked as not yet written, and
 a row whose fix is partial says what remains.
@@ -617,3 +618,43 @@ costs time or correction power within it.
      - The minimum output delay is now -0.3 ns. The layouts of ``tkn_cnu``
        and ``tkn_reg`` ran with -0.1 ns. The tolerance of the latency figure
        is not yet covered
+   * - 54
+     - A lower page's codeword 1 succeeds on the probe of level 1 at +4 and
+       completes with ``LEVEL_CODE`` 16 and offsets +4 and 0. Its tracking
+       entry gets code 16, but probes do not write the learned set, which
+       still holds zeros or an older valley result. The next page of that
+       block group makes its tracking read at a set that never succeeded,
+       and the tracking cache no longer holds the last good set.
+     - serious
+     - A probe success writes the probe set, on the levels of the page type
+       only (row 32), to the die's learned set in the cycle of the engine
+       pass that serves the outcome, with no table operation. When a valley
+       result meets it on one die in the same cycle, the probe's levels are
+       written last. A pilot that succeeds on a probe now writes the learned
+       set too, and only the valley result of row 25 is left out.
+     - ``unit_rrs`` (``ladder_probe_learn``, a success of codeword 1 on a
+       probe with the learned set checked at the next probe and after the
+       final read; ``ladder_pilot_done``, the pilot's success and a later
+       tracking read at code 16), ``a_learned_writes`` in the checker of
+       ``tkn_rrs_table``, ``top_recovery_pilot_success``
+   * - 55
+     - Completions are held back and eight ``hard`` jobs have given up
+       codewords after their repeats, so the batch queue is full. A ninth
+       job's repeat delivers every codeword, but its response stalls, because
+       the response port's ready counted every codeword with a repeat behind
+       it, delivered or not. Every response behind it, of pages in recovery
+       too, waits for the completion ring.
+     - minor
+     - The stall counts only codewords without a delivery mark registered
+       before the response is processed, so the ready still comes from flops
+       alone. Ingest marks a codeword before its read's response can be
+       processed, so a read with every codeword delivered is never held. A
+       response that gives one up still waits, and cannot hang: the batch
+       queue drains through the completion arbiter, which serves it at least
+       every fourth record, and nothing on that path waits for the response
+       port. The specification states the hold and its bound of 32 records.
+     - ``unit_rrs`` (``batch_full``: delivered repeats pass the full queue,
+       a mark in the processing cycle holds one cycle, a given-up read waits
+       and ends within 32 records; every case of ``hard`` jobs checks when a
+       response is held). A top-level test that fills the batch queue is not
+       yet written

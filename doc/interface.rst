@@ -920,14 +920,21 @@ written to the die's learned set.
 The base read's point is the pilot's raw ones count of its best read. The
 pilot is fixed when valley search starts. If the pilot succeeds during
 valley search, the search ends at once: no further probe and no final read
-are made, the learned set is not changed, and the codewords still failing go
-on to the soft step.
+are made, no valley result is written to the learned set, and the codewords
+still failing go on to the soft step.
 
 A codeword that succeeds on a probe or on the final read completes as
 ``RECOVERED`` with ``LEVEL_CODE`` 16 and the offsets of that read, and its
-tracking entry is updated with code 16. A probe does not write the learned
-set, so the code names the die's learned set as valley search leaves it, not
-the probe's offsets.
+tracking entry is updated with code 16. A success on a probe (a written
+codeword, not an erased one) also writes the probe's offsets, on the page
+type's levels only, to the die's learned set, so that code 16 names the
+offsets that succeeded, as it does after the final read. This holds with
+``TKN_RLT=0`` too. A later probe success or valley result of the die writes
+the learned set again, and a tracking entry with code 16 then names the new
+set. Writes of different pages to one die's learned set take effect one
+after the other, each on the levels of its own page type, in the order in
+which the sequencer makes them: a probe success when its outcome is served,
+and a valley result before the final read is sent.
 
 The 16 hard re-reads are split by ``RR_SPLIT``: 1 tracking read, at most
 ``RETRY_MAX`` retry reads, ``P`` probes per level and 1 final valley read.
@@ -991,6 +998,17 @@ response to a read of a page in recovery never waits for the sequencer: it is
 accepted in the cycle it is offered, unless a response of a job with policy
 ``hard`` is held ahead of it. Events of different pages that arrive together
 are served in a free order.
+
+A response of a job with policy ``hard`` is held only when it ends the first
+step of a codeword without a decode (the codeword had its repeat and was
+again not delivered intact, or got a FAIL) while 8 earlier such responses,
+or soft-policy jobs admitted with ``TKN_SOFT=0``, still have records waiting
+to be taken for the completion ring. A response whose codewords were all
+delivered is never held. While one is held, ``s_rsp_ready`` stays low, at
+most until 32 further records of read and write jobs have been written to
+the completion ring, besides any records of invalid descriptors, so the wait
+depends only on the completion ring's writes. A halted completion ring holds
+it until the ring is resumed.
 
 Soft decoding
 -------------

@@ -891,6 +891,11 @@ module tkn_rrs_table_chk (
     learn_write,
     die,
     level_mask,
+    valley_set,
+    probe_write,
+    probe_die,
+    probe_mask,
+    probe_set,
     learned,
     retry_act,
     retry_kept,
@@ -924,6 +929,11 @@ module tkn_rrs_table_chk (
   input logic learn_write;
   input logic [TKN_DIE_W-1:0] die;
   input logic [TKN_OFFSETS_W-1:0] level_mask;
+  input logic [TKN_OFFSETS_W-1:0] valley_set;
+  input logic probe_write;
+  input logic [TKN_DIE_W-1:0] probe_die;
+  input logic [TKN_OFFSETS_W-1:0] probe_mask;
+  input logic [TKN_OFFSETS_W-1:0] probe_set;
   input logic [TKN_LEARNED_ALL_W-1:0] learned;
   input logic [TKN_RETRY_ALL_W-1:0] retry_act;
   input logic [TKN_RETRY_ALL_W-1:0] retry_kept;
@@ -947,35 +957,58 @@ module tkn_rrs_table_chk (
   input logic tbl_gen;
 
   logic write_q;
+  logic probe_q;
   logic [TKN_DIE_W-1:0] die_q;
   logic [TKN_OFFSETS_W-1:0] mask_q;
+  logic [TKN_OFFSETS_W-1:0] set_q;
+  logic [TKN_DIE_W-1:0] probe_die_q;
+  logic [TKN_OFFSETS_W-1:0] probe_mask_q;
+  logic [TKN_OFFSETS_W-1:0] probe_set_q;
   logic [TKN_LEARNED_ALL_W-1:0] learned_q;
+  logic [TKN_LEARNED_ALL_W-1:0] learned_exp;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_q <= 1'b0;
+      probe_q <= 1'b0;
     end else begin
       write_q <= learn_write;
+      probe_q <= probe_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    die_q     <= die;
-    mask_q    <= level_mask;
-    learned_q <= learned;
+    die_q        <= die;
+    mask_q       <= level_mask;
+    set_q        <= valley_set;
+    probe_die_q  <= probe_die;
+    probe_mask_q <= probe_mask;
+    probe_set_q  <= probe_set;
+    learned_q    <= learned;
   end
 
-  // The final valley read writes only the page type's levels of its die's learned set
-  a_learned_levels :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_q |-> (learned[die_q*TKN_OFFSETS_W+:TKN_OFFSETS_W] & ~mask_q) ==
-          (learned_q[die_q*TKN_OFFSETS_W+:TKN_OFFSETS_W] & ~mask_q))
-  else $error("tkn_rrs_table_chk: learned set of die %0d changed outside the page levels", die_q);
+  // Apply the valley result, then the probe success, each on its page type's levels
+  always_comb begin
+    learned_exp = learned_q;
+    if (write_q) begin
+      learned_exp[die_q*TKN_OFFSETS_W+:TKN_OFFSETS_W] =
+          (learned_exp[die_q*TKN_OFFSETS_W+:TKN_OFFSETS_W] & ~mask_q) | (set_q & mask_q);
+    end
+    if (probe_q) begin
+      learned_exp[probe_die_q*TKN_OFFSETS_W+:TKN_OFFSETS_W] =
+          (learned_exp[probe_die_q*TKN_OFFSETS_W+:TKN_OFFSETS_W] & ~probe_mask_q) | (probe_set_q & probe_mask_q);
+    end
+  end
 
-  a_learned_other_dies :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !write_q |-> learned == learned_q)
-  else $error("tkn_rrs_table_chk: learned set changed without a final valley read");
+  // The learned sets change only by a valley result or a probe success, and only on
+  // the levels of its page type
+  a_learned_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) learned == learned_exp)
+  else $error("tkn_rrs_table_chk: learned sets 0x%0h, expected 0x%0h after valley write %0d (die %0d) and probe write %0d (die %0d)",
+              learned, learned_exp, write_q, die_q, probe_q, probe_die_q);
+
+  cov_probe_learned :
+  cover property (@(posedge clk) disable iff (!rst_n) probe_write);
 
   // Walk scan: the operands latched at its start, the checker's own table generation,
   // and the result expected from the tables of the result's cycle
@@ -1105,6 +1138,11 @@ bind tkn_rrs_table tkn_rrs_table_chk u_rrs_table_chk (
     .learn_write ((rrs_eng == 2'd1) && (rrs_op == 2'd2)),
     .die         (rrs_die),
     .level_mask  (rrs_level_mask),
+    .valley_set  (rrs_op_set),
+    .probe_write (learn_valid),
+    .probe_die   (learn_die),
+    .probe_mask  (rrs_learn_mask),
+    .probe_set   (learn_set),
     .learned     (rrs_reg_learned),
     .retry_act   (reg_retry_act),
     .retry_kept  (reg_retry_kept),
@@ -1192,4 +1230,66 @@ bind tkn_rrs_lad tkn_rrs_offer_chk u_rrs_offer_chk (
     .rec_offsets (rec_offsets),
     .ctx_ctrl_all(rrs_ctx_ctrl_all),
     .ctx_data_all(rrs_ctx_data_all)
+);
+
+// Holds of a hard job's response
+module tkn_rrs_hard_chk (
+    clk,
+    rst_n,
+    rsp_here,
+    rsp_stall,
+    rsp_mask,
+    rsp_dlv,
+    rsp_marked,
+    repeat_used,
+    repeat_needed,
+    repeat_in_ready,
+    batch_in_ready
+);
+
+`include "tkn_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic rsp_here;
+  input logic rsp_stall;
+  input logic [TKN_MASK_W-1:0] rsp_mask;
+  input logic [TKN_MASK_W-1:0] rsp_dlv;
+  input logic [TKN_MASK_W-1:0] rsp_marked;
+  input logic [TKN_MASK_W-1:0] repeat_used;
+  input logic repeat_needed;
+  input logic repeat_in_ready;
+  input logic batch_in_ready;
+
+  // One repeat per job at most waits, so the 32-entry repeat queue never holds a response
+  a_repeat_queue_open :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_here && repeat_needed |-> repeat_in_ready)
+  else $error("tkn_rrs_hard_chk: response held on a full repeat queue");
+
+  // A response waits only for the full batch queue, with a codeword given up or marked
+  // only in this cycle
+  a_hold_needed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_stall |-> !batch_in_ready &&
+          ((|(rsp_mask & ~rsp_dlv & repeat_used)) || (rsp_dlv != rsp_marked)))
+  else $error("tkn_rrs_hard_chk: response held with mask %h, delivered %h, marked %h, repeats %h", rsp_mask,
+              rsp_dlv, rsp_marked, repeat_used);
+
+  cov_hold_given_up :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_stall && (rsp_dlv == rsp_marked));
+
+endmodule
+
+bind tkn_rrs_hard tkn_rrs_hard_chk u_rrs_hard_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rsp_here       (rrs_rsp_here),
+    .rsp_stall      (rsp_stall),
+    .rsp_mask       (rsp_mask_s1),
+    .rsp_dlv        (rsp_dlv_s1),
+    .rsp_marked     (rsp_marked_s1),
+    .repeat_used    (rrs_rsp_repeat_used),
+    .repeat_needed  (rrs_rsp_may_repeat),
+    .repeat_in_ready(rrs_repeat_in_ready),
+    .batch_in_ready (rrs_batch_in_ready)
 );

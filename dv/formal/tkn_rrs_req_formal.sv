@@ -109,6 +109,7 @@ module tkn_rrs_req_formal (
   logic [TKN_MASK_W-1:0] rsp_mask_s1;
   logic rsp_fail_s1;
   logic [TKN_MASK_W-1:0] rsp_dlv_s1;
+  logic [TKN_MASK_W-1:0] rsp_marked_s1;
   logic rrs_ing_tag_valid;
   logic [TKN_JOB_W-1:0] rrs_ing_tag_job;
   logic [TKN_MASK_W-1:0] rrs_ing_tag_mask;
@@ -179,6 +180,7 @@ module tkn_rrs_req_formal (
       .rsp_mask_s1      (rsp_mask_s1),
       .rsp_fail_s1      (rsp_fail_s1),
       .rsp_dlv_s1       (rsp_dlv_s1),
+      .rsp_marked_s1    (rsp_marked_s1),
       .ing_rrs_tag      (ing_rrs_tag),
       .rrs_ing_tag_valid(rrs_ing_tag_valid),
       .rrs_ing_tag_job  (rrs_ing_tag_job),

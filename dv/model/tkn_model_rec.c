@@ -1360,16 +1360,22 @@ out:
     free(s);
 }
 
-static void learned_write(const rec_page_t *page, const rec_state_t *s)
+/* Write the levels of the page type to the die's learned set */
+static void learned_write_set(const rec_page_t *page, uint32_t page_levels, uint64_t offsets)
 {
     uint64_t value = rec.learned[page->die].cur;
-    int levels = level_mask(s->levels, page->ptype);
+    int levels = level_mask(page_levels, page->ptype);
 
     for (int l = 0; l < REC_LEVELS; l++)
         if ((levels >> l) & 1)
-            value = off_set(value, l, off_get(s->work, l));
+            value = off_set(value, l, off_get(offsets, l));
     ver_write(&rec.learned[page->die], value);
     ver_write(&rec.learned_full[page->die], value);
+}
+
+static void learned_write(const rec_page_t *page, const rec_state_t *s)
+{
+    learned_write_set(page, s->levels, s->work);
 }
 
 /* Alternatives of every state of a page */
@@ -1584,6 +1590,7 @@ void tkn_rec_hard_outcome(int job, int tag, int cw, const int *info)
     rec_page_t *page = page_of(job);
     int success = (info[0] == TKN_MODEL_CLEAN || info[0] == TKN_MODEL_BF_OK) && info[1];
     int updated = 0;
+    int learned = 0;
 
     rec.msg[0] = 0;
     if (!page || page->desync || cw < 0 || cw >= REC_CWS)
@@ -1594,6 +1601,11 @@ void tkn_rec_hard_outcome(int job, int tag, int cw, const int *info)
         if (s->step != S_WAIT || s->tag != tag || s->sense != 0 || !((s->mask >> cw) & 1))
             continue;
         hard_outcome(page, s, cw, info);
+        /* A probe that succeeds writes its offsets to the learned set, so that code 16 names them */
+        if (success && !was_final && !learned && s->kind == K_PROBE) {
+            learned_write_set(page, s->levels, s->offsets);
+            learned = 1;
+        }
         if (success && !was_final && !updated && page->track_pending[cw] == 0) {
             if (s->kind == K_TRACK || s->kind == K_RETRY || s->kind == K_PROBE || s->kind == K_FINAL) {
                 int code = s->code;

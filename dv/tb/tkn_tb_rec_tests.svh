@@ -859,7 +859,7 @@
         tb_error($sformatf("LEARNED[%0d] is 0x%014h, expected 0x%014h: %s", die, {hi[23:0], lo}, set, what));
     endtask
 
-    // The pilot succeeds on a probe: no further probe, no final read, the learned set unchanged, code 16
+    // The pilot succeeds on a probe: no further probe, no final read, the probe's offsets learned, code 16
     task test_recovery_pilot_success();
       tb_job pages[2];
       tb_job tracked;
@@ -878,7 +878,7 @@
       end
       wait_done();
       foreach (pages[i])
-        expect_learned(1 + i, 0, "the learned set is not changed by a search that the pilot ended");
+        expect_learned(1 + i, lv(first_level[i], 4), "the pilot's probe learned, and no valley result");
       tb_info("a page of the first pilot's group with TRACK_EN set");
       set_split(rr_split(1, 2, 4, 1));
       tracked = image_page(1, group_row(pages[0].row, 3), 0, 8'h01, POL_AUTO, 1.4e-2);
@@ -899,8 +899,9 @@
         require(soft_reads_of(pages[i]) == 7 * others, "the other codewords went on to the soft step");
       end
       require(env.sb.recovered_by_code[16] == 2, "both pilots recovered with LEVEL_CODE 16");
-      require(tracked.req_offsets.size() == 3 && tracked.req_offsets[1] == 0 && tracked.req_offsets[2] == entry0,
-              "tracking read at code 16, the die's unchanged learned set, then retry entry 0");
+      require(tracked.req_offsets.size() == 3 && tracked.req_offsets[1] == lv(1, 4) &&
+              tracked.req_offsets[2] == entry0,
+              "tracking read at code 16, the pilot's learned probe set, then retry entry 0");
     endtask
 
     // The valley base is the pilot's best read with the ones count of that read

@@ -318,6 +318,7 @@ module tkn_rrs (
   wire [TKN_MASK_W-1:0] rrs_rsp_mask_s1;
   wire rrs_rsp_fail_s1;
   wire [TKN_MASK_W-1:0] rrs_rsp_dlv_s1;
+  wire [TKN_MASK_W-1:0] rrs_rsp_marked_s1;
   wire rrs_req_busy;
   wire rrs_hard_busy;
 
@@ -418,6 +419,7 @@ module tkn_rrs (
       .rsp_job_s1     (rrs_rsp_job_s1),
       .rsp_mask_s1    (rrs_rsp_mask_s1),
       .rsp_dlv_s1     (rrs_rsp_dlv_s1),
+      .rsp_marked_s1  (rrs_rsp_marked_s1),
       .rsp_stall      (rrs_hard_stall),
       .rep_valid      (rrs_rep_valid),
       .rep_ready      (rrs_rep_ready),
@@ -523,6 +525,7 @@ module tkn_rrs (
       .rsp_mask_s1      (rrs_rsp_mask_s1),
       .rsp_fail_s1      (rrs_rsp_fail_s1),
       .rsp_dlv_s1       (rrs_rsp_dlv_s1),
+      .rsp_marked_s1    (rrs_rsp_marked_s1),
       .ing_rrs_tag      (ing_rrs_tag),
       .rrs_ing_tag_valid(rrs_ing_tag_valid),
       .rrs_ing_tag_job  (rrs_ing_tag_job),

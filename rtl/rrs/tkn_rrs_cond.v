@@ -38,6 +38,7 @@ module tkn_rrs_cond (
     rrs_level_first,
     rrs_level_next,
     rrs_cur_code,
+    rrs_probe_set,
     rrs_read_set,
     rrs_rd_complete,
     rrs_rd_missing,
@@ -111,6 +112,7 @@ module tkn_rrs_cond (
   output wire [RRS_LVL_W-1:0] rrs_level_first;
   output wire [RRS_LVL_W-1:0] rrs_level_next;
   output reg [TKN_CODE_W-1:0] rrs_cur_code;
+  output reg [TKN_OFFSETS_W-1:0] rrs_probe_set;
   output wire [RRS_SET_W-1:0] rrs_read_set;
   output wire rrs_rd_complete;
   output wire [TKN_MASK_W-1:0] rrs_rd_missing;
@@ -315,7 +317,6 @@ module tkn_rrs_cond (
   assign rrs_level_next = lowest_level(rrs_levels_above);
 
   // Offsets and code of the read in flight
-  reg [TKN_OFFSETS_W-1:0] rrs_probe_set;
   reg [TKN_OFFSETS_W-1:0] rrs_cur_offsets;
 
   always @(*) begin

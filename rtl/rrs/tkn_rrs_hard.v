@@ -12,6 +12,7 @@ module tkn_rrs_hard (
     rsp_job_s1,
     rsp_mask_s1,
     rsp_dlv_s1,
+    rsp_marked_s1,
     rsp_stall,
     rep_valid,
     rep_ready,
@@ -63,6 +64,7 @@ module tkn_rrs_hard (
   input wire [TKN_JOB_W-1:0] rsp_job_s1;
   input wire [TKN_MASK_W-1:0] rsp_mask_s1;
   input wire [TKN_MASK_W-1:0] rsp_dlv_s1;
+  input wire [TKN_MASK_W-1:0] rsp_marked_s1;
   output wire rsp_stall;
 
   output wire rep_valid;
@@ -95,6 +97,7 @@ module tkn_rrs_hard (
   reg [TKN_MASK_W-1:0] rrs_rsp_repeat_used;
   wire [TKN_MASK_W-1:0] rrs_rsp_again;
   wire [TKN_MASK_W-1:0] rrs_rsp_given_up;
+  wire [TKN_MASK_W-1:0] rrs_rsp_unmarked;
   wire rrs_rsp_may_give_up;
   wire rrs_rsp_may_repeat;
   wire rrs_rsp_go;
@@ -149,11 +152,12 @@ module tkn_rrs_hard (
   assign rrs_rsp_again = rrs_rsp_missing & ~rrs_rsp_repeat_used;
   assign rrs_rsp_given_up = rrs_rsp_missing & rrs_rsp_repeat_used;
 
-  // Stall on the queue that any codeword of the read could need, delivered or
-  // not. The delivery marks of this cycle then never reach s_rsp_ready, at the
-  // cost of holding a fully delivered read while that queue is full.
-  assign rrs_rsp_may_give_up = |(rsp_mask_s1 & rrs_rsp_repeat_used);
-  assign rrs_rsp_may_repeat = |(rsp_mask_s1 & ~rrs_rsp_repeat_used);
+  // Stall on the queue that an unmarked codeword of the read needs. Only marks
+  // registered before this cycle count, so that no delivery mark reaches
+  // s_rsp_ready; a mark of this cycle holds the response for one cycle at most.
+  assign rrs_rsp_unmarked = rsp_mask_s1 & ~rsp_marked_s1;
+  assign rrs_rsp_may_give_up = |(rrs_rsp_unmarked & rrs_rsp_repeat_used);
+  assign rrs_rsp_may_repeat = |(rrs_rsp_unmarked & ~rrs_rsp_repeat_used);
   assign rsp_stall = rrs_rsp_here &&
       ((rrs_rsp_may_give_up && !rrs_batch_in_ready) || (rrs_rsp_may_repeat && !rrs_repeat_in_ready));
   assign rrs_rsp_go = rrs_rsp_here && !rsp_stall;

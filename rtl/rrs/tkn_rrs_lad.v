@@ -338,6 +338,8 @@ module tkn_rrs_lad (
   wire rrs_upd_push;
   wire [TKN_RLT_CODE_W-1:0] rrs_upd_code;
   wire rrs_upd_soft;
+  wire rrs_learn_push;
+  wire [TKN_OFFSETS_W-1:0] rrs_learn_set;
   wire rrs_eng_busy;
 
 
@@ -564,6 +566,10 @@ module tkn_rrs_lad (
       .op_set          (rrs_tblq_set),
       .op_die          (rrs_ctx_die_all[rrs_tblq_head*TKN_DIE_W+:TKN_DIE_W]),
       .op_levels       (rrs_tblq_levels),
+      .learn_valid     (rrs_wr_valid && rrs_learn_push),
+      .learn_die       (rrs_data_s2[RD_DIE+:TKN_DIE_W]),
+      .learn_levels    (rrs_data_s2[RD_LEVELS+:TKN_LEVELS]),
+      .learn_set       (rrs_learn_set),
       .tbl_valid       (rrs_tbl_valid),
       .tbl_take        (rrs_ev_take[RRS_REQ_TBL]),
       .tbl_done        (rrs_tbl_done),
@@ -773,7 +779,9 @@ module tkn_rrs_lad (
       .cpl_record     (rrs_cpl_record_n),
       .upd_push       (rrs_upd_push),
       .upd_code       (rrs_upd_code),
-      .upd_soft       (rrs_upd_soft)
+      .upd_soft       (rrs_upd_soft),
+      .learn_push     (rrs_learn_push),
+      .learn_set      (rrs_learn_set)
   );
 
   // Activity; a waiting allocation counts as a context in use

@@ -58,6 +58,7 @@ module tkn_rrs_req (
     rsp_mask_s1,
     rsp_fail_s1,
     rsp_dlv_s1,
+    rsp_marked_s1,
     ing_rrs_tag,
     rrs_ing_tag_valid,
     rrs_ing_tag_job,
@@ -148,6 +149,7 @@ module tkn_rrs_req (
   output wire [TKN_MASK_W-1:0] rsp_mask_s1;
   output reg rsp_fail_s1;
   output wire [TKN_MASK_W-1:0] rsp_dlv_s1;
+  output wire [TKN_MASK_W-1:0] rsp_marked_s1;
 
   input wire [TKN_TAG_W-1:0] ing_rrs_tag;
   output reg rrs_ing_tag_valid;
@@ -348,6 +350,9 @@ module tkn_rrs_req (
       (8'd1 << ing_rrs_dlv_cw) : {TKN_MASK_W{1'b0}};
   assign rsp_dlv_s1 = rsp_fail_s1 ? {TKN_MASK_W{1'b0}} :
       (rsp_mask_s1 & (rrs_tag_dlv[rsp_tag_s1] | rrs_rsp_dlv_bypass));
+
+  // Marks taken before this cycle only, for the readies
+  assign rsp_marked_s1 = rsp_fail_s1 ? {TKN_MASK_W{1'b0}} : (rsp_mask_s1 & rrs_tag_dlv[rsp_tag_s1]);
 
   // Tag table
   always @(posedge clk or negedge rst_n) begin

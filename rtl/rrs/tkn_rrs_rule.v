@@ -47,7 +47,9 @@ module tkn_rrs_rule (
     cpl_record,
     upd_push,
     upd_code,
-    upd_soft
+    upd_soft,
+    learn_push,
+    learn_set
 );
 
   parameter integer TKN_SOFT = 1;
@@ -104,6 +106,8 @@ module tkn_rrs_rule (
   output reg upd_push;
   output reg [TKN_RLT_CODE_W-1:0] upd_code;
   output reg upd_soft;
+  output reg learn_push;
+  output wire [TKN_OFFSETS_W-1:0] learn_set;
 
   // Fields of the entry
   wire [2:0] rrs_state;
@@ -210,6 +214,7 @@ module tkn_rrs_rule (
   wire [RRS_LVL_W-1:0] rrs_level_first;
   wire [RRS_LVL_W-1:0] rrs_level_next;
   wire [TKN_CODE_W-1:0] rrs_cur_code;
+  wire [TKN_OFFSETS_W-1:0] rrs_probe_set;
   wire [RRS_SET_W-1:0] rrs_read_set;
   wire rrs_rd_complete;
   wire [TKN_MASK_W-1:0] rrs_rd_missing;
@@ -277,6 +282,7 @@ module tkn_rrs_rule (
       .rrs_level_first        (rrs_level_first),
       .rrs_level_next         (rrs_level_next),
       .rrs_cur_code           (rrs_cur_code),
+      .rrs_probe_set          (rrs_probe_set),
       .rrs_read_set           (rrs_read_set),
       .rrs_rd_complete        (rrs_rd_complete),
       .rrs_rd_missing         (rrs_rd_missing),
@@ -333,6 +339,7 @@ module tkn_rrs_rule (
     upd_push = 1'b0;
     upd_code = rrs_cur_code[TKN_RLT_CODE_W-1:0];
     upd_soft = 1'b0;
+    learn_push = 1'b0;
     rrs_start_read = 1'b0;
     rrs_start_kind = rrs_kind;
     rrs_start_mask = rrs_mask_plain;
@@ -408,6 +415,8 @@ module tkn_rrs_rule (
         ctrl_n[RC_FAIL+:TKN_MASK_W] = rrs_fail & ~rrs_res_bit;
         cpl_push = 1'b1;
         upd_push = (TKN_RLT != 0) && (res_kind == TKN_RES_WRITTEN) && (rrs_kind != RRS_KIND_FIRST);
+        // A probe that succeeds is learned, so that code 16 names the offsets it read
+        learn_push = (res_kind == TKN_RES_WRITTEN) && (rrs_kind == RRS_KIND_PROBE);
       end
       if (rrs_res_failing) begin
         data_n[RD_LAST_ITERS+res_cw*TKN_ITER_W+:TKN_ITER_W] = res_iters;
@@ -820,6 +829,8 @@ module tkn_rrs_rule (
       ctrl_n[RC_RUN] = 1'b0;
     end
   end
+
+  assign learn_set = rrs_probe_set;
 
   // Codeword whose best read gives the next soft centre
   assign rrs_centre_cw = rrs_best_known[rrs_pending_low] ? rrs_pending_low : rrs_pilot;

@@ -19,6 +19,10 @@ module tkn_rrs_table (
     op_set,
     op_die,
     op_levels,
+    learn_valid,
+    learn_die,
+    learn_levels,
+    learn_set,
     tbl_valid,
     tbl_take,
     tbl_done,
@@ -58,6 +62,10 @@ module tkn_rrs_table (
   input wire [TKN_OFFSETS_W-1:0] op_set;
   input wire [TKN_DIE_W-1:0] op_die;
   input wire [TKN_LEVELS-1:0] op_levels;
+  input wire learn_valid;
+  input wire [TKN_DIE_W-1:0] learn_die;
+  input wire [TKN_LEVELS-1:0] learn_levels;
+  input wire [TKN_OFFSETS_W-1:0] learn_set;
   output reg tbl_valid;
   input wire tbl_take;
   output wire tbl_done;
@@ -97,6 +105,11 @@ module tkn_rrs_table (
   wire [TKN_OFFSETS_W-1:0] rrs_learned_masked;
   wire [TKN_OFFSETS_W-1:0] rrs_learned_kept;
   reg [TKN_OFFSETS_W-1:0] rrs_op_mask;
+  reg [TKN_OFFSETS_W-1:0] rrs_learn_mask;
+  wire rrs_valley_write;
+  wire [TKN_OFFSETS_W-1:0] rrs_valley_value;
+  wire [TKN_OFFSETS_W-1:0] rrs_learn_before;
+  wire [TKN_OFFSETS_W-1:0] rrs_learn_value;
   wire rrs_cand_end;
   wire rrs_cand_dup;
   wire rrs_cmp_hit;
@@ -109,10 +122,11 @@ module tkn_rrs_table (
   assign rrs_start = (rrs_eng == ENG_IDLE) && op_valid && !tbl_valid;
   assign op_ready  = rrs_start;
 
-  // Byte mask of the levels the page type uses
+  // Byte masks of the levels the page types use
   always @(*) begin
     for (level_index = 0; level_index < TKN_LEVELS; level_index = level_index + 1) begin
       rrs_op_mask[level_index*TKN_OFS_W+:TKN_OFS_W] = {TKN_OFS_W{op_levels[level_index]}};
+      rrs_learn_mask[level_index*TKN_OFS_W+:TKN_OFS_W] = {TKN_OFS_W{learn_levels[level_index]}};
     end
   end
 
@@ -140,6 +154,15 @@ module tkn_rrs_table (
   assign rrs_entry_masked = rrs_entry & rrs_level_mask;
   assign rrs_learned_masked = rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] & rrs_level_mask;
   assign rrs_learned_kept = rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] & ~rrs_level_mask;
+
+  // Learned-set writes, only the levels of each page type: the valley result of a
+  // table operation, and a probe success of the engine. When both meet on one die,
+  // the probe's levels are written over the valley result.
+  assign rrs_valley_write = (rrs_eng == ENG_RUN) && (rrs_op == RRS_TBL_WRITE);
+  assign rrs_valley_value = rrs_learned_kept | (rrs_op_set & rrs_level_mask);
+  assign rrs_learn_before = (rrs_valley_write && (rrs_die == learn_die)) ? rrs_valley_value :
+      rrs_reg_learned[learn_die*TKN_OFFSETS_W+:TKN_OFFSETS_W];
+  assign rrs_learn_value = (rrs_learn_before & ~rrs_learn_mask) | (learn_set & rrs_learn_mask);
 
   // Walk: a candidate is skipped when it equals the default set, the tracking set or a
   // tried entry before it. Untried entries are compared too, but never match.
@@ -204,8 +227,7 @@ module tkn_rrs_table (
           end
           ENG_RUN: begin
             if (rrs_op == RRS_TBL_WRITE) begin
-              // Write only the levels of the page type
-              rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] <= rrs_learned_kept | (rrs_op_set & rrs_level_mask);
+              rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] <= rrs_valley_value;
               rrs_eng <= ENG_IDLE;
             end else if (rrs_op == RRS_TBL_SCAN) begin
               rrs_eng <= ENG_CAND;
@@ -241,6 +263,9 @@ module tkn_rrs_table (
             end
           end
         endcase
+      end
+      if (learn_valid) begin
+        rrs_reg_learned[learn_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] <= rrs_learn_value;
       end
     end
   end

@@ -35,10 +35,14 @@ module tb_rrs #(
     int wait_cycles;
   } delivered_t;
 
+  // A job's plan for its repeat read (-1 by the knobs) and the group that gates its responses
   typedef struct {
     int policy;
     bit write;
     logic [TKN_MASK_W-1:0] mask;
+    int repeat_fail;
+    int repeat_late;
+    int group;
   } admission_t;
 
   // Clock and reset
@@ -317,6 +321,7 @@ module tb_rrs #(
   int p_undeliver;
   int p_late;
   int p_supported;
+  int rsp_groups;
   bit hold_rsp;
   int release_rsp;
   bit strict_lookup;
@@ -366,6 +371,9 @@ module tb_rrs #(
   bit failed_step[TKN_JOBS][TKN_CWS];
   bit completed[TKN_JOBS][TKN_CWS];
   bit expected_valid[TKN_JOBS][TKN_CWS];
+  int plan_fail[TKN_JOBS];
+  int plan_late[TKN_JOBS];
+  int job_group[TKN_JOBS];
   record_t expected[TKN_JOBS][TKN_CWS];
   request_t expected_requests[$];
   int jobs_admitted;
@@ -407,6 +415,19 @@ module tb_rrs #(
   int given_up;
   int max_open;
 
+  // Holds of the response in processing, and the batch queue
+  bit held_need;
+  bit held_late;
+  bit held_repeat;
+  int hold_cycles;
+  int hold_records;
+  int max_hold_records;
+  int holds_needed;
+  int holds_late;
+  int passed_full;
+  int repeats_passed_full;
+  int batch_full_cycles;
+
   function automatic int open_count();
     int count = 0;
     for (int tag = 0; tag < TKN_TAGS; tag++) count += int'(tag_open[tag]);
@@ -430,6 +451,9 @@ module tb_rrs #(
       free_jobs.push_back(job);
       job_active[job] = 1'b0;
       job_left[job] = 0;
+      plan_fail[job] = -1;
+      plan_late[job] = -1;
+      job_group[job] = 0;
       for (int cw = 0; cw < TKN_CWS; cw++) begin
         reads[job][cw] = 0;
         repeated[job][cw] = 1'b0;
@@ -458,6 +482,17 @@ module tb_rrs #(
     repeats_seen = 0;
     given_up = 0;
     max_open = 0;
+    held_need = 1'b0;
+    held_late = 1'b0;
+    held_repeat = 1'b0;
+    hold_cycles = 0;
+    hold_records = 0;
+    max_hold_records = 0;
+    holds_needed = 0;
+    holds_late = 0;
+    passed_full = 0;
+    repeats_passed_full = 0;
+    batch_full_cycles = 0;
   endfunction
 
   // Admission: a first read for supported jobs, an unsupported record for the others
@@ -499,6 +534,7 @@ module tb_rrs #(
   function automatic void take_request();
     int job;
     int found;
+    bit is_repeat;
     job = int'(m_req_row[TKN_JOB_W-1:0]);
     requests_sent++;
     if (!job_active[job]) begin
@@ -534,7 +570,12 @@ module tb_rrs #(
     tag_dlv[m_req_tag] = '0;
     tag_driven[m_req_tag] = '0;
     tag_rsp_queued[m_req_tag] = 1'b0;
-    tag_fail[m_req_tag] = chance(p_fail);
+    is_repeat = 1'b0;
+    for (int cw = 0; cw < TKN_CWS; cw++) begin
+      if (m_req_mask[cw] && repeated[job][cw]) is_repeat = 1'b1;
+    end
+    if (is_repeat && plan_fail[job] >= 0) tag_fail[m_req_tag] = plan_fail[job] != 0;
+    else tag_fail[m_req_tag] = chance(p_fail);
     tag_plan[m_req_tag] = '0;
     tag_late_cw[m_req_tag] = -1;
     tag_late_mode[m_req_tag] = 0;
@@ -543,7 +584,12 @@ module tb_rrs #(
       for (int cw = 0; cw < TKN_CWS; cw++) begin
         if (m_req_mask[cw] && !chance(p_undeliver)) tag_plan[m_req_tag][cw] = 1'b1;
       end
-      if (tag_plan[m_req_tag] != '0 && chance(p_late)) begin
+      if (is_repeat && plan_late[job] >= 0) begin
+        for (int cw = TKN_CWS - 1; cw >= 0; cw--) begin
+          if (tag_late_cw[m_req_tag] < 0 && tag_plan[m_req_tag][cw]) tag_late_cw[m_req_tag] = cw;
+        end
+        tag_late_mode[m_req_tag] = plan_late[job];
+      end else if (tag_plan[m_req_tag] != '0 && chance(p_late)) begin
         for (int cw = TKN_CWS - 1; cw >= 0; cw--) begin
           if (tag_late_cw[m_req_tag] < 0 && tag_plan[m_req_tag][cw]) tag_late_cw[m_req_tag] = cw;
         end
@@ -574,6 +620,11 @@ module tb_rrs #(
     job = tag_job[tag];
     missing = fail ? tag_mask[tag] : (tag_mask[tag] & ~tag_dlv[tag]);
     again = '0;
+    held_need = 1'b0;
+    held_repeat = 1'b0;
+    for (int cw = 0; cw < TKN_CWS; cw++) begin
+      if (tag_mask[tag][cw] && repeated[job][cw]) held_repeat = 1'b1;
+    end
     for (int cw = 0; cw < TKN_CWS; cw++) begin
       if (missing[cw]) begin
         failed_step[job][cw] = 1'b1;
@@ -593,6 +644,7 @@ module tb_rrs #(
           };
           expected_valid[job][cw] = 1'b1;
           given_up++;
+          held_need = 1'b1;
         end
       end
     end
@@ -746,8 +798,46 @@ module tb_rrs #(
     return TKN_TAG_W'(random_word());
   endfunction
 
+  // A response in processing waits only while the batch queue is full and a codeword of
+  // its read is given up, or for one cycle when a mark of its read comes in that cycle.
+  // A wait ends within 32 records taken by the completion port, since the completion
+  // arbiter serves the batch queue at least every fourth record.
+  function automatic void check_hold(input bit first, input bit cpl_fire);
+    bit held;
+    bit full;
+    held = u_dut.u_req.rsp_valid_s1 && u_dut.u_hard.rsp_stall;
+    full = (u_dut.u_hard.rrs_batch_count == 4'd8);
+    batch_full_cycles += int'(full);
+    if (first && !u_dut.u_req.rsp_valid_s1) fail_check("response accepted but not in processing in the next cycle");
+    if (!first && hold_cycles == 0) return;
+    if (held) begin
+      if (!full) begin
+        fail_check("response held while the batch queue has room");
+      end else if (!held_need && !(held_late && hold_cycles == 0)) begin
+        fail_check($sformatf("response held for %0d cycles with no codeword given up", hold_cycles + 1));
+      end
+      hold_records += int'(cpl_fire);
+      hold_cycles++;
+      return;
+    end
+    if (hold_cycles == 0) begin
+      passed_full += int'(full);
+      repeats_passed_full += int'(full && held_repeat);
+    end else begin
+      holds_needed += int'(held_need);
+      holds_late += int'(!held_need);
+      if (hold_records > max_hold_records) max_hold_records = hold_records;
+      if (hold_records > 32) begin
+        fail_check($sformatf("response held over %0d completion records", hold_records));
+      end
+    end
+    hold_cycles = 0;
+    hold_records = 0;
+  endfunction
+
   // First-step model step: sample this cycle's handshakes, update the model, drive the next cycle
   task automatic hard_step();
+    bit processing;
     bit job_fire;
     bit req_fire;
     bit rsp_fire;
@@ -784,10 +874,13 @@ module tb_rrs #(
     end
 
     // Response accepted last cycle, with this cycle's marks
+    processing = process_valid;
     if (process_valid) begin
+      held_late = ing_rrs_dlv_valid && (int'(ing_rrs_dlv_tag) == process_tag);
       process_response(process_tag, process_fail);
       process_valid = 1'b0;
     end
+    check_hold(processing, cpl_fire);
 
     // Response accepted this cycle
     late_driven = 1'b0;
@@ -836,6 +929,9 @@ module tb_rrs #(
         table_ptype[job] <= TKN_PTYPE_W'(random_word());
         table_mask[job] <= next.mask;
         table_policy[job] <= TKN_POLICY_W'(next.policy);
+        plan_fail[job] = next.repeat_fail;
+        plan_late[job] = next.repeat_late;
+        job_group[job] = next.group;
         reg_rrs_job_valid <= 1'b1;
         reg_rrs_job_id <= TKN_JOB_W'(job);
         reg_rrs_job_write <= next.write;
@@ -866,8 +962,17 @@ module tb_rrs #(
     // Responses. A late mark of the first kind goes out in the response's first cycle.
     if (!s_rsp_valid || rsp_fire) begin
       s_rsp_valid <= 1'b0;
+      slot = -1;
       if (responses.size() != 0 && (!hold_rsp || release_rsp > 0) && chance(p_rsp)) begin
         slot = pick(0, responses.size() - 1);
+        if (rsp_groups >= 0) begin
+          slot = -1;
+          foreach (responses[index]) begin
+            if (slot < 0 && rsp_groups[job_group[tag_job[responses[index]]]]) slot = index;
+          end
+        end
+      end
+      if (slot >= 0) begin
         tag = responses[slot];
         responses.delete(slot);
         if (hold_rsp) release_rsp--;
@@ -994,6 +1099,7 @@ module tb_rrs #(
     p_supported = 100;
     hold_rsp = 1'b0;
     release_rsp = 0;
+    rsp_groups = -1;
     strict_lookup = 1'b0;
     sweep_lookup = 1'b0;
   endtask
@@ -1012,6 +1118,9 @@ module tb_rrs #(
       int choice = pick(0, 99);
       item.mask = TKN_MASK_W'(random_word());
       if (item.mask == '0) item.mask = 8'h01;
+      item.repeat_fail = -1;
+      item.repeat_late = -1;
+      item.group = 0;
       if (choice < p_supported || TB_SOFT != 0) begin
         item.write = 1'b0;
         item.policy = int'(TKN_POL_HARD);
@@ -1021,6 +1130,34 @@ module tb_rrs #(
       end
       admissions.push_back(item);
     end
+  endtask
+
+  // A hard job with a plan for its repeat read and a response group
+  task automatic queue_planned(input logic [TKN_MASK_W-1:0] mask, input int repeat_fail,
+                               input int repeat_late, input int group);
+    admission_t item;
+    item.mask = mask;
+    item.write = 1'b0;
+    item.policy = int'(TKN_POL_HARD);
+    item.repeat_fail = repeat_fail;
+    item.repeat_late = repeat_late;
+    item.group = group;
+    admissions.push_back(item);
+  endtask
+
+  // Wait until the reads of the allowed groups are answered and processed
+  task automatic wait_answered(input int budget);
+    int waited = 0;
+    bit open;
+    do begin
+      @(negedge clk);
+      waited++;
+      open = process_valid || hold_cycles != 0 || expected_requests.size() != 0;
+      foreach (open_reads[index]) begin
+        if (rsp_groups[job_group[tag_job[open_reads[index]]]]) open = 1'b1;
+      end
+    end while (open && waited < budget);
+    if (open) fail_check($sformatf("reads of groups %b still open after %0d cycles", rsp_groups, budget));
   endtask
 
   // Wait until every queued job has completed
@@ -1201,6 +1338,57 @@ module tb_rrs #(
     end_case(stats());
   endtask
 
+  // Batch queue full while completions are held back. Every first read FAILs. Eight jobs
+  // whose repeats FAIL too fill the queue; repeats that deliver every codeword then pass
+  // it, those with a mark in their processing cycle after one cycle; a ninth repeat that
+  // FAILs waits until completions flow again, within 32 records.
+  task automatic case_batch_full();
+    int waited;
+    begin_case("batch_full", 11);
+    p_job = 100;
+    p_fail = 100;
+    p_cpl_ready = 0;
+    p_undeliver = 0;
+    rsp_groups = 0;
+    apply_reset(4);
+    for (int index = 0; index < 8; index++) queue_planned(8'hFF, 1, -1, 0);
+    for (int index = 0; index < 3; index++) queue_planned(8'h05, 0, -1, 1);
+    for (int index = 0; index < 3; index++) queue_planned(8'h0C, 0, 1, 2);
+    queue_planned(8'h01, 1, -1, 3);
+    waited = 0;
+    while ((admissions.size() != 0 || reg_rrs_job_valid) && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    rsp_groups = 32'b0001;
+    wait_answered(20000);
+    if (u_dut.u_hard.rrs_batch_count != 4'd8) begin
+      fail_check($sformatf("batch queue holds %0d entries after eight given-up reads", u_dut.u_hard.rrs_batch_count));
+    end
+    rsp_groups = 32'b0011;
+    wait_answered(20000);
+    rsp_groups = 32'b0111;
+    wait_answered(20000);
+    rsp_groups = 32'b1111;
+    waited = 0;
+    while (hold_cycles < 300 && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (hold_cycles < 300) fail_check("the ninth given-up read was not held while completions were held back");
+    p_cpl_ready = 40;
+    wait_idle(CASE_CYCLES);
+    check_quiet();
+    if (repeats_passed_full < 3) begin
+      fail_check($sformatf("%0d delivered repeats passed the full batch queue, expected 3", repeats_passed_full));
+    end
+    if (holds_late < 3) fail_check($sformatf("%0d one-cycle holds for a late mark, expected 3", holds_late));
+    if (holds_needed < 1) fail_check("no hold of a given-up read");
+    end_case($sformatf("%0d cycles full, %0d passed it, %0d delivered repeats, %0d late holds, %0d needed holds, at most %0d records held; %s",
+                       batch_full_cycles, passed_full, repeats_passed_full, holds_late, holds_needed,
+                       max_hold_records, stats()));
+  endtask
+
   // Tag lookup validity: only from the request handshake until the response is accepted
   task automatic case_tag_window();
     begin_case("tag_window", 9);
@@ -1306,6 +1494,7 @@ module tb_rrs #(
     case_late_marks();
     case_tag_exhaust();
     case_tag_window();
+    case_batch_full();
     case_random(1);
     case_random(2);
     case_random(3);
@@ -1331,6 +1520,7 @@ module tb_rrs #(
     case_ladder_commit_waiting();
     case_ladder_crc_end();
     case_ladder_pilot_done();
+    case_ladder_probe_learn();
     case_ladder_no_weight();
     case_ladder_random(1, 150, 1'b0);
     case_ladder_random(2, 150, 1'b0);

@@ -1691,8 +1691,9 @@
   endtask
 
   // The pilot succeeds in its first probe: valley search ends at once, with no
-  // further probe, no final read and the learned set unchanged. Codeword 1 goes
-  // on to the soft step, centred on its own best set, since probes are no tried sets.
+  // further probe and no final read, and the probe's offsets are learned. Codeword 1
+  // goes on to the soft step, centred on its own best set, since probes are no tried
+  // sets. A later page of the die with tracking code 16 reads the probe's offsets.
   task automatic case_ladder_pilot_done();
     int index;
     logic [TKN_OFFSETS_W-1:0] probe;
@@ -1717,9 +1718,76 @@
       expect_record(19, 1, TKN_ST_UNCORR, '0, TKN_DEC_BF, 0, 8, 2, TKN_CODE_NONE, '0);
     end
     script_finish(CASE_CYCLES);
-    if (rrs_reg_learned[2*TKN_OFFSETS_W+:TKN_OFFSETS_W] != '0) begin
-      fail_check($sformatf("learned set of die 2 changed to %h",
-                           rrs_reg_learned[2*TKN_OFFSETS_W+:TKN_OFFSETS_W]));
+    if (rrs_reg_learned[2*TKN_OFFSETS_W+:TKN_OFFSETS_W] != probe) begin
+      fail_check($sformatf("learned set of die 2 is %h, expected the probe's %h",
+                           rrs_reg_learned[2*TKN_OFFSETS_W+:TKN_OFFSETS_W], probe));
+    end
+    if (TB_RLT != 0) begin
+      reg_rr_split = 32'h01040200;
+      add_job(20, 2, 2, 8'h01, TKN_POL_AUTO, 0);
+      index = hard_read(20, 8'h01, '0, TKN_CODE_DEFAULT);
+      set_out(index, 0, dec_fail(120, 9000));
+      rlt_hit[20] = 1'b1;
+      rlt_code[20] = 16;
+      exp_lookups[20] = 1;
+      index = hard_read(20, 8'h01, probe, TKN_CODE_LEARNED);
+      set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 3, 8, 60, 9000));
+      expect_update(20, 16);
+      expect_record(20, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 8, 3, 2, TKN_CODE_LEARNED, probe);
+      script_finish(CASE_CYCLES);
+    end
+    script_end();
+  endtask
+
+  // A codeword other than the pilot succeeds on a probe of level 1. Its offsets are
+  // learned at once, the search goes on with level 5 from the base, and the final
+  // valley read replaces them with the valley result.
+  task automatic case_ladder_probe_learn();
+    int index;
+    int level5;
+    int waited;
+    logic [TKN_OFFSETS_W-1:0] probe;
+    logic [TKN_OFFSETS_W-1:0] valley;
+    script_begin("ladder_probe_learn", 38);
+    reg_rr_split = 32'h00040200;
+    add_job(23, 6, 0, 8'h03, TKN_POL_AUTO, 0);
+    index = hard_read(23, 8'h03, '0, TKN_CODE_DEFAULT);
+    set_out(index, 0, dec_fail(100, 9000));
+    set_out(index, 1, dec_fail(150, 8000));
+    index = hard_read(23, 8'h03, with_level('0, 1, -4), TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(100, 9100));
+    set_out(index, 1, dec_fail(160, 8000));
+    probe = with_level('0, 1, 4);
+    index = hard_read(23, 8'h03, probe, TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(100, 9050));
+    set_out(index, 1, outcome(TKN_RES_WRITTEN, 1'b1, 3, 9, 40, 8000));
+    expect_record(23, 1, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 9, 3, 3, TKN_CODE_LEARNED, probe);
+    expect_update(23, 16);
+
+    // Level 1: smallest difference 50 on [0, +4], so 2; level 5: 10 on [-4, 0], so -2
+    level5 = hard_read(23, 8'h01, with_level('0, 5, -4), TKN_CODE_LEARNED);
+    set_out(level5, 0, dec_fail(100, 9010));
+    index = hard_read(23, 8'h01, with_level('0, 5, 4), TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(100, 9300));
+    valley = with_level(with_level('0, 1, 2), 5, -2);
+    index = hard_read(23, 8'h01, valley, TKN_CODE_LEARNED);
+    set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 2, 6, 30, 9000));
+    // The context has sent code 16 already, so the final read's success sends no update
+    expect_record(23, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 6, 2, 6, TKN_CODE_LEARNED, valley);
+
+    waited = 0;
+    while (!steps[level5].used && waited < CASE_CYCLES) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (rrs_reg_learned[6*TKN_OFFSETS_W+:TKN_OFFSETS_W] != probe) begin
+      fail_check($sformatf("learned set of die 6 is %h at the first probe of level 5, expected the probe's %h",
+                           rrs_reg_learned[6*TKN_OFFSETS_W+:TKN_OFFSETS_W], probe));
+    end
+    script_finish(CASE_CYCLES);
+    if (rrs_reg_learned[6*TKN_OFFSETS_W+:TKN_OFFSETS_W] != valley) begin
+      fail_check($sformatf("learned set of die 6 is %h, expected the valley result %h",
+                           rrs_reg_learned[6*TKN_OFFSETS_W+:TKN_OFFSETS_W], valley));
     end
     script_end();
   endtask

@@ -430,15 +430,11 @@ the layout line below says where the runs stand.
   130 cycles) restart it each time and hold off that page's walk and every
   table operation behind it, with no bound in the specification (row 49). No
   test lands a commit while a FAIL repeat waits (row 48).
-- A success on a valley probe reports `LEVEL_CODE` 16 with the probe's
-  offsets and writes the tracking entry with code 16, but a probe does not
-  write the die's learned set, so the next page's tracking read of that
-  block group reads the learned set, not the probe's offsets.
-- A response of a `hard` job waits while the queue that any codeword of its
-  read could need is full, even when every codeword was delivered, because
-  the response port's ready no longer looks at this cycle's delivery marks.
-  The batch queue (8 entries) fills only while completions are held back,
-  and no test aims at it.
+- No top-level test fills the batch queue of `hard` jobs (8 entries), which
+  fills only while completions are held back. Only `unit_rrs` (`batch_full`)
+  holds a response on it, for at most 14 completion records, so no test
+  comes near the specification's bound of 32 (row 55 of
+  `doc/design_review.rst`).
 - `STATUS[19:16]` counts pages still in their first step too, because a job
   with policy `auto` takes a recovery context at its first read, and at most
   4 write jobs can be in flight.
