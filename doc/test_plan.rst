@@ -162,6 +162,10 @@ Read jobs
    * - Full tag pool and request port held (The channel read stream)
      - ``top_jobs_in_flight``, ``top_random``
      - ``cov_tags_full``
+   * - A ``hard`` job's response waits only while the queue that one of its
+       undelivered codewords needs is full (Service bound)
+     - ``unit_rrs`` (``batch_full``)
+     - ``cov_hold_given_up``
 
 Hard decoding
 -------------
@@ -230,6 +234,11 @@ Recovery
    * - Pilot success ends valley search (Valley search)
      - ``top_recovery_pilot_success``
      - ``cov_ladder_valley_success``
+   * - A probe success writes its offsets to the die's learned set, so that
+       code 16 names them (Valley search)
+     - ``top_recovery_pilot_success``, ``unit_rrs`` (``ladder_probe_learn``,
+       ``ladder_pilot_done``)
+     - ``cov_probe_learned``
    * - Probes of a level one at a time in increasing offset order (Valley
        search)
      - ``top_recovery_probe_order``, ``top_recovery_valley_base``
