@@ -300,50 +300,41 @@ Every block is laid out whole so far; none is split or reduced. You select
 blocks with `PNR_BLOCKS` and the cores of each run with `SYN_CORES`, for
 example `make pnr PNR_BLOCKS=tkn_out SYN_CORES=3`. Blocks listed together
 run one after another, and runs of different blocks can go side by side in
-one build folder.
+one build folder. `make pnr-report` prints the table below from the reports
+of the runs in the build folder.
 
-Four blocks ran in this release, on 3 cores each (`SYN_CORES=3`), two at a
-time, beside CI runs and simulations on the other cores, at a load of 8 to
-14 on 8 cores:
+The runs of this release used 3 cores each (`SYN_CORES=3`), two at a time,
+with single simulations on the other two cores. Each row gives the tree it
+ran on.
 
-| Block | Cells | Stage reached | Nets (unrouted) | DRC | Setup WNS slow (ns) | Hold WNS fast (ns) | Clock insertion min / mean / max, configured (ns) | Wall time (min) | Result |
-|---|---|---|---|---|---|---|---|---|---|
-| `tkn_out` | 10,933 (0.186 mm2) | finish | 11,180 (0) | 0 | +0.438 | -0.093 (78 output ports) | 0.570 / 0.612 / 0.636, 0.700 | 40 | FAIL, hold |
-| `tkn_reg` | 51,771 synthesized, 71,084 placed | detailed route, fourth pass 80% through with 13,984 violations | | | -0.229 after global route | +0.175 after global route | 1.484 / 1.565 / 1.694 after the clock tree, 1.0 | 216 | stopped |
-| `tkn_cnu` | 71,361 synthesized, 90,937 placed, 11 macros | detailed route, first pass 80% through with 39,359 violations | | | -0.068 after global route | +0.201 after global route | 1.991 / 2.227 / 2.456 after the clock tree, 1.2 | 107 | stopped |
-| `tkn_hdp` | 57,407 synthesized | detailed route, first pass 40% through with 15,204 violations | | | | | 1.0 | 66 | stopped |
+| Block | Tree | Stage reached | Nets (unrouted) | DRC | Setup WNS / TNS slow (ns) | Hold WNS fast (ns) | Insertion slow min / mean / max, reference (ns) | Insertion fast min / mean / max, reference (ns) | Input-to-output paths, worst setup / hold (ns) | Cells (mm2) | Macros | Steps / wall (min) | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `tkn_rlt` | final | finish | 1,667 (0) | 0 | +0.577 / 0 | +0.079 | 0.421 / 0.487 / 0.543, 0.540 | 0.177 / 0.245 / 0.299, 0.297 | none | 1,534 (0.020) | 1 | 15 / 24 | PASS |
+| `tkn_out` | earlier constraints | finish | 11,325 (0) | 0 | +0.178 / 0 | +0.131 | 0.584 / 0.613 / 0.654, 0.625 | 0.260 / 0.287 / 0.326, 0.301 | 1, +0.178 / +0.369 | 11,068 (0.189) | 0 | 59 / 68 | PASS on the earlier tree |
 
-`tkn_out` routed completely and meets setup, but 78 of its output ports fail
-hold at the fast corner by up to 0.093 ns. The virtual clock carries one
-latency for both corners, the block's insertion delay at the slow corner
-(0.612 ns measured), while its flops see 0.317 ns at the fast corner, so the
-fast corner's hold check wants each output to hold until 1.0 ns after the
-edge. The cure is a latency per corner, or a minimum latency for hold,
-which the constraints do not have yet. Its first pass ended with 1,492
-violations and the router cleared them all, against 6,108 after the first
-pass of the previous release's run at a higher density. `tkn_reg` ran on the
-RTL before its descriptor address was registered: the path from `out_jt_id`
-to `jt_out_desc_addr` had -0.229 ns after global routing, which is why it is
-now registered. Its detailed routing had 75,658 violations after the first
-pass, 46,524 after the second and 43,327 after the third, so it was far
-from finishing when it was stopped. `tkn_cnu` was stopped after 107 minutes,
-in the first pass of detailed routing, to free its cores for `tkn_out`. At
-that pace it cannot finish in four hours on 3 cores, so by the layout rules
-of the architecture it is to be split into groups of lanes laid out as
-abstracts. Its worst setup path after the clock tree (-0.159 ns) started at
-`rst_n`. The configured latencies of `tkn_reg` and `tkn_cnu` were
-estimates, and `syn/config.mk` now holds their measured means. `tkn_reg` and `tkn_cnu` ran with outputs holding 0.1 ns,
-`tkn_out` and `tkn_hdp` with 0.3 ns.
+`tkn_out` passed on the tree whose constraints gave the AXI readies of
+`tkn_reg` and the counter index 1 ns less time, and before its counter
+multiplexer became an AND-OR tree; its worst path was that multiplexer,
+from `reg_out_cnt_idx` to `out_reg_cnt_data`. It runs again on the final
+tree. The first run of this release's `tkn_reg`, on the same earlier
+constraints, missed setup after its clock tree on 35 outputs of kept paths
+(-0.644 ns on `reg_out_ar_ready`, up to -0.181 ns on the job-table reads),
+whose input and output pins lie up to 2 mm apart on its 2,040 um die; it
+was stopped there, the budgets were widened to include that wire, and it
+runs again.
 
-The other blocks keep the state of their runs in the previous release, on
-the RTL and constraints of that release, at 2 cores each and a load of 15
-to 38. `tkn_rlt` passed every check (setup +1.834 ns, hold +0.109 ns, 1,561
-nets routed, no DRC, 79 steps in 111 minutes). `tkn_cbm` (second attempt,
-hand-placed macros) was stopped in global routing after its clock tree
-(+0.012 ns setup), `tkn_enc` in detailed routing (+4.286 ns after global
-routing), `tkn_sfb` in global routing after its clock tree (+1.962 ns), and
-`tkn_rrs` in global placement. `tkn_lsd`
-has not been run, since it takes the abstract of a finished `tkn_cnu`.
+The previous release's runs, on its RTL and constraints, reached these
+stages: `tkn_out` finished with hold at the fast corner failing by
+0.093 ns on 78 outputs, because one clock latency served both corners (the
+fault that the reference flop fixes); `tkn_reg` was stopped after 216
+minutes in the fourth pass of detailed routing (43,327 violations after the
+third) on a die of 1,521 um; `tkn_cnu` was stopped after 107 minutes in its
+first pass (39,359 violations at 80%), so it is split; `tkn_hdp` was stopped
+after 66 minutes in its first pass (15,204 violations at 40%). Before that,
+`tkn_cbm` was stopped in global routing after its clock tree, `tkn_enc` in
+detailed routing, `tkn_sfb` in global routing and `tkn_rrs` in global
+placement. `tkn_lsd` has not been run, since it takes the abstract of a
+finished `tkn_cnu`.
 
 ## Known issues
 
