@@ -538,7 +538,10 @@ costs time or correction power within it.
        other way: a repeat is never chosen again and sends the failed read's
        offsets, whose set stays the tried set of its entry, as the
        specification now states and the model does.
-     - not yet written (no test lands a commit while a repeat waits)
+     - ``top_commit_repeat`` (commits from 3 cycles before the FAIL
+       response to past the repeat, behind a held first read and while the
+       repeat is held); ``top_commit_track_repeat`` for the repeat of a
+       tracking read, which fails
    * - 49
      - Firmware writes ``TABLE_COMMIT`` every 64 cycles while it steps
        through retry settings, and a walk's scan needs more than 64 cycles

@@ -134,6 +134,13 @@ Rings
      - ``top_recovery_order``, ``top_soft_order``, ``top_random``,
        ``unit_reg`` (``random``)
      - ``cov_cbm_soft_offer``
+   * - Responses of ``hard`` jobs held while no record can be written (a
+       halted completion ring that is not consumed, an AXI slave that takes
+       no write address), then every codeword completed once in job order
+       and responses of pages in recovery taken in the cycle offered
+       (Rings, Service bound, Errors)
+     - ``top_hard_batch_full``
+     - ``cov_cpl_ring_halted``
 
 Read jobs
 ---------
@@ -221,6 +228,17 @@ Recovery
    * - Tried sets over two and three commits in one recovery, the parity
        rule (Recovery)
      - ``top_commit_parity``
+     - none
+   * - A FAIL repeat of a retry read sends the failed read's offsets
+       whatever commits land before it, and that set stays the tried set
+       of its entry, with commits from before the FAIL response to past
+       the repeat, behind a held first read and while the repeat is held
+       (Recovery, Read failures during recovery)
+     - ``top_commit_repeat``
+     - none
+   * - The same for the FAIL repeat of a tracking read whose code names a
+       retry entry (Recovery, Read failures during recovery)
+     - ``top_commit_track_repeat``, which fails (README, known issues)
      - none
    * - Valley search, its final read and the learned set (Valley search)
      - ``top_recovery_valley``, ``top_recovery_valley_base``,

@@ -18,12 +18,16 @@ COVERAGE_UNIT_DATA = $(UNIT_BFD_BUILD)/coverage.dat $(UNIT_CBM_BUILD)/coverage.d
   $(foreach view,default synth,$(UNIT_RLT_BUILD)/$(view)/coverage.dat) \
   $(foreach config,default soft0 rlt0,$(UNIT_RRS_BUILD)/$(config)/coverage.dat) \
   $(UNIT_SFB_BUILD)/coverage.dat
-COVERAGE_TOP_DATA = $(foreach config,$(TB_CONFIGS),$(foreach test,$(TB_TESTS_$(config)),\
+# A top-level test in KNOWN_FAILING ends on its failure, which leaves no data
+# file, so the report neither merges nor waits for it.
+COVERAGE_TOP_DATA = $(foreach config,$(TB_CONFIGS),\
+  $(foreach test,$(filter-out $(KNOWN_FAILING:test-%=%),$(TB_TESTS_$(config))),\
   $(foreach seed,$(call tb_seeds,$(test)),$(TB_BUILD)/logs/$(test)-$(seed).dat)))
 COVERAGE_DATA = $(COVERAGE_UNIT_DATA) $(COVERAGE_TOP_DATA)
 
 # The report waits for every test whose data it merges
-COVERAGE_TESTS = $(UNIT_TEST_TARGETS) $(addprefix test-,$(foreach config,$(TB_CONFIGS),$(TB_TESTS_$(config))))
+COVERAGE_TESTS = $(UNIT_TEST_TARGETS) \
+  $(filter-out $(KNOWN_FAILING),$(addprefix test-,$(foreach config,$(TB_CONFIGS),$(TB_TESTS_$(config)))))
 coverage_empty :=
 coverage_space := $(coverage_empty) $(coverage_empty)
 COVERAGE_TARGET = coverage-report$(subst $(coverage_space),,$(addprefix @,$(COVERAGE_TESTS)))

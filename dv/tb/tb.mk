@@ -39,7 +39,8 @@ TB_TESTS_default += top_reset_first_cycle top_reset_ports top_soft_settings top_
   top_step_settings top_reset_apb top_soft_reset_phases
 TB_TESTS_default += top_engine_same_cycle top_engine_wait_table top_engine_queues_full \
   top_engine_reset_queued top_engine_commit top_engine_commit_walk top_engine_commit_queued
-TB_TESTS_default += top_commit_scan top_commit_parity
+TB_TESTS_default += top_commit_scan top_commit_parity top_commit_repeat top_commit_track_repeat \
+  top_hard_batch_full
 TB_TESTS_default += top_recovery_probe_order top_recovery_base_tie top_recovery_repeat_track \
   top_recovery_soft_centre top_recovery_late_response
 TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs
@@ -53,10 +54,11 @@ TB_TESTS_rlt0 += top_rlt0_engine_queues_full top_rlt0_engine_reset_queued
 TB_RUN_FLAGS ?=
 
 # Seeds per test: three for the random tests, four for the commit offsets of
-# top_commit_scan
+# top_commit_scan and two for the tables of top_commit_repeat
 TB_SEEDS_top_random := 11 12 13
 TB_SEEDS_top_recovery_random := 21 22 23
 TB_SEEDS_top_commit_scan := 31 32 33 34
+TB_SEEDS_top_commit_repeat := 41 42
 tb_seeds = $(or $(TB_SEEDS_$(1)),1)
 
 TOP_TESTS += $(foreach config,$(TB_CONFIGS),$(addprefix test-,$(TB_TESTS_$(config))))

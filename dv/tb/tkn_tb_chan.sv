@@ -315,6 +315,8 @@ module tkn_tb_chan (
         rsp_last_die = rsp.die;
         rsp_last_fail = rsp.fail;
         env.rsp_taken++;
+        if (env.sb.open_reads.exists(rsp.tag))
+          env.sb.open_reads[rsp.tag].job.rsp_waits.push_back(int'(cycle - offered_at));
         outstanding[rsp.tag] = 1'b0;
         if (rsp.fail) fail_responses++;
         env.sb.on_response(rsp.tag, rsp.fail);
@@ -486,6 +488,9 @@ module tkn_tb_chan (
           s_rsp_valid <= 1'b0;
         end
       end
+
+      env.rsp_held_tag = s_rsp_valid && !s_rsp_ready ? int'(s_rsp_tag) : -1;
+      env.rsp_held_cycles = s_rsp_valid && !s_rsp_ready ? int'(cycle - offered_at) + 1 : 0;
 
       env.chan_busy = busy();
       env.chan_beat = current != null ? beat : 0;

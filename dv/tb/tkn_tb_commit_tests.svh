@@ -5,6 +5,12 @@
     // Offsets drawn so far for the tables of one test
     int drawn[$];
 
+    // Sets of entry 0 before and after the commit of the last repeat page, and the cycles from
+    // the FAIL response at which commits landed
+    bit [55:0] repeat_failed_set;
+    bit [55:0] repeat_moved_set;
+    bit repeat_landed[int];
+
     function new(virtual tkn_tb_if bus, int soft_build, int rlt_build, int address_width,
                  string code_file);
       super.new(bus, soft_build, rlt_build, address_width, code_file);
@@ -272,13 +278,345 @@
       engine_defaults();
     endtask
 
+    // Landing of a commit around a FAIL repeat: none, a number of cycles from the FAIL response,
+    // while the repeat waits behind another job's first read that the channel holds at the
+    // request port, or while the repeat itself is held there
+    localparam int LAND_NONE = 0;
+    localparam int LAND_AFTER_RESPONSE = 1;
+    localparam int LAND_BEHIND_FIRST_READ = 2;
+    localparam int LAND_REPEAT_OFFERED = 3;
+
+    // Land value that stands for no commit
+    localparam int LAND_NONE_CYCLE = -1000;
+
+    // How the repeat ends: it recovers the codeword, it is delivered and fails to decode so the
+    // walk goes on, or it gets a FAIL too so valley search starts
+    localparam int REPEAT_RECOVERS = 0;
+    localparam int REPEAT_DECODE_FAILS = 1;
+    localparam int REPEAT_FAILS = 2;
+
+    function int first_level(int ptype);
+      bit [31:0] levels = tkn_model_get_reg(int'(reg_addr("TKN_PAGE_LEVELS")));
+      for (int l = 0; l < 7; l++) if (levels[8*ptype+l]) return l + 1;
+      return 1;
+    endfunction
+
+    task wait_offer(int timeout);
+      int waited = 0;
+      while (!env.chan_req_waiting && waited < timeout) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (!env.chan_req_waiting) tb_error($sformatf("no request offered within %0d cycles", timeout));
+    endtask
+
+    // Hold the FAIL response of a page's read, load the new shadow table and land its commit as
+    // asked. Returns the cycle in which the response was taken and the last cycle of the commit's
+    // access phase (0 without a commit).
+    task land_commit(tb_job page, int read_number, int new_table[16], int landing, int land,
+                     output longint unsigned anchor, output longint unsigned committed);
+      int taken;
+      tb_job blocker;
+      anchor = 0;
+      committed = 0;
+      wait_requests(page, read_number);
+      env.chan.rsp_hold = 1;
+      if (landing != LAND_NONE) load_shadow(new_table);
+      wait_pending(1, 20000);
+      taken = env.rsp_taken;
+
+      // Release the response, which is taken two cycles later, and commit around it
+      if (landing == LAND_NONE || landing == LAND_AFTER_RESPONSE) begin
+        fork
+          begin
+            if (landing == LAND_AFTER_RESPONSE) begin
+              wait_cycles(land > 0 ? land : 0);
+              commit_retry();
+              committed = cycle;
+            end
+          end
+          begin
+            wait_cycles(land < 0 ? -land : 0);
+            env.chan.rsp_hold = 0;
+            wait_response_taken(taken, 2000);
+            anchor = cycle;
+          end
+        join
+      end
+
+      // Hold another job's first read at the request port, so that the repeat queues behind it
+      if (landing == LAND_BEHIND_FIRST_READ) begin
+        env.chan.hold_requests = 1;
+        blocker = new_read((page.die + 4) % 8, fresh_row(), (page.ptype + 1) % 3, 8'h01, POL_HARD);
+        cw_noisy(blocker, 0, 0.0);
+        post(blocker);
+        wait_offer(20000);
+        env.chan.rsp_hold = 0;
+        wait_response_taken(taken, 2000);
+        anchor = cycle;
+        wait_cycles(land);
+        commit_retry();
+        committed = cycle;
+        wait_cycles(40);
+        require(page.req_cycle.size() == read_number, "the repeat waited behind the held first read");
+        env.chan.hold_requests = 0;
+      end
+
+      // Hold the repeat itself at the request port
+      if (landing == LAND_REPEAT_OFFERED) begin
+        env.chan.hold_requests = 1;
+        env.chan.rsp_hold = 0;
+        wait_response_taken(taken, 2000);
+        anchor = cycle;
+        wait_offer(2000);
+        wait_cycles(land);
+        commit_retry();
+        committed = cycle;
+        wait_cycles(40);
+        env.chan.hold_requests = 0;
+      end
+    endtask
+
+    // Requests of a page against the expected offset sets, and its single codeword recovered
+    function void expect_reads(tb_job page, bit [55:0] expected[$]);
+      foreach (expected[i]) begin
+        if (i >= page.req_offsets.size()) begin
+          tb_error($sformatf("job %0d: %0d requests, expected %0d", page.id, page.req_offsets.size(), expected.size()));
+          break;
+        end
+        if (page.req_offsets[i] != expected[i])
+          tb_error($sformatf("job %0d: request %0d at 0x%014h, expected 0x%014h", page.id, i, page.req_offsets[i],
+                             expected[i]));
+      end
+      if (page.req_offsets.size() > expected.size())
+        tb_error($sformatf("job %0d: %0d requests, expected %0d", page.id, page.req_offsets.size(), expected.size()));
+      if (page.cw[0].last_status != ST_RECOVERED)
+        tb_error($sformatf("job %0d: %s, expected RECOVERED", page.id, status_name(page.cw[0].last_status)));
+    endfunction
+
+    // Tables of the repeat test. Entries before the given one are read and fail, the entry itself
+    // gets the FAIL, and the entry after it holds the same set, which the walk skips as long as
+    // the failed read's set stays the tried set of its entry. A moving commit puts an untried set
+    // into the failing entry and the good set two entries on; otherwise the commit changes entry
+    // 9 alone and the good set is two entries on in both tables.
+    function void repeat_tables(int entry, bit moved, output int old_table[16], output int new_table[16]);
+      drawn.delete();
+      for (int e = 0; e < 16; e++) old_table[e] = draw_offset();
+      old_table[entry+1] = old_table[entry];
+      new_table = old_table;
+      if (moved) begin
+        new_table[entry] = draw_offset();
+        new_table[entry+2] = draw_offset();
+      end else begin
+        new_table[9] = draw_offset();
+      end
+    endfunction
+
+    // One page whose retry read at the given entry gets a FAIL, with a commit landing while the
+    // repeat of that read is pending. Returns the cycles from the FAIL response to the repeat's
+    // acceptance.
+    task repeat_page(int outcome, int entry, bit moved, int landing, int land, int die, int ptype,
+                     output int window, output tb_job page);
+      int old_table[16];
+      int new_table[16];
+      int landed;
+      bit [55:0] failed_set;
+      bit [55:0] good_set;
+      bit [55:0] expected[$];
+      longint unsigned anchor;
+      longint unsigned committed;
+      string names[3] = '{"recovers", "fails to decode", "gets a FAIL"};
+      string commit_text;
+      repeat_tables(entry, moved, old_table, new_table);
+      failed_set = common_set(old_table[entry], ptype);
+      good_set = common_set(new_table[entry+2], ptype);
+      repeat_failed_set = failed_set;
+      repeat_moved_set = common_set(new_table[entry], ptype);
+      load_retry(old_table);
+      page = image_page(die, fresh_row(), ptype, 8'h01, POL_AUTO, 1.4e-2);
+      env.chan.add_fault(die, page.row, ptype, entry + 2, -1, F_FAIL);
+      expected = '{56'h0};
+      for (int e = 0; e < entry; e++) expected.push_back(common_set(old_table[e], ptype));
+      expected.push_back(failed_set);
+      expected.push_back(failed_set);
+      case (outcome)
+        REPEAT_RECOVERS: serve_at(page, 0, failed_set, noisy_image(page, 0, 5e-4));
+        REPEAT_DECODE_FAILS: begin
+          serve_at(page, 0, good_set, noisy_image(page, 0, 5e-4));
+          expected.push_back(good_set);
+        end
+        default: begin
+          env.chan.add_fault(die, page.row, ptype, entry + 3, -1, F_FAIL);
+          serve_at(page, 0, lv(first_level(ptype), -4), noisy_image(page, 0, 5e-4));
+          expected.push_back(lv(first_level(ptype), -4));
+        end
+      endcase
+      post(page);
+      land_commit(page, entry + 2, new_table, landing, land, anchor, committed);
+      wait_done();
+
+      window = page.req_cycle.size() > entry + 2 ? int'(page.req_cycle[entry+2] - anchor) : -1;
+      landed = committed != 0 ? int'(committed) - int'(anchor) : 0;
+      if (landing == LAND_AFTER_RESPONSE) repeat_landed[landed] = 1;
+      if (landing == LAND_NONE) commit_text = "no commit";
+      else if (moved) commit_text = $sformatf("moving commit %0d cycles after the response", landed);
+      else commit_text = $sformatf("commit of entry 9 %0d cycles after the response", landed);
+      tb_info($sformatf("job %0d: FAIL at entry %0d, repeat %s, %s, repeat taken %0d cycles after the FAIL response",
+                        page.id, entry, names[outcome], commit_text, window));
+      expect_reads(page, expected);
+    endtask
+
+    // A page recovers at retry entry 0 and writes its tracking entry, then a page of its block
+    // group gets a FAIL on the tracking read at that entry. The commit before the repeat moves
+    // the failed set to entry 1 and puts an untried set into entry 0. The repeat reads the failed
+    // set again, and the walk reads entry 0, skips entry 1 and reads entry 2 of the new table.
+    task track_repeat_page(int land, int die, int ptype, output int window);
+      int old_table[16];
+      int new_table[16];
+      int landed;
+      bit [55:0] failed_set;
+      tb_job seed;
+      tb_job page;
+      longint unsigned anchor;
+      longint unsigned committed;
+      drawn.delete();
+      for (int e = 0; e < 16; e++) old_table[e] = draw_offset();
+      new_table = old_table;
+      new_table[0] = draw_offset();
+      new_table[1] = old_table[0];
+      new_table[2] = draw_offset();
+      failed_set = common_set(old_table[0], ptype);
+      load_retry(old_table);
+      reg_write("TKN_RLT_FLUSH", die);
+
+      seed = image_page(die, fresh_row(), ptype, 8'h01, POL_AUTO, 1.4e-2);
+      serve_at(seed, 0, failed_set, noisy_image(seed, 0, 5e-4));
+      post(seed);
+      wait_done();
+      expect_reads(seed, '{56'h0, failed_set});
+
+      page = image_page(die, group_row(seed.row, 3), ptype, 8'h01, POL_AUTO, 1.4e-2);
+      env.chan.add_fault(die, page.row, ptype, 2, -1, F_FAIL);
+      serve_at(page, 0, common_set(new_table[2], ptype), noisy_image(page, 0, 5e-4));
+      serve_at(page, 0, common_set(old_table[2], ptype), noisy_image(page, 0, 5e-4));
+      post(page);
+      if (land == LAND_NONE_CYCLE) land_commit(page, 2, new_table, LAND_NONE, 0, anchor, committed);
+      else land_commit(page, 2, new_table, LAND_AFTER_RESPONSE, land, anchor, committed);
+      wait_done();
+      window = page.req_cycle.size() > 2 ? int'(page.req_cycle[2] - anchor) : -1;
+      landed = committed != 0 ? int'(committed) - int'(anchor) : 0;
+      if (committed != 0) repeat_landed[landed] = 1;
+      tb_info($sformatf("job %0d: tracking read at entry 0 failed, %s, repeat taken %0d cycles after the FAIL response",
+                        page.id, committed == 0 ? "no commit" : $sformatf("commit %0d cycles after the response", landed),
+                        window));
+      if (committed == 0) expect_reads(page, '{56'h0, failed_set, failed_set, common_set(old_table[1], ptype),
+                                               common_set(old_table[2], ptype)});
+      else expect_reads(page, '{56'h0, failed_set, failed_set, common_set(new_table[0], ptype),
+                                 common_set(new_table[2], ptype)});
+    endtask
+
+    // Commits landing while a FAIL repeat of a retry read waits. The specification has the
+    // repeat send the offsets of the failed read, whatever commits land before it, and that set
+    // stays the tried set of its entry; the recovery model and the explicit reads below check
+    // both. It also has a success of that repeat write the tracking entry with the entry's code,
+    // which the commit may have given other offsets; the last page shows where the next tracking
+    // read of its block group then goes.
+    task test_commit_repeat();
+      tb_job page;
+      tb_job after;
+      int window;
+      int calibration;
+      int lands[$];
+      setup(5, 8);
+      engine_defaults();
+      set_split(rr_split(8, 2, 4, 0));
+
+      // Answer at once, so that a released response is taken two cycles later
+      env.chan.rsp_latency_min = 0;
+      env.chan.rsp_latency_max = 0;
+
+      tb_info("a page without a commit, to measure the wait from the FAIL response to the repeat");
+      repeat_page(REPEAT_RECOVERS, 0, 1, LAND_NONE, 0, 0, 1, calibration, page);
+      require(calibration > 0, "the repeat was sent");
+
+      // Every cycle from before the FAIL response to past the repeat, with each ending of the
+      // repeat and each kind of commit in turn, the FAIL at entry 0 or 1
+      for (int d = -3; d <= calibration + 3; d++) lands.push_back(d);
+      foreach (lands[i]) begin
+        tb_info($sformatf("page %0d of %0d: commit %0d cycles from the FAIL response", i + 1, lands.size(), lands[i]));
+        repeat_page(i % 3, (i / 6) % 2, (i / 3) % 2 == 0, LAND_AFTER_RESPONSE, lands[i], (i + 1) % 8,
+                    env.rng.range(0, 2), window, page);
+      end
+      // Land again where a concurrent register access moved the commit by a cycle
+      for (int d = -1; d <= calibration + 1; d++)
+        for (int tries = 0; tries < 3 && !repeat_landed.exists(d); tries++)
+          repeat_page(tries, 0, 1, LAND_AFTER_RESPONSE, d, 4, env.rng.range(0, 2), window, page);
+      for (int d = -1; d <= calibration + 1; d++)
+        if (!repeat_landed.exists(d)) tb_error($sformatf("no commit landed %0d cycles after the FAIL response", d));
+
+      tb_info("commits while the repeat waits behind a held first read, and while the repeat is held");
+      repeat_page(REPEAT_DECODE_FAILS, 1, 1, LAND_BEHIND_FIRST_READ, 20, 1, 0, window, page);
+      repeat_page(REPEAT_FAILS, 0, 0, LAND_BEHIND_FIRST_READ, 200, 2, 2, window, page);
+      repeat_page(REPEAT_FAILS, 1, 1, LAND_REPEAT_OFFERED, 10, 3, 1, window, page);
+
+      // The last page wins at entry 0 with a set that the commit before its repeat moved out of
+      // that entry; a page of its block group then reads the tracking entry
+      set_split(rr_split(8, 2, 4, 0));
+      repeat_page(REPEAT_RECOVERS, 0, 1, LAND_BEHIND_FIRST_READ, 100, 5, 0, window, page);
+      tb_info("a page of the same block group reads the tracking entry that the repeat's success wrote");
+      set_split(rr_split(8, 2, 4, 1));
+      after = image_page(page.die, group_row(page.row, 3), page.ptype, 8'h01, POL_AUTO, 1.4e-2);
+      serve_at(after, 0, repeat_failed_set, noisy_image(after, 0, 5e-4));
+      serve_at(after, 0, repeat_moved_set, noisy_image(after, 0, 5e-4));
+      post(after);
+      finish_checks();
+      report_recovery();
+      if (after.req_offsets.size() > 1)
+        tb_info($sformatf("the tracking read went out at 0x%014h, the repeat had won at 0x%014h", after.req_offsets[1],
+                          page.req_offsets[2]));
+      engine_defaults();
+    endtask
+
+    // Commits landing while the FAIL repeat of a tracking read that names a retry entry waits.
+    // The specification's repeat rule has the repeat send the failed read's offsets whatever
+    // commits land before it, as for a retry read, and the walk skips every set already tried
+    // for the page, the failed one included. Its rule for commits in flight has requests sent
+    // after a commit use the new table; the recovery model takes the repeat rule, which is also
+    // what a user expects of a repeat after a read failure.
+    task test_commit_track_repeat();
+      int window;
+      int calibration;
+      setup(5, 8);
+      engine_defaults();
+      set_split(rr_split(8, 2, 4, 1));
+      env.chan.rsp_latency_min = 0;
+      env.chan.rsp_latency_max = 0;
+      repeat_landed.delete();
+
+      tb_info("a tracking read that fails with no commit, to measure the wait to its repeat");
+      track_repeat_page(LAND_NONE_CYCLE, 0, 1, calibration);
+      require(calibration > 0, "the repeat was sent");
+      for (int d = -3; d <= calibration + 1; d++) begin
+        tb_info($sformatf("commit %0d cycles from the FAIL response of the tracking read", d));
+        track_repeat_page(d, (d + 4) % 8, (d + 3) % 3, window);
+      end
+      for (int d = -1; d < calibration; d++)
+        for (int tries = 0; tries < 2 && !repeat_landed.exists(d); tries++)
+          track_repeat_page(d, (d + 4) % 8, tries, window);
+      for (int d = -1; d < calibration; d++)
+        if (!repeat_landed.exists(d)) tb_error($sformatf("no commit landed %0d cycles after the FAIL response", d));
+      finish_checks();
+      report_recovery();
+      engine_defaults();
+    endtask
+
     task run(string name);
       case (name)
         "top_commit_scan": test_commit_scan();
         "top_commit_parity": test_commit_parity();
+        "top_commit_repeat": test_commit_repeat();
+        "top_commit_track_repeat": test_commit_track_repeat();
         default: super.run(name);
       endcase
     endtask
   endclass
-
-  typedef tb_commit_tests tb_suite;

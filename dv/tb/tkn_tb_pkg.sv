@@ -482,6 +482,8 @@ package tkn_tb_pkg;
     int req_sense[$];
     int req_mask[$];
     bit [55:0] req_offsets[$];
+    // Cycles each response of the job waited for s_rsp_ready, in the order taken
+    int rsp_waits[$];
   endclass
 
   class tb_read;
@@ -1522,6 +1524,9 @@ package tkn_tb_pkg;
     int rsp_fail_pairs;
     int rsp_wait_max;
     longint unsigned last_close[bit [31:0]];
+    // Response offered and not taken in the last cycle: its tag (-1 for none) and cycles waited
+    int rsp_held_tag = -1;
+    int rsp_held_cycles;
 
     // Host write stream: beats with TLAST in bit 64
     bit [64:0] host_beats[$];
@@ -1600,5 +1605,6 @@ package tkn_tb_pkg;
 `include "tkn_tb_write_tests.svh"
 `include "tkn_tb_engine_tests.svh"
 `include "tkn_tb_commit_tests.svh"
+`include "tkn_tb_hold_tests.svh"
 
 endpackage

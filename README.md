@@ -139,7 +139,9 @@ tests and cover points of each feature of the specification.
 
 A test listed in `KNOWN_FAILING` in the Makefile still runs in every
 `make test`, is reported as `KNOWN` and counts in neither number of the
-closing line; each one is in the known issues below with its reason. The
+closing line; each one is in the known issues below with its reason. Its
+run ends on the failure and leaves no coverage data, so the coverage
+report neither waits for it nor merges it. The
 tools used are Verilator 5, slang, Yosys, SymbiYosys, OpenSTA, OpenROAD and
 Icarus Verilog, with Debian's `zlib1g-dev` for the model's CRC and `rumur`
 for `make model`.
@@ -428,8 +430,29 @@ the layout line below says where the runs stand.
   table, so after two commits the walk can read a tried set again or skip
   one never tried. Commits closer together than a walk's search (up to about
   130 cycles) restart it each time and hold off that page's walk and every
-  table operation behind it, with no bound in the specification (row 49). No
-  test lands a commit while a FAIL repeat waits (row 48).
+  table operation behind it, with no bound in the specification (row 49).
+- `top_commit_track_repeat` fails and is listed in `KNOWN_FAILING`. A page
+  whose tracking entry names retry entry 0 gets a FAIL on its tracking read,
+  and a commit moves that set to entry 1 and puts an untried set into entry
+  0. When the commit's access phase ends from 3 cycles before to 4 cycles
+  after the FAIL response is taken, the repeat goes out at the new entry 0,
+  14 cycles after the response instead of 7, and the retry walk then reads
+  the failed set again at entry 1. The specification's repeat rule and the
+  recovery model send the failed read's offsets and skip that set as tried,
+  and commits landing 5 or 6 cycles after the response, still before the
+  repeat is offered, do leave the repeat at the failed set. The rule for a
+  commit while reads are in flight (requests sent after it use the new
+  table) can be read the other way for the repeat of a tracking read, so the
+  specification should name that repeat as well; the second read of a tried
+  set breaks the walk's skip rule on either reading.
+- A FAIL repeat of a retry read that succeeds after a commit moved its entry
+  writes the tracking entry with that entry's code, as the specification
+  states, although the code then names other offsets. In `top_commit_repeat`
+  the next page of the block group made its tracking read at the moved
+  entry (seed 41: +2, where the repeat had won at +54). An update of a read
+  sent before a commit is dropped for this reason, and the specification
+  has no such rule for a repeat sent after one. The record of that repeat
+  carries the entry's code with the offsets that were read.
 - A success on a valley probe reports `LEVEL_CODE` 16 with the probe's
   offsets and writes the tracking entry with code 16, but a probe does not
   write the die's learned set, so the next page's tracking read of that
@@ -437,8 +460,16 @@ the layout line below says where the runs stand.
 - A response of a `hard` job waits while the queue that any codeword of its
   read could need is full, even when every codeword was delivered, because
   the response port's ready no longer looks at this cycle's delivery marks.
-  The batch queue (8 entries) fills only while completions are held back,
-  and no test aims at it.
+  The batch queue (8 entries) fills only while completions are held back.
+  In `top_hard_batch_full`, with the completion ring halted by a record
+  write error, the block took the second FAIL responses of 10 `hard` jobs
+  and then held the next one for 5,025 cycles, and the response of a repeat
+  that had delivered every codeword of its page was held for 3,022 cycles,
+  until `CQ_RESUME`. With an AXI slave that takes no write address it held
+  one after 12. The held responses were taken 18 and 19 cycles after
+  `CQ_RESUME` and 13 cycles after the slave took writes again, and every
+  codeword completed once in job order. The specification gives no bound
+  for such a hold.
 - `STATUS[19:16]` counts pages still in their first step too, because a job
   with policy `auto` takes a recovery context at its first read, and at most
   4 write jobs can be in flight.
