@@ -139,7 +139,9 @@ tests and cover points of each feature of the specification.
 
 A test listed in `KNOWN_FAILING` in the Makefile still runs in every
 `make test`, is reported as `KNOWN` and counts in neither number of the
-closing line; each one is in the known issues below with its reason. The
+closing line; each one is in the known issues below with its reason. Its
+run ends on the failure and leaves no coverage data, so the coverage
+report neither waits for it nor merges it. The
 tools used are Verilator 5, slang, Yosys, SymbiYosys, OpenSTA, OpenROAD and
 Icarus Verilog, with Debian's `zlib1g-dev` for the model's CRC and `rumur`
 for `make model`.
@@ -407,13 +409,37 @@ the layout line below says where the runs stand.
   table, so after two commits the walk can read a tried set again or skip
   one never tried. Commits closer together than a walk's search (up to about
   130 cycles) restart it each time and hold off that page's walk and every
-  table operation behind it, with no bound in the specification (row 49). No
-  test lands a commit while a FAIL repeat waits (row 48).
-- No top-level test fills the batch queue of `hard` jobs (8 entries), which
-  fills only while completions are held back. Only `unit_rrs` (`batch_full`)
-  holds a response on it, for at most 14 completion records, so no test
-  comes near the specification's bound of 32 (row 57 of
-  `doc/design_review.rst`).
+  table operation behind it, with no bound in the specification (row 49).
+- `top_commit_track_repeat` fails and is listed in `KNOWN_FAILING`. A page
+  whose tracking entry names retry entry 0 gets a FAIL on its tracking read,
+  and a commit moves that set to entry 1 and puts an untried set into entry
+  0. When the commit's access phase ends from 3 cycles before to 4 cycles
+  after the FAIL response is taken, the repeat goes out at the new entry 0,
+  14 cycles after the response instead of 7, and the retry walk then reads
+  the failed set again at entry 1. The specification's repeat rule and the
+  recovery model send the failed read's offsets and skip that set as tried,
+  and commits landing 5 or 6 cycles after the response, still before the
+  repeat is offered, do leave the repeat at the failed set. The rule for a
+  commit while reads are in flight (requests sent after it use the new
+  table) can be read the other way for the repeat of a tracking read, so the
+  specification should name that repeat as well; the second read of a tried
+  set breaks the walk's skip rule on either reading.
+- A FAIL repeat of a retry read that succeeds after a commit moved its entry
+  writes the tracking entry with that entry's code, as the specification
+  states, although the code then names other offsets. In `top_commit_repeat`
+  the next page of the block group made its tracking read at the moved
+  entry (seed 41: +2, where the repeat had won at +54). An update of a read
+  sent before a commit is dropped for this reason, and the specification
+  has no such rule for a repeat sent after one. The record of that repeat
+  carries the entry's code with the offsets that were read.
+- A `hard` job's response waits while the batch queue (8 entries) is full
+  and one of its codewords is still undelivered, which happens only while
+  completions are held back. `top_hard_batch_full` holds them back with the
+  completion ring halted by a record write error and with an AXI slave that
+  takes no write address, and checks that every codeword completes once in
+  job order after the release. The specification bounds the hold by 32
+  completion records (row 57 of `doc/design_review.rst`), and no test comes
+  near that bound.
 - `STATUS[19:16]` counts pages still in their first step too, because a job
   with policy `auto` takes a recovery context at its first read, and at most
   4 write jobs can be in flight.
