@@ -312,13 +312,14 @@ ran on.
 | Block | Tree | Stage reached | Nets (unrouted) | DRC | Setup WNS / TNS slow (ns) | Hold WNS fast (ns) | Insertion slow min / mean / max, reference (ns) | Insertion fast min / mean / max, reference (ns) | Input-to-output paths, worst setup / hold (ns) | Cells (mm2) | Macros | Steps / wall (min) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `tkn_rlt` | final | finish | 1,667 (0) | 0 | +0.577 / 0 | +0.079 | 0.421 / 0.487 / 0.543, 0.540 | 0.177 / 0.245 / 0.299, 0.297 | none | 1,534 (0.020) | 1 | 15 / 24 | PASS |
+| `tkn_out` | final | finish | 11,344 (0) | 0 | +0.082 / 0 | +0.149 | 0.574 / 0.610 / 0.643, 0.615 | 0.245 / 0.281 / 0.321, 0.288 | 1, +0.082 / +0.575 | 11,093 (0.190) | 0 | 58 / 68 | PASS |
 | `tkn_out` | earlier constraints | finish | 11,325 (0) | 0 | +0.178 / 0 | +0.131 | 0.584 / 0.613 / 0.654, 0.625 | 0.260 / 0.287 / 0.326, 0.301 | 1, +0.178 / +0.369 | 11,068 (0.189) | 0 | 59 / 68 | PASS on the earlier tree |
 
-`tkn_out` passed on the tree whose constraints gave the AXI readies of
-`tkn_reg` and the counter index 1 ns less time, and before its counter
-multiplexer became an AND-OR tree; its worst path was that multiplexer,
-from `reg_out_cnt_idx` to `out_reg_cnt_data`. It runs again on the final
-tree. The first run of this release's `tkn_reg`, on the same earlier
+`tkn_out` passed first on the tree whose constraints gave the AXI readies
+of `tkn_reg` and the counter index 1 ns less time, and before its counter
+multiplexer became an AND-OR tree, and again on the final tree. In both
+runs its worst path is that multiplexer, from `reg_out_cnt_idx` to
+`out_reg_cnt_data`. The first run of this release's `tkn_reg`, on the same earlier
 constraints, missed setup after its clock tree on 35 outputs of kept paths
 (-0.644 ns on `reg_out_ar_ready`, up to -0.181 ns on the job-table reads),
 whose input and output pins lie up to 2 mm apart on its 2,040 um die; it
