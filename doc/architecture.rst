@@ -714,11 +714,18 @@ because a read granted then is first offered in the next cycle, on the new
 table. A retry read is chosen again by a scan from the same start as the scan
 that chose it, the entry after the walk's previous retry read, which the
 context's table code still holds. A tracking read is expanded again. Either
-is queued again without a new count, so every request offered after a commit
-uses the new table and the walk still skips the tried sets. A refresh scan
-that finds no untried entry ends the walk and takes the read back out of the
-codewords' counts. A FAIL repeat of a retry read is not refreshed: it repeats
-the set of the read it repeats, whose entry is already tried.
+is queued again without a new count, so every request offered after a commit,
+other than a repeat, uses the new table and the walk still skips the tried
+sets. A refresh scan that finds no untried entry ends the walk and takes the
+read back out of the codewords' counts.
+
+A repeat is never refreshed. It sends the set that the context still holds
+from the read it repeats (``alt`` for a retry read, ``work`` for the tracking
+read), and the walk's skip rule compares later entries with that same set. A
+grant clears the stale bits of its context in ``tkn_rrs_track`` only for a
+read that is not a repeat, so a repeat keeps the marks of the read it
+repeats, and its tracking update is dropped when that read's would be.
+Neither needs a flop beyond the repeat flag of the entry.
 
 Engine pipeline
 ~~~~~~~~~~~~~~~

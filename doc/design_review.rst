@@ -15,8 +15,9 @@ engine over a context table, rows 47 to 53 from the review of the
 registered tag lookup, retry-table commits during the walk, the readies of
 the sequencer and the tracking cache taken from flops, and the port timing
 of the block layout, rows 54 and 55 from the first layouts with those
-port constraints, and rows 56 and 57 from the sequencer's learned sets
-after a probe success and its hold of a ``hard`` job's response.
+port constraints, rows 56 and 57 from the sequencer's learned sets
+after a probe success and its hold of a ``hard`` job's response, and row 58
+from the top-level tests of retry-table commits around a FAIL repeat.
 Each row names the test or run that
 covers it. A test that does not exist yet is marked as not yet written, and
 a row whose fix is partial says what remains.
@@ -543,7 +544,7 @@ costs time or correction power within it.
      - ``top_commit_repeat`` (commits from 3 cycles before the FAIL
        response to past the repeat, behind a held first read and while the
        repeat is held); ``top_commit_track_repeat`` for the repeat of a
-       tracking read, which fails
+       tracking read (row 58)
    * - 49
      - Firmware writes ``TABLE_COMMIT`` every 64 cycles while it steps
        through retry settings, and a walk's scan needs more than 64 cycles
@@ -699,3 +700,31 @@ costs time or correction power within it.
        and ends within 32 records; every case of ``hard`` jobs checks when a
        response is held). A top-level test that fills the batch queue is not
        yet written
+   * - 58
+     - A page's tracking entry names retry entry 0 (set F), and the tracking
+       read at F gets a FAIL. A commit that puts an untried set M into entry
+       0 and F into entry 1 lands from 3 cycles before to 4 cycles after the
+       FAIL response is taken. The queued repeat is refreshed like a first
+       tracking read and goes out at M, 14 cycles after the response instead
+       of 7, and the walk then reads F again at entry 1. In a second case, a
+       retry read at entry 0 gets a FAIL, a commit gives entry 0 other
+       offsets and the repeat at the old set succeeds. Its grant clears the
+       stale marks, so the tracking entry gets code 0, which names offsets
+       that were never read, and the next page of the block group makes its
+       tracking read there.
+     - serious
+     - A repeat is never refreshed and sends the set that the context still
+       holds from the read it repeats, so the walk skips that set as tried.
+       A grant clears the stale marks of its context only for a read that
+       is not a repeat, so a repeat's tracking update is dropped when the
+       read it repeats was sent before a commit or a flush of its die. The
+       specification states both, with the tracking read's repeat as an
+       example, and the recovery model keeps the send time of the repeated
+       read for the drop rule. No flop is added.
+     - ``top_commit_track_repeat``, ``unit_rrs``
+       (``ladder_commit_track_repeat_0`` and ``_1``,
+       ``ladder_commit_retry_repeat``, the dropped update checked at the
+       update port), ``a_offer_repeat_set`` in the checker of
+       ``tkn_rrs``. ``top_commit_repeat`` runs the second case, but no
+       top-level test yet tells the dropped update apart at the request
+       port

@@ -866,10 +866,17 @@ table differ from every tried set, and the entries between are skipped. A
 commit that lands during the search for the next walk entry therefore
 restarts that search, and a retry read that has been chosen but not yet
 offered when a commit lands is chosen again. If no untried entry is left,
-the walk ends without that read, which is not counted. A repeat after a FAIL
-is not chosen again: it sends the offsets of the failed read whatever
-commits land before it, and the failed read's set stays the tried set of its
-entry.
+the walk ends without that read, which is not counted.
+
+The repeat of a hard re-read (see read failures during recovery), that of
+the tracking read included, is neither chosen nor expanded again. It sends
+the offsets and the offset code of the read it repeats, whatever commits land
+between the two, and the set of a repeated tracking or retry read stays a
+tried set. For example, a page's tracking entry names retry entry 0, which
+holds set F, and the tracking read at F gets a FAIL. A commit then puts an
+untried set M into entry 0 and F into entry 1, before the repeat is sent. The
+page reads the default levels, F, F (the repeat, code 0), M (entry 0) and
+then entry 2, because entry 1 holds F, which was already tried.
 
 Every failing codeword keeps one best read: the offset set, code,
 syndrome weight and raw ones count of its read with the lowest syndrome
@@ -1124,7 +1131,11 @@ code names a retry entry.
 An update is dropped when its winning read (for a soft decode, its centre
 set) was sent or copied before a retry-table commit and its code names a
 retry entry, or before an ``RLT_FLUSH`` of its die, since the code may no
-longer name the offsets that were read.
+longer name the offsets that were read. The repeat of a hard re-read sends
+the offsets of the read it repeats, so for this rule it counts as sent when
+that read was sent. A repeat that succeeds after a commit therefore updates
+no entry when its code names a retry entry, even if the repeat itself was
+sent after the commit.
 
 Operations meeting on one entry are ordered as follows. A sweep is atomic
 for the entries it covers. While an aging or commit sweep runs, or a flush of
@@ -1567,9 +1578,10 @@ Concurrent requests
      - The fetch completes and its job is admitted and run; no further
        fetch starts
    * - Retry-table commit while reads are in flight
-     - Requests sent after the commit use the new table; earlier requests
-       and every step that has copied its working offsets keep theirs;
-       tracking entries naming a retry entry are invalidated by a sweep
+     - Requests sent after the commit use the new table, except a repeat,
+       which sends the offsets of the read it repeats; earlier requests and
+       every step that has copied its working offsets keep theirs; tracking
+       entries naming a retry entry are invalidated by a sweep
    * - LLR-table commit during a soft decode
      - The conversion in progress keeps the old table; later conversions
        use the new one
@@ -1582,7 +1594,8 @@ Concurrent requests
    * - Retry-table commit or ``RLT_FLUSH`` while a recovery read is in
        flight
      - The read's success updates no tracking entry when its code names a
-       retry entry (commit) or its die was flushed
+       retry entry (commit) or its die was flushed; a repeat counts as sent
+       with the read it repeats
    * - ``BF_THR`` write during a decode
      - Takes effect at the next threshold selection
    * - ``ERASE_THR`` write during a codeword

@@ -242,7 +242,15 @@ Recovery
      - none
    * - The same for the FAIL repeat of a tracking read whose code names a
        retry entry (Recovery, Read failures during recovery)
-     - ``top_commit_track_repeat``, which fails (README, known issues)
+     - ``top_commit_track_repeat``, ``unit_rrs``
+       (``ladder_commit_track_repeat_0``)
+     - none
+   * - A repeat that succeeds after a commit, of a read sent before it,
+       updates no tracking entry naming a retry entry (Tracking cache)
+     - ``unit_rrs`` (``ladder_commit_track_repeat_1``,
+       ``ladder_commit_retry_repeat``, which check the update port).
+       ``top_commit_repeat`` runs the case, but its next page reads the
+       same set whether it comes from the tracking entry or from the walk
      - none
    * - Valley search, its final read and the learned set (Valley search)
      - ``top_recovery_valley``, ``top_recovery_valley_base``,

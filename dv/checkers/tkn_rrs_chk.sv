@@ -1218,6 +1218,29 @@ module tkn_rrs_offer_chk (
   cov_offer_walk_read :
   cover property (@(posedge clk) disable iff (!rst_n) rec_grant && first_retry && (rec_offsets == expected));
 
+  // Set of each context's last read that was not a repeat
+  logic repeat_read;
+  logic [TKN_OFFSETS_W-1:0] last_offsets[TKN_RCTX];
+
+  always_comb begin
+    repeat_read = ctx_ctrl_all[rec_ctx*RC_W+RC_ATT] &&
+        (ctx_ctrl_all[rec_ctx*RC_W+RC_KIND+:RRS_KIND_W] inside {RRS_KIND_TRACK, RRS_KIND_RETRY, RRS_KIND_FINAL});
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry_index = 0; entry_index < TKN_RCTX; entry_index++) last_offsets[entry_index] <= '0;
+    end else if (rec_grant && !ctx_ctrl_all[rec_ctx*RC_W+RC_ATT]) begin
+      last_offsets[rec_ctx] <= rec_offsets;
+    end
+  end
+
+  // A repeat after a FAIL sends the set of the read it repeats, whatever commits came between
+  a_offer_repeat_set :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_grant && repeat_read |-> rec_offsets == last_offsets[rec_ctx])
+  else $error("tkn_rrs_offer_chk: repeat of context %0d offered with 0x%014h, its read went out with 0x%014h",
+              rec_ctx, rec_offsets, last_offsets[rec_ctx]);
+
 endmodule
 
 bind tkn_rrs_lad tkn_rrs_offer_chk u_rrs_offer_chk (

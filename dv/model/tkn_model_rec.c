@@ -17,7 +17,7 @@
  * page keeps every state that those windows allow, and each request of the
  * design keeps only the states that could have issued it. A hard read at a
  * retry entry has no such window: it uses the table in effect in the cycle it
- * is sent.
+ * is sent. A repeat after a FAIL sends the set of the read it repeats.
  */
 
 #define REC_MAX_STATES  32
@@ -802,8 +802,11 @@ static int emit_hard(const rec_page_t *page, const rec_state_t *s, int kind, int
     t.kind = kind;
     t.code = code;
     t.sense = 0;
-    t.req_at = rec.now;
-    t.req_since = rec.since;
+    /* A repeat sends the set of the read it repeats and counts as sent with it */
+    if (!s->repeat) {
+        t.req_at = rec.now;
+        t.req_since = rec.since;
+    }
     t.mask = mask;
     t.offsets = off_mask(offsets, s->levels, page->ptype);
     for (int c = 0; c < REC_CWS; c++) {

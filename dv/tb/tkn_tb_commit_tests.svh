@@ -518,9 +518,9 @@
     // Commits landing while a FAIL repeat of a retry read waits. The specification has the
     // repeat send the offsets of the failed read, whatever commits land before it, and that set
     // stays the tried set of its entry; the recovery model and the explicit reads below check
-    // both. It also has a success of that repeat write the tracking entry with the entry's code,
-    // which the commit may have given other offsets; the last page shows where the next tracking
-    // read of its block group then goes.
+    // both. A success of that repeat writes no tracking entry when a commit came after the read
+    // it repeats was sent, because the entry's code may then name other offsets; the recovery
+    // model checks where the next page of its block group then reads.
     task test_commit_repeat();
       tb_job page;
       tb_job after;
@@ -560,10 +560,10 @@
       repeat_page(REPEAT_FAILS, 1, 1, LAND_REPEAT_OFFERED, 10, 3, 1, window, page);
 
       // The last page wins at entry 0 with a set that the commit before its repeat moved out of
-      // that entry; a page of its block group then reads the tracking entry
+      // that entry, so its tracking update is dropped; a page of its block group follows
       set_split(rr_split(8, 2, 4, 0));
       repeat_page(REPEAT_RECOVERS, 0, 1, LAND_BEHIND_FIRST_READ, 100, 5, 0, window, page);
-      tb_info("a page of the same block group reads the tracking entry that the repeat's success wrote");
+      tb_info("a page of the same block group, which finds no tracking entry from the repeat's success");
       set_split(rr_split(8, 2, 4, 1));
       after = image_page(page.die, group_row(page.row, 3), page.ptype, 8'h01, POL_AUTO, 1.4e-2);
       serve_at(after, 0, repeat_failed_set, noisy_image(after, 0, 5e-4));
@@ -572,7 +572,7 @@
       finish_checks();
       report_recovery();
       if (after.req_offsets.size() > 1)
-        tb_info($sformatf("the tracking read went out at 0x%014h, the repeat had won at 0x%014h", after.req_offsets[1],
+        tb_info($sformatf("its second read went out at 0x%014h, the repeat had won at 0x%014h", after.req_offsets[1],
                           page.req_offsets[2]));
       engine_defaults();
     endtask

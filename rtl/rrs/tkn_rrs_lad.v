@@ -610,6 +610,7 @@ module tkn_rrs_lad (
       .upd_soft         (rrs_upd_soft),
       .rd_sent          (rec_grant),
       .rd_sent_ctx      (rec_ctx),
+      .rd_sent_repeat   (rrs_ctx_ctrl_all[rec_ctx*RC_W+RC_ATT]),
       .soft_start       (rrs_soft_start),
       .soft_start_ctx   (rrs_softq_head),
       .alloc_push       (alloc_push),

@@ -120,11 +120,12 @@ module tkn_rrs_reqq (
   // A read at a retry entry chosen before a commit goes back to the engine to be chosen
   // again, so that every request offered after a commit uses the new table. The commit
   // pulse counts in its own cycle too, since a grant then is offered in the next. A
-  // FAIL repeat keeps the set of the read it repeats.
+  // repeat, of a retry read or a tracking read, keeps the set of the read it repeats,
+  // which the context still holds.
   assign rrs_reqq_kind = ctx_ctrl_all[rrs_reqq_head*RC_W+RC_KIND+:RRS_KIND_W];
   assign rrs_reqq_att = ctx_ctrl_all[rrs_reqq_head*RC_W+RC_ATT];
   assign rrs_reqq_commit = exp_commit[rrs_reqq_head] || retry_commit;
-  assign rrs_reqq_stale = rrs_reqq_commit && (((rrs_reqq_kind == RRS_KIND_RETRY) && !rrs_reqq_att) ||
+  assign rrs_reqq_stale = rrs_reqq_commit && !rrs_reqq_att && ((rrs_reqq_kind == RRS_KIND_RETRY) ||
       ((rrs_reqq_kind == RRS_KIND_TRACK) && !ctx_data_all[rrs_reqq_head*RD_W+RD_TRK_CODE+RRS_SET_W-1]));
   assign rrs_reqq_pop = rec_grant || (rrs_reqq_valid && rrs_reqq_stale && !ref_valid);
 

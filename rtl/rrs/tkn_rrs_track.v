@@ -24,6 +24,7 @@ module tkn_rrs_track (
     upd_soft,
     rd_sent,
     rd_sent_ctx,
+    rd_sent_repeat,
     soft_start,
     soft_start_ctx,
     alloc_push,
@@ -74,6 +75,7 @@ module tkn_rrs_track (
   input wire upd_soft;
   input wire rd_sent;
   input wire [RRS_CTX_W-1:0] rd_sent_ctx;
+  input wire rd_sent_repeat;
   input wire soft_start;
   input wire [RRS_CTX_W-1:0] soft_start_ctx;
   input wire alloc_push;
@@ -155,7 +157,8 @@ module tkn_rrs_track (
   assign rrs_rlt_lu_valid = (TKN_RLT != 0) && rrs_lu_offer;
 
   // Stale reads: a commit, or a flush of the page's die, after the read or the
-  // soft centre was sent. An event in the cycle of the update counts too.
+  // soft centre was sent. An event in the cycle of the update counts too. A repeat
+  // sends the set of the read it repeats, so it keeps that read's marks and adds its own.
   reg [TKN_RCTX-1:0] rrs_flush_hit;
   reg [TKN_RCTX-1:0] rrs_rd_commit;
   reg [TKN_RCTX-1:0] rrs_rd_flush;
@@ -191,7 +194,7 @@ module tkn_rrs_track (
     end else begin
       rrs_rd_commit <= rrs_rd_commit | {TKN_RCTX{reg_retry_commit}};
       rrs_rd_flush  <= rrs_rd_flush | rrs_flush_hit;
-      if (rd_sent) begin
+      if (rd_sent && !rd_sent_repeat) begin
         rrs_rd_commit[rd_sent_ctx] <= reg_retry_commit;
         rrs_rd_flush[rd_sent_ctx]  <= rrs_flush_hit[rd_sent_ctx];
       end

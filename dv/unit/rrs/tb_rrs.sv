@@ -1518,6 +1518,9 @@ module tb_rrs #(
     case_ladder_commit_scan(2);
     case_ladder_commit_scan(3);
     case_ladder_commit_waiting();
+    case_ladder_commit_track_repeat(1'b0);
+    case_ladder_commit_track_repeat(1'b1);
+    case_ladder_commit_retry_repeat();
     case_ladder_crc_end();
     case_ladder_pilot_done();
     case_ladder_probe_learn();

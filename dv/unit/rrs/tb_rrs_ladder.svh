@@ -1649,6 +1649,76 @@
     end
   endtask
 
+  // Tracking read at retry entry 0 that gets a FAIL, with a commit at its response that puts
+  // an untried set into entry 0. Entry 1 already holds the failed set. The repeat keeps the
+  // failed set and code 0. When it wins, its tracking update is dropped, because its set was
+  // read before the commit. Otherwise the walk reads the new entry 0, skips entry 1 as tried
+  // and reads entry 2.
+  task automatic case_ladder_commit_track_repeat(input bit repeat_wins);
+    int index;
+    logic [TKN_OFFSETS_W-1:0] failed_set;
+    logic [TKN_OFFSETS_W-1:0] moved_set;
+    if (TB_RLT == 0) begin
+      $display("[unit_rrs] ladder_commit_track_repeat_%0d not run: this build has no tracking cache",
+               repeat_wins);
+      return;
+    end
+    script_begin($sformatf("ladder_commit_track_repeat_%0d", repeat_wins), 80 + int'(repeat_wins));
+    reg_retry_act[TKN_OFFSETS_W*1+:TKN_OFFSETS_W] = reg_retry_act[0+:TKN_OFFSETS_W];
+    reg_retry_kept = reg_retry_act;
+    failed_set = retry_set(0, 0);
+    moved_set = used_only(uniform_set(10), 0);
+    add_job(24, 2, 0, 8'h01, TKN_POL_AUTO, 0);
+    rlt_hit[24] = 1'b1;
+    rlt_code[24] = 0;
+    exp_lookups[24] = 1;
+    index = hard_read(24, 8'h01, '0, TKN_CODE_DEFAULT);
+    set_out(index, 0, dec_fail(300, 9000));
+    index = add_step(24, TKN_SENSE_HARD, 8'h01, failed_set, 8'd0, 1'b1, 8'h00);
+    steps[index].commit = 1'b1;
+    commit_entry = 0;
+    commit_value = uniform_set(10);
+    index = hard_read(24, 8'h01, failed_set, 8'd0);
+    if (repeat_wins) begin
+      set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 3, 11, 50, 9000));
+      expect_record(24, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 11, 3, 3, 8'd0, failed_set);
+    end else begin
+      set_out(index, 0, dec_fail(290, 9000));
+      index = hard_read(24, 8'h01, moved_set, 8'd0);
+      set_out(index, 0, dec_fail(280, 9000));
+      index = hard_read(24, 8'h01, retry_set(2, 0), 8'd2);
+      set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 2, 6, 40, 9000));
+      expect_record(24, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 6, 2, 5, 8'd2, retry_set(2, 0));
+      expect_update(24, 2);
+    end
+    script_finish(CASE_CYCLES);
+    if (commits_done != 1) fail_check($sformatf("%0d commits made, expected 1", commits_done));
+    script_end();
+  endtask
+
+  // Retry read at entry 0 that gets a FAIL, with a commit at its response that changes entry
+  // 0. The repeat reads the failed set and wins, and its tracking update is dropped.
+  task automatic case_ladder_commit_retry_repeat();
+    int index;
+    logic [TKN_OFFSETS_W-1:0] failed_set;
+    script_begin("ladder_commit_retry_repeat", 82);
+    failed_set = retry_set(0, 0);
+    add_job(25, 5, 0, 8'h01, TKN_POL_AUTO, 0);
+    exp_lookups[25] = (TB_RLT != 0) ? 1 : 0;
+    index = hard_read(25, 8'h01, '0, TKN_CODE_DEFAULT);
+    set_out(index, 0, dec_fail(300, 9000));
+    index = add_step(25, TKN_SENSE_HARD, 8'h01, failed_set, 8'd0, 1'b1, 8'h00);
+    steps[index].commit = 1'b1;
+    commit_entry = 0;
+    commit_value = uniform_set(10);
+    index = hard_read(25, 8'h01, failed_set, 8'd0);
+    set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 4, 9, 60, 9000));
+    expect_record(25, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 9, 4, 3, 8'd0, failed_set);
+    script_finish(CASE_CYCLES);
+    if (commits_done != 1) fail_check($sformatf("%0d commits made, expected 1", commits_done));
+    script_end();
+  endtask
+
   // Ladder ending in a CRC mismatch, with a soft read that is not delivered intact
   task automatic case_ladder_crc_end();
     int index;

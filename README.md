@@ -410,28 +410,11 @@ the layout line below says where the runs stand.
   one never tried. Commits closer together than a walk's search (up to about
   130 cycles) restart it each time and hold off that page's walk and every
   table operation behind it, with no bound in the specification (row 49).
-- `top_commit_track_repeat` fails and is listed in `KNOWN_FAILING`. A page
-  whose tracking entry names retry entry 0 gets a FAIL on its tracking read,
-  and a commit moves that set to entry 1 and puts an untried set into entry
-  0. When the commit's access phase ends from 3 cycles before to 4 cycles
-  after the FAIL response is taken, the repeat goes out at the new entry 0,
-  14 cycles after the response instead of 7, and the retry walk then reads
-  the failed set again at entry 1. The specification's repeat rule and the
-  recovery model send the failed read's offsets and skip that set as tried,
-  and commits landing 5 or 6 cycles after the response, still before the
-  repeat is offered, do leave the repeat at the failed set. The rule for a
-  commit while reads are in flight (requests sent after it use the new
-  table) can be read the other way for the repeat of a tracking read, so the
-  specification should name that repeat as well; the second read of a tried
-  set breaks the walk's skip rule on either reading.
-- A FAIL repeat of a retry read that succeeds after a commit moved its entry
-  writes the tracking entry with that entry's code, as the specification
-  states, although the code then names other offsets. In `top_commit_repeat`
-  the next page of the block group made its tracking read at the moved
-  entry (seed 41: +2, where the repeat had won at +54). An update of a read
-  sent before a commit is dropped for this reason, and the specification
-  has no such rule for a repeat sent after one. The record of that repeat
-  carries the entry's code with the offsets that were read.
+- The tracking update of a repeat that succeeds after a retry-table commit,
+  of a read sent before it, is dropped, and only `unit_rrs` checks this at
+  the update port. In `top_commit_repeat` the next page of the block group
+  reads the same set from the retry walk as it would from the tracking
+  entry, so no top-level test yet tells the two apart.
 - A `hard` job's response waits while the batch queue (8 entries) is full
   and one of its codewords is still undelivered, which happens only while
   completions are held back. `top_hard_batch_full` holds them back with the
