@@ -154,8 +154,8 @@ has no wire parasitics, so it is optimistic.
 | Result | Value | Target | Make target |
 |---|---|---|---|
 | Throughput, 64 pages (512 codewords) from the cell model, output always ready | cell model target 1.077e-3, realized RBER 1.026e-3; `s_rd_tready` never dropped; 512 of 512 (100%) finished in `tkn_bfd` | never drops at RBER 1e-3; at least 99.5% | `make test-top_throughput` |
-| Bit-flipping success within 8 iterations, model, BSC RBER 1e-3 | 1,996 of 2,000 (99.80%), no wrong codeword | at least 99.5% | `make bf-rate` |
-| Soft decoding accuracy, model | at RBER 1.117e-2 (target 1.1174e-2, TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with the table computed from the channel (0xFBA97321) fails 342 (1.710%), with the reset table 1,909 (9.545%); float sum-product fails 98; no wrong codeword | fixed point at most 2% | `make accuracy` |
+| Bit-flipping success within 8 iterations, model, BSC RBER 1e-3 | 1,996 of 2,000 (99.80%), no wrong codeword | at least 99.5% | `make bf-rate`, final tree |
+| Soft decoding accuracy, model | at RBER 1.117e-2 (target 1.1174e-2, TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with the table computed from the channel (0xFBA97321) fails 342 (1.710%), with the reset table 1,909 (9.545%); float sum-product fails 98; no wrong codeword | fixed point at most 2% | `make accuracy`, on the previous release's tree, whose model sources this release does not change; this release's run was stopped during the final 20,000 codewords to free the cores for CI |
 | Cycles per soft iteration, top level | worst 603 (11 stall cycles), as the checker of `tkn_lsd` reported it in the soft tests of `.ci/run` | at most 700 | `make soft-latency` |
 | RTL against the model | final bits, iterations and corrected bits equal on every codeword of the unit and top-level tests | every codeword | `make test` |
 | Coverage of the RTL, unit and top-level tests of the three builds | lines 99.5% (4,224 of 4,247), branches 98.6% (1,455 of 1,476), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 116 test-plan cover points, every one hit | at least 90% of lines and of branches, every cover point hit | `make coverage` |
@@ -166,7 +166,7 @@ has no wire parasitics, so it is optimistic.
 | Setup, default build, slow corner (1.08 V, 125 C), before placement, RTL of the previous release | worst +3.238 ns (`tkn_rrs`, engine context select to a context entry); no failing endpoint; no input reaches an output through logic alone | no negative slack, no input-to-output path | `make synth` |
 | Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, RTL of the previous release | worst -0.270 ns, 2,999 endpoints in `tkn_cnu`, `tkn_lsd`, `tkn_cbm` and `tkn_rlt`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
 | Standard-cell area, default and `TKN_SOFT=0`, RTL of the previous release | 5.746 mm2 and 3.318 mm2, a share of 57.7%; in `TKN_SOFT=0`, setup worst +3.134 ns at the slow corner, hold -0.185 ns before repair | `TKN_SOFT=0` at most 40% of the default | `make synth-soft0` |
-| Layout, unit by unit | no block passes in this release: `tkn_out` routes with no DRC and +0.438 ns setup but fails hold at the fast corner by 0.093 ns on 78 output ports; `tkn_reg`, `tkn_cnu` and `tkn_hdp` were stopped in their flows; `tkn_rlt` passed in the previous release, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
+| Layout, unit by unit | 2 of 10 blocks pass on the final tree: `tkn_rlt` (setup +0.577 ns, hold +0.079 ns) and `tkn_out` (setup +0.082 ns, hold +0.149 ns), every net routed and no DRC; `tkn_reg` and `tkn_cbm` were stopped in their flows, the other six did not run, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
 | Declared on-chip RAM, RTL of the previous release (no array changed since) | 343,808 bits in 84 macros holding 614,400 bits | at most 344,064 bits | `make synth` |
 | Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of the previous release | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus 13, cell models without timing, 135 s and 51 s of simulation) | every control output known after reset | `make gate-reset` |
 | Gate-level top-level test, default netlist of the previous release | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 47 corrected and 1 uncorrectable codeword, 58,384 cycles in 128 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,501 cycles in 53 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values | passes one top-level test | `make gate-top` |
@@ -314,6 +314,8 @@ ran on.
 | `tkn_rlt` | final | finish | 1,667 (0) | 0 | +0.577 / 0 | +0.079 | 0.421 / 0.487 / 0.543, 0.540 | 0.177 / 0.245 / 0.299, 0.297 | none | 1,534 (0.020) | 1 | 15 / 24 | PASS |
 | `tkn_out` | final | finish | 11,344 (0) | 0 | +0.082 / 0 | +0.149 | 0.574 / 0.610 / 0.643, 0.615 | 0.245 / 0.281 / 0.321, 0.288 | 1, +0.082 / +0.575 | 11,093 (0.190) | 0 | 58 / 68 | PASS |
 | `tkn_out` | earlier constraints | finish | 11,325 (0) | 0 | +0.178 / 0 | +0.131 | 0.584 / 0.613 / 0.654, 0.625 | 0.260 / 0.287 / 0.326, 0.301 | 1, +0.178 / +0.369 | 11,068 (0.189) | 0 | 59 / 68 | PASS on the earlier tree |
+| `tkn_reg` | final | detailed route, first pass 20% through with 0 violations after 11 minutes | | | -0.012 after global route (`jt_rrs_row[6]`) | repaired at the clock tree (6,025 buffers, +0.200 with margin) | | | | 1.215 mm2 placed, 30% of the die | 0 | 116 | stopped |
+| `tkn_cbm` | final | global route, after the clock tree | | | no violation after the clock tree | repaired at the clock tree (357 buffers) | | | | 1.705 mm2 with macros, 43% of the die | 16 | 25 | stopped |
 
 `tkn_out` passed first on the tree whose constraints gave the AXI readies
 of `tkn_reg` and the counter index 1 ns less time, and before its counter
@@ -325,6 +327,18 @@ constraints, missed setup after its clock tree on 35 outputs of kept paths
 whose input and output pins lie up to 2 mm apart on its 2,040 um die; it
 was stopped there, the budgets were widened to include that wire, and it
 runs again.
+
+The runs of `tkn_reg` and `tkn_cbm` were stopped to free the cores for
+synthesis and CI. `tkn_reg` on its die of 2,040 um routed the first fifth of
+its first detailed-route pass with no violation, against 75,658 violations
+after the whole first pass of the previous release's run on a die of
+1,521 um. A split of `tkn_cnu` into 8 placed abstracts of one group of 16
+lanes (`tkn_cnu_lanes`, 781 port bits) was tried: that group alone routed
+with no violation in 107 minutes of detailed routing on 2 shared cores, but
+the configuration that places the 8 abstracts in `tkn_cnu` was not finished
+and is not in this release, so `tkn_cnu` and `tkn_lsd` still have no
+layout. `tkn_hdp`, `tkn_enc`, `tkn_sfb` and `tkn_rrs` did not run in this
+release.
 
 The previous release's runs, on its RTL and constraints, reached these
 stages: `tkn_out` finished with hold at the fast corner failing by
@@ -368,30 +382,29 @@ the layout line below says where the runs stand.
   copy of the retry table (estimated at 0.085 mm2 in both builds) and before
   the tried-entry generations of the recovery contexts and the registered
   tag lookup (about 250 and 100 flops more), none of which was synthesized.
-- `make synth`, `make synth-soft0`, `make gate-reset` and `make gate-top`
-  did not run on the RTL of this release, because the layout runs held six
-  of the eight cores and synthesis waits until they end. Every synthesis,
-  timing and gate-level figure in this README is from the RTL before the
-  kept retry table was added.
-- `make pnr` has no block that passes in this release. `tkn_out` routes
-  with no DRC and meets setup but fails hold at the fast corner on 78 output
-  ports (-0.093 ns), because the port delays carry one clock latency for
-  both corners; the constraints need a latency per corner. `tkn_reg`,
-  `tkn_cnu` and `tkn_hdp` were stopped in their flows, as the
-  place-and-route section gives, and `tkn_cnu` did not show that it can
-  finish in four hours on 3 cores, so it is to be split. `tkn_rlt` passed
-  in the previous release, on the constraints of that release. `tkn_cbm`,
-  `tkn_enc`, `tkn_sfb` and `tkn_rrs` were not run again, and `tkn_lsd` has
-  not been run.
+- `make synth-soft0`, `make gate-reset` and `make gate-top` did not run on
+  the RTL of this release, because the layout runs held six of the eight
+  cores until the release had to land. Their figures in this README, and the
+  `TKN_SOFT=0` area above, are from the RTL before the kept retry table was
+  added. `make synth` of the default build ran on the final tree beside the
+  final CI run; the measured results say what it gave.
+- `make pnr` passes for 2 of the 10 layout blocks on the final tree,
+  `tkn_rlt` and `tkn_out`, so this release is not 1.0. `tkn_reg` and
+  `tkn_cbm` were stopped in their flows (detailed routing and global
+  routing), `tkn_hdp`, `tkn_enc`, `tkn_sfb` and `tkn_rrs` did not run, and
+  `tkn_cnu` (to be split into 8 placed abstracts of one lane group, whose
+  configuration is not in this release) and `tkn_lsd` (which takes the
+  abstract of `tkn_cnu`) have no layout.
 - The stock flow spends most of a small block's time in pin access, before
   global routing and again before detailed routing (31 and 36 minutes of
   the 79 for the 1,428 cells of `tkn_rlt` on a shared machine).
 - Each block is timed alone against its port budgets. The paths kept from
   an input to an output through logic get the budgets of `settle_budget` in
-  `syn/tkn_top.sdc`, which no run has yet shown to be enough for the job-table
-  reads and AXI readies of `tkn_reg`, whose layout has not finished. Those 20
-  kept paths of `tkn_reg` could be registered at the cost of a cycle per
-  job-table read and a skid buffer per AXI client, which was not done.
+  `syn/tkn_top.sdc`. The budgets of `tkn_reg` held after its global routing
+  (-0.012 ns worst, one job-table read output at -0.008 ns after repair) but its layout did not finish, and
+  those of `tkn_cbm`, `tkn_sfb` and `tkn_hdp` have no finished layout yet.
+  The 20 kept paths of `tkn_reg` could be registered at the cost of a cycle
+  per job-table read and a skid buffer per AXI client, which was not done.
 - The port delays refer to one flop of each block, the first standard-cell
   flop by name. Neither block of a connection counts the skew between a
   neighbour's flop and that neighbour's reference flop, which the layout
