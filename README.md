@@ -163,11 +163,11 @@ has no wire parasitics, so it is optimistic.
 | Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M37 replaces M19, whose line is gone | every row killed or proved, at most two waived | `make mutants` |
 | Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority, completion arbiter, request port, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-rrs_eng_turns` and `formal-cbm`, took 157 s and 102 s inside `.ci/run` on 2 cores | every proof finishes | `make formal` |
 | Murphi models | 11 of 11 runs as expected: 4 pass, each of 7 variants without one design rule stops on its error; largest 754,283 states, the cycle model with the slot taken at the fourth beat 196,527 states in 116 s; 382 s in all | every model passes in under 5 minutes | `make model` |
-| Setup, default build, slow corner (1.08 V, 125 C), before placement, RTL of the previous release | worst +3.238 ns (`tkn_rrs`, engine context select to a context entry); no failing endpoint; no input reaches an output through logic alone | no negative slack, no input-to-output path | `make synth` |
-| Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, RTL of the previous release | worst -0.270 ns, 2,999 endpoints in `tkn_cnu`, `tkn_lsd`, `tkn_cbm` and `tkn_rlt`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
-| Standard-cell area, default and `TKN_SOFT=0`, RTL of the previous release | 5.746 mm2 and 3.318 mm2, a share of 57.7%; in `TKN_SOFT=0`, setup worst +3.134 ns at the slow corner, hold -0.185 ns before repair | `TKN_SOFT=0` at most 40% of the default | `make synth-soft0` |
+| Setup, default build, slow corner (1.08 V, 125 C), before placement, final tree | worst -0.900 ns on the top-level output `s_rsp_ready` (from `u_rrs/u_req/rsp_tag_s1`), the only failing endpoint; the worst internal path +3.117 ns (`tkn_rrs`, engine context select to a context entry); no input reaches an output through logic alone | no negative slack, no input-to-output path | `make synth` |
+| Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, final tree | worst -0.270 ns, in `tkn_cnu`, `tkn_lsd`, `tkn_cbm`, `tkn_rlt` and on the registered outputs of `tkn_reg`, `tkn_rrs`, `tkn_enc` and `tkn_ing`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
+| Standard-cell area, default (final tree) and `TKN_SOFT=0` (RTL of the previous release) | 5.899 mm2 (330,599 cells) and 3.318 mm2; against the previous release's 5.746 mm2 the share would be 57.7%; `make synth-soft0` did not run on this release | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
 | Layout, unit by unit | 2 of 10 blocks pass on the final tree: `tkn_rlt` (setup +0.577 ns, hold +0.079 ns) and `tkn_out` (setup +0.082 ns, hold +0.149 ns), every net routed and no DRC; `tkn_reg` and `tkn_cbm` were stopped in their flows, the other six did not run, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
-| Declared on-chip RAM, RTL of the previous release (no array changed since) | 343,808 bits in 84 macros holding 614,400 bits | at most 344,064 bits | `make synth` |
+| Declared on-chip RAM, final tree | 343,808 bits in 84 macros holding 614,400 bits | at most 344,064 bits | `make synth` |
 | Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of the previous release | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus 13, cell models without timing, 135 s and 51 s of simulation) | every control output known after reset | `make gate-reset` |
 | Gate-level top-level test, default netlist of the previous release | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 47 corrected and 1 uncorrectable codeword, 58,384 cycles in 128 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,501 cycles in 53 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values | passes one top-level test | `make gate-top` |
 
@@ -191,32 +191,27 @@ counts the lines of procedural blocks and the branches of `if`, `case` and
 | `sfb` | 395 of 396 | 127 of 128 |
 | `top` | 5 of 5 | 2 of 2 |
 
-`make synth` and `make synth-soft0` were not run on the RTL of this
-release. Their figures are from the RTL before the kept copy of the retry
-table was added (estimated at 0.085 mm2 of `tkn_reg` and `tkn_rrs`, not
-synthesized), before ingest and the decoder were grouped in `tkn_hdp`, which
-changes no logic, and before this release's registers on the paths between
-units and the tried-entry generations of the recovery contexts. `make synth` of the default build took
-33.5 minutes of Yosys (peak 1.8 GB) on a shared machine, and
-`make synth-soft0` 21 minutes (peak 1.2 GB). The slack of a unit is that of
-the worst path ending at one of its flops or macro pins, so the hold figure
-of `tkn_cbm` is from the decoder's flops to the slot macros.
+`make synth` ran on the final tree (21 minutes of Yosys, peak 1.8 GB, on
+3 cores beside CI); `make synth-soft0` did not, so its table below is of the
+previous release's RTL. The slack of a unit is that of the worst path ending
+at one of its flops or macro pins, so the hold figure of `tkn_cbm` is from
+the decoder's flops to the slot macros.
 
 | Unit | Cells (mm2) | Macros (mm2) | Setup, slow (ns) | Hold, fast, before repair (ns) |
 |---|---|---|---|---|
-| `tkn_cnu` | 1.119 | 1.731 (11) | +4.890 | -0.270 |
-| `tkn_rrs` | 1.068 | | +3.238 | +0.146 |
-| `tkn_reg` | 0.883 | | +4.407 | +0.170 |
-| `tkn_lsd` without `tkn_cnu` | 0.821 | 4.169 (56) | +6.903 | -0.263 |
-| `tkn_bfd` | 0.577 | | +7.477 | +0.123 |
-| `tkn_sfb` | 0.379 | | +5.463 | +0.129 |
-| `tkn_enc` | 0.352 | | +7.070 | +0.123 |
-| `tkn_ing` | 0.267 | | +6.741 | +0.128 |
-| `tkn_out` | 0.164 | | +5.874 | +0.123 |
-| `tkn_cbm` | 0.099 | 1.540 (16) | +6.618 | -0.185 |
-| `tkn_rlt` | 0.017 | 0.049 (1) | +6.414 | -0.142 |
-| Output ports | | | +4.213 | +0.030 |
-| Total | 5.746 | 7.489 (84) | +3.238 | -0.270 |
+| `tkn_rrs` | 1.145 | | +3.117 | +0.146 |
+| `tkn_cnu` | 1.121 | 1.731 (11) | +4.890 | -0.270 |
+| `tkn_reg` | 0.946 | | +4.757 | +0.164 |
+| `tkn_lsd` without `tkn_cnu` | 0.822 | 4.169 (56) | +6.903 | -0.263 |
+| `tkn_bfd` | 0.584 | | +7.273 | +0.123 |
+| `tkn_sfb` | 0.386 | | +5.580 | +0.129 |
+| `tkn_enc` | 0.343 | | +6.689 | +0.123 |
+| `tkn_ing` | 0.270 | | +6.908 | +0.128 |
+| `tkn_out` | 0.166 | | +6.164 | +0.123 |
+| `tkn_cbm` | 0.102 | 1.540 (16) | +6.619 | -0.186 |
+| `tkn_rlt` | 0.016 | 0.049 (1) | +6.408 | -0.142 |
+| Output ports | | | -0.900 | -0.170 |
+| Total | 5.899 | 7.489 (84) | -0.900 | -0.270 |
 
 The `TKN_SOFT=0` build, by `make synth-soft0`, in mm2 of standard cells:
 
@@ -385,9 +380,9 @@ the layout line below says where the runs stand.
 - `make synth-soft0`, `make gate-reset` and `make gate-top` did not run on
   the RTL of this release, because the layout runs held six of the eight
   cores until the release had to land. Their figures in this README, and the
-  `TKN_SOFT=0` area above, are from the RTL before the kept retry table was
+  `TKN_SOFT=0` area, are from the RTL before the kept retry table was
   added. `make synth` of the default build ran on the final tree beside the
-  final CI run; the measured results say what it gave.
+  final CI run.
 - `make pnr` passes for 2 of the 10 layout blocks on the final tree,
   `tkn_rlt` and `tkn_out`, so this release is not 1.0. `tkn_reg` and
   `tkn_cbm` were stopped in their flows (detailed routing and global
@@ -398,6 +393,13 @@ the layout line below says where the runs stand.
 - The stock flow spends most of a small block's time in pin access, before
   global routing and again before detailed routing (31 and 36 minutes of
   the 79 for the 1,428 cells of `tkn_rlt` on a shared machine).
+- `make synth` on the final tree misses setup by 0.900 ns on the top-level
+  output `s_rsp_ready`, against the output budget that every output now
+  has (settled within 30% of the period). The ready passes from the
+  registered response tag through the tag table's delivery marks, which the
+  hold of a `hard` job's response now looks at. Registering that lookup with
+  the tag, and setting the marks that arrive while a response is held into
+  the registered copy, is the fix; it was not made.
 - Each block is timed alone against its port budgets. The paths kept from
   an input to an output through logic get the budgets of `settle_budget` in
   `syn/tkn_top.sdc`. The budgets of `tkn_reg` held after its global routing
