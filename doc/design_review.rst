@@ -5,7 +5,7 @@ The architecture was reviewed before any design work, by working concrete
 cases through it: operations that meet on the same state, full queues, and
 errors and resets in mid-operation. The budgets were recomputed. Every fault
 below was shown with a failing case, and the architecture was changed to fix
-it.
+it, except row 59, whose fix is still to be made.
 Rows 1 to 18 come from the review of the first plan, rows 19 to 23
 from the review of the fixed plan, row 24 from the model of the
 bit-flipping rule, rows 25 to 38 from the review of the interfaces of
@@ -16,8 +16,9 @@ registered tag lookup, retry-table commits during the walk, the readies of
 the sequencer and the tracking cache taken from flops, and the port timing
 of the block layout, rows 54 and 55 from the first layouts with those
 port constraints, rows 56 and 57 from the sequencer's learned sets
-after a probe success and its hold of a ``hard`` job's response, and row 58
-from the top-level tests of retry-table commits around a FAIL repeat.
+after a probe success and its hold of a ``hard`` job's response, row 58
+from the top-level tests of retry-table commits around a FAIL repeat, and
+row 59 from the synthesis of the final tree.
 Each row names the test or run that
 covers it. A test that does not exist yet is marked as not yet written, and
 a row whose fix is partial says what remains.
@@ -728,3 +729,13 @@ costs time or correction power within it.
        ``tkn_rrs``. ``top_commit_repeat`` runs the second case, but no
        top-level test yet tells the dropped update apart at the request
        port
+   * - 59
+     - Every output must now settle within 30% of the period. The ready of
+       the response port, ``s_rsp_ready``, goes from the registered response
+       tag through the tag table's delivery marks, which the hold of a
+       ``hard`` job's response (row 57) looks at, and ``make synth`` gives
+       it -0.900 ns at the slow corner against that budget.
+     - serious
+     - Register the delivery marks of the response's tag with the tag, and
+       set into that copy the marks that arrive while the response is held.
+     - not yet written
