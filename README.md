@@ -156,10 +156,10 @@ has no wire parasitics, so it is optimistic.
 | Throughput, 64 pages (512 codewords) from the cell model, output always ready | cell model target 1.077e-3, realized RBER 1.026e-3; `s_rd_tready` never dropped; 512 of 512 (100%) finished in `tkn_bfd` | never drops at RBER 1e-3; at least 99.5% | `make test-top_throughput` |
 | Bit-flipping success within 8 iterations, model, BSC RBER 1e-3 | 1,996 of 2,000 (99.80%), no wrong codeword | at least 99.5% | `make bf-rate`, final tree |
 | Soft decoding accuracy, model | at RBER 1.117e-2 (target 1.1174e-2, TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with the table computed from the channel (0xFBA97321) fails 342 (1.710%), with the reset table 1,909 (9.545%); float sum-product fails 98; no wrong codeword | fixed point at most 2% | `make accuracy`, on the previous release's tree, whose model sources this release does not change; this release's run was stopped during the final 20,000 codewords to free the cores for CI |
-| Cycles per soft iteration, top level | worst 603 (11 stall cycles), as the checker of `tkn_lsd` reported it in the soft tests of `.ci/run` | at most 700 | `make soft-latency` |
+| Cycles per soft iteration | worst 603 (11 stall cycles), as the unit test of `tkn_lsd` reported it in the final tree's `.ci/run` | at most 700 | `make soft-latency` (previous release), `.ci/run` |
 | RTL against the model | final bits, iterations and corrected bits equal on every codeword of the unit and top-level tests | every codeword | `make test` |
-| Coverage of the RTL, unit and top-level tests of the three builds | lines 99.5% (4,224 of 4,247), branches 98.6% (1,455 of 1,476), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 116 test-plan cover points, every one hit | at least 90% of lines and of branches, every cover point hit | `make coverage` |
-| Continuous integration | 180 passed, 0 failed: lint 8, elab 3 and the input-to-output listing of 10 layout blocks, 3 simulator builds, 97 top-level tests, 11 unit tests, 4 model and code checks, 13 proofs, 29 mutant rows and the coverage report; no test is known failing, mutant row M25 is waived. 2,783 s (46.4 minutes) on 2 cores (`taskset -c 0,1`, `RUN_JOBS=2`, a cold build folder and compiler cache, package installation included) while layouts ran on the other six cores, 5,096 CPU seconds in the targets | all pass, about half an hour on 2 cores | `.ci/run` |
+| Coverage of the RTL, unit and top-level tests of the three builds | lines 99.5% (4,231 of 4,254), branches 98.6% (1,459 of 1,480), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 118 test-plan cover points, every one hit | at least 90% of lines and of branches, every cover point hit | `make coverage` |
+| Continuous integration | 183 passed, 0 failed on the final tree: lint 8, elab 3 and the input-to-output listing with budgets of 10 layout blocks, 3 simulator builds, 100 top-level tests, 11 unit tests, 4 model and code checks, 13 proofs, 29 mutant rows and the coverage report; no test is known failing, mutant row M25 is waived. 1,906 s (31.8 minutes) on 5 cores (`taskset -c 0-4`, `RUN_JOBS=5`, a cold build folder and compiler cache, package installation included) beside `make synth` on the other three, 6,989 CPU seconds in the targets; the 2-core figure (46.4 minutes) is the previous release's | all pass, about half an hour on 2 cores | `.ci/run` |
 | Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M37 replaces M19, whose line is gone | every row killed or proved, at most two waived | `make mutants` |
 | Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority, completion arbiter, request port, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-rrs_eng_turns` and `formal-cbm`, took 157 s and 102 s inside `.ci/run` on 2 cores | every proof finishes | `make formal` |
 | Murphi models | 11 of 11 runs as expected: 4 pass, each of 7 variants without one design rule stops on its error; largest 754,283 states, the cycle model with the slot taken at the fourth beat 196,527 states in 116 s; 382 s in all | every model passes in under 5 minutes | `make model` |
@@ -182,12 +182,12 @@ counts the lines of procedural blocks and the branches of `if`, `case` and
 | `cnu` | 81 of 81 | 50 of 50 |
 | `common` | 88 of 88 | 46 of 46 |
 | `enc` | 223 of 223 | 96 of 96 |
-| `ing` | 185 of 185 | 78 of 78 |
+| `ing` | 225 of 225 | 92 of 92 |
 | `lsd` | 335 of 335 | 94 of 96 |
-| `out` | 251 of 251 | 86 of 86 |
-| `reg` | 663 of 663 | 227 of 228 |
+| `out` | 257 of 257 | 86 of 86 |
+| `reg` | 671 of 671 | 229 of 230 |
 | `rlt` | 157 of 157 | 36 of 36 |
-| `rrs` | 1,241 of 1,257 | 416 of 430 |
+| `rrs` | 1,278 of 1,300 | 427 of 444 |
 | `sfb` | 395 of 396 | 127 of 128 |
 | `top` | 5 of 5 | 2 of 2 |
 
@@ -497,10 +497,11 @@ the layout line below says where the runs stand.
   starts from X, in Icarus. `make gate-top` needs about 9 GB and about 40
   minutes, so it stays outside CI.
 - `.ci/run` meets the bound of 75 minutes on 2 cores but misses the
-  specification's aim of half an hour, after three attempts: it took 46.4
-  minutes (2,783 s, 5,096 CPU seconds in its targets) with `taskset -c 0,1`
+  specification's aim of half an hour, after three attempts: in the previous
+  release it took 46.4 minutes (2,783 s, 5,096 CPU seconds in its targets) with `taskset -c 0,1`
   and `RUN_JOBS=2`, from a cold build folder and compiler cache, while the
-  layouts ran on the other six cores. The largest targets were the unit test
+  layouts ran on the other six cores. This release's run took 31.8 minutes
+  on 5 cores and was not repeated on 2. The largest targets were the unit test
   of `tkn_lsd` (368 CPU seconds for its three views), the default top-level
   build (274), the random recovery test (263) and the proof of the engine's
   turns (154). The engine proof now runs as three tasks. One simulator build
