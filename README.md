@@ -14,22 +14,48 @@ builder, the layered min-sum decoder with its check lanes, the tracking
 cache, the output unit and the write-path encoder. Where a unit still
 departs from the specification, the known issues below say so.
 
+## Design
+
+The drawing shows the instances of `tkn_top` (`rtl/top/tkn_top.v`) and
+the main paths between them. Ingest and the bit-flipping decoder sit inside
+`tkn_hdp`, and the check-node lanes inside `tkn_lsd`. The soft units are
+present only in the default and `TKN_RLT=0` builds, and the tracking cache
+only in the default and `TKN_SOFT=0` builds.
+
 ```
- APB4 ──► tkn_reg ◄──────── AXI4 master (64-bit) ───────► memory
-            │  ▲ descriptors, completions, tables            ▲
-            ▼  │                                             │ data, metadata,
-         tkn_rrs ──► request port ──► channel controller      │ bin spill
-            │  ▲  ◄── responses ◄──        │                  │
-         tkn_rlt                   16-bit AXI4-Stream         │
-                                           ▼                  │
-                    tkn_ing ──► tkn_cbm (4 hard slots) ──► tkn_out
-                       │           │   ▲       │  ▲
-                       │           ▼   │       │  │
-                       │         tkn_bfd       │  │
-                       ▼                       ▼  │
-                    tkn_sfb ──► tkn_lsd (APP = soft working set) ◄─► tkn_cnu
- 64-bit AXI4-Stream ──► tkn_enc ──► 16-bit AXI4-Stream ──► channel controller
+        APB4, irq                                   64-bit AXI4 master
+            ▲                                               ▲
+            ▼                                               ▼
+  ┌─────────────────────────────────────────────────────────────────────────┐
+  │ tkn_reg: registers, rings, tables, AXI master                           │
+  └───┬─────────┬───┬───────────────────────────────────────────┬───────┬───┘
+      │ flush,  │   ▲                                           ▲       ▲ bin
+      ▼ aging   ▼   │ jobs, tables, records                     │ data  │ spill
+   tkn_rlt ◄─► tkn_rrs ◄─────────── outcomes ─────────────── tkn_out    │
+                │ │ │                                           ▲       │
+ request port ◄─┘ │ └── write jobs ──► tkn_enc ──► 16-bit write │       │
+                  │ tags                  ▲                     │       │
+16-bit  ┌─────────┴── tkn_hdp ────┐  64-bit host                │       │
+read ──►│ tkn_ing ──► tkn_bfd     │◄───────────────────────► tkn_cbm    │
+        └───┬─────────────────────┘                             ▲       │
+            │ soft reads                       soft working set │       │
+            │                                                   ▼       │
+            ▼                                            ┌──────┴─────┐ │
+         tkn_sfb ◄── bins and LLRs in the APP memory ──► │ tkn_lsd    │ │
+            │                                            │  tkn_cnu   │ │
+            │                                            └────────────┘ │
+            └───────────────────────────────────────────────────────────┘
+
+ rst_n ──► tkn_rst_sync ──► synchronized reset of every unit, PREADY
 ```
+
+A few links are left out of the drawing. The sequencer asks `tkn_cbm` for
+the soft working set, starts the LLR conversion in `tkn_sfb` and takes the
+corrected-bit count of its read-back, and `tkn_sfb` tells `tkn_cbm` when
+conversion and read-back end. `tkn_enc` reports the end of every write job
+to the sequencer. `tkn_reg` gives ingest the row of each job for the
+descrambler seed and reads the statistics counters of `tkn_out` and the bin
+counters of `tkn_sfb`.
 
 ## Features of this release
 
@@ -45,17 +71,26 @@ departs from the specification, the known issues below say so.
   the soft-information builder and never take a hard slot. The tag lookup in
   the sequencer is registered, and ingest takes a hard slot at a codeword's
   fourth beat with no bubble in `s_rd_tready`.
+- Buffer manager with four hard slots and one soft working set, each with
+  exactly one owner at a time as it passes among ingest, the decoders, the
+  soft-information builder and output. Later codewords pass one that is in
+  recovery. Output takes a decoded working set ahead of queued hard
+  codewords and keeps only a hard offer already made, so hard traffic never
+  starves recovery.
 - Column-serial gradient bit-flipping decoder, 128 bits per cycle, at most
   8 iterations with no bubble, the decoder start registered inside the unit.
   Ingest and the decoder sit in one hierarchy module, `tkn_hdp`, so that the
   1,920-bit syndrome bus stays inside one layout block.
 - Soft decoding: centre read and up to three delta pairs merged into 3-bit
   bins with a staging bit and the malformed-read rule, conversion through
-  the job's LLR table, the bin spill and read-back over AXI with per-bin
-  counters, and a layered min-sum decoder (7-bit APP memory, two 128-lane
-  rotators, V2C FIFO, hazard scoreboard, exact early stop, at most 20
-  iterations, then a read-only check pass) that matches the bit-exact model
-  on every codeword tested, decodes decided by the check pass included.
+  the job's LLR table (one of eight), the bin spill and read-back over AXI
+  with per-bin counts of bits and of bits the decoder flipped, and a layered
+  min-sum decoder (7-bit APP memory, two 128-lane rotators, V2C FIFO, hazard
+  scoreboard, exact early stop, at most 20 iterations, then a read-only
+  check pass) that matches the bit-exact model on every codeword tested,
+  decodes decided by the check pass included. Its 128 check-node lanes keep
+  min1, min2, index and sign per row, scale by 0.75 and store the messages
+  compressed in sign-magnitude, one sign per edge.
 - Recovery ladder for policy `auto` with 8 pages in flight, kept as entries
   of one context table of flops and served by one pipelined sequencing
   engine: tracking read, retry walk that keeps room for valley search,
@@ -67,13 +102,19 @@ departs from the specification, the known issues below say so.
   step; soft policies `soft1` to `soft3`; read caps of 1 + 16 + 7 per
   codeword; every event served within the specification's bound of 64
   cycles. Every choice of the ladder has one specified outcome, and a
-  retry-table commit in any cycle of a walk gives the read the specification
-  states (the search restarts, and a chosen read not yet offered is chosen
-  again).
+  retry-table commit during a walk gives the read the specification states
+  (the search restarts, and a chosen read not yet offered is chosen again).
+  The unit test of `tkn_rrs` places one, two or three commits at 20 delays
+  from 0 to 60 cycles after the walk's table search starts, and the top-level
+  test at offsets drawn over four seeds, so not every cycle is tested.
 - Tracking cache of 1,024 entries with aging, flush and commit sweeps, and
   one pending update per recovery context, dropped when a commit or a flush
   of its die came after its read. Its readies, like those of the sequencer's
-  response port and outcome register, come from flops alone.
+  response port and outcome register, depend on flops alone, with no input
+  in their logic.
+- Output unit: CRC-32 over data and metadata, sector and metadata writes over
+  AXI only for a zero syndrome with a matching CRC, so neither uncorrectable
+  nor erased data is ever written, and the statistics counters.
 - Write path: host sectors with CRC insertion and misframe handling,
   dual-diagonal encoding, scrambled 16-bit channel stream with no idle cycle
   between the codewords of a page.
@@ -156,18 +197,22 @@ has no wire parasitics, so it is optimistic.
 | Throughput, 64 pages (512 codewords) from the cell model, output always ready | cell model target 1.077e-3, realized RBER 1.026e-3; `s_rd_tready` never dropped; 512 of 512 (100%) finished in `tkn_bfd` | never drops at RBER 1e-3; at least 99.5% | `make test-top_throughput` |
 | Bit-flipping success within 8 iterations, model, BSC RBER 1e-3 | 1,996 of 2,000 (99.80%), no wrong codeword | at least 99.5% | `make bf-rate`, final tree |
 | Soft decoding accuracy, model | at RBER 1.117e-2 (target 1.1174e-2, TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with the table computed from the channel (0xFBA97321) fails 342 (1.710%), with the reset table 1,909 (9.545%); float sum-product fails 98; no wrong codeword | fixed point at most 2% | `make accuracy`, on the previous release's tree, whose model sources this release does not change; this release's run was stopped during the final 20,000 codewords to free the cores for CI |
-| Cycles per soft iteration | worst 603 (11 stall cycles), as the unit test of `tkn_lsd` reported it in the final tree's `.ci/run` | at most 700 | `make soft-latency` (previous release), `.ci/run` |
+| Cycles per soft iteration | worst 603 (11 stall cycles), as the unit test of `tkn_lsd` reported it in the final tree's `.ci/run` | at most 700 | `make test-unit_lsd`, in `.ci/run`; `make soft-latency` did not run on the final tree |
 | RTL against the model | final bits, iterations and corrected bits equal on every codeword of the unit and top-level tests | every codeword | `make test` |
+| Read and iteration caps | no read request past 1 + 16 + 7 reads of a codeword and no decode past 8 (bit flipping) or 20 (layered) iterations, asserted by the checkers of `tkn_rrs`, `tkn_bfd` and `tkn_lsd` in every top-level test, which all passed in the final tree's `.ci/run`; the most reads one codeword used is not printed, so no worst case is measured | every recovery within the read and iteration caps | `make test`, `make test-top_recovery_caps` |
+| Invariants | one record per accepted codeword, published in job order, and every status equal to the model's, which reports success only with a zero syndrome and a matching CRC, checked by the scoreboard and the checkers of `tkn_reg`, `tkn_reg_cq` and `tkn_rrs` in every top-level test, which all passed in the final tree's `.ci/run`; in-order `CQ_TAIL` publication is also proved (formal row below) | exactly one completion per accepted codeword, in job order; success only with a zero syndrome and a matching CRC | `make test`, `make formal-reg_cq` |
+| Reset, RTL | no transfer offered or taken in reset or on the first two edges after it, asserted by the top-level checker in every top-level test; reset in mid-traffic on every port and a transfer in the first cycle after reset in each build (`top_reset_traffic`, `top_reset_ports`, `top_reset_first_cycle`, `top_reset_apb` and the `TKN_SOFT=0` and `TKN_RLT=0` versions), which all passed in the final tree's `.ci/run` | no port takes a transfer in reset; each reset alone, in mid-traffic, and an access in the first cycle after it | `make test` |
+| Code structure | 15 x 145 circulants of 128, column weights, dual-diagonal parity and a girth of at least 6 checked on `rtl/include/tkn_code.vh`, passed in the final tree's `.ci/run`; girth not measured here, because no run's printed girth is recorded | information columns of weight 4, dual-diagonal parity, no 4-cycles | `make code-selftest` |
 | Coverage of the RTL, unit and top-level tests of the three builds | lines 99.5% (4,231 of 4,254), branches 98.6% (1,459 of 1,480), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 118 test-plan cover points, every one hit | at least 90% of lines and of branches, every cover point hit | `make coverage` |
-| Continuous integration | 183 passed, 0 failed on the final tree: lint 8, elab 3 and the input-to-output listing with budgets of 10 layout blocks, 3 simulator builds, 100 top-level tests, 11 unit tests, 4 model and code checks, 13 proofs, 29 mutant rows and the coverage report; no test is known failing, mutant row M25 is waived. 1,906 s (31.8 minutes) on 5 cores (`taskset -c 0-4`, `RUN_JOBS=5`, a cold build folder and compiler cache, package installation included) beside `make synth` on the other three, 6,989 CPU seconds in the targets; the 2-core figure (46.4 minutes) is the previous release's | all pass, about half an hour on 2 cores | `.ci/run` |
-| Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M37 replaces M19, whose line is gone | every row killed or proved, at most two waived | `make mutants` |
-| Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority, completion arbiter, request port, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-rrs_eng_turns` and `formal-cbm`, took 157 s and 102 s inside `.ci/run` on 2 cores | every proof finishes | `make formal` |
+| Continuous integration | 183 passed, 0 failed on the final tree: lint 8, elab 3 and the input-to-output listing with budgets of 10 layout blocks, 3 simulator builds, 100 top-level tests, 11 unit tests, 4 model and code checks, 13 proofs, 29 mutant rows and the coverage report; no test is known failing, mutant row M25 is waived. 1,906 s (31.8 minutes) on 5 cores (`taskset -c 0-4`, `RUN_JOBS=5`, a cold build folder and compiler cache, package installation included) beside `make synth` on the other three, 6,989 CPU seconds in the targets; the 2-core figure (46.4 minutes) is the previous release's | all pass, about half an hour on 2 cores | `make ci`, by `.ci/run` |
+| Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M37 replaces M19, whose line is gone; 15 rows in control logic and 15 in data paths, as the class column of `dv/mutants/mutants.tsv` gives | 30 one-line faults, half in control logic; every row killed or proved, at most two waived | `make mutants` |
+| Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority, completion arbiter, request port, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-rrs_eng_turns` and `formal-cbm`, took 157 s and 102 s in the previous release's `.ci/run` on 2 cores | every proof finishes | `make formal` |
 | Murphi models | 11 of 11 runs as expected: 4 pass, each of 7 variants without one design rule stops on its error; largest 754,283 states, the cycle model with the slot taken at the fourth beat 196,527 states in 116 s; 382 s in all | every model passes in under 5 minutes | `make model` |
-| Setup, default build, slow corner (1.08 V, 125 C), before placement, final tree | worst -0.900 ns on the top-level output `s_rsp_ready` (from `u_rrs/u_req/rsp_tag_s1`), the only failing endpoint; the worst internal path +3.117 ns (`tkn_rrs`, engine context select to a context entry); no input reaches an output through logic alone | no negative slack, no input-to-output path | `make synth` |
+| Setup, default build, slow corner (1.08 V, 125 C), before placement, final tree | worst -0.900 ns on the top-level output `s_rsp_ready` (from `u_rrs/u_req/rsp_tag_s1`), the only failing endpoint; the worst internal path +3.117 ns (`tkn_rrs`, engine context select to a context entry); no input reaches an output through logic alone | no negative slack at 80 MHz, no input-to-output path | `make synth` |
 | Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, final tree | worst -0.270 ns, in `tkn_cnu`, `tkn_lsd`, `tkn_cbm`, `tkn_rlt` and on the registered outputs of `tkn_reg`, `tkn_rrs`, `tkn_enc` and `tkn_ing`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
 | Standard-cell area, default (final tree) and `TKN_SOFT=0` (RTL of the previous release) | 5.899 mm2 (330,599 cells) and 3.318 mm2; against the previous release's 5.746 mm2 the share would be 57.7%; `make synth-soft0` did not run on this release | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
 | Layout, unit by unit | 2 of 10 blocks pass on the final tree: `tkn_rlt` (setup +0.577 ns, hold +0.079 ns) and `tkn_out` (setup +0.082 ns, hold +0.149 ns), every net routed and no DRC; `tkn_reg` and `tkn_cbm` were stopped in their flows, the other six did not run, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
-| Declared on-chip RAM, final tree | 343,808 bits in 84 macros holding 614,400 bits | at most 344,064 bits | `make synth` |
+| Declared on-chip RAM, final tree | 343,808 bits in 84 macros holding 614,400 bits, itemized in the on-chip RAM table | at most 336 Kibit (344,064 bits), itemized | `make synth` |
 | Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of the previous release | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus 13, cell models without timing, 135 s and 51 s of simulation) | every control output known after reset | `make gate-reset` |
 | Gate-level top-level test, default netlist of the previous release | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 47 corrected and 1 uncorrectable codeword, 58,384 cycles in 128 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,501 cycles in 53 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values | passes one top-level test | `make gate-top` |
 
