@@ -78,9 +78,11 @@ counters of `tkn_sfb`.
   codewords and keeps only a hard offer already made, so hard traffic never
   starves recovery.
 - Column-serial gradient bit-flipping decoder, 128 bits per cycle, at most
-  8 iterations with no bubble, the decoder start registered inside the unit.
-  Ingest and the decoder sit in one hierarchy module, `tkn_hdp`, so that the
-  1,920-bit syndrome bus stays inside one layout block.
+  8 iterations of 145 cycles with no bubble between them, the decoder start
+  registered inside the unit. The unit test bounds every decode at 145
+  cycles per pass plus 32. Ingest and the decoder sit in one hierarchy
+  module, `tkn_hdp`, so that the 1,920-bit syndrome bus stays inside one
+  layout block.
 - Soft decoding: centre read and up to three delta pairs merged into 3-bit
   bins with a staging bit and the malformed-read rule, conversion through
   the job's LLR table (one of eight), the bin spill and read-back over AXI
