@@ -1051,7 +1051,7 @@ perimeter that result.
      - 1,020
      - 0.099
      - 1.540
-     - 3,200 x 1,300, pins on 1,120 um
+     - 3,200 x 1,340, pins on 1,120 um
      - 0.91
    * - ``tkn_out``
      - 635
@@ -1106,6 +1106,9 @@ The die of ``tkn_sfb`` and of ``tkn_reg`` is sized from the pin count at
 2 um a pin instead. The 16 slot macros of ``tkn_cbm`` are placed by hand in
 four rows, and its pins can only sit on the left and right edges beside the
 two channels between the rows, so they take Metal5 as well as Metal3 there.
+The corridor between the two middle rows is 60 um wide, because wires cross
+it on Metal5 from one channel to the other, and at 20 um it overflowed the
+global router by one track.
 ``tkn_out`` is placed at a target density of 0.50 instead of 0.60. Its CRC
 takes a 128-bit column from the input pins in one cycle, and at the higher
 density the XOR tree gathers beside those pins. Cell areas are those of

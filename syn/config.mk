@@ -101,13 +101,13 @@ endif
 # 1,120 um of edge for 1,020 pin bits, so the pins take Metal5 as well as
 # Metal3 to stay 3 tracks apart.
 ifeq ($(TKN_BLOCK),tkn_cbm)
-export DIE_AREA = 0 0 3200 1300
-export CORE_AREA = 20 20 3180 1280
+export DIE_AREA = 0 0 3200 1340
+export CORE_AREA = 20 20 3180 1320
 export MACRO_PLACEMENT_TCL = $(TKN_ROOT)/syn/cbm_macros.tcl
 export IO_PLACER_H = Metal3 Metal5
 export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks -exclude top:* -exclude bottom:* \
-  -exclude left:0-220 -exclude left:500-830 -exclude left:1110-1300 \
-  -exclude right:0-220 -exclude right:500-830 -exclude right:1110-1300
+  -exclude left:0-220 -exclude left:500-870 -exclude left:1150-1340 \
+  -exclude right:0-220 -exclude right:500-870 -exclude right:1150-1340
 endif
 
 # The output unit's CRC over a 128-bit column is a dense XOR tree with four
