@@ -353,6 +353,26 @@ Soft decoding
        min-sum)
      - ``unit_lsd`` (reversed edge order)
      - ``cov_lsd_hazard_stall``, ``cov_lsd_full_stall``
+   * - Check minima alone at the first or the last edge of a row, and ties
+       of the two smallest magnitudes at both ends, in decodes of several
+       iterations that end with the model's bits, iteration count and
+       corrected bits. Each codeword is kept only if a slip of one edge at
+       the row ends (the minimum's position, the row's first or last edge
+       left out, the first edge's sign) would change its decisions or
+       iteration count in the model's arithmetic (Layered min-sum)
+     - ``top_soft_edge_minimum``, ``top_soft_edge_back_to_back``,
+       ``top_soft_edge_reset_decode``
+     - none
+   * - Soft codewords queued for the working set, with error-free codewords
+       that end on the flags in iteration 1 between longer decodes (Layered
+       min-sum, Soft decoding)
+     - ``top_soft_edge_back_to_back``
+     - ``cov_lsd_early_stop``, ``cov_cbm_sws_regrant``
+   * - Reset in the middle of a soft iteration, followed at once by soft
+       codewords that decode as the model's (Layered min-sum, Clock and
+       reset)
+     - ``top_soft_edge_reset_decode``, ``top_soft_reset_phases``
+     - ``cov_reset_soft_decode``
    * - A hard offer of ``tkn_cbm`` held while the soft decoder finishes
        (Layered min-sum, CRC check and output)
      - ``unit_cbm`` (``soft_behind_offer``), ``top_soft_hard_traffic``,
@@ -467,7 +487,9 @@ Targets
      - none
    * - At most 700 cycles per soft iteration
      - ``top_soft_luts``, ``top_soft_last_iteration``,
-       ``top_soft_hard_traffic``, ``top_recovery_soft``
+       ``top_soft_hard_traffic``, ``top_recovery_soft``,
+       ``top_soft_edge_minimum``, ``top_soft_edge_back_to_back``,
+       ``top_soft_edge_reset_decode``
      - none
    * - Random traffic with backpressure everywhere
      - ``top_random``, ``top_recovery_random``, ``top_axi_backpressure``

@@ -43,6 +43,7 @@ TB_TESTS_default += top_commit_scan top_commit_parity top_commit_repeat top_comm
   top_hard_batch_full
 TB_TESTS_default += top_recovery_probe_order top_recovery_base_tie top_recovery_repeat_track \
   top_recovery_soft_centre top_recovery_late_response
+TB_TESTS_default += top_soft_edge_minimum top_soft_edge_back_to_back top_soft_edge_reset_decode
 TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs
 TB_TESTS_soft0 += top_soft0_reset_first_cycle top_soft0_reset_ports
 TB_TESTS_soft0 += top_soft0_engine_queues_full
@@ -59,6 +60,9 @@ TB_SEEDS_top_random := 11 12 13
 TB_SEEDS_top_recovery_random := 21 22 23
 TB_SEEDS_top_commit_scan := 31 32 33 34
 TB_SEEDS_top_commit_repeat := 41 42
+TB_SEEDS_top_soft_edge_minimum := 51 52
+TB_SEEDS_top_soft_edge_back_to_back := 53 54
+TB_SEEDS_top_soft_edge_reset_decode := 55 56
 tb_seeds = $(or $(TB_SEEDS_$(1)),1)
 
 TOP_TESTS += $(foreach config,$(TB_CONFIGS),$(addprefix test-,$(TB_TESTS_$(config))))
@@ -85,6 +89,8 @@ TB_CFLAGS = -std=gnu99 -O2 -I sw -I dv/model -I $(shell $(VERILATOR) --getenv VE
 # The recovery-policy model is the testbench's own and links beside the model team's sources
 TB_REC_SRCS := dv/model/tkn_model_rec.c
 TB_C_SRCS = dv/tb/tkn_tb_regs.c $(TB_MODEL_SRCS) $(filter-out $(TB_MODEL_SRCS),$(TB_REC_SRCS))
+# Soft codewords with check minima at the row ends, built with the model
+TB_C_SRCS += dv/tb/tkn_tb_soft_edge.c
 TB_C_LIB = $(TB_BUILD)/libtkn_tb_c.a
 
 $(TB_C_LIB): $(TB_C_SRCS) $(wildcard dv/model/*.h sw/*.h) dv/tb/tb.mk
