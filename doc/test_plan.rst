@@ -141,6 +141,17 @@ Rings
        (Rings, Service bound, Errors)
      - ``top_hard_batch_full``
      - ``cov_cpl_ring_halted``
+   * - Rings of two entries, and a completion ring filled to exactly
+       ``N - 1`` records on both sides of its wrap, with a job admitted
+       only when the free entries reach its record count (Rings)
+     - ``top_ring_min_size``
+     - none
+   * - Ring bases and sizes ignored while enabled or busy, a size write
+       clearing only its own ring's indices, a base write keeping them, and
+       ``JQ_TAIL`` and ``CQ_HEAD`` writes taken modulo ``N`` (Register map,
+       Rings)
+     - ``top_ring_config``
+     - none
 
 Read jobs
 ---------
@@ -441,6 +452,23 @@ Errors, registers and interrupts
    * - Unmapped APB access (Errors)
      - ``top_clean_page``, ``unit_reg`` (``regs``)
      - ``cov_apb_error``
+   * - Every unmapped word of the 4 KiB space written with ones and read,
+       with no register changed, no sweep or commit started and address
+       bits 1:0 and ``pprot`` ignored. Writes to read-only registers and
+       writes with every strobe low change nothing (Ports, Register map,
+       Errors)
+     - ``top_regs_unmapped``
+     - ``cov_apb_error``
+   * - ``irq`` follows ``IRQ_STATUS & IRQ_ENABLE`` as bits are set, masked
+       and cleared, and a W1C clears only the bits written as 1 in written
+       bytes (Interrupts)
+     - ``top_irq_rules``
+     - none
+   * - A W1C of ``CQ_POST`` in the cycle of a ``CQ_TAIL`` advance leaves it
+       set, and a counter read in the cycle after ``STATS_CLEAR`` is 0
+       while records are published (Concurrent requests)
+     - ``top_clear_races``
+     - none
    * - Register map, table shadows and statistics (Register map)
      - ``top_stats``, ``top_stats_publish``, ``top_soft3_stats``,
        ``top_soft0_regs``, ``top_rlt0_regs``, ``unit_reg`` (``regs``,
