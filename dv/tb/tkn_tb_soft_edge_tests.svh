@@ -332,4 +332,3 @@
     endtask
   endclass
 
-  typedef tb_soft_edge_tests tb_suite;
