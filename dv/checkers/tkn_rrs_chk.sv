@@ -1267,7 +1267,9 @@ module tkn_rrs_hard_chk (
     repeat_used,
     repeat_needed,
     repeat_in_ready,
-    batch_in_ready
+    batch_in_ready,
+    rsp_job,
+    step_repeat
 );
 
 `include "tkn_defs.vh"
@@ -1283,6 +1285,20 @@ module tkn_rrs_hard_chk (
   input logic repeat_needed;
   input logic repeat_in_ready;
   input logic batch_in_ready;
+  input logic [TKN_JOB_W-1:0] rsp_job;
+  input logic [TKN_JOBS*TKN_CWS-1:0] step_repeat;
+
+  logic [TKN_MASK_W-1:0] repeat_lookup;
+
+  always_comb begin
+    for (int cw = 0; cw < TKN_CWS; cw++) repeat_lookup[cw] = step_repeat[int'(rsp_job)*TKN_CWS+cw];
+  end
+
+  // The registered repeat bits equal the lookup of the response's job in every cycle
+  a_repeat_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) repeat_used == repeat_lookup)
+  else $error("tkn_rrs_hard_chk: repeat bits %h of job %0d registered, %h in the table", repeat_used,
+              rsp_job, repeat_lookup);
 
   // One repeat per job at most waits, so the 32-entry repeat queue never holds a response
   a_repeat_queue_open :
@@ -1314,5 +1330,103 @@ bind tkn_rrs_hard tkn_rrs_hard_chk u_rrs_hard_chk (
     .repeat_used    (rrs_rsp_repeat_used),
     .repeat_needed  (rrs_rsp_may_repeat),
     .repeat_in_ready(rrs_repeat_in_ready),
-    .batch_in_ready (rrs_batch_in_ready)
+    .batch_in_ready (rrs_batch_in_ready),
+    .rsp_job        (rsp_job_s1),
+    .step_repeat    (rrs_step_repeat)
+);
+
+// Entry of the response's tag, registered with the tag
+module tkn_rrs_rsp_chk (
+    clk,
+    rst_n,
+    rsp_tag,
+    rsp_fail,
+    rsp_owner,
+    rsp_owner_idx,
+    rsp_job,
+    rsp_mask,
+    rsp_marked,
+    rsp_dlv,
+    table_owner,
+    table_owner_idx,
+    table_job,
+    table_mask,
+    table_dlv,
+    dlv_valid,
+    dlv_tag,
+    dlv_cw
+);
+
+`include "tkn_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [TKN_TAG_W-1:0] rsp_tag;
+  input logic rsp_fail;
+  input logic [1:0] rsp_owner;
+  input logic [2:0] rsp_owner_idx;
+  input logic [TKN_JOB_W-1:0] rsp_job;
+  input logic [TKN_MASK_W-1:0] rsp_mask;
+  input logic [TKN_MASK_W-1:0] rsp_marked;
+  input logic [TKN_MASK_W-1:0] rsp_dlv;
+  input logic [1:0] table_owner;
+  input logic [2:0] table_owner_idx;
+  input logic [TKN_JOB_W-1:0] table_job;
+  input logic [TKN_MASK_W-1:0] table_mask;
+  input logic [TKN_MASK_W-1:0] table_dlv;
+  input logic dlv_valid;
+  input logic [TKN_TAG_W-1:0] dlv_tag;
+  input logic [TKN_CW_W-1:0] dlv_cw;
+
+  logic [TKN_MASK_W-1:0] table_marked;
+  logic [TKN_MASK_W-1:0] table_bypass;
+
+  // Compute the lookup that the registered entry replaces
+  assign table_marked = rsp_fail ? '0 : (table_mask & table_dlv);
+  assign table_bypass = (dlv_valid && dlv_tag == rsp_tag) ? (TKN_MASK_W'(1) << dlv_cw) : '0;
+
+  // Equal to the table in every cycle, whether a response is held or not
+  a_rsp_entry_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_owner == table_owner && rsp_owner_idx == table_owner_idx && rsp_job == table_job &&
+          rsp_mask == table_mask)
+  else $error("tkn_rrs_rsp_chk: entry of tag %0d registered as owner %0d/%0d job %0d mask %h, table %0d/%0d %0d %h",
+              rsp_tag, rsp_owner, rsp_owner_idx, rsp_job, rsp_mask, table_owner, table_owner_idx, table_job,
+              table_mask);
+
+  a_rsp_marks_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_marked == table_marked)
+  else $error("tkn_rrs_rsp_chk: marks of tag %0d registered as %h, table gives %h", rsp_tag, rsp_marked,
+              table_marked);
+
+  a_rsp_dlv_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_dlv == (rsp_fail ? '0 : (table_mask & (table_dlv | table_bypass))))
+  else $error("tkn_rrs_rsp_chk: delivered %h for tag %0d, table and bypass give %h", rsp_dlv, rsp_tag,
+              rsp_fail ? '0 : (table_mask & (table_dlv | table_bypass)));
+
+  cov_mark_while_held :
+  cover property (@(posedge clk) disable iff (!rst_n) table_bypass != '0 && rsp_marked != rsp_dlv);
+
+endmodule
+
+bind tkn_rrs_req tkn_rrs_rsp_chk u_rrs_rsp_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rsp_tag        (rsp_tag_s1),
+    .rsp_fail       (rsp_fail_s1),
+    .rsp_owner      (rsp_owner_s1),
+    .rsp_owner_idx  (rsp_owner_idx_s1),
+    .rsp_job        (rsp_job_s1),
+    .rsp_mask       (rsp_mask_s1),
+    .rsp_marked     (rsp_marked_s1),
+    .rsp_dlv        (rsp_dlv_s1),
+    .table_owner    (rrs_tag_owner[rsp_tag_s1]),
+    .table_owner_idx(rrs_tag_owner_idx[rsp_tag_s1]),
+    .table_job      (rrs_tag_job[rsp_tag_s1]),
+    .table_mask     (rrs_tag_mask[rsp_tag_s1]),
+    .table_dlv      (rrs_tag_dlv[rsp_tag_s1]),
+    .dlv_valid      (ing_rrs_dlv_valid),
+    .dlv_tag        (ing_rrs_dlv_tag),
+    .dlv_cw         (ing_rrs_dlv_cw)
 );

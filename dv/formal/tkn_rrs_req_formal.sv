@@ -110,6 +110,7 @@ module tkn_rrs_req_formal (
   logic rsp_fail_s1;
   logic [TKN_MASK_W-1:0] rsp_dlv_s1;
   logic [TKN_MASK_W-1:0] rsp_marked_s1;
+  logic [TKN_JOB_W-1:0] rsp_job_next;
   logic rrs_ing_tag_valid;
   logic [TKN_JOB_W-1:0] rrs_ing_tag_job;
   logic [TKN_MASK_W-1:0] rrs_ing_tag_mask;
@@ -181,6 +182,7 @@ module tkn_rrs_req_formal (
       .rsp_fail_s1      (rsp_fail_s1),
       .rsp_dlv_s1       (rsp_dlv_s1),
       .rsp_marked_s1    (rsp_marked_s1),
+      .rsp_job_next     (rsp_job_next),
       .ing_rrs_tag      (ing_rrs_tag),
       .rrs_ing_tag_valid(rrs_ing_tag_valid),
       .rrs_ing_tag_job  (rrs_ing_tag_job),

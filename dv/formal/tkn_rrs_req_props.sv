@@ -21,7 +21,13 @@ module tkn_rrs_req_props (
     rsp_valid_s1,
     rsp_tag_s1,
     ing_rrs_tag,
-    rrs_ing_tag_valid
+    rrs_ing_tag_valid,
+    rsp_entry,
+    table_entry,
+    rsp_fail_s1,
+    rsp_marked_s1,
+    table_mask,
+    table_dlv
 );
 
   localparam int TAGS = 32;
@@ -53,6 +59,12 @@ module tkn_rrs_req_props (
   input logic [TAG_W-1:0] rsp_tag_s1;
   input logic [TAG_W-1:0] ing_rrs_tag;
   input logic rrs_ing_tag_valid;
+  input logic [17:0] rsp_entry;
+  input logic [17:0] table_entry;
+  input logic rsp_fail_s1;
+  input logic [7:0] rsp_marked_s1;
+  input logic [7:0] table_mask;
+  input logic [7:0] table_dlv;
 
   logic [REC_N-1:0] rec_grant;
   logic [3:0] grants;
@@ -113,6 +125,10 @@ module tkn_rrs_req_props (
       a_lookup_valid : assert (!rrs_ing_tag_valid || look_tag_valid_q);
       a_lookup_not_pending : assert (!rrs_ing_tag_valid || !look_pending_q);
 
+      // The entry registered with the response's tag equals the table's
+      a_rsp_entry_copy : assert (rsp_entry == table_entry);
+      a_rsp_marks_copy : assert (rsp_marked_s1 == (rsp_fail_s1 ? 8'd0 : (table_mask & table_dlv)));
+
       // The request holds until the channel takes it
       a_request_hold :
       assert (!offer_q || (m_req_valid && m_req_tag == offer_tag_q &&
@@ -167,5 +183,13 @@ bind tkn_rrs_req tkn_rrs_req_props u_req_props (
     .rsp_valid_s1(rsp_valid_s1),
     .rsp_tag_s1(rsp_tag_s1),
     .ing_rrs_tag(ing_rrs_tag),
-    .rrs_ing_tag_valid(rrs_ing_tag_valid)
+    .rrs_ing_tag_valid(rrs_ing_tag_valid),
+    .rsp_entry({rsp_owner_s1, rsp_owner_idx_s1, rsp_job_s1, rsp_mask_s1}),
+    .table_entry({
+      rrs_tag_owner[rsp_tag_s1], rrs_tag_owner_idx[rsp_tag_s1], rrs_tag_job[rsp_tag_s1], rrs_tag_mask[rsp_tag_s1]
+    }),
+    .rsp_fail_s1(rsp_fail_s1),
+    .rsp_marked_s1(rsp_marked_s1),
+    .table_mask(rrs_tag_mask[rsp_tag_s1]),
+    .table_dlv(rrs_tag_dlv[rsp_tag_s1])
 );

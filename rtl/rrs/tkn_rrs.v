@@ -319,6 +319,7 @@ module tkn_rrs (
   wire rrs_rsp_fail_s1;
   wire [TKN_MASK_W-1:0] rrs_rsp_dlv_s1;
   wire [TKN_MASK_W-1:0] rrs_rsp_marked_s1;
+  wire [TKN_JOB_W-1:0] rrs_rsp_job_next;
   wire rrs_req_busy;
   wire rrs_hard_busy;
 
@@ -420,6 +421,7 @@ module tkn_rrs (
       .rsp_mask_s1    (rrs_rsp_mask_s1),
       .rsp_dlv_s1     (rrs_rsp_dlv_s1),
       .rsp_marked_s1  (rrs_rsp_marked_s1),
+      .rsp_job_next   (rrs_rsp_job_next),
       .rsp_stall      (rrs_hard_stall),
       .rep_valid      (rrs_rep_valid),
       .rep_ready      (rrs_rep_ready),
@@ -526,6 +528,7 @@ module tkn_rrs (
       .rsp_fail_s1      (rrs_rsp_fail_s1),
       .rsp_dlv_s1       (rrs_rsp_dlv_s1),
       .rsp_marked_s1    (rrs_rsp_marked_s1),
+      .rsp_job_next     (rrs_rsp_job_next),
       .ing_rrs_tag      (ing_rrs_tag),
       .rrs_ing_tag_valid(rrs_ing_tag_valid),
       .rrs_ing_tag_job  (rrs_ing_tag_job),

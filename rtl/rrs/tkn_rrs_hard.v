@@ -13,6 +13,7 @@ module tkn_rrs_hard (
     rsp_mask_s1,
     rsp_dlv_s1,
     rsp_marked_s1,
+    rsp_job_next,
     rsp_stall,
     rep_valid,
     rep_ready,
@@ -65,6 +66,7 @@ module tkn_rrs_hard (
   input wire [TKN_MASK_W-1:0] rsp_mask_s1;
   input wire [TKN_MASK_W-1:0] rsp_dlv_s1;
   input wire [TKN_MASK_W-1:0] rsp_marked_s1;
+  input wire [TKN_JOB_W-1:0] rsp_job_next;
   output wire rsp_stall;
 
   output wire rep_valid;
@@ -95,6 +97,8 @@ module tkn_rrs_hard (
   wire rrs_rsp_here;
   wire [TKN_MASK_W-1:0] rrs_rsp_missing;
   reg [TKN_MASK_W-1:0] rrs_rsp_repeat_used;
+  reg [TKN_MASK_W-1:0] rrs_rsp_repeat_next;
+  wire rrs_adm_take;
   wire [TKN_MASK_W-1:0] rrs_rsp_again;
   wire [TKN_MASK_W-1:0] rrs_rsp_given_up;
   wire [TKN_MASK_W-1:0] rrs_rsp_unmarked;
@@ -143,9 +147,24 @@ module tkn_rrs_hard (
   assign rrs_rsp_here = rsp_valid_s1 && rsp_hard_s1;
   assign rrs_rsp_missing = rsp_mask_s1 & ~rsp_dlv_s1;
 
+  // Register the repeat bits of the response's job with its tag, so that the
+  // job decode stays off s_rsp_ready; this cycle's writes are forwarded
+  assign rrs_adm_take = adm_valid && adm_ready;
+
   always @(*) begin
     for (index = 0; index < TKN_CWS; index = index + 1) begin
-      rrs_rsp_repeat_used[index] = rrs_step_repeat[{rsp_job_s1, index[TKN_CW_W-1:0]}];
+      rrs_rsp_repeat_next[index] =
+          (rrs_step_repeat[{rsp_job_next, index[TKN_CW_W-1:0]}] ||
+           (rrs_rsp_go && (rsp_job_s1 == rsp_job_next) && rrs_rsp_again[index])) &&
+          !(rrs_adm_take && (adm_job == rsp_job_next));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_rsp_repeat_used <= {TKN_MASK_W{1'b0}};
+    end else begin
+      rrs_rsp_repeat_used <= rrs_rsp_repeat_next;
     end
   end
 

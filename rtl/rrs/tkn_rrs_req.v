@@ -59,6 +59,7 @@ module tkn_rrs_req (
     rsp_fail_s1,
     rsp_dlv_s1,
     rsp_marked_s1,
+    rsp_job_next,
     ing_rrs_tag,
     rrs_ing_tag_valid,
     rrs_ing_tag_job,
@@ -143,13 +144,14 @@ module tkn_rrs_req (
   output reg rsp_valid_s1;
   input wire rsp_stall;
   output reg [TKN_TAG_W-1:0] rsp_tag_s1;
-  output wire [OWN_W-1:0] rsp_owner_s1;
-  output wire [CTX_W-1:0] rsp_owner_idx_s1;
-  output wire [TKN_JOB_W-1:0] rsp_job_s1;
-  output wire [TKN_MASK_W-1:0] rsp_mask_s1;
+  output reg [OWN_W-1:0] rsp_owner_s1;
+  output reg [CTX_W-1:0] rsp_owner_idx_s1;
+  output reg [TKN_JOB_W-1:0] rsp_job_s1;
+  output reg [TKN_MASK_W-1:0] rsp_mask_s1;
   output reg rsp_fail_s1;
   output wire [TKN_MASK_W-1:0] rsp_dlv_s1;
-  output wire [TKN_MASK_W-1:0] rsp_marked_s1;
+  output reg [TKN_MASK_W-1:0] rsp_marked_s1;
+  output wire [TKN_JOB_W-1:0] rsp_job_next;
 
   input wire [TKN_TAG_W-1:0] ing_rrs_tag;
   output reg rrs_ing_tag_valid;
@@ -200,7 +202,22 @@ module tkn_rrs_req (
 
   // Responses
   wire rrs_rsp_accept;
+  wire rrs_rsp_dlv_here;
   wire [TKN_MASK_W-1:0] rrs_rsp_dlv_bypass;
+  wire rrs_take_issue;
+  wire rrs_take_mark;
+  wire [OWN_W-1:0] rrs_take_owner;
+  wire [CTX_W-1:0] rrs_take_owner_idx;
+  wire [TKN_JOB_W-1:0] rrs_take_job;
+  wire [TKN_MASK_W-1:0] rrs_take_mask;
+  wire [TKN_MASK_W-1:0] rrs_take_dlv;
+  wire [TKN_MASK_W-1:0] rrs_take_marked;
+  wire rrs_hold_issue;
+  wire [OWN_W-1:0] rrs_hold_owner;
+  wire [CTX_W-1:0] rrs_hold_owner_idx;
+  wire [TKN_JOB_W-1:0] rrs_hold_job;
+  wire [TKN_MASK_W-1:0] rrs_hold_mask;
+  wire [TKN_MASK_W-1:0] rrs_hold_marked;
   wire [OWN_W-1:0] rrs_look_owner;
   wire [CTX_W-1:0] rrs_look_idx;
 
@@ -322,37 +339,72 @@ module tkn_rrs_req (
   assign s_rsp_ready = rrs_rsp_open && !(rsp_valid_s1 && rsp_stall);
   assign rrs_rsp_accept = s_rsp_valid && s_rsp_ready;
 
+  // Look up the arriving tag, with the table writes of this cycle
+  assign rrs_take_issue = rrs_issue && (rrs_tag_free == s_rsp_tag);
+  assign rrs_take_mark = ing_rrs_dlv_valid && (ing_rrs_dlv_tag == s_rsp_tag);
+  assign rrs_take_owner = rrs_take_issue ? rrs_issue_owner : rrs_tag_owner[s_rsp_tag];
+  assign rrs_take_owner_idx = rrs_take_issue ? rrs_issue_owner_idx : rrs_tag_owner_idx[s_rsp_tag];
+  assign rrs_take_job = rrs_take_issue ? rrs_issue_job : rrs_tag_job[s_rsp_tag];
+  assign rrs_take_mask = rrs_take_issue ? rrs_issue_mask : rrs_tag_mask[s_rsp_tag];
+  assign rrs_take_dlv = rrs_take_issue ? {TKN_MASK_W{1'b0}} :
+      (rrs_tag_dlv[s_rsp_tag] | (rrs_take_mark ? (8'd1 << ing_rrs_dlv_cw) : {TKN_MASK_W{1'b0}}));
+  assign rrs_take_marked = s_rsp_fail ? {TKN_MASK_W{1'b0}} : (rrs_take_mask & rrs_take_dlv);
+
+  // Marks of the held tag arriving in this cycle
+  assign rrs_rsp_dlv_here = ing_rrs_dlv_valid && (ing_rrs_dlv_tag == rsp_tag_s1);
+  assign rrs_rsp_dlv_bypass = rrs_rsp_dlv_here ? (8'd1 << ing_rrs_dlv_cw) : {TKN_MASK_W{1'b0}};
+  assign rsp_dlv_s1 = rsp_marked_s1 |
+      (rsp_fail_s1 ? {TKN_MASK_W{1'b0}} : (rsp_mask_s1 & rrs_rsp_dlv_bypass));
+
+  // Follow the entry of the held tag. A tag is reissued after its response
+  // has left while rsp_tag_s1 still names it, so the copy takes the new entry.
+  assign rrs_hold_issue = rrs_issue && (rrs_tag_free == rsp_tag_s1);
+  assign rrs_hold_owner = rrs_hold_issue ? rrs_issue_owner : rsp_owner_s1;
+  assign rrs_hold_owner_idx = rrs_hold_issue ? rrs_issue_owner_idx : rsp_owner_idx_s1;
+  assign rrs_hold_job = rrs_hold_issue ? rrs_issue_job : rsp_job_s1;
+  assign rrs_hold_mask = rrs_hold_issue ? rrs_issue_mask : rsp_mask_s1;
+  assign rrs_hold_marked = rrs_hold_issue ? {TKN_MASK_W{1'b0}} : rsp_dlv_s1;
+
+  assign rsp_job_next = rrs_rsp_accept ? rrs_take_job : rrs_hold_job;
+
+  // Register the response's tag with its entry, so that no table lookup or
+  // tag decode reaches s_rsp_ready. rsp_marked_s1 holds the marks taken
+  // before this cycle, masked and cleared on a FAIL.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_valid_s1  <= 1'b0;
-      rsp_tag_s1    <= {TKN_TAG_W{1'b0}};
-      rsp_fail_s1   <= 1'b0;
-      rrs_read_fail <= 1'b0;
-      rrs_rsp_open  <= 1'b0;
+      rsp_valid_s1     <= 1'b0;
+      rsp_tag_s1       <= {TKN_TAG_W{1'b0}};
+      rsp_fail_s1      <= 1'b0;
+      rsp_owner_s1     <= OWN_HARD;
+      rsp_owner_idx_s1 <= {CTX_W{1'b0}};
+      rsp_job_s1       <= {TKN_JOB_W{1'b0}};
+      rsp_mask_s1      <= {TKN_MASK_W{1'b0}};
+      rsp_marked_s1    <= {TKN_MASK_W{1'b0}};
+      rrs_read_fail    <= 1'b0;
+      rrs_rsp_open     <= 1'b0;
     end else begin
       rrs_rsp_open  <= 1'b1;
       rrs_read_fail <= rrs_rsp_accept && s_rsp_fail;
       if (!(rsp_valid_s1 && rsp_stall)) begin
         rsp_valid_s1 <= rrs_rsp_accept;
-        if (rrs_rsp_accept) begin
-          rsp_tag_s1  <= s_rsp_tag;
-          rsp_fail_s1 <= s_rsp_fail;
-        end
+      end
+      if (rrs_rsp_accept) begin
+        rsp_tag_s1       <= s_rsp_tag;
+        rsp_fail_s1      <= s_rsp_fail;
+        rsp_owner_s1     <= rrs_take_owner;
+        rsp_owner_idx_s1 <= rrs_take_owner_idx;
+        rsp_job_s1       <= rrs_take_job;
+        rsp_mask_s1      <= rrs_take_mask;
+        rsp_marked_s1    <= rrs_take_marked;
+      end else begin
+        rsp_owner_s1     <= rrs_hold_owner;
+        rsp_owner_idx_s1 <= rrs_hold_owner_idx;
+        rsp_job_s1       <= rrs_hold_job;
+        rsp_mask_s1      <= rrs_hold_mask;
+        rsp_marked_s1    <= rrs_hold_marked;
       end
     end
   end
-
-  assign rsp_owner_s1 = rrs_tag_owner[rsp_tag_s1];
-  assign rsp_owner_idx_s1 = rrs_tag_owner_idx[rsp_tag_s1];
-  assign rsp_job_s1 = rrs_tag_job[rsp_tag_s1];
-  assign rsp_mask_s1 = rrs_tag_mask[rsp_tag_s1];
-  assign rrs_rsp_dlv_bypass = (ing_rrs_dlv_valid && (ing_rrs_dlv_tag == rsp_tag_s1)) ?
-      (8'd1 << ing_rrs_dlv_cw) : {TKN_MASK_W{1'b0}};
-  assign rsp_dlv_s1 = rsp_fail_s1 ? {TKN_MASK_W{1'b0}} :
-      (rsp_mask_s1 & (rrs_tag_dlv[rsp_tag_s1] | rrs_rsp_dlv_bypass));
-
-  // Marks taken before this cycle only, for the readies
-  assign rsp_marked_s1 = rsp_fail_s1 ? {TKN_MASK_W{1'b0}} : (rsp_mask_s1 & rrs_tag_dlv[rsp_tag_s1]);
 
   // Tag table
   always @(posedge clk or negedge rst_n) begin
