@@ -5,7 +5,8 @@ The architecture was reviewed before any design work, by working concrete
 cases through it: operations that meet on the same state, full queues, and
 errors and resets in mid-operation. The budgets were recomputed. Every fault
 below was shown with a failing case, and the architecture was changed to fix
-it, except row 59, whose fix is still to be made.
+it. The fix of row 59 is in the RTL, and ``make synth`` has not yet been run
+on it.
 Rows 1 to 18 come from the review of the first plan, rows 19 to 23
 from the review of the fixed plan, row 24 from the model of the
 bit-flipping rule, rows 25 to 38 from the review of the interfaces of
@@ -736,6 +737,27 @@ costs time or correction power within it.
        ``hard`` job's response (row 57) looks at, and ``make synth`` gives
        it -0.900 ns at the slow corner against that budget.
      - serious
-     - Register the delivery marks of the response's tag with the tag, and
-       set into that copy the marks that arrive while the response is held.
-     - not yet written
+     - The response stage registers the entry of the response's tag with
+       the tag: owner, context, job, mask and the delivery marks taken so
+       far, masked and cleared on a FAIL. The entry is looked up on the
+       arriving tag in the cycle it is accepted, with that cycle's mark
+       and issue. While the response is held, the marks that arrive are set
+       into the copy, and a reissue of the tag after the response has left
+       replaces it, so the copy equals the table's entry in every cycle and
+       every port behaves as before, cycle for cycle. ``rsp_dlv_s1`` is the
+       copy's marks with this cycle's mark. The repeat bits of the
+       response's job, the only other lookup that reached the ready, are
+       registered the same way in ``tkn_rrs_hard``. ``s_rsp_ready`` then
+       comes from 30 flops (the port-open flag, the valid, owner, mask and
+       marks of the response, its job's repeat bits and the two queue
+       readies) through an AND per codeword, an eight-input OR and the
+       stall terms, with no table lookup and no tag decode. ``make synth``
+       must confirm the slack.
+     - ``a_rsp_entry_copy``, ``a_rsp_marks_copy`` and ``a_rsp_dlv_lookup``
+       in the checker of ``tkn_rrs_req`` and ``a_repeat_copy`` in the
+       checker of ``tkn_rrs_hard``, checked in every cycle of ``unit_rrs``
+       and the top-level tests; the first two also proved in
+       ``formal-rrs_req``. ``unit_rrs``, ``top_hard_batch_full``,
+       ``top_commit_repeat``, ``top_commit_track_repeat``,
+       ``top_hard_fail``, ``top_recovery_retry``, ``top_recovery_track``
+       and ``top_recovery_random`` pass unchanged. Slack not yet measured

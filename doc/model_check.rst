@@ -491,7 +491,9 @@ one lower, each proof fails with a trace.
        response has been handled; ingest's tag lookup is valid only for
        such a tag and never for the request still waiting; the request
        holds until the channel takes it; a recovery source that stays
-       valid sees at most 8 grants of others before its own
+       valid sees at most 8 grants of others before its own; the entry
+       and delivery marks registered with the response's tag equal the
+       tag table's in every cycle
    * - ``rrs_eng_turns``
      - ``tkn_rrs_eng``, 8 contexts, 6 event sources and the 8 run bits
      - A waiting event sees every other event of its class served at most

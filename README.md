@@ -393,13 +393,17 @@ the layout line below says where the runs stand.
 - The stock flow spends most of a small block's time in pin access, before
   global routing and again before detailed routing (31 and 36 minutes of
   the 79 for the 1,428 cells of `tkn_rlt` on a shared machine).
-- `make synth` on the final tree misses setup by 0.900 ns on the top-level
-  output `s_rsp_ready`, against the output budget that every output now
-  has (settled within 30% of the period). The ready passes from the
-  registered response tag through the tag table's delivery marks, which the
-  hold of a `hard` job's response now looks at. Registering that lookup with
-  the tag, and setting the marks that arrive while a response is held into
-  the registered copy, is the fix; it was not made.
+- The top-level output `s_rsp_ready` missed the output budget that every
+  output now has (settled within 30% of the period) in `make synth` of the
+  final tree, because the ready passed from the registered response tag
+  through the tag table's delivery marks, which the hold of a `hard` job's
+  response looks at. The response stage now registers the entry of the
+  response's tag, its delivery marks included, together with the tag, and
+  sets the marks that arrive while the response is held into that copy.
+  The repeat bits of the response's job are registered the same way, so
+  the ready comes from flops through a few gates, with no table lookup or
+  tag decode. The fix is in the RTL only, and `make synth` must confirm the
+  slack of `s_rsp_ready`. The synthesis figures above predate it.
 - Each block is timed alone against its port budgets. The paths kept from
   an input to an output through logic get the budgets of `settle_budget` in
   `syn/tkn_top.sdc`. The budgets of `tkn_reg` held after its global routing
