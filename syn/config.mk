@@ -129,21 +129,46 @@ export DIE_AREA = 0 0 2040 2040
 export CORE_AREA = 20 20 2020 2020
 endif
 
-# The check lanes are laid out alone and enter the layered decoder as an
-# abstract, with their own timing model at each corner. The abstract is taken
-# from the finished layout of tkn_cnu, so tkn_cnu runs first.
-TKN_ABSTRACT = $(WORK_HOME)/results/$(PLATFORM)/tkn_cnu/$(FLOW_VARIANT)/tkn_cnu
-ifeq ($(TKN_BLOCK),tkn_cnu)
-export CORE_UTILIZATION ?= 45
-export TKN_PDN_TOP = TopMetal1
+# The check-node unit is split for layout. One group of 16 check lanes
+# (tkn_cnu_lanes) is laid out once and enters tkn_cnu 8 times as an abstract,
+# and tkn_cnu with its memories enters the layered decoder as an abstract in
+# turn, so the blocks run in that order. Each abstract is a LEF view with a
+# timing model at each corner, taken from the block's finished layout.
+tkn_abstract = $(WORK_HOME)/results/$(PLATFORM)/$(1)/$(FLOW_VARIANT)/$(1)
+TKN_BLOCK_LEFS = $(foreach block,$(TKN_BLOCK_MACROS),$(call tkn_abstract,$(block)).lef)
+TKN_BLOCK_SLOW_LIBS = $(foreach block,$(TKN_BLOCK_MACROS),$(call tkn_abstract,$(block))_slow.lib)
+TKN_BLOCK_FAST_LIBS = $(foreach block,$(TKN_BLOCK_MACROS),$(call tkn_abstract,$(block))_fast.lib)
+
+# The lane group's grid ends in Metal5 stripes, which tkn_cnu straps from
+# its own TopMetal1 stripes. The pins that go to the layered decoder are on
+# the bottom edge and those of the memories and controls of tkn_cnu on the
+# top edge (syn/cnu_lanes_pins.tcl), so that the groups can stand side by
+# side. The top edge holds 485 pin bits, so the pins take Metal4 as well as
+# Metal2 to stay 3 tracks apart.
+ifeq ($(TKN_BLOCK),tkn_cnu_lanes)
+export TKN_PDN_TOP = Metal5
+export IO_CONSTRAINTS = $(TKN_ROOT)/syn/cnu_lanes_pins.tcl
+export IO_PLACER_V = Metal2 Metal4
+export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks -exclude left:* -exclude right:*
 endif
+
+# The 8 lane groups and 11 memory macros of tkn_cnu are placed by hand
+# (syn/cnu_macros.tcl), and the die is the size of that plan: two rows of
+# four groups and two sign macros along the bottom and top edges, and the
+# row-data macros between the two channels in the middle.
+ifeq ($(TKN_BLOCK),tkn_cnu)
+export DIE_AREA = 0 0 4040 2100
+export CORE_AREA = 20 20 4020 2080
+export MACRO_PLACEMENT_TCL = $(TKN_ROOT)/syn/cnu_macros.tcl
+export TKN_PDN_TOP = TopMetal1
+export SYNTH_BLACKBOXES = tkn_cnu_lanes
+export TKN_BLOCK_MACROS = tkn_cnu_lanes
+endif
+
 ifeq ($(TKN_BLOCK),tkn_lsd)
 export CORE_UTILIZATION ?= 55
 export SYNTH_BLACKBOXES = tkn_cnu
 export TKN_BLOCK_MACROS = tkn_cnu
-TKN_BLOCK_LEFS = $(TKN_ABSTRACT).lef
-TKN_BLOCK_SLOW_LIBS = $(TKN_ABSTRACT)_slow.lib
-TKN_BLOCK_FAST_LIBS = $(TKN_ABSTRACT)_fast.lib
 endif
 
 # Floorplan and power grid

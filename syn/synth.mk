@@ -5,8 +5,8 @@ SYN_WORK = $(abspath $(SYN_BUILD))/orfs
 SYN_FILE_LIST ?= $(TKN_F)
 SYN_TOP ?= $(TOP)
 SYN_CORES ?= 3
-PNR_BLOCKS ?= tkn_rlt tkn_out tkn_cbm tkn_enc tkn_sfb tkn_hdp tkn_reg tkn_rrs tkn_cnu tkn_lsd
-PNR_ABSTRACTS = tkn_cnu
+PNR_BLOCKS ?= tkn_rlt tkn_out tkn_cbm tkn_enc tkn_sfb tkn_hdp tkn_reg tkn_rrs tkn_cnu_lanes tkn_cnu tkn_lsd
+PNR_ABSTRACTS = tkn_cnu_lanes tkn_cnu
 STA ?= sta
 
 SYN_PLATFORM = ihp-sg13g2
@@ -98,6 +98,7 @@ synth-soft0: syn-default syn-soft0
 # List the paths from an input to an output through logic alone in every
 # layout block, and fail on one that the architecture document does not keep
 # with a reason. A black box of a block is checked as a block of its own.
+PNR_BLACKBOXES_tkn_cnu = tkn_cnu_lanes
 PNR_BLACKBOXES_tkn_lsd = tkn_cnu
 ELAB_BLOCK_TARGETS = $(addprefix elab-block-,$(PNR_BLOCKS))
 
@@ -118,7 +119,8 @@ elab-block-%:
 
 # Place and route each block, then check routing, DRC and both corners. The
 # design is laid out unit by unit, ingest and the bit-flipping decoder as one
-# block (tkn_hdp). tkn_cnu goes before tkn_lsd, which takes its abstract.
+# block (tkn_hdp). A block goes before the block that takes its abstract:
+# the lane group before tkn_cnu, and tkn_cnu before tkn_lsd.
 pnr_reports = $(abspath $(SYN_BUILD))/reports
 pnr_summary = PYTHONDONTWRITEBYTECODE=1 $(PYTHON) syn/pnr_report.py --blocks "$(PNR_BLOCKS)" \
   --work $(SYN_WORK) --reports $(pnr_reports)
