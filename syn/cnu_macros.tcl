@@ -65,7 +65,7 @@ proc place_macro {inst x y orient} {
   $inst setOrient $orient
   $inst setLocation [ord::microns_to_dbu $x] [ord::microns_to_dbu $y]
   $inst setPlacementStatus FIRM
-  puts "Placed [string map {\\ {}} [$inst getName]] at $x $y $orient"
+  puts [format "Placed %s at %.2f %.2f %s" [string map {\\ {}} [$inst getName]] $x $y $orient]
 }
 
 # Fill one edge row: groups 2k and 2k+1, their two sign macros, then the

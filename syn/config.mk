@@ -162,6 +162,7 @@ export CORE_AREA = 20 20 4020 2080
 export MACRO_PLACEMENT_TCL = $(TKN_ROOT)/syn/cnu_macros.tcl
 export TKN_PDN_TOP = TopMetal1
 export SYNTH_BLACKBOXES = tkn_cnu_lanes
+export SYNTH_CANONICALIZE_TCL = $(TKN_ROOT)/syn/cnu_blackbox_params.tcl
 export TKN_BLOCK_MACROS = tkn_cnu_lanes
 endif
 
