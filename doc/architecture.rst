@@ -893,7 +893,8 @@ Layout
 
 ``make pnr`` lays the design out block by block with the stock OpenROAD
 flow, from ``syn/config.mk`` and ``syn/tkn_top.sdc``. Every block is a whole
-unit at full size. None is split or reduced.
+unit at full size, except ``tkn_cnu``, which is split into groups of check
+lanes. None is reduced.
 
 .. list-table::
    :header-rows: 1
@@ -908,13 +909,33 @@ unit at full size. None is split or reduced.
        ``tkn_rlt``, ``tkn_reg``
      - The unit of the same name
      - Whole
+   * - ``tkn_cnu_lanes``
+     - One group of 16 check lanes
+     - Laid out first, once, and placed 8 times in ``tkn_cnu`` as an
+       abstract (LEF view and a timing model at each corner)
    * - ``tkn_cnu``
-     - The check-node lanes and their message memories
-     - Whole, laid out first, and placed in ``tkn_lsd`` as an abstract (LEF
-       view and a timing model at each corner)
+     - The message memories and their control, with ``tkn_cnu_lanes`` as a
+       black box
+     - Split, with the 8 lane groups as abstracts, and placed in ``tkn_lsd``
+       as an abstract in turn
    * - ``tkn_lsd``
      - The layered decoder with ``tkn_cnu`` as a black box
      - Whole
+
+Laid out whole, ``tkn_cnu`` (71,361 cells after synthesis and 11 SRAM
+macros) had 39,359 router violations at 80% of the first detailed-route pass
+after 107 minutes on 3 cores, so it cannot finish within four hours. Its RTL
+already builds the 128 lanes as 8 instances of ``tkn_cnu_lanes``, so one
+group is laid out and its abstract is placed 8 times. ``make pnr`` runs
+``tkn_cnu_lanes``, ``tkn_cnu`` and ``tkn_lsd`` in that order and takes an
+abstract of the first two (``PNR_ABSTRACTS``).
+
+The power grids nest. The lane group's grid ends in Metal5 stripes, which
+are its power pins, and ``tkn_cnu`` crosses them with the TopMetal1 stripes
+of its own grid and joins the two at every crossing. The TopMetal1 stripes
+of ``tkn_cnu`` are its power pins in turn, and ``tkn_lsd`` straps them with
+TopMetal2. ``syn/pdn.tcl`` finds the layer of each abstract's power pins in
+its LEF view and picks the layer above.
 
 Port timing
 ~~~~~~~~~~~
@@ -1008,18 +1029,24 @@ perimeter that result.
      -
      - 1,521 (40%), set to 2,040
      - 0.66, then 0.50
+   * - ``tkn_cnu_lanes``
+     - 781
+     - 0.131
+     -
+     - 607 (40%), pins on the top and bottom edges
+     - 0.64
    * - ``tkn_cnu``
      - 2,235
-     - 1.119
-     - 1.731
-     - 2,552 (45%)
-     - 0.22
+     - 0.037
+     - 1.731, and 2.951 in 8 lane groups
+     - 4,040 x 2,100, set by the macro plan
+     - 0.18
    * - ``tkn_lsd``
      - 1,960
      - 0.821
      - 4.169
-     - 4,572 (55%, with the ``tkn_cnu`` abstract)
-     - 0.11
+     - 4,985 (55%, with the ``tkn_cnu`` abstract)
+     - 0.10
 
 The die of ``tkn_sfb`` and of ``tkn_reg`` is sized from the pin count at
 2 um a pin instead. The 16 slot macros of ``tkn_cbm`` are placed by hand in
@@ -1031,6 +1058,22 @@ density the XOR tree gathers beside those pins. Cell areas are those of
 ``make synth``, and a die edge includes the margin of 17.5 um around the
 core.
 
+The lane group has its pins to the layered decoder on the bottom edge and
+those to the memories and control of ``tkn_cnu`` on the top edge, so that
+the groups can stand side by side. The 485 pins of the top edge take Metal4
+as well as Metal2 and need 306 um of edge at 3 tracks, so the die is sized
+by utilization. ``tkn_cnu`` places the groups in two rows of four along its
+bottom and top edges, beside its own pins to the layered decoder, with their
+memory sides facing two channels in the middle (``syn/cnu_macros.tcl``).
+Each edge-sign macro stands in the row of the two groups whose signs it
+holds, with its pins facing the same channel. The seven row-data macros sit
+back to back between the channels, four facing the lower one and three the
+upper one, and leave about 520 um on either side, where the 8:1 row-data
+multiplexer and the wires between the channels go. The die is the size of
+that plan. The cell areas of the lane group and of ``tkn_cnu`` without its
+groups are those of the layout flow's synthesis, and the macro area of
+``tkn_cnu`` counts the die of each group.
+
 Input-to-output paths
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1039,13 +1082,14 @@ can be timed alone against its port delays. A path from an input to an
 output through logic alone crosses the block within one cycle, and its
 budget is shared with the blocks on either side, which the port delays do
 not model. ``make elab-blocks`` lists every such path of every layout block
-in the RTL (with ``tkn_cnu`` as a black box of ``tkn_lsd``) and fails on one
-that is not in the table below. Yosys maps the bitwise logic to single-bit
-gates and follows each input bit forward to the outputs, stopping at flops,
-latches and RAM write ports. Adders, shifters and wide multiplexers are
-followed as whole cells, so the list can hold a path that a gate netlist
-lacks but never misses one. The layout report gives the setup and hold slack
-of each path that OpenSTA finds in the finished block.
+in the RTL (with ``tkn_cnu_lanes`` as a black box of ``tkn_cnu``, and
+``tkn_cnu`` as one of ``tkn_lsd``) and fails on one that is not in the table
+below. Yosys maps the bitwise logic to single-bit gates and follows each
+input bit forward to the outputs, stopping at flops, latches and RAM write
+ports. Adders, shifters and wide multiplexers are followed as whole cells,
+so the list can hold a path that a gate netlist lacks but never misses one.
+The layout report gives the setup and hold slack of each path that OpenSTA
+finds in the finished block.
 
 .. list-table:: Kept input-to-output paths
    :header-rows: 1
@@ -1154,22 +1198,30 @@ of each path that OpenSTA finds in the finished block.
      - ``pready``
      - A wire. PREADY follows the reset synchronizer's own copy of its last
        stage, so that it rises with the internal release.
-   * - ``tkn_cnu``
-     - ``lsd_cnu_rd_pos_s2``
-     - ``cnu_lsd_rd_msg_s2``
-     - ``tkn_cnu`` is placed inside ``tkn_lsd``, whose layout times these
-       paths from flop to flop through the abstract's timing arcs. The old
-       and new messages are rebuilt from the stored row in s2, and a
-       register there would add a stage to every layer.
-   * - ``tkn_cnu``
-     - ``lsd_cnu_wr_pos_s2``
-     - ``cnu_lsd_wr_msg_s2``
-     - As above
-   * - ``tkn_cnu``
-     - ``lsd_cnu_wr_sign_s2``
-     - ``cnu_lsd_wr_msg_s2``
-     - As above
-   * - ``tkn_cnu``
-     - ``lsd_cnu_wr_set_s2``
-     - ``cnu_lsd_wr_msg_s2``
-     - As above
+   * - ``tkn_cnu_lanes``
+     - ``cnu_rd_pos_s2``, ``cnu_rd_sign_s2``
+     - ``cnu_rd_msg_s2``
+     - The old check message of the edge being read is rebuilt in s2 from
+       the stored row and the edge's sign, and a register there would add a
+       stage to every layer. ``tkn_cnu`` wires the position from
+       ``lsd_cnu_rd_pos_s2`` and the message to ``cnu_lsd_rd_msg_s2``, and
+       the sign comes from its own flops. ``tkn_lsd`` times the whole path
+       from flop to flop through the timing arcs of the abstracts.
+   * - ``tkn_cnu_lanes``
+     - ``cnu_wr_pos_s2``, ``cnu_wr_set_s2``, ``cnu_wr_sign_s2``
+     - ``cnu_wr_msg_s2``
+     - The new check message of the edge being written, built in s2 in the
+       same way from ``lsd_cnu_wr_pos_s2``, ``lsd_cnu_wr_set_s2`` and
+       ``lsd_cnu_wr_sign_s2`` to ``cnu_lsd_wr_msg_s2``
+   * - ``tkn_cnu_lanes``
+     - ``cnu_wr_set_s2``, ``cnu_wr_sign_s2``
+     - ``cnu_wr_edge_sign_s2``
+     - The sign of that message, which ``tkn_cnu`` registers for the
+       edge-sign memory
+   * - ``tkn_cnu_lanes``
+     - ``cnu_row_set``
+     - ``cnu_row_out``
+     - A finished layer's row data, selected from the two sets of each lane
+       by a flop of ``tkn_cnu``. ``tkn_cnu`` picks one group's word and writes
+       it to the row-data memory in the same cycle. A register here would
+       cost 224 flops per group, and the write-back would trail by a cycle.
