@@ -17,8 +17,9 @@ the sequencer and the tracking cache taken from flops, and the port timing
 of the block layout, rows 54 and 55 from the first layouts with those
 port constraints, rows 56 and 57 from the sequencer's learned sets
 after a probe success and its hold of a ``hard`` job's response, row 58
-from the top-level tests of retry-table commits around a FAIL repeat, and
-row 59 from the synthesis of the final tree.
+from the top-level tests of retry-table commits around a FAIL repeat,
+row 59 from the synthesis of the final tree, and row 60 from the placement
+of ``tkn_cnu`` split into lane groups.
 Each row names the test or run that
 covers it. A test that does not exist yet is marked as not yet written, and
 a row whose fix is partial says what remains.
@@ -739,3 +740,24 @@ costs time or correction power within it.
      - Register the delivery marks of the response's tag with the tag, and
        set into that copy the marks that arrive while the response is held.
      - not yet written
+   * - 60
+     - The placement of ``tkn_cnu`` with its 8 lane groups as abstracts
+       gives -1.95 ns of setup from ``lsd_cnu_rd_pos_s2`` through lane group 7
+       to ``cnu_lsd_rd_msg_s2``. The position reaches every group across the
+       4,040 um die in 3.25 ns and the lane arc takes another 2.96 ns, while
+       the message must still cross ``tkn_lsd`` to an s3 flop in the same
+       cycle. The write message and the edge sign take the same path from
+       ``lsd_cnu_wr_pos_s2``, ``lsd_cnu_wr_set_s2`` and
+       ``lsd_cnu_wr_sign_s2``.
+     - serious
+     - Each lane group registers its own copies of the s2 tags and signs
+       from their s1 sources, and of the row-data write-back set, so that
+       every output of a group starts at its own flops. The s1 to s2 stage
+       has no enable, and the copies reset as the originals do, so the ports
+       of ``tkn_lsd`` are unchanged. The tag broadcast now ends at a flop
+       with 4.50 ns for the wire, and the messages leave ``tkn_cnu`` by
+       6.25 ns.
+     - ``unit_lsd`` (RTL, macro-tiled and reversed views), the soft
+       top-level tests, ``make elab-blocks`` (no input-to-output path left
+       in ``tkn_cnu`` or ``tkn_cnu_lanes``). The layout of ``tkn_cnu`` has
+       not been run since.

@@ -53,32 +53,50 @@ set output_min [expr {-$input_min}]
 # name, assumes that arrival. The figure grows along a chain by the budget
 # of each path in it, and make elab-blocks fails on a kept path whose output
 # does not settle later than each of its inputs.
+#
+# The ports between tkn_cnu and its lane groups, and the message and
+# write-sign ports of tkn_cnu, are in the table too, although no kept path
+# runs through them. The parent times these paths from flop to flop through
+# the abstract's timing arcs, and the figures split the period between the
+# parent's wire and the abstract: the s1 tags cross the die of tkn_cnu to
+# every group, the signs leave SRAM macros about 5.3 ns after the edge at the
+# slow corner, and the s2 messages leave the groups' flops through a lane arc
+# of about 3 ns.
 set settle_budget {
-  s_rd_tready        6.25
-  ing_cbm_take       6.25
-  cbm_out_rd_data    6.25
-  cbm_lsd_rd_en      6.25
-  cbm_lsd_rd_col     6.25
-  sfb_rrs_conv_ready 5.75
-  jt_rrs_die         7.00
-  jt_rrs_row         7.00
-  jt_rrs_ptype       7.00
-  jt_rrs_mask        7.00
-  jt_rrs_policy      7.00
-  jt_ing_row         7.00
-  reg_out_aw_ready   6.75
-  reg_sfb_aw_ready   6.75
-  reg_out_ar_ready   6.75
-  reg_sfb_ar_ready   6.75
-  reg_out_w_ready    6.75
-  reg_sfb_w_ready    6.75
-  reg_out_cnt_idx    5.25
-  reg_sfb_bin_idx    5.25
-  out_reg_cnt_data   8.25
-  sfb_reg_bin_data   8.25
-  pready             5.25
-  cnu_lsd_rd_msg_s2  8.25
-  cnu_lsd_wr_msg_s2  8.25
+  s_rd_tready         6.25
+  ing_cbm_take        6.25
+  cbm_out_rd_data     6.25
+  cbm_lsd_rd_en       6.25
+  cbm_lsd_rd_col      6.25
+  sfb_rrs_conv_ready  5.75
+  jt_rrs_die          7.00
+  jt_rrs_row          7.00
+  jt_rrs_ptype        7.00
+  jt_rrs_mask         7.00
+  jt_rrs_policy       7.00
+  jt_ing_row          7.00
+  reg_out_aw_ready    6.75
+  reg_sfb_aw_ready    6.75
+  reg_out_ar_ready    6.75
+  reg_sfb_ar_ready    6.75
+  reg_out_w_ready     6.75
+  reg_sfb_w_ready     6.75
+  reg_out_cnt_idx     5.25
+  reg_sfb_bin_idx     5.25
+  out_reg_cnt_data    8.25
+  sfb_reg_bin_data    8.25
+  pready              5.25
+  cnu_lsd_rd_msg_s2   6.25
+  cnu_lsd_wr_msg_s2   6.25
+  lsd_cnu_wr_sign_s1  7.25
+  cnu_rd_pos_s1       8.25
+  cnu_wr_pos_s1       8.25
+  cnu_wr_set_s1       8.25
+  cnu_rd_sign_s1      7.75
+  cnu_wr_sign_s1      9.75
+  cnu_rd_msg_s2       4.75
+  cnu_wr_msg_s2       4.75
+  cnu_wr_edge_sign_s2 4.75
 }
 
 # Inputs, rst_n included

@@ -7,7 +7,7 @@ module tkn_cnu (
     lsd_cnu_rd_en_s0,
     lsd_cnu_rd_edge_s0,
     lsd_cnu_rd_valid_s2,
-    lsd_cnu_rd_pos_s2,
+    lsd_cnu_rd_pos_s1,
     lsd_cnu_rd_last_s2,
     lsd_cnu_rd_layer_s2,
     lsd_cnu_rd_iter1_s2,
@@ -19,9 +19,9 @@ module tkn_cnu (
     lsd_cnu_rd_layer_s3,
     lsd_cnu_rd_set_s3,
     lsd_cnu_rd_v2c_s3,
-    lsd_cnu_wr_pos_s2,
-    lsd_cnu_wr_set_s2,
-    lsd_cnu_wr_sign_s2,
+    lsd_cnu_wr_pos_s1,
+    lsd_cnu_wr_set_s1,
+    lsd_cnu_wr_sign_s1,
     cnu_lsd_wr_msg_s2,
     lsd_cnu_wr_en_s3,
     lsd_cnu_wr_edge_s3
@@ -59,7 +59,7 @@ module tkn_cnu (
   input wire lsd_cnu_rd_en_s0;
   input wire [EDGE_W-1:0] lsd_cnu_rd_edge_s0;
   input wire lsd_cnu_rd_valid_s2;
-  input wire [POS_W-1:0] lsd_cnu_rd_pos_s2;
+  input wire [POS_W-1:0] lsd_cnu_rd_pos_s1;
   input wire lsd_cnu_rd_last_s2;
   input wire [LAYER_W-1:0] lsd_cnu_rd_layer_s2;
   input wire lsd_cnu_rd_iter1_s2;
@@ -71,9 +71,9 @@ module tkn_cnu (
   input wire [LAYER_W-1:0] lsd_cnu_rd_layer_s3;
   input wire lsd_cnu_rd_set_s3;
   input wire [TKN_Z*Q_W-1:0] lsd_cnu_rd_v2c_s3;
-  input wire [POS_W-1:0] lsd_cnu_wr_pos_s2;
-  input wire lsd_cnu_wr_set_s2;
-  input wire [TKN_Z-1:0] lsd_cnu_wr_sign_s2;
+  input wire [POS_W-1:0] lsd_cnu_wr_pos_s1;
+  input wire lsd_cnu_wr_set_s1;
+  input wire [TKN_Z-1:0] lsd_cnu_wr_sign_s1;
   output wire [TKN_Z*MSG_W-1:0] cnu_lsd_wr_msg_s2;
   input wire lsd_cnu_wr_en_s3;
   input wire [EDGE_W-1:0] lsd_cnu_wr_edge_s3;
@@ -87,10 +87,8 @@ module tkn_cnu (
   reg cnu_rw_active_q;
   reg [GROUP_W-1:0] cnu_rw_group_q;
   reg [LAYER_W-1:0] cnu_rw_layer_q;
-  reg cnu_rw_set_q;
 
-  // Edge signs
-  reg [TKN_Z-1:0] cnu_sign_s2;
+  // Edge signs to store
   reg [TKN_Z-1:0] cnu_edge_sign_s3;
 
   wire cnu_copy;
@@ -145,7 +143,6 @@ module tkn_cnu (
       cnu_rw_active_q <= 1'b0;
       cnu_rw_group_q  <= FIRST_GROUP;
       cnu_rw_layer_q  <= FIRST_LAYER;
-      cnu_rw_set_q    <= 1'b0;
     end else begin
       if (lsd_cnu_start) begin
         cnu_rw_active_q <= 1'b0;
@@ -153,7 +150,6 @@ module tkn_cnu (
         cnu_rw_active_q <= 1'b1;
         cnu_rw_group_q  <= FIRST_GROUP;
         cnu_rw_layer_q  <= lsd_cnu_rd_layer_s3;
-        cnu_rw_set_q    <= lsd_cnu_rd_set_s3;
       end else if (cnu_rw_active_q) begin
         cnu_rw_group_q <= cnu_rw_group_q + 1'b1;
         if (cnu_rw_group_q == LAST_GROUP) begin
@@ -196,13 +192,14 @@ module tkn_cnu (
       .rd_data(cnu_sign_s1)
   );
 
-  // Register the late macro data and the signs to store
+  // Register the signs to store
   always @(posedge clk) begin
-    cnu_sign_s2 <= cnu_sign_s1;
     cnu_edge_sign_s3 <= cnu_edge_sign_s2;
   end
 
-  // Check lanes, 16 to a group, so that each group buffers its own controls
+  // Check lanes, 16 to a group, so that each group buffers its own controls.
+  // The read signs go to the groups as late macro data, and each group
+  // registers them with its own copies of the s2 tags.
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
       localparam [GROUP_W-1:0] GROUP_INDEX = group;
@@ -211,13 +208,14 @@ module tkn_cnu (
           .LANES(GROUP_LANES)
       ) u_lanes (
           .clk                (clk),
+          .rst_n              (rst_n),
           .cnu_clear          (lsd_cnu_start),
           .cnu_copy           (cnu_copy),
           .cnu_clear_next     (cnu_zero_next),
           .cnu_load_next      (cnu_pf_load_q && cnu_pf_load_group_q == GROUP_INDEX),
           .cnu_row_in         (cnu_row_rd_data),
-          .cnu_rd_pos_s2      (lsd_cnu_rd_pos_s2),
-          .cnu_rd_sign_s2     (cnu_sign_s2[GROUP_LANES*group+:GROUP_LANES]),
+          .cnu_rd_pos_s1      (lsd_cnu_rd_pos_s1),
+          .cnu_rd_sign_s1     (cnu_sign_s1[GROUP_LANES*group+:GROUP_LANES]),
           .cnu_rd_msg_s2      (cnu_lsd_rd_msg_s2[MSG_W*GROUP_LANES*group+:MSG_W*GROUP_LANES]),
           .cnu_rd_valid_s3    (lsd_cnu_rd_valid_s3),
           .cnu_rd_first_s3    (lsd_cnu_rd_first_s3),
@@ -225,12 +223,11 @@ module tkn_cnu (
           .cnu_rd_pos_s3      (lsd_cnu_rd_pos_s3),
           .cnu_rd_set_s3      (lsd_cnu_rd_set_s3),
           .cnu_rd_v2c_s3      (lsd_cnu_rd_v2c_s3[Q_W*GROUP_LANES*group+:Q_W*GROUP_LANES]),
-          .cnu_wr_pos_s2      (lsd_cnu_wr_pos_s2),
-          .cnu_wr_set_s2      (lsd_cnu_wr_set_s2),
-          .cnu_wr_sign_s2     (lsd_cnu_wr_sign_s2[GROUP_LANES*group+:GROUP_LANES]),
+          .cnu_wr_pos_s1      (lsd_cnu_wr_pos_s1),
+          .cnu_wr_set_s1      (lsd_cnu_wr_set_s1),
+          .cnu_wr_sign_s1     (lsd_cnu_wr_sign_s1[GROUP_LANES*group+:GROUP_LANES]),
           .cnu_wr_msg_s2      (cnu_lsd_wr_msg_s2[MSG_W*GROUP_LANES*group+:MSG_W*GROUP_LANES]),
           .cnu_wr_edge_sign_s2(cnu_edge_sign_s2[GROUP_LANES*group+:GROUP_LANES]),
-          .cnu_row_set        (cnu_rw_set_q),
           .cnu_row_out        (cnu_row_out[ROW_RAM_W*group+:ROW_RAM_W])
       );
     end

@@ -4,13 +4,14 @@ module tkn_cnu_lanes #(
     parameter LANES = 16
 ) (
     clk,
+    rst_n,
     cnu_clear,
     cnu_copy,
     cnu_clear_next,
     cnu_load_next,
     cnu_row_in,
-    cnu_rd_pos_s2,
-    cnu_rd_sign_s2,
+    cnu_rd_pos_s1,
+    cnu_rd_sign_s1,
     cnu_rd_msg_s2,
     cnu_rd_valid_s3,
     cnu_rd_first_s3,
@@ -18,12 +19,11 @@ module tkn_cnu_lanes #(
     cnu_rd_pos_s3,
     cnu_rd_set_s3,
     cnu_rd_v2c_s3,
-    cnu_wr_pos_s2,
-    cnu_wr_set_s2,
-    cnu_wr_sign_s2,
+    cnu_wr_pos_s1,
+    cnu_wr_set_s1,
+    cnu_wr_sign_s1,
     cnu_wr_msg_s2,
     cnu_wr_edge_sign_s2,
-    cnu_row_set,
     cnu_row_out
 );
 
@@ -42,13 +42,14 @@ module tkn_cnu_lanes #(
   localparam [POS_W-1:0] FIRST_POS = {POS_W{1'b0}};
 
   input wire clk;
+  input wire rst_n;
   input wire cnu_clear;
   input wire cnu_copy;
   input wire cnu_clear_next;
   input wire cnu_load_next;
   input wire [LANES*ROW_W-1:0] cnu_row_in;
-  input wire [POS_W-1:0] cnu_rd_pos_s2;
-  input wire [LANES-1:0] cnu_rd_sign_s2;
+  input wire [POS_W-1:0] cnu_rd_pos_s1;
+  input wire [LANES-1:0] cnu_rd_sign_s1;
   output wire [LANES*MSG_W-1:0] cnu_rd_msg_s2;
   input wire cnu_rd_valid_s3;
   input wire cnu_rd_first_s3;
@@ -56,13 +57,20 @@ module tkn_cnu_lanes #(
   input wire [POS_W-1:0] cnu_rd_pos_s3;
   input wire cnu_rd_set_s3;
   input wire [LANES*Q_W-1:0] cnu_rd_v2c_s3;
-  input wire [POS_W-1:0] cnu_wr_pos_s2;
-  input wire cnu_wr_set_s2;
-  input wire [LANES-1:0] cnu_wr_sign_s2;
+  input wire [POS_W-1:0] cnu_wr_pos_s1;
+  input wire cnu_wr_set_s1;
+  input wire [LANES-1:0] cnu_wr_sign_s1;
   output wire [LANES*MSG_W-1:0] cnu_wr_msg_s2;
   output wire [LANES-1:0] cnu_wr_edge_sign_s2;
-  input wire cnu_row_set;
   output wire [LANES*ROW_W-1:0] cnu_row_out;
+
+  // Own copies of the s2 tags and signs, and of the row-data write set
+  reg [POS_W-1:0] cnu_rd_pos_s2;
+  reg [LANES-1:0] cnu_rd_sign_s2;
+  reg [POS_W-1:0] cnu_wr_pos_s2;
+  reg cnu_wr_set_s2;
+  reg [LANES-1:0] cnu_wr_sign_s2;
+  reg cnu_row_set;
 
   // Apply a sign to a magnitude as a two's-complement message
   function [MSG_W-1:0] signed_message;
@@ -74,6 +82,37 @@ module tkn_cnu_lanes #(
   endfunction
 
   genvar lane;
+
+  // Copy the s2 tags inside the group, so that the s2 messages start at its
+  // own flops and a tag broadcast across tkn_cnu ends at a flop. The copies
+  // reset as those of tkn_lsd_ctrl do.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnu_rd_pos_s2 <= FIRST_POS;
+      cnu_wr_pos_s2 <= FIRST_POS;
+      cnu_wr_set_s2 <= 1'b0;
+    end else begin
+      cnu_rd_pos_s2 <= cnu_rd_pos_s1;
+      cnu_wr_pos_s2 <= cnu_wr_pos_s1;
+      cnu_wr_set_s2 <= cnu_wr_set_s1;
+    end
+  end
+
+  // Register the signs, which arrive as late macro data
+  always @(posedge clk) begin
+    cnu_rd_sign_s2 <= cnu_rd_sign_s1;
+    cnu_wr_sign_s2 <= cnu_wr_sign_s1;
+  end
+
+  // Take the set of a finished layer for its row-data write-back, as the
+  // write-back counter of tkn_cnu does
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnu_row_set <= 1'b0;
+    end else if (!cnu_clear && cnu_rd_valid_s3 && cnu_rd_last_s3) begin
+      cnu_row_set <= cnu_rd_set_s3;
+    end
+  end
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane

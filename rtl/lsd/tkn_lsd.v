@@ -64,7 +64,7 @@ module tkn_lsd (
   wire lsd_rd_check_s0;
   wire lsd_rd_push_s2;
   wire [TKN_SHIFT_W-1:0] lsd_rd_shift_s2;
-  wire [POS_W-1:0] lsd_rd_pos_s2;
+  wire [POS_W-1:0] lsd_rd_pos_s1;
   wire lsd_rd_last_s2;
   wire [LAYER_W-1:0] lsd_rd_layer_s2;
   wire lsd_rd_iter1_s2;
@@ -77,8 +77,8 @@ module tkn_lsd (
   wire lsd_rd_set_s3;
   wire [V2C_COUNT_W-1:0] lsd_v2c_count;
   wire lsd_wr_pop_s0;
-  wire [POS_W-1:0] lsd_wr_pos_s2;
-  wire lsd_wr_set_s2;
+  wire [POS_W-1:0] lsd_wr_pos_s1;
+  wire lsd_wr_set_s1;
   wire lsd_wr_valid_s3;
   wire lsd_wr_first_s3;
   wire [LAYER_W-1:0] lsd_wr_layer_s3;
@@ -100,7 +100,7 @@ module tkn_lsd (
   wire [TKN_Z*Q_W-1:0] lsd_rd_q_s3;
   wire [TKN_Z-1:0] lsd_rd_hd_s3;
   wire [V2C_ROW_W-1:0] lsd_wr_v2c_s1;
-  wire [TKN_Z-1:0] lsd_wr_sign_s2;
+  wire [TKN_Z-1:0] lsd_wr_sign_s1;
   wire [TKN_Z*MSG_W-1:0] lsd_wr_new_msg_s2;
   wire [TKN_APP_ROW_W-1:0] lsd_wr_app_s2;
   wire [TKN_Z-1:0] lsd_wr_changed_s2;
@@ -128,7 +128,7 @@ module tkn_lsd (
       .lsd_rd_check_s0   (lsd_rd_check_s0),
       .lsd_rd_msg_s2     (lsd_rd_msg_s2),
       .lsd_rd_shift_s2   (lsd_rd_shift_s2),
-      .lsd_rd_pos_s2     (lsd_rd_pos_s2),
+      .lsd_rd_pos_s1     (lsd_rd_pos_s1),
       .lsd_rd_last_s2    (lsd_rd_last_s2),
       .lsd_rd_layer_s2   (lsd_rd_layer_s2),
       .lsd_rd_iter1_s2   (lsd_rd_iter1_s2),
@@ -143,8 +143,8 @@ module tkn_lsd (
       .lsd_rd_set_s3     (lsd_rd_set_s3),
       .lsd_v2c_count     (lsd_v2c_count),
       .lsd_wr_pop_s0     (lsd_wr_pop_s0),
-      .lsd_wr_pos_s2     (lsd_wr_pos_s2),
-      .lsd_wr_set_s2     (lsd_wr_set_s2),
+      .lsd_wr_pos_s1     (lsd_wr_pos_s1),
+      .lsd_wr_set_s1     (lsd_wr_set_s1),
       .lsd_wr_valid_s3   (lsd_wr_valid_s3),
       .lsd_wr_first_s3   (lsd_wr_first_s3),
       .lsd_wr_layer_s3   (lsd_wr_layer_s3),
@@ -212,7 +212,7 @@ module tkn_lsd (
       .lsd_cnu_rd_en_s0   (lsd_rd_msg_s0),
       .lsd_cnu_rd_edge_s0 (lsd_rd_edge_s0),
       .lsd_cnu_rd_valid_s2(lsd_rd_msg_s2),
-      .lsd_cnu_rd_pos_s2  (lsd_rd_pos_s2),
+      .lsd_cnu_rd_pos_s1  (lsd_rd_pos_s1),
       .lsd_cnu_rd_last_s2 (lsd_rd_last_s2),
       .lsd_cnu_rd_layer_s2(lsd_rd_layer_s2),
       .lsd_cnu_rd_iter1_s2(lsd_rd_iter1_s2),
@@ -224,9 +224,9 @@ module tkn_lsd (
       .lsd_cnu_rd_layer_s3(lsd_rd_layer_s3),
       .lsd_cnu_rd_set_s3  (lsd_rd_set_s3),
       .lsd_cnu_rd_v2c_s3  (lsd_rd_q_s3),
-      .lsd_cnu_wr_pos_s2  (lsd_wr_pos_s2),
-      .lsd_cnu_wr_set_s2  (lsd_wr_set_s2),
-      .lsd_cnu_wr_sign_s2 (lsd_wr_sign_s2),
+      .lsd_cnu_wr_pos_s1  (lsd_wr_pos_s1),
+      .lsd_cnu_wr_set_s1  (lsd_wr_set_s1),
+      .lsd_cnu_wr_sign_s1 (lsd_wr_sign_s1),
       .cnu_lsd_wr_msg_s2  (lsd_wr_new_msg_s2),
       .lsd_cnu_wr_en_s3   (lsd_wr_valid_s3),
       .lsd_cnu_wr_edge_s3 (lsd_wr_edge_s3)
@@ -252,7 +252,7 @@ module tkn_lsd (
     for (lane = 0; lane < TKN_Z; lane = lane + 1) begin : g_split
       assign lsd_rd_q_s3[Q_W*lane+:Q_W] = lsd_rd_v2c_s3[V2C_W*lane+:Q_W];
       assign lsd_rd_hd_s3[lane] = lsd_rd_v2c_s3[V2C_W*lane+Q_W];
-      assign lsd_wr_sign_s2[lane] = lsd_wr_v2c_s2[V2C_W*lane+Q_W-1];
+      assign lsd_wr_sign_s1[lane] = lsd_wr_v2c_s1[V2C_W*lane+Q_W-1];
     end
   endgenerate
 

@@ -17,7 +17,7 @@ module tkn_lsd_ctrl #(
     lsd_rd_check_s0,
     lsd_rd_msg_s2,
     lsd_rd_shift_s2,
-    lsd_rd_pos_s2,
+    lsd_rd_pos_s1,
     lsd_rd_last_s2,
     lsd_rd_layer_s2,
     lsd_rd_iter1_s2,
@@ -32,8 +32,8 @@ module tkn_lsd_ctrl #(
     lsd_rd_set_s3,
     lsd_v2c_count,
     lsd_wr_pop_s0,
-    lsd_wr_pos_s2,
-    lsd_wr_set_s2,
+    lsd_wr_pos_s1,
+    lsd_wr_set_s1,
     lsd_wr_valid_s3,
     lsd_wr_first_s3,
     lsd_wr_layer_s3,
@@ -90,7 +90,7 @@ module tkn_lsd_ctrl #(
   output wire lsd_rd_check_s0;
   output wire lsd_rd_msg_s2;
   output wire [TKN_SHIFT_W-1:0] lsd_rd_shift_s2;
-  output wire [POS_W-1:0] lsd_rd_pos_s2;
+  output wire [POS_W-1:0] lsd_rd_pos_s1;
   output wire lsd_rd_last_s2;
   output wire [LAYER_W-1:0] lsd_rd_layer_s2;
   output wire lsd_rd_iter1_s2;
@@ -105,8 +105,8 @@ module tkn_lsd_ctrl #(
   output wire lsd_rd_set_s3;
   input wire [COUNT_W-1:0] lsd_v2c_count;
   output wire lsd_wr_pop_s0;
-  output wire [POS_W-1:0] lsd_wr_pos_s2;
-  output wire lsd_wr_set_s2;
+  output wire [POS_W-1:0] lsd_wr_pos_s1;
+  output wire lsd_wr_set_s1;
   output wire lsd_wr_valid_s3;
   output wire lsd_wr_first_s3;
   output wire [LAYER_W-1:0] lsd_wr_layer_s3;
@@ -167,7 +167,7 @@ module tkn_lsd_ctrl #(
   reg lsd_rd_final_s1;
   reg [TKN_SHIFT_W-1:0] lsd_rd_shift_s1;
   reg [LAYER_W-1:0] lsd_rd_layer_s1;
-  reg [POS_W-1:0] lsd_rd_pos_s1;
+  reg [POS_W-1:0] lsd_rd_pos_s1_q;
   reg lsd_rd_last_s1;
   reg lsd_rd_iter1_s1;
   reg lsd_rd_valid_s2_q;
@@ -205,10 +205,10 @@ module tkn_lsd_ctrl #(
   reg [TKN_COL_W-1:0] lsd_wr_col_s1;
   reg [TKN_SHIFT_W-1:0] lsd_wr_shift_s1;
   reg [LAYER_W-1:0] lsd_wr_layer_s1;
-  reg [POS_W-1:0] lsd_wr_pos_s1;
+  reg [POS_W-1:0] lsd_wr_pos_s1_q;
   reg lsd_wr_last_s1;
   reg [TKN_ITER_W-1:0] lsd_wr_iter_s1;
-  reg lsd_wr_set_s1;
+  reg lsd_wr_set_s1_q;
   reg lsd_wr_valid_s2_q;
   reg [EDGE_W-1:0] lsd_wr_edge_s2;
   reg [TKN_COL_W-1:0] lsd_wr_col_s2;
@@ -419,7 +419,7 @@ module tkn_lsd_ctrl #(
       lsd_rd_final_s1 <= 1'b0;
       lsd_rd_shift_s1 <= {TKN_SHIFT_W{1'b0}};
       lsd_rd_layer_s1 <= {LAYER_W{1'b0}};
-      lsd_rd_pos_s1 <= FIRST_POS;
+      lsd_rd_pos_s1_q <= FIRST_POS;
       lsd_rd_last_s1 <= 1'b0;
       lsd_rd_iter1_s1 <= 1'b0;
       lsd_rd_valid_s2_q <= 1'b0;
@@ -445,7 +445,7 @@ module tkn_lsd_ctrl #(
       lsd_rd_final_s1 <= lsd_rd_final_s0;
       lsd_rd_shift_s1 <= lsd_rd_shift_s0;
       lsd_rd_layer_s1 <= lsd_rd_layer_s0;
-      lsd_rd_pos_s1 <= lsd_rd_pos_s0;
+      lsd_rd_pos_s1_q <= lsd_rd_pos_s0;
       lsd_rd_last_s1 <= lsd_rd_last_s0;
       lsd_rd_iter1_s1 <= (lsd_rd_iter_s0 == FIRST_ITER);
       lsd_rd_valid_s2_q <= lsd_rd_valid_s1 && !lsd_kill;
@@ -453,7 +453,7 @@ module tkn_lsd_ctrl #(
       lsd_rd_final_s2 <= lsd_rd_final_s1;
       lsd_rd_shift_s2_q <= lsd_rd_shift_s1;
       lsd_rd_layer_s2_q <= lsd_rd_layer_s1;
-      lsd_rd_pos_s2_q <= lsd_rd_pos_s1;
+      lsd_rd_pos_s2_q <= lsd_rd_pos_s1_q;
       lsd_rd_last_s2_q <= lsd_rd_last_s1;
       lsd_rd_iter1_s2_q <= lsd_rd_iter1_s1;
       lsd_rd_msg_s2_q <= lsd_rd_valid_s1 && !lsd_rd_check_s1 && !lsd_kill;
@@ -587,10 +587,10 @@ module tkn_lsd_ctrl #(
       lsd_wr_col_s1 <= {TKN_COL_W{1'b0}};
       lsd_wr_shift_s1 <= {TKN_SHIFT_W{1'b0}};
       lsd_wr_layer_s1 <= {LAYER_W{1'b0}};
-      lsd_wr_pos_s1 <= FIRST_POS;
+      lsd_wr_pos_s1_q <= FIRST_POS;
       lsd_wr_last_s1 <= 1'b0;
       lsd_wr_iter_s1 <= FIRST_ITER;
-      lsd_wr_set_s1 <= 1'b0;
+      lsd_wr_set_s1_q <= 1'b0;
       lsd_wr_valid_s2_q <= 1'b0;
       lsd_wr_edge_s2 <= FIRST_EDGE;
       lsd_wr_col_s2 <= {TKN_COL_W{1'b0}};
@@ -617,19 +617,19 @@ module tkn_lsd_ctrl #(
       lsd_wr_col_s1 <= lsd_wr_col_s0;
       lsd_wr_shift_s1 <= lsd_wr_shift_s0;
       lsd_wr_layer_s1 <= lsd_wr_layer_s0;
-      lsd_wr_pos_s1 <= lsd_wr_pos_s0;
+      lsd_wr_pos_s1_q <= lsd_wr_pos_s0;
       lsd_wr_last_s1 <= lsd_wr_last_s0;
       lsd_wr_iter_s1 <= lsd_wr_iter_s0;
-      lsd_wr_set_s1 <= lsd_wr_set_s0;
+      lsd_wr_set_s1_q <= lsd_wr_set_s0;
       lsd_wr_valid_s2_q <= lsd_wr_valid_s1 && !lsd_kill;
       lsd_wr_edge_s2 <= lsd_wr_edge_s1;
       lsd_wr_col_s2 <= lsd_wr_col_s1;
       lsd_wr_shift_s2 <= lsd_wr_shift_s1;
       lsd_wr_layer_s2 <= lsd_wr_layer_s1;
-      lsd_wr_pos_s2_q <= lsd_wr_pos_s1;
+      lsd_wr_pos_s2_q <= lsd_wr_pos_s1_q;
       lsd_wr_last_s2 <= lsd_wr_last_s1;
       lsd_wr_iter_s2 <= lsd_wr_iter_s1;
-      lsd_wr_set_s2_q <= lsd_wr_set_s1;
+      lsd_wr_set_s2_q <= lsd_wr_set_s1_q;
       lsd_wr_valid_s3_q <= lsd_wr_valid_s2_q && !lsd_kill;
       lsd_wr_edge_s3_q <= lsd_wr_edge_s2;
       lsd_wr_col_s3_q <= lsd_wr_col_s2;
@@ -651,7 +651,7 @@ module tkn_lsd_ctrl #(
   assign lsd_rd_check_s0 = lsd_rd_check_q;
   assign lsd_rd_msg_s2   = lsd_rd_msg_s2_q;
   assign lsd_rd_shift_s2 = lsd_rd_shift_s2_q;
-  assign lsd_rd_pos_s2   = lsd_rd_pos_s2_q;
+  assign lsd_rd_pos_s1   = lsd_rd_pos_s1_q;
   assign lsd_rd_last_s2  = lsd_rd_last_s2_q;
   assign lsd_rd_layer_s2 = lsd_rd_layer_s2_q;
   assign lsd_rd_iter1_s2 = lsd_rd_iter1_s2_q;
@@ -664,8 +664,8 @@ module tkn_lsd_ctrl #(
   assign lsd_rd_layer_s3 = lsd_rd_layer_s3_q;
   assign lsd_rd_set_s3   = lsd_fin_set_q;
   assign lsd_wr_pop_s0   = lsd_pop;
-  assign lsd_wr_pos_s2   = lsd_wr_pos_s2_q;
-  assign lsd_wr_set_s2   = lsd_wr_set_s2_q;
+  assign lsd_wr_pos_s1   = lsd_wr_pos_s1_q;
+  assign lsd_wr_set_s1   = lsd_wr_set_s1_q;
   assign lsd_wr_valid_s3 = lsd_wr_valid_s3_q;
   assign lsd_wr_first_s3 = lsd_wr_first_s3_q;
   assign lsd_wr_layer_s3 = lsd_wr_layer_s3_q;
