@@ -1004,7 +1004,7 @@ counter read, for example, leaves ``tkn_reg`` on ``reg_out_cnt_idx`` at
 ``out_reg_cnt_data`` by 8.25 ns, and ``tkn_reg`` has the remaining 4.25 ns
 to its read-data register.
 
-.. list-table:: Settle times of the kept paths' outputs
+.. list-table:: Settle times of the kept paths' outputs and of the split ports
    :header-rows: 1
 
    * - Ports
@@ -1031,9 +1031,35 @@ to its read-data register.
    * - ``out_reg_cnt_data``, ``sfb_reg_bin_data``
      - 8.25
      - 3.00 from the index
+   * - ``cnu_rd_msg_s2``, ``cnu_wr_msg_s2``, ``cnu_wr_edge_sign_s2``
+     - 4.75
+     - 4.75 from the lane group's flops, through a lane arc of about 3 ns
    * - ``cnu_lsd_rd_msg_s2``, ``cnu_lsd_wr_msg_s2``
+     - 6.25
+     - 1.50 from the lane group's pins across ``tkn_cnu``
+   * - ``lsd_cnu_wr_sign_s1``
+     - 7.25
+     - 7.25 from the edge of the V2C FIFO's clock, whose SRAM data comes
+       about 5.3 ns after it
+   * - ``cnu_rd_sign_s1``
+     - 7.75
+     - 7.75 from the edge of the edge-sign memory's clock, in the same way
+   * - ``cnu_rd_pos_s1``, ``cnu_wr_pos_s1``, ``cnu_wr_set_s1``
      - 8.25
-     - 4.50, inside ``tkn_lsd``
+     - 4.50 of broadcast across ``tkn_cnu`` to every lane group
+   * - ``cnu_wr_sign_s1``
+     - 9.75
+     - 2.50 across ``tkn_cnu`` from ``lsd_cnu_wr_sign_s1``
+
+The ports of the lane groups and the message and write-sign ports of
+``tkn_cnu`` are in the table although no kept path runs through them.
+``tkn_cnu`` and ``tkn_lsd`` time those paths from flop to flop through the
+abstracts' timing arcs, and the settle times split the period between the
+parent's wire and the abstract for the layout of each block alone. A lane
+group registers every input of its s2 message logic in its own flops (see
+Input-to-output paths), so a tag broadcast across ``tkn_cnu`` or a late sign
+ends at a flop with most of the period behind it, and ``tkn_lsd`` has
+6.25 ns from the message pins of ``tkn_cnu`` to its s3 flops.
 
 The budgets include the wire across the block's die, which is 2,040 um wide
 in ``tkn_reg`` (sized by its pin count), 3,200 um in ``tkn_cbm`` and
@@ -1114,14 +1140,14 @@ perimeter that result.
      - 781
      - 0.131
      -
-     - 607 (40%), pins on the top and bottom edges
+     - 607 (40%), pins on the left and right edges
      - 0.64
    * - ``tkn_cnu``
      - 2,235
      - 0.037
      - 1.731, and 2.951 in 8 lane groups
-     - 4,040 x 2,100, set by the macro plan
-     - 0.18
+     - 2,600 x 3,300, set by the macro plan, pins on the left and right edges
+     - 0.34
    * - ``tkn_lsd``
      - 1,960
      - 0.821
@@ -1139,21 +1165,29 @@ density the XOR tree gathers beside those pins. Cell areas are those of
 ``make synth``, and a die edge includes the margin of 17.5 um around the
 core.
 
-The lane group has its pins to the layered decoder on the bottom edge and
-those to the memories and control of ``tkn_cnu`` on the top edge, so that
-the groups can stand side by side. The 485 pins of the top edge take Metal4
-as well as Metal2 and need 306 um of edge at 3 tracks, so the die is sized
-by utilization. ``tkn_cnu`` places the groups in two rows of four along its
-bottom and top edges, beside its own pins to the layered decoder, with their
-memory sides facing two channels in the middle (``syn/cnu_macros.tcl``).
-Each edge-sign macro stands in the row of the two groups whose signs it
-holds, with its pins facing the same channel. The seven row-data macros sit
-back to back between the channels, four facing the lower one and three the
-upper one, and leave about 520 um on either side, where the 8:1 row-data
-multiplexer and the wires between the channels go. The die is the size of
-that plan. The cell areas of the lane group and of ``tkn_cnu`` without its
-groups are those of the layout flow's synthesis, and the macro area of
-``tkn_cnu`` counts the die of each group.
+The lane group has its pins to the layered decoder on the left edge and
+those to the memories and control of ``tkn_cnu`` on the right edge. The 485
+pins of the right edge take Metal5 as well as Metal3 and need 350 um of edge
+at 3 tracks, so the die is sized by utilization. ``tkn_cnu`` places the
+groups in two columns of four along its left and right edges, beside its own
+pins to the layered decoder, which are held to those two edges. The right
+column is mirrored, so that every group's memory side faces the middle
+(``syn/cnu_macros.tcl``). The eleven memory macros stand in one column
+between two side channels of about 300 um, in pairs whose pins face each
+other across 100 um: the edge-sign macros of the lower four groups at the
+bottom, those of the upper four at the top, and the seven row-data macros in
+the middle, with the 8:1 row-data multiplexer in the side channels beside
+them. The die is the size of that plan. The cell areas of the lane group and
+of ``tkn_cnu`` without its groups are those of the layout flow's synthesis,
+and the macro area of ``tkn_cnu`` counts the die of each group.
+
+The first placement of ``tkn_cnu``, on a die of 4,040 x 2,100 um with the
+groups in two rows along the bottom and top edges and the memories between
+them, overflowed the global router on 49.8% of its tiles. The macros cover
+58% of that core and block the layers below TopMetal1, and 3.9 m of the
+5.7 m of wire ran along the die's width between groups at its ends and
+memories in its middle, so the column plan keeps every group one side
+channel away from its memories on a die that is nearer square.
 
 Input-to-output paths
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1173,6 +1207,22 @@ lacks but never misses one. It also fails on a kept path whose output does
 not settle later than its inputs in the table above. The layout report
 gives the setup and hold slack of each path that OpenSTA finds in the
 finished block.
+
+``tkn_cnu`` and its lane groups have no such path. The old and new check
+messages are built in s2 from the position and set of the edge and from its
+sign, and each lane group takes these one stage early and registers them in
+its own flops. ``tkn_lsd_ctrl`` gives ``tkn_cnu`` its s1 tags
+(``lsd_rd_pos_s1``, ``lsd_wr_pos_s1``, ``lsd_wr_set_s1``), the read signs
+come from the edge-sign memory and the write signs from the V2C FIFO's read
+data. The tag flops in the groups copy those of ``tkn_lsd_ctrl`` with the
+same reset, the write-sign flops copy part of the V2C word register of
+``tkn_lsd``, and the read-sign flops replace those of ``tkn_cnu``. Every
+stage from s1 to s2 moves on each clock without an enable (a stop clears
+only the valid bits), so every copy holds the same value as its original in
+every cycle and the ports of ``tkn_lsd`` see no change. Each group also takes the set
+of a finished layer for the row-data write-back from the same event as the
+write-back counter of ``tkn_cnu``, so its row-data output starts at a flop
+of its own too.
 
 .. list-table:: Kept input-to-output paths
    :header-rows: 1
@@ -1281,30 +1331,3 @@ finished block.
      - ``pready``
      - A wire. PREADY follows the reset synchronizer's own copy of its last
        stage, so that it rises with the internal release.
-   * - ``tkn_cnu_lanes``
-     - ``cnu_rd_pos_s2``, ``cnu_rd_sign_s2``
-     - ``cnu_rd_msg_s2``
-     - The old check message of the edge being read is rebuilt in s2 from
-       the stored row and the edge's sign, and a register there would add a
-       stage to every layer. ``tkn_cnu`` wires the position from
-       ``lsd_cnu_rd_pos_s2`` and the message to ``cnu_lsd_rd_msg_s2``, and
-       the sign comes from its own flops. ``tkn_lsd`` times the whole path
-       from flop to flop through the timing arcs of the abstracts.
-   * - ``tkn_cnu_lanes``
-     - ``cnu_wr_pos_s2``, ``cnu_wr_set_s2``, ``cnu_wr_sign_s2``
-     - ``cnu_wr_msg_s2``
-     - The new check message of the edge being written, built in s2 in the
-       same way from ``lsd_cnu_wr_pos_s2``, ``lsd_cnu_wr_set_s2`` and
-       ``lsd_cnu_wr_sign_s2`` to ``cnu_lsd_wr_msg_s2``
-   * - ``tkn_cnu_lanes``
-     - ``cnu_wr_set_s2``, ``cnu_wr_sign_s2``
-     - ``cnu_wr_edge_sign_s2``
-     - The sign of that message, which ``tkn_cnu`` registers for the
-       edge-sign memory
-   * - ``tkn_cnu_lanes``
-     - ``cnu_row_set``
-     - ``cnu_row_out``
-     - A finished layer's row data, selected from the two sets of each lane
-       by a flop of ``tkn_cnu``. ``tkn_cnu`` picks one group's word and writes
-       it to the row-data memory in the same cycle. A register here would
-       cost 224 flops per group, and the write-back would trail by a cycle.

@@ -1,16 +1,16 @@
 # Lane groups and memories of the check-node unit
 
-# The lane groups stand in two rows along the bottom and top edges, where
-# the pins to the layered decoder are, and turn their memory side inward.
-# Each row also holds the two edge-sign macros of its groups, with their pins
-# facing the same channel. The seven row-data macros sit back to back in
-# the middle, between the two channels, with their pins facing the channels.
-# The 8:1 row-data multiplexer and the wires between the channels go round
-# them on either side.
-set gap 30.0
+# The lane groups stand in two columns along the left and right edges, where
+# the pins to the layered decoder are, and turn their memory side inward
+# (the right column is mirrored). The eleven memory macros stand in one
+# column between them, in pairs whose pins face each other across a short
+# channel: the edge-sign macros of the lower four groups at the bottom, those
+# of the upper four at the top, and the row-data macros in the middle. Each
+# group is then one side channel away from its memories.
 set channel 250.0
-set margin 20.0
+set pair_channel 100.0
 set back_gap 20.0
+set margin 20.0
 
 set block [ord::get_db_block]
 set core [$block getCoreArea]
@@ -56,7 +56,7 @@ proc size_of {inst} {
 lassign [size_of [dict get $lanes 0]] lane_width lane_height
 lassign [size_of [dict get $signs 0]] sign_width sign_height
 lassign [size_of [dict get $rows 0]] row_width row_height
-set band [expr {max($lane_height, $sign_height)}]
+set memory_width [expr {max($sign_width, $row_width)}]
 
 # Place one macro and report it
 proc place_macro {inst x y orient} {
@@ -68,57 +68,79 @@ proc place_macro {inst x y orient} {
   puts [format "Placed %s at %.2f %.2f %s" [string map {\\ {}} [$inst getName]] $x $y $orient]
 }
 
-# Fill one edge row: groups 2k and 2k+1, their two sign macros, then the
-# next two groups. A bottom row keeps its memory side up (lane groups R0,
-# sign pins up by MX); a top row is mirrored.
-proc place_band {first_group first_sign y bottom} {
-  global lanes signs gap x0 band lane_width lane_height sign_width sign_height
-  set x $x0
-  set order [list lane [expr {$first_group}] lane [expr {$first_group + 1}] \
-    sign [expr {$first_sign}] sign [expr {$first_sign + 1}] \
-    lane [expr {$first_group + 2}] lane [expr {$first_group + 3}]]
-  foreach {kind index} $order {
-    if {$kind eq "lane"} {
-      if {$bottom} {
-        place_macro [dict get $lanes $index] $x [expr {$y + $band - $lane_height}] R0
-      } else {
-        place_macro [dict get $lanes $index] $x $y MX
-      }
-      set x [expr {$x + $lane_width + $gap}]
-    } else {
-      if {$bottom} {
-        place_macro [dict get $signs $index] $x [expr {$y + $band - $sign_height}] MX
-      } else {
-        place_macro [dict get $signs $index] $x $y R0
-      }
-      set x [expr {$x + $sign_width + $gap}]
-    }
+# List the memory column from the bottom. A pair is a macro with its pins
+# up (MX) below one with its pins down (R0); row-data macro 6 stands alone
+# with its pins down. Edge-sign macro k holds the signs of groups 2k and
+# 2k+1, so macros 0 and 2 serve the lower groups and 1 and 3 the upper ones.
+set stack [list \
+  [list sign 0 sign 2] \
+  [list row 0 row 1] \
+  [list row 2 row 3] \
+  [list {} {} row 6] \
+  [list row 4 row 5] \
+  [list sign 1 sign 3]]
+
+proc macro_of {kind index} {
+  global signs rows
+  if {$kind eq "sign"} {
+    return [dict get $signs $index]
   }
-  return [expr {$x - $gap}]
+  return [dict get $rows $index]
 }
 
-set band_end [place_band 0 0 $y0 1]
-set y_row [expr {$y0 + $band + $channel}]
-set y_top [expr {$y_row + 2 * $row_height + $back_gap + $channel}]
-place_band 4 2 $y_top 0
-
-# Centre the row-data macros: four face the lower channel, three the upper
-set row_span [expr {4 * $row_width + 3 * $gap}]
-set x_row [expr {($x0 + $band_end - $row_span) / 2.0}]
-for {set index 0} {$index < 7} {incr index} {
-  if {$index < 4} {
-    place_macro [dict get $rows $index] [expr {$x_row + $index * ($row_width + $gap)}] $y_row R0
-  } else {
-    set x [expr {$x_row + ($index - 4 + 0.5) * ($row_width + $gap)}]
-    place_macro [dict get $rows $index] $x [expr {$y_row + $row_height + $back_gap}] MX
+proc height_of {kind} {
+  global sign_height row_height
+  if {$kind eq "sign"} {
+    return $sign_height
   }
+  return $row_height
+}
+
+# Measure the column, then centre it in the core height
+set stack_height [expr {([llength $stack] - 1) * $back_gap}]
+foreach pair $stack {
+  lassign $pair lower_kind lower_index upper_kind upper_index
+  if {$lower_kind ne ""} {
+    set stack_height [expr {$stack_height + [height_of $lower_kind]}]
+  }
+  set stack_height [expr {$stack_height + $pair_channel + [height_of $upper_kind]}]
+}
+set x_memory [expr {($x0 + $x_end) / 2.0 - $memory_width / 2.0}]
+set y [expr {($y0 + $y_end - $stack_height) / 2.0}]
+if {$y < $y0} {
+  error [format "the memory column needs %.1f um of core height, the core has %.1f" \
+    [expr {$stack_height + 2 * $margin}] [expr {$y_end - $y0 + 2 * $margin}]]
+}
+
+# Place the memory column
+foreach pair $stack {
+  lassign $pair lower_kind lower_index upper_kind upper_index
+  if {$lower_kind ne ""} {
+    set inst [macro_of $lower_kind $lower_index]
+    lassign [size_of $inst] width height
+    place_macro $inst [expr {$x_memory + ($memory_width - $width) / 2.0}] $y MX
+    set y [expr {$y + $height}]
+  }
+  set y [expr {$y + $pair_channel}]
+  set inst [macro_of $upper_kind $upper_index]
+  lassign [size_of $inst] width height
+  place_macro $inst [expr {$x_memory + ($memory_width - $width) / 2.0}] $y R0
+  set y [expr {$y + $height + $back_gap}]
+}
+
+# Place the groups, four to a column and spread over the core height
+set group_gap [expr {($y_end - $y0 - 4 * $lane_height) / 3.0}]
+set x_right [expr {$x_end - $lane_width}]
+for {set index 0} {$index < 4} {incr index} {
+  set y [expr {$y0 + $index * ($lane_height + $group_gap)}]
+  place_macro [dict get $lanes $index] $x0 $y R0
+  place_macro [dict get $lanes [expr {$index + 4}]] $x_right $y MY
 }
 
 # Check that the core holds the plan
-set need_x [expr {$band_end + $margin}]
-set need_y [expr {$y_top + $band + $margin}]
-puts [format "Macro plan needs a core to %.1f x %.1f, core ends at %.1f x %.1f" \
-  $need_x $need_y [expr {$x_end + $margin}] [expr {$y_end + $margin}]]
-if {$band_end > $x_end || $y_top + $band > $y_end} {
+set side_channel [expr {$x_memory - $x0 - $lane_width}]
+puts [format "Macro plan: side channels %.1f um, memory column %.1f um of %.1f um,\
+  group gaps %.1f um" $side_channel $stack_height [expr {$y_end - $y0}] $group_gap]
+if {$side_channel < $channel || $group_gap < 0.0} {
   error "the core is too small for the macro plan"
 }

@@ -141,25 +141,28 @@ TKN_BLOCK_FAST_LIBS = $(foreach block,$(TKN_BLOCK_MACROS),$(call tkn_abstract,$(
 
 # The lane group's grid ends in Metal5 stripes, which tkn_cnu straps from
 # its own TopMetal1 stripes. The pins that go to the layered decoder are on
-# the bottom edge and those of the memories and controls of tkn_cnu on the
-# top edge (syn/cnu_lanes_pins.tcl), so that the groups can stand side by
-# side. The top edge holds 485 pin bits, so the pins take Metal4 as well as
-# Metal2 to stay 3 tracks apart.
+# the left edge and those of the memories and controls of tkn_cnu on the
+# right edge (syn/cnu_lanes_pins.tcl), so that the groups can stand in two
+# columns facing the memories. The right edge holds 485 pin bits, so the pins
+# take Metal5 as well as Metal3 to stay 3 tracks apart.
 ifeq ($(TKN_BLOCK),tkn_cnu_lanes)
 export TKN_PDN_TOP = Metal5
 export IO_CONSTRAINTS = $(TKN_ROOT)/syn/cnu_lanes_pins.tcl
-export IO_PLACER_V = Metal2 Metal4
-export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks -exclude left:* -exclude right:*
+export IO_PLACER_H = Metal3 Metal5
+export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks -exclude top:* -exclude bottom:*
 endif
 
 # The 8 lane groups and 11 memory macros of tkn_cnu are placed by hand
-# (syn/cnu_macros.tcl), and the die is the size of that plan: two rows of
-# four groups and two sign macros along the bottom and top edges, and the
-# row-data macros between the two channels in the middle.
+# (syn/cnu_macros.tcl), and the die is the size of that plan: two columns of
+# four groups along the left and right edges and the memories in a column
+# between them. The pins to the layered decoder are on the left and right
+# edges beside the groups.
 ifeq ($(TKN_BLOCK),tkn_cnu)
-export DIE_AREA = 0 0 4040 2100
-export CORE_AREA = 20 20 4020 2080
+export DIE_AREA = 0 0 2600 3300
+export CORE_AREA = 20 20 2580 3280
 export MACRO_PLACEMENT_TCL = $(TKN_ROOT)/syn/cnu_macros.tcl
+export IO_PLACER_H = Metal3 Metal5
+export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks -exclude top:* -exclude bottom:*
 export TKN_PDN_TOP = TopMetal1
 export SYNTH_BLACKBOXES = tkn_cnu_lanes
 export SYNTH_CANONICALIZE_TCL = $(TKN_ROOT)/syn/cnu_blackbox_params.tcl
