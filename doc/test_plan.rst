@@ -312,6 +312,18 @@ Recovery
    * - Recovery engine internals
      - ``unit_rrs``, ``top_recovery_random``
      - ``cov_engine_*``
+   * - Eight pages of mixed policies on eight dies in recovery at once, with
+       retry-table and LLR-table commits, ``RLT_FLUSH`` and ``RR_SPLIT`` or
+       ``SOFT_DELTA`` writes landing during tracking, retry walks, valley
+       searches and soft sequences, random FAIL responses and stream errors,
+       and a slow AXI slave (Recovery, Tracking cache, Concurrent requests)
+     - ``top_recovery_mix_tables``
+     - ``cov_contexts_full``
+   * - The same traffic with the completion ring halted twice by a record
+       write error while pages recover, and hard jobs whose responses are
+       held (Recovery, Service bound, Errors)
+     - ``top_recovery_mix_ring``
+     - ``cov_contexts_full``
 
 Soft decoding
 -------------

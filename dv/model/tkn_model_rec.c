@@ -1966,6 +1966,19 @@ int tkn_rec_step_of(int job, int cw)
     return page->states[0].cw[cw].phase;
 }
 
+/* Steps that the open choices of a page are in, one bit per step */
+int tkn_rec_steps(int job)
+{
+    rec_page_t *page = page_of(job);
+    int steps = 0;
+
+    if (!page)
+        return 0;
+    for (int i = 0; i < page->nstates; i++)
+        steps |= 1 << page->states[i].step;
+    return steps;
+}
+
 void tkn_rec_descramble(const unsigned short *words, int row, int cw, svBitVecVal *cols)
 {
     static uint8_t key[TKN_MODEL_N];

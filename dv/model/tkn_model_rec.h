@@ -57,6 +57,7 @@ void tkn_rec_published(int job, int cw);
 void tkn_rec_keep(int job, int cw, int status, int reads, int code);
 int tkn_rec_in_recovery(int job);
 int tkn_rec_step_of(int job, int cw);
+int tkn_rec_steps(int job);
 const char *tkn_rec_message(void);
 
 /* Tracking cache, learned sets and retry table */

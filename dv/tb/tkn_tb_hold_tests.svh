@@ -279,5 +279,3 @@
       endcase
     endtask
   endclass
-
-  typedef tb_hold_tests tb_suite;
