@@ -467,6 +467,28 @@ the layout line below says where the runs stand.
   in the default build and -0.185 ns in `TKN_SOFT=0`, the worst of each
   group on an SRAM data or address pin). The layouts that reached the clock
   tree repair it.
+- `top_recovery_mix_tables` fails on seed 71. Page 6 (die 6, type 1, policy
+  `auto`) had its best read of codeword 0 at retry offsets of -8 (syndrome
+  weight 401) in cycle 100,130, and then waited for the soft decoder while
+  about 30 retry-table commits landed. Its first soft read, in cycle
+  420,544, was centred on +4 on levels 2, 4 and 6, and the recovery model
+  expected +14 (a probe of valley search or a soft centre). Page 12 (die 5)
+  shows the same in cycle 802,066 (+20 sent, +5 expected). The section on
+  recovery keeps the offset set of every best read and centres the soft
+  sequence on it, and applies the parity rule only to the retry walk and the
+  valley base, so by the specification the centre is -8. The model applies
+  the parity rule to the soft centre at the end of the step before, and the
+  design seemingly at its first soft read, so neither sends the set that was
+  read. The specification does not say when a soft sequence that waits for
+  the soft decoder starts.
+- `top_recovery_mix_tables` and `top_recovery_mix_ring` count the pages in
+  recovery from the recovery model, which counts a page only from its first
+  recovery request, so a soft-policy page that waits for the soft decoder is
+  not counted. The steps that a change lands in are those of every choice
+  the model keeps open. Neither test writes `PAGE_LEVELS` during traffic,
+  and the completion ring is held back only by a record write error. An LLR
+  commit between the start of a conversion and the response of its last
+  soft read would be checked against the new table.
 - The specification's parity rule for retry entries read before two or
   more retry-table commits of one page's recovery keeps two copies of the
   table, so after two commits the walk can read a tried set again or skip
