@@ -478,8 +478,8 @@ the layout line below says where the runs stand.
   sequence on it, and applies the parity rule only to the retry walk and the
   valley base, so by the specification the centre is -8. The model applies
   the parity rule to the soft centre at the end of the step before, and the
-  design seemingly at its first soft read, so neither sends the set that was
-  read. The specification does not say when a soft sequence that waits for
+  design seemingly at its first soft read (five commits fell between the
+  two, an odd number), so neither sends the set that was read. The specification does not say when a soft sequence that waits for
   the soft decoder starts.
 - `top_recovery_mix_tables` and `top_recovery_mix_ring` count the pages in
   recovery from the recovery model, which counts a page only from its first
