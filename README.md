@@ -480,7 +480,8 @@ the layout line below says where the runs stand.
   the parity rule to the soft centre at the end of the step before, and the
   design seemingly at its first soft read (five commits fell between the
   two, an odd number), so neither sends the set that was read. The specification does not say when a soft sequence that waits for
-  the soft decoder starts.
+  the soft decoder starts. `top_recovery_mix_ring` fails on seed 82 in the
+  same way (page 11 in cycle 359,858 and page 5 in cycle 436,862).
 - `top_recovery_mix_tables` and `top_recovery_mix_ring` count the pages in
   recovery from the recovery model, which counts a page only from its first
   recovery request, so a soft-policy page that waits for the soft decoder is
