@@ -480,8 +480,14 @@ the layout line below says where the runs stand.
   the parity rule to the soft centre at the end of the step before, and the
   design seemingly at its first soft read (five commits fell between the
   two, an odd number), so neither sends the set that was read. The specification does not say when a soft sequence that waits for
-  the soft decoder starts. `top_recovery_mix_ring` fails on seed 82 in the
-  same way (page 11 in cycle 359,858 and page 5 in cycle 436,862).
+  the soft decoder starts. Every seed run shows the same mismatch:
+  `top_recovery_mix_tables` seed 72 (page 22, cycle 1,152,296) and
+  `top_recovery_mix_ring` seeds 81 (page 40, cycle 1,074,873) and 82 (pages
+  11, 5, 17 and 36). After it, the model no longer predicts the page, so the
+  soft-decode and bin counters differ at the end. No run exceeded a read
+  cap, published a record out of order or twice, wrote wrong data or hit a
+  watchdog. The aim of eight pages in recovery at once, as the model counts
+  them, was missed on every seed (at most 6 or 7 before a mismatch).
 - `top_recovery_mix_tables` and `top_recovery_mix_ring` count the pages in
   recovery from the recovery model, which counts a page only from its first
   recovery request, so a soft-policy page that waits for the soft decoder is
