@@ -5,8 +5,8 @@ The architecture was reviewed before any design work, by working concrete
 cases through it: operations that meet on the same state, full queues, and
 errors and resets in mid-operation. The budgets were recomputed. Every fault
 below was shown with a failing case, and the architecture was changed to fix
-it. The fix of row 59 is in the RTL, and ``make synth`` has not yet been run
-on it.
+it, except row 61, whose fix is still to be decided. The fix of row 59 is
+in the RTL, and ``make synth`` has not yet been run on it.
 Rows 1 to 18 come from the review of the first plan, rows 19 to 23
 from the review of the fixed plan, row 24 from the model of the
 bit-flipping rule, rows 25 to 38 from the review of the interfaces of
@@ -19,8 +19,9 @@ of the block layout, rows 54 and 55 from the first layouts with those
 port constraints, rows 56 and 57 from the sequencer's learned sets
 after a probe success and its hold of a ``hard`` job's response, row 58
 from the top-level tests of retry-table commits around a FAIL repeat,
-row 59 from the synthesis of the final tree, and row 60 from the placement
-of ``tkn_cnu`` split into lane groups.
+row 59 from the synthesis of the final tree, row 60 from the placement
+of ``tkn_cnu`` split into lane groups, and row 61 from the top-level tests
+that mix retry-table commits with every recovery step.
 Each row names the test or run that
 covers it. A test that does not exist yet is marked as not yet written, and
 a row whose fix is partial says what remains.
@@ -782,3 +783,28 @@ costs time or correction power within it.
        top-level tests, ``make elab-blocks`` (no input-to-output path left
        in ``tkn_cnu`` or ``tkn_cnu_lanes``). The layout of ``tkn_cnu`` has
        not been run since.
+   * - 61
+     - A page in recovery makes its best read of a codeword at retry entry
+       E, then waits for the soft decoder while several retry-table commits
+       land (five between the end of its walk and its first soft read, in
+       ``top_recovery_mix_tables`` seed 71). Its soft sequence is centred on
+       offsets that were never read (+4 sent where the best read used -8).
+       The best read keeps only its offset code, and the sequencer resolves
+       that code through the two kept tables when the soft sequence copies
+       its working offsets, so after an odd number of later commits neither
+       table holds the set that was read. The specification keeps the offset
+       set of every best read and states the parity rule only for tried
+       sets and the valley base, and it does not say when a soft sequence
+       that waits for the soft decoder starts. The recovery model resolves
+       the centre at the end of the step before, so it disagrees with both.
+     - minor
+     - Not fixed. Either the specification extends the parity rule to the
+       best read and fixes the start of a waiting soft sequence (at its
+       first soft read), and the model follows, or every context keeps the
+       offsets of each codeword's best read (56 bits a codeword, about 3,600
+       flops in all). A wrong centre costs correction power only, because a
+       soft decode still needs a zero syndrome and a matching CRC.
+     - ``top_recovery_mix_tables`` (seeds 71, 72) and
+       ``top_recovery_mix_ring`` (seeds 81, 82), both in ``KNOWN_FAILING``.
+       Seed 82 also shows a soft read of page 36 where the model expected
+       only valley probes, which is not yet explained

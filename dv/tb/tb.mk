@@ -45,6 +45,7 @@ TB_TESTS_default += top_recovery_probe_order top_recovery_base_tie top_recovery_
   top_recovery_soft_centre top_recovery_late_response
 TB_TESTS_default += top_soft_edge_minimum top_soft_edge_back_to_back top_soft_edge_reset_decode
 TB_TESTS_default += top_regs_unmapped top_ring_config top_ring_min_size top_irq_rules top_clear_races
+TB_TESTS_default += top_recovery_mix_tables top_recovery_mix_ring
 TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs
 TB_TESTS_soft0 += top_soft0_reset_first_cycle top_soft0_reset_ports
 TB_TESTS_soft0 += top_soft0_engine_queues_full
@@ -70,6 +71,8 @@ TB_SEEDS_top_ring_config := 53 54
 TB_SEEDS_top_ring_min_size := 55 56
 TB_SEEDS_top_irq_rules := 57 58
 TB_SEEDS_top_clear_races := 59 60
+TB_SEEDS_top_recovery_mix_tables := 71 72
+TB_SEEDS_top_recovery_mix_ring := 81 82
 tb_seeds = $(or $(TB_SEEDS_$(1)),1)
 
 TOP_TESTS += $(foreach config,$(TB_CONFIGS),$(addprefix test-,$(TB_TESTS_$(config))))

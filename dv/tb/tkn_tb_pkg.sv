@@ -1608,5 +1608,6 @@ package tkn_tb_pkg;
 `include "tkn_tb_hold_tests.svh"
 `include "tkn_tb_soft_edge_tests.svh"
 `include "tkn_tb_ring_edge_tests.svh"
+`include "tkn_tb_rec_mix_tests.svh"
 
 endpackage

@@ -781,4 +781,3 @@
     endtask
   endclass
 
-  typedef tb_ring_edge_tests tb_suite;
