@@ -357,7 +357,8 @@ ran on.
 | `tkn_out` | final | finish | 11,344 (0) | 0 | +0.082 / 0 | +0.149 | 0.574 / 0.610 / 0.643, 0.615 | 0.245 / 0.281 / 0.321, 0.288 | 1, +0.082 / +0.575 | 11,093 (0.190) | 0 | 58 / 68 | PASS |
 | `tkn_out` | earlier constraints | finish | 11,325 (0) | 0 | +0.178 / 0 | +0.131 | 0.584 / 0.613 / 0.654, 0.625 | 0.260 / 0.287 / 0.326, 0.301 | 1, +0.178 / +0.369 | 11,068 (0.189) | 0 | 59 / 68 | PASS on the earlier tree |
 | `tkn_reg` | final | detailed route, first pass 20% through with 0 violations after 11 minutes | | | -0.012 after global route (`jt_rrs_row[6]`) | repaired at the clock tree (6,025 buffers, +0.200 with margin) | | | | 1.215 mm2 placed, 30% of the die | 0 | 116 | stopped |
-| `tkn_cbm` | final | global route, after the clock tree | | | no violation after the clock tree | repaired at the clock tree (357 buffers) | | | | 1.705 mm2 with macros, 43% of the die | 16 | 25 | stopped |
+| `tkn_cbm` | final | finish | 13,750 (0) | 0 | -0.184 / -0.558 (`lsd_cbm_rd_sign[21]` to `cbm_out_rd_data[21]`) | +0.008 | 0.931 / 1.103 / 1.411, 0.995 | 0.433 / 0.568 / 0.789, 0.497 | 4, -0.184 / +0.291 | 13,078 (0.179) | 16 | 69 / 77 | FAIL |
+| `tkn_cbm` | final, 20 um corridor | global route | | | no violation after the clock tree (+0.42) | | | | | | 16 | 21 | FAIL, 4 cells of Metal5 overflow |
 
 `tkn_out` passed first on the tree whose constraints gave the AXI readies
 of `tkn_reg` and the counter index 1 ns less time, and before its counter
@@ -370,7 +371,22 @@ whose input and output pins lie up to 2 mm apart on its 2,040 um die; it
 was stopped there, the budgets were widened to include that wire, and it
 runs again.
 
-The runs of `tkn_reg` and `tkn_cbm` were stopped to free the cores for
+`tkn_cbm` ran twice on the final tree. Its first run ended in global
+routing with one track too many in 4 cells of Metal5, all in the 20 um
+corridor between the middle two rows of slot macros, which wires cross from
+one channel to the other. With that corridor at 60 um and the die 40 um
+taller, the second run routed every net with no DRC violation, but missed
+setup at the slow corner by 0.184 ns on 4 bits of `cbm_out_rd_data`, the
+kept path from the soft working set's signs (`lsd_cbm_rd_sign`) to the
+output unit. The input buffer of that path, a `buf_1` driving the wire from
+its pin to the multiplexer, takes 1.59 ns of the 2.5 ns that the budgets
+leave inside the block. After global routing and its repair the worst
+path had been -0.066 ns, on `cbm_out_iters`. Placing
+those input and output pins side by side, or repairing to a setup margin
+before detailed routing, is the next step. This is the second attempt, so
+the block's figures go to the known issues as they are.
+
+The runs of `tkn_reg` and `tkn_cbm` in the previous layout were stopped to free the cores for
 synthesis and CI. `tkn_reg` on its die of 2,040 um routed the first fifth of
 its first detailed-route pass with no violation, against 75,658 violations
 after the whole first pass of the previous release's run on a die of
