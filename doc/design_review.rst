@@ -699,8 +699,10 @@ costs time or correction power within it.
      - ``unit_rrs`` (``batch_full``: delivered repeats pass the full queue,
        a mark in the processing cycle holds one cycle, a given-up read waits
        and ends within 32 records; every case of ``hard`` jobs checks when a
-       response is held). A top-level test that fills the batch queue is not
-       yet written
+       response is held), ``top_rsp_hold_marks`` and ``top_rsp_hold_bound``
+       (the batch queue filled at the top level, records released one at a
+       time by the AXI slave, the hold checked against 32 records),
+       ``top_rsp_backpressure``
    * - 58
      - A page's tracking entry names retry entry 0 (set F), and the tracking
        read at F gets a FAIL. A commit that puts an untried set M into entry
@@ -726,9 +728,9 @@ costs time or correction power within it.
        (``ladder_commit_track_repeat_0`` and ``_1``,
        ``ladder_commit_retry_repeat``, the dropped update checked at the
        update port), ``a_offer_repeat_set`` in the checker of
-       ``tkn_rrs``. ``top_commit_repeat`` runs the second case, but no
-       top-level test yet tells the dropped update apart at the request
-       port
+       ``tkn_rrs``, ``top_commit_repeat`` (the second case), and
+       ``top_rsp_dropped_update``, which tells the dropped update apart at
+       the request port after a commit and after a flush of the die
    * - 59
      - Every output must now settle within 30% of the period. The ready of
        the response port, ``s_rsp_ready``, goes from the registered response

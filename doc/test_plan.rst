@@ -173,6 +173,28 @@ Read jobs
        undelivered codewords needs is full (Service bound)
      - ``unit_rrs`` (``batch_full``)
      - ``cov_hold_given_up``
+   * - At the ports, with the batch queue full and records released one
+       at a time by the AXI slave: a response held while it gives up one
+       codeword and the mark of another is still on its way, taken after
+       the records that free the queue; a repeat that delivered every
+       codeword not held with the queue full again; responses of a page in
+       recovery taken in the cycle offered; every codeword completed once
+       in job order (Service bound)
+     - ``top_rsp_hold_marks``
+     - ``cov_hold_given_up``
+   * - The hold of a ``hard`` job's response ends within 32 records written
+       to the completion ring, with eight codewords behind each entry of
+       the full batch queue and the records of clean pages competing for
+       the ring (Service bound)
+     - ``top_rsp_hold_bound``
+     - ``cov_hold_given_up``
+   * - Responses of every kind (hard OK and FAIL, recovery, soft, program)
+       taken in consecutive cycles, a response held in the cycle after the
+       one before it was taken, each response taken exactly once and held
+       unchanged while ``s_rsp_ready`` is low (Channel response port,
+       Service bound)
+     - ``top_rsp_backpressure``
+     - none
 
 Hard decoding
 -------------
@@ -251,6 +273,14 @@ Recovery
        ``ladder_commit_retry_repeat``, which check the update port).
        ``top_commit_repeat`` runs the case, but its next page reads the
        same set whether it comes from the tracking entry or from the walk
+     - none
+   * - The same at the request port: after a repeat at retry entry 1 wins,
+       the next page of its block group reads entry 0 of the walk when a
+       commit that moves entry 1, a commit of the same table or a flush of
+       its die landed before the repeat, and the set of code 1 from its
+       tracking entry when none did; each winning record carries the code
+       and offsets of its read (Tracking cache)
+     - ``top_rsp_dropped_update``
      - none
    * - Valley search, its final read and the learned set (Valley search)
      - ``top_recovery_valley``, ``top_recovery_valley_base``,

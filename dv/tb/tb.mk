@@ -43,6 +43,7 @@ TB_TESTS_default += top_commit_scan top_commit_parity top_commit_repeat top_comm
   top_hard_batch_full
 TB_TESTS_default += top_recovery_probe_order top_recovery_base_tie top_recovery_repeat_track \
   top_recovery_soft_centre top_recovery_late_response
+TB_TESTS_default += top_rsp_dropped_update top_rsp_hold_marks top_rsp_hold_bound top_rsp_backpressure
 TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs
 TB_TESTS_soft0 += top_soft0_reset_first_cycle top_soft0_reset_ports
 TB_TESTS_soft0 += top_soft0_engine_queues_full
@@ -54,11 +55,16 @@ TB_TESTS_rlt0 += top_rlt0_engine_queues_full top_rlt0_engine_reset_queued
 TB_RUN_FLAGS ?=
 
 # Seeds per test: three for the random tests, four for the commit offsets of
-# top_commit_scan and two for the tables of top_commit_repeat
+# top_commit_scan, and two for the tables of top_commit_repeat and for each
+# response port test
 TB_SEEDS_top_random := 11 12 13
 TB_SEEDS_top_recovery_random := 21 22 23
 TB_SEEDS_top_commit_scan := 31 32 33 34
 TB_SEEDS_top_commit_repeat := 41 42
+TB_SEEDS_top_rsp_dropped_update := 51 52
+TB_SEEDS_top_rsp_hold_marks := 53 54
+TB_SEEDS_top_rsp_hold_bound := 55 56
+TB_SEEDS_top_rsp_backpressure := 57 58
 tb_seeds = $(or $(TB_SEEDS_$(1)),1)
 
 TOP_TESTS += $(foreach config,$(TB_CONFIGS),$(addprefix test-,$(TB_TESTS_$(config))))

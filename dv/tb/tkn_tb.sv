@@ -256,10 +256,21 @@ module tkn_tb #(
     end
   end
 
+  // Response port monitor and record address gate of the response tests
+  always @(posedge clk) begin
+    if (env != null)
+      rsp_monitor(u_bus.rst_n, s_rsp_valid, s_rsp_ready, s_rsp_tag, s_rsp_fail, m_req_valid, m_req_ready,
+                  m_req_tag, m_req_op, m_req_sense, m_axi_awvalid, m_axi_awready, 64'(m_axi_awaddr));
+  end
+
+  always @(negedge clk) begin
+    if (env != null && record_gate) env.axi.aw_ready_pm = record_gate_pm(m_axi_awvalid, m_axi_awready, 64'(m_axi_awaddr));
+  end
+
   initial begin
     automatic int unsigned seed = 1;
     automatic string code_path = "rtl/include/tkn_code.vh";
-    tb_suite test;
+    tb_rsp_tests test;
     // Start high so that the first reset is a real falling edge for every flop
     u_bus.rst_n = 1'b1;
     u_bus.psel = 1'b0;

@@ -1606,5 +1606,6 @@ package tkn_tb_pkg;
 `include "tkn_tb_engine_tests.svh"
 `include "tkn_tb_commit_tests.svh"
 `include "tkn_tb_hold_tests.svh"
+`include "tkn_tb_rsp_tests.svh"
 
 endpackage
