@@ -699,10 +699,11 @@ costs time or correction power within it.
      - ``unit_rrs`` (``batch_full``: delivered repeats pass the full queue,
        a mark in the processing cycle holds one cycle, a given-up read waits
        and ends within 32 records; every case of ``hard`` jobs checks when a
-       response is held), ``top_rsp_hold_marks`` and ``top_rsp_hold_bound``
-       (the batch queue filled at the top level, records released one at a
-       time by the AXI slave, the hold checked against 32 records),
-       ``top_rsp_backpressure``
+       response is held). ``top_rsp_hold_marks``, ``top_rsp_hold_bound``
+       and ``top_rsp_backpressure`` fill the batch queue one job at a time
+       with no record written, but fail before the hold: the next job's
+       second response is neither held nor taken, so the top-level case
+       and the bound of 32 records are not yet covered
    * - 58
      - A page's tracking entry names retry entry 0 (set F), and the tracking
        read at F gets a FAIL. A commit that puts an untried set M into entry
