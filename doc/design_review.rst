@@ -699,11 +699,18 @@ costs time or correction power within it.
      - ``unit_rrs`` (``batch_full``: delivered repeats pass the full queue,
        a mark in the processing cycle holds one cycle, a given-up read waits
        and ends within 32 records; every case of ``hard`` jobs checks when a
-       response is held). ``top_rsp_hold_marks``, ``top_rsp_hold_bound``
-       and ``top_rsp_backpressure`` fill the batch queue one job at a time
-       with no record written, but fail before the hold: the next job's
-       second response is neither held nor taken, so the top-level case
-       and the bound of 32 records are not yet covered
+       response is held). At the top level, no first read of a new job
+       goes out while the batch queue is full, so the tests post the jobs
+       to be held first and keep their repeats waiting for data while
+       eight failing jobs of eight codewords fill the queue.
+       ``top_rsp_hold_bound`` and ``top_rsp_backpressure`` hold a given-up
+       response and see every hold end within 32 records.
+       ``top_rsp_hold_marks`` holds the response whose codeword 1 is
+       delivered last and releases it, but fails after that: with the
+       queue full again and no record written, the response of the repeat
+       that delivered every codeword (seed 54), or a response of the page
+       in recovery ahead of it (seed 53), waits for ``s_rsp_ready`` until
+       records are written, so this row's case still fails at the top
    * - 58
      - A page's tracking entry names retry entry 0 (set F), and the tracking
        read at F gets a FAIL. A commit that puts an untried set M into entry

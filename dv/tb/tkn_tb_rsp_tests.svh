@@ -37,6 +37,10 @@
   // Monitor switched on by the response tests alone
   bit rsp_watch;
 
+  // Request port: a request on offer now, and the cycle of the last one taken
+  bit req_offered;
+  longint unsigned req_last_taken;
+
   // Record write addresses: the gate, its credits and the cycles the addresses were taken
   bit record_gate;
   int record_credits;
@@ -95,6 +99,8 @@
     end
 
     // Open a tag at its request
+    req_offered = req_valid && !req_ready;
+    if (req_valid && req_ready) req_last_taken = cycle;
     if (req_valid && req_ready) begin
       if (rsp_open[req_tag]) tb_error($sformatf("request port: tag %0d sent again before its response", req_tag));
       rsp_open[req_tag] = 1;
@@ -141,6 +147,18 @@
     function new(virtual tkn_tb_if bus, int soft_build, int rlt_build, int address_width,
                  string code_file);
       super.new(bus, soft_build, rlt_build, address_width, code_file);
+    endfunction
+
+    // Requests and responses of a job so far, and the request it waits for
+    function string progress(tb_job job);
+      string next = job.req_cycle.size() == 0 ? "its first read not sent" :
+                    job.req_cycle.size() > job.rsp_waits.size() ? "a response not yet taken" :
+                    "its repeat not sent";
+      tb_job holder = job_of_tag(env.rsp_held_tag);
+      return $sformatf("%0d requests sent, %0d responses taken, %s (request port %s, last request taken at cycle %0d, read stream at beat %0d, %0d responses at the channel, tag %0d of job %0d held at the port for %0d cycles)",
+                       job.req_cycle.size(), job.rsp_waits.size(), next, req_offered ? "offering" : "idle",
+                       req_last_taken, env.chan_beat, env.chan_rsp_pending, env.rsp_held_tag,
+                       holder == null ? -1 : holder.id, env.rsp_held_cycles);
     endfunction
 
     // Completion record of one codeword, read back from the ring
@@ -320,23 +338,8 @@
         end
       end
       if (job.rsp_waits.size() <= response)
-        tb_error($sformatf("job %0d: response %0d neither held nor taken within %0d cycles", job.id, response + 1,
-                           timeout));
-    endtask
-
-    // Wait until every job has had its second response taken
-    task wait_second_responses(tb_job jobs[$], int timeout);
-      int waited = 0;
-      bit all;
-      do begin
-        all = 1;
-        foreach (jobs[i]) all &= jobs[i].rsp_waits.size() >= 2;
-        if (!all) begin
-          @(posedge vif.clk);
-          waited++;
-        end
-      end while (!all && waited < timeout);
-      if (!all) tb_error($sformatf("second responses of %0d jobs not all taken within %0d cycles", jobs.size(), timeout));
+        tb_error($sformatf("job %0d: response %0d neither held nor taken within %0d cycles, %s", job.id,
+                           response + 1, timeout, progress(job)));
     endtask
 
     // Release record writes one at a time, the given cycles apart, until the held response is
@@ -384,8 +387,8 @@
         waited++;
       end
       if (job.rsp_waits.size() <= response)
-        tb_error($sformatf("job %0d: %s not taken within %0d cycles while no record could be written", job.id, what,
-                           timeout));
+        tb_error($sformatf("job %0d: %s not taken within %0d cycles while no record could be written, %s", job.id,
+                           what, timeout, progress(job)));
       else
         tb_info($sformatf("job %0d: %s waited %0d cycles for s_rsp_ready, with no record written", job.id, what,
                           job.rsp_waits[response]));
@@ -403,55 +406,158 @@
       return job;
     endfunction
 
-    // Post hard jobs that give up codewords after their repeats, one at a time with no record
-    // written, until the second response of one is held. The completion writer may take records
-    // before their write address goes out, so more than 8 can pass; fewer than 8 may not.
-    task fill_until_held(int mask, bit split, int limit, output tb_job fillers[$], output tb_job held,
-                         output int tag);
-      tb_job job;
-      int longest = 0;
-      int records = record_addresses;
-      fillers.delete();
-      held = null;
-      tag = -1;
-      for (int k = 0; k < limit && held == null; k++) begin
-        job = split ? split_hard(k % 8) : failing_hard(k % 8, mask == 0 ? 8'h01 << (k % 8) : mask);
-        post(job);
-        wait_held_or_taken(job, 1, 500, 100000, tag);
-        if (tag >= 0) begin
-          held = job;
-        end else begin
-          fillers.push_back(job);
-          if (job.rsp_waits.size() >= 2 && job.rsp_waits[1] > longest) longest = job.rsp_waits[1];
+    // Hard job whose first read gets a FAIL and whose repeat cuts every codeword short
+    function tb_job short_hard(int die, int mask);
+      tb_job job = new_read(die, fresh_row(), env.rng.range(0, 2), mask, POL_HARD);
+      page_noisy(job, 0.0);
+      env.chan.add_fault(die, job.row, job.ptype, 1, -1, F_FAIL);
+      for (int k = 0; k < 8; k++) if (mask[k]) env.chan.add_fault(die, job.row, job.ptype, 2, k, F_SHORT);
+      return job;
+    endfunction
+
+    // Wait until each job has sent and had taken the given numbers of requests and responses.
+    // A job that has not after the given cycles fails with the request it waits for.
+    task wait_progress(tb_job jobs[$], int requests[$], int responses[$], int timeout, string what,
+                       output bit done);
+      int waited = 0;
+      do begin
+        done = 1;
+        foreach (jobs[i])
+          done &= jobs[i].req_cycle.size() >= requests[i] && jobs[i].rsp_waits.size() >= responses[i];
+        if (!done) begin
+          @(posedge vif.clk);
+          last_progress = cycle;
+          waited++;
         end
+      end while (!done && waited < timeout);
+      if (done) return;
+      foreach (jobs[i])
+        if (jobs[i].req_cycle.size() < requests[i] || jobs[i].rsp_waits.size() < responses[i])
+          tb_error($sformatf("job %0d: %s not reached within %0d cycles, %s", jobs[i].id, what, timeout,
+                             progress(jobs[i])));
+    endtask
+
+    // With the read stream held, the early jobs send their first reads and their repeats, and
+    // eight hard jobs of eight codewords each then give up every codeword after two FAIL
+    // responses with no record written. The batch queue is then full while the repeats of the
+    // early jobs wait for their data. The fillers are posted together, and the response to be
+    // held belongs to an early job, because no first read of a new job goes out at the request
+    // port while the queue is full.
+    task fill_queue(tb_job early[$], int requests[$], output tb_job fillers[$], output bit done);
+      int records = record_addresses;
+      int responses[$];
+      int twice[$];
+      tb_job job;
+      int latency_min = env.chan.latency_min;
+      int latency_max = env.chan.latency_max;
+      fillers.delete();
+
+      // Delay the first FAIL responses, so that every early first read is sent before a repeat
+      // that waits for data blocks its die
+      env.chan.hold_stream = 1;
+      env.chan.latency_min = 400;
+      env.chan.latency_max = 400;
+      foreach (early[i]) begin
+        post(early[i]);
+        responses.push_back(requests[i] - 1);
       end
-      if (held == null) begin
-        tb_error($sformatf("no response held after %0d given-up responses with no record written", limit));
+      wait_progress(early, requests, responses, 5000, "first FAIL taken and repeat sent with the read stream held",
+                    done);
+      env.chan.latency_min = latency_min;
+      env.chan.latency_max = latency_max;
+      if (!done) begin
+        env.chan.hold_stream = 0;
         return;
       end
-      if (held.rsp_waits.size() != 1) tb_error($sformatf("job %0d: a response other than its repeat's held", held.id));
-      tb_info($sformatf("job %0d: response held after %0d given-up responses were taken, the longest wait of those %0d cycles",
-                        held.id, fillers.size(), longest));
-      if (fillers.size() < 8)
-        tb_error($sformatf("response held with only %0d earlier given-up responses, fewer than 8", fillers.size()));
+
+      for (int k = 0; k < 8; k++) begin
+        job = failing_hard(k % 6, 8'hFF);
+        fillers.push_back(job);
+        twice.push_back(2);
+        post(job);
+      end
+      wait_progress(fillers, twice, twice, 6000, "second FAIL response taken", done);
       if (record_addresses != records) tb_error("record write addresses taken while the gate had no credit");
+      tb_info($sformatf("%0d hard jobs gave up 64 codewords with no record written, the read stream let go",
+                        fillers.size()));
+      env.chan.hold_stream = 0;
+    endtask
+
+    // Wait for the second responses of the given jobs in turn, with no record written. The
+    // completion writer can take the records of the queue's oldest entry before their write
+    // addresses go out, so one or two given-up responses more than eight can pass; a held one
+    // before the last is let go by releasing records, and the queue is full again once it is
+    // taken. The last one must be held.
+    task hold_last(tb_job jobs[$], int timeout, output int tag);
+      int records;
+      int after_record;
+      tag = -1;
+      foreach (jobs[i]) begin
+        wait_held_or_taken(jobs[i], 1, 500, timeout, tag);
+        if (i == jobs.size() - 1) break;
+        if (tag >= 0) begin
+          tb_info($sformatf("job %0d: given-up response held, records released until it is taken", jobs[i].id));
+          release_records(tag, rsp_takes.size(), 40, 64, records, after_record);
+          tag = -1;
+        end else if (jobs[i].rsp_waits.size() >= 2) begin
+          tb_info($sformatf("job %0d: given-up response taken without a hold", jobs[i].id));
+        end
+      end
+      if (tag < 0 && jobs[jobs.size()-1].rsp_waits.size() >= 2)
+        tb_error($sformatf("job %0d: given-up response taken with no hold, after %0d given-up responses with no record written since the last hold",
+                           jobs[jobs.size()-1].id, 8 + jobs.size() - 1));
+    endtask
+
+    // Bound of the hold on every response taken, counted in record write addresses
+    function void check_hold_bound();
+      int longest = 0;
+      foreach (rsp_takes[i]) begin
+        int records = records_between(rsp_takes[i].offered, rsp_takes[i].taken);
+        if (records > longest) longest = records;
+        if (records > HOLD_RECORDS)
+          tb_error($sformatf("response of tag %0d offered at cycle %0d held while %0d records were written, above %0d",
+                             rsp_takes[i].tag, rsp_takes[i].offered, records, HOLD_RECORDS));
+      end
+      tb_info($sformatf("at most %0d records written while one response waited, of %0d responses", longest,
+                        rsp_takes.size()));
+    endfunction
+
+    // Release records one at a time, the given cycles apart, until every record is published.
+    // A record not taken within 3,000 cycles of its credit fails the drain.
+    task drain_records(int gap, int limit);
+      int released = 0;
+      int waited;
+      while (env.sb.outstanding() > 0 && released < limit) begin
+        record_credits = 1;
+        released++;
+        for (waited = 0; record_credits > 0 && env.sb.outstanding() > 0 && waited < 3000; waited++) hold_cycles(1);
+        if (record_credits > 0 && env.sb.outstanding() > 0) break;
+        hold_cycles(gap);
+      end
+      record_credits = 0;
+      if (env.sb.outstanding() > 0)
+        tb_error($sformatf("%0d records still expected after %0d were released one at a time", env.sb.outstanding(),
+                           released));
     endtask
 
     // The held job gives up codeword 0, whose repeat is short, and gets codeword 1 delivered
     // intact on the last beats before the response, so the mark of codeword 1 is still on its
-    // way when the response is offered. A hard job delivered by its repeat and an auto page in
-    // recovery queue their responses behind it.
+    // way when the response is offered. A hard job delivered by its repeat on the same die, and
+    // an auto page in recovery, queue their responses behind it.
     task test_rsp_hold_marks();
       tb_job fillers[$];
       tb_job held;
       tb_job delivered;
       tb_job recovering;
       tb_job again;
+      tb_job spares[$];
+      tb_job waiting[$];
       int offsets[16];
       int tag;
       int records;
       int after_record;
       int from;
+      bit done;
       stall_cycles = 30000;
       setup(5, 8);
       engine_defaults();
@@ -463,23 +569,24 @@
       set_split(rr_split(8, 2, 4, 0));
       gate_records(1);
 
-      tb_info("hard jobs that give up codeword 0 and deliver codeword 1, until one response is held");
-      fill_until_held(0, 1, 31, fillers, held, tag);
-      if (held == null) begin
+      tb_info("two hard jobs cut short, one that gives up codeword 0 and delivers codeword 1, one delivered by its repeat and an auto page, then eight failing jobs");
+      for (int i = 0; i < 2; i++) spares.push_back(short_hard(7, 8'h01 << i));
+      held = split_hard(7);
+      delivered = delivered_hard(7, 8'h10);
+      recovering = image_page(6, fresh_row(), 1, 8'h01, POL_AUTO, 1.4e-2);
+      serve_at(recovering, 0, common_set(-10, 1), noisy_image(recovering, 0, 5e-4));
+      fill_queue('{spares[0], spares[1], held, delivered, recovering}, '{2, 2, 2, 2, 1}, fillers, done);
+      if (done) hold_last('{spares[0], spares[1], held}, 5000, tag);
+      if (!done || tag < 0) begin
+        drain_records(40, 600);
         gate_records(0);
         finish_checks();
         return;
       end
-
-      delivered = delivered_hard(1, 8'h10);
-      post(delivered);
-      recovering = image_page(2, fresh_row(), 1, 8'h01, POL_AUTO, 1.4e-2);
-      serve_at(recovering, 0, common_set(-10, 1), noisy_image(recovering, 0, 5e-4));
-      post(recovering);
+      tb_info($sformatf("job %0d: second response held for %0d cycles", held.id, env.rsp_held_cycles));
       hold_cycles(2000);
       require(env.rsp_held_tag == tag, "the response stayed held while no record was written");
-      require(delivered.rsp_waits.size() == 0 && recovering.rsp_waits.size() == 0,
-              "the responses behind the held one waited at the channel");
+      require(delivered.rsp_waits.size() == 1, "the response of the repeat on the same die waited at the channel");
 
       tb_info("records released one at a time until the held response is taken");
       from = rsp_takes.size();
@@ -487,25 +594,23 @@
 
       // The queue is full again with the held job's entry; the repeat that delivers every codeword
       // must pass it
-      expect_not_held(delivered, 1, 20000, "the response of the repeat that delivered every codeword");
-      wait_requests(recovering, 2);
+      expect_not_held(delivered, 1, 4000, "the response of the repeat that delivered every codeword");
+      waiting.push_back(recovering);
+      wait_progress(waiting, '{2}, '{1}, 6000, "recovery read sent while no record could be written", done);
       hold_cycles(3000);
       check_recovery_responses(recovering);
 
-      // The specification allows this hold but does not require it, since whether the queue is
-      // still full depends on when the held job's entry was taken
+      // The block sends no first read while the queue is full, so this job starts once records
+      // are released. The specification allows its hold but does not require it.
       tb_info("another hard job gives up two codewords, then the records are released one at a time to the end");
       again = failing_hard(3, 8'h81);
       post(again);
-      wait_held_or_taken(again, 1, 500, 100000, tag);
-      if (tag >= 0) release_records(tag, rsp_takes.size(), 40, 64, records, after_record);
-      else tb_info($sformatf("job %0d: second response taken without a hold", again.id));
-      while (env.sb.outstanding() > 0) begin
-        record_credits = 1;
-        hold_cycles(40);
-      end
+      drain_records(40, 600);
       gate_records(0);
       finish_checks();
+      tb_info($sformatf("job %0d: second response waited %0d cycles", again.id,
+                        again.rsp_waits.size() >= 2 ? again.rsp_waits[1] : -1));
+      check_hold_bound();
       check_recovery_responses(recovering);
       require(held.cw[0].last_status == ST_UNCORR, "the codeword given up by the held job uncorrectable");
       require(held.cw[1].last_status == ST_CORRECTED || held.cw[1].last_status == ST_CLEAN,
@@ -515,17 +620,19 @@
       engine_defaults();
     endtask
 
-    // Eight given-up responses of eight codewords each fill the batch queue, and a ninth is
-    // held. Clean pages behind it put their own records before the completion ring while the
-    // records are released one at a time, so the records of the queue's oldest entry share the
-    // ring's writes with theirs.
+    // Eight given-up responses of eight codewords each fill the batch queue, and the last of three
+    // more, whose repeats cut their eight codewords short, is held. Clean pages behind it put their own
+    // records before the completion ring while the records are released one at a time, so the
+    // records of the queue's oldest entry share the ring's writes with theirs.
     task test_rsp_hold_bound();
       tb_job fillers[$];
       tb_job held;
+      tb_job spares[$];
       tb_job clean;
       int tag;
       int records;
       int after_record;
+      bit done;
       stall_cycles = 30000;
       setup(5, 8);
       engine_defaults();
@@ -533,33 +640,35 @@
       env.chan.rsp_latency_max = 0;
       gate_records(1);
 
-      tb_info("hard jobs that give up all eight codewords, until one response is held");
-      fill_until_held(8'hFF, 0, 31, fillers, held, tag);
-      if (held == null) begin
+      tb_info("three hard jobs whose repeats cut eight codewords short, then eight failing jobs of eight codewords");
+      for (int i = 0; i < 3; i++) spares.push_back(short_hard(7, 8'hFF));
+      held = spares[2];
+      fill_queue(spares, '{2, 2, 2}, fillers, done);
+      if (done) hold_last(spares, 14000, tag);
+      if (!done || tag < 0) begin
+        drain_records(20, 600);
         gate_records(0);
         finish_checks();
         return;
       end
 
       tb_info("clean pages behind the held response");
-      for (int i = 0; i < 8 && fillers.size() + 2 + i <= 32; i++) begin
-        clean = new_read((i + 1) % 8, fresh_row(), i % 3, 8'hFF, POL_HARD);
+      for (int i = 0; i < 8; i++) begin
+        clean = new_read(i % 7, fresh_row(), i % 3, 8'hFF, POL_HARD);
         page_noisy(clean, i % 2 == 0 ? 0.0 : 5e-4);
         post(clean);
       end
-      hold_cycles(15000);
+      hold_cycles(5000);
       require(env.rsp_held_tag == tag, "the response stayed held while no record was written");
 
       tb_info("records released one at a time until the held response is taken");
       release_records(tag, rsp_takes.size(), 40, 200, records, after_record);
       tb_info($sformatf("%0d records written during the hold, against the bound of %0d", records, HOLD_RECORDS));
-      while (env.sb.outstanding() > 0) begin
-        record_credits = 1;
-        hold_cycles(20);
-      end
+      drain_records(20, 600);
       gate_records(0);
       finish_checks();
-      require(seen(ST_UNCORR) == 8 * (fillers.size() + 1), "every codeword of the failing hard jobs uncorrectable");
+      check_hold_bound();
+      require(seen(ST_UNCORR) == 8 * (fillers.size() + spares.size()), "every codeword of the failing hard jobs uncorrectable");
       report_responses();
       engine_defaults();
     endtask
@@ -587,9 +696,10 @@
     endfunction
 
     // Hold hard-read responses at the channel and let them go in runs, until the jobs are done
-    task run_in_bursts(int hold, int credit_gap);
+    task run_in_bursts(int hold, int credit_gap, int rounds);
       int since_credit = 0;
-      while (env.sb.outstanding() > 0 || post_q.size() > 0) begin
+      int round = 0;
+      while ((env.sb.outstanding() > 0 || post_q.size() > 0) && round++ < rounds) begin
         env.chan.rsp_hold = 1;
         for (int i = 0; i < hold; i++) begin
           @(posedge vif.clk);
@@ -608,6 +718,10 @@
           end
         end
       end
+      env.chan.rsp_hold = 0;
+      if (env.sb.outstanding() > 0 || post_q.size() > 0)
+        tb_error($sformatf("%0d jobs still open after %0d runs of responses", env.sb.outstanding() + post_q.size(),
+                           rounds));
     endtask
 
     // Responses of every kind in runs in consecutive cycles, first with the batch queue empty and
@@ -617,11 +731,12 @@
       tb_job pages[$];
       tb_job recovering[$];
       tb_job fillers[$];
-      tb_job held;
+      tb_job spares[$];
       int offsets[16];
       int tag;
       int records;
       int after_record;
+      bit done;
       stall_cycles = 30000;
       setup(5, 8);
       engine_defaults();
@@ -640,22 +755,33 @@
         response_mix(round * 3, pages, recovering);
         foreach (pages[i]) post(pages[i]);
         pages.delete();
-        run_in_bursts(1500, 0);
+        run_in_bursts(1500, 0, 40);
       end
       tb_info($sformatf("%0d responses taken, %0d back to back of different kinds, longest run %0d", rsp_takes.size(),
                         rsp_mixed_pairs, env.rsp_run_max));
 
       tb_info("the same with the batch queue full and records released one at a time");
       gate_records(1);
-      fill_until_held(0, 0, 31, fillers, held, tag);
-      if (held != null) release_records(tag, rsp_takes.size(), 40, 64, records, after_record);
+      for (int i = 0; i < 3; i++) spares.push_back(short_hard(7, 8'h03));
+      fill_queue(spares, '{2, 2, 2}, fillers, done);
+
+      // Let the given-up responses go back to back, so that one is held in the cycle after
+      // the one before it was taken
+      env.chan.rsp_hold = 1;
+      for (int waited = 0; done && env.chan_rsp_pending < spares.size() && waited < 6000; waited++) hold_cycles(1);
+      if (done && env.chan_rsp_pending < spares.size())
+        tb_error($sformatf("%0d of %0d given-up responses at the channel after 6,000 cycles", env.chan_rsp_pending,
+                           spares.size()));
+      env.chan.rsp_hold = 0;
+      if (done) hold_last(spares, 6000, tag);
+      if (tag >= 0) release_records(tag, rsp_takes.size(), 40, 64, records, after_record);
       for (int round = 0; round < 2; round++) begin
         response_mix(round * 3 + 1, pages, recovering);
         for (int i = 0; i < 2; i++) pages.push_back(failing_hard((round + 6 + i) % 8, 8'h10 << i));
         foreach (pages[i]) post(pages[i]);
         pages.delete();
       end
-      run_in_bursts(1500, 1000);
+      run_in_bursts(1500, 300, 80);
       gate_records(0);
       finish_checks();
       foreach (recovering[i]) begin
@@ -663,6 +789,7 @@
         require(recovering[i].cw[0].last_status == ST_RECOVERED, "the auto page recovered at retry entry 1");
       end
       foreach (rsp_open[t]) if (rsp_open[t]) tb_error($sformatf("tag %0d has a request with no response taken", t));
+      check_hold_bound();
       tb_info($sformatf("%0d responses taken, %0d pairs back to back of different kinds, %0d held in the cycle after a take, %0d taken in the cycle after a held cycle",
                         rsp_takes.size(), rsp_mixed_pairs, rsp_low_after_take, rsp_take_after_low));
       tb_info($sformatf("s_rsp_ready changed %0d times, at most %0d cycles in a row", rsp_ready_edges,
