@@ -5,7 +5,7 @@ The architecture was reviewed before any design work, by working concrete
 cases through it: operations that meet on the same state, full queues, and
 errors and resets in mid-operation. The budgets were recomputed. Every fault
 below was shown with a failing case, and the architecture was changed to fix
-it, except row 61, whose fix is still to be decided. The fix of row 59 is
+it, except rows 61 and 62, whose fixes are still to be made. The fix of row 59 is
 in the RTL, and ``make synth`` has not yet been run on it.
 Rows 1 to 18 come from the review of the first plan, rows 19 to 23
 from the review of the fixed plan, row 24 from the model of the
@@ -20,8 +20,9 @@ port constraints, rows 56 and 57 from the sequencer's learned sets
 after a probe success and its hold of a ``hard`` job's response, row 58
 from the top-level tests of retry-table commits around a FAIL repeat,
 row 59 from the synthesis of the final tree, row 60 from the placement
-of ``tkn_cnu`` split into lane groups, and row 61 from the top-level tests
-that mix retry-table commits with every recovery step.
+of ``tkn_cnu`` split into lane groups, row 61 from the top-level tests
+that mix retry-table commits with every recovery step, and row 62 from the
+top-level tests of the response port.
 Each row names the test or run that
 covers it. A test that does not exist yet is marked as not yet written, and
 a row whose fix is partial says what remains.
@@ -701,8 +702,18 @@ costs time or correction power within it.
      - ``unit_rrs`` (``batch_full``: delivered repeats pass the full queue,
        a mark in the processing cycle holds one cycle, a given-up read waits
        and ends within 32 records; every case of ``hard`` jobs checks when a
-       response is held). A top-level test that fills the batch queue is not
-       yet written
+       response is held). At the top level, no first read of a new job
+       goes out while the batch queue is full, so the tests post the jobs
+       to be held first and keep their repeats waiting for data while
+       eight failing jobs of eight codewords fill the queue.
+       ``top_rsp_hold_bound`` and ``top_rsp_backpressure`` hold a given-up
+       response and see every hold end within 32 records.
+       ``top_rsp_hold_marks`` holds the response whose codeword 1 is
+       delivered last and releases it, but fails after that: with the
+       queue full again and no record written, the response of the repeat
+       that delivered every codeword (seed 54), or a response of the page
+       in recovery ahead of it (seed 53), waits for ``s_rsp_ready`` until
+       records are written, so this row's case still fails at the top
    * - 58
      - A page's tracking entry names retry entry 0 (set F), and the tracking
        read at F gets a FAIL. A commit that puts an untried set M into entry
@@ -728,9 +739,9 @@ costs time or correction power within it.
        (``ladder_commit_track_repeat_0`` and ``_1``,
        ``ladder_commit_retry_repeat``, the dropped update checked at the
        update port), ``a_offer_repeat_set`` in the checker of
-       ``tkn_rrs``. ``top_commit_repeat`` runs the second case, but no
-       top-level test yet tells the dropped update apart at the request
-       port
+       ``tkn_rrs``, ``top_commit_repeat`` (the second case), and
+       ``top_rsp_dropped_update``, which tells the dropped update apart at
+       the request port after a commit and after a flush of the die
    * - 59
      - Every output must now settle within 30% of the period. The ready of
        the response port, ``s_rsp_ready``, goes from the registered response
@@ -808,3 +819,18 @@ costs time or correction power within it.
        ``top_recovery_mix_ring`` (seeds 81, 82), both in ``KNOWN_FAILING``.
        Seed 82 also shows a soft read of page 36 where the model expected
        only valley probes, which is not yet explained
+   * - 62
+     - Eight failing ``hard`` jobs of eight codewords fill the batch queue
+       while no completion record can be written. A ``hard`` job whose
+       repeat delivered its one codeword intact then has its response held
+       at the port for 7,309 cycles, until records are released, and the
+       response to a recovery read of an ``auto`` page waits 7,308 cycles
+       with no ``hard`` response held ahead of it. The specification holds
+       only a response with an undelivered codeword, and accepts a recovery
+       response in the cycle it is offered unless a ``hard`` response is
+       held ahead of it.
+     - serious
+     - Not yet found. The cases ran on the RTL before row 59's fix, which
+       the checker of ``tkn_rrs`` compares with the old lookup in every
+       cycle, so they stand for the final RTL too.
+     - ``top_rsp_hold_marks`` (seeds 53, 54), in ``KNOWN_FAILING``

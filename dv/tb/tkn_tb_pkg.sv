@@ -1609,5 +1609,6 @@ package tkn_tb_pkg;
 `include "tkn_tb_soft_edge_tests.svh"
 `include "tkn_tb_ring_edge_tests.svh"
 `include "tkn_tb_rec_mix_tests.svh"
+`include "tkn_tb_rsp_tests.svh"
 
 endpackage

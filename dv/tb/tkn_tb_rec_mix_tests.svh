@@ -306,4 +306,3 @@
     endtask
   endclass
 
-  typedef tb_rec_mix_tests tb_suite;

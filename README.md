@@ -535,8 +535,21 @@ the layout line below says where the runs stand.
   completion ring halted by a record write error and with an AXI slave that
   takes no write address, and checks that every codeword completes once in
   job order after the release. The specification bounds the hold by 32
-  completion records (row 57 of `doc/design_review.rst`), and no test comes
-  near that bound.
+  completion records (row 57 of `doc/design_review.rst`).
+  `top_rsp_hold_bound` and `top_rsp_backpressure` check that bound on every
+  response taken while records are released one at a time (at most 8 were
+  written during one hold).
+- `top_rsp_hold_marks` fails on both seeds and is listed in `KNOWN_FAILING`
+  (design review row 62, not fixed). With the batch queue filled by eight
+  failing `hard` jobs and record writes blocked, seed 54 sees the response
+  of `hard` job 3, whose repeat delivered its one codeword intact, held at
+  the port for 7,309 cycles, although a response whose codewords were all
+  delivered is never held. Seed 53 sees the response to a recovery read of
+  an `auto` page wait 7,308 cycles with no `hard` response held ahead of it.
+  Both ran on the RTL before the response stage registered its tag's entry,
+  and that change is checked cycle by cycle against the old lookup, so the
+  cases stand for both. While the batch queue is full, no new `hard` job
+  sends its first read; the specification allows this but does not say it.
 - `STATUS[19:16]` counts pages still in their first step too, because a job
   with policy `auto` takes a recovery context at its first read, and at most
   4 write jobs can be in flight.
