@@ -356,7 +356,8 @@ ran on.
 | `tkn_rlt` | final | finish | 1,667 (0) | 0 | +0.577 / 0 | +0.079 | 0.421 / 0.487 / 0.543, 0.540 | 0.177 / 0.245 / 0.299, 0.297 | none | 1,534 (0.020) | 1 | 15 / 24 | PASS |
 | `tkn_out` | final | finish | 11,344 (0) | 0 | +0.082 / 0 | +0.149 | 0.574 / 0.610 / 0.643, 0.615 | 0.245 / 0.281 / 0.321, 0.288 | 1, +0.082 / +0.575 | 11,093 (0.190) | 0 | 58 / 68 | PASS |
 | `tkn_out` | earlier constraints | finish | 11,325 (0) | 0 | +0.178 / 0 | +0.131 | 0.584 / 0.613 / 0.654, 0.625 | 0.260 / 0.287 / 0.326, 0.301 | 1, +0.178 / +0.369 | 11,068 (0.189) | 0 | 59 / 68 | PASS on the earlier tree |
-| `tkn_reg` | final | detailed route, first pass 20% through with 0 violations after 11 minutes | | | -0.012 after global route (`jt_rrs_row[6]`) | repaired at the clock tree (6,025 buffers, +0.200 with margin) | | | | 1.215 mm2 placed, 30% of the die | 0 | 116 | stopped |
+| `tkn_reg` | final | detailed route, first pass 90% through with 48,198 violations | | | -0.008 after global route and repair (`jt_rrs_row[6]`) | +0.200 after global route (6,025 hold buffers at the clock tree) | | | | 1.215 mm2 placed, 30% of the die | 0 | 142 | stopped |
+| `tkn_reg` | final, earlier run | detailed route, first pass 20% through with 0 violations | | | -0.012 after global route (`jt_rrs_row[6]`) | repaired at the clock tree (6,025 buffers, +0.200 with margin) | | | | 1.215 mm2 placed, 30% of the die | 0 | 116 | stopped |
 | `tkn_cbm` | final | finish | 13,750 (0) | 0 | -0.184 / -0.558 (`lsd_cbm_rd_sign[21]` to `cbm_out_rd_data[21]`) | +0.008 | 0.931 / 1.103 / 1.411, 0.995 | 0.433 / 0.568 / 0.789, 0.497 | 4, -0.184 / +0.291 | 13,078 (0.179) | 16 | 69 / 77 | FAIL |
 | `tkn_cbm` | final, 20 um corridor | global route | | | no violation after the clock tree (+0.42) | | | | | | 16 | 21 | FAIL, 4 cells of Metal5 overflow |
 
@@ -386,11 +387,16 @@ those input and output pins side by side, or repairing to a setup margin
 before detailed routing, is the next step. This is the second attempt, so
 the block's figures go to the known issues as they are.
 
-The runs of `tkn_reg` and `tkn_cbm` in the previous layout were stopped to free the cores for
-synthesis and CI. `tkn_reg` on its die of 2,040 um routed the first fifth of
-its first detailed-route pass with no violation, against 75,658 violations
-after the whole first pass of the previous release's run on a die of
-1,521 um. A split of `tkn_cnu` into 8 placed abstracts of one group of 16
+`tkn_reg` ran twice on the final tree and was stopped both times, the
+second after 142 minutes with its first detailed-route pass 90% through and
+48,198 violations, to free the cores for synthesis and CI. The first fifth
+of that pass, which had no violation in both runs, is not a sign that the
+whole die routes, and the previous release's run on a die of 1,521 um had
+75,658 violations after its first pass. At that rate the block will not
+finish within four hours on 3 cores, so it is the next block to split or to
+register: its 20 kept paths from inputs to outputs and its 6,025 hold
+buffers (6,342 endpoints under the 0.2 ns margin at the clock tree) both
+come from the job-table reads and the AXI readies that cross its die. A split of `tkn_cnu` into 8 placed abstracts of one group of 16
 lanes (`tkn_cnu_lanes`, 781 port bits) was tried: that group alone routed
 with no violation in 107 minutes of detailed routing on 2 shared cores, but
 the configuration that places the 8 abstracts in `tkn_cnu` was not finished
