@@ -394,9 +394,10 @@ of that pass, which had no violation in both runs, is not a sign that the
 whole die routes, and the previous release's run on a die of 1,521 um had
 75,658 violations after its first pass. At that rate the block will not
 finish within four hours on 3 cores, so it is the next block to split or to
-register: its 20 kept paths from inputs to outputs and its 6,025 hold
-buffers (6,342 endpoints under the 0.2 ns margin at the clock tree) both
-come from the job-table reads and the AXI readies that cross its die. A split of `tkn_cnu` into 8 placed abstracts of one group of 16
+register its 20 kept paths from inputs to outputs (the job-table reads
+and the AXI readies, whose pins lie up to 2 mm apart). Its clock tree step
+found 6,342 endpoints under the hold margin of 0.2 ns and inserted 6,025
+hold buffers, whose causes were not analysed. A split of `tkn_cnu` into 8 placed abstracts of one group of 16
 lanes (`tkn_cnu_lanes`, 781 port bits) was tried: that group alone routed
 with no violation in 107 minutes of detailed routing on 2 shared cores, but
 the configuration that places the 8 abstracts in `tkn_cnu` was not finished
