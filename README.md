@@ -315,10 +315,13 @@ from the one configuration in `syn/config.mk` and the one SDC in
   (`rtl/top/tkn_hdp.v`), which `tkn_top` also instantiates. The 1,920-bit
   syndrome passes from one unit to the other in one cycle, and no real
   partition would place it on pins, so it stays inside this block.
-- The check-node lanes `tkn_cnu` sit inside the layered decoder. They are
-  laid out first, and their abstract (a LEF view and a timing model at each
-  corner) enters the layout of `tkn_lsd` as a macro. Their power grid stops
-  at TopMetal1, which the grid of `tkn_lsd` straps with TopMetal2.
+- The check-node unit `tkn_cnu` sits inside the layered decoder and is
+  split. One group of 16 check lanes (`tkn_cnu_lanes`) is laid out once and
+  placed 8 times in `tkn_cnu` as an abstract (a LEF view and a timing model
+  at each corner), and `tkn_cnu` with its 11 SRAM macros enters `tkn_lsd` as
+  an abstract in turn. The lane group's grid stops at Metal5, which
+  `tkn_cnu` straps with TopMetal1, and `tkn_lsd` straps the TopMetal1 of
+  `tkn_cnu` with TopMetal2.
 
 Every block gets the 80 MHz clock. Its port delays are given against the
 clock as it arrives at one flop of the block (`-reference_pin` in
@@ -340,7 +343,8 @@ also gives the insertion delay of the reference flop beside the block's
 minimum, mean and maximum at both corners. A block
 that was not run, or whose flow stopped, fails.
 
-Every block is laid out whole so far; none is split or reduced. You select
+Every block is laid out whole except `tkn_cnu`, which is split into 8
+placed abstracts of one lane group; none is reduced. You select
 blocks with `PNR_BLOCKS` and the cores of each run with `SYN_CORES`, for
 example `make pnr PNR_BLOCKS=tkn_out SYN_CORES=3`. Blocks listed together
 run one after another, and runs of different blocks can go side by side in
@@ -397,13 +401,21 @@ finish within four hours on 3 cores, so it is the next block to split or to
 register its 20 kept paths from inputs to outputs (the job-table reads
 and the AXI readies, whose pins lie up to 2 mm apart). Its clock tree step
 found 6,342 endpoints under the hold margin of 0.2 ns and inserted 6,025
-hold buffers, whose causes were not analysed. A split of `tkn_cnu` into 8 placed abstracts of one group of 16
-lanes (`tkn_cnu_lanes`, 781 port bits) was tried: that group alone routed
-with no violation in 107 minutes of detailed routing on 2 shared cores, but
-the configuration that places the 8 abstracts in `tkn_cnu` was not finished
-and is not in this release, so `tkn_cnu` and `tkn_lsd` still have no
-layout. `tkn_hdp`, `tkn_enc`, `tkn_sfb` and `tkn_rrs` did not run in this
-release.
+hold buffers, whose causes were not analysed. 
+
+Before the lane groups registered their own copies of the s2 tags and
+signs, one lane group (then 781 port bits) routed with no DRC violation,
+setup +0.071 ns and hold +0.076 ns, in 181 minutes on 2 shared cores, with
+the lane budgets on a scratch copy of the constraints. `tkn_cnu` with the 8
+abstracts on a die of 4,040 x 2,100 um reached placement with -1.95 ns of
+setup on the s2 message paths (the broadcast of the edge position across
+the die, then the lane arc) and 49.8% of its placement tiles overflowed,
+and it was not routed. The groups now register their own copies (design
+review row 60), and `tkn_cnu` is planned on 2,600 x 3,300 um with the groups
+in two columns beside one column of memories. Neither `tkn_cnu_lanes` nor
+`tkn_cnu` has been run on this RTL and plan, so `tkn_lsd`, which takes the
+abstract of `tkn_cnu`, has no layout either. `tkn_hdp`, `tkn_enc`,
+`tkn_sfb` and `tkn_rrs` did not run in this release.
 
 The previous release's runs, on its RTL and constraints, reached these
 stages: `tkn_out` finished with hold at the fast corner failing by
