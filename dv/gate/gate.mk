@@ -80,9 +80,12 @@ $(GATE_BUILD)/%/netlist_sim.v: $(GATE_SYN_RESULTS)/%/1_2_yosys.v dv/gate/netlist
 GATE_TB_DEPS = $(TB_SV) $(wildcard dv/tb/*.svh) $(wildcard dv/model/*.h dv/model/*.svh sw/*.h)
 
 # The testbench's own checkers are bound to RTL modules and signals that the
-# netlist no longer has, so they are left out
+# netlist no longer has, so they are left out. The file of the tracking
+# cache's checker is compiled for its package alone, which the recovery
+# tests read, and its module is never bound.
+GATE_TB_PKGS = dv/checkers/tkn_rlt_chk.sv
 $(GATE_BUILD)/%/top/obj/sim: $(GATE_BUILD)/%/netlist_sim.v dv/gate/tkn_gate_top.v $(GATE_MACROS) \
-    $(GATE_TB_DEPS) $(TB_C_LIB)
+    $(GATE_TB_PKGS) $(GATE_TB_DEPS) $(TB_C_LIB)
 	@mkdir -p $(GATE_BUILD)/$*/top
 	@echo "gate $*: building the top-level testbench on the netlist in Verilator, log in $(GATE_BUILD)/$*/top/build.log"
 	@rm -f $@
@@ -92,7 +95,7 @@ $(GATE_BUILD)/%/top/obj/sim: $(GATE_BUILD)/%/netlist_sim.v dv/gate/tkn_gate_top.
 	  --timescale 1ns/1ps --top-module tkn_tb -Mdir $(GATE_BUILD)/$*/top/obj -o sim \
 	  -GTKN_SOFT=$(GATE_SOFT_$*) +define+TKN_GATE_SOFT=$(GATE_SOFT_$*) +define+TKN_GATE_RLT=1 \
 	  dv/gate/tkn_gate_top.v $(GATE_BUILD)/$*/netlist_sim.v $(GATE_MACROS) \
-	  +incdir+dv/model +incdir+dv/tb $(TB_SV) $(abspath $(TB_C_LIB)) -LDFLAGS -lz \
+	  +incdir+dv/model +incdir+dv/tb $(GATE_TB_PKGS) $(TB_SV) $(abspath $(TB_C_LIB)) -LDFLAGS -lz \
 	  > $(GATE_BUILD)/$*/top/build.log 2>&1 || { tail -n 40 $(GATE_BUILD)/$*/top/build.log; exit 1; }; \
 	echo "gate $*: testbench built in $$(( $$(date +%s) - start )) s"
 

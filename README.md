@@ -210,9 +210,9 @@ has no wire parasitics, so it is optimistic.
 | Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M37 replaces M19, whose line is gone; 15 rows in control logic and 15 in data paths, as the class column of `dv/mutants/mutants.tsv` gives | 30 one-line faults, half in control logic; every row killed or proved, at most two waived | `make mutants` |
 | Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority, completion arbiter, request port, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-rrs_eng_turns` and `formal-cbm`, took 157 s and 102 s in the previous release's `.ci/run` on 2 cores | every proof finishes | `make formal` |
 | Murphi models | 11 of 11 runs as expected: 4 pass, each of 7 variants without one design rule stops on its error; largest 754,283 states, the cycle model with the slot taken at the fourth beat 196,527 states in 116 s; 382 s in all | every model passes in under 5 minutes | `make model` |
-| Setup, default build, slow corner (1.08 V, 125 C), before placement, final tree | worst -0.900 ns on the top-level output `s_rsp_ready` (from `u_rrs/u_req/rsp_tag_s1`), the only failing endpoint; the worst internal path +3.117 ns (`tkn_rrs`, engine context select to a context entry); no input reaches an output through logic alone | no negative slack at 80 MHz, no input-to-output path | `make synth` |
+| Setup, default build, slow corner (1.08 V, 125 C), before placement, final tree | worst +2.319 ns, on the top-level output `s_rsp_ready` (from the registered mask of the response, `u_rrs/u_req/rsp_mask_s1`), no failing endpoint; the worst internal path +3.117 ns (`tkn_rrs`, engine context select to a context entry); no input reaches an output through logic alone | no negative slack at 80 MHz, no input-to-output path | `make synth` |
 | Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, final tree | worst -0.270 ns, in `tkn_cnu`, `tkn_lsd`, `tkn_cbm`, `tkn_rlt` and on the registered outputs of `tkn_reg`, `tkn_rrs`, `tkn_enc` and `tkn_ing`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
-| Standard-cell area, default (final tree) and `TKN_SOFT=0` (RTL of the previous release) | 5.899 mm2 (330,599 cells) and 3.318 mm2; against the previous release's 5.746 mm2 the share would be 57.7%; `make synth-soft0` did not run on this release | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
+| Standard-cell area, default and `TKN_SOFT=0`, final tree | 5.914 mm2 (331,738 cells) and 3.484 mm2 (194,269 cells), a share of 58.9% | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
 | Layout, unit by unit | 2 of 10 blocks pass on the final tree: `tkn_rlt` (setup +0.577 ns, hold +0.079 ns) and `tkn_out` (setup +0.082 ns, hold +0.149 ns), every net routed and no DRC; `tkn_reg` and `tkn_cbm` were stopped in their flows, the other six did not run, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
 | Declared on-chip RAM, final tree | 343,808 bits in 84 macros holding 614,400 bits, itemized in the on-chip RAM table | at most 336 Kibit (344,064 bits), itemized | `make synth` |
 | Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of the previous release | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus 13, cell models without timing, 135 s and 51 s of simulation) | every control output known after reset | `make gate-reset` |
@@ -238,27 +238,26 @@ counts the lines of procedural blocks and the branches of `if`, `case` and
 | `sfb` | 395 of 396 | 127 of 128 |
 | `top` | 5 of 5 | 2 of 2 |
 
-`make synth` ran on the final tree (21 minutes of Yosys, peak 1.8 GB, on
-3 cores beside CI); `make synth-soft0` did not, so its table below is of the
-previous release's RTL. The slack of a unit is that of the worst path ending
+`make synth` ran on the final tree (23 minutes of Yosys, peak 1.8 GB, on
+3 cores beside a layout and then CI), and `make synth-soft0` after it. The slack of a unit is that of the worst path ending
 at one of its flops or macro pins, so the hold figure of `tkn_cbm` is from
 the decoder's flops to the slot macros.
 
 | Unit | Cells (mm2) | Macros (mm2) | Setup, slow (ns) | Hold, fast, before repair (ns) |
 |---|---|---|---|---|
-| `tkn_rrs` | 1.145 | | +3.117 | +0.146 |
-| `tkn_cnu` | 1.121 | 1.731 (11) | +4.890 | -0.270 |
+| `tkn_rrs` | 1.143 | | +3.117 | +0.146 |
+| `tkn_cnu` | 1.137 | 1.731 (11) | +4.890 | -0.270 |
 | `tkn_reg` | 0.946 | | +4.757 | +0.164 |
 | `tkn_lsd` without `tkn_cnu` | 0.822 | 4.169 (56) | +6.903 | -0.263 |
 | `tkn_bfd` | 0.584 | | +7.273 | +0.123 |
-| `tkn_sfb` | 0.386 | | +5.580 | +0.129 |
+| `tkn_sfb` | 0.386 | | +5.952 | +0.129 |
 | `tkn_enc` | 0.343 | | +6.689 | +0.123 |
 | `tkn_ing` | 0.270 | | +6.908 | +0.128 |
 | `tkn_out` | 0.166 | | +6.164 | +0.123 |
 | `tkn_cbm` | 0.102 | 1.540 (16) | +6.619 | -0.186 |
 | `tkn_rlt` | 0.016 | 0.049 (1) | +6.408 | -0.142 |
-| Output ports | | | -0.900 | -0.170 |
-| Total | 5.899 | 7.489 (84) | -0.900 | -0.270 |
+| Output ports | | | +2.319 | -0.170 |
+| Total | 5.914 | 7.489 (84) | +2.319 | -0.270 |
 
 The `TKN_SOFT=0` build, by `make synth-soft0`, in mm2 of standard cells:
 
