@@ -436,68 +436,65 @@ reason, or a weakness that a review, a probe or a test found. Release 1.0
 needs every layout block to pass `make pnr`, so this release is not 1.0:
 the layout line below says where the runs stand.
 
-- The `TKN_SOFT=0` build misses its area target: `make synth-soft0` gives
-  3.318 of 5.746 mm2, a share of 57.7% against at most 40%, after three
-  attempts. The largest contributors of that build are `tkn_rrs` 0.968 mm2
-  (29.2%), `tkn_reg` 0.882 (26.6%), `tkn_bfd` 0.587 (17.7%), `tkn_enc` 0.349
-  and `tkn_ing` 0.263 mm2. The third attempt rebuilt the recovery ladder as
-  one engine over a context table (`tkn_rrs` from 1.414 to 1.068 mm2 in the
-  default build) and reviewed the flop storage of `tkn_reg`, `tkn_bfd`,
-  `tkn_enc` and `tkn_ing`: their per-job fields are under 1% of each unit,
-  and the job-table fields are looked up cycle by cycle by the first reads,
-  ingest and the record writer, so none moved to memory. The largest store
-  left in flops is the per-record statistics of `tkn_reg_cq` (256 records of
-  16 bits, up to 0.32 mm2), read once when `CQ_TAIL` publishes a record;
+- The `TKN_SOFT=0` build misses its area target: `make synth-soft0` of the
+  final tree gives 3.484 of 5.914 mm2, a share of 58.9% against at most
+  40%, after three attempts. The largest contributors of that build are
+  `tkn_rrs` 1.063 mm2 (30.5%), `tkn_reg` 0.945 (27.1%), `tkn_bfd` 0.586
+  (16.8%), `tkn_enc` 0.347 and `tkn_ing` 0.271 mm2. The third attempt
+  rebuilt the recovery ladder as one engine over a context table (`tkn_rrs`
+  from 1.414 to 1.068 mm2 in the default build, by `make synth` of that RTL)
+  and reviewed the flop storage of `tkn_reg`, `tkn_bfd`, `tkn_enc` and
+  `tkn_ing`: their per-job fields are under 1% of each unit, and the
+  job-table fields are looked up cycle by cycle by the first reads, ingest
+  and the record writer, so none moved to memory. The largest store left in
+  flops is the per-record statistics of `tkn_reg_cq` (256 records of 16
+  bits, up to 0.32 mm2), read once when `CQ_TAIL` publishes a record;
   moving it to memory needs a read-back of the completion ring, which the
   specification does not allow today. The on-chip RAM budget has 256 bits
-  left, so no table can move into RAM. The soft units add 2.428 mm2 to the
+  left, so no table can move into RAM. The soft units add 2.430 mm2 to the
   default build, so the share reaches 40% only when the logic that both
-  builds share shrinks from 3.318 mm2 to about 1.62 mm2, by about 1.70 mm2.
+  builds share shrinks from 3.484 mm2 to about 1.62 mm2, by about 1.86 mm2.
   Clock-gate wrappers for held flop groups (about 16 um2 of hold multiplexer
-  per flop) were not tried. These figures are of the RTL before the kept
-  copy of the retry table (estimated at 0.085 mm2 in both builds) and before
-  the tried-entry generations of the recovery contexts and the registered
-  tag lookup (about 250 and 100 flops more), none of which was synthesized.
-- `make synth-soft0`, `make gate-reset` and `make gate-top` did not run on
-  the RTL of this release, because the layout runs held six of the eight
-  cores until the release had to land. Their figures in this README, and the
-  `TKN_SOFT=0` area, are from the RTL before the kept retry table was
-  added. `make synth` of the default build ran on the final tree beside the
-  final CI run.
-- `make pnr` passes for 2 of the 10 layout blocks on the final tree,
-  `tkn_rlt` and `tkn_out`, so this release is not 1.0. `tkn_reg` and
-  `tkn_cbm` were stopped in their flows (detailed routing and global
-  routing), `tkn_hdp`, `tkn_enc`, `tkn_sfb` and `tkn_rrs` did not run, and
-  `tkn_cnu` (to be split into 8 placed abstracts of one lane group, whose
-  configuration is not in this release) and `tkn_lsd` (which takes the
-  abstract of `tkn_cnu`) have no layout.
+  per flop) were not tried.
+- `make pnr` passes for 2 of the 10 layout blocks, `tkn_rlt` and `tkn_out`,
+  so this release is not 1.0. `tkn_cbm` routed clean on its second run but
+  missed setup by 0.184 ns on a kept path, and its figures stand as its
+  result after two attempts. `tkn_reg` was stopped in its first
+  detailed-route pass with 48,198 violations. `tkn_hdp`, `tkn_enc`,
+  `tkn_sfb` and `tkn_rrs` did not run, `tkn_cnu_lanes` and `tkn_cnu` have
+  not run on the retimed RTL and the new macro plan, and `tkn_lsd` takes
+  the abstract of `tkn_cnu`. The place-and-route section gives the figures.
+- The layouts of `tkn_rlt`, `tkn_out`, `tkn_reg` and `tkn_cbm` ran on
+  trees whose later commits change neither the RTL nor the constraints of
+  those blocks. The retiming of the lane groups changed `tkn_lsd`,
+  `tkn_cnu` and the settle budgets of their ports only.
 - The stock flow spends most of a small block's time in pin access, before
   global routing and again before detailed routing (31 and 36 minutes of
-  the 79 for the 1,428 cells of `tkn_rlt` on a shared machine).
+  the 79 for the 1,428 cells of `tkn_rlt` in the previous release's
+  `make pnr` on a shared machine).
 - The top-level output `s_rsp_ready` missed the output budget that every
-  output now has (settled within 30% of the period) in `make synth` of the
-  final tree, because the ready passed from the registered response tag
-  through the tag table's delivery marks, which the hold of a `hard` job's
-  response looks at. The response stage now registers the entry of the
-  response's tag, its delivery marks included, together with the tag, and
-  sets the marks that arrive while the response is held into that copy.
-  The repeat bits of the response's job are registered the same way, so
-  the ready comes from flops through a few gates, with no table lookup or
-  tag decode. The fix is in the RTL only, and `make synth` must confirm the
-  slack of `s_rsp_ready`. The synthesis figures above predate it.
+  output has (settled within 30% of the period) by 0.900 ns in `make synth`
+  of the previous tree, because the ready passed from the registered
+  response tag through the tag table's delivery marks. The response stage
+  now registers the entry of the response's tag with the tag, and the
+  repeat bits of its job, and `make synth` of the final tree gives
+  `s_rsp_ready` +2.319 ns, the worst path of the design before placement.
 - Each block is timed alone against its port budgets. The paths kept from
   an input to an output through logic get the budgets of `settle_budget` in
   `syn/tkn_top.sdc`. The budgets of `tkn_reg` held after its global routing
-  (-0.012 ns worst, one job-table read output at -0.008 ns after repair) but its layout did not finish, and
-  those of `tkn_cbm`, `tkn_sfb` and `tkn_hdp` have no finished layout yet.
-  The 20 kept paths of `tkn_reg` could be registered at the cost of a cycle
-  per job-table read and a skid buffer per AXI client, which was not done.
+  (one job-table read output at -0.008 ns after repair) but its layout did
+  not finish. In `tkn_cbm` the kept path from `lsd_cbm_rd_sign` to
+  `cbm_out_rd_data` missed its 2.5 ns by 0.184 ns after detailed routing,
+  and `tkn_sfb` and `tkn_hdp` have no finished layout yet. The 20 kept paths
+  of `tkn_reg` could be registered at the cost of a cycle per job-table read
+  and a skid buffer per AXI client, which was not done. The settle budgets
+  of the lane-group ports are estimates from one placement of `tkn_cnu`.
 - The port delays refer to one flop of each block, the first standard-cell
   flop by name. Neither block of a connection counts the skew between a
   neighbour's flop and that neighbour's reference flop, which the layout
   report prints.
 - Timing of the whole design is known only before placement, without wire
-  parasitics. The closest unit was `tkn_rrs` (+3.238 ns). Inside each APP
+  parasitics. The closest unit in `make synth` of the final tree is `tkn_rrs` (+3.117 ns). Inside each APP
   slice the read address passes one multiplexer after its flops before it
   reaches 4 macros; registering it would add a cycle to the decoder and to
   the output port.
