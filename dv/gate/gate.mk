@@ -95,7 +95,7 @@ $(GATE_BUILD)/%/top/obj/sim: $(GATE_BUILD)/%/netlist_sim.v dv/gate/tkn_gate_top.
 	  --timescale 1ns/1ps --top-module tkn_tb -Mdir $(GATE_BUILD)/$*/top/obj -o sim \
 	  -GTKN_SOFT=$(GATE_SOFT_$*) +define+TKN_GATE_SOFT=$(GATE_SOFT_$*) +define+TKN_GATE_RLT=1 \
 	  dv/gate/tkn_gate_top.v $(GATE_BUILD)/$*/netlist_sim.v $(GATE_MACROS) \
-	  +incdir+dv/model +incdir+dv/tb $(GATE_TB_PKGS) $(TB_SV) $(abspath $(TB_C_LIB)) -LDFLAGS -lz \
+	  +incdir+dv/model +incdir+dv/tb +incdir+rtl/include $(GATE_TB_PKGS) $(TB_SV) $(abspath $(TB_C_LIB)) -LDFLAGS -lz \
 	  > $(GATE_BUILD)/$*/top/build.log 2>&1 || { tail -n 40 $(GATE_BUILD)/$*/top/build.log; exit 1; }; \
 	echo "gate $*: testbench built in $$(( $$(date +%s) - start )) s"
 
