@@ -215,7 +215,7 @@ has no wire parasitics, so it is optimistic.
 | Standard-cell area, default and `TKN_SOFT=0`, final tree | 5.914 mm2 (331,738 cells) and 3.484 mm2 (194,269 cells), a share of 58.9% | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
 | Layout, unit by unit | 2 of 10 blocks pass on the final tree: `tkn_rlt` (setup +0.577 ns, hold +0.079 ns) and `tkn_out` (setup +0.082 ns, hold +0.149 ns), every net routed and no DRC; `tkn_reg` and `tkn_cbm` were stopped in their flows, the other six did not run, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
 | Declared on-chip RAM, final tree | 343,808 bits in 84 macros holding 614,400 bits, itemized in the on-chip RAM table | at most 336 Kibit (344,064 bits), itemized | `make synth` |
-| Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of the previous release | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus 13, cell models without timing, 135 s and 51 s of simulation) | every control output known after reset | `make gate-reset` |
+| Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of the final tree | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus 13, cell models without timing, 79 s and 50 s of simulation) | every control output known after reset | `make gate-reset` |
 | Gate-level top-level test, default netlist of the previous release | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 47 corrected and 1 uncorrectable codeword, 58,384 cycles in 128 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,501 cycles in 53 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values | passes one top-level test | `make gate-top` |
 
 Coverage per unit folder of `rtl/`, as `make coverage` reports it. Verilator
