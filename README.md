@@ -197,8 +197,8 @@ has no wire parasitics, so it is optimistic.
 | Result | Value | Target | Make target |
 |---|---|---|---|
 | Throughput, 64 pages (512 codewords) from the cell model, output always ready | cell model target 1.077e-3, realized RBER 1.026e-3; `s_rd_tready` never dropped; 512 of 512 (100%) finished in `tkn_bfd` | never drops at RBER 1e-3; at least 99.5% | `make test-top_throughput` |
-| Bit-flipping success within 8 iterations, model, BSC RBER 1e-3 | 1,996 of 2,000 (99.80%), no wrong codeword | at least 99.5% | `make bf-rate`, final tree |
-| Soft decoding accuracy, model | at RBER 1.117e-2 (target 1.1174e-2, TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with the table computed from the channel (0xFBA97321) fails 342 (1.710%), with the reset table 1,909 (9.545%); float sum-product fails 98; no wrong codeword | fixed point at most 2% | `make accuracy`, on the previous release's tree, whose model sources this release does not change; this release's run was stopped during the final 20,000 codewords to free the cores for CI |
+| Bit-flipping success within 8 iterations, model, BSC RBER 1e-3 | 1,996 of 2,000 (99.80%), no wrong codeword | at least 99.5% | `make bf-rate`, on a tree whose model sources equal the final tree's |
+| Soft decoding accuracy, model | at RBER 1.117e-2 (target 1.1174e-2, TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with the table computed from the channel (0xFBA97321) fails 342 (1.710%), with the reset table 1,909 (9.545%); float sum-product fails 98; no wrong codeword | fixed point at most 2% | `make accuracy`, on the previous release's tree, whose model sources this release does not change; the final tree's run repeated the same search to the same target RBER, channel tables and centre offsets, and was stopped at about 9,576 of the final 20,000 codewords when the release had to land |
 | Cycles per soft iteration | worst 603 (11 stall cycles), as the unit test of `tkn_lsd` reported it in the final tree's `.ci/run` | at most 700 | `make test-unit_lsd`, in `.ci/run`; `make soft-latency` did not run on the final tree |
 | RTL against the model | final bits, iterations and corrected bits equal on every codeword of the unit and top-level tests | every codeword | `make test` |
 | Read and iteration caps | no read request past 1 + 16 + 7 reads of a codeword and no decode past 8 (bit flipping) or 20 (layered) iterations, asserted by the checkers of `tkn_rrs`, `tkn_bfd` and `tkn_lsd` in every top-level test, which all passed in the final tree's `.ci/run`; the most reads one codeword used is not printed, so no worst case is measured | every recovery within the read and iteration caps | `make test`, `make test-top_recovery_caps` |
@@ -209,14 +209,14 @@ has no wire parasitics, so it is optimistic.
 | Continuous integration | 183 passed, 0 failed on the final tree: lint 8, elab 3 and the input-to-output listing with budgets of 10 layout blocks, 3 simulator builds, 100 top-level tests, 11 unit tests, 4 model and code checks, 13 proofs, 29 mutant rows and the coverage report; no test is known failing, mutant row M25 is waived. 1,906 s (31.8 minutes) on 5 cores (`taskset -c 0-4`, `RUN_JOBS=5`, a cold build folder and compiler cache, package installation included) beside `make synth` on the other three, 6,989 CPU seconds in the targets; the 2-core figure (46.4 minutes) is the previous release's | all pass, about half an hour on 2 cores | `make ci`, by `.ci/run` |
 | Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M37 replaces M19, whose line is gone; 15 rows in control logic and 15 in data paths, as the class column of `dv/mutants/mutants.tsv` gives | 30 one-line faults, half in control logic; every row killed or proved, at most two waived | `make mutants` |
 | Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority, completion arbiter, request port, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-rrs_eng_turns` and `formal-cbm`, took 157 s and 102 s in the previous release's `.ci/run` on 2 cores | every proof finishes | `make formal` |
-| Murphi models | 11 of 11 runs as expected: 4 pass, each of 7 variants without one design rule stops on its error; largest 754,283 states, the cycle model with the slot taken at the fourth beat 196,527 states in 116 s; 382 s in all | every model passes in under 5 minutes | `make model` |
+| Murphi models | 11 of 11 runs as expected: 4 pass, each of 7 variants without one design rule stops on its error; largest 754,283 states, the cycle model with the slot taken at the fourth beat 196,527 states in 116 s; 382 s in all | every model passes in under 5 minutes | `make model`, on an earlier tree with the same Murphi models; it did not run on the final tree |
 | Setup, default build, slow corner (1.08 V, 125 C), before placement, final tree | worst +2.319 ns, on the top-level output `s_rsp_ready` (from the registered mask of the response, `u_rrs/u_req/rsp_mask_s1`), no failing endpoint; the worst internal path +3.117 ns (`tkn_rrs`, engine context select to a context entry); no input reaches an output through logic alone | no negative slack at 80 MHz, no input-to-output path | `make synth` |
 | Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, final tree | worst -0.270 ns, in `tkn_cnu`, `tkn_lsd`, `tkn_cbm`, `tkn_rlt` and on the registered outputs of `tkn_reg`, `tkn_rrs`, `tkn_enc` and `tkn_ing`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
 | Standard-cell area, default and `TKN_SOFT=0`, final tree | 5.914 mm2 (331,738 cells) and 3.484 mm2 (194,269 cells), a share of 58.9% | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
 | Layout, unit by unit | 2 of 10 blocks pass on the final tree: `tkn_rlt` (setup +0.577 ns, hold +0.079 ns) and `tkn_out` (setup +0.082 ns, hold +0.149 ns), every net routed and no DRC; `tkn_reg` and `tkn_cbm` were stopped in their flows, the other six did not run, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
 | Declared on-chip RAM, final tree | 343,808 bits in 84 macros holding 614,400 bits, itemized in the on-chip RAM table | at most 336 Kibit (344,064 bits), itemized | `make synth` |
 | Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of the final tree | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus 13, cell models without timing, 79 s and 50 s of simulation) | every control output known after reset | `make gate-reset` |
-| Gate-level top-level test, default netlist of the previous release | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 47 corrected and 1 uncorrectable codeword, 58,384 cycles in 128 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,501 cycles in 53 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values | passes one top-level test | `make gate-top` |
+| Gate-level top-level test, default netlist of the final tree | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 58,388 cycles in 130 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,503 cycles in 31 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values, testbench built in 29 minutes | passes one top-level test | `make gate-top` |
 
 Coverage per unit folder of `rtl/`, as `make coverage` reports it. Verilator
 counts the lines of procedural blocks and the branches of `if`, `case` and
