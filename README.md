@@ -206,7 +206,7 @@ has no wire parasitics, so it is optimistic.
 | Reset, RTL | no transfer offered or taken in reset or on the first two edges after it, asserted by the top-level checker in every top-level test; reset in mid-traffic on every port and a transfer in the first cycle after reset in each build (`top_reset_traffic`, `top_reset_ports`, `top_reset_first_cycle`, `top_reset_apb` and the `TKN_SOFT=0` and `TKN_RLT=0` versions), which all passed in the final tree's `.ci/run` | no port takes a transfer in reset; each reset alone, in mid-traffic, and an access in the first cycle after it | `make test` |
 | Code structure | 15 x 145 circulants of 128, column weights, dual-diagonal parity and a girth of at least 6 checked on `rtl/include/tkn_code.vh`, passed in the final tree's `.ci/run`; girth not measured here, because no run's printed girth is recorded | information columns of weight 4, dual-diagonal parity, no 4-cycles | `make code-selftest` |
 | Coverage of the RTL, unit and top-level tests of the three builds | lines 99.5% (4,276 of 4,299), branches 98.6% (1,485 of 1,506), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 119 test-plan cover points, every one hit; the known failing tests are left out of the merge | at least 90% of lines and of branches, every cover point hit | `make coverage` |
-| Continuous integration | 195 passed, 0 failed on the final tree: lint 8, elab 3 and the input-to-output listing with budgets of 11 layout blocks, 3 simulator builds, 115 top-level tests, 11 unit tests, 4 model and code checks, 13 proofs, 29 mutant rows and the coverage report; 3 top-level tests are known failing (`top_recovery_mix_tables`, `top_recovery_mix_ring`, `top_rsp_hold_marks`) and mutant row M25 is waived. 2,369 s (39.5 minutes) on 5 cores (`taskset -c 0-4`, `RUN_JOBS=5`, a cold build folder and compiler cache, package installation included) beside `make gate-top` on the other three, 10,044 CPU seconds in the targets; the 2-core figure (46.4 minutes) is of an earlier release with 5,096 CPU seconds | all pass, about half an hour on 2 cores | `make ci`, by `.ci/run` |
+| Continuous integration | 195 passed, 0 failed on the final tree: lint 8, elab 3 and the input-to-output listing with budgets of 11 layout blocks, 3 simulator builds, 115 top-level tests, 11 unit tests, 4 model and code checks, 13 proofs, 29 mutant rows and the coverage report; 3 top-level tests are known failing (`top_recovery_mix_tables`, `top_recovery_mix_ring`, `top_rsp_hold_marks`) and mutant row M25 is waived. 2,369 s (39.5 minutes) on 5 cores (`taskset -c 0-4`, `RUN_JOBS=5`, a cold build folder and compiler cache, package installation included) beside `make gate-top` on the other three, 10,044 CPU seconds in the targets; the 2-core figure (46.4 minutes) is of an earlier release with 5,096 CPU seconds; commits after the CI tree change only this README, the design review and the include path of `make gate-top`, which CI does not run | all pass, about half an hour on 2 cores | `make ci`, by `.ci/run` |
 | Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M37 replaces M19, whose line is gone; 15 rows in control logic and 15 in data paths, as the class column of `dv/mutants/mutants.tsv` gives | 30 one-line faults, half in control logic; every row killed or proved, at most two waived | `make mutants` |
 | Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority, completion arbiter, request port, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-rrs_eng_turns` and `formal-cbm`, took 353 s and 191 s in the final tree's `.ci/run` on 5 cores | every proof finishes | `make formal` |
 | Murphi models | 11 of 11 runs as expected: 4 pass, each of 7 variants without one design rule stops on its error; largest 754,283 states, the cycle model with the slot taken at the fourth beat 196,527 states in 116 s; 382 s in all | every model passes in under 5 minutes | `make model`, on an earlier tree with the same Murphi models; it did not run on the final tree |
