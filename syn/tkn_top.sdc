@@ -31,19 +31,17 @@ if {[llength $ref_pin] != 1} {
   error "the reference flop [lindex [lsort $ref_names] 0] has no single clock pin"
 }
 
-# Every peer runs on the same clock. Its outputs settle within 30% of the
-# period and hold for at least 0.3 ns after the edge.
-set input_max [expr {0.3 * $clk_period}]
-set input_min 0.3
-
-# Every output settles as early as every input is assumed to, so that a
-# path from one block to another fits in one period wherever the logic sits:
-# the driving block has 30% of the period from its flop to its pin and the
-# receiving block the other 70% from its pin to its flop. Every output holds
-# for as long as every input is assumed to, so that two blocks that each
-# meet their own constraints also meet hold between them.
-set output_max [expr {$clk_period - $input_max}]
-set output_min [expr {-$input_min}]
+# Every output settles within 30% of the period and holds for 0.3 ns after
+# the edge. Every input is assumed to arrive only at 40% of the period and to
+# hold for only 0.1 ns, so that 1.25 ns of setup and 0.2 ns of hold are left
+# for the route between two blocks and the skew between their clock trees,
+# which no block run sees.
+set output_settle [expr {0.3 * $clk_period}]
+set output_hold 0.3
+set input_max [expr {0.4 * $clk_period}]
+set input_min 0.1
+set output_max [expr {$clk_period - $output_settle}]
+set output_min [expr {-$output_hold}]
 
 # A kept input-to-output path (doc/architecture.rst, Input-to-output paths)
 # crosses its block within the cycle, so its output settles later than 30%
