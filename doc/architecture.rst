@@ -1067,6 +1067,75 @@ in ``tkn_reg`` (sized by its pin count), 3,200 um in ``tkn_cbm`` and
 2.65 ns and the job-table reads 2.68 ns from the input pin to the output
 pin, about half of it in buffers along the wire.
 
+Registered ports between blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every output of a layout block comes from a flop of that block or from a
+macro's registered output. The ports that a request and its answer share
+across two blocks therefore take one cycle each way. The table gives the
+timing that both sides of each such port are built to. Cycle t is the cycle
+in which the requesting side drives the port from its own flop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - From, to
+     - Timing
+   * - ``rrs_jt_id``, ``ing_jt_id`` and the job-table fields ``jt_rrs_die``,
+       ``jt_rrs_row``, ``jt_rrs_ptype``, ``jt_rrs_mask``, ``jt_rrs_policy``,
+       ``jt_ing_row``
+     - ``tkn_rrs`` and ``tkn_hdp`` to ``tkn_reg`` and back
+     - The fields of the id of cycle t are in a register of ``tkn_reg`` in
+       cycle t+1.
+   * - ``reg_out_cnt_idx``, ``out_reg_cnt_data``
+     - ``tkn_reg`` to ``tkn_out`` and back
+     - The counter selected by the index of cycle t is in a register of
+       ``tkn_out`` in cycle t+1.
+   * - ``reg_sfb_bin_idx``, ``sfb_reg_bin_data``
+     - ``tkn_reg`` to ``tkn_sfb`` and back
+     - The bin counter selected in cycle t is in a register of ``tkn_sfb`` in
+       cycle t+1.
+   * - ``reg_rrs_learned_idx`` (4 bits, die and word), ``rrs_reg_learned_data``
+       (32 bits)
+     - ``tkn_reg`` to ``tkn_rrs`` and back
+     - The word of the learned set (``LEARNED_LO`` or ``LEARNED_HI`` of the
+       die) selected in cycle t is in a register of ``tkn_rrs`` in cycle t+1.
+   * - ``rrs_retry_rd_en``, ``rrs_retry_rd_kept``, ``rrs_retry_rd_idx``,
+       ``reg_retry_rd_data`` (56 bits)
+     - ``tkn_rrs`` to ``tkn_reg`` and back
+     - One retry entry per cycle, of the active table or, with ``kept`` set,
+       of the table as it was before the last commit. The entry read in
+       cycle t is in a register of ``tkn_reg`` in cycle t+1.
+   * - ``reg_retry_commit_pending``, ``rrs_retry_commit_take``,
+       ``reg_retry_commit``
+     - ``tkn_reg`` to ``tkn_rrs`` and back, ``reg_retry_commit`` also to
+       ``tkn_rlt``
+     - A written retry commit is held pending. ``tkn_rrs`` takes it with a
+       one-cycle pulse between two operations of its table unit. In the
+       cycle after the take, the active table holds the new entries, the
+       kept copy holds the old ones, ``reg_retry_commit`` pulses and pending
+       is low again.
+   * - ``sfb_llr_rd_en``, ``sfb_llr_rd_idx``, ``reg_llr_rd_data`` (32 bits)
+     - ``tkn_sfb`` to ``tkn_reg`` and back
+     - The active LLR table selected in cycle t is in a register of
+       ``tkn_reg`` in cycle t+1. An LLR commit whose write lands in cycle t-1
+       or earlier is in that table.
+   * - ``reg_bf_thr_wr_en``, ``reg_bf_thr_wr_idx``, ``reg_bf_thr_wr_data``
+       (15 bits)
+     - ``tkn_reg`` to ``tkn_hdp``
+     - Each APB write of a threshold entry is passed on from a register of
+       ``tkn_reg`` one cycle after its access phase, and ``tkn_bfd`` keeps
+       its own copy of the table, reset to the same values.
+   * - AXI client channels of ``tkn_out`` and ``tkn_sfb``
+     - both ways
+     - Valid and ready follow AXI. The readies of ``tkn_reg`` come from
+       flops, through a two-entry skid buffer per client and channel, and a
+       client that is ready keeps one beat per cycle.
+
+The retry, LLR and threshold tables, the learned sets and the counters no
+longer cross a block boundary as flat buses.
+
 Floorplan
 ~~~~~~~~~
 
