@@ -986,51 +986,27 @@ the minimum, mean and maximum of all the block's register clock pins at
 both corners, and notes a reference that lies more than 0.2 ns from the
 mean.
 
-Inputs arrive at most 30% of the period and at least 0.3 ns after the
-clock edge. Outputs must settle within the same 30% and hold 0.3 ns, so
-every output meets what every input assumes: a path from one block to
-another has 30% of the period from its flop to the pin and 70% from the pin
-to the receiving flop, wherever the logic sits. Minimum and maximum delays
-are set apart on every port, and the constraints hold no timing exception.
+Outputs settle within 30% of the period (3.75 ns) and hold 0.3 ns after
+the clock edge. Inputs are assumed to arrive only at 40% of the period
+(5.0 ns) and to hold only 0.1 ns. The difference, 1.25 ns of setup and
+0.2 ns of hold, is left for the route between two blocks and the skew
+between their clock trees, which no block run sees. Minimum and maximum
+delays are set apart on every port, and the constraints hold no timing
+exception.
 
-A kept input-to-output path (below) crosses its block within the cycle, so
-its output settles later. The table ``settle_budget`` in
-``syn/tkn_top.sdc`` gives each such port the time after the edge by which it
-settles. The block that drives the port leaves the rest of the period to
-the receiver, and every block that receives a port of that name assumes the
-same arrival. A chain grows by the budget of each path in it. The APB
-counter read, for example, leaves ``tkn_reg`` on ``reg_out_cnt_idx`` at
-5.25 ns, the counter multiplexer of ``tkn_out`` answers on
-``out_reg_cnt_data`` by 8.25 ns, and ``tkn_reg`` has the remaining 4.25 ns
-to its read-data register.
+No path crosses a block from an input to an output through logic (see
+Input-to-output paths), so these figures hold for every port but those
+between ``tkn_cnu``, its lane groups and ``tkn_lsd``. The parent times
+those from flop to flop through the abstracts' timing arcs, and the table
+``settle_budget`` in ``syn/tkn_top.sdc`` splits the period between the
+parent's wire and the abstract for the layout of each block alone.
 
-.. list-table:: Settle times of the kept paths' outputs and of the split ports
+.. list-table:: Settle times of the ports of the split check-node unit
    :header-rows: 1
 
    * - Ports
      - Settle (ns)
      - Budget of the path (ns)
-   * - ``pready``
-     - 5.25
-     - 1.50
-   * - ``reg_out_cnt_idx``, ``reg_sfb_bin_idx``
-     - 5.25
-     - 1.50 from ``paddr``
-   * - ``sfb_rrs_conv_ready``
-     - 5.75
-     - 2.00
-   * - ``s_rd_tready``, ``ing_cbm_take``, ``cbm_out_rd_data``, ``cbm_lsd_rd_en``, ``cbm_lsd_rd_col``
-     - 6.25
-     - 2.50
-   * - ``reg_out_aw_ready``, ``reg_sfb_aw_ready``, ``reg_out_ar_ready``, ``reg_sfb_ar_ready``, ``reg_out_w_ready``, ``reg_sfb_w_ready``
-     - 6.75
-     - 3.00
-   * - ``jt_rrs_die``, ``jt_rrs_row``, ``jt_rrs_ptype``, ``jt_rrs_mask``, ``jt_rrs_policy``, ``jt_ing_row``
-     - 7.00
-     - 3.25
-   * - ``out_reg_cnt_data``, ``sfb_reg_bin_data``
-     - 8.25
-     - 3.00 from the index
    * - ``cnu_rd_msg_s2``, ``cnu_wr_msg_s2``, ``cnu_wr_edge_sign_s2``
      - 4.75
      - 4.75 from the lane group's flops, through a lane arc of about 3 ns
@@ -1051,21 +1027,10 @@ to its read-data register.
      - 9.75
      - 2.50 across ``tkn_cnu`` from ``lsd_cnu_wr_sign_s1``
 
-The ports of the lane groups and the message and write-sign ports of
-``tkn_cnu`` are in the table although no kept path runs through them.
-``tkn_cnu`` and ``tkn_lsd`` time those paths from flop to flop through the
-abstracts' timing arcs, and the settle times split the period between the
-parent's wire and the abstract for the layout of each block alone. A lane
-group registers every input of its s2 message logic in its own flops (see
-Input-to-output paths), so a tag broadcast across ``tkn_cnu`` or a late sign
-ends at a flop with most of the period behind it, and ``tkn_lsd`` has
+A lane group registers every input of its s2 message logic in its own flops
+(see Input-to-output paths), so a tag broadcast across ``tkn_cnu`` or a late
+sign ends at a flop with most of the period behind it, and ``tkn_lsd`` has
 6.25 ns from the message pins of ``tkn_cnu`` to its s3 flops.
-
-The budgets include the wire across the block's die, which is 2,040 um wide
-in ``tkn_reg`` (sized by its pin count), 3,200 um in ``tkn_cbm`` and
-1,280 um in ``tkn_sfb``. After its clock tree, the AXI readies needed
-2.65 ns and the job-table reads 2.68 ns from the input pin to the output
-pin, about half of it in buffers along the wire.
 
 Registered ports between blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1265,20 +1230,20 @@ Input-to-output paths
 ~~~~~~~~~~~~~~~~~~~~~
 
 Paths from one block to another start and end at flops of the two blocks,
-so that each block can be timed alone against its port delays. A path from
-an input to an output through logic alone crosses the block within one
-cycle, and its budget is shared with the blocks on either side, which only
-the settle times of its ports model. ``make elab-blocks`` lists every such
-path of every layout block in the RTL (with ``tkn_cnu_lanes`` as a black box
-of ``tkn_cnu``, and ``tkn_cnu`` as one of ``tkn_lsd``) and fails on one that
-is not in the table below. Yosys maps the bitwise logic to single-bit gates
-and follows each input bit forward to the outputs, stopping at flops,
-latches and RAM write ports. Adders, shifters and wide multiplexers are
-followed as whole cells, so the list can hold a path that a gate netlist
-lacks but never misses one. It also fails on a kept path whose output does
-not settle later than its inputs in the table above. The layout report
-gives the setup and hold slack of each path that OpenSTA finds in the
-finished block.
+so that each block can be timed alone against its port delays and two
+blocks that each pass their own constraints also meet timing between them.
+``make elab-blocks`` follows every input of every layout block to the
+outputs it reaches in the RTL (with ``tkn_cnu_lanes`` as a black box of
+``tkn_cnu``, and ``tkn_cnu`` as one of ``tkn_lsd``) and fails on any path
+through logic. A plain wire through a block, with no cell on it, is listed
+and allowed. Yosys maps the bitwise logic to single-bit gates and follows
+each input bit forward to the outputs, stopping at flops, latches and RAM
+write ports. Adders, shifters and wide multiplexers are followed as whole
+cells, so the list can hold a path that a gate netlist lacks but never
+misses one. The ports of the table in Registered ports between blocks are
+the usual remedies: a request and its answer take one cycle each way, a
+ready comes from a flop through a two-entry skid buffer, and a read of
+another block's register takes APB wait states.
 
 ``tkn_cnu`` and its lane groups have no such path. The old and new check
 messages are built in s2 from the position and set of the edge and from its
@@ -1295,111 +1260,3 @@ every cycle and the ports of ``tkn_lsd`` see no change. Each group also takes th
 of a finished layer for the row-data write-back from the same event as the
 write-back counter of ``tkn_cnu``, so its row-data output starts at a flop
 of its own too.
-
-.. list-table:: Kept input-to-output paths
-   :header-rows: 1
-
-   * - Block
-     - Input
-     - Output
-     - Reason
-   * - ``tkn_hdp``
-     - ``cbm_ing_avail``
-     - ``s_rd_tready``
-     - ``s_rd_tready`` drops at a codeword's fourth beat in the cycle in
-       which no slot is free (see Buffers and ownership). The path is two
-       gates from the slot state of ``tkn_cbm`` to the top-level port, and a
-       registered ready would need a skid buffer on the stream.
-   * - ``tkn_hdp``
-     - ``cbm_ing_avail``, ``s_rd_tvalid``
-     - ``ing_cbm_take``
-     - The slot grant is a handshake within the cycle, one gate behind the
-       slot state of ``tkn_cbm``. A registered take would need a two-beat
-       buffer on the stream or a reserved offer in ``tkn_cbm``, which would
-       break the rule that a freed slot goes to a waiting decision word
-       first.
-   * - ``tkn_cbm``
-     - ``lsd_cbm_rd_sign``
-     - ``cbm_out_rd_data``
-     - A 2:1 multiplexer between the registered slot read port and the APP
-       sign read of ``tkn_lsd``, so that ``tkn_out`` sees one read port with
-       two cycles of latency. A register here would add a cycle to every
-       read of ``tkn_out`` and 128 flops.
-   * - ``tkn_cbm``
-     - ``out_cbm_rd_en``, ``out_cbm_ready``
-     - ``cbm_lsd_rd_en``
-     - The enable is ANDed with the working set's owner. Registering it
-       would make soft reads of ``tkn_out`` one cycle slower than hard-slot
-       reads, which costs what the row above costs.
-   * - ``tkn_cbm``
-     - ``out_cbm_rd_col``
-     - ``cbm_lsd_rd_col``
-     - A wire, for the same reason
-   * - ``tkn_sfb``
-     - ``cbm_sws_owner``, ``ing_sfb_start``
-     - ``sfb_rrs_conv_ready``
-     - The registered ready is ANDed with these two flop outputs so that it
-       drops in the cycle in which the working set is released or a soft
-       read starts. A registered version could grant one conversion a cycle
-       late into a released working set.
-   * - ``tkn_reg``
-     - ``rrs_jt_id``
-     - ``jt_rrs_die``, ``jt_rrs_row``, ``jt_rrs_ptype``, ``jt_rrs_mask``, ``jt_rrs_policy``
-     - Job-table reads. Each reader presents the job from a flop and
-       registers the fields, so the path runs from flop to flop through one
-       32-way multiplexer in ``tkn_reg``. A register inside ``tkn_reg`` would
-       add a cycle to the first reads and ingest's seed. The descriptor
-       address for ``tkn_out``, whose adder made its lookup the longest, is
-       registered in ``tkn_reg``.
-   * - ``tkn_reg``
-     - ``ing_jt_id``
-     - ``jt_ing_row``
-     - The same job-table read
-   * - ``tkn_reg``
-     - ``out_reg_aw_valid``, ``sfb_reg_aw_valid``
-     - ``reg_out_aw_ready``, ``reg_sfb_aw_ready``
-     - The AXI arbiter grants an address channel to one client in the cycle
-       in which the clients' valids arrive. A registered grant would cost a
-       cycle per burst or a skid buffer per client.
-   * - ``tkn_reg``
-     - ``out_reg_ar_valid``, ``sfb_reg_ar_valid``
-     - ``reg_out_ar_ready``, ``reg_sfb_ar_ready``
-     - The same grant, for the read address channel
-   * - ``tkn_reg``
-     - ``m_axi_awready``
-     - ``reg_out_aw_ready``, ``reg_sfb_aw_ready``
-     - The memory's ready is passed to the granted client, as AXI allows.
-       Registering it needs a two-entry skid buffer per client and channel
-       to keep one beat per cycle.
-   * - ``tkn_reg``
-     - ``m_axi_arready``
-     - ``reg_out_ar_ready``, ``reg_sfb_ar_ready``
-     - As above, for the read address channel
-   * - ``tkn_reg``
-     - ``m_axi_wready``
-     - ``reg_out_w_ready``, ``reg_sfb_w_ready``
-     - As above, for the write data channel
-   * - ``tkn_out``
-     - ``reg_out_cnt_idx``
-     - ``out_reg_cnt_data``
-     - An APB access has no wait state, and ``tkn_reg`` samples the read
-       data at the end of the setup phase. The counter index is PADDR wired
-       through ``tkn_reg``, and the counter multiplexer answers in the same
-       cycle.
-   * - ``tkn_sfb``
-     - ``reg_sfb_bin_idx``
-     - ``sfb_reg_bin_data``
-     - The same APB read, for the bin counters
-   * - ``tkn_reg``
-     - ``paddr``
-     - ``reg_out_cnt_idx``
-     - The same APB read, a wire from the port
-   * - ``tkn_reg``
-     - ``paddr``
-     - ``reg_sfb_bin_idx``
-     - The same APB read, a wire from the port
-   * - ``tkn_reg``
-     - ``rst_ready``
-     - ``pready``
-     - A wire. PREADY follows the reset synchronizer's own copy of its last
-       stage, so that it rises with the internal release.

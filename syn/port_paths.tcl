@@ -6,65 +6,6 @@ set block $::env(TKN_BLOCK)
 set blackboxes $::env(TKN_BLACKBOXES)
 set result_file $::env(TKN_OUT)
 
-# Read the kept paths from the architecture document. Each row of the table
-# names a block, its inputs and its outputs, with the reason beside them. A
-# cell may list several ports, and every input of a row is kept to every
-# output of that row.
-set kept [dict create]
-set doc [open $::env(TKN_KEPT_DOC)]
-set in_table 0
-set row {}
-proc keep_row {row} {
-  global kept
-  if {[llength $row] < 3} {
-    return
-  }
-  foreach input [split [lindex $row 1] ","] {
-    foreach output [split [lindex $row 2] ","] {
-      dict set kept [join [list [lindex $row 0] [string trim $input] [string trim $output]]] 1
-    }
-  }
-}
-foreach line [split [read $doc] "\n"] {
-  if {[string match "*list-table:: Kept input-to-output paths*" $line]} {
-    set in_table 1
-    continue
-  }
-  if {!$in_table} continue
-  if {[regexp {^\S} $line]} {
-    break
-  }
-  if {[regexp {^\s+\* - (.*)$} $line -> cell]} {
-    keep_row $row
-    set row [list [string map {`` ""} [string trim $cell]]]
-  } elseif {[regexp {^\s+- (.*)$} $line -> cell]} {
-    lappend row [string map {`` ""} [string trim $cell]]
-  }
-}
-keep_row $row
-close $doc
-if {!$in_table} {
-  error "no table of kept input-to-output paths in $::env(TKN_KEPT_DOC)"
-}
-
-# Read the times at which ports settle from the constraints. A port that is
-# not in the budget table settles at the input delay, 30% of the period.
-set sdc [open $::env(TKN_SDC)]
-set sdc_text [read $sdc]
-close $sdc
-if {![regexp {set clk_period ([0-9.]+)} $sdc_text -> clk_period]
-    || ![regexp {set settle_budget \{([^\}]*)\}} $sdc_text -> settle_budget]} {
-  error "no clock period or settle budget table in $::env(TKN_SDC)"
-}
-set default_settle [expr {0.3 * $clk_period}]
-proc settle_time {port} {
-  global settle_budget default_settle
-  if {[dict exists $settle_budget $port]} {
-    return [dict get $settle_budget $port]
-  }
-  return $default_settle
-}
-
 # Elaborate the simulation view of the block. A black box needs the
 # hierarchy kept until it is marked.
 set hierarchy {}
@@ -116,10 +57,12 @@ foreach wire [split [string trim [tee -q -s result.string select -list i:*]] "\n
 }
 puts "elab-blocks $block: following [llength $inputs] inputs"
 
-# Follow each input to the outputs it reaches
+# Follow each input to the outputs it reaches. A path is a plain wire when
+# no cell lies both after the input and before the output; any other path
+# crosses the block through logic and fails.
 set out [open $result_file w]
 set paths 0
-set unkept 0
+set wires 0
 foreach input $inputs {
   set reached {}
   foreach wire [split [string trim [tee -q -s result.string \
@@ -132,34 +75,17 @@ foreach input $inputs {
     }
   }
   foreach output [lsort $reached] {
-    incr paths
-    if {[dict exists $kept "$block $input $output"]} {
-      set budget [expr {[settle_time $output] - [settle_time $input]}]
-      if {$budget > 0.0} {
-        set note [format "kept, %.2f ns" $budget]
-      } else {
-        set note [format "kept, but settles %.2f ns after its input" $budget]
-        incr unkept
-      }
+    set between [tee -q -s result.string select -list i:$input i:$input#* %u %co* \
+      o:$output o:$output#* %u %ci* %i t:* %i]
+    if {[string trim $between] eq ""} {
+      incr wires
+      puts $out "$block: $input -> $output (wire)"
     } else {
-      set note "not kept"
-      incr unkept
-    }
-    puts $out "$block: $input -> $output ($note)"
-  }
-}
-
-# Name kept paths that no longer exist, so that the table can be trimmed
-foreach key [dict keys $kept] {
-  lassign $key kept_block kept_input kept_output
-  if {$kept_block eq $block} {
-    set found [tee -q -s result.string select -list i:$kept_input i:$kept_input#* %u %co* \
-      o:$kept_output o:$kept_output#* %u %i]
-    if {[string trim $found] eq ""} {
-      puts $out "$block: $kept_input -> $kept_output (kept in the table, not found)"
+      incr paths
+      puts $out "$block: $input -> $output (logic)"
     }
   }
 }
-puts $out [format "elab-blocks %s: %d input-to-output logic paths, %d not kept or without budget: %s" \
-  $block $paths $unkept [expr {$unkept == 0 ? "PASS" : "FAIL"}]]
+puts $out [format "elab-blocks %s: %d input-to-output logic paths, %d wires: %s" \
+  $block $paths $wires [expr {$paths == 0 ? "PASS" : "FAIL"}]]
 close $out

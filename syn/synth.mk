@@ -111,7 +111,7 @@ elab-block-%:
 	@mkdir -p $(BUILD)/elab/blocks
 	@rm -f $(BUILD)/elab/blocks/$*.txt
 	@TKN_BLOCK=$* TKN_BLACKBOXES="$(PNR_BLACKBOXES_$*)" TKN_FILE_LIST=$(TKN_F) \
-	  TKN_KEPT_DOC=doc/architecture.rst TKN_SDC=syn/tkn_top.sdc TKN_OUT=$(BUILD)/elab/blocks/$*.txt \
+	TKN_OUT=$(BUILD)/elab/blocks/$*.txt \
 	  $(YOSYS) -q -l $(BUILD)/elab/blocks/$*.log -c syn/port_paths.tcl \
 	  || { tail -n 20 $(BUILD)/elab/blocks/$*.log; echo "elab-blocks $*: Yosys failed"; exit 1; }
 	@cat $(BUILD)/elab/blocks/$*.txt

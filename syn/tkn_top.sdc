@@ -43,47 +43,17 @@ set input_min 0.1
 set output_max [expr {$clk_period - $output_settle}]
 set output_min [expr {-$output_hold}]
 
-# A kept input-to-output path (doc/architecture.rst, Input-to-output paths)
-# crosses its block within the cycle, so its output settles later than 30%
-# of the period. Each such port is given the time after the edge by which
-# it settles: its block's output delay leaves the rest of the period to the
-# receiver, and the block that receives it, where the port has the same
-# name, assumes that arrival. The figure grows along a chain by the budget
-# of each path in it, and make elab-blocks fails on a kept path whose output
-# does not settle later than each of its inputs.
-#
-# The ports between tkn_cnu and its lane groups, and the message and
-# write-sign ports of tkn_cnu, are in the table too, although no kept path
-# runs through them. The parent times these paths from flop to flop through
-# the abstract's timing arcs, and the figures split the period between the
-# parent's wire and the abstract: the s1 tags cross the die of tkn_cnu to
+# No path crosses a block from an input to an output through logic, except
+# the ports between tkn_cnu, its lane groups and tkn_lsd, which the parent
+# times from flop to flop through the abstracts' timing arcs. The table gives
+# each such port the time after the edge by which it settles. Its block's
+# output delay leaves the rest of the period to the receiver, and the block
+# that receives it assumes that arrival. The figures split the period between
+# the parent's wire and the abstract: the s1 tags cross the die of tkn_cnu to
 # every group, the signs leave SRAM macros about 5.3 ns after the edge at the
 # slow corner, and the s2 messages leave the groups' flops through a lane arc
 # of about 3 ns.
 set settle_budget {
-  s_rd_tready         6.25
-  ing_cbm_take        6.25
-  cbm_out_rd_data     6.25
-  cbm_lsd_rd_en       6.25
-  cbm_lsd_rd_col      6.25
-  sfb_rrs_conv_ready  5.75
-  jt_rrs_die          7.00
-  jt_rrs_row          7.00
-  jt_rrs_ptype        7.00
-  jt_rrs_mask         7.00
-  jt_rrs_policy       7.00
-  jt_ing_row          7.00
-  reg_out_aw_ready    6.75
-  reg_sfb_aw_ready    6.75
-  reg_out_ar_ready    6.75
-  reg_sfb_ar_ready    6.75
-  reg_out_w_ready     6.75
-  reg_sfb_w_ready     6.75
-  reg_out_cnt_idx     5.25
-  reg_sfb_bin_idx     5.25
-  out_reg_cnt_data    8.25
-  sfb_reg_bin_data    8.25
-  pready              5.25
   cnu_lsd_rd_msg_s2   6.25
   cnu_lsd_wr_msg_s2   6.25
   lsd_cnu_wr_sign_s1  7.25
@@ -108,7 +78,8 @@ set_output_delay -clock clk -reference_pin $ref_pin -max $output_max [all_output
 set_output_delay -clock clk -reference_pin $ref_pin -min $output_min [all_outputs]
 set_load 0.02 [all_outputs]
 
-# Ports of the kept paths, by the time at which they settle
+# Ports between tkn_cnu, its lane groups and tkn_lsd, by the time at which
+# they settle
 foreach {port_name settle} $settle_budget {
   set pattern [format {%s(\[[0-9]+\])?} $port_name]
   set budget_inputs [get_ports -quiet -regexp -filter "direction == input" $pattern]
