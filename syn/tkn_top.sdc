@@ -36,6 +36,14 @@ if {[llength $ref_pin] != 1} {
 # hold for only 0.1 ns, so that 1.25 ns of setup and 0.2 ns of hold are left
 # for the route between two blocks and the skew between their clock trees,
 # which no block run sees.
+#
+# An output launched straight from a flop leaves it about 0.13 ns after the
+# edge at the fast corner, so holding 0.3 ns takes a hold buffer or two per
+# output bit. With the flat tables on its ports, 2,842 outputs of tkn_reg
+# needed them, and the flow's hold margin of 0.2 ns, which exceeds that
+# clock-to-output delay, added about 8,400 flop-to-flop transfers with no
+# logic between them (the table copies at a commit among them). The tables
+# now cross no block boundary, which removes most of those outputs.
 set output_settle [expr {0.3 * $clk_period}]
 set output_hold 0.3
 set input_max [expr {0.4 * $clk_period}]
