@@ -70,13 +70,13 @@ module tkn_reg_jt (
   output wire [TKN_MASK_W-1:0] jt_head_mask;
 
   input wire [TKN_JOB_W-1:0] rrs_jt_id;
-  output wire [TKN_DIE_W-1:0] jt_rrs_die;
-  output wire [TKN_ROW_W-1:0] jt_rrs_row;
-  output wire [TKN_PTYPE_W-1:0] jt_rrs_ptype;
-  output wire [TKN_MASK_W-1:0] jt_rrs_mask;
-  output wire [TKN_POLICY_W-1:0] jt_rrs_policy;
+  output reg [TKN_DIE_W-1:0] jt_rrs_die;
+  output reg [TKN_ROW_W-1:0] jt_rrs_row;
+  output reg [TKN_PTYPE_W-1:0] jt_rrs_ptype;
+  output reg [TKN_MASK_W-1:0] jt_rrs_mask;
+  output reg [TKN_POLICY_W-1:0] jt_rrs_policy;
   input wire [TKN_JOB_W-1:0] ing_jt_id;
-  output wire [TKN_ROW_W-1:0] jt_ing_row;
+  output reg [TKN_ROW_W-1:0] jt_ing_row;
   input wire [TKN_JOB_W-1:0] out_jt_id;
   output reg [AW-1:0] jt_out_desc_addr;
   input wire [TKN_JOB_W-1:0] cq_jt_id;
@@ -183,8 +183,21 @@ module tkn_reg_jt (
     end
   end
 
-  assign {jt_rrs_die, jt_rrs_row, jt_rrs_ptype, jt_rrs_mask, jt_rrs_policy} = reg_rrs_read;
-  assign jt_ing_row = reg_ing_read;
+  // Register the reads of the other units, so that each ends at a flop here
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jt_rrs_die    <= {TKN_DIE_W{1'b0}};
+      jt_rrs_row    <= {TKN_ROW_W{1'b0}};
+      jt_rrs_ptype  <= {TKN_PTYPE_W{1'b0}};
+      jt_rrs_mask   <= {TKN_MASK_W{1'b0}};
+      jt_rrs_policy <= {TKN_POLICY_W{1'b0}};
+      jt_ing_row    <= {TKN_ROW_W{1'b0}};
+    end else begin
+      {jt_rrs_die, jt_rrs_row, jt_rrs_ptype, jt_rrs_mask, jt_rrs_policy} <= reg_rrs_read;
+      jt_ing_row <= reg_ing_read;
+    end
+  end
+
   assign {jt_cq_first, jt_cq_mask, jt_cq_tag} = reg_cq_read;
   assign jt_head_mask = reg_head_read;
 

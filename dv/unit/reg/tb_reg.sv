@@ -896,7 +896,7 @@ module tb_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       rrs_reg_job_ready <= 1'b0;
-      lookup_pending = 1'b0;
+      lookup_pending = '{default: 2'b00};
       foreach (job_busy[job]) job_busy[job] = 1'b0;
     end else begin
       // Accept jobs and check them against the next valid descriptor
@@ -954,33 +954,47 @@ module tb_reg;
         end
       end
 
-      // Check the lookup made one cycle ago, then look up another job in flight
-      if (lookup_pending && job_busy[lookup_job] && job_seq[lookup_job] == lookup_seq) begin
-        automatic logic [63:0] word0 = descs[lookup_seq].word[0];
-        expect_eq("lookup die", jt_rrs_die, word0[10:8]);
-        expect_eq("lookup row", jt_rrs_row, word0[39:16]);
-        expect_eq("lookup ptype", jt_rrs_ptype, word0[41:40]);
-        expect_eq("lookup mask", jt_rrs_mask, word0[55:48]);
-        expect_eq("lookup policy", jt_rrs_policy, word0[59:56]);
-        expect_eq("ingest row lookup", jt_ing_row, word0[39:16]);
-        lookups_checked++;
+      // Check the lookups presented two edges ago, whose fields the job table
+      // holds in its register for the cycle after the id
+      for (int port = 0; port < 2; port++) begin
+        if (lookup_pending[1][port] && job_busy[lookup_job[1][port]] &&
+            job_seq[lookup_job[1][port]] == lookup_seq[1][port]) begin
+          automatic logic [63:0] word0 = descs[lookup_seq[1][port]].word[0];
+          if (port == 0) begin
+            expect_eq("lookup die", jt_rrs_die, word0[10:8]);
+            expect_eq("lookup row", jt_rrs_row, word0[39:16]);
+            expect_eq("lookup ptype", jt_rrs_ptype, word0[41:40]);
+            expect_eq("lookup mask", jt_rrs_mask, word0[55:48]);
+            expect_eq("lookup policy", jt_rrs_policy, word0[59:56]);
+          end else begin
+            expect_eq("ingest row lookup", jt_ing_row, word0[39:16]);
+          end
+          lookups_checked++;
+        end
       end
-      lookup_pending = 1'b0;
+
+      // Present another job in flight on each port, chosen apart
+      lookup_pending[1] = lookup_pending[0];
+      lookup_job[1] = lookup_job[0];
+      lookup_seq[1] = lookup_seq[0];
+      lookup_pending[0] = 2'b00;
       if (jobs_in_use() > 0) begin
-        int job;
-        do job = $urandom_range(31); while (!job_busy[job]);
-        rrs_jt_id <= 5'(job);
-        ing_jt_id <= 5'(job);
-        lookup_job = job;
-        lookup_seq = job_seq[job];
-        lookup_pending = 1'b1;
+        for (int port = 0; port < 2; port++) begin
+          int job;
+          do job = $urandom_range(31); while (!job_busy[job]);
+          if (port == 0) rrs_jt_id <= 5'(job);
+          else ing_jt_id <= 5'(job);
+          lookup_job[0][port] = job;
+          lookup_seq[0][port] = job_seq[job];
+          lookup_pending[0][port] = 1'b1;
+        end
       end
     end
   end
 
-  bit lookup_pending = 1'b0;
-  int lookup_job;
-  int lookup_seq;
+  bit [1:0] lookup_pending[2] = '{default: 2'b00};
+  int lookup_job[2][2];
+  int lookup_seq[2][2];
   int lookups_checked = 0;
 
   function automatic int jobs_in_use();
