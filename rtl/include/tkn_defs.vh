@@ -124,6 +124,7 @@ localparam [1:0] TKN_RES_CRC_FAIL   = 2'd3;
 localparam integer TKN_THR_ENTRIES  = 8;
 localparam integer TKN_THR_W        = 3;
 localparam integer TKN_THR_ENTRY_W  = 15;
+localparam integer TKN_THR_IDX_W    = 3;
 
 // Register offsets
 localparam [11:0] TKN_R_ID           = 12'h000;
@@ -249,7 +250,9 @@ localparam integer TKN_READS_MAX    = 24;
 // Retry table and learned sets
 localparam integer TKN_RETRY_ENTRIES = 16;
 localparam integer TKN_RETRY_ALL_W  = TKN_RETRY_ENTRIES * TKN_OFFSETS_W;
+localparam integer TKN_RETRY_IDX_W  = 4;
 localparam integer TKN_LEARNED_ALL_W = TKN_DIES * TKN_OFFSETS_W;
+localparam integer TKN_LEARNED_IDX_W = 4;
 
 // Tracking cache
 localparam integer TKN_RLT_ENTRIES  = 1024;

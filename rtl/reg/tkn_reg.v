@@ -126,6 +126,9 @@ module tkn_reg (
     reg_sfb_b_err,
     reg_erase_thr,
     reg_bf_thr,
+    reg_bf_thr_wr_en,
+    reg_bf_thr_wr_idx,
+    reg_bf_thr_wr_data,
     reg_out_stats_clear,
     reg_out_cnt_idx,
     out_reg_cnt_data,
@@ -140,10 +143,19 @@ module tkn_reg (
     reg_retry_act,
     reg_retry_commit,
     reg_retry_kept,
+    reg_retry_commit_pending,
+    rrs_retry_commit_take,
+    rrs_retry_rd_en,
+    rrs_retry_rd_kept,
+    rrs_retry_rd_idx,
+    reg_retry_rd_data,
     reg_rr_split,
     reg_page_levels,
     reg_soft_delta,
     reg_llr_act,
+    sfb_llr_rd_en,
+    sfb_llr_rd_idx,
+    reg_llr_rd_data,
     reg_scratch_addr,
     reg_sfb_bin_clear,
     reg_sfb_bin_idx,
@@ -319,6 +331,9 @@ module tkn_reg (
   // Settings, statistics and activity
   output wire [TKN_ONES_W-1:0] reg_erase_thr;
   output wire [THR_TABLE_W-1:0] reg_bf_thr;
+  output wire reg_bf_thr_wr_en;
+  output wire [TKN_THR_IDX_W-1:0] reg_bf_thr_wr_idx;
+  output wire [TKN_THR_ENTRY_W-1:0] reg_bf_thr_wr_data;
   output wire reg_out_stats_clear;
   output wire [TKN_CNT_IDX_W-1:0] reg_out_cnt_idx;
   input wire [31:0] out_reg_cnt_data;
@@ -335,10 +350,19 @@ module tkn_reg (
   output wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   output wire reg_retry_commit;
   output wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
+  output wire reg_retry_commit_pending;
+  input wire rrs_retry_commit_take;
+  input wire rrs_retry_rd_en;
+  input wire rrs_retry_rd_kept;
+  input wire [TKN_RETRY_IDX_W-1:0] rrs_retry_rd_idx;
+  output wire [TKN_OFFSETS_W-1:0] reg_retry_rd_data;
   output wire [31:0] reg_rr_split;
   output wire [31:0] reg_page_levels;
   output wire [31:0] reg_soft_delta;
   output wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
+  input wire sfb_llr_rd_en;
+  input wire [TKN_LUT_W-1:0] sfb_llr_rd_idx;
+  output wire [TKN_LLR_TABLE_W-1:0] reg_llr_rd_data;
   output wire [AW-1:0] reg_scratch_addr;
   output wire reg_sfb_bin_clear;
   output wire [BIN_IDX_W-1:0] reg_sfb_bin_idx;
@@ -520,24 +544,37 @@ module tkn_reg (
       .reg_rlt_age_now    (reg_rlt_age_now),
       .rlt_reg_busy       (rlt_reg_busy),
       .reg_retry_commit   (reg_retry_commit),
+      .reg_retry_commit_pending(reg_retry_commit_pending),
       .rrs_reg_learned    (rrs_reg_learned)
   );
 
   // Shadowed tables and thresholds
   tkn_reg_tables u_tables (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .reg_apb_wr_en    (reg_apb_wr_en),
-      .paddr            (paddr),
-      .pwdata           (pwdata),
-      .pstrb            (pstrb),
-      .reg_table_rd_data(reg_table_rd_data),
-      .reg_table_hit    (reg_table_hit),
-      .reg_bf_thr       (reg_bf_thr),
-      .reg_retry_act    (reg_retry_act),
-      .reg_retry_commit (reg_retry_commit),
-      .reg_retry_kept   (reg_retry_kept),
-      .reg_llr_act      (reg_llr_act)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .reg_apb_wr_en           (reg_apb_wr_en),
+      .paddr                   (paddr),
+      .pwdata                  (pwdata),
+      .pstrb                   (pstrb),
+      .reg_table_rd_data       (reg_table_rd_data),
+      .reg_table_hit           (reg_table_hit),
+      .reg_bf_thr              (reg_bf_thr),
+      .reg_bf_thr_wr_en        (reg_bf_thr_wr_en),
+      .reg_bf_thr_wr_idx       (reg_bf_thr_wr_idx),
+      .reg_bf_thr_wr_data      (reg_bf_thr_wr_data),
+      .reg_retry_act           (reg_retry_act),
+      .reg_retry_kept          (reg_retry_kept),
+      .reg_retry_commit_pending(reg_retry_commit_pending),
+      .rrs_retry_commit_take   (rrs_retry_commit_take),
+      .reg_retry_commit        (reg_retry_commit),
+      .rrs_retry_rd_en         (rrs_retry_rd_en),
+      .rrs_retry_rd_kept       (rrs_retry_rd_kept),
+      .rrs_retry_rd_idx        (rrs_retry_rd_idx),
+      .reg_retry_rd_data       (reg_retry_rd_data),
+      .reg_llr_act             (reg_llr_act),
+      .sfb_llr_rd_en           (sfb_llr_rd_en),
+      .sfb_llr_rd_idx          (sfb_llr_rd_idx),
+      .reg_llr_rd_data         (reg_llr_rd_data)
   );
 
   // Descriptor fetch and admission

@@ -66,6 +66,7 @@ module tkn_reg_apb (
     reg_rlt_age_now,
     rlt_reg_busy,
     reg_retry_commit,
+    reg_retry_commit_pending,
     rrs_reg_learned
 );
 
@@ -198,6 +199,7 @@ module tkn_reg_apb (
   output wire reg_rlt_age_now;
   input wire rlt_reg_busy;
   input wire reg_retry_commit;
+  input wire reg_retry_commit_pending;
   input wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
 
   // Byte lanes of a partial write
@@ -360,9 +362,10 @@ module tkn_reg_apb (
     12'd0, rrs_reg_rctx_busy, 2'd0, jt_jobs, 5'd0, cq_halted, jq_halted, reg_idle_q
   };
 
-  // Show a sweep as busy from the cycle after the write that asks for it
+  // Show a sweep as busy from the cycle after the write that asks for it. A
+  // retry commit asks for one from the write of TABLE_COMMIT on.
   assign reg_rlt_pending = (TKN_RLT != 0) &&
-      (reg_rlt_flush_q || reg_rlt_age_now_q || reg_retry_commit);
+      (reg_rlt_flush_q || reg_rlt_age_now_q || reg_retry_commit_pending || reg_retry_commit);
 
   // Select the read data, counters as cleared from the cycle after the clear
   always @(*) begin

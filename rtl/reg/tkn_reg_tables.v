@@ -10,10 +10,22 @@ module tkn_reg_tables (
     reg_table_rd_data,
     reg_table_hit,
     reg_bf_thr,
+    reg_bf_thr_wr_en,
+    reg_bf_thr_wr_idx,
+    reg_bf_thr_wr_data,
     reg_retry_act,
-    reg_retry_commit,
     reg_retry_kept,
-    reg_llr_act
+    reg_retry_commit_pending,
+    rrs_retry_commit_take,
+    reg_retry_commit,
+    rrs_retry_rd_en,
+    rrs_retry_rd_kept,
+    rrs_retry_rd_idx,
+    reg_retry_rd_data,
+    reg_llr_act,
+    sfb_llr_rd_en,
+    sfb_llr_rd_idx,
+    reg_llr_rd_data
 );
 
   `include "tkn_defs.vh"
@@ -22,10 +34,12 @@ module tkn_reg_tables (
   localparam integer WMAX_W = TKN_WEIGHT_W;
   localparam integer THR_LSB = 16;
   localparam integer SWEEP_BIT = 20;
-  localparam integer RETRY_ENTRIES = 16;
-  localparam integer RETRY_LO_W = 4 * TKN_OFS_W;
-  localparam integer RETRY_HI_W = 3 * TKN_OFS_W;
-  localparam integer LLR_TABLES = 8;
+  localparam integer RETRY_ENTRIES = TKN_RETRY_ENTRIES;
+  localparam integer ENTRY_W = TKN_OFFSETS_W;
+  localparam integer RETRY_LO_W = 32;
+  localparam integer RETRY_HI_W = ENTRY_W - RETRY_LO_W;
+  localparam integer LLR_TABLES = TKN_LLR_TABLES;
+  localparam integer LLR_W = TKN_LLR_TABLE_W;
   localparam integer COMMIT_RETRY = 0;
   localparam integer COMMIT_LLR = 1;
 
@@ -44,11 +58,29 @@ module tkn_reg_tables (
   input wire [3:0] pstrb;
   output reg [31:0] reg_table_rd_data;
   output reg reg_table_hit;
+
+  // Threshold table and its write forward
   output wire [THR_TABLE_W-1:0] reg_bf_thr;
+  output reg reg_bf_thr_wr_en;
+  output reg [TKN_THR_IDX_W-1:0] reg_bf_thr_wr_idx;
+  output reg [TKN_THR_ENTRY_W-1:0] reg_bf_thr_wr_data;
+
+  // Retry table, commit and read port
   output wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
+  output wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
+  output wire reg_retry_commit_pending;
+  input wire rrs_retry_commit_take;
   output wire reg_retry_commit;
-  output reg [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
+  input wire rrs_retry_rd_en;
+  input wire rrs_retry_rd_kept;
+  input wire [TKN_RETRY_IDX_W-1:0] rrs_retry_rd_idx;
+  output reg [ENTRY_W-1:0] reg_retry_rd_data;
+
+  // LLR tables and read port
   output wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
+  input wire sfb_llr_rd_en;
+  input wire [TKN_LUT_W-1:0] sfb_llr_rd_idx;
+  output reg [LLR_W-1:0] reg_llr_rd_data;
 
   // Byte lanes of a partial write
   function [31:0] merge;
@@ -65,10 +97,10 @@ module tkn_reg_tables (
   endfunction
 
   wire [11:0] reg_offset;
-  wire [2:0] reg_bf_index;
-  wire [3:0] reg_retry_index;
+  wire [TKN_THR_IDX_W-1:0] reg_bf_index;
+  wire [TKN_RETRY_IDX_W-1:0] reg_retry_index;
   wire reg_retry_high;
-  wire [2:0] reg_llr_index;
+  wire [TKN_LUT_W-1:0] reg_llr_index;
   wire reg_bf_hit;
   wire reg_retry_hit;
   wire reg_llr_hit;
@@ -77,6 +109,8 @@ module tkn_reg_tables (
   wire reg_llr_act_hit;
   wire reg_retry_commit_req;
   wire reg_llr_commit_req;
+  wire reg_retry_take;
+  reg reg_retry_pending_q;
   reg reg_retry_commit_q;
 
   assign reg_offset = {paddr[11:2], 2'b00};
@@ -90,7 +124,7 @@ module tkn_reg_tables (
   assign reg_llr_commit_req = reg_apb_wr_en && reg_commit_hit && pstrb[0] && pwdata[COMMIT_LLR];
 
   // The windows are aligned to their size except BF_THR, whose index wraps
-  localparam [2:0] BF_BASE_INDEX = TKN_R_BF_THR[4:2];
+  localparam [TKN_THR_IDX_W-1:0] BF_BASE_INDEX = TKN_R_BF_THR[4:2];
   wire [1:0] reg_paddr_byte_unused;
 
   assign reg_paddr_byte_unused = paddr[1:0];
@@ -102,27 +136,24 @@ module tkn_reg_tables (
   reg [TKN_THR_ENTRIES*WMAX_W-1:0] reg_bf_wmax_q;
   reg [TKN_THR_ENTRIES*TKN_THR_W-1:0] reg_bf_thr_q;
   reg [TKN_THR_ENTRIES-1:0] reg_bf_sweep_q;
-  reg [RETRY_ENTRIES*RETRY_LO_W-1:0] reg_retry_lo_q;
-  reg [RETRY_ENTRIES*RETRY_HI_W-1:0] reg_retry_hi_q;
-  reg [RETRY_ENTRIES*RETRY_LO_W-1:0] reg_retry_act_lo_q;
-  reg [RETRY_ENTRIES*RETRY_HI_W-1:0] reg_retry_act_hi_q;
-  reg [LLR_TABLES*32-1:0] reg_llr_q;
-  reg [LLR_TABLES*32-1:0] reg_llr_act_q;
+  reg [TKN_RETRY_ALL_W-1:0] reg_retry_q;
+  reg [TKN_RETRY_ALL_W-1:0] reg_retry_act_q;
+  reg [TKN_RETRY_ALL_W-1:0] reg_retry_kept_q;
+  reg [TKN_LLR_ALL_W-1:0] reg_llr_q;
+  reg [TKN_LLR_ALL_W-1:0] reg_llr_act_q;
 
   reg [31:0] reg_bf_value;
-  reg [RETRY_LO_W-1:0] reg_retry_lo_value;
-  reg [RETRY_HI_W-1:0] reg_retry_hi_value;
-  reg [RETRY_LO_W-1:0] reg_retry_act_lo_value;
-  reg [RETRY_HI_W-1:0] reg_retry_act_hi_value;
-  reg [31:0] reg_llr_value;
-  reg [31:0] reg_llr_act_value;
+  reg [ENTRY_W-1:0] reg_retry_entry;
+  reg [ENTRY_W-1:0] reg_retry_act_entry;
+  reg [LLR_W-1:0] reg_llr_value;
+  reg [LLR_W-1:0] reg_llr_act_value;
   wire [31:0] reg_retry_value;
   wire [31:0] reg_retry_act_value;
   wire [31:0] reg_bf_merged;
   wire [31:0] reg_retry_merged;
   wire [31:0] reg_llr_merged;
 
-  // Read the entries as AND-ORs over the decoded index
+  // Read the APB side as AND-ORs over the decoded index
   integer thr_slot;
   integer retry_slot;
   integer llr_slot;
@@ -130,7 +161,7 @@ module tkn_reg_tables (
   always @(*) begin
     reg_bf_value = 32'd0;
     for (thr_slot = 0; thr_slot < TKN_THR_ENTRIES; thr_slot = thr_slot + 1) begin
-      reg_bf_value = reg_bf_value | ({32{reg_bf_index == thr_slot[2:0]}} & {
+      reg_bf_value = reg_bf_value | ({32{reg_bf_index == thr_slot[TKN_THR_IDX_W-1:0]}} & {
         {(31 - SWEEP_BIT) {1'b0}},
         reg_bf_sweep_q[thr_slot],
         {(SWEEP_BIT - THR_LSB - TKN_THR_W) {1'b0}},
@@ -142,55 +173,53 @@ module tkn_reg_tables (
   end
 
   always @(*) begin
-    reg_retry_lo_value = {RETRY_LO_W{1'b0}};
-    reg_retry_hi_value = {RETRY_HI_W{1'b0}};
-    reg_retry_act_lo_value = {RETRY_LO_W{1'b0}};
-    reg_retry_act_hi_value = {RETRY_HI_W{1'b0}};
+    reg_retry_entry = {ENTRY_W{1'b0}};
+    reg_retry_act_entry = {ENTRY_W{1'b0}};
     for (retry_slot = 0; retry_slot < RETRY_ENTRIES; retry_slot = retry_slot + 1) begin
-      reg_retry_lo_value = reg_retry_lo_value | ({RETRY_LO_W{reg_retry_index == retry_slot[3:0]}} &
-          reg_retry_lo_q[retry_slot*RETRY_LO_W+:RETRY_LO_W]);
-      reg_retry_hi_value = reg_retry_hi_value | ({RETRY_HI_W{reg_retry_index == retry_slot[3:0]}} &
-          reg_retry_hi_q[retry_slot*RETRY_HI_W+:RETRY_HI_W]);
-      reg_retry_act_lo_value = reg_retry_act_lo_value |
-          ({RETRY_LO_W{reg_retry_index == retry_slot[3:0]}} &
-          reg_retry_act_lo_q[retry_slot*RETRY_LO_W+:RETRY_LO_W]);
-      reg_retry_act_hi_value = reg_retry_act_hi_value |
-          ({RETRY_HI_W{reg_retry_index == retry_slot[3:0]}} &
-          reg_retry_act_hi_q[retry_slot*RETRY_HI_W+:RETRY_HI_W]);
+      reg_retry_entry = reg_retry_entry |
+          ({ENTRY_W{reg_retry_index == retry_slot[TKN_RETRY_IDX_W-1:0]}} &
+          reg_retry_q[retry_slot*ENTRY_W+:ENTRY_W]);
+      reg_retry_act_entry = reg_retry_act_entry |
+          ({ENTRY_W{reg_retry_index == retry_slot[TKN_RETRY_IDX_W-1:0]}} &
+          reg_retry_act_q[retry_slot*ENTRY_W+:ENTRY_W]);
     end
   end
 
   always @(*) begin
-    reg_llr_value = 32'd0;
-    reg_llr_act_value = 32'd0;
+    reg_llr_value = {LLR_W{1'b0}};
+    reg_llr_act_value = {LLR_W{1'b0}};
     for (llr_slot = 0; llr_slot < LLR_TABLES; llr_slot = llr_slot + 1) begin
       reg_llr_value = reg_llr_value |
-          ({32{reg_llr_index == llr_slot[2:0]}} & reg_llr_q[llr_slot*32+:32]);
+          ({LLR_W{reg_llr_index == llr_slot[TKN_LUT_W-1:0]}} & reg_llr_q[llr_slot*LLR_W+:LLR_W]);
       reg_llr_act_value = reg_llr_act_value |
-          ({32{reg_llr_index == llr_slot[2:0]}} & reg_llr_act_q[llr_slot*32+:32]);
+          ({LLR_W{reg_llr_index == llr_slot[TKN_LUT_W-1:0]}} &
+          reg_llr_act_q[llr_slot*LLR_W+:LLR_W]);
     end
   end
 
-  assign reg_retry_value = reg_retry_high ? {{(32 - RETRY_HI_W) {1'b0}}, reg_retry_hi_value} :
-      reg_retry_lo_value;
+  assign reg_retry_value = reg_retry_high ?
+      {{(32 - RETRY_HI_W) {1'b0}}, reg_retry_entry[ENTRY_W-1:RETRY_LO_W]} :
+      reg_retry_entry[RETRY_LO_W-1:0];
   assign reg_retry_act_value = reg_retry_high ?
-      {{(32 - RETRY_HI_W) {1'b0}}, reg_retry_act_hi_value} : reg_retry_act_lo_value;
+      {{(32 - RETRY_HI_W) {1'b0}}, reg_retry_act_entry[ENTRY_W-1:RETRY_LO_W]} :
+      reg_retry_act_entry[RETRY_LO_W-1:0];
 
   assign reg_bf_merged = merge(reg_bf_value, pwdata, pstrb);
   assign reg_retry_merged = merge(reg_retry_value, pwdata, pstrb);
   assign reg_llr_merged = merge(reg_llr_value, pwdata, pstrb);
 
   wire [16:0] reg_bf_merged_unused;
+  wire [31-RETRY_HI_W:0] reg_retry_merged_unused;
 
   assign reg_bf_merged_unused = {
     reg_bf_merged[31:SWEEP_BIT+1],
     reg_bf_merged[SWEEP_BIT-1:THR_LSB+TKN_THR_W],
     reg_bf_merged[THR_LSB-1:WMAX_W]
   };
+  assign reg_retry_merged_unused = reg_retry_merged[31:RETRY_HI_W];
 
   // Reset retry offsets: -2, +2, -4, +4 and so on to +16
-  wire [RETRY_ENTRIES*RETRY_LO_W-1:0] reg_retry_lo_reset;
-  wire [RETRY_ENTRIES*RETRY_HI_W-1:0] reg_retry_hi_reset;
+  wire [TKN_RETRY_ALL_W-1:0] reg_retry_reset;
 
   genvar retry_entry;
   generate
@@ -201,8 +230,7 @@ module tkn_reg_tables (
       localparam integer SIGNED_OFFSET = (retry_entry % 2 == 1) ? MAGNITUDE : 256 - MAGNITUDE;
       localparam [TKN_OFS_W-1:0] OFFSET = SIGNED_OFFSET[TKN_OFS_W-1:0];
 
-      assign reg_retry_lo_reset[retry_entry*RETRY_LO_W+:RETRY_LO_W] = {4{OFFSET}};
-      assign reg_retry_hi_reset[retry_entry*RETRY_HI_W+:RETRY_HI_W] = {3{OFFSET}};
+      assign reg_retry_reset[retry_entry*ENTRY_W+:ENTRY_W] = {(ENTRY_W / TKN_OFS_W) {OFFSET}};
     end
   endgenerate
 
@@ -226,18 +254,14 @@ module tkn_reg_tables (
     {(TKN_THR_ENTRIES - 2) {SWEEPN_RESET}}, SWEEP1_RESET, SWEEP0_RESET
   };
 
-  // Write the shadows and commit
+  // Write the shadows and the threshold table
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_bf_wmax_q <= WMAX_RESET;
       reg_bf_thr_q <= THR_RESET;
       reg_bf_sweep_q <= SWEEP_RESET;
-      reg_retry_lo_q <= reg_retry_lo_reset;
-      reg_retry_hi_q <= reg_retry_hi_reset;
-      reg_retry_act_lo_q <= reg_retry_lo_reset;
-      reg_retry_act_hi_q <= reg_retry_hi_reset;
+      reg_retry_q <= reg_retry_reset;
       reg_llr_q <= {LLR_TABLES{TKN_LLR_RESET}};
-      reg_llr_act_q <= {LLR_TABLES{TKN_LLR_RESET}};
     end else if (reg_apb_wr_en) begin
       if (reg_bf_hit) begin
         reg_bf_wmax_q[reg_bf_index*WMAX_W+:WMAX_W] <= reg_bf_merged[WMAX_W-1:0];
@@ -245,17 +269,67 @@ module tkn_reg_tables (
         reg_bf_sweep_q[reg_bf_index] <= reg_bf_merged[SWEEP_BIT];
       end
       if (reg_retry_hit && reg_retry_high) begin
-        reg_retry_hi_q[reg_retry_index*RETRY_HI_W+:RETRY_HI_W] <= reg_retry_merged[RETRY_HI_W-1:0];
+        reg_retry_q[reg_retry_index*ENTRY_W+RETRY_LO_W+:RETRY_HI_W] <=
+            reg_retry_merged[RETRY_HI_W-1:0];
       end
       if (reg_retry_hit && !reg_retry_high) begin
-        reg_retry_lo_q[reg_retry_index*RETRY_LO_W+:RETRY_LO_W] <= reg_retry_merged;
+        reg_retry_q[reg_retry_index*ENTRY_W+:RETRY_LO_W] <= reg_retry_merged;
       end
       if (reg_llr_hit) begin
-        reg_llr_q[reg_llr_index*32+:32] <= reg_llr_merged;
+        reg_llr_q[reg_llr_index*LLR_W+:LLR_W] <= reg_llr_merged;
       end
-      if (reg_retry_commit_req) begin
-        reg_retry_act_lo_q <= reg_retry_lo_q;
-        reg_retry_act_hi_q <= reg_retry_hi_q;
+    end
+  end
+
+  // Pass each threshold write on to the decoder's own copy
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_bf_thr_wr_en   <= 1'b0;
+      reg_bf_thr_wr_idx  <= {TKN_THR_IDX_W{1'b0}};
+      reg_bf_thr_wr_data <= {TKN_THR_ENTRY_W{1'b0}};
+    end else begin
+      reg_bf_thr_wr_en <= reg_apb_wr_en && reg_bf_hit;
+      if (reg_apb_wr_en && reg_bf_hit) begin
+        reg_bf_thr_wr_idx  <= reg_bf_index;
+        reg_bf_thr_wr_data <= {
+          reg_bf_merged[SWEEP_BIT], reg_bf_merged[THR_LSB+:TKN_THR_W], reg_bf_merged[WMAX_W-1:0]
+        };
+      end
+    end
+  end
+
+  // Hold a retry commit pending until the sequencer takes it. A commit
+  // written in the cycle of the take merges with it, because the shadow
+  // cannot change while one is pending.
+  assign reg_retry_take = reg_retry_pending_q && rrs_retry_commit_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_retry_pending_q <= 1'b0;
+      reg_retry_commit_q  <= 1'b0;
+    end else begin
+      if (reg_retry_take) begin
+        reg_retry_pending_q <= 1'b0;
+      end else if (reg_retry_commit_req) begin
+        reg_retry_pending_q <= 1'b1;
+      end
+      reg_retry_commit_q <= reg_retry_take;
+    end
+  end
+
+  assign reg_retry_commit_pending = reg_retry_pending_q;
+  assign reg_retry_commit = reg_retry_commit_q;
+
+  // Copy the shadow into the active table and keep the table it replaces
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_retry_act_q  <= reg_retry_reset;
+      reg_retry_kept_q <= reg_retry_reset;
+      reg_llr_act_q    <= {LLR_TABLES{TKN_LLR_RESET}};
+    end else begin
+      if (reg_retry_take) begin
+        reg_retry_act_q  <= reg_retry_q;
+        reg_retry_kept_q <= reg_retry_act_q;
       end
       if (reg_llr_commit_req) begin
         reg_llr_act_q <= reg_llr_q;
@@ -263,25 +337,48 @@ module tkn_reg_tables (
     end
   end
 
-  // Mark the first cycle of a new active retry table
+  // Serve one retry entry of either copy a cycle after its index
+  reg [ENTRY_W-1:0] reg_retry_port_entry;
+
+  always @(*) begin
+    reg_retry_port_entry = {ENTRY_W{1'b0}};
+    for (retry_slot = 0; retry_slot < RETRY_ENTRIES; retry_slot = retry_slot + 1) begin
+      reg_retry_port_entry = reg_retry_port_entry |
+          ({ENTRY_W{rrs_retry_rd_idx == retry_slot[TKN_RETRY_IDX_W-1:0]}} &
+          (rrs_retry_rd_kept ? reg_retry_kept_q[retry_slot*ENTRY_W+:ENTRY_W] :
+          reg_retry_act_q[retry_slot*ENTRY_W+:ENTRY_W]));
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_retry_commit_q <= 1'b0;
-    end else begin
-      reg_retry_commit_q <= reg_retry_commit_req;
+      reg_retry_rd_data <= {ENTRY_W{1'b0}};
+    end else if (rrs_retry_rd_en) begin
+      reg_retry_rd_data <= reg_retry_port_entry;
     end
   end
 
-  assign reg_retry_commit = reg_retry_commit_q;
+  // Serve one active LLR table a cycle after its index
+  reg [LLR_W-1:0] reg_llr_port_table;
 
-  // Keep the active retry table of before the commit
-  always @(posedge clk) begin
-    if (reg_retry_commit_req) begin
-      reg_retry_kept <= reg_retry_act;
+  always @(*) begin
+    reg_llr_port_table = {LLR_W{1'b0}};
+    for (llr_slot = 0; llr_slot < LLR_TABLES; llr_slot = llr_slot + 1) begin
+      reg_llr_port_table = reg_llr_port_table |
+          ({LLR_W{sfb_llr_rd_idx == llr_slot[TKN_LUT_W-1:0]}} &
+          reg_llr_act_q[llr_slot*LLR_W+:LLR_W]);
     end
   end
 
-  // Select the read data
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_llr_rd_data <= {LLR_W{1'b0}};
+    end else if (sfb_llr_rd_en) begin
+      reg_llr_rd_data <= reg_llr_port_table;
+    end
+  end
+
+  // Select the APB read data; TABLE_COMMIT shows the pending retry commit
   always @(*) begin
     reg_table_rd_data = 32'd0;
     reg_table_hit = 1'b1;
@@ -295,23 +392,16 @@ module tkn_reg_tables (
       reg_table_rd_data = reg_retry_act_value;
     end else if (reg_llr_act_hit) begin
       reg_table_rd_data = reg_llr_act_value;
-    end else if (!reg_commit_hit) begin
+    end else if (reg_commit_hit) begin
+      reg_table_rd_data[COMMIT_RETRY] = reg_retry_pending_q;
+    end else begin
       reg_table_hit = 1'b0;
     end
   end
 
-  // Pack the active retry entries for the sequencer, level 1 in the low byte
-  generate
-    for (
-        retry_entry = 0; retry_entry < RETRY_ENTRIES; retry_entry = retry_entry + 1
-    ) begin : g_retry_act
-      assign reg_retry_act[retry_entry*TKN_OFFSETS_W+:TKN_OFFSETS_W] = {
-        reg_retry_act_hi_q[retry_entry*RETRY_HI_W+:RETRY_HI_W],
-        reg_retry_act_lo_q[retry_entry*RETRY_LO_W+:RETRY_LO_W]
-      };
-    end
-  endgenerate
-
+  // Drive the flat copies kept for the units that still read them whole
+  assign reg_retry_act = reg_retry_act_q;
+  assign reg_retry_kept = reg_retry_kept_q;
   assign reg_llr_act = reg_llr_act_q;
 
   // Pack the threshold entries for the decoder, {SWEEP, THR, WMAX} each

@@ -271,6 +271,9 @@ module tkn_top (
   // Settings and statistics
   wire [TKN_ONES_W-1:0] reg_erase_thr;
   wire [THR_TABLE_W-1:0] reg_bf_thr;
+  wire reg_bf_thr_wr_en;
+  wire [TKN_THR_IDX_W-1:0] reg_bf_thr_wr_idx;
+  wire [TKN_THR_ENTRY_W-1:0] reg_bf_thr_wr_data;
   wire reg_out_stats_clear;
   wire [TKN_CNT_IDX_W-1:0] reg_out_cnt_idx;
   wire [31:0] out_reg_cnt_data;
@@ -282,11 +285,20 @@ module tkn_top (
   wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   wire reg_retry_commit;
   wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
+  wire reg_retry_commit_pending;
+  wire rrs_retry_commit_take;
+  wire rrs_retry_rd_en;
+  wire rrs_retry_rd_kept;
+  wire [TKN_RETRY_IDX_W-1:0] rrs_retry_rd_idx;
+  wire [TKN_OFFSETS_W-1:0] reg_retry_rd_data;
   wire [31:0] reg_rr_split;
   wire [31:0] reg_page_levels;
   wire [31:0] reg_soft_delta;
   wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
   wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
+  wire sfb_llr_rd_en;
+  wire [TKN_LUT_W-1:0] sfb_llr_rd_idx;
+  wire [TKN_LLR_TABLE_W-1:0] reg_llr_rd_data;
   wire [AW-1:0] reg_scratch_addr;
   wire reg_sfb_bin_clear;
   wire [TKN_BIN_IDX_W-1:0] reg_sfb_bin_idx;
@@ -597,6 +609,9 @@ module tkn_top (
       .reg_sfb_b_err      (reg_sfb_b_err),
       .reg_erase_thr      (reg_erase_thr),
       .reg_bf_thr         (reg_bf_thr),
+      .reg_bf_thr_wr_en   (reg_bf_thr_wr_en),
+      .reg_bf_thr_wr_idx  (reg_bf_thr_wr_idx),
+      .reg_bf_thr_wr_data (reg_bf_thr_wr_data),
       .reg_out_stats_clear(reg_out_stats_clear),
       .reg_out_cnt_idx    (reg_out_cnt_idx),
       .out_reg_cnt_data   (out_reg_cnt_data),
@@ -611,10 +626,19 @@ module tkn_top (
       .reg_retry_act      (reg_retry_act),
       .reg_retry_commit   (reg_retry_commit),
       .reg_retry_kept     (reg_retry_kept),
+      .reg_retry_commit_pending(reg_retry_commit_pending),
+      .rrs_retry_commit_take(rrs_retry_commit_take),
+      .rrs_retry_rd_en    (rrs_retry_rd_en),
+      .rrs_retry_rd_kept  (rrs_retry_rd_kept),
+      .rrs_retry_rd_idx   (rrs_retry_rd_idx),
+      .reg_retry_rd_data  (reg_retry_rd_data),
       .reg_rr_split       (reg_rr_split),
       .reg_page_levels    (reg_page_levels),
       .reg_soft_delta     (reg_soft_delta),
       .reg_llr_act        (reg_llr_act),
+      .sfb_llr_rd_en      (sfb_llr_rd_en),
+      .sfb_llr_rd_idx     (sfb_llr_rd_idx),
+      .reg_llr_rd_data    (reg_llr_rd_data),
       .reg_scratch_addr   (reg_scratch_addr),
       .reg_sfb_bin_clear  (reg_sfb_bin_clear),
       .reg_sfb_bin_idx    (reg_sfb_bin_idx),
@@ -627,6 +651,19 @@ module tkn_top (
       .rlt_reg_busy       (rlt_reg_busy),
       .rrs_reg_learned    (rrs_reg_learned)
   );
+
+  // The sequencer and the builder still take the flat tables, so a retry
+  // commit is taken at once and the table read ports stay idle
+  wire unused_reg_table_ports;
+
+  assign rrs_retry_commit_take = reg_retry_commit_pending;
+  assign rrs_retry_rd_en = 1'b0;
+  assign rrs_retry_rd_kept = 1'b0;
+  assign rrs_retry_rd_idx = {TKN_RETRY_IDX_W{1'b0}};
+  assign sfb_llr_rd_en = 1'b0;
+  assign sfb_llr_rd_idx = {TKN_LUT_W{1'b0}};
+  assign unused_reg_table_ports = ^{reg_retry_rd_data, reg_llr_rd_data, reg_bf_thr_wr_en,
+                                    reg_bf_thr_wr_idx, reg_bf_thr_wr_data};
 
   // Request port, tags, recovery ladder and completion decisions
   tkn_rrs #(

@@ -214,7 +214,20 @@ module tb_reg;
   wire reg_sfb_b_err;
 
   wire [895:0] reg_retry_act;
+  wire [895:0] reg_retry_kept;
   wire reg_retry_commit;
+  wire reg_retry_commit_pending;
+  logic rrs_retry_commit_take = 1'b0;
+  logic rrs_retry_rd_en = 1'b0;
+  logic rrs_retry_rd_kept = 1'b0;
+  logic [3:0] rrs_retry_rd_idx = '0;
+  wire [55:0] reg_retry_rd_data;
+  logic sfb_llr_rd_en = 1'b0;
+  logic [2:0] sfb_llr_rd_idx = '0;
+  wire [31:0] reg_llr_rd_data;
+  wire reg_bf_thr_wr_en;
+  wire [2:0] reg_bf_thr_wr_idx;
+  wire [14:0] reg_bf_thr_wr_data;
   wire [31:0] reg_rr_split;
   wire [31:0] reg_page_levels;
   wire [31:0] reg_soft_delta;
@@ -348,6 +361,9 @@ module tb_reg;
       .reg_out_b_err      (reg_out_b_err),
       .reg_erase_thr      (reg_erase_thr),
       .reg_bf_thr         (reg_bf_thr),
+      .reg_bf_thr_wr_en   (reg_bf_thr_wr_en),
+      .reg_bf_thr_wr_idx  (reg_bf_thr_wr_idx),
+      .reg_bf_thr_wr_data (reg_bf_thr_wr_data),
       .reg_out_stats_clear(reg_out_stats_clear),
       .reg_out_cnt_idx    (reg_out_cnt_idx),
       .out_reg_cnt_data   (out_reg_cnt_data),
@@ -381,10 +397,20 @@ module tb_reg;
       .enc_reg_host_err   (enc_reg_host_err),
       .reg_retry_act      (reg_retry_act),
       .reg_retry_commit   (reg_retry_commit),
+      .reg_retry_kept     (reg_retry_kept),
+      .reg_retry_commit_pending(reg_retry_commit_pending),
+      .rrs_retry_commit_take(rrs_retry_commit_take),
+      .rrs_retry_rd_en    (rrs_retry_rd_en),
+      .rrs_retry_rd_kept  (rrs_retry_rd_kept),
+      .rrs_retry_rd_idx   (rrs_retry_rd_idx),
+      .reg_retry_rd_data  (reg_retry_rd_data),
       .reg_rr_split       (reg_rr_split),
       .reg_page_levels    (reg_page_levels),
       .reg_soft_delta     (reg_soft_delta),
       .reg_llr_act        (reg_llr_act),
+      .sfb_llr_rd_en      (sfb_llr_rd_en),
+      .sfb_llr_rd_idx     (sfb_llr_rd_idx),
+      .reg_llr_rd_data    (reg_llr_rd_data),
       .reg_scratch_addr   (reg_scratch_addr),
       .reg_sfb_bin_clear  (reg_sfb_bin_clear),
       .reg_sfb_bin_idx    (reg_sfb_bin_idx),
@@ -1373,6 +1399,143 @@ module tb_reg;
     rd_err_on = 1'b0;
   endtask
 
+  // Table model, from the register map and the port timing: APB writes take
+  // effect at the edge that ends their access phase, a take copies the shadow
+  // as it was before that edge, and a read port returns the table of its cycle
+
+  logic [31:0] bf_model[8];
+  logic [55:0] model_retry[16];
+  logic [55:0] model_retry_act[16];
+  logic [55:0] model_retry_kept[16];
+  logic [31:0] model_llr[8];
+  logic [31:0] model_llr_act[8];
+  bit model_pending = 1'b0;
+  bit take_auto = 1'b1;
+  int take_pct = 100;
+  bit retry_read_due = 1'b0;
+  logic [55:0] retry_read_wanted;
+  bit llr_read_due = 1'b0;
+  logic [31:0] llr_read_wanted;
+  bit thr_write_due = 1'b0;
+  logic [2:0] thr_write_index;
+  logic [14:0] thr_write_entry;
+  bit commit_due = 1'b0;
+  int takes_seen = 0;
+  int retry_reads_checked = 0;
+  int llr_reads_checked = 0;
+  int thr_writes_checked = 0;
+
+  function automatic logic [31:0] strobe_merge(logic [31:0] old_value, logic [31:0] new_value,
+                                               logic [3:0] strobe);
+    logic [31:0] value = old_value;
+    for (int lane = 0; lane < 4; lane++) if (strobe[lane]) value[8*lane+:8] = new_value[8*lane+:8];
+    return value;
+  endfunction
+
+  function automatic void model_tables_reset();
+    for (int entry = 0; entry < 16; entry++) begin
+      logic [7:0] offset = retry_reset_offset(entry);
+      model_retry[entry] = {7{offset}};
+      model_retry_act[entry] = {7{offset}};
+      model_retry_kept[entry] = {7{offset}};
+    end
+    for (int index = 0; index < 8; index++) begin
+      model_llr[index] = 32'hFDB97531;
+      model_llr_act[index] = 32'hFDB97531;
+      bf_model[index] = bf_thr_reset(index);
+    end
+    model_pending = 1'b0;
+    retry_read_due = 1'b0;
+    llr_read_due = 1'b0;
+    thr_write_due = 1'b0;
+    commit_due = 1'b0;
+  endfunction
+
+  function automatic bit in_window(logic [11:0] address, logic [11:0] base, int bytes);
+    return ({address[11:2], 2'b00} >= base) && ({address[11:2], 2'b00} < base + 12'(bytes));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_tables_reset();
+      rrs_retry_commit_take <= 1'b0;
+    end else begin
+      automatic bit access_done = psel && penable && pready;
+      automatic bit take = rrs_retry_commit_take && model_pending;
+
+      // Compare the ports with the model of the cycle that ends here
+      expect_eq("retry commit pending", reg_retry_commit_pending, model_pending);
+      expect_eq("retry commit pulse", reg_retry_commit, commit_due);
+      if (retry_read_due) begin
+        expect_eq($sformatf("retry read port at cycle %0d", cycle), reg_retry_rd_data,
+                  retry_read_wanted);
+        retry_reads_checked++;
+      end
+      if (llr_read_due) begin
+        expect_eq($sformatf("LLR read port at cycle %0d", cycle), reg_llr_rd_data, llr_read_wanted);
+        llr_reads_checked++;
+      end
+      expect_eq("threshold write forward", reg_bf_thr_wr_en, thr_write_due);
+      if (thr_write_due) begin
+        expect_eq("threshold write index", reg_bf_thr_wr_idx, thr_write_index);
+        expect_eq("threshold write entry", reg_bf_thr_wr_data, thr_write_entry);
+        thr_writes_checked++;
+      end
+
+      // Reads of this cycle see the tables before this edge
+      retry_read_due = rrs_retry_rd_en;
+      if (rrs_retry_rd_en) begin
+        retry_read_wanted = rrs_retry_rd_kept ? model_retry_kept[rrs_retry_rd_idx] :
+            model_retry_act[rrs_retry_rd_idx];
+      end
+      llr_read_due = sfb_llr_rd_en;
+      if (sfb_llr_rd_en) llr_read_wanted = model_llr_act[sfb_llr_rd_idx];
+
+      // Take a pending commit, then apply the write that ends here
+      commit_due = take;
+      if (take) begin
+        model_retry_kept = model_retry_act;
+        model_retry_act = model_retry;
+        model_pending = 1'b0;
+        takes_seen++;
+      end
+      thr_write_due = 1'b0;
+      if (access_done && pwrite) begin
+        automatic logic [3:0] entry = paddr[6:3];
+        if (in_window(paddr, R_RETRY, 128) && !paddr[2]) begin
+          model_retry[entry][31:0] = strobe_merge(model_retry[entry][31:0], pwdata, pstrb);
+        end
+        if (in_window(paddr, R_RETRY, 128) && paddr[2]) begin
+          automatic logic [31:0] value = strobe_merge({8'd0, model_retry[entry][55:32]}, pwdata,
+                                                      pstrb);
+          model_retry[entry][55:32] = value[23:0];
+        end
+        if (in_window(paddr, R_LLR, 32)) begin
+          model_llr[paddr[4:2]] = strobe_merge(model_llr[paddr[4:2]], pwdata, pstrb);
+        end
+        if (in_window(paddr, R_BF_THR, 32)) begin
+          automatic logic [31:0] value = strobe_merge(bf_model[3'(paddr[4:2] - 3'd4)], pwdata,
+                                                      pstrb);
+          value = value & 32'h0017_07FF;
+          bf_model[3'(paddr[4:2]-3'd4)] = value;
+          thr_write_due = 1'b1;
+          thr_write_index = 3'(paddr[4:2] - 3'd4);
+          thr_write_entry = {value[20], value[18:16], value[10:0]};
+        end
+        if ({paddr[11:2], 2'b00} == R_TABLE_COMMIT && pstrb[0]) begin
+          if (pwdata[0] && !take) model_pending = 1'b1;
+          if (pwdata[1]) model_llr_act = model_llr;
+        end
+      end
+
+      // Take a pending commit in the cycle after it shows, or at random
+      if (take_auto) begin
+        rrs_retry_commit_take <= (reg_retry_commit_pending || take_pct < 100) &&
+            ($urandom_range(99) < take_pct);
+      end
+    end
+  end
+
   // Settings pulse monitors
   int retry_commit_pulses = 0;
   logic [895:0] retry_act_at_commit;
@@ -1825,8 +1988,13 @@ module tb_reg;
         read_entry(R_LLR + 12'h014, 32'h12B97578), read_entry(R_RETRY_ACT + 12'h018, 32'h04040404),
         write_entry(R_RETRY_ACT + 12'h018, 32'h0), write_entry(R_LLR_ACT + 12'h008, 32'h0),
         read_entry(R_RETRY_ACT + 12'h018, 32'h04040404),
-        read_entry(R_LLR_ACT + 12'h008, 32'hFDB97531), write_entry(R_TABLE_COMMIT, 32'h1),
-        read_entry(R_RETRY_ACT + 12'h018, 32'h11223344),
+        read_entry(R_LLR_ACT + 12'h008, 32'hFDB97531), write_entry(R_TABLE_COMMIT, 32'h1)});
+  endfunction
+
+  // The active retry table changes once the sequencer has taken the commit
+  function automatic void commit_rule_steps();
+    add_steps(
+        '{read_entry(R_TABLE_COMMIT, 0), read_entry(R_RETRY_ACT + 12'h018, 32'h11223344),
         read_entry(R_RETRY_ACT + 12'h01C, 32'h00556677),
         read_entry(R_RETRY_ACT + 12'h020, 32'hFAFAFAFA),
         read_entry(R_LLR_ACT + 12'h008, 32'hFDB97531), write_entry(R_TABLE_COMMIT, 32'h2),
@@ -1876,6 +2044,13 @@ module tb_reg;
               write_entry(R_JQ_SIZE, 32'h5), read_entry(R_JQ_TAIL, 32'h0)});
   endfunction
 
+  task automatic wait_commit_taken();
+    longint deadline = cycle + 1000;
+    while (reg_retry_commit_pending && cycle < deadline) @(posedge clk);
+    if (reg_retry_commit_pending) fail("retry commit never taken");
+    @(posedge clk);
+  endtask
+
   task automatic pulse_stream_err();
     @(posedge clk);
     ing_stream_err <= 1'b1;
@@ -1898,6 +2073,9 @@ module tb_reg;
 
     $display("[%0t] access rules and table commits", $time);
     access_rule_steps();
+    run_steps();
+    wait_commit_taken();
+    commit_rule_steps();
     run_steps();
     expect_eq("erase threshold output", reg_erase_thr, 15'h7F34);
     for (int entry = 0; entry < 8; entry++) begin
@@ -2666,6 +2844,117 @@ module tb_reg;
     apb_stop = 1'b0;
   endtask
 
+
+  // Table read ports, the pending retry commit and the threshold forward
+
+  task automatic port_read_all();
+    for (int entry = 0; entry < 32; entry++) begin
+      @(posedge clk);
+      rrs_retry_rd_en <= 1'b1;
+      rrs_retry_rd_kept <= entry[4];
+      rrs_retry_rd_idx <= 4'(entry);
+      sfb_llr_rd_en <= 1'b1;
+      sfb_llr_rd_idx <= 3'(entry);
+    end
+    @(posedge clk);
+    rrs_retry_rd_en <= 1'b0;
+    sfb_llr_rd_en   <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic pulse_take();
+    @(posedge clk);
+    rrs_retry_commit_take <= 1'b1;
+    @(posedge clk);
+    rrs_retry_commit_take <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  bit port_traffic_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (port_traffic_on) begin
+      rrs_retry_rd_en <= ($urandom_range(99) < 70);
+      rrs_retry_rd_kept <= 1'($urandom);
+      rrs_retry_rd_idx <= 4'($urandom);
+      sfb_llr_rd_en <= ($urandom_range(99) < 70);
+      sfb_llr_rd_idx <= 3'($urandom);
+    end
+  end
+
+  task automatic test_table_ports();
+    logic [31:0] data;
+    int pulses_before;
+    int takes_before;
+
+    $display("[%0t] both retry copies and the LLR tables at reset", $time);
+    port_read_all();
+
+    $display("[%0t] commit held pending until the take, a second commit merged", $time);
+    take_auto = 1'b0;
+    for (int entry = 0; entry < 16; entry++) begin
+      step_wr(R_RETRY + 12'(8 * entry), $urandom);
+      step_wr(R_RETRY + 12'(8 * entry + 4), $urandom);
+    end
+    for (int index = 0; index < 8; index++) step_wr(R_LLR + 12'(4 * index), $urandom);
+    run_steps();
+    pulses_before = retry_commit_pulses;
+    wr(R_TABLE_COMMIT, 32'h1);
+    rd(R_TABLE_COMMIT, data);
+    expect_eq("TABLE_COMMIT while the retry commit is pending", data, 32'h1);
+    rd(R_RETRY_ACT + 12'h008, data);
+    expect_eq("active retry entry before the take", data, model_retry_act[1][31:0]);
+    port_read_all();
+    wr(R_TABLE_COMMIT, 32'h1);
+    wait_cycles(20);
+    expect_eq("commit pulses before the take", retry_commit_pulses, pulses_before);
+    pulse_take();
+    wait_cycles(2);
+    expect_eq("commit pulses after the take", retry_commit_pulses, pulses_before + 1);
+    rd(R_TABLE_COMMIT, data);
+    expect_eq("TABLE_COMMIT after the take", data, 0);
+    for (int entry = 0; entry < 16; entry++) begin
+      step_rd(R_RETRY_ACT + 12'(8 * entry), model_retry[entry][31:0]);
+      step_rd(R_RETRY_ACT + 12'(8 * entry + 4), {8'd0, model_retry[entry][55:32]});
+    end
+    run_steps();
+    port_read_all();
+
+    $display("[%0t] a take with nothing pending", $time);
+    pulse_take();
+    wait_cycles(2);
+    expect_eq("commit pulses after a take with nothing pending", retry_commit_pulses,
+              pulses_before + 1);
+
+    $display("[%0t] LLR commit right before and after table reads", $time);
+    wr(R_TABLE_COMMIT, 32'h2);
+    port_read_all();
+
+    $display("[%0t] random table writes, commits, takes and port reads", $time);
+    take_auto = 1'b1;
+    take_pct = 15;
+    takes_before = takes_seen;
+    port_traffic_on = 1'b1;
+    for (int step = 0; step < 400; step++) begin
+      case ($urandom_range(9))
+        0, 1, 2: wr(R_RETRY + 12'($urandom_range(31) * 4), $urandom);
+        3, 4: wr(R_LLR + 12'($urandom_range(7) * 4), $urandom);
+        5: wr(R_BF_THR + 12'($urandom_range(7) * 4), $urandom);
+        6, 7: wr(R_TABLE_COMMIT, 32'($urandom_range(3)));
+        8: rd(R_TABLE_COMMIT, data);
+        default: wait_cycles($urandom_range(6));
+      endcase
+    end
+    port_traffic_on = 1'b0;
+    take_pct = 100;
+    wait_commit_taken();
+    $display("[%0t] %0d takes, %0d retry reads, %0d LLR reads, %0d threshold writes checked",
+             $time, takes_seen - takes_before, retry_reads_checked, llr_reads_checked,
+             thr_writes_checked);
+    if (takes_seen - takes_before < 10) fail("too few commits taken");
+    if (thr_writes_checked == 0) fail("no threshold write forward checked");
+  endtask
+
   // Run one test
 
   initial begin
@@ -2696,6 +2985,7 @@ module tb_reg;
       "sfb": test_sfb();
       "cq_halt": test_cq_halt();
       "apb_phases": test_apb_phases();
+      "table_ports": test_table_ports();
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(10);
