@@ -64,7 +64,8 @@ undefined behaviour.
 
 The internal reset is released on the second rising edge of ``clk`` after
 ``rst_n`` rises, so no transfer completes on the first two edges. An APB
-access can complete from the third edge on. The other ports follow their own
+access can complete from the fourth edge on, because ``pready`` comes from
+a register that is loaded one cycle after the release at the earliest. The other ports follow their own
 flow control from the release on (the host write stream, for example, is
 ready only while a write job needs data). A transfer offered in the first
 cycle after reset waits for its ready, and it is neither lost nor taken
@@ -128,17 +129,18 @@ Ports
    * - ``prdata``
      - out
      - 32
-     - Read data, registered from the setup phase; 0 outside the access
-       phase of a read
+     - Read data, from a register, in the cycle in which ``pready`` is high;
+       0 in every other cycle
    * - ``pready``
      - out
      - 1
-     - High in the access phase (no wait states) except in reset
+     - From a register; high for one cycle to end an access, after the wait
+       states that the register map gives for its address; low in reset
    * - ``pslverr``
      - out
      - 1
-     - High in the access phase of an access to an address that is not in
-       the register map, registered from the setup phase
+     - High with ``pready`` for an access to an address that is not in the
+       register map
 
 .. list-table:: AXI4 master (64-bit data)
    :header-rows: 1
@@ -1235,26 +1237,77 @@ All registers are 32 bits. Reset values not given are 0. Access RW is read
 and write, RO read only (writes ignored), WO write only (reads 0), W1C write
 one to clear.
 
-Every access has one setup phase and one access phase, with no wait state
-once the block is out of reset. The block decodes the address and selects the
-read data in the setup phase (``psel`` high, ``penable`` low) and drives
-``prdata`` and ``pslverr`` in the access phase from registers loaded at the
-end of the setup phase, so no input port reaches an output port through logic
-alone. A read therefore returns the value that the register holds in the
-setup cycle. A change made in the access cycle itself, such as ``CQ_TAIL``
-advancing, a counter incrementing or an ``IRQ_STATUS`` bit being set, is not
-in the returned value and shows at the next read. An access whose setup phase
-is in reset waits for ``pready`` and returns the value held in the cycle
-before the one in which ``pready`` is high.
+An access has one setup phase and an access phase of one or more cycles,
+and it ends in the cycle in which ``pready`` is high. ``pready``, ``prdata``
+and ``pslverr`` come from registers of the block, and ``prdata`` and
+``pslverr`` are 0 in every cycle in which ``pready`` is low. The wait
+states of an access, the cycles of its access phase with ``pready`` low,
+depend only on its address.
+
+.. list-table:: Wait states
+   :header-rows: 1
+
+   * - Offsets
+     - Registers
+     - Wait states
+   * - 0x2C0 to 0x2FC
+     - ``LEARNED_LO``, ``LEARNED_HI``
+     - 2
+   * - 0x300 to 0x334
+     - Completion and decoder counters
+     - 2
+   * - 0x380 to 0x3BC
+     - ``BIN_BITS``, ``BIN_FLIPS``
+     - 2, also in a build without the soft units
+   * - 0x100 to 0x17C, write
+     - ``RETRY_LO``, ``RETRY_HI``
+     - 0, or more while a retry commit is pending (see below)
+   * - Every other offset, mapped or not
+     -
+     - 0
+
+The block selects the read data of every other register in the setup phase
+(``psel`` high, ``penable`` low). A read therefore returns the value that
+the register holds in the setup cycle. A change made in the access cycle
+itself, such as ``CQ_TAIL`` advancing or an ``IRQ_STATUS`` bit being set, is
+not in the returned value and shows at the next read. The learned sets and
+the counters are held in other units of the block. A read of one of them
+returns the value that it holds in the first wait state, so a count made in
+the setup cycle is included. A write to these read-only ranges is ignored
+and takes the same two wait states. In a build without the soft units the
+bin counters read 0.
+
+The block starts to serve an access in any cycle in which ``psel`` is high,
+``pready`` is low and no access is being served. An access whose setup
+phase, or part of whose access phase, falls in a reset of the block is
+therefore served after the reset as if the first cycle after the release
+were its setup phase: ``pready`` is high in the second cycle after the
+release, or in the fourth for the learned sets and the counters, and a read
+returns the value of that first cycle.
 
 No read has a side effect: reading a register never changes it or any other
-state of the block. A write takes effect at the end of its access phase, and
-every read whose setup phase comes after that sees it. This includes the
-effects that the block applies one cycle later. The counters at 0x300 to
-0x334 read 0 after a ``STATS_CLEAR`` of bit 0, the bin counters read 0 after
-a ``STATS_CLEAR`` of bit 1, and in a build with the tracking cache
-``RLT_FLUSH`` reads busy after a write to ``RLT_FLUSH`` or ``RLT_AGE_NOW``
-and after a retry-table commit, until the sweep has finished.
+state of the block. A write takes effect at the end of the cycle in which
+``pready`` is high, and every read whose setup phase comes after that sees
+it. This includes the effects that the block applies one cycle later. The
+counters at 0x300 to 0x334 read 0 after a ``STATS_CLEAR`` of bit 0, the bin
+counters read 0 after a ``STATS_CLEAR`` of bit 1, and in a build with the
+tracking cache ``RLT_FLUSH`` reads busy after a write to ``RLT_FLUSH`` or
+``RLT_AGE_NOW`` and after a write of ``TABLE_COMMIT`` bit 0, until the sweep
+has finished.
+
+The shadow tables (``RETRY``, ``LLR``) take effect through ``TABLE_COMMIT``.
+An LLR commit (bit 1) copies the eight shadow LLR tables into the active
+ones at the end of its write. A retry commit (bit 0) is held pending, and
+``TABLE_COMMIT`` bit 0 reads 1, until the recovery sequencer takes it
+between two operations of its retry walk, within the bound that the
+recovery section gives. At the take the active retry table becomes the
+shadow and the table it replaces is kept for the reads that still use it.
+From the next cycle bit 0 reads 0 and ``RETRY_ACT`` shows the new table. A
+retry commit written while one is pending merges with it, so the sequencer
+sees one commit. A write to the retry shadow while a retry commit is pending
+waits with ``pready`` low until the commit has been taken, so a commit
+copies exactly the shadow as it was when ``TABLE_COMMIT`` was written. Reads
+of the shadow and writes elsewhere do not wait.
 
 .. list-table::
    :header-rows: 1
@@ -1391,7 +1444,8 @@ and after a retry-table commit, until the sweep has finished.
    * - 0x1A0
      - ``TABLE_COMMIT``
      - RW
-     - Write: [0] commit the retry table, [1] commit the LLR tables. Read 0
+     - Write: [0] commit the retry table, [1] commit the LLR tables. Read:
+       [0] ``PENDING``, a retry commit not yet taken; [1] reads 0
    * - 0x200 + 8e, 0x204 + 8e
      - ``RETRY_ACT_LO[e]``, ``RETRY_ACT_HI[e]``
      - RO
@@ -1569,6 +1623,15 @@ Concurrent requests
      - The bit stays set
    * - ``STATS_CLEAR`` and a counter increment in one cycle
      - The counter becomes 0; the event is not counted
+   * - Two writes of ``TABLE_COMMIT`` bit 0 before the recovery sequencer
+       takes the first
+     - One retry commit
+   * - Write to the retry shadow while a retry commit is pending
+     - The write waits (``pready`` low) until the commit has been taken and
+       is not in that commit
+   * - ``TABLE_COMMIT`` bit 0 written in the cycle in which the pending
+       commit is taken
+     - Merged with the commit taken, which copies the same shadow
    * - ``JQ_TAIL`` write while a fetch is in progress
      - The fetch completes; the new tail is used from the next cycle
    * - ``CQ_HEAD`` write and an admission in one cycle

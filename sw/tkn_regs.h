@@ -107,6 +107,8 @@
 #define TKN_TABLE_COMMIT          0x1A0u
 #define TKN_TABLE_COMMIT_RETRY    (1u << 0)
 #define TKN_TABLE_COMMIT_LLR      (1u << 1)
+/* Read: a retry commit written and not yet taken by the recovery sequencer */
+#define TKN_TABLE_COMMIT_PENDING  (1u << 0)
 #define TKN_RETRY_ACT_LO(e)       (0x200u + 8u * (e))
 #define TKN_RETRY_ACT_HI(e)       (0x204u + 8u * (e))
 #define TKN_LLR_ACT(t)            (0x280u + 4u * (t))

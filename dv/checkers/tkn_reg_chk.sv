@@ -32,7 +32,12 @@ module tkn_reg_chk #(
     input logic m_axi_rready,
 
     // APB
+    input logic [11:0] paddr,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
     input logic pready,
+    input logic pready_flop,
 
     // Admission
     input logic reg_rrs_job_valid,
@@ -105,6 +110,8 @@ module tkn_reg_chk #(
     input logic reg_out_cpl_event,
     input logic [895:0] reg_retry_act,
     input logic reg_retry_commit,
+    input logic reg_retry_commit_pending,
+    input logic rrs_retry_commit_take,
 
     // Internal
     input logic jt_admit,
@@ -305,6 +312,57 @@ module tkn_reg_chk #(
                    out_reg_ar_addr[2:0] == 3'd0 &&
                    ({1'b0, out_reg_ar_addr[11:3]} + {6'd0, out_reg_ar_len}) < 10'd512);
 
+  // Hold a pending retry commit until the sequencer takes it, then pulse
+  // the commit in the next cycle
+  logic [11:0] apb_offset;
+  logic apb_done;
+  logic commit_write;
+  logic retry_window;
+  logic remote_window;
+
+  assign apb_offset = {paddr[11:2], 2'b00};
+  assign apb_done = psel && penable && pready;
+  assign retry_window = apb_offset >= 12'h100 && apb_offset < 12'h180;
+  assign remote_window = (apb_offset >= 12'h2C0 && apb_offset < 12'h300) ||
+      (apb_offset >= 12'h300 && apb_offset < 12'h338) ||
+      (apb_offset >= 12'h380 && apb_offset < 12'h3C0);
+  assign commit_write = apb_done && pwrite && apb_offset == 12'h1A0;
+
+  a_pending_held :
+  assert property (reg_retry_commit_pending && !rrs_retry_commit_take |=> reg_retry_commit_pending);
+  a_pending_taken :
+  assert property (reg_retry_commit_pending && rrs_retry_commit_take |=>
+                   !reg_retry_commit_pending && reg_retry_commit);
+  a_pending_rises :
+  assert property (!reg_retry_commit_pending ##1 reg_retry_commit_pending |-> $past(commit_write));
+  a_commit_after_take :
+  assert property (reg_retry_commit |-> $past(reg_retry_commit_pending && rrs_retry_commit_take));
+
+  // Never complete a write to the retry shadow while a commit is pending
+  a_retry_write_held :
+  assert property (apb_done && pwrite && retry_window |-> !reg_retry_commit_pending);
+
+  // Drive PREADY from its register, high for one cycle, only inside an
+  // access that has been selected since the cycle before
+  a_pready_flop :
+  assert property (pready == pready_flop);
+  a_pready_one_cycle :
+  assert property (pready |=> !pready);
+  a_pready_selected :
+  assert property (pready |-> $past(psel));
+
+  // Answer a remote range after exactly two wait states, a register of this
+  // unit with none
+  a_remote_waits :
+  assert property (apb_done && remote_window |->
+                   $past(psel && !pready, 1) && $past(psel && !pready, 2) &&
+                   $past(psel && !pready, 3));
+  a_remote_not_early :
+  assert property (psel && !penable && remote_window |=> !pready ##1 !pready ##1 pready);
+  a_local_no_wait :
+  assert property (psel && !penable && !remote_window && !(pwrite && retry_window &&
+                   reg_retry_commit_pending) |=> pready);
+
   // Admit only free job-table entries and release only held ones
   logic [JOBS-1:0] held;
   logic [JOBS-1:0][7:0] expected;
@@ -409,7 +467,12 @@ bind tkn_reg tkn_reg_chk #(
     .m_axi_arvalid      (m_axi_arvalid),
     .m_axi_arready      (m_axi_arready),
     .m_axi_rready       (m_axi_rready),
+    .paddr              (paddr),
+    .psel               (psel),
+    .penable            (penable),
+    .pwrite             (pwrite),
     .pready             (pready),
+    .pready_flop        (u_apb.reg_pready_q),
     .reg_rrs_job_valid  (reg_rrs_job_valid),
     .rrs_reg_job_ready  (rrs_reg_job_ready),
     .reg_rrs_job_id     (reg_rrs_job_id),
@@ -472,6 +535,8 @@ bind tkn_reg tkn_reg_chk #(
     .reg_out_cpl_event  (reg_out_cpl_event),
     .reg_retry_act      (reg_retry_act),
     .reg_retry_commit   (reg_retry_commit),
+    .reg_retry_commit_pending(reg_retry_commit_pending),
+    .rrs_retry_commit_take(rrs_retry_commit_take),
     .jt_admit           (jt_admit),
     .jt_alloc_id        (jt_alloc_id),
     .jt_admit_mask      (jt_admit_mask),

@@ -364,9 +364,22 @@ module tkn_top_chk #(
   ))
   else $error("APB access changed while PREADY low");
 
+  // Registers of tkn_reg answer with no wait state, the learned sets and the
+  // counters with two, and a retry shadow write waits for a pending commit
+  wire [11:0] apb_offset = {paddr[11:2], 2'b00};
+  wire apb_remote = (apb_offset >= 12'h2C0 && apb_offset < 12'h338) ||
+      (apb_offset >= 12'h380 && apb_offset < 12'h3C0);
+  wire apb_retry_write = pwrite && apb_offset >= 12'h100 && apb_offset < 12'h180;
+
   a_apb_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) released_late && psel && penable |-> pready)
-  else $error("PREADY low in an access phase out of reset");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      released_late && psel && !penable && !apb_remote && !apb_retry_write |=> pready)
+  else $error("PREADY low in the access phase of a register without wait states");
+
+  a_apb_remote_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      released_late && psel && !penable && apb_remote |=> !pready ##1 !pready ##1 pready)
+  else $error("remote register access without exactly two wait states");
 
   // Channel read stream
   a_rd_hold :

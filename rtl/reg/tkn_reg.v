@@ -3,7 +3,6 @@
 module tkn_reg (
     clk,
     rst_n,
-    rst_ready,
     paddr,
     psel,
     penable,
@@ -166,7 +165,8 @@ module tkn_reg (
     reg_rlt_age_period,
     reg_rlt_age_now,
     rlt_reg_busy,
-    rrs_reg_learned
+    reg_rrs_learned_idx,
+    rrs_reg_learned_data
 );
 
   parameter integer TKN_SOFT = 1;
@@ -192,7 +192,6 @@ module tkn_reg (
 
   input wire clk;
   input wire rst_n;
-  input wire rst_ready;
 
   // APB4
   input wire [11:0] paddr;
@@ -373,12 +372,14 @@ module tkn_reg (
   output wire [31:0] reg_rlt_age_period;
   output wire reg_rlt_age_now;
   input wire rlt_reg_busy;
-  input wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
+  output wire [TKN_LEARNED_IDX_W-1:0] reg_rrs_learned_idx;
+  input wire [31:0] rrs_reg_learned_data;
 
   // Register file
   wire reg_apb_wr_en;
   wire [31:0] reg_table_rd_data;
   wire reg_table_hit;
+  wire reg_table_wait;
   wire reg_ctrl_enable;
   wire reg_ctrl_drain;
   wire jq_resume;
@@ -481,7 +482,6 @@ module tkn_reg (
   ) u_apb (
       .clk                (clk),
       .rst_n              (rst_n),
-      .rst_ready          (rst_ready),
       .paddr              (paddr),
       .psel               (psel),
       .penable            (penable),
@@ -496,6 +496,7 @@ module tkn_reg (
       .reg_apb_wr_en      (reg_apb_wr_en),
       .reg_table_rd_data  (reg_table_rd_data),
       .reg_table_hit      (reg_table_hit),
+      .reg_table_wait     (reg_table_wait),
       .reg_ctrl_enable    (reg_ctrl_enable),
       .reg_ctrl_drain     (reg_ctrl_drain),
       .jq_resume          (jq_resume),
@@ -545,7 +546,8 @@ module tkn_reg (
       .rlt_reg_busy       (rlt_reg_busy),
       .reg_retry_commit   (reg_retry_commit),
       .reg_retry_commit_pending(reg_retry_commit_pending),
-      .rrs_reg_learned    (rrs_reg_learned)
+      .reg_rrs_learned_idx(reg_rrs_learned_idx),
+      .rrs_reg_learned_data(rrs_reg_learned_data)
   );
 
   // Shadowed tables and thresholds
@@ -558,6 +560,7 @@ module tkn_reg (
       .pstrb                   (pstrb),
       .reg_table_rd_data       (reg_table_rd_data),
       .reg_table_hit           (reg_table_hit),
+      .reg_table_wait          (reg_table_wait),
       .reg_bf_thr              (reg_bf_thr),
       .reg_bf_thr_wr_en        (reg_bf_thr_wr_en),
       .reg_bf_thr_wr_idx       (reg_bf_thr_wr_idx),

@@ -3,7 +3,6 @@
 module tkn_reg_apb (
     clk,
     rst_n,
-    rst_ready,
     paddr,
     psel,
     penable,
@@ -18,6 +17,7 @@ module tkn_reg_apb (
     reg_apb_wr_en,
     reg_table_rd_data,
     reg_table_hit,
+    reg_table_wait,
     reg_ctrl_enable,
     reg_ctrl_drain,
     jq_resume,
@@ -67,7 +67,8 @@ module tkn_reg_apb (
     rlt_reg_busy,
     reg_retry_commit,
     reg_retry_commit_pending,
-    rrs_reg_learned
+    reg_rrs_learned_idx,
+    rrs_reg_learned_data
 );
 
   parameter integer TKN_SOFT = 1;
@@ -112,10 +113,15 @@ module tkn_reg_apb (
   localparam [11:0] LEARNED_END = TKN_R_LEARNED + 12'h040;
   localparam [11:0] BIN_END = TKN_R_BIN_BITS + 12'h040;
 
-  // Learned sets, 56 bits per die: levels 1 to 4 in the low word
-  localparam integer LEARNED_LO_W = 32;
-  localparam integer LEARNED_HI_W = TKN_OFFSETS_W - LEARNED_LO_W;
   localparam integer BIN_IDX_W = 4;
+
+  // Remote ranges, whose data comes from a register of another unit
+  localparam integer REMOTE_W = 2;
+  localparam [REMOTE_W-1:0] REMOTE_COUNTERS = 2'd0;
+  localparam [REMOTE_W-1:0] REMOTE_BINS = 2'd1;
+  localparam [REMOTE_W-1:0] REMOTE_LEARNED = 2'd2;
+  localparam [REMOTE_W-1:0] REMOTE_ABSENT = 2'd3;
+  localparam integer REMOTE_IDX_W = 4;
 
   // Build description
   localparam [5:0] BUILD_TAGS = TKN_TAGS[5:0];
@@ -129,7 +135,6 @@ module tkn_reg_apb (
 
   input wire clk;
   input wire rst_n;
-  input wire rst_ready;
 
   input wire [11:0] paddr;
   input wire psel;
@@ -146,6 +151,7 @@ module tkn_reg_apb (
   output wire reg_apb_wr_en;
   input wire [31:0] reg_table_rd_data;
   input wire reg_table_hit;
+  input wire reg_table_wait;
 
   output wire reg_ctrl_enable;
   output wire reg_ctrl_drain;
@@ -200,7 +206,8 @@ module tkn_reg_apb (
   input wire rlt_reg_busy;
   input wire reg_retry_commit;
   input wire reg_retry_commit_pending;
-  input wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
+  output wire [TKN_LEARNED_IDX_W-1:0] reg_rrs_learned_idx;
+  input wire [31:0] rrs_reg_learned_data;
 
   // Byte lanes of a partial write
   function [31:0] merge;
@@ -260,10 +267,21 @@ module tkn_reg_apb (
   reg reg_drain_idle_q;
   reg [31:0] reg_prdata_q;
   reg reg_pslverr_q;
+  reg reg_pready_q;
+  reg reg_fetch_index_q;
+  reg reg_fetch_data_q;
+  reg reg_fetch_write_q;
+  reg [REMOTE_W-1:0] reg_fetch_range_q;
+  reg [REMOTE_IDX_W-1:0] reg_remote_idx_q;
+  reg [31:0] reg_remote_data;
 
   wire [11:0] reg_offset;
   wire reg_access;
-  wire reg_sample;
+  wire reg_start;
+  wire reg_remote_hit;
+  wire reg_local_wait;
+  wire reg_local_done;
+  reg [REMOTE_W-1:0] reg_remote_range;
   wire reg_rlt_pending;
   reg [31:0] reg_read_value;
   reg reg_read_hit;
@@ -286,10 +304,6 @@ module tkn_reg_apb (
   wire [63:0] jq_base_full;
   wire [63:0] cq_base_full;
   wire [63:0] reg_scratch_full;
-  wire [2:0] reg_learned_die;
-  reg [TKN_OFFSETS_W-1:0] reg_learned_set;
-  integer learned_index;
-  wire [31:0] reg_learned_value;
 
   assign reg_pprot_unused = pprot;
   assign reg_paddr_byte_unused = paddr[1:0];
@@ -299,50 +313,98 @@ module tkn_reg_apb (
   assign cq_base_full = {cq_base_hi_q, cq_base_lo_q, {CQ_BASE_LSB{1'b0}}};
   assign reg_scratch_full = {reg_scratch_hi_q, reg_scratch_lo_q, {SCRATCH_LSB{1'b0}}};
 
-  // Decode the access
+  // Decode the access. A write completes in the cycle in which PREADY is
+  // high, so every write below is qualified by it.
   assign reg_offset = {paddr[11:2], 2'b00};
-  assign reg_access = psel && penable;
-  assign reg_sample = psel && (!penable || !pready);
+  assign reg_access = psel && penable && reg_pready_q;
   assign reg_counter_hit = (reg_offset >= TKN_R_CNT) && (reg_offset < CNT_END);
   assign reg_learned_hit = (reg_offset >= TKN_R_LEARNED) && (reg_offset < LEARNED_END);
   assign reg_bin_hit = (reg_offset >= TKN_R_BIN_BITS) && (reg_offset < BIN_END);
+  assign reg_remote_hit = reg_counter_hit || reg_learned_hit || reg_bin_hit;
   assign reg_write = reg_access && pwrite && reg_read_hit;
   assign reg_apb_wr_en = reg_access && pwrite;
   assign reg_write_value = merge(reg_read_value, pwdata, pstrb);
   assign reg_ring_config_open = !reg_ctrl_enable_q && reg_idle_q;
 
-  // PREADY comes from the reset synchronizer's own copy of its last stage,
-  // so it rises with the internal release and not through the reset tree
-  assign pready = rst_ready;
-  assign prdata = reg_prdata_q;
-  assign pslverr = reg_pslverr_q;
-  assign reg_out_cnt_idx = paddr[TKN_CNT_IDX_W+1:2];
+  // Start a fetch in any cycle with PSEL high, PREADY low and none
+  // outstanding, so that an access whose setup phase came before a reset
+  // still completes after it
+  assign reg_start = psel && !reg_pready_q && !reg_fetch_index_q && !reg_fetch_data_q;
+  assign reg_local_wait = pwrite && reg_table_wait;
+  assign reg_local_done = reg_start && !reg_remote_hit && !reg_local_wait;
 
-  // Hold the read data and error from the setup phase. The two registers
-  // have no reset, because the first access after reset samples them on the
-  // releasing edge. They load on every edge, so they are known after the
-  // first edge in reset.
-  always @(posedge clk) begin
-    reg_prdata_q  <= (reg_sample && !pwrite) ? reg_read_value : 32'd0;
-    reg_pslverr_q <= reg_sample && !reg_read_hit;
-  end
-
-  // Index the counters of the soft builder: BIN_BITS[b] is b, BIN_FLIPS[b] is 8 + b
-  assign reg_sfb_bin_idx = paddr[BIN_IDX_W+1:2];
-
-  // Pick the learned set of a die, levels 5 to 7 in the odd word
-  assign reg_learned_die = paddr[5:3];
   always @(*) begin
-    reg_learned_set = {TKN_OFFSETS_W{1'b0}};
-    for (learned_index = 0; learned_index < TKN_DIES; learned_index = learned_index + 1) begin
-      reg_learned_set = reg_learned_set |
-          ({TKN_OFFSETS_W{reg_learned_die == learned_index[TKN_DIE_W-1:0]}} &
-          rrs_reg_learned[learned_index*TKN_OFFSETS_W+:TKN_OFFSETS_W]);
+    if (reg_counter_hit) begin
+      reg_remote_range = REMOTE_COUNTERS;
+    end else if (reg_learned_hit) begin
+      reg_remote_range = REMOTE_LEARNED;
+    end else if (TKN_SOFT != 0) begin
+      reg_remote_range = REMOTE_BINS;
+    end else begin
+      reg_remote_range = REMOTE_ABSENT;
     end
   end
-  assign reg_learned_value = paddr[2] ?
-      {{(32 - LEARNED_HI_W) {1'b0}}, reg_learned_set[TKN_OFFSETS_W-1:LEARNED_LO_W]} :
-      reg_learned_set[LEARNED_LO_W-1:0];
+
+  // Hold PREADY, the read data and the error in registers. A register of this
+  // unit answers from the setup phase with no wait state. A remote range
+  // sends its index out from a register, the unit answers from its own
+  // register a cycle later, and the answer is registered here, so the access
+  // takes exactly two wait states.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_pready_q <= 1'b0;
+      reg_prdata_q <= 32'd0;
+      reg_pslverr_q <= 1'b0;
+      reg_fetch_index_q <= 1'b0;
+      reg_fetch_data_q <= 1'b0;
+      reg_fetch_write_q <= 1'b0;
+      reg_fetch_range_q <= REMOTE_COUNTERS;
+      reg_remote_idx_q <= {REMOTE_IDX_W{1'b0}};
+    end else begin
+      reg_fetch_index_q <= reg_start && reg_remote_hit;
+      reg_fetch_data_q  <= reg_fetch_index_q;
+      if (reg_start && reg_remote_hit) begin
+        reg_fetch_write_q <= pwrite;
+        reg_fetch_range_q <= reg_remote_range;
+        reg_remote_idx_q  <= paddr[REMOTE_IDX_W+1:2];
+      end
+      if (reg_local_done) begin
+        reg_pready_q  <= 1'b1;
+        reg_prdata_q  <= pwrite ? 32'd0 : reg_read_value;
+        reg_pslverr_q <= !reg_read_hit;
+      end else if (reg_fetch_data_q) begin
+        reg_pready_q  <= 1'b1;
+        reg_prdata_q  <= reg_fetch_write_q ? 32'd0 : reg_remote_data;
+        reg_pslverr_q <= 1'b0;
+      end else begin
+        reg_pready_q  <= 1'b0;
+        reg_prdata_q  <= 32'd0;
+        reg_pslverr_q <= 1'b0;
+      end
+    end
+  end
+
+  // Take the answer of the unit that holds the range; a unit that the build
+  // leaves out is answered here with 0
+  always @(*) begin
+    case (reg_fetch_range_q)
+      REMOTE_COUNTERS: reg_remote_data = out_reg_cnt_data;
+      REMOTE_BINS: reg_remote_data = sfb_reg_bin_data;
+      REMOTE_LEARNED: reg_remote_data = rrs_reg_learned_data;
+      default: reg_remote_data = 32'd0;
+    endcase
+  end
+
+  assign pready = reg_pready_q;
+  assign prdata = reg_prdata_q;
+  assign pslverr = reg_pslverr_q;
+
+  // Send the index of a remote register, address bits 5:2 in every range:
+  // counter i, BIN_BITS[b] as b and BIN_FLIPS[b] as 8 + b, and the learned
+  // set of die d as 2d for LEARNED_LO and 2d + 1 for LEARNED_HI
+  assign reg_out_cnt_idx = reg_remote_idx_q[TKN_CNT_IDX_W-1:0];
+  assign reg_sfb_bin_idx = reg_remote_idx_q[BIN_IDX_W-1:0];
+  assign reg_rrs_learned_idx = reg_remote_idx_q[TKN_LEARNED_IDX_W-1:0];
 
   // Assemble packed registers
   assign reg_page_levels_value = {
@@ -367,19 +429,14 @@ module tkn_reg_apb (
   assign reg_rlt_pending = (TKN_RLT != 0) &&
       (reg_rlt_flush_q || reg_rlt_age_now_q || reg_retry_commit_pending || reg_retry_commit);
 
-  // Select the read data, counters as cleared from the cycle after the clear
+  // Select the read data of the registers of this unit; a remote range is
+  // mapped, and its data comes from the fetch
   always @(*) begin
     reg_read_value = 32'd0;
     reg_read_hit   = 1'b1;
     if (reg_table_hit) begin
       reg_read_value = reg_table_rd_data;
-    end else if (reg_counter_hit) begin
-      reg_read_value = reg_stats_clear_q ? 32'd0 : out_reg_cnt_data;
-    end else if (reg_learned_hit) begin
-      reg_read_value = reg_learned_value;
-    end else if (reg_bin_hit) begin
-      reg_read_value = reg_bin_clear_q ? 32'd0 : sfb_reg_bin_data;
-    end else begin
+    end else if (!reg_remote_hit) begin
       case (reg_offset)
         TKN_R_ID: reg_read_value = TKN_ID_VALUE;
         TKN_R_BUILD: reg_read_value = BUILD_VALUE;

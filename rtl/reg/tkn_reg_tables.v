@@ -9,6 +9,7 @@ module tkn_reg_tables (
     pstrb,
     reg_table_rd_data,
     reg_table_hit,
+    reg_table_wait,
     reg_bf_thr,
     reg_bf_thr_wr_en,
     reg_bf_thr_wr_idx,
@@ -58,6 +59,7 @@ module tkn_reg_tables (
   input wire [3:0] pstrb;
   output reg [31:0] reg_table_rd_data;
   output reg reg_table_hit;
+  output wire reg_table_wait;
 
   // Threshold table and its write forward
   output wire [THR_TABLE_W-1:0] reg_bf_thr;
@@ -132,6 +134,10 @@ module tkn_reg_tables (
   assign reg_retry_index = paddr[6:3];
   assign reg_retry_high = paddr[2];
   assign reg_llr_index = paddr[4:2];
+
+  // A write to the retry shadow waits while a commit is pending, so that the
+  // commit copies the shadow as it was when TABLE_COMMIT was written
+  assign reg_table_wait = reg_retry_hit && reg_retry_pending_q;
 
   reg [TKN_THR_ENTRIES*WMAX_W-1:0] reg_bf_wmax_q;
   reg [TKN_THR_ENTRIES*TKN_THR_W-1:0] reg_bf_thr_q;

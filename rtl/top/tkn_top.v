@@ -295,6 +295,8 @@ module tkn_top (
   wire [31:0] reg_page_levels;
   wire [31:0] reg_soft_delta;
   wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
+  wire [TKN_LEARNED_IDX_W-1:0] reg_rrs_learned_idx;
+  wire [31:0] rrs_reg_learned_data;
   wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
   wire sfb_llr_rd_en;
   wire [TKN_LUT_W-1:0] sfb_llr_rd_idx;
@@ -486,7 +488,6 @@ module tkn_top (
   ) u_reg (
       .clk                (clk),
       .rst_n              (rst_sync_n),
-      .rst_ready          (rst_ready),
       .paddr              (paddr),
       .psel               (psel),
       .penable            (penable),
@@ -649,12 +650,21 @@ module tkn_top (
       .reg_rlt_age_period (reg_rlt_age_period),
       .reg_rlt_age_now    (reg_rlt_age_now),
       .rlt_reg_busy       (rlt_reg_busy),
-      .rrs_reg_learned    (rrs_reg_learned)
+      .reg_rrs_learned_idx(reg_rrs_learned_idx),
+      .rrs_reg_learned_data(rrs_reg_learned_data)
   );
 
   // The sequencer and the builder still take the flat tables, so a retry
-  // commit is taken at once and the table read ports stay idle
+  // commit is taken at once and the table read ports stay idle. The learned
+  // word of an index is selected from the sequencer's flat learned sets.
   wire unused_reg_table_ports;
+  wire [TKN_OFFSETS_W-1:0] rrs_learned_set;
+
+  assign rrs_learned_set = rrs_reg_learned[reg_rrs_learned_idx[TKN_LEARNED_IDX_W-1:1]*TKN_OFFSETS_W+:
+                                           TKN_OFFSETS_W];
+  assign rrs_reg_learned_data = reg_rrs_learned_idx[0] ?
+      {{(32 - (TKN_OFFSETS_W - 32)) {1'b0}}, rrs_learned_set[TKN_OFFSETS_W-1:32]} :
+      rrs_learned_set[31:0];
 
   assign rrs_retry_commit_take = reg_retry_commit_pending;
   assign rrs_retry_rd_en = 1'b0;
@@ -663,7 +673,7 @@ module tkn_top (
   assign sfb_llr_rd_en = 1'b0;
   assign sfb_llr_rd_idx = {TKN_LUT_W{1'b0}};
   assign unused_reg_table_ports = ^{reg_retry_rd_data, reg_llr_rd_data, reg_bf_thr_wr_en,
-                                    reg_bf_thr_wr_idx, reg_bf_thr_wr_data};
+                                    reg_bf_thr_wr_idx, reg_bf_thr_wr_data, rst_ready};
 
   // Request port, tags, recovery ladder and completion decisions
   tkn_rrs #(

@@ -182,7 +182,7 @@ module tb_reg;
   wire [119:0] reg_bf_thr;
   wire reg_out_stats_clear;
   wire [3:0] reg_out_cnt_idx;
-  wire [31:0] out_reg_cnt_data;
+  logic [31:0] out_reg_cnt_data;
   wire reg_out_cpl_event;
   wire [3:0] reg_out_cpl_status;
   wire [14:0] reg_out_cpl_corr;
@@ -235,7 +235,7 @@ module tb_reg;
   wire [AW-1:0] reg_scratch_addr;
   wire reg_sfb_bin_clear;
   wire [3:0] reg_sfb_bin_idx;
-  wire [31:0] sfb_reg_bin_data;
+  logic [31:0] sfb_reg_bin_data;
   wire [4:0] reg_rlt_shift;
   wire reg_rlt_flush;
   wire [2:0] reg_rlt_flush_die;
@@ -243,13 +243,31 @@ module tb_reg;
   wire reg_rlt_age_now;
   logic rlt_reg_busy = 1'b0;
   logic [447:0] rrs_reg_learned = '0;
+  wire [3:0] reg_rrs_learned_idx;
+  logic [31:0] rrs_reg_learned_data;
 
-  // Bin counter read port stand-in: a recognizable value per index, zero when off
+  // Read port stand-ins of the units, each answering from its own register a
+  // cycle after the index: a recognizable value per index, zero after a clear.
+  // The bin counters read zero while bin_data_on is clear.
   bit bin_data_on = 1'b0;
-  assign sfb_reg_bin_data = bin_data_on ? {16'hB1B0, 12'd0, reg_sfb_bin_idx} : 32'd0;
+  bit counters_cleared = 1'b0;
+  bit bins_cleared = 1'b0;
 
-  // Counter read port stand-in: a recognizable value per index
-  assign out_reg_cnt_data = {16'hC0DE, 12'd0, reg_out_cnt_idx};
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      counters_cleared <= 1'b0;
+      bins_cleared <= 1'b0;
+    end else begin
+      if (reg_out_stats_clear) counters_cleared <= 1'b1;
+      if (reg_sfb_bin_clear) bins_cleared <= 1'b1;
+    end
+    out_reg_cnt_data <= counters_cleared ? 32'd0 : {16'hC0DE, 12'd0, reg_out_cnt_idx};
+    sfb_reg_bin_data <= (bin_data_on && !bins_cleared) ? {16'hB1B0, 12'd0, reg_sfb_bin_idx} :
+        32'd0;
+    rrs_reg_learned_data <= reg_rrs_learned_idx[0] ?
+        {8'd0, rrs_reg_learned[56*reg_rrs_learned_idx[3:1]+32+:24]} :
+        rrs_reg_learned[56*reg_rrs_learned_idx[3:1]+:32];
+  end
 
   tkn_reg #(
       .TKN_SOFT  (1),
@@ -258,7 +276,6 @@ module tb_reg;
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
-      .rst_ready          (rst_n),
       .paddr              (paddr),
       .psel               (psel),
       .penable            (penable),
@@ -421,7 +438,97 @@ module tb_reg;
       .reg_rlt_age_period (reg_rlt_age_period),
       .reg_rlt_age_now    (reg_rlt_age_now),
       .rlt_reg_busy       (rlt_reg_busy),
-      .rrs_reg_learned    (rrs_reg_learned)
+      .reg_rrs_learned_idx(reg_rrs_learned_idx),
+      .rrs_reg_learned_data(rrs_reg_learned_data)
+  );
+
+  // A build without the soft units, on the APB pins while soft0_on is set
+  bit soft0_on = 1'b0;
+  wire psel_soft0 = psel && soft0_on;
+  wire [31:0] prdata_soft0;
+  wire pready_soft0;
+  wire pslverr_soft0;
+
+  tkn_reg #(
+      .TKN_SOFT  (0),
+      .TKN_RLT   (1),
+      .TKN_ADDR_W(AW)
+  ) dut_soft0 (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .paddr               (paddr),
+      .psel                (psel_soft0),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .pprot               (pprot),
+      .prdata              (prdata_soft0),
+      .pready              (pready_soft0),
+      .pslverr             (pslverr_soft0),
+      .m_axi_awready       (1'b0),
+      .m_axi_wready        (1'b0),
+      .m_axi_bid           (4'd0),
+      .m_axi_bresp         (2'd0),
+      .m_axi_bvalid        (1'b0),
+      .m_axi_arready       (1'b0),
+      .m_axi_rid           (4'd0),
+      .m_axi_rdata         (64'd0),
+      .m_axi_rresp         (2'd0),
+      .m_axi_rlast         (1'b0),
+      .m_axi_rvalid        (1'b0),
+      .rrs_reg_job_ready   (1'b0),
+      .rrs_jt_id           (5'd0),
+      .ing_jt_id           (5'd0),
+      .out_jt_id           (5'd0),
+      .rrs_reg_cpl_valid   (1'b0),
+      .rrs_reg_cpl_job     (5'd0),
+      .rrs_reg_cpl_cw      (3'd0),
+      .rrs_reg_cpl_status  (4'd0),
+      .rrs_reg_cpl_flags   (5'd0),
+      .rrs_reg_cpl_decoder (2'd0),
+      .rrs_reg_cpl_corr    (15'd0),
+      .rrs_reg_cpl_iters   (5'd0),
+      .rrs_reg_cpl_reads   (5'd0),
+      .rrs_reg_cpl_code    (8'd0),
+      .rrs_reg_cpl_offsets (56'd0),
+      .out_reg_ar_valid    (1'b0),
+      .out_reg_ar_addr     ({AW{1'b0}}),
+      .out_reg_ar_len      (4'd0),
+      .out_reg_r_ready     (1'b1),
+      .out_reg_aw_valid    (1'b0),
+      .out_reg_aw_addr     ({AW{1'b0}}),
+      .out_reg_aw_len      (4'd0),
+      .out_reg_w_valid     (1'b0),
+      .out_reg_w_data      (64'd0),
+      .out_reg_w_last      (1'b0),
+      .out_reg_b_ready     (1'b1),
+      .sfb_reg_ar_valid    (1'b0),
+      .sfb_reg_ar_addr     ({AW{1'b0}}),
+      .sfb_reg_ar_len      (4'd0),
+      .sfb_reg_r_ready     (1'b1),
+      .sfb_reg_aw_valid    (1'b0),
+      .sfb_reg_aw_addr     ({AW{1'b0}}),
+      .sfb_reg_aw_len      (4'd0),
+      .sfb_reg_w_valid     (1'b0),
+      .sfb_reg_w_data      (64'd0),
+      .sfb_reg_w_last      (1'b0),
+      .sfb_reg_b_ready     (1'b1),
+      .out_reg_cnt_data    (out_reg_cnt_data),
+      .rrs_reg_busy        (1'b0),
+      .rrs_reg_rctx_busy   (4'd0),
+      .ing_reg_busy        (1'b0),
+      .ing_stream_err      (1'b0),
+      .enc_reg_host_err    (1'b0),
+      .rrs_retry_commit_take(1'b0),
+      .rrs_retry_rd_en     (1'b0),
+      .rrs_retry_rd_kept   (1'b0),
+      .rrs_retry_rd_idx    (4'd0),
+      .sfb_llr_rd_en       (1'b0),
+      .sfb_llr_rd_idx      (3'd0),
+      .sfb_reg_bin_data    (32'hB1B0_FFFF),
+      .rlt_reg_busy        (1'b0),
+      .rrs_reg_learned_data(rrs_reg_learned_data)
   );
 
   // Results
@@ -2134,20 +2241,18 @@ module tb_reg;
     expect_eq("STATUS at the end", data, 32'h1);
   endtask
 
-  // Release reset at a clock edge. Every ready but PREADY stays low in the
-  // first cycle after the release. PREADY follows the synchronizer's ready
-  // copy, which the testbench ties to the reset it drives, so it rises with
-  // the release and an access completes from the next edge on.
+  // Release reset at a clock edge. Every ready stays low in the first cycle
+  // after the release, and PREADY rises only to end an access.
   task automatic release_reset();
     rst_n <= 1'b1;
     #1;
-    expect_eq("pready in the first cycle after reset", pready, 1);
+    expect_eq("pready in the first cycle after reset", pready, 0);
     expect_eq("completion ready in the first cycle after reset", reg_rrs_cpl_ready, 0);
     expect_eq("AXI read ready in the first cycle after reset", m_axi_rready, 0);
     expect_eq("AXI write response ready in the first cycle after reset", m_axi_bready, 0);
     @(posedge clk);
     #1;
-    expect_eq("pready from the first edge after reset", pready, 1);
+    expect_eq("pready without an access", pready, 0);
   endtask
 
   // Offer every request in reset and check that none is taken
@@ -2392,7 +2497,9 @@ module tb_reg;
     penable <= 1'b1;
     rst_n   <= 1'b1;
     @(posedge clk);
-    expect_eq("pready in the first cycle after reset", pready, 1);
+    expect_eq("pready in the first cycle after reset", pready, 0);
+    @(posedge clk);
+    expect_eq("pready in the second cycle after reset", pready, 1);
     expect_eq("ERASE_THR right after reset", prdata, 128);
     psel <= 1'b0;
     penable <= 1'b0;
@@ -2712,10 +2819,21 @@ module tb_reg;
     logic [31:0] data;
     logic [31:0] read_data;
     bit error;
+    int waits;
   } pin_transfer_t;
+
+  // Wait states by address range, as the register map gives them
+  function automatic int wait_states(logic [11:0] address);
+    logic [11:0] offset = {address[11:2], 2'b00};
+    if (offset >= R_LEARNED && offset < R_LEARNED + 12'h040) return 2;
+    if (offset >= R_CNT && offset < R_CNT + 12'h038) return 2;
+    if (offset >= R_BIN && offset < R_BIN + 12'h040) return 2;
+    return 0;
+  endfunction
 
   task automatic pin_transfers(ref pin_transfer_t transfers[$]);
     foreach (transfers[index]) begin
+      int waits = 0;
       psel <= 1'b1;
       penable <= 1'b0;
       pwrite <= transfers[index].write;
@@ -2727,9 +2845,17 @@ module tb_reg;
       expect_eq("pslverr in a setup phase", pslverr, 0);
       penable <= 1'b1;
       @(posedge clk);
-      expect_eq("pready in an access phase", pready, 1);
+      while (!pready && waits < 16) begin
+        expect_eq("prdata in a wait state", prdata, 0);
+        expect_eq("pslverr in a wait state", pslverr, 0);
+        waits++;
+        @(posedge clk);
+      end
+      expect_eq($sformatf("wait states of 0x%03h", transfers[index].addr), waits,
+                wait_states(transfers[index].addr));
       transfers[index].read_data = prdata;
       transfers[index].error = pslverr;
+      transfers[index].waits = waits;
     end
     psel <= 1'b0;
     penable <= 1'b0;
@@ -2955,6 +3081,176 @@ module tb_reg;
     if (thr_writes_checked == 0) fail("no threshold write forward checked");
   endtask
 
+  // Remote ranges: wait states, a reset inside an access, an absent unit and
+  // the retry shadow held while a commit is pending
+
+  function automatic logic [31:0] remote_value(logic [11:0] address);
+    logic [11:0] offset = {address[11:2], 2'b00};
+    logic [3:0] index = offset[5:2];
+    if (offset >= R_CNT && offset < R_CNT + 12'h038) return {16'hC0DE, 12'd0, index};
+    if (offset >= R_BIN && offset < R_BIN + 12'h040) return {16'hB1B0, 12'd0, index};
+    if (index[0]) return {8'd0, rrs_reg_learned[56*index[3:1]+32+:24]};
+    return rrs_reg_learned[56*index[3:1]+:32];
+  endfunction
+
+  // Drive one read, with a reset over two cycles from the given cycle of the
+  // access (0 setup, 1 and 2 the wait states), and count the cycles from the
+  // release to PREADY
+  task automatic read_across_reset(logic [11:0] address, int reset_at, output logic [31:0] data,
+                                   output int cycles);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    paddr <= address;
+    pstrb <= 4'h0;
+    if (reset_at == 0) rst_n <= 1'b0;
+    @(posedge clk);
+    penable <= 1'b1;
+    if (reset_at == 1) rst_n <= 1'b0;
+    @(posedge clk);
+    if (reset_at == 2) rst_n <= 1'b0;
+    @(posedge clk);
+    expect_eq("pready in reset", pready, 0);
+    @(posedge clk);
+    rst_n  <= 1'b1;
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+    end while (!pready && cycles < 16);
+    data = prdata;
+    expect_eq($sformatf("pslverr of 0x%03h across a reset", address), pslverr, 0);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic test_remote();
+    pin_transfer_t transfers[$];
+    logic [11:0] remote[$];
+    logic [31:0] data;
+    int cycles;
+    int waits;
+    longint take_cycle;
+    longint write_cycle;
+
+    apb_stop = 1'b1;
+    bin_data_on = 1'b1;
+    for (int word = 0; word < 14; word++) rrs_reg_learned[32*word+:32] = $urandom;
+    for (int index = 0; index < 14; index++) remote.push_back(R_CNT + 12'(4 * index));
+    for (int word = 0; word < 16; word++) remote.push_back(R_LEARNED + 12'(4 * word));
+    for (int word = 0; word < 16; word++) remote.push_back(R_BIN + 12'(4 * word));
+
+    $display("[%0t] every remote register back to back, two wait states each", $time);
+    transfers.delete();
+    foreach (remote[index]) transfers.push_back(pin_read(remote[index]));
+    pin_transfers(transfers);
+    foreach (transfers[index]) begin
+      expect_eq($sformatf("remote read of 0x%03h", transfers[index].addr),
+                transfers[index].read_data, remote_value(transfers[index].addr));
+      expect_eq($sformatf("remote read error of 0x%03h", transfers[index].addr),
+                transfers[index].error, 0);
+    end
+
+    $display("[%0t] remote and local accesses interleaved, writes to remote ranges", $time);
+    transfers = {pin_read(R_CNT + 12'h00C), pin_read(R_ID), pin_write(R_CNT + 12'h004, 32'hFFFF),
+                 pin_read(R_LEARNED + 12'h014), pin_write(R_BIN + 12'h020, 32'h1234),
+                 pin_read(12'h338), pin_read(R_BIN + 12'h03C), pin_read(R_ERASE_THR)};
+    pin_transfers(transfers);
+    expect_eq("counter 3", transfers[0].read_data, remote_value(R_CNT + 12'h00C));
+    expect_eq("ID between remote reads", transfers[1].read_data, 32'h544B4E31);
+    expect_eq("write to a counter error", transfers[2].error, 0);
+    expect_eq("learned word 5", transfers[3].read_data, remote_value(R_LEARNED + 12'h014));
+    expect_eq("write to a bin counter error", transfers[4].error, 0);
+    expect_eq("unmapped address after the counters", transfers[5].error, 1);
+    expect_eq("BIN_FLIPS[7]", transfers[6].read_data, remote_value(R_BIN + 12'h03C));
+    expect_eq("ERASE_THR after remote reads", transfers[7].read_data, 128);
+
+    $display("[%0t] a reset between the setup phase and PREADY", $time);
+    foreach (remote[index]) begin
+      if (index % 5 != 0) continue;
+      for (int reset_at = 0; reset_at < 3; reset_at++) begin
+        bin_data_on = 1'b1;
+        read_across_reset(remote[index], reset_at, data, cycles);
+        expect_eq($sformatf("0x%03h read across a reset at %0d", remote[index], reset_at), data,
+                  remote_value(remote[index]));
+        expect_eq($sformatf("cycles from the release to PREADY for 0x%03h", remote[index]),
+                  cycles, 4);
+      end
+    end
+    for (int reset_at = 0; reset_at < 3; reset_at++) begin
+      read_across_reset(R_ERASE_THR, reset_at, data, cycles);
+      expect_eq("ERASE_THR across a reset", data, 128);
+      expect_eq("cycles from the release to PREADY for ERASE_THR", cycles, 2);
+    end
+
+    $display("[%0t] bin counters answered without the soft units", $time);
+    soft0_on = 1'b1;
+    for (int word = 0; word < 16; word += 5) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        logic [11:0] address = (kind == 0) ? R_BIN + 12'(4 * word) : R_CNT + 12'(4 * (word % 14));
+        @(posedge clk);
+        psel <= 1'b1;
+        penable <= 1'b0;
+        pwrite <= 1'b0;
+        paddr <= address;
+        @(posedge clk);
+        penable <= 1'b1;
+        waits = 0;
+        @(posedge clk);
+        while (!pready_soft0 && waits < 16) begin
+          waits++;
+          @(posedge clk);
+        end
+        expect_eq($sformatf("wait states of 0x%03h without the soft units", address), waits, 2);
+        expect_eq($sformatf("0x%03h without the soft units", address), prdata_soft0,
+                  (kind == 0) ? 32'd0 : remote_value(address));
+        expect_eq($sformatf("error of 0x%03h without the soft units", address), pslverr_soft0, 0);
+        psel <= 1'b0;
+        penable <= 1'b0;
+      end
+    end
+    @(posedge clk);
+    soft0_on = 1'b0;
+    bin_data_on = 1'b0;
+
+    $display("[%0t] a retry shadow write waits while a commit is pending", $time);
+    take_auto = 1'b0;
+    apb_stop = 1'b0;
+    wr(R_RETRY + 12'h010, 32'h0A0B0C0D);
+    wr(R_TABLE_COMMIT, 32'h1);
+    transfers = {pin_read(R_RETRY + 12'h010), pin_read(R_TABLE_COMMIT), pin_write(R_LLR, 32'h1),
+                 pin_write(R_RETRY_ACT + 12'h010, 32'h1)};
+    apb_stop = 1'b1;
+    pin_transfers(transfers);
+    expect_eq("shadow read while pending", transfers[0].read_data, 32'h0A0B0C0D);
+    expect_eq("TABLE_COMMIT while pending", transfers[1].read_data, 1);
+    apb_stop = 1'b0;
+    write_cycle = 0;
+    fork
+      begin
+        wr(R_RETRY + 12'h010, 32'h11111111);
+        write_cycle = cycle;
+      end
+      begin
+        wait_cycles(25);
+        if (write_cycle != 0) fail("retry shadow write completed while a commit was pending");
+        take_cycle = cycle;
+        pulse_take();
+      end
+    join
+    if (write_cycle <= take_cycle) fail("retry shadow write completed before the take");
+    rd(R_RETRY_ACT + 12'h010, data);
+    expect_eq("active entry 2 holds the shadow of the commit write", data, 32'h0A0B0C0D);
+    rd(R_RETRY + 12'h010, data);
+    expect_eq("shadow entry 2 after the held write", data, 32'h11111111);
+    take_auto = 1'b1;
+    wr(R_TABLE_COMMIT, 32'h1);
+    wait_commit_taken();
+    rd(R_RETRY_ACT + 12'h010, data);
+    expect_eq("active entry 2 after the next commit", data, 32'h11111111);
+  endtask
+
   // Run one test
 
   initial begin
@@ -2986,6 +3282,7 @@ module tb_reg;
       "cq_halt": test_cq_halt();
       "apb_phases": test_apb_phases();
       "table_ports": test_table_ports();
+      "remote": test_remote();
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(10);
