@@ -114,6 +114,18 @@ module tkn_reg_chk #(
     input logic rrs_retry_commit_take,
 
     // Internal
+    input logic [2:0] arb_ar_valid,
+    input logic [2:0] arb_ar_ready,
+    input logic [3*TKN_ADDR_W-1:0] arb_ar_addr,
+    input logic [11:0] arb_ar_len,
+    input logic [2:0] arb_aw_valid,
+    input logic [2:0] arb_aw_ready,
+    input logic [3*TKN_ADDR_W-1:0] arb_aw_addr,
+    input logic [11:0] arb_aw_len,
+    input logic [2:0] arb_w_valid,
+    input logic [2:0] arb_w_ready,
+    input logic [191:0] arb_w_data,
+    input logic [2:0] arb_w_last,
     input logic jt_admit,
     input logic [4:0] jt_alloc_id,
     input logic [7:0] jt_admit_mask,
@@ -363,6 +375,66 @@ module tkn_reg_chk #(
   assert property (psel && !penable && !remote_window && !(pwrite && retry_window &&
                    reg_retry_commit_pending) |=> pready);
 
+  // Pass every address and data beat of the output unit and the soft
+  // builder through their skid buffers once and in order, at most two held
+  localparam int SKID_W = 65 + TKN_ADDR_W + 4;
+  typedef logic [SKID_W-1:0] skid_beat_t;
+  skid_beat_t skid_q[6][$];
+  logic [5:0] skid_in_fire;
+  logic [5:0] skid_out_fire;
+  skid_beat_t skid_in_beat[6];
+  skid_beat_t skid_out_beat[6];
+
+  always_comb begin
+    for (int client = 1; client < 3; client++) begin
+      automatic int base = 3 * (client - 1);
+      skid_out_fire[base] = arb_ar_valid[client] && arb_ar_ready[client];
+      skid_out_beat[base] = SKID_W'({arb_ar_addr[client*TKN_ADDR_W+:TKN_ADDR_W],
+                                     arb_ar_len[client*4+:4]});
+      skid_out_fire[base+1] = arb_aw_valid[client] && arb_aw_ready[client];
+      skid_out_beat[base+1] = SKID_W'({arb_aw_addr[client*TKN_ADDR_W+:TKN_ADDR_W],
+                                       arb_aw_len[client*4+:4]});
+      skid_out_fire[base+2] = arb_w_valid[client] && arb_w_ready[client];
+      skid_out_beat[base+2] = SKID_W'({arb_w_data[client*64+:64], arb_w_last[client]});
+    end
+    skid_in_fire[0] = out_reg_ar_valid && reg_out_ar_ready;
+    skid_in_beat[0] = SKID_W'({out_reg_ar_addr, out_reg_ar_len});
+    skid_in_fire[1] = out_reg_aw_valid && reg_out_aw_ready;
+    skid_in_beat[1] = SKID_W'({out_reg_aw_addr, out_reg_aw_len});
+    skid_in_fire[2] = out_reg_w_valid && reg_out_w_ready;
+    skid_in_beat[2] = SKID_W'({out_reg_w_data, out_reg_w_last});
+    skid_in_fire[3] = sfb_reg_ar_valid && reg_sfb_ar_ready;
+    skid_in_beat[3] = SKID_W'({sfb_reg_ar_addr, sfb_reg_ar_len});
+    skid_in_fire[4] = sfb_reg_aw_valid && reg_sfb_aw_ready;
+    skid_in_beat[4] = SKID_W'({sfb_reg_aw_addr, sfb_reg_aw_len});
+    skid_in_fire[5] = sfb_reg_w_valid && reg_sfb_w_ready;
+    skid_in_beat[5] = SKID_W'({sfb_reg_w_data, sfb_reg_w_last});
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int channel = 0; channel < 6; channel++) skid_q[channel].delete();
+    end else begin
+      for (int channel = 0; channel < 6; channel++) begin
+        if (skid_out_fire[channel]) begin
+          a_skid_no_extra :
+          assert (skid_q[channel].size() > 0)
+          else $error("skid buffer %0d passed on a beat it never took", channel);
+          if (skid_q[channel].size() > 0) begin
+            a_skid_in_order :
+            assert (skid_q[channel][0] == skid_out_beat[channel])
+            else $error("skid buffer %0d passed on a beat out of order or changed", channel);
+            void'(skid_q[channel].pop_front());
+          end
+        end
+        if (skid_in_fire[channel]) skid_q[channel].push_back(skid_in_beat[channel]);
+        a_skid_depth :
+        assert (skid_q[channel].size() <= 2)
+        else $error("skid buffer %0d holds %0d beats", channel, skid_q[channel].size());
+      end
+    end
+  end
+
   // Admit only free job-table entries and release only held ones
   logic [JOBS-1:0] held;
   logic [JOBS-1:0][7:0] expected;
@@ -537,6 +609,18 @@ bind tkn_reg tkn_reg_chk #(
     .reg_retry_commit   (reg_retry_commit),
     .reg_retry_commit_pending(reg_retry_commit_pending),
     .rrs_retry_commit_take(rrs_retry_commit_take),
+    .arb_ar_valid       (u_axi.reg_arb_ar_valid),
+    .arb_ar_ready       (u_axi.reg_arb_ar_ready),
+    .arb_ar_addr        (u_axi.reg_arb_ar_addr),
+    .arb_ar_len         (u_axi.reg_arb_ar_len),
+    .arb_aw_valid       (u_axi.reg_arb_aw_valid),
+    .arb_aw_ready       (u_axi.reg_arb_aw_ready),
+    .arb_aw_addr        (u_axi.reg_arb_aw_addr),
+    .arb_aw_len         (u_axi.reg_arb_aw_len),
+    .arb_w_valid        (u_axi.reg_arb_w_valid),
+    .arb_w_ready        (u_axi.reg_arb_w_ready),
+    .arb_w_data         (u_axi.reg_arb_w_data),
+    .arb_w_last         (u_axi.reg_arb_w_last),
     .jt_admit           (jt_admit),
     .jt_alloc_id        (jt_alloc_id),
     .jt_admit_mask      (jt_admit_mask),

@@ -83,6 +83,8 @@ module tkn_reg_axi (
   localparam integer R_FIFO_W = IDW + DW + 2;
   localparam integer B_FIFO_W = IDW + 1;
   localparam integer SLICE_DEPTH = 2;
+  localparam integer SKID_DEPTH = 2;
+  localparam integer CLIENT_OWN = 0;
   localparam integer SLICE_COUNT_W = 2;
   localparam integer WORDER_DEPTH = 4;
   localparam integer WORDER_COUNT_W = 3;
@@ -207,6 +209,91 @@ module tkn_reg_axi (
   assign m_axi_arlock  = 1'b0;
   assign m_axi_arqos   = 4'd0;
 
+  // Put a two-entry skid buffer on the address and write data channels of
+  // every other unit, so that their readies come from registers. The unit's
+  // own ring clients are wired straight to the arbiter.
+  wire [CLIENTS-1:0] reg_arb_ar_valid;
+  wire [CLIENTS-1:0] reg_arb_ar_ready;
+  wire [CLIENTS*AW-1:0] reg_arb_ar_addr;
+  wire [CLIENTS*LENW-1:0] reg_arb_ar_len;
+  wire [CLIENTS-1:0] reg_arb_aw_valid;
+  wire [CLIENTS-1:0] reg_arb_aw_ready;
+  wire [CLIENTS*AW-1:0] reg_arb_aw_addr;
+  wire [CLIENTS*LENW-1:0] reg_arb_aw_len;
+  wire [CLIENTS-1:0] reg_arb_w_valid;
+  wire [CLIENTS-1:0] reg_arb_w_ready;
+  wire [CLIENTS*DW-1:0] reg_arb_w_data;
+  wire [CLIENTS-1:0] reg_arb_w_last;
+
+  genvar client;
+  generate
+    for (client = 0; client < CLIENTS; client = client + 1) begin : g_skid
+      if (client == CLIENT_OWN) begin : g_own
+        assign reg_arb_ar_valid[client] = reg_client_ar_valid[client];
+        assign reg_client_ar_ready[client] = reg_arb_ar_ready[client];
+        assign reg_arb_ar_addr[client*AW+:AW] = reg_client_ar_addr[client*AW+:AW];
+        assign reg_arb_ar_len[client*LENW+:LENW] = reg_client_ar_len[client*LENW+:LENW];
+        assign reg_arb_aw_valid[client] = reg_client_aw_valid[client];
+        assign reg_client_aw_ready[client] = reg_arb_aw_ready[client];
+        assign reg_arb_aw_addr[client*AW+:AW] = reg_client_aw_addr[client*AW+:AW];
+        assign reg_arb_aw_len[client*LENW+:LENW] = reg_client_aw_len[client*LENW+:LENW];
+        assign reg_arb_w_valid[client] = reg_client_w_valid[client];
+        assign reg_client_w_ready[client] = reg_arb_w_ready[client];
+        assign reg_arb_w_data[client*DW+:DW] = reg_client_w_data[client*DW+:DW];
+        assign reg_arb_w_last[client] = reg_client_w_last[client];
+      end else begin : g_unit
+        wire [SLICE_COUNT_W-1:0] reg_ar_count_unused;
+        wire [SLICE_COUNT_W-1:0] reg_aw_count_unused;
+        wire [SLICE_COUNT_W-1:0] reg_w_count_unused;
+
+        tkn_fifo #(
+            .WIDTH(AW + LENW),
+            .DEPTH(SKID_DEPTH)
+        ) u_ar_skid (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .in_valid (reg_client_ar_valid[client]),
+            .in_ready (reg_client_ar_ready[client]),
+            .in_data  ({reg_client_ar_addr[client*AW+:AW], reg_client_ar_len[client*LENW+:LENW]}),
+            .out_valid(reg_arb_ar_valid[client]),
+            .out_ready(reg_arb_ar_ready[client]),
+            .out_data ({reg_arb_ar_addr[client*AW+:AW], reg_arb_ar_len[client*LENW+:LENW]}),
+            .count    (reg_ar_count_unused)
+        );
+
+        tkn_fifo #(
+            .WIDTH(AW + LENW),
+            .DEPTH(SKID_DEPTH)
+        ) u_aw_skid (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .in_valid (reg_client_aw_valid[client]),
+            .in_ready (reg_client_aw_ready[client]),
+            .in_data  ({reg_client_aw_addr[client*AW+:AW], reg_client_aw_len[client*LENW+:LENW]}),
+            .out_valid(reg_arb_aw_valid[client]),
+            .out_ready(reg_arb_aw_ready[client]),
+            .out_data ({reg_arb_aw_addr[client*AW+:AW], reg_arb_aw_len[client*LENW+:LENW]}),
+            .count    (reg_aw_count_unused)
+        );
+
+        tkn_fifo #(
+            .WIDTH(DW + 1),
+            .DEPTH(SKID_DEPTH)
+        ) u_w_skid (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .in_valid (reg_client_w_valid[client]),
+            .in_ready (reg_client_w_ready[client]),
+            .in_data  ({reg_client_w_data[client*DW+:DW], reg_client_w_last[client]}),
+            .out_valid(reg_arb_w_valid[client]),
+            .out_ready(reg_arb_w_ready[client]),
+            .out_data ({reg_arb_w_data[client*DW+:DW], reg_arb_w_last[client]}),
+            .count    (reg_w_count_unused)
+        );
+      end
+    end
+  endgenerate
+
   // Take no request until the first cycle after reset
   reg reg_axi_open_q;
 
@@ -230,10 +317,10 @@ module tkn_reg_axi (
   wire                reg_ar_load;
 
   assign reg_ar_free = !reg_ar_valid_q || m_axi_arready;
-  assign reg_ar_grant = rr_grant(reg_client_ar_valid, reg_ar_last_q);
+  assign reg_ar_grant = rr_grant(reg_arb_ar_valid, reg_ar_last_q);
   assign reg_ar_index = grant_index(reg_ar_grant);
-  assign reg_ar_load = reg_axi_open_q && reg_ar_free && (|reg_client_ar_valid);
-  assign reg_client_ar_ready = reg_ar_load ? reg_ar_grant : {CLIENTS{1'b0}};
+  assign reg_ar_load = reg_axi_open_q && reg_ar_free && (|reg_arb_ar_valid);
+  assign reg_arb_ar_ready = reg_ar_load ? reg_ar_grant : {CLIENTS{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,8 +331,8 @@ module tkn_reg_axi (
       reg_ar_last_q  <= 2'd0;
     end else if (reg_ar_load) begin
       reg_ar_valid_q <= 1'b1;
-      reg_ar_addr_q  <= reg_client_ar_addr[reg_ar_index*AW+:AW];
-      reg_ar_len_q   <= reg_client_ar_len[reg_ar_index*LENW+:LENW];
+      reg_ar_addr_q  <= reg_arb_ar_addr[reg_ar_index*AW+:AW];
+      reg_ar_len_q   <= reg_arb_ar_len[reg_ar_index*LENW+:LENW];
       reg_ar_id_q    <= {ID_READ_GROUP, reg_ar_index};
       reg_ar_last_q  <= reg_ar_index;
     end else if (m_axi_arready) begin
@@ -301,7 +388,6 @@ module tkn_reg_axi (
   assign reg_client_r_last = reg_r_head_last;
 
   // Route read data by ID. A beat with an unknown ID is dropped.
-  genvar client;
   generate
     for (client = 0; client < CLIENTS; client = client + 1) begin : g_r_route
       localparam [CLIENT_W-1:0] INDEX = client;
@@ -332,11 +418,11 @@ module tkn_reg_axi (
   wire [WORDER_COUNT_W-1:0] reg_worder_count_unused;
 
   assign reg_aw_free = !reg_aw_valid_q || m_axi_awready;
-  assign reg_aw_grant = rr_grant(reg_client_aw_valid, reg_aw_last_q);
+  assign reg_aw_grant = rr_grant(reg_arb_aw_valid, reg_aw_last_q);
   assign reg_aw_index = grant_index(reg_aw_grant);
-  assign reg_aw_load = reg_axi_open_q && reg_aw_free && (|reg_client_aw_valid) &&
+  assign reg_aw_load = reg_axi_open_q && reg_aw_free && (|reg_arb_aw_valid) &&
       reg_worder_in_ready;
-  assign reg_client_aw_ready = reg_aw_load ? reg_aw_grant : {CLIENTS{1'b0}};
+  assign reg_arb_aw_ready = reg_aw_load ? reg_aw_grant : {CLIENTS{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,8 +433,8 @@ module tkn_reg_axi (
       reg_aw_last_q  <= 2'd0;
     end else if (reg_aw_load) begin
       reg_aw_valid_q <= 1'b1;
-      reg_aw_addr_q  <= reg_client_aw_addr[reg_aw_index*AW+:AW];
-      reg_aw_len_q   <= reg_client_aw_len[reg_aw_index*LENW+:LENW];
+      reg_aw_addr_q  <= reg_arb_aw_addr[reg_aw_index*AW+:AW];
+      reg_aw_len_q   <= reg_arb_aw_len[reg_aw_index*LENW+:LENW];
       reg_aw_id_q    <= {ID_WRITE_GROUP, reg_aw_index};
       reg_aw_last_q  <= reg_aw_index;
     end else if (m_axi_awready) begin
@@ -396,9 +482,9 @@ module tkn_reg_axi (
     end
   endgenerate
 
-  assign reg_client_w_ready = reg_w_free ? reg_w_select : {CLIENTS{1'b0}};
-  assign reg_w_take = reg_w_free && (|(reg_w_select & reg_client_w_valid));
-  assign reg_w_head_last = reg_client_w_last[reg_worder_head];
+  assign reg_arb_w_ready = reg_w_free ? reg_w_select : {CLIENTS{1'b0}};
+  assign reg_w_take = reg_w_free && (|(reg_w_select & reg_arb_w_valid));
+  assign reg_w_head_last = reg_arb_w_last[reg_worder_head];
   assign reg_worder_pop = reg_w_take && reg_w_head_last;
 
   always @(posedge clk or negedge rst_n) begin
@@ -408,7 +494,7 @@ module tkn_reg_axi (
       reg_w_last_q  <= 1'b0;
     end else if (reg_w_take) begin
       reg_w_valid_q <= 1'b1;
-      reg_w_data_q  <= reg_client_w_data[reg_worder_head*DW+:DW];
+      reg_w_data_q  <= reg_arb_w_data[reg_worder_head*DW+:DW];
       reg_w_last_q  <= reg_w_head_last;
     end else if (m_axi_wready) begin
       reg_w_valid_q <= 1'b0;
@@ -490,6 +576,8 @@ module tkn_reg_axi (
   end
 
   assign reg_axi_busy = (reg_rd_outstanding != {OUTSTANDING_W{1'b0}}) ||
-      (reg_wr_outstanding != {OUTSTANDING_W{1'b0}}) || reg_r_out_valid || reg_b_out_valid;
+      (reg_wr_outstanding != {OUTSTANDING_W{1'b0}}) || reg_r_out_valid || reg_b_out_valid ||
+      (|reg_arb_ar_valid[CLIENTS-1:1]) || (|reg_arb_aw_valid[CLIENTS-1:1]) ||
+      (|reg_arb_w_valid[CLIENTS-1:1]);
 
 endmodule

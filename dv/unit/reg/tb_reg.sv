@@ -3251,6 +3251,83 @@ module tb_reg;
     expect_eq("active entry 2 after the next commit", data, 32'h11111111);
   endtask
 
+  // Client skid buffers: one beat per cycle with the memory always ready, and
+  // every beat through once under random memory readiness
+
+  bit skid_watch = 1'b0;
+  int skid_w_stalls = 0;
+  int skid_ar_stalls = 0;
+  int skid_aw_stalls = 0;
+  int skid_w_beats = 0;
+  longint skid_w_first = -1;
+  longint skid_w_last = -1;
+
+  always @(posedge clk) begin
+    if (skid_watch && rst_n) begin
+      if (sfb_reg_w_valid && !reg_sfb_w_ready) skid_w_stalls++;
+      if (sfb_reg_ar_valid && !reg_sfb_ar_ready) skid_ar_stalls++;
+      if (sfb_reg_aw_valid && !reg_sfb_aw_ready) skid_aw_stalls++;
+      if (m_axi_wvalid && m_axi_wready) begin
+        if (skid_w_first < 0) skid_w_first = cycle;
+        skid_w_last = cycle;
+        skid_w_beats++;
+      end
+    end
+  end
+
+  task automatic test_skid(int seed);
+    $display("[%0t] soft builder spill and read-back with the memory always ready", $time);
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    r_valid_pct = 100;
+    b_delay_max = 0;
+    sfb_valid_pct = 100;
+    sfb_ready_pct = 100;
+    wait_cycles(4);
+    skid_watch = 1'b1;
+    sfb_spill(870, -1, -1);
+    skid_watch = 1'b0;
+    // Write addresses run ahead of the data only as far as the write order
+    // queue allows, so their stalls are reported and not limited
+    $display("[%0t] %0d write beats in %0d cycles, stalls: W %0d, AW %0d, AR %0d", $time,
+             skid_w_beats, skid_w_last - skid_w_first + 1, skid_w_stalls, skid_aw_stalls,
+             skid_ar_stalls);
+    expect_eq("write beats of the spill", skid_w_beats, 870);
+    expect_eq("cycles of the spill's write beats", skid_w_last - skid_w_first + 1, 870);
+    expect_eq("soft builder write data stalls", skid_w_stalls, 0);
+    expect_eq("soft builder read address stalls", skid_ar_stalls, 0);
+
+    $display("[%0t] both clients and the rings under random memory readiness", $time);
+    start_traffic(4, 6);
+    out_share_pct = 100;
+    fork
+      host_run(3000000, 40, 0, 10, 8);
+      begin
+        while (host_running || host_start) begin
+          ar_ready_pct = $urandom_range(60, 5);
+          aw_ready_pct = $urandom_range(60, 5);
+          w_ready_pct = $urandom_range(60, 5);
+          r_valid_pct = $urandom_range(100, 10);
+          wait_cycles($urandom_range(300, 20));
+        end
+      end
+      begin
+        wait_cycles(10);
+        while (host_running || host_start) begin
+          sfb_valid_pct = $urandom_range(100, 50);
+          sfb_ready_pct = $urandom_range(100, 50);
+          sfb_spill($urandom_range(300, 1), -1, -1);
+        end
+      end
+    join
+    ar_ready_pct = 70;
+    aw_ready_pct = 70;
+    w_ready_pct = 70;
+    r_valid_pct = 70;
+    finish_traffic();
+  endtask
+
   // Run one test
 
   initial begin
@@ -3283,6 +3360,7 @@ module tb_reg;
       "apb_phases": test_apb_phases();
       "table_ports": test_table_ports();
       "remote": test_remote();
+      "skid": test_skid(seed);
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(10);
