@@ -48,7 +48,8 @@ module tkn_sfb_chk (
     queue_pop,
     queue_count,
     pass_start,
-    commit_active
+    commit_active,
+    counter_value
 );
 
   parameter integer TKN_ADDR_W = 40;
@@ -111,6 +112,7 @@ module tkn_sfb_chk (
   input logic [1:0] queue_count;
   input logic pass_start;
   input logic commit_active;
+  input logic [31:0] counter_value;
 
   logic conv_fire;
   logic aw_fire;
@@ -447,20 +449,18 @@ module tkn_sfb_chk (
         sfb_rrs_rb_missing
     );
 
-  // Counters move only in a commit or by a clear
+  // Counters move only in a commit or by a clear, and a read answers one
+  // cycle after its index
   a_counters_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && $stable(
-      reg_sfb_bin_idx
-  ) && !$past(
-      commit_active
-  ) && !$past(
-      reg_sfb_bin_clear
-  ) |-> $stable(
-      sfb_reg_bin_data
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n, 2) && $past(reg_sfb_bin_idx) == $past(reg_sfb_bin_idx, 2) &&
+      !$past(commit_active, 2) && !$past(reg_sfb_bin_clear, 2) |-> $stable(sfb_reg_bin_data))
   else $error("tkn_sfb_chk: bin counter changed outside a commit");
+
+  a_counter_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> sfb_reg_bin_data == $past(counter_value))
+  else $error("tkn_sfb_chk: bin counter read does not hold the counter of the last index");
 
   a_commit_in_rb :
   assert property (@(posedge clk) disable iff (!rst_n) commit_active |-> rb_open && !pass_err)
@@ -536,5 +536,6 @@ bind tkn_sfb tkn_sfb_chk #(
     .queue_pop         (u_spill.sfb_pop),
     .queue_count       (sfb_queue_count),
     .pass_start        (sfb_pass_start),
-    .commit_active     (u_stats.sfb_commit_active)
+    .commit_active     (u_stats.sfb_commit_active),
+    .counter_value     (u_stats.sfb_counter[reg_sfb_bin_idx])
 );

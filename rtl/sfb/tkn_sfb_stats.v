@@ -48,7 +48,7 @@ module tkn_sfb_stats (
   output reg [TKN_CORR_W-1:0] corr;
   input wire reg_sfb_bin_clear;
   input wire [TKN_BIN_IDX_W-1:0] reg_sfb_bin_idx;
-  output wire [CNT_W-1:0] sfb_reg_bin_data;
+  output reg [CNT_W-1:0] sfb_reg_bin_data;
 
   // Balanced count of 22 bits: full adders on triples, then a small tree
   function [BEAT_COUNT_W-1:0] count_lanes;
@@ -239,6 +239,13 @@ module tkn_sfb_stats (
     end
   end
 
-  assign sfb_reg_bin_data = sfb_counter[reg_sfb_bin_idx];
+  // Answer the counter read from a register, one cycle after its index
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfb_reg_bin_data <= {CNT_W{1'b0}};
+    end else begin
+      sfb_reg_bin_data <= sfb_counter[reg_sfb_bin_idx];
+    end
+  end
 
 endmodule

@@ -367,12 +367,12 @@ module tb_sfb;
   // Expected counters and the statistics of the last read-back
   longint expect_count[COUNTERS];
 
+  // Read the counters back to back, each one cycle after its index
   task automatic read_counters(output longint got[COUNTERS]);
-    for (int index = 0; index < COUNTERS; index++) begin
+    for (int index = 0; index <= COUNTERS; index++) begin
       @(negedge clk);
-      reg_sfb_bin_idx = TKN_BIN_IDX_W'(index);
-      #1;
-      got[index] = longint'(sfb_reg_bin_data);
+      if (index != 0) got[index-1] = longint'(sfb_reg_bin_data);
+      reg_sfb_bin_idx = TKN_BIN_IDX_W'(index % COUNTERS);
     end
   endtask
 
