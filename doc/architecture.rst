@@ -241,9 +241,13 @@ so ``tkn_sfb`` must take a column block every 8 cycles.
      - ``rrs_sfb_conv_valid``, ``sfb_rrs_conv_ready``, ``rrs_sfb_conv_lut``
      - Sent after the last soft read of the sequence has ended (response
        received); ``tkn_sfb`` folds the staging bits, spills the bins, writes
-       the LLRs with the table and ``SCRATCH`` latched at this handshake and
-       then pulses ``sfb_cbm_conv_done``. Ready stays low until every spill
-       write of the previous conversion has been answered
+       the LLRs with ``SCRATCH`` latched at this handshake and then pulses
+       ``sfb_cbm_conv_done``. The ready comes from a flop. It stays low until
+       every spill write of the previous conversion has been answered, and
+       it follows the owner and the soft reads one cycle late. The
+       conversion is therefore never requested in the cycle after a release
+       of the working set, and a soft read that starts in the cycle of the
+       handshake is not taken
    * - Read-back result
      - ``sfb_rrs_rb_valid``, ``sfb_rrs_rb_corr``, ``sfb_rrs_rb_missing``
      - One per read-back; ``corr`` is the corrected-bit count, 0 when
@@ -256,7 +260,7 @@ so ``tkn_sfb`` must take a column block every 8 cycles.
      - ``reg_scratch_addr``, ``reg_llr_act`` (8 x 32), ``reg_sfb_bin_clear``,
        ``reg_sfb_bin_idx`` (4), ``sfb_reg_bin_data`` (32)
      - Index ``b`` reads ``BIN_BITS[b]``, ``8 + b`` reads ``BIN_FLIPS[b]``,
-       combinationally
+       from a register of ``tkn_sfb`` one cycle after the index
 
 Recovery, tracking and tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1016,9 +1020,6 @@ to its read-data register.
    * - ``reg_out_cnt_idx``, ``reg_sfb_bin_idx``
      - 5.25
      - 1.50 from ``paddr``
-   * - ``sfb_rrs_conv_ready``
-     - 5.75
-     - 2.00
    * - ``s_rd_tready``, ``ing_cbm_take``, ``cbm_out_rd_data``, ``cbm_lsd_rd_en``, ``cbm_lsd_rd_col``
      - 6.25
      - 2.50
@@ -1028,7 +1029,7 @@ to its read-data register.
    * - ``jt_rrs_die``, ``jt_rrs_row``, ``jt_rrs_ptype``, ``jt_rrs_mask``, ``jt_rrs_policy``, ``jt_ing_row``
      - 7.00
      - 3.25
-   * - ``out_reg_cnt_data``, ``sfb_reg_bin_data``
+   * - ``out_reg_cnt_data``
      - 8.25
      - 3.00 from the index
    * - ``cnu_rd_msg_s2``, ``cnu_wr_msg_s2``, ``cnu_wr_edge_sign_s2``
@@ -1335,13 +1336,6 @@ of its own too.
      - ``out_cbm_rd_col``
      - ``cbm_lsd_rd_col``
      - A wire, for the same reason
-   * - ``tkn_sfb``
-     - ``cbm_sws_owner``, ``ing_sfb_start``
-     - ``sfb_rrs_conv_ready``
-     - The registered ready is ANDed with these two flop outputs so that it
-       drops in the cycle in which the working set is released or a soft
-       read starts. A registered version could grant one conversion a cycle
-       late into a released working set.
    * - ``tkn_reg``
      - ``rrs_jt_id``
      - ``jt_rrs_die``, ``jt_rrs_row``, ``jt_rrs_ptype``, ``jt_rrs_mask``, ``jt_rrs_policy``
@@ -1386,10 +1380,6 @@ of its own too.
        data at the end of the setup phase. The counter index is PADDR wired
        through ``tkn_reg``, and the counter multiplexer answers in the same
        cycle.
-   * - ``tkn_sfb``
-     - ``reg_sfb_bin_idx``
-     - ``sfb_reg_bin_data``
-     - The same APB read, for the bin counters
    * - ``tkn_reg``
      - ``paddr``
      - ``reg_out_cnt_idx``

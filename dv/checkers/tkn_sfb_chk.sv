@@ -318,10 +318,29 @@ module tkn_sfb_chk (
   ))
   else $error("tkn_sfb_chk: conversion request dropped or changed before it was taken");
 
+  // The ready comes from a flop and follows the working set and the soft
+  // reads one cycle late
   a_conv_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sfb_rrs_conv_ready |-> cbm_sws_owner == TKN_SWS_BUILD && !read_open && !conv_open && !rb_open)
+      sfb_rrs_conv_ready |-> $past(rst_n) && $past(cbm_sws_owner) == TKN_SWS_BUILD &&
+          !$past(ing_sfb_start) && !read_open && !conv_open && !rb_open)
   else $error("tkn_sfb_chk: conversion ready outside an idle build");
+
+  // A grant lands neither in a released working set nor on a soft read that
+  // starts in the same cycle, and the ready drops in the next cycle
+  a_conv_grant_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      conv_fire |-> cbm_sws_owner == TKN_SWS_BUILD)
+  else $error("tkn_sfb_chk: conversion granted in a released working set");
+
+  a_conv_grant_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      conv_fire |-> !ing_sfb_start && !read_open)
+  else $error("tkn_sfb_chk: conversion granted on a soft read");
+
+  a_conv_ready_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) conv_fire |=> !sfb_rrs_conv_ready)
+  else $error("tkn_sfb_chk: conversion ready still high after a grant");
 
   a_conv_done :
   assert property (@(posedge clk) disable iff (!rst_n) sfb_cbm_conv_done |-> conv_open)

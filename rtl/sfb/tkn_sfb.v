@@ -202,6 +202,7 @@ module tkn_sfb (
   // Conversion
   wire sfb_conv_fire;
   reg sfb_conv_ready_q;
+  wire [TKN_LLR_TABLE_W-1:0] sfb_lut_word;
   reg sfb_conv_last_q;
   reg sfb_conv_done_q;
   reg [INIT_TABLE_W-1:0] sfb_conv_table;
@@ -209,7 +210,6 @@ module tkn_sfb (
   reg sfb_conv_issue_done;
   wire sfb_conv_issue;
   wire [2:0] sfb_conv_reserved;
-  wire [TKN_LLR_TABLE_W-1:0] sfb_lut_word;
   reg [INIT_TABLE_W-1:0] sfb_lut_twos;
   reg [MAG_W:0] sfb_lut_magnitude;
   integer bin_index;
@@ -245,7 +245,7 @@ module tkn_sfb (
 
   // Accept soft reads only while the working set is being built
   assign sfb_build_open = (cbm_sws_owner == TKN_SWS_BUILD) && (sfb_state == ST_IDLE);
-  assign sfb_read_start = ing_sfb_start && sfb_build_open;
+  assign sfb_read_start = ing_sfb_start && sfb_build_open && !sfb_conv_fire;
   assign sfb_read_col = ing_sfb_col_valid && sfb_build_open && sfb_read_active;
   assign sfb_read_end = ing_sfb_end && sfb_build_open && sfb_read_active;
   assign sfb_read_reached = sfb_read_col ? ing_sfb_col + 1'b1 : sfb_read_cols;
@@ -472,10 +472,7 @@ module tkn_sfb (
   // Conversion: a read is issued only when its bins will find room in the
   // spill queue, counting the reads still in flight
   assign sfb_conv_fire = rrs_sfb_conv_valid && sfb_rrs_conv_ready;
-  // The registered ready is also gated by the owner and a starting read, so it
-  // drops in the cycle a release takes the working set away
-  assign sfb_rrs_conv_ready = sfb_conv_ready_q && (cbm_sws_owner == TKN_SWS_BUILD) &&
-      !sfb_read_active && !ing_sfb_start;
+  assign sfb_rrs_conv_ready = sfb_conv_ready_q;
   assign sfb_conv_reserved = {1'b0, sfb_queue_count} + {2'b00, sfb_app_v_s1} +
       {2'b00, sfb_app_v_s2} + {2'b00, sfb_app_v_s3};
   assign sfb_conv_issue = (sfb_state == ST_CONV) && !sfb_conv_issue_done &&
@@ -483,6 +480,11 @@ module tkn_sfb (
   assign sfb_queue_push = sfb_app_v_s3 && (sfb_app_kind_s3 == KIND_CONV);
   assign sfb_cbm_conv_done = sfb_conv_done_q;
 
+  // The ready comes from a flop, so it sees a release of the working set and
+  // the start of a soft read one cycle late. The requester asks for the
+  // conversion only after its last soft read and never in the cycle after a
+  // release, and a soft read that starts in the cycle of the handshake is
+  // not taken.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sfb_conv_ready_q    <= 1'b0;

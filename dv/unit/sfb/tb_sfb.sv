@@ -623,6 +623,23 @@ module tb_sfb;
     end
   endtask
 
+  // Cycles from each grant to the conversion's first APP read
+  longint grant_cycle = 0;
+  bit grant_waiting = 1'b0;
+  int grant_gap_min = 1 << 30;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_waiting <= 1'b0;
+    end else if (rrs_sfb_conv_valid && sfb_rrs_conv_ready) begin
+      grant_cycle   <= cycle;
+      grant_waiting <= 1'b1;
+    end else if (grant_waiting && sfb_lsd_app_rd_en) begin
+      grant_waiting <= 1'b0;
+      if (int'(cycle - grant_cycle) < grant_gap_min) grant_gap_min = int'(cycle - grant_cycle);
+    end
+  end
+
   // Conversion and read-back figures
   int conversions = 0;
   longint conv_cycles_total = 0;
@@ -818,6 +835,46 @@ module tb_sfb;
     end
   endtask
 
+  // Conversion ready, sampled in the middle of each cycle: it follows the
+  // owner and the soft reads one cycle late, and drops after a grant
+  task automatic check_ready(string what, bit expected);
+    check($sformatf("ready %s", what), sfb_rrs_conv_ready == expected,
+          $sformatf("ready %0d, expected %0d", sfb_rrs_conv_ready, expected));
+  endtask
+
+  task automatic ready_timing();
+    $display("[unit_sfb] conversion ready timing");
+    @(negedge clk);
+    cbm_sws_owner = TKN_SWS_BUILD;
+    check_ready("in the first cycle of BUILD", 1'b0);
+    @(negedge clk);
+    check_ready("one cycle into BUILD", 1'b1);
+    cbm_sws_owner = TKN_SWS_FREE;
+    @(negedge clk);
+    check_ready("one cycle after the release", 1'b0);
+    cbm_sws_owner = TKN_SWS_BUILD;
+    @(negedge clk);
+    check_ready("again one cycle into BUILD", 1'b1);
+    ing_sfb_start = 1'b1;
+    ing_sfb_pair  = '0;
+    @(negedge clk);
+    ing_sfb_start = 1'b0;
+    check_ready("one cycle after a soft read starts", 1'b0);
+    repeat (3) @(negedge clk);
+    check_ready("during a soft read", 1'b0);
+    ing_sfb_end = 1'b1;
+    ing_sfb_end_good = 1'b0;
+    @(negedge clk);
+    ing_sfb_end = 1'b0;
+    check_ready("one cycle after the read ends", 1'b0);
+    @(negedge clk);
+    check_ready("two cycles after the read ends", 1'b1);
+    cbm_sws_owner = TKN_SWS_FREE;
+    @(negedge clk);
+    @(negedge clk);
+    check_ready("with the set free", 1'b0);
+  endtask
+
   // Reset the block and every peer in the middle of a sequence: during the
   // reads, some cycles into the conversion, or some cycles into the read-back.
   // The next sequence starts in the first cycle after reset.
@@ -877,6 +934,7 @@ module tb_sfb;
     rst_n <= 1'b1;
     tick(2);
     check_counters("after reset");
+    ready_timing();
 
     // Each pair count with every table, reset tables first
     $display("[unit_sfb] soft1 to soft3 with every LLR table");
@@ -1038,6 +1096,8 @@ module tb_sfb;
     $display("[unit_sfb] %0d conversions, %0.1f cycles each, shortest %0d (spill %0d beats)",
              conversions, real'(conv_cycles_total) / real'(conversions), conv_cycles_min,
              TKN_SPILL_BEATS);
+    $display("[unit_sfb] first APP read of a conversion %0d cycles after its grant at the earliest",
+             grant_gap_min);
     $display("[unit_sfb] %0d read-backs, %0.1f cycles each", readbacks,
              real'(rb_cycles_total) / real'(readbacks));
     $display("%0d passed, %0d failed", passed, failed);
