@@ -240,9 +240,10 @@ so ``tkn_sfb`` must take a column block every 8 cycles.
    * - Conversion
      - ``rrs_sfb_conv_valid``, ``sfb_rrs_conv_ready``, ``rrs_sfb_conv_lut``
      - Sent after the last soft read of the sequence has ended (response
-       received); ``tkn_sfb`` folds the staging bits, spills the bins, writes
-       the LLRs with ``SCRATCH`` latched at this handshake and then pulses
-       ``sfb_cbm_conv_done``. The ready comes from a flop. It stays low until
+       received); ``tkn_sfb`` reads the LLR table, folds the staging bits,
+       spills the bins, writes the LLRs with ``SCRATCH`` latched at this
+       handshake and then pulses ``sfb_cbm_conv_done``. The ready comes from
+       a flop. It drops after the handshake and stays low until
        every spill write of the previous conversion has been answered, and
        it follows the owner and the soft reads one cycle late. The
        conversion is therefore never requested in the cycle after a release
@@ -256,8 +257,14 @@ so ``tkn_sfb`` must take a column block every 8 cycles.
      - ``sfb_reg_aw_*``, ``sfb_reg_w_*``, ``reg_sfb_b_*``, ``sfb_reg_ar_*``,
        ``reg_sfb_r_*``
      - The same signals and rules as the output unit's client
+   * - LLR table read
+     - ``sfb_llr_rd_en``, ``sfb_llr_rd_idx`` (3), ``reg_llr_rd_data`` (32)
+     - One read of the active table of the conversion, in the cycle after
+       the handshake. ``tkn_sfb`` loads the answer into its own table
+       register in the next cycle and issues the first column's APP read
+       after that
    * - Settings and counters
-     - ``reg_scratch_addr``, ``reg_llr_act`` (8 x 32), ``reg_sfb_bin_clear``,
+     - ``reg_scratch_addr``, ``reg_sfb_bin_clear``,
        ``reg_sfb_bin_idx`` (4), ``sfb_reg_bin_data`` (32)
      - Index ``b`` reads ``BIN_BITS[b]``, ``8 + b`` reads ``BIN_FLIPS[b]``,
        from a register of ``tkn_sfb`` one cycle after the index

@@ -15,6 +15,8 @@ module tkn_sfb_chk (
     rrs_sfb_conv_valid,
     sfb_rrs_conv_ready,
     rrs_sfb_conv_lut,
+    sfb_llr_rd_en,
+    sfb_llr_rd_idx,
     sfb_cbm_conv_done,
     cbm_sfb_rb_start,
     sfb_cbm_rb_done,
@@ -49,7 +51,8 @@ module tkn_sfb_chk (
     queue_count,
     pass_start,
     commit_active,
-    counter_value
+    counter_value,
+    conv_issue
 );
 
   parameter integer TKN_ADDR_W = 40;
@@ -78,6 +81,8 @@ module tkn_sfb_chk (
   input logic rrs_sfb_conv_valid;
   input logic sfb_rrs_conv_ready;
   input logic [TKN_LUT_W-1:0] rrs_sfb_conv_lut;
+  input logic sfb_llr_rd_en;
+  input logic [TKN_LUT_W-1:0] sfb_llr_rd_idx;
   input logic sfb_cbm_conv_done;
   input logic cbm_sfb_rb_start;
   input logic sfb_cbm_rb_done;
@@ -113,6 +118,7 @@ module tkn_sfb_chk (
   input logic pass_start;
   input logic commit_active;
   input logic [31:0] counter_value;
+  input logic conv_issue;
 
   logic conv_fire;
   logic aw_fire;
@@ -342,6 +348,36 @@ module tkn_sfb_chk (
   assert property (@(posedge clk) disable iff (!rst_n) conv_fire |=> !sfb_rrs_conv_ready)
   else $error("tkn_sfb_chk: conversion ready still high after a grant");
 
+  // One table read per grant, in the next cycle, and no conversion read or
+  // ready until the answer is in the table register
+  logic table_pending;
+  logic table_answer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_pending <= 1'b0;
+      table_answer  <= 1'b0;
+    end else begin
+      table_answer <= sfb_llr_rd_en;
+      if (conv_fire) table_pending <= 1'b1;
+      else if (table_answer) table_pending <= 1'b0;
+    end
+  end
+
+  a_llr_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> sfb_llr_rd_en == $past(conv_fire) &&
+          (!sfb_llr_rd_en || sfb_llr_rd_idx == $past(rrs_sfb_conv_lut)))
+  else $error("tkn_sfb_chk: LLR table read not in the cycle after the grant, or of another table");
+
+  a_conv_ready_table :
+  assert property (@(posedge clk) disable iff (!rst_n) sfb_rrs_conv_ready |-> !table_pending)
+  else $error("tkn_sfb_chk: conversion ready before the table is in its register");
+
+  a_conv_first_table :
+  assert property (@(posedge clk) disable iff (!rst_n) conv_issue |-> !table_pending)
+  else $error("tkn_sfb_chk: conversion read before its table is in the register");
+
   a_conv_done :
   assert property (@(posedge clk) disable iff (!rst_n) sfb_cbm_conv_done |-> conv_open)
   else $error("tkn_sfb_chk: conversion done without a conversion");
@@ -522,6 +558,8 @@ bind tkn_sfb tkn_sfb_chk #(
     .rrs_sfb_conv_valid(rrs_sfb_conv_valid),
     .sfb_rrs_conv_ready(sfb_rrs_conv_ready),
     .rrs_sfb_conv_lut  (rrs_sfb_conv_lut),
+    .sfb_llr_rd_en     (sfb_llr_rd_en),
+    .sfb_llr_rd_idx    (sfb_llr_rd_idx),
     .sfb_cbm_conv_done (sfb_cbm_conv_done),
     .cbm_sfb_rb_start  (cbm_sfb_rb_start),
     .sfb_cbm_rb_done   (sfb_cbm_rb_done),
@@ -556,5 +594,6 @@ bind tkn_sfb tkn_sfb_chk #(
     .queue_count       (sfb_queue_count),
     .pass_start        (sfb_pass_start),
     .commit_active     (u_stats.sfb_commit_active),
-    .counter_value     (u_stats.sfb_counter[reg_sfb_bin_idx])
+    .counter_value     (u_stats.sfb_counter[reg_sfb_bin_idx]),
+    .conv_issue        (sfb_conv_issue)
 );

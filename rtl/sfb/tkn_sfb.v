@@ -46,7 +46,9 @@ module tkn_sfb (
     reg_sfb_r_err,
     reg_sfb_r_last,
     reg_scratch_addr,
-    reg_llr_act,
+    sfb_llr_rd_en,
+    sfb_llr_rd_idx,
+    reg_llr_rd_data,
     reg_sfb_bin_clear,
     reg_sfb_bin_idx,
     sfb_reg_bin_data
@@ -79,6 +81,7 @@ module tkn_sfb (
   localparam [2:0] ST_RB_WAIT = 3'd2;
   localparam [2:0] ST_RB_PASS = 3'd3;
   localparam [2:0] ST_COMMIT = 3'd4;
+  localparam [2:0] ST_TABLE = 3'd5;
 
   // APP accesses: centre write, merge of an offset read, conversion, sign load
   localparam [1:0] KIND_CENTRE = 2'd0;
@@ -138,7 +141,9 @@ module tkn_sfb (
   input wire reg_sfb_r_last;
 
   input wire [AW-1:0] reg_scratch_addr;
-  input wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
+  output wire sfb_llr_rd_en;
+  output wire [TKN_LUT_W-1:0] sfb_llr_rd_idx;
+  input wire [TKN_LLR_TABLE_W-1:0] reg_llr_rd_data;
   input wire reg_sfb_bin_clear;
   input wire [TKN_BIN_IDX_W-1:0] reg_sfb_bin_idx;
   output wire [31:0] sfb_reg_bin_data;
@@ -202,7 +207,9 @@ module tkn_sfb (
   // Conversion
   wire sfb_conv_fire;
   reg sfb_conv_ready_q;
-  wire [TKN_LLR_TABLE_W-1:0] sfb_lut_word;
+  reg sfb_llr_rd_en_q;
+  reg [TKN_LUT_W-1:0] sfb_llr_rd_idx_q;
+  reg sfb_llr_load;
   reg sfb_conv_last_q;
   reg sfb_conv_done_q;
   reg [INIT_TABLE_W-1:0] sfb_conv_table;
@@ -450,21 +457,38 @@ module tkn_sfb (
   assign sfb_lsd_app_wr_col = sfb_app_wr_col_s4;
   assign sfb_lsd_app_wr_data = sfb_app_wr_word;
 
-  // Convert the job's table to initial APP values when it is latched. An
-  // entry's magnitude e stays e up to 3 and becomes 2e - 3 above, so the
-  // reliable bins reach 11 while the unreliable ones keep unit steps.
-  assign sfb_lut_word = reg_llr_act[TKN_LLR_TABLE_W*rrs_sfb_conv_lut+:TKN_LLR_TABLE_W];
-
+  // Convert the table to initial APP values as it arrives. An entry's
+  // magnitude e stays e up to 3 and becomes 2e - 3 above, so the reliable
+  // bins reach 11 while the unreliable ones keep unit steps.
   always @(*) begin
     for (bin_index = 0; bin_index < TKN_BINS; bin_index = bin_index + 1) begin
-      sfb_lut_magnitude = {1'b0, sfb_lut_word[TKN_LLR_W*bin_index+:MAG_W]};
+      sfb_lut_magnitude = {1'b0, reg_llr_rd_data[TKN_LLR_W*bin_index+:MAG_W]};
       if (sfb_lut_magnitude > 4'd3) begin
         sfb_lut_magnitude = {sfb_lut_magnitude[MAG_W-1:0], 1'b0} - 4'd3;
       end
-      if (sfb_lut_word[TKN_LLR_W*bin_index+TKN_LLR_W-1]) begin
+      if (reg_llr_rd_data[TKN_LLR_W*bin_index+TKN_LLR_W-1]) begin
         sfb_lut_twos[INIT_W*bin_index+:INIT_W] = {INIT_W{1'b0}} - {1'b0, sfb_lut_magnitude};
       end else begin
         sfb_lut_twos[INIT_W*bin_index+:INIT_W] = {1'b0, sfb_lut_magnitude};
+      end
+    end
+  end
+
+  // Read the conversion's table in the cycle after the handshake, and load
+  // it in the cycle after that, when tkn_reg answers
+  assign sfb_llr_rd_en  = sfb_llr_rd_en_q;
+  assign sfb_llr_rd_idx = sfb_llr_rd_idx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfb_llr_rd_en_q  <= 1'b0;
+      sfb_llr_rd_idx_q <= {TKN_LUT_W{1'b0}};
+      sfb_llr_load     <= 1'b0;
+    end else begin
+      sfb_llr_rd_en_q <= sfb_conv_fire;
+      sfb_llr_load    <= sfb_llr_rd_en_q;
+      if (sfb_conv_fire) begin
+        sfb_llr_rd_idx_q <= rrs_sfb_conv_lut;
       end
     end
   end
@@ -501,8 +525,10 @@ module tkn_sfb (
       // Signal the end one cycle after the last LLR write leaves, as the owner may move then
       sfb_conv_last_q <= sfb_queue_push && (sfb_app_col_s3 == LAST_COL);
       sfb_conv_done_q <= sfb_conv_last_q;
+      if (sfb_llr_load) begin
+        sfb_conv_table <= sfb_lut_twos;
+      end
       if (sfb_conv_fire) begin
-        sfb_conv_table      <= sfb_lut_twos;
         sfb_conv_col        <= {TKN_COL_W{1'b0}};
         sfb_conv_issue_done <= 1'b0;
       end else if (sfb_conv_issue) begin
@@ -533,11 +559,16 @@ module tkn_sfb (
       case (sfb_state)
         ST_IDLE: begin
           if (sfb_conv_fire) begin
-            sfb_state <= ST_CONV;
+            sfb_state <= ST_TABLE;
           end else if (sfb_rb_fire) begin
             sfb_state        <= ST_RB_WAIT;
             sfb_rb_retry     <= 1'b0;
             sfb_rb_missing_q <= 1'b0;
+          end
+        end
+        ST_TABLE: begin
+          if (sfb_llr_load) begin
+            sfb_state <= ST_CONV;
           end
         end
         ST_CONV: begin

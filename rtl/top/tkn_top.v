@@ -652,17 +652,15 @@ module tkn_top (
       .rrs_reg_learned    (rrs_reg_learned)
   );
 
-  // The sequencer and the builder still take the flat tables, so a retry
-  // commit is taken at once and the table read ports stay idle
+  // The sequencer still takes the flat retry table, so a retry commit is
+  // taken at once and the retry read port stays idle
   wire unused_reg_table_ports;
 
   assign rrs_retry_commit_take = reg_retry_commit_pending;
   assign rrs_retry_rd_en = 1'b0;
   assign rrs_retry_rd_kept = 1'b0;
   assign rrs_retry_rd_idx = {TKN_RETRY_IDX_W{1'b0}};
-  assign sfb_llr_rd_en = 1'b0;
-  assign sfb_llr_rd_idx = {TKN_LUT_W{1'b0}};
-  assign unused_reg_table_ports = ^{reg_retry_rd_data, reg_llr_rd_data, reg_bf_thr_wr_en,
+  assign unused_reg_table_ports = ^{reg_retry_rd_data, reg_llr_act, reg_bf_thr_wr_en,
                                     reg_bf_thr_wr_idx, reg_bf_thr_wr_data};
 
   // Request port, tags, recovery ladder and completion decisions
@@ -1072,7 +1070,9 @@ module tkn_top (
           .reg_sfb_r_err      (reg_sfb_r_err),
           .reg_sfb_r_last     (reg_sfb_r_last),
           .reg_scratch_addr   (reg_scratch_addr),
-          .reg_llr_act        (reg_llr_act),
+          .sfb_llr_rd_en      (sfb_llr_rd_en),
+          .sfb_llr_rd_idx     (sfb_llr_rd_idx),
+          .reg_llr_rd_data    (reg_llr_rd_data),
           .reg_sfb_bin_clear  (reg_sfb_bin_clear),
           .reg_sfb_bin_idx    (reg_sfb_bin_idx),
           .sfb_reg_bin_data   (sfb_reg_bin_data)
@@ -1088,7 +1088,7 @@ module tkn_top (
                              sfb_lsd_app_wr_col, sfb_lsd_app_wr_data, reg_sfb_ar_ready,
                              reg_sfb_r_valid, reg_sfb_r_data, reg_sfb_r_err, reg_sfb_r_last,
                              reg_sfb_aw_ready, reg_sfb_w_ready, reg_sfb_b_valid, reg_sfb_b_err,
-                             reg_scratch_addr, reg_llr_act, reg_sfb_bin_clear, reg_sfb_bin_idx};
+                             reg_scratch_addr, reg_llr_rd_data, reg_sfb_bin_clear, reg_sfb_bin_idx};
       assign lsd_cbm_done = 1'b0;
       assign lsd_cbm_done_ok = 1'b0;
       assign lsd_cbm_done_iters = {TKN_ITER_W{1'b0}};
@@ -1100,6 +1100,8 @@ module tkn_top (
       assign sfb_lsd_app_wr_col = {TKN_COL_W{1'b0}};
       assign sfb_lsd_app_wr_data = {TKN_APP_ROW_W{1'b0}};
       assign sfb_rrs_conv_ready = 1'b0;
+      assign sfb_llr_rd_en = 1'b0;
+      assign sfb_llr_rd_idx = {TKN_LUT_W{1'b0}};
       assign sfb_cbm_conv_done = 1'b0;
       assign sfb_cbm_rb_done = 1'b0;
       assign sfb_rrs_rb_valid = 1'b0;

@@ -14,6 +14,8 @@ module tb_sfb;
   localparam int AXI_WRITE_AHEAD = 4;
   localparam int SHOW_LIMIT = 4;
   localparam int LAST_BURST = 1000;
+  localparam int NO_COMMIT = 1000;
+  localparam int GRANT_LEAD = 3;
 
   // Soft read kinds: delivered intact, cut short, too long, or no data at all
   localparam int READ_GOOD = 0;
@@ -37,6 +39,7 @@ module tb_sfb;
     soft_read reads[$];
     int lut;
     bit change_tables;
+    int commit_offset;
     bit decode_ok;
     int decode_cycles;
     bit rb_early;
@@ -110,7 +113,9 @@ module tb_sfb;
   logic reg_sfb_r_err;
   logic reg_sfb_r_last;
   logic [AW-1:0] reg_scratch_addr;
-  logic [TKN_LLR_ALL_W-1:0] reg_llr_act;
+  wire sfb_llr_rd_en;
+  wire [TKN_LUT_W-1:0] sfb_llr_rd_idx;
+  logic [TKN_LLR_TABLE_W-1:0] reg_llr_rd_data;
   logic reg_sfb_bin_clear;
   logic [TKN_BIN_IDX_W-1:0] reg_sfb_bin_idx;
   wire [31:0] sfb_reg_bin_data;
@@ -164,7 +169,9 @@ module tb_sfb;
       .reg_sfb_r_err      (reg_sfb_r_err),
       .reg_sfb_r_last     (reg_sfb_r_last),
       .reg_scratch_addr   (reg_scratch_addr),
-      .reg_llr_act        (reg_llr_act),
+      .sfb_llr_rd_en      (sfb_llr_rd_en),
+      .sfb_llr_rd_idx     (sfb_llr_rd_idx),
+      .reg_llr_rd_data    (reg_llr_rd_data),
       .reg_sfb_bin_clear  (reg_sfb_bin_clear),
       .reg_sfb_bin_idx    (reg_sfb_bin_idx),
       .sfb_reg_bin_data   (sfb_reg_bin_data)
@@ -208,6 +215,24 @@ module tb_sfb;
       if (cbm_sws_owner == TKN_SWS_BUILD) app_mem[sfb_lsd_app_wr_col] <= sfb_lsd_app_wr_data;
       else app_foreign++;
     end
+  end
+
+  // LLR tables of the register block. A commit copies the written tables to
+  // the active ones at the end of its cycle, and the read port answers from
+  // a register in the cycle after the read, with noise in every other cycle.
+  logic [TKN_LLR_ALL_W-1:0] llr_written;
+  logic [TKN_LLR_ALL_W-1:0] llr_active;
+  logic llr_commit = 1'b0;
+
+  function automatic logic [TKN_LLR_TABLE_W-1:0] table_of(logic [TKN_LLR_ALL_W-1:0] tables,
+                                                         int index);
+    return tables[TKN_LLR_TABLE_W*index+:TKN_LLR_TABLE_W];
+  endfunction
+
+  always @(posedge clk) begin
+    if (llr_commit) llr_active <= llr_written;
+    if (sfb_llr_rd_en) reg_llr_rd_data <= table_of(llr_active, int'(sfb_llr_rd_idx));
+    else reg_llr_rd_data <= $urandom;
   end
 
   // Memory behind the AXI client, with backpressure and error injection
@@ -503,6 +528,7 @@ module tb_sfb;
     seq.name = name;
     seq.lut = $urandom_range(TKN_LLR_TABLES - 1, 0);
     seq.change_tables = 1'b0;
+    seq.commit_offset = NO_COMMIT;
     seq.decode_ok = 1'b1;
     seq.decode_cycles = $urandom_range(200, 1);
     seq.rb_early = 1'b0;
@@ -627,6 +653,8 @@ module tb_sfb;
   longint grant_cycle = 0;
   bit grant_waiting = 1'b0;
   int grant_gap_min = 1 << 30;
+  logic [TKN_LLR_TABLE_W-1:0] grant_table;
+  int grants = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -634,6 +662,9 @@ module tb_sfb;
     end else if (rrs_sfb_conv_valid && sfb_rrs_conv_ready) begin
       grant_cycle   <= cycle;
       grant_waiting <= 1'b1;
+      grants++;
+      // A commit in the cycle of the grant or earlier is in the table
+      grant_table   <= table_of(llr_commit ? llr_written : llr_active, int'(rrs_sfb_conv_lut));
     end else if (grant_waiting && sfb_lsd_app_rd_en) begin
       grant_waiting <= 1'b0;
       if (int'(cycle - grant_cycle) < grant_gap_min) grant_gap_min = int'(cycle - grant_cycle);
@@ -647,6 +678,19 @@ module tb_sfb;
   int readbacks = 0;
   longint rb_cycles_total = 0;
 
+  // Spill bookkeeping of a new conversion, once the previous spill is done
+  longint conv_start;
+
+  task automatic start_conversion();
+    conv_start = cycle;
+    spill_epoch++;
+    spill_bursts = 0;
+    spill_w_beats = 0;
+    spill_b_count = 0;
+    pass_count = 0;
+    rb_errors_sent = 0;
+  endtask
+
   // Run one soft codeword from its first read to the end of the read-back
   task automatic run_sequence(sequence_cfg seq, bit start_now = 1'b0);
     logic [TKN_LLR_TABLE_W-1:0] table_word;
@@ -657,7 +701,6 @@ module tb_sfb;
     int corr_expect;
     bit missing_expect;
     int passes_expect;
-    longint conv_start;
     longint rb_start_cycle;
     bit cleared;
     int clear_at;
@@ -681,39 +724,77 @@ module tb_sfb;
       end
     end
 
-    // Conversion with the table latched at the handshake
+    // Conversion, with the table that is active in the cycle after the grant
     tick(seq.conv_gap);
     if (aborted) return;
     spill_err_burst = seq.spill_err_burst;
     rb_err_beat = seq.rb_err_beat;
     spill_base = reg_scratch_addr & ~AW'(7);
-    table_word = reg_llr_act[TKN_LLR_TABLE_W*seq.lut+:TKN_LLR_TABLE_W];
-    rrs_sfb_conv_valid <= 1'b1;
-    rrs_sfb_conv_lut   <= TKN_LUT_W'(seq.lut);
-    conv_start = cycle;
-    tick();
-    while (!sfb_rrs_conv_ready) begin
+    if (seq.commit_offset == NO_COMMIT) begin
+      rrs_sfb_conv_valid <= 1'b1;
+      rrs_sfb_conv_lut   <= TKN_LUT_W'(seq.lut);
+      conv_start = cycle;
       tick();
-      if (aborted) return;
-      if (cycle - conv_start >= WAIT_LIMIT) begin
-        check($sformatf("%s conversion ready", seq.name), 1'b0, "timeout");
-        return;
+      while (!sfb_rrs_conv_ready) begin
+        tick();
+        if (aborted) return;
+        if (cycle - conv_start >= WAIT_LIMIT) begin
+          check($sformatf("%s conversion ready", seq.name), 1'b0, "timeout");
+          return;
+        end
       end
+      if (cycle - conv_start > 16) begin
+        $display("[unit_sfb] %s: conversion waited %0d cycles for the previous spill", seq.name,
+                 cycle - conv_start);
+      end
+      start_conversion();
+      rrs_sfb_conv_valid <= 1'b0;
+      rrs_sfb_conv_lut   <= TKN_LUT_W'($urandom);
+      if (seq.change_tables) begin
+        // Commit in the cycle after the grant, too late for this conversion
+        llr_written <= random_tables();
+        llr_commit  <= 1'b1;
+        tick();
+        if (aborted) return;
+        llr_commit <= 1'b0;
+      end
+    end else begin
+      logic [TKN_LLR_TABLE_W-1:0] old_word;
+      logic [TKN_LLR_TABLE_W-1:0] new_word;
+      logic [TKN_LLR_ALL_W-1:0] tables;
+      int grants_before;
+
+      // Wait for the ready with no request, then grant GRANT_LEAD cycles
+      // later with a commit at the given offset from the grant's cycle
+      for (int waited = 0; !sfb_rrs_conv_ready; waited++) begin
+        tick();
+        if (aborted) return;
+        if (waited >= WAIT_LIMIT) begin
+          check($sformatf("%s conversion ready", seq.name), 1'b0, "timeout");
+          return;
+        end
+      end
+      tables = random_tables();
+      old_word = table_of(llr_active, seq.lut);
+      if (table_of(tables, seq.lut) == old_word) tables[TKN_LLR_TABLE_W*seq.lut] ^= 1'b1;
+      new_word = table_of(tables, seq.lut);
+      grants_before = grants;
+      llr_written <= tables;
+      start_conversion();
+      for (int step = -GRANT_LEAD; step <= GRANT_LEAD; step++) begin
+        llr_commit <= (step == seq.commit_offset);
+        rrs_sfb_conv_valid <= (step == 0);
+        rrs_sfb_conv_lut <= (step == 0) ? TKN_LUT_W'(seq.lut) : TKN_LUT_W'($urandom);
+        tick();
+        if (aborted) return;
+      end
+      llr_commit <= 1'b0;
+      rrs_sfb_conv_valid <= 1'b0;
+      table_word = (seq.commit_offset <= 0) ? new_word : old_word;
+      check($sformatf("%s grant", seq.name), grants == grants_before + 1 &&
+            grant_table == table_word, $sformatf(
+            "%0d grants, table %h, expected %h", grants - grants_before, grant_table, table_word));
     end
-    if (cycle - conv_start > 16) begin
-      $display("[unit_sfb] %s: conversion waited %0d cycles for the previous spill", seq.name,
-               cycle - conv_start);
-    end
-    conv_start = cycle;
-    spill_epoch++;
-    spill_bursts = 0;
-    spill_w_beats = 0;
-    spill_b_count = 0;
-    pass_count = 0;
-    rb_errors_sent = 0;
-    rrs_sfb_conv_valid <= 1'b0;
-    rrs_sfb_conv_lut   <= TKN_LUT_W'($urandom);
-    if (seq.change_tables) reg_llr_act <= random_tables();
     if (chance(30)) reg_scratch_addr <= random_scratch();
     tkn_model_sfb_spill(beats);
     fork
@@ -733,6 +814,7 @@ module tb_sfb;
     tick();
     if (aborted) return;
     cbm_sws_owner <= TKN_SWS_DECODE;
+    if (seq.commit_offset == NO_COMMIT) table_word = grant_table;
     check_llrs(seq.name, table_word);
 
     // A failed decode frees the set with no read-back
@@ -925,7 +1007,8 @@ module tb_sfb;
     buses[4] = '{aw_pct: 100, w_pct: 100, ar_pct: 100, r_pct: 100, b_delay: 4000, r_delay: 2};
     bus = buses[0];
     reg_scratch_addr = random_scratch();
-    reg_llr_act = {TKN_LLR_TABLES{TKN_LLR_RESET}};
+    llr_written = {TKN_LLR_TABLES{TKN_LLR_RESET}};
+    llr_active = {TKN_LLR_TABLES{TKN_LLR_RESET}};
     reg_sfb_bin_idx = '0;
     drive_idle();
     foreach (expect_count[index]) expect_count[index] = 0;
@@ -939,9 +1022,39 @@ module tb_sfb;
     // Each pair count with every table, reset tables first
     $display("[unit_sfb] soft1 to soft3 with every LLR table");
     for (int lut = 0; lut < TKN_LLR_TABLES; lut++) begin
-      if (lut == 1) reg_llr_act = random_tables();
+      if (lut == 1) begin
+        llr_written = random_tables();
+        llr_active  = llr_written;
+      end
       seq = new_sequence($sformatf("soft%0d lut %0d", 1 + lut % 3, lut), 1 + lut % 3);
       seq.lut = lut;
+      run_sequence(seq);
+    end
+
+    // An LLR commit in each cycle around the grant: a commit in the cycle
+    // of the grant or earlier is in the table, a later one is not. The
+    // tables switch between codewords that follow each other closely.
+    $display("[unit_sfb] LLR commit around the grant");
+    for (int offset = -GRANT_LEAD; offset <= GRANT_LEAD; offset++) begin
+      seq = new_sequence($sformatf("commit at grant %0d", offset), 1);
+      for (int r = 1; r < seq.reads.size(); r++) seq.reads[r].kind = READ_FAIL;
+      seq.lut = (offset + GRANT_LEAD) % 2 == 0 ? 2 : 5;
+      seq.commit_offset = offset;
+      seq.decode_ok = 1'b0;
+      seq.decode_cycles = 1;
+      seq.conv_gap = 0;
+      run_sequence(seq);
+    end
+
+    $display("[unit_sfb] back-to-back conversions switching tables");
+    for (int n = 0; n < 4; n++) begin
+      seq = new_sequence($sformatf("back to back %0d", n), 1);
+      for (int r = 1; r < seq.reads.size(); r++) seq.reads[r].kind = READ_FAIL;
+      seq.lut = (n % 2 == 0) ? 5 : 2;
+      seq.change_tables = 1'b1;
+      seq.decode_ok = 1'b0;
+      seq.decode_cycles = 1;
+      seq.conv_gap = 0;
       run_sequence(seq);
     end
 
