@@ -1063,6 +1063,25 @@ check messages within the clipping of ``Q``. For example, the reset table
 ``0xFDB97531`` gives +1, +3, +7, +11 for bins 0 to 3 and -1, -3, -7, -11 for
 bins 4 to 7.
 
+A conversion starts in the cycle t in which the builder accepts the
+sequencer's request (``rrs_sfb_conv_valid`` and ``sfb_rrs_conv_ready`` both
+high). The builder reads the job's active table from ``tkn_reg`` in cycle
+t+1 and holds it in its own register from cycle t+3 until the conversion
+ends. An LLR commit (``COMMIT`` bit 1) whose write lands in cycle t or
+earlier is in that table. A commit that lands in cycle t+1 or later is used
+from the next conversion on.
+
+The builder's ready comes from a flop. It is high in a cycle only if, in the
+previous cycle, the working set was being built, no soft read was in
+progress or starting and every spill write of the previous conversion had
+been answered. It drops in the cycle after the request is accepted and rises
+again only after that conversion has written its last column, so no column
+is converted with an earlier table. Because the ready sees the working set
+and the soft reads one cycle late, the sequencer requests a conversion only
+after the last soft read has ended and never in the cycle after it releases
+the working set. A soft read that starts in the cycle of an accepted request
+is not taken.
+
 Layered min-sum
 ~~~~~~~~~~~~~~~
 
@@ -1583,8 +1602,9 @@ Concurrent requests
        every step that has copied its working offsets keep theirs; tracking
        entries naming a retry entry are invalidated by a sweep
    * - LLR-table commit during a soft decode
-     - The conversion in progress keeps the old table; later conversions
-       use the new one
+     - A conversion uses the tables committed up to the cycle in which it
+       starts (see LLR conversion); later commits take effect at the next
+       conversion
    * - ``SOFT_DELTA`` or ``PAGE_LEVELS`` write during a soft sequence, or
        ``RR_SPLIT`` or ``PAGE_LEVELS`` write during a recovery step
      - The sequence or step keeps the values it latched when it started
