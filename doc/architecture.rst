@@ -1190,11 +1190,11 @@ perimeter that result.
      - 973 (40%)
      - 0.04
    * - ``tkn_sfb``
-     - 2,545
+     - 2,325
      - 0.379
      -
      - 1,008 (40%), set to 1,280
-     - 0.63, then 0.50
+     - 0.58, then 0.45
    * - ``tkn_rrs``
      - 2,955
      - 1.068
