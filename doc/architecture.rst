@@ -240,10 +240,15 @@ so ``tkn_sfb`` must take a column block every 8 cycles.
    * - Conversion
      - ``rrs_sfb_conv_valid``, ``sfb_rrs_conv_ready``, ``rrs_sfb_conv_lut``
      - Sent after the last soft read of the sequence has ended (response
-       received); ``tkn_sfb`` folds the staging bits, spills the bins, writes
-       the LLRs with the table and ``SCRATCH`` latched at this handshake and
-       then pulses ``sfb_cbm_conv_done``. Ready stays low until every spill
-       write of the previous conversion has been answered
+       received); ``tkn_sfb`` reads the LLR table, folds the staging bits,
+       spills the bins, writes the LLRs with ``SCRATCH`` latched at this
+       handshake and then pulses ``sfb_cbm_conv_done``. The ready comes from
+       a flop. It drops after the handshake and stays low until
+       every spill write of the previous conversion has been answered, and
+       it follows the owner and the soft reads one cycle late. The
+       conversion is therefore never requested in the cycle after a release
+       of the working set, and a soft read that starts in the cycle of the
+       handshake is not taken
    * - Read-back result
      - ``sfb_rrs_rb_valid``, ``sfb_rrs_rb_corr``, ``sfb_rrs_rb_missing``
      - One per read-back; ``corr`` is the corrected-bit count, 0 when
@@ -252,11 +257,17 @@ so ``tkn_sfb`` must take a column block every 8 cycles.
      - ``sfb_reg_aw_*``, ``sfb_reg_w_*``, ``reg_sfb_b_*``, ``sfb_reg_ar_*``,
        ``reg_sfb_r_*``
      - The same signals and rules as the output unit's client
+   * - LLR table read
+     - ``sfb_llr_rd_en``, ``sfb_llr_rd_idx`` (3), ``reg_llr_rd_data`` (32)
+     - One read of the active table of the conversion, in the cycle after
+       the handshake. ``tkn_sfb`` loads the answer into its own table
+       register in the next cycle and issues the first column's APP read
+       after that
    * - Settings and counters
-     - ``reg_scratch_addr``, ``reg_llr_act`` (8 x 32), ``reg_sfb_bin_clear``,
+     - ``reg_scratch_addr``, ``reg_sfb_bin_clear``,
        ``reg_sfb_bin_idx`` (4), ``sfb_reg_bin_data`` (32)
      - Index ``b`` reads ``BIN_BITS[b]``, ``8 + b`` reads ``BIN_FLIPS[b]``,
-       combinationally
+       from a register of ``tkn_sfb`` one cycle after the index
 
 Recovery, tracking and tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1016,9 +1027,6 @@ to its read-data register.
    * - ``reg_out_cnt_idx``, ``reg_sfb_bin_idx``
      - 5.25
      - 1.50 from ``paddr``
-   * - ``sfb_rrs_conv_ready``
-     - 5.75
-     - 2.00
    * - ``s_rd_tready``, ``ing_cbm_take``, ``cbm_out_rd_data``, ``cbm_lsd_rd_en``, ``cbm_lsd_rd_col``
      - 6.25
      - 2.50
@@ -1028,7 +1036,7 @@ to its read-data register.
    * - ``jt_rrs_die``, ``jt_rrs_row``, ``jt_rrs_ptype``, ``jt_rrs_mask``, ``jt_rrs_policy``, ``jt_ing_row``
      - 7.00
      - 3.25
-   * - ``out_reg_cnt_data``, ``sfb_reg_bin_data``
+   * - ``out_reg_cnt_data``
      - 8.25
      - 3.00 from the index
    * - ``cnu_rd_msg_s2``, ``cnu_wr_msg_s2``, ``cnu_wr_edge_sign_s2``
@@ -1182,11 +1190,11 @@ perimeter that result.
      - 973 (40%)
      - 0.04
    * - ``tkn_sfb``
-     - 2,545
+     - 2,325
      - 0.379
      -
      - 1,008 (40%), set to 1,280
-     - 0.63, then 0.50
+     - 0.58, then 0.45
    * - ``tkn_rrs``
      - 2,955
      - 1.068
@@ -1335,13 +1343,6 @@ of its own too.
      - ``out_cbm_rd_col``
      - ``cbm_lsd_rd_col``
      - A wire, for the same reason
-   * - ``tkn_sfb``
-     - ``cbm_sws_owner``, ``ing_sfb_start``
-     - ``sfb_rrs_conv_ready``
-     - The registered ready is ANDed with these two flop outputs so that it
-       drops in the cycle in which the working set is released or a soft
-       read starts. A registered version could grant one conversion a cycle
-       late into a released working set.
    * - ``tkn_reg``
      - ``rrs_jt_id``
      - ``jt_rrs_die``, ``jt_rrs_row``, ``jt_rrs_ptype``, ``jt_rrs_mask``, ``jt_rrs_policy``
@@ -1386,10 +1387,6 @@ of its own too.
        data at the end of the setup phase. The counter index is PADDR wired
        through ``tkn_reg``, and the counter multiplexer answers in the same
        cycle.
-   * - ``tkn_sfb``
-     - ``reg_sfb_bin_idx``
-     - ``sfb_reg_bin_data``
-     - The same APB read, for the bin counters
    * - ``tkn_reg``
      - ``paddr``
      - ``reg_out_cnt_idx``
