@@ -884,6 +884,56 @@ bind tkn_rrs_lad tkn_rrs_eng_chk u_rrs_eng_chk (
     .tblq_valid   (rrs_tblq_valid)
 );
 
+// Learned-set read port: the word selected in one cycle is in the register in the next
+module tkn_rrs_learned_chk (
+    clk,
+    rst_n,
+    learned,
+    learned_idx,
+    learned_data
+);
+
+`include "tkn_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [TKN_LEARNED_ALL_W-1:0] learned;
+  input logic [TKN_DIE_W:0] learned_idx;
+  input logic [31:0] learned_data;
+
+  logic [TKN_OFFSETS_W-1:0] set_q;
+  logic hi_q;
+  logic known_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known_q <= 1'b0;
+    end else begin
+      known_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    set_q <= learned[learned_idx[TKN_DIE_W:1]*TKN_OFFSETS_W+:TKN_OFFSETS_W];
+    hi_q  <= learned_idx[0];
+  end
+
+  a_learned_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      known_q |-> learned_data == (hi_q ? {8'd0, set_q[55:32]} : set_q[31:0]))
+  else $error("tkn_rrs_learned_chk: learned word 0x%08h, expected 0x%08h", learned_data,
+              hi_q ? {8'd0, set_q[55:32]} : set_q[31:0]);
+
+endmodule
+
+bind tkn_rrs tkn_rrs_learned_chk u_rrs_learned_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .learned     (rrs_reg_learned),
+    .learned_idx (reg_rrs_learned_idx),
+    .learned_data(rrs_reg_learned_data)
+);
+
 // Learned-set and walk-scan checker of the retry-table unit
 module tkn_rrs_table_chk (
     clk,

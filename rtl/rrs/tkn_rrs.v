@@ -78,6 +78,8 @@ module tkn_rrs (
     reg_page_levels,
     reg_soft_delta,
     rrs_reg_learned,
+    reg_rrs_learned_idx,
+    rrs_reg_learned_data,
     rrs_rlt_lu_valid,
     rlt_rrs_lu_ready,
     rrs_rlt_lu_die,
@@ -142,6 +144,9 @@ module tkn_rrs (
   localparam integer FIRST_W = 1 + TKN_LUT_W + TKN_JOB_W;
   localparam integer FIRST_CNT_W = 6;
   localparam [1:0] PAIRS_AUTO = 2'd3;
+
+  // Learned-set word index: die in the upper bits, LEARNED_HI in bit 0
+  localparam integer LEARNED_IDX_W = TKN_DIE_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -229,6 +234,8 @@ module tkn_rrs (
   input wire [31:0] reg_page_levels;
   input wire [31:0] reg_soft_delta;
   output wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
+  input wire [LEARNED_IDX_W-1:0] reg_rrs_learned_idx;
+  output reg [31:0] rrs_reg_learned_data;
 
   output wire rrs_rlt_lu_valid;
   input wire rlt_rrs_lu_ready;
@@ -717,6 +724,17 @@ module tkn_rrs (
       .wr_cpl_record     (rrs_wr_cpl_record),
       .wr_busy           (rrs_wr_busy)
   );
+
+  // Learned-set word for APB, registered
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_reg_learned_data <= 32'd0;
+    end else if (reg_rrs_learned_idx[0]) begin
+      rrs_reg_learned_data <= {8'd0, rrs_reg_learned[reg_rrs_learned_idx[LEARNED_IDX_W-1:1]*TKN_OFFSETS_W+32+:24]};
+    end else begin
+      rrs_reg_learned_data <= rrs_reg_learned[reg_rrs_learned_idx[LEARNED_IDX_W-1:1]*TKN_OFFSETS_W+:32];
+    end
+  end
 
   assign rrs_reg_busy = rrs_req_busy || rrs_hard_busy || rrs_first_out_valid || rrs_lad_busy || rrs_wr_busy ||
       rrs_reg_cpl_valid;

@@ -286,6 +286,7 @@ module tkn_top (
   wire [31:0] reg_page_levels;
   wire [31:0] reg_soft_delta;
   wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
+  wire [31:0] rrs_reg_learned_data;
   wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
   wire [AW-1:0] reg_scratch_addr;
   wire reg_sfb_bin_clear;
@@ -711,6 +712,8 @@ module tkn_top (
       .reg_page_levels    (reg_page_levels),
       .reg_soft_delta     (reg_soft_delta),
       .rrs_reg_learned    (rrs_reg_learned),
+      .reg_rrs_learned_idx ({(TKN_DIE_W + 1) {1'b0}}),
+      .rrs_reg_learned_data(rrs_reg_learned_data),
       .rrs_rlt_lu_valid   (rrs_rlt_lu_valid),
       .rlt_rrs_lu_ready   (rlt_rrs_lu_ready),
       .rrs_rlt_lu_die     (rrs_rlt_lu_die),
@@ -1165,6 +1168,6 @@ module tkn_top (
 
   // Tracking codes wider than the sequencer's entries
   wire unused_code;
-  assign unused_code = ^rlt_rrs_lu_code[TKN_CODE_W-1:TKN_RLT_CODE_W];
+  assign unused_code = ^{rlt_rrs_lu_code[TKN_CODE_W-1:TKN_RLT_CODE_W], rrs_reg_learned_data};
 
 endmodule

@@ -148,6 +148,8 @@ module tb_rrs #(
   logic [31:0] reg_page_levels;
   logic [31:0] reg_soft_delta;
   wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
+  logic [TKN_DIE_W:0] reg_rrs_learned_idx;
+  wire [31:0] rrs_reg_learned_data;
 
   // Tracking cache
   wire rrs_rlt_lu_valid;
@@ -271,6 +273,8 @@ module tb_rrs #(
       .reg_page_levels    (reg_page_levels),
       .reg_soft_delta     (reg_soft_delta),
       .rrs_reg_learned    (rrs_reg_learned),
+      .reg_rrs_learned_idx (reg_rrs_learned_idx),
+      .rrs_reg_learned_data(rrs_reg_learned_data),
       .rrs_rlt_lu_valid   (rrs_rlt_lu_valid),
       .rlt_rrs_lu_ready   (rlt_rrs_lu_ready),
       .rrs_rlt_lu_die     (rrs_rlt_lu_die),
@@ -1061,6 +1065,7 @@ module tb_rrs #(
   // Testbench step, in the mode of the running case
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    reg_rrs_learned_idx <= (TKN_DIE_W + 1)'(cycle * 7);
     if (!rst_n) begin
       if (m_req_valid || s_rsp_ready || rrs_reg_cpl_valid) begin
         fail_check($sformatf("port open in reset: request valid %0d, response ready %0d, completion valid %0d",
