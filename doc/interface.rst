@@ -840,39 +840,37 @@ first read and can succeed at any step.
    codeword index. Not with ``TKN_SOFT=0``.
 
 Each context keeps its own copy of the seven working offsets. It copies them
-when valley search or a soft sequence starts and uses only that copy for the
-reads of that step and for its completion record. A change to the retry
-table or the die's learned set during the step does not change the step's
-reads.
+when valley search starts and uses only that copy for the reads of that step
+and for its completion record. A change to the retry table or the die's
+learned set during the step does not change the step's reads.
 
-A tried set is the set its read used, even if the retry table is committed
-later in the page's recovery, and both the retry walk and the valley base
-use it so. The sequencer keeps one copy of the retry table of before the
-latest commit for this, which makes a recovery that spans one commit exact.
-In a recovery that spans more, an entry read before two or more commits is
-taken from the active table if an even number of commits followed its read,
-and from the table of before the latest commit if the number is odd. A
-read counts as sent in the first cycle in which it is offered on the request
-port, because the port holds a request unchanged until it is accepted. The
-sequencer sees a commit in the cycle after its access phase, so a commit
-whose access phase ends in the cycle before that first offer, or in the same
-cycle, follows the read.
+The sequencer looks up the retry table in a table unit, one operation at a
+time (see retry-table commits): the expansion of an offset code into its
+offsets, for a tracking read or a valley base, or a scan of the retry walk for
+its next entry. A read carries the offsets that its operation read, and they
+are not read again, whatever commits take effect before its request is
+offered. A scan starts at the entry after the walk's previous retry read
+(entry 0 at the start of the walk) and chooses the first entry below
+``RETRY_MAX`` whose offsets on the page type's levels differ from every tried
+set of the page, all compared on the one table that the scan reads. If no
+such entry is left, the walk ends without that read, which is not counted.
 
-The walk picks each retry read on the retry table that the read is sent
-with, whichever cycle of the walk's comparisons a commit lands in. A retry
-read sent after a commit reads the first entry after the walk's previous
-retry read (from entry 0 at the start of the walk) whose offsets in the new
-table differ from every tried set, and the entries between are skipped. A
-commit that lands during the search for the next walk entry therefore
-restarts that search, and a retry read that has been chosen but not yet
-offered when a commit lands is chosen again. If no untried entry is left,
-the walk ends without that read, which is not counted.
+A tried set is the set its read used. The default levels and the tracking
+set are compared as they were read. A tried retry entry is taken from the
+table by its entry number, and so is the best read of a pilot at a retry
+entry when it becomes the valley base. For this the sequencer keeps one copy
+of the retry table as it was before the latest commit (the kept copy). The
+entry is taken from the active table when no commit, or an even number of
+commits, followed its read, and from the kept copy when the number is odd. A
+recovery in which at most one commit follows each read is therefore exact.
+After two or more, the walk can compare with, and valley search can start
+from, a set that the entry holds now and that was not read.
 
 The repeat of a hard re-read (see read failures during recovery), that of
 the tracking read included, is neither chosen nor expanded again. It sends
-the offsets and the offset code of the read it repeats, whatever commits land
-between the two, and the set of a repeated tracking or retry read stays a
-tried set. For example, a page's tracking entry names retry entry 0, which
+the offsets and the offset code of the read it repeats, whatever commits take
+effect between the two, and the set of a repeated tracking or retry read stays
+a tried set. For example, a page's tracking entry names retry entry 0, which
 holds set F, and the tracking read at F gets a FAIL. A commit then puts an
 untried set M into entry 0 and F into entry 1, before the repeat is sent. The
 page reads the default levels, F, F (the repeat, code 0), M (entry 0) and
@@ -885,13 +883,17 @@ become the best read, and a later read replaces it only with a strictly
 lower weight, so of two reads with equal weight the earlier one is kept.
 Probes and the final valley read never become a best read. A read in which
 the codeword got a FAIL or was not delivered intact leaves its best read
-unchanged.
+unchanged. The offset set of a best read is the one that its request
+carried.
 
 The soft sequence of a codeword is centred on the valley set (offset code
 16) when valley search made its final read. Otherwise it is centred on the
-codeword's own best read, with that read's code and offsets, or, if the
-codeword has none, on the best read of the pilot (see valley search). If the
-pilot has none either, the centre is the default levels (offset code 17).
+codeword's own best read, with that read's code and exactly the offsets that
+its request carried, or, if the codeword has none, on the best read of the
+pilot (see valley search). If the pilot has none either, the centre is the
+default levels (offset code 17). A retry-table commit or a learned-set write
+after the best read never moves the centre, however many of them take effect
+while the codeword waits for the soft decoder.
 
 Offset codes
 ~~~~~~~~~~~~
@@ -991,6 +993,39 @@ response is still accepted. It writes no record and starts no read, the
 read's tag is free from then on, and the page keeps its recovery context
 until it has arrived.
 
+Retry-table commits
+~~~~~~~~~~~~~~~~~~~
+
+Writing 1 to bit 0 of ``TABLE_COMMIT`` makes a retry commit pending. It takes
+effect only between two operations of the sequencer's table unit, which
+serves the retry-table lookups of every page in recovery one at a time: the
+expansion of an offset code, the scan of a retry walk for its next entry, and
+the write of a valley result to a learned set. No operation reads two tables,
+so no scan straddles a commit and no scan is started again. When the commit
+takes effect, the shadow table becomes the active table, the active table
+becomes the kept copy, and the tracking cache starts its commit sweep.
+
+A pending commit takes effect before the table unit starts its next
+operation, and an operation that waits when a commit takes effect starts
+before another commit can take effect, so commits written back to back never
+stop a walk. A commit therefore waits at most for the one operation in
+progress, the longest of which is a scan, and it takes effect at most 80
+cycles after the access phase of its write. Bit 0 of ``TABLE_COMMIT`` reads 1
+while a retry commit is pending, from the cycle after the write's access
+phase until the commit takes effect. A ``TABLE_COMMIT``
+write while a commit is pending makes no second commit. A write to
+``RETRY_LO`` or ``RETRY_HI`` while a commit is pending waits, with ``PREADY``
+low, until the commit has taken effect, so a commit copies exactly the shadow
+table of the time of its ``TABLE_COMMIT`` write and the waiting write goes
+into the next commit.
+
+A commit follows a read when it takes effect after the table operation that
+gave the read its offsets: the expansion of the code of a tracking read, or
+the scan that chose a retry read. The repeat of a read has the operation of
+the read it repeats. The soft centre of a job with a soft policy has the
+expansion of its tracking entry as its operation. The first read and the
+reads of valley search have none, and no commit follows them.
+
 Service bound
 ~~~~~~~~~~~~~
 
@@ -1030,6 +1065,16 @@ the one codeword.
 An offset of a used level is the centre offset plus or minus the delta,
 saturated to -128 and +127; levels the page type does not use are sent as 0.
 The block has at most one soft read outstanding.
+
+The block runs one soft sequence at a time. Pages that reach the soft step,
+and jobs with a soft policy, wait in the order in which they reach it, and
+the codewords of a page follow one another in increasing index. A sequence
+starts when the previous sequence of every page has ended and the sequences
+ahead of it in that order have started, whether or not the soft working set
+is free. It latches ``SOFT_DELTA`` and ``PAGE_LEVELS`` when it starts, then
+waits for the soft working set, and its first request is the centre read.
+Its centre is fixed before it starts (see recovery) and does not change
+while it waits.
 
 A soft read that is not delivered intact counts as a FAIL at its position
 and is not repeated. After the reads, the decoder runs on the LLRs of the
@@ -1128,14 +1173,15 @@ old ones. ``RLT_FLUSH`` starts a sweep that invalidates the 128 entries of one
 die. A retry-table commit starts a sweep that invalidates every entry whose
 code names a retry entry.
 
-An update is dropped when its winning read (for a soft decode, its centre
-set) was sent or copied before a retry-table commit and its code names a
-retry entry, or before an ``RLT_FLUSH`` of its die, since the code may no
-longer name the offsets that were read. The repeat of a hard re-read sends
-the offsets of the read it repeats, so for this rule it counts as sent when
-that read was sent. A repeat that succeeds after a commit therefore updates
-no entry when its code names a retry entry, even if the repeat itself was
-sent after the commit.
+An update whose code names a retry entry is dropped when a retry-table commit
+follows its winning read (for a soft decode, the read or the tracking entry
+that gave its centre) as the recovery section defines it, since the code may
+no longer name the offsets that were read. An update is also dropped when an
+``RLT_FLUSH`` of its die came after its winning read was sent, or, for a soft
+decode, after its sequence started. The repeat of a hard re-read sends the
+offsets of the read it repeats, so for both rules it counts as that read. A
+repeat that succeeds after a commit therefore updates no entry when its code
+names a retry entry, even if the repeat itself was sent after the commit.
 
 Operations meeting on one entry are ordered as follows. A sweep is atomic
 for the entries it covers. While an aging or commit sweep runs, or a flush of
@@ -1391,7 +1437,8 @@ and after a retry-table commit, until the sweep has finished.
    * - 0x1A0
      - ``TABLE_COMMIT``
      - RW
-     - Write: [0] commit the retry table, [1] commit the LLR tables. Read 0
+     - Write: [0] commit the retry table, [1] commit the LLR tables. Read:
+       [0] a retry commit is pending (see retry-table commits), other bits 0
    * - 0x200 + 8e, 0x204 + 8e
      - ``RETRY_ACT_LO[e]``, ``RETRY_ACT_HI[e]``
      - RO
@@ -1577,11 +1624,15 @@ Concurrent requests
    * - ``CTRL.DRAIN`` set while a descriptor fetch is in flight
      - The fetch completes and its job is admitted and run; no further
        fetch starts
-   * - Retry-table commit while reads are in flight
-     - Requests sent after the commit use the new table, except a repeat,
-       which sends the offsets of the read it repeats; earlier requests and
-       every step that has copied its working offsets keep theirs; tracking
-       entries naming a retry entry are invalidated by a sweep
+   * - Retry-table commit while pages are in recovery
+     - Takes effect between two operations of the sequencer's table unit, at
+       most 80 cycles after its write; every read keeps the offsets that its
+       table operation gave it, a repeat those of the read it repeats, and a
+       soft centre those of its best read; tracking entries naming a retry
+       entry are invalidated by a sweep
+   * - ``RETRY_LO`` or ``RETRY_HI`` write while a retry commit is pending
+     - Waits with ``PREADY`` low until the commit has taken effect and goes
+       into the next commit
    * - LLR-table commit during a soft decode
      - The conversion in progress keeps the old table; later conversions
        use the new one
@@ -1594,8 +1645,8 @@ Concurrent requests
    * - Retry-table commit or ``RLT_FLUSH`` while a recovery read is in
        flight
      - The read's success updates no tracking entry when its code names a
-       retry entry (commit) or its die was flushed; a repeat counts as sent
-       with the read it repeats
+       retry entry and the commit follows the read, or its die was flushed
+       after the read was sent; a repeat counts as the read it repeats
    * - ``BF_THR`` write during a decode
      - Takes effect at the next threshold selection
    * - ``ERASE_THR`` write during a codeword
