@@ -162,7 +162,7 @@ module tkn_rrs (
   input wire [TKN_POLICY_W-1:0] reg_rrs_job_policy;
   input wire [TKN_LUT_W-1:0] reg_rrs_job_lut;
 
-  output wire [TKN_JOB_W-1:0] rrs_jt_id;
+  output reg [TKN_JOB_W-1:0] rrs_jt_id;
   input wire [TKN_DIE_W-1:0] jt_rrs_die;
   input wire [TKN_ROW_W-1:0] jt_rrs_row;
   input wire [TKN_PTYPE_W-1:0] jt_rrs_ptype;
@@ -295,6 +295,14 @@ module tkn_rrs (
   wire rrs_head_auto;
   wire rrs_head_soft;
   wire rrs_head_ok;
+
+  // Job-table read: the id goes out from a flop and its fields come back a cycle later
+  wire rrs_jt_want_valid;
+  wire [TKN_JOB_W-1:0] rrs_jt_want;
+  reg rrs_jt_id_valid;
+  reg rrs_jt_last_valid;
+  reg [TKN_JOB_W-1:0] rrs_jt_last;
+  wire rrs_jt_match;
 
   // Request sources below recovery: hard repeats, then the first queue
   wire rrs_rep_valid;
@@ -454,13 +462,33 @@ module tkn_rrs (
   assign rrs_head_write = rrs_first_out_data[FIRST_W-1];
   assign rrs_head_lut = rrs_first_out_data[TKN_JOB_W+:TKN_LUT_W];
   assign rrs_head_job = rrs_first_out_data[TKN_JOB_W-1:0];
-  assign rrs_jt_id = rrs_rep_valid ? rrs_rep_job : rrs_head_job;
+  assign rrs_jt_want_valid = rrs_rep_valid || rrs_first_out_valid;
+  assign rrs_jt_want = rrs_rep_valid ? rrs_rep_job : rrs_head_job;
+
+  // The fields on jt_rrs_* belong to the id sent two cycles ago. They are used only
+  // when that id was already waiting then, so its entry was written before the read.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_jt_id         <= {TKN_JOB_W{1'b0}};
+      rrs_jt_id_valid   <= 1'b0;
+      rrs_jt_last       <= {TKN_JOB_W{1'b0}};
+      rrs_jt_last_valid <= 1'b0;
+    end else begin
+      rrs_jt_id         <= rrs_jt_want;
+      rrs_jt_id_valid   <= rrs_jt_want_valid;
+      rrs_jt_last       <= rrs_jt_id;
+      rrs_jt_last_valid <= rrs_jt_id_valid;
+    end
+  end
+
+  assign rrs_jt_match = rrs_jt_last_valid && (rrs_jt_last == rrs_jt_want);
   assign rrs_head_hard = !rrs_head_write && (jt_rrs_policy == TKN_POL_HARD);
   assign rrs_head_auto = !rrs_head_write && (jt_rrs_policy == TKN_POL_AUTO);
   assign rrs_head_soft = !rrs_head_write && !rrs_head_hard && !rrs_head_auto;
-  assign rrs_head_ok = rrs_head_hard || (rrs_head_auto && rrs_ctx_free_found) || (rrs_head_write && rrs_wr_free);
+  assign rrs_head_ok = rrs_jt_match && (rrs_head_hard || (rrs_head_auto && rrs_ctx_free_found) ||
+      (rrs_head_write && rrs_wr_free));
 
-  assign rrs_base_valid = rrs_rep_valid || (rrs_first_out_valid && rrs_head_ok);
+  assign rrs_base_valid = rrs_jt_match && (rrs_rep_valid || (rrs_first_out_valid && rrs_head_ok));
   assign rrs_base_program = !rrs_rep_valid && rrs_head_write;
   assign rrs_base_owner = rrs_rep_valid ? OWN_HARD : rrs_head_write ? OWN_WRITE : rrs_head_auto ? OWN_CTX :
       OWN_HARD;
@@ -469,7 +497,8 @@ module tkn_rrs (
   assign rrs_base_mask = rrs_rep_valid ? rrs_rep_mask : jt_rrs_mask;
   assign rrs_rep_ready = rrs_base_grant && rrs_rep_valid;
   assign rrs_first_grant = rrs_base_grant && !rrs_rep_valid;
-  assign rrs_soft_pop = !rrs_rep_valid && rrs_first_out_valid && rrs_head_soft && rrs_ctx_free_found;
+  assign rrs_soft_pop = rrs_jt_match && !rrs_rep_valid && rrs_first_out_valid && rrs_head_soft &&
+      rrs_ctx_free_found;
   assign rrs_first_out_ready = rrs_first_grant || rrs_soft_pop;
   assign rrs_wr_alloc_valid = rrs_first_grant && rrs_head_write;
   assign rrs_alloc_push = (rrs_first_grant && rrs_head_auto) || rrs_soft_pop;

@@ -71,11 +71,20 @@ module tb_rrs #(
   logic [TKN_PTYPE_W-1:0] table_ptype[TKN_JOBS];
   logic [TKN_MASK_W-1:0] table_mask[TKN_JOBS];
   logic [TKN_POLICY_W-1:0] table_policy[TKN_JOBS];
-  wire [TKN_DIE_W-1:0] jt_rrs_die = table_die[rrs_jt_id];
-  wire [TKN_ROW_W-1:0] jt_rrs_row = table_row[rrs_jt_id];
-  wire [TKN_PTYPE_W-1:0] jt_rrs_ptype = table_ptype[rrs_jt_id];
-  wire [TKN_MASK_W-1:0] jt_rrs_mask = table_mask[rrs_jt_id];
-  wire [TKN_POLICY_W-1:0] jt_rrs_policy = table_policy[rrs_jt_id];
+  logic [TKN_DIE_W-1:0] jt_rrs_die;
+  logic [TKN_ROW_W-1:0] jt_rrs_row;
+  logic [TKN_PTYPE_W-1:0] jt_rrs_ptype;
+  logic [TKN_MASK_W-1:0] jt_rrs_mask;
+  logic [TKN_POLICY_W-1:0] jt_rrs_policy;
+
+  // Registered read of the job table: the fields of an id in the cycle after it
+  always @(posedge clk) begin
+    jt_rrs_die    <= table_die[rrs_jt_id];
+    jt_rrs_row    <= table_row[rrs_jt_id];
+    jt_rrs_ptype  <= table_ptype[rrs_jt_id];
+    jt_rrs_mask   <= table_mask[rrs_jt_id];
+    jt_rrs_policy <= table_policy[rrs_jt_id];
+  end
 
   // Channel request and response
   wire m_req_valid;
