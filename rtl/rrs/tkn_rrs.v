@@ -69,15 +69,18 @@ module tkn_rrs (
     rrs_reg_cpl_reads,
     rrs_reg_cpl_code,
     rrs_reg_cpl_offsets,
-    reg_retry_act,
+    rrs_retry_rd_en,
+    rrs_retry_rd_kept,
+    rrs_retry_rd_idx,
+    reg_retry_rd_data,
+    reg_retry_commit_pending,
+    rrs_retry_commit_take,
     reg_retry_commit,
-    reg_retry_kept,
     reg_rlt_flush,
     reg_rlt_flush_die,
     reg_rr_split,
     reg_page_levels,
     reg_soft_delta,
-    rrs_reg_learned,
     reg_rrs_learned_idx,
     rrs_reg_learned_data,
     rrs_rlt_lu_valid,
@@ -225,15 +228,18 @@ module tkn_rrs (
   output wire [TKN_CODE_W-1:0] rrs_reg_cpl_code;
   output wire [TKN_OFFSETS_W-1:0] rrs_reg_cpl_offsets;
 
-  input wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
+  output wire rrs_retry_rd_en;
+  output wire rrs_retry_rd_kept;
+  output wire [3:0] rrs_retry_rd_idx;
+  input wire [TKN_OFFSETS_W-1:0] reg_retry_rd_data;
+  input wire reg_retry_commit_pending;
+  output wire rrs_retry_commit_take;
   input wire reg_retry_commit;
-  input wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
   input wire reg_rlt_flush;
   input wire [TKN_DIE_W-1:0] reg_rlt_flush_die;
   input wire [31:0] reg_rr_split;
   input wire [31:0] reg_page_levels;
   input wire [31:0] reg_soft_delta;
-  output wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
   input wire [LEARNED_IDX_W-1:0] reg_rrs_learned_idx;
   output reg [31:0] rrs_reg_learned_data;
 
@@ -389,6 +395,9 @@ module tkn_rrs (
   wire [RRS_CPL_W-1:0] rrs_bat_record;
   wire rrs_wr_cpl_valid;
   wire [RRS_CPL_W-1:0] rrs_wr_cpl_record;
+
+  // Learned sets of every die, held in the table unit
+  wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
 
   // Write jobs
   wire rrs_wr_free;
@@ -634,9 +643,13 @@ module tkn_rrs (
       .sfb_rrs_rb_valid   (sfb_rrs_rb_valid),
       .sfb_rrs_rb_corr    (sfb_rrs_rb_corr),
       .sfb_rrs_rb_missing (sfb_rrs_rb_missing),
-      .reg_retry_act      (reg_retry_act),
-      .reg_retry_commit   (reg_retry_commit),
-      .reg_retry_kept     (reg_retry_kept),
+      .rrs_retry_rd_en         (rrs_retry_rd_en),
+      .rrs_retry_rd_kept       (rrs_retry_rd_kept),
+      .rrs_retry_rd_idx        (rrs_retry_rd_idx),
+      .reg_retry_rd_data       (reg_retry_rd_data),
+      .reg_retry_commit_pending(reg_retry_commit_pending),
+      .rrs_retry_commit_take   (rrs_retry_commit_take),
+      .reg_retry_commit        (reg_retry_commit),
       .reg_rlt_flush      (reg_rlt_flush),
       .reg_rlt_flush_die  (reg_rlt_flush_die),
       .reg_rr_split       (reg_rr_split),
