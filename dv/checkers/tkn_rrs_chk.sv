@@ -884,7 +884,57 @@ bind tkn_rrs_lad tkn_rrs_eng_chk u_rrs_eng_chk (
     .tblq_valid   (rrs_tblq_valid)
 );
 
-// Learned-set and walk-scan checker of the retry-table unit
+// Learned-set read port: the word selected in one cycle is in the register in the next
+module tkn_rrs_learned_chk (
+    clk,
+    rst_n,
+    learned,
+    learned_idx,
+    learned_data
+);
+
+`include "tkn_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [TKN_LEARNED_ALL_W-1:0] learned;
+  input logic [TKN_DIE_W:0] learned_idx;
+  input logic [31:0] learned_data;
+
+  logic [TKN_OFFSETS_W-1:0] set_q;
+  logic hi_q;
+  logic known_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known_q <= 1'b0;
+    end else begin
+      known_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    set_q <= learned[learned_idx[TKN_DIE_W:1]*TKN_OFFSETS_W+:TKN_OFFSETS_W];
+    hi_q  <= learned_idx[0];
+  end
+
+  a_learned_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      known_q |-> learned_data == (hi_q ? {8'd0, set_q[55:32]} : set_q[31:0]))
+  else $error("tkn_rrs_learned_chk: learned word 0x%08h, expected 0x%08h", learned_data,
+              hi_q ? {8'd0, set_q[55:32]} : set_q[31:0]);
+
+endmodule
+
+bind tkn_rrs tkn_rrs_learned_chk u_rrs_learned_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .learned     (rrs_reg_learned),
+    .learned_idx (reg_rrs_learned_idx),
+    .learned_data(rrs_reg_learned_data)
+);
+
+// Learned-set, walk-scan and commit checker of the retry-table unit
 module tkn_rrs_table_chk (
     clk,
     rst_n,
@@ -897,32 +947,34 @@ module tkn_rrs_table_chk (
     probe_mask,
     probe_set,
     learned,
-    retry_act,
-    retry_kept,
-    retry_commit,
+    rd_en,
+    rd_kept,
+    rd_idx,
+    rd_data,
+    commit_pending,
+    commit_take,
+    op_valid,
     op_start,
     op_kind,
     op_code,
     op_tried,
-    op_tried_gen,
     op_retry_max,
     op_trk,
     op_set,
     op_mask,
-    scanning,
     eng,
-    cand_index,
+    tbl_valid,
     done,
     tbl_found,
     tbl_index,
-    tbl_offsets,
-    tbl_gen
+    tbl_offsets
 );
 
 `include "tkn_defs.vh"
+`include "tkn_rrs_ctx.vh"
 
   localparam logic [1:0] OP_SCAN = 2'd1;
-  localparam logic [1:0] ENG_CAND = 2'd2;
+  localparam logic [1:0] ENG_IDLE = 2'd0;
 
   input logic clk;
   input logic rst_n;
@@ -935,26 +987,27 @@ module tkn_rrs_table_chk (
   input logic [TKN_OFFSETS_W-1:0] probe_mask;
   input logic [TKN_OFFSETS_W-1:0] probe_set;
   input logic [TKN_LEARNED_ALL_W-1:0] learned;
-  input logic [TKN_RETRY_ALL_W-1:0] retry_act;
-  input logic [TKN_RETRY_ALL_W-1:0] retry_kept;
-  input logic retry_commit;
+  input logic rd_en;
+  input logic rd_kept;
+  input logic [3:0] rd_idx;
+  input logic [TKN_OFFSETS_W-1:0] rd_data;
+  input logic commit_pending;
+  input logic commit_take;
+  input logic op_valid;
   input logic op_start;
   input logic [1:0] op_kind;
   input logic [4:0] op_code;
   input logic [TKN_RETRY_ENTRIES-1:0] op_tried;
-  input logic [TKN_RETRY_ENTRIES-1:0] op_tried_gen;
   input logic [3:0] op_retry_max;
   input logic op_trk;
   input logic [TKN_OFFSETS_W-1:0] op_set;
   input logic [TKN_OFFSETS_W-1:0] op_mask;
-  input logic scanning;
   input logic [1:0] eng;
-  input logic [4:0] cand_index;
+  input logic tbl_valid;
   input logic done;
   input logic tbl_found;
   input logic [3:0] tbl_index;
   input logic [TKN_OFFSETS_W-1:0] tbl_offsets;
-  input logic tbl_gen;
 
   logic write_q;
   logic probe_q;
@@ -1010,103 +1063,210 @@ module tkn_rrs_table_chk (
   cov_probe_learned :
   cover property (@(posedge clk) disable iff (!rst_n) probe_write);
 
-  // Walk scan: the operands latched at its start, the checker's own table generation,
-  // and the result expected from the tables of the result's cycle
-  logic gen;
+  // Operation in progress, from its start to its result, and the waits around it
+  logic op_open;
+  int op_cycles;
+  int pending_cycles;
+  int ready_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_open <= 1'b0;
+      op_cycles <= 0;
+      pending_cycles <= 0;
+      ready_cycles <= 0;
+    end else begin
+      if (op_start) begin
+        op_open <= 1'b1;
+        op_cycles <= 1;
+      end else if (done) begin
+        op_open <= 1'b0;
+      end else if (op_open) begin
+        op_cycles <= op_cycles + 1;
+      end
+      pending_cycles <= (commit_pending && !commit_take) ? pending_cycles + 1 : 0;
+      ready_cycles <= ((eng == ENG_IDLE) && op_valid && !tbl_valid && !op_start) ? ready_cycles + 1 : 0;
+    end
+  end
+
+  // A commit is taken only between two operations, so every operation reads one table
+  a_take_between_ops :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_take |-> !op_open && (eng == ENG_IDLE))
+  else $error("tkn_rrs_table_chk: commit taken while a table operation runs");
+
+  a_take_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_take |-> commit_pending)
+  else $error("tkn_rrs_table_chk: commit taken with none pending");
+
+  // Commit bound: a pending commit is taken within the bound, one operation at most
+  a_commit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_cycles <= RRS_COMMIT_TAKE_BOUND)
+  else $error("tkn_rrs_table_chk: retry commit pending for %0d cycles without a take, bound %0d",
+              pending_cycles, RRS_COMMIT_TAKE_BOUND);
+
+  a_op_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !op_open || (op_cycles <= RRS_TABLE_OP_BOUND))
+  else $error("tkn_rrs_table_chk: table operation running for %0d cycles, bound %0d", op_cycles,
+              RRS_TABLE_OP_BOUND);
+
+  // Walk progress: an operation that can start waits for at most one commit
+  a_walk_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) ready_cycles <= 2)
+  else $error("tkn_rrs_table_chk: table operation ready for %0d cycles without starting", ready_cycles);
+
+  cov_take_after_scan :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_take && (pending_cycles > 8));
+
+  // Walk scan: the entries it read, and the result the rule gives on them
   logic scan_open;
   logic [4:0] scan_code;
   logic [3:0] scan_max;
   logic [TKN_RETRY_ENTRIES-1:0] scan_tried;
-  logic [TKN_RETRY_ENTRIES-1:0] scan_tried_gen;
   logic scan_trk;
   logic [TKN_OFFSETS_W-1:0] scan_set;
   logic [TKN_OFFSETS_W-1:0] scan_mask;
-  logic check_q;
-  logic exp_found_q;
-  logic [3:0] exp_index_q;
-  logic [TKN_OFFSETS_W-1:0] exp_offsets_q;
-  logic exp_gen_q;
+  logic rd_q;
+  logic rd_kept_q;
+  logic [3:0] rd_idx_q;
+  logic [TKN_RETRY_ENTRIES-1:0] have_act;
+  logic [TKN_RETRY_ENTRIES-1:0] have_kept;
+  logic [TKN_OFFSETS_W-1:0] image_act[TKN_RETRY_ENTRIES];
+  logic [TKN_OFFSETS_W-1:0] image_kept[TKN_RETRY_ENTRIES];
   logic exp_found;
   logic [3:0] exp_index;
   logic [TKN_OFFSETS_W-1:0] exp_offsets;
-
-  // First untried entry from the scan's start that is not a tried set, each tried entry
-  // taken by the parity of the commits since its read
-  always_comb begin
-    logic [TKN_OFFSETS_W-1:0] candidate;
-    logic [TKN_OFFSETS_W-1:0] earlier;
-    logic repeated;
-    logic gen_now;
-    gen_now = gen ^ retry_commit;
-    exp_found = 1'b0;
-    exp_index = 4'd0;
-    exp_offsets = '0;
-    for (int entry = 0; entry < TKN_RETRY_ENTRIES; entry++) begin
-      candidate = retry_act[entry*TKN_OFFSETS_W+:TKN_OFFSETS_W] & scan_mask;
-      repeated = (candidate == '0) || (scan_trk && candidate == scan_set);
-      for (int prior = 0; prior < entry; prior++) begin
-        earlier = ((scan_tried_gen[prior] != gen_now) ? retry_kept[prior*TKN_OFFSETS_W+:TKN_OFFSETS_W] :
-            retry_act[prior*TKN_OFFSETS_W+:TKN_OFFSETS_W]) & scan_mask;
-        if (scan_tried[prior] && earlier == candidate) repeated = 1'b1;
-      end
-      if (!exp_found && !scan_code[4] && entry >= int'(scan_code) && entry < int'(scan_max) && !repeated) begin
-        exp_found = 1'b1;
-        exp_index = 4'(entry);
-        exp_offsets = candidate;
-      end
-    end
-  end
+  logic exp_missing;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gen <= 1'b0;
       scan_open <= 1'b0;
-      check_q <= 1'b0;
+      rd_q <= 1'b0;
+      have_act <= '0;
+      have_kept <= '0;
     end else begin
-      gen <= gen ^ retry_commit;
-      check_q <= scan_open && done;
+      rd_q <= rd_en && scan_open;
       if (op_start) begin
         scan_open <= (op_kind == OP_SCAN);
+        have_act <= '0;
+        have_kept <= '0;
       end else if (done) begin
         scan_open <= 1'b0;
+      end
+      if (rd_q && scan_open && !op_start) begin
+        if (rd_kept_q) have_kept[rd_idx_q] <= 1'b1;
+        else have_act[rd_idx_q] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
+    rd_kept_q <= rd_kept;
+    rd_idx_q <= rd_idx;
+    if (rd_q) begin
+      if (rd_kept_q) image_kept[rd_idx_q] <= rd_data & scan_mask;
+      else image_act[rd_idx_q] <= rd_data & scan_mask;
+    end
     if (op_start) begin
       scan_code <= op_code;
       scan_max <= op_retry_max;
       scan_tried <= op_tried;
-      scan_tried_gen <= op_tried_gen;
       scan_trk <= op_trk;
       scan_set <= op_set;
       scan_mask <= op_mask;
     end
+  end
+
+  // The result needs every entry up to the chosen one, and each tried entry below a
+  // candidate up to the first equal one, in the order the rule compares them. The
+  // data of the result's cycle is counted as read.
+  always_comb begin
+    logic [TKN_RETRY_ENTRIES-1:0] have_a;
+    logic [TKN_RETRY_ENTRIES-1:0] have_k;
+    logic [TKN_OFFSETS_W-1:0] value_a[TKN_RETRY_ENTRIES];
+    logic [TKN_OFFSETS_W-1:0] value_k[TKN_RETRY_ENTRIES];
+    logic skip;
+    logic stop;
+    logic [TKN_OFFSETS_W-1:0] tried_value;
+    have_a = have_act;
+    have_k = have_kept;
+    skip = 1'b0;
+    tried_value = '0;
+    for (int entry = 0; entry < TKN_RETRY_ENTRIES; entry++) begin
+      value_a[entry] = image_act[entry];
+      value_k[entry] = image_kept[entry];
+    end
+    if (rd_q) begin
+      if (rd_kept_q) begin
+        have_k[rd_idx_q] = 1'b1;
+        value_k[rd_idx_q] = rd_data & scan_mask;
+      end else begin
+        have_a[rd_idx_q] = 1'b1;
+        value_a[rd_idx_q] = rd_data & scan_mask;
+      end
+    end
+    exp_found = 1'b0;
+    exp_index = 4'd0;
+    exp_offsets = '0;
+    exp_missing = 1'b0;
+    stop = 1'b0;
+    for (int cand = 0; cand < TKN_RETRY_ENTRIES; cand++) begin
+      if (!stop && !scan_code[4] && cand >= int'(scan_code) && cand < int'(scan_max)) begin
+        if (!have_a[cand]) begin
+          exp_missing = 1'b1;
+          stop = 1'b1;
+        end else begin
+          skip = (value_a[cand] == '0) || (scan_trk && value_a[cand] == scan_set);
+          for (int prior = 0; prior < cand; prior++) begin
+            if (!skip && scan_tried[prior]) begin
+              // A tried entry may be read from either copy; the unit chose one by its generation
+              if (have_k[prior]) tried_value = value_k[prior];
+              else tried_value = value_a[prior];
+              if (!have_k[prior] && !have_a[prior]) exp_missing = 1'b1;
+              else if (tried_value == value_a[cand]) skip = 1'b1;
+            end
+          end
+          if (!skip) begin
+            exp_found = 1'b1;
+            exp_index = 4'(cand);
+            exp_offsets = value_a[cand];
+            stop = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  logic check_q;
+  logic exp_found_q;
+  logic [3:0] exp_index_q;
+  logic [TKN_OFFSETS_W-1:0] exp_offsets_q;
+  logic exp_missing_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q <= 1'b0;
+    end else begin
+      check_q <= scan_open && done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     exp_found_q <= exp_found;
     exp_index_q <= exp_index;
     exp_offsets_q <= exp_offsets;
-    exp_gen_q <= gen ^ retry_commit;
+    exp_missing_q <= exp_missing;
   end
 
-  // A commit during a scan starts it again from its first candidate, so one scan reads
-  // the tables of one generation throughout
-  a_scan_restart :
+  a_scan_result :
   assert property (@(posedge clk) disable iff (!rst_n)
-      scanning && retry_commit |=> (eng == ENG_CAND) && (cand_index == scan_code))
-  else $error("tkn_rrs_table_chk: commit during the scan from entry %0d did not restart it", scan_code);
-
-  a_scan_no_commit_at_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      scan_open && done |-> !retry_commit)
-  else $error("tkn_rrs_table_chk: scan result made in the cycle of a commit");
-
-  cov_scan_restart :
-  cover property (@(posedge clk) disable iff (!rst_n) scanning && retry_commit);
+      check_q |-> !exp_missing_q && (tbl_found == exp_found_q) &&
+          (!exp_found_q || ((tbl_index == exp_index_q) && (tbl_offsets == exp_offsets_q))))
+  else $error("tkn_rrs_table_chk: scan from entry %0d gave found %0d entry %0d, expected found %0d entry %0d%s",
+              scan_code, tbl_found, tbl_index, exp_found_q, exp_index_q,
+              exp_missing_q ? " (an entry it needed was not read)" : "");
 
   // A walk scan starts at the entry after the walk's previous retry read, the highest
-  // tried entry, or at entry 0 when none was tried. A read chosen again after a commit
-  // starts there too.
+  // tried entry, or at entry 0 when none was tried
   logic [4:0] walk_start;
 
   always_comb begin
@@ -1122,56 +1282,139 @@ module tkn_rrs_table_chk (
   else $error("tkn_rrs_table_chk: scan from entry %0d, expected entry %0d after the walk's previous read",
               op_code, walk_start);
 
-  // The result is the one a scan of the result's tables gives
-  a_scan_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      check_q |-> (tbl_found == exp_found_q) && (tbl_gen == exp_gen_q) &&
-          (!exp_found_q || ((tbl_index == exp_index_q) && (tbl_offsets == exp_offsets_q))))
-  else $error("tkn_rrs_table_chk: scan from entry %0d gave found %0d entry %0d, expected found %0d entry %0d",
-              scan_code, tbl_found, tbl_index, exp_found_q, exp_index_q);
-
 endmodule
 
 bind tkn_rrs_table tkn_rrs_table_chk u_rrs_table_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .learn_write   ((rrs_eng == 2'd1) && (rrs_op == 2'd2)),
+    .die           (rrs_die),
+    .level_mask    (rrs_level_mask),
+    .valley_set    (rrs_op_set),
+    .probe_write   (learn_valid),
+    .probe_die     (learn_die),
+    .probe_mask    (rrs_learn_mask),
+    .probe_set     (learn_set),
+    .learned       (rrs_reg_learned),
+    .rd_en         (rrs_retry_rd_en),
+    .rd_kept       (rrs_retry_rd_kept),
+    .rd_idx        (rrs_retry_rd_idx),
+    .rd_data       (reg_retry_rd_data),
+    .commit_pending(reg_retry_commit_pending),
+    .commit_take   (rrs_retry_commit_take),
+    .op_valid      (op_valid),
+    .op_start      (rrs_start),
+    .op_kind       (op_kind),
+    .op_code       (op_code),
+    .op_tried      (op_tried),
+    .op_retry_max  (op_retry_max),
+    .op_trk        (op_trk),
+    .op_set        (op_set),
+    .op_mask       (rrs_op_mask),
+    .eng           (rrs_eng),
+    .tbl_valid     (tbl_valid),
+    .done          (tbl_done),
+    .tbl_found     (tbl_found),
+    .tbl_index     (tbl_index),
+    .tbl_offsets   (tbl_offsets)
+);
+
+// Soft centre: a codeword centred on a best read gets the offsets that the best
+// read's request carried, whatever commits came since
+module tkn_rrs_centre_chk (
+    clk,
+    rst_n,
+    rec_grant,
+    rec_ctx,
+    rec_offsets,
+    best_push,
+    best_ctx,
+    best_cw,
+    soft_start,
+    soft_ctx,
+    soft_cw,
+    soft_offsets,
+    ctx_ctrl_all,
+    ctx_data_all
+);
+
+`include "tkn_defs.vh"
+`include "tkn_rrs_ctx.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic rec_grant;
+  input logic [RRS_CTX_W-1:0] rec_ctx;
+  input logic [TKN_OFFSETS_W-1:0] rec_offsets;
+  input logic best_push;
+  input logic [RRS_CTX_W-1:0] best_ctx;
+  input logic [TKN_CW_W-1:0] best_cw;
+  input logic soft_start;
+  input logic [RRS_CTX_W-1:0] soft_ctx;
+  input logic [TKN_CW_W-1:0] soft_cw;
+  input logic [TKN_OFFSETS_W-1:0] soft_offsets;
+  input logic [TKN_RCTX*RC_W-1:0] ctx_ctrl_all;
+  input logic [TKN_RCTX*RD_W-1:0] ctx_data_all;
+
+  logic [TKN_OFFSETS_W-1:0] sent[TKN_RCTX];
+  logic [TKN_OFFSETS_W-1:0] best[TKN_RCTX][TKN_CWS];
+
+  // Offsets of each context's last recovery request, which its repeat sends again, and
+  // of each best read as its request carried them
+  always_ff @(posedge clk) begin
+    if (rec_grant) sent[rec_ctx] <= rec_offsets;
+    if (best_push) begin
+      // The first read goes out from the first queue, at the default levels
+      best[best_ctx][best_cw] <= (ctx_ctrl_all[best_ctx*RC_W+RC_KIND+:RRS_KIND_W] == RRS_KIND_FIRST) ? '0 :
+          sent[best_ctx];
+    end
+  end
+
+  logic centre_fixed;
+  logic [TKN_MASK_W-1:0] best_known;
+  logic [TKN_CW_W-1:0] pilot;
+  logic [TKN_CW_W-1:0] centre_cw;
+
+  assign centre_fixed = ctx_ctrl_all[soft_ctx*RC_W+RC_CENTRE_FIXED];
+  assign best_known = ctx_ctrl_all[soft_ctx*RC_W+RC_BEST_KNOWN+:TKN_MASK_W];
+  assign pilot = ctx_data_all[soft_ctx*RD_W+RD_PILOT+:TKN_CW_W];
+  assign centre_cw = best_known[soft_cw] ? soft_cw : pilot;
+
+  a_soft_centre :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_start && !centre_fixed && best_known[centre_cw] |-> soft_offsets == best[soft_ctx][centre_cw])
+  else $error("tkn_rrs_centre_chk: soft sequence of context %0d codeword %0d centred on %h, its best read was %h",
+              soft_ctx, soft_cw, soft_offsets, best[soft_ctx][centre_cw]);
+
+  cov_soft_centre_best :
+  cover property (@(posedge clk) disable iff (!rst_n) soft_start && !centre_fixed && best_known[centre_cw]);
+
+endmodule
+
+bind tkn_rrs_lad tkn_rrs_centre_chk u_rrs_centre_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .learn_write ((rrs_eng == 2'd1) && (rrs_op == 2'd2)),
-    .die         (rrs_die),
-    .level_mask  (rrs_level_mask),
-    .valley_set  (rrs_op_set),
-    .probe_write (learn_valid),
-    .probe_die   (learn_die),
-    .probe_mask  (rrs_learn_mask),
-    .probe_set   (learn_set),
-    .learned     (rrs_reg_learned),
-    .retry_act   (reg_retry_act),
-    .retry_kept  (reg_retry_kept),
-    .retry_commit(reg_retry_commit),
-    .op_start    (rrs_start),
-    .op_kind     (op_kind),
-    .op_code     (op_code),
-    .op_tried    (op_tried),
-    .op_tried_gen(op_tried_gen),
-    .op_retry_max(op_retry_max),
-    .op_trk      (op_trk),
-    .op_set      (op_set),
-    .op_mask     (rrs_op_mask),
-    .scanning    (rrs_scanning),
-    .eng         (rrs_eng),
-    .cand_index  (rrs_cand_index),
-    .done        (tbl_done),
-    .tbl_found   (tbl_found),
-    .tbl_index   (tbl_index),
-    .tbl_offsets (tbl_offsets),
-    .tbl_gen     (tbl_gen)
+    .rec_grant   (rec_grant),
+    .rec_ctx     (rec_ctx),
+    .rec_offsets (rec_offsets),
+    .best_push   (rrs_wr_valid && rrs_best_push),
+    .best_ctx    (rrs_ctx_s2),
+    .best_cw     (rrs_res_cw),
+    .soft_start  (rrs_soft_start),
+    .soft_ctx    (rrs_softq_head),
+    .soft_cw     (u_softq.rrs_head_cw),
+    .soft_offsets(rrs_ctx_data_all[rrs_softq_head*RD_W+RD_WORK+:TKN_OFFSETS_W]),
+    .ctx_ctrl_all(rrs_ctx_ctrl_all),
+    .ctx_data_all(rrs_ctx_data_all)
 );
 
 // Retry reads offered on the table of their choice
 module tkn_rrs_offer_chk (
     clk,
     rst_n,
-    retry_act,
-    retry_commit,
+    tbl_take,
+    tbl_ctx,
+    tbl_offsets,
     rec_grant,
     rec_ctx,
     rec_offsets,
@@ -1184,8 +1427,9 @@ module tkn_rrs_offer_chk (
 
   input logic clk;
   input logic rst_n;
-  input logic [TKN_RETRY_ALL_W-1:0] retry_act;
-  input logic retry_commit;
+  input logic tbl_take;
+  input logic [RRS_CTX_W-1:0] tbl_ctx;
+  input logic [TKN_OFFSETS_W-1:0] tbl_offsets;
   input logic rec_grant;
   input logic [RRS_CTX_W-1:0] rec_ctx;
   input logic [TKN_OFFSETS_W-1:0] rec_offsets;
@@ -1194,29 +1438,29 @@ module tkn_rrs_offer_chk (
 
   logic first_retry;
   logic [3:0] entry;
-  logic [TKN_LEVELS-1:0] levels;
-  logic [TKN_OFFSETS_W-1:0] mask;
-  logic [TKN_OFFSETS_W-1:0] expected;
+  logic [TKN_OFFSETS_W-1:0] chosen[TKN_RCTX];
 
   always_comb begin
     first_retry = (ctx_ctrl_all[rec_ctx*RC_W+RC_KIND+:RRS_KIND_W] == RRS_KIND_RETRY) &&
         !ctx_ctrl_all[rec_ctx*RC_W+RC_ATT];
     entry = ctx_data_all[rec_ctx*RD_W+RD_RETRY_E+:4];
-    levels = ctx_data_all[rec_ctx*RD_W+RD_LEVELS+:TKN_LEVELS];
-    for (int level = 0; level < TKN_LEVELS; level++) mask[level*TKN_OFS_W+:TKN_OFS_W] = {TKN_OFS_W{levels[level]}};
-    expected = retry_act[entry*TKN_OFFSETS_W+:TKN_OFFSETS_W] & mask;
   end
 
-  // A walk read granted here is first offered in the next cycle. It carries its entry
-  // of the table active in the grant cycle, and no commit starts a new table then.
-  a_offer_active_table :
+  // Offsets of each context's last table result, as the table unit compared them
+  always_ff @(posedge clk) begin
+    if (tbl_take) chosen[tbl_ctx] <= tbl_offsets;
+  end
+
+  // A walk read carries the offsets that its scan compared, whatever commits were taken
+  // after the scan
+  a_offer_scan_offsets :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_grant && first_retry |-> !retry_commit && (rec_offsets == expected))
-  else $error("tkn_rrs_offer_chk: retry read of context %0d at entry %0d offered with 0x%014h, active table 0x%014h",
-              rec_ctx, entry, rec_offsets, expected);
+      rec_grant && first_retry |-> rec_offsets == chosen[rec_ctx])
+  else $error("tkn_rrs_offer_chk: retry read of context %0d at entry %0d offered with 0x%014h, its scan gave 0x%014h",
+              rec_ctx, entry, rec_offsets, chosen[rec_ctx]);
 
   cov_offer_walk_read :
-  cover property (@(posedge clk) disable iff (!rst_n) rec_grant && first_retry && (rec_offsets == expected));
+  cover property (@(posedge clk) disable iff (!rst_n) rec_grant && first_retry);
 
   // Set of each context's last read that was not a repeat
   logic repeat_read;
@@ -1246,8 +1490,9 @@ endmodule
 bind tkn_rrs_lad tkn_rrs_offer_chk u_rrs_offer_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .retry_act   (reg_retry_act),
-    .retry_commit(reg_retry_commit),
+    .tbl_take    (rrs_ev_take[RRS_REQ_TBL]),
+    .tbl_ctx     (rrs_tbl_ctx),
+    .tbl_offsets (rrs_tbl_offsets),
     .rec_grant   (rec_grant),
     .rec_ctx     (rec_ctx),
     .rec_offsets (rec_offsets),

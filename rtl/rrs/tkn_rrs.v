@@ -69,15 +69,20 @@ module tkn_rrs (
     rrs_reg_cpl_reads,
     rrs_reg_cpl_code,
     rrs_reg_cpl_offsets,
-    reg_retry_act,
+    rrs_retry_rd_en,
+    rrs_retry_rd_kept,
+    rrs_retry_rd_idx,
+    reg_retry_rd_data,
+    reg_retry_commit_pending,
+    rrs_retry_commit_take,
     reg_retry_commit,
-    reg_retry_kept,
     reg_rlt_flush,
     reg_rlt_flush_die,
     reg_rr_split,
     reg_page_levels,
     reg_soft_delta,
-    rrs_reg_learned,
+    reg_rrs_learned_idx,
+    rrs_reg_learned_data,
     rrs_rlt_lu_valid,
     rlt_rrs_lu_ready,
     rrs_rlt_lu_die,
@@ -143,6 +148,9 @@ module tkn_rrs (
   localparam integer FIRST_CNT_W = 6;
   localparam [1:0] PAIRS_AUTO = 2'd3;
 
+  // Learned-set word index: die in the upper bits, LEARNED_HI in bit 0
+  localparam integer LEARNED_IDX_W = TKN_DIE_W + 1;
+
   input wire clk;
   input wire rst_n;
 
@@ -157,7 +165,7 @@ module tkn_rrs (
   input wire [TKN_POLICY_W-1:0] reg_rrs_job_policy;
   input wire [TKN_LUT_W-1:0] reg_rrs_job_lut;
 
-  output wire [TKN_JOB_W-1:0] rrs_jt_id;
+  output reg [TKN_JOB_W-1:0] rrs_jt_id;
   input wire [TKN_DIE_W-1:0] jt_rrs_die;
   input wire [TKN_ROW_W-1:0] jt_rrs_row;
   input wire [TKN_PTYPE_W-1:0] jt_rrs_ptype;
@@ -220,15 +228,20 @@ module tkn_rrs (
   output wire [TKN_CODE_W-1:0] rrs_reg_cpl_code;
   output wire [TKN_OFFSETS_W-1:0] rrs_reg_cpl_offsets;
 
-  input wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
+  output wire rrs_retry_rd_en;
+  output wire rrs_retry_rd_kept;
+  output wire [3:0] rrs_retry_rd_idx;
+  input wire [TKN_OFFSETS_W-1:0] reg_retry_rd_data;
+  input wire reg_retry_commit_pending;
+  output wire rrs_retry_commit_take;
   input wire reg_retry_commit;
-  input wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
   input wire reg_rlt_flush;
   input wire [TKN_DIE_W-1:0] reg_rlt_flush_die;
   input wire [31:0] reg_rr_split;
   input wire [31:0] reg_page_levels;
   input wire [31:0] reg_soft_delta;
-  output wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
+  input wire [LEARNED_IDX_W-1:0] reg_rrs_learned_idx;
+  output reg [31:0] rrs_reg_learned_data;
 
   output wire rrs_rlt_lu_valid;
   input wire rlt_rrs_lu_ready;
@@ -288,6 +301,14 @@ module tkn_rrs (
   wire rrs_head_auto;
   wire rrs_head_soft;
   wire rrs_head_ok;
+
+  // Job-table read: the id goes out from a flop and its fields come back a cycle later
+  wire rrs_jt_want_valid;
+  wire [TKN_JOB_W-1:0] rrs_jt_want;
+  reg rrs_jt_id_valid;
+  reg rrs_jt_last_valid;
+  reg [TKN_JOB_W-1:0] rrs_jt_last;
+  wire rrs_jt_match;
 
   // Request sources below recovery: hard repeats, then the first queue
   wire rrs_rep_valid;
@@ -375,6 +396,9 @@ module tkn_rrs (
   wire rrs_wr_cpl_valid;
   wire [RRS_CPL_W-1:0] rrs_wr_cpl_record;
 
+  // Learned sets of every die, held in the table unit
+  wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
+
   // Write jobs
   wire rrs_wr_free;
   wire [CTX_W-1:0] rrs_wr_slot;
@@ -447,13 +471,33 @@ module tkn_rrs (
   assign rrs_head_write = rrs_first_out_data[FIRST_W-1];
   assign rrs_head_lut = rrs_first_out_data[TKN_JOB_W+:TKN_LUT_W];
   assign rrs_head_job = rrs_first_out_data[TKN_JOB_W-1:0];
-  assign rrs_jt_id = rrs_rep_valid ? rrs_rep_job : rrs_head_job;
+  assign rrs_jt_want_valid = rrs_rep_valid || rrs_first_out_valid;
+  assign rrs_jt_want = rrs_rep_valid ? rrs_rep_job : rrs_head_job;
+
+  // The fields on jt_rrs_* belong to the id sent two cycles ago. They are used only
+  // when that id was already waiting then, so its entry was written before the read.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_jt_id         <= {TKN_JOB_W{1'b0}};
+      rrs_jt_id_valid   <= 1'b0;
+      rrs_jt_last       <= {TKN_JOB_W{1'b0}};
+      rrs_jt_last_valid <= 1'b0;
+    end else begin
+      rrs_jt_id         <= rrs_jt_want;
+      rrs_jt_id_valid   <= rrs_jt_want_valid;
+      rrs_jt_last       <= rrs_jt_id;
+      rrs_jt_last_valid <= rrs_jt_id_valid;
+    end
+  end
+
+  assign rrs_jt_match = rrs_jt_last_valid && (rrs_jt_last == rrs_jt_want);
   assign rrs_head_hard = !rrs_head_write && (jt_rrs_policy == TKN_POL_HARD);
   assign rrs_head_auto = !rrs_head_write && (jt_rrs_policy == TKN_POL_AUTO);
   assign rrs_head_soft = !rrs_head_write && !rrs_head_hard && !rrs_head_auto;
-  assign rrs_head_ok = rrs_head_hard || (rrs_head_auto && rrs_ctx_free_found) || (rrs_head_write && rrs_wr_free);
+  assign rrs_head_ok = rrs_jt_match && (rrs_head_hard || (rrs_head_auto && rrs_ctx_free_found) ||
+      (rrs_head_write && rrs_wr_free));
 
-  assign rrs_base_valid = rrs_rep_valid || (rrs_first_out_valid && rrs_head_ok);
+  assign rrs_base_valid = rrs_jt_match && (rrs_rep_valid || (rrs_first_out_valid && rrs_head_ok));
   assign rrs_base_program = !rrs_rep_valid && rrs_head_write;
   assign rrs_base_owner = rrs_rep_valid ? OWN_HARD : rrs_head_write ? OWN_WRITE : rrs_head_auto ? OWN_CTX :
       OWN_HARD;
@@ -462,7 +506,8 @@ module tkn_rrs (
   assign rrs_base_mask = rrs_rep_valid ? rrs_rep_mask : jt_rrs_mask;
   assign rrs_rep_ready = rrs_base_grant && rrs_rep_valid;
   assign rrs_first_grant = rrs_base_grant && !rrs_rep_valid;
-  assign rrs_soft_pop = !rrs_rep_valid && rrs_first_out_valid && rrs_head_soft && rrs_ctx_free_found;
+  assign rrs_soft_pop = rrs_jt_match && !rrs_rep_valid && rrs_first_out_valid && rrs_head_soft &&
+      rrs_ctx_free_found;
   assign rrs_first_out_ready = rrs_first_grant || rrs_soft_pop;
   assign rrs_wr_alloc_valid = rrs_first_grant && rrs_head_write;
   assign rrs_alloc_push = (rrs_first_grant && rrs_head_auto) || rrs_soft_pop;
@@ -598,9 +643,13 @@ module tkn_rrs (
       .sfb_rrs_rb_valid   (sfb_rrs_rb_valid),
       .sfb_rrs_rb_corr    (sfb_rrs_rb_corr),
       .sfb_rrs_rb_missing (sfb_rrs_rb_missing),
-      .reg_retry_act      (reg_retry_act),
-      .reg_retry_commit   (reg_retry_commit),
-      .reg_retry_kept     (reg_retry_kept),
+      .rrs_retry_rd_en         (rrs_retry_rd_en),
+      .rrs_retry_rd_kept       (rrs_retry_rd_kept),
+      .rrs_retry_rd_idx        (rrs_retry_rd_idx),
+      .reg_retry_rd_data       (reg_retry_rd_data),
+      .reg_retry_commit_pending(reg_retry_commit_pending),
+      .rrs_retry_commit_take   (rrs_retry_commit_take),
+      .reg_retry_commit        (reg_retry_commit),
       .reg_rlt_flush      (reg_rlt_flush),
       .reg_rlt_flush_die  (reg_rlt_flush_die),
       .reg_rr_split       (reg_rr_split),
@@ -717,6 +766,17 @@ module tkn_rrs (
       .wr_cpl_record     (rrs_wr_cpl_record),
       .wr_busy           (rrs_wr_busy)
   );
+
+  // Learned-set word for APB, registered
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_reg_learned_data <= 32'd0;
+    end else if (reg_rrs_learned_idx[0]) begin
+      rrs_reg_learned_data <= {8'd0, rrs_reg_learned[reg_rrs_learned_idx[LEARNED_IDX_W-1:1]*TKN_OFFSETS_W+32+:24]};
+    end else begin
+      rrs_reg_learned_data <= rrs_reg_learned[reg_rrs_learned_idx[LEARNED_IDX_W-1:1]*TKN_OFFSETS_W+:32];
+    end
+  end
 
   assign rrs_reg_busy = rrs_req_busy || rrs_hard_busy || rrs_first_out_valid || rrs_lad_busy || rrs_wr_busy ||
       rrs_reg_cpl_valid;

@@ -48,6 +48,9 @@ module tkn_rrs_rule (
     upd_push,
     upd_code,
     upd_soft,
+    upd_best,
+    upd_cw,
+    best_push,
     learn_push,
     learn_set
 );
@@ -106,6 +109,9 @@ module tkn_rrs_rule (
   output reg upd_push;
   output reg [TKN_RLT_CODE_W-1:0] upd_code;
   output reg upd_soft;
+  output reg upd_best;
+  output wire [TKN_CW_W-1:0] upd_cw;
+  output reg best_push;
   output reg learn_push;
   output wire [TKN_OFFSETS_W-1:0] learn_set;
 
@@ -133,7 +139,6 @@ module tkn_rrs_rule (
   wire [TKN_CW_W-1:0] rrs_pilot;
   wire [RRS_LVL_W-1:0] rrs_level;
   wire [RRS_PUR_W-1:0] rrs_tbl_pur;
-  wire [RRS_SET_W-1:0] rrs_tbl_code;
   wire [TKN_OFFSETS_W-1:0] rrs_work;
   wire [TKN_OFFSETS_W-1:0] rrs_alt;
   wire [TKN_MASK_W-1:0] rrs_best_gen;
@@ -166,7 +171,6 @@ module tkn_rrs_rule (
   assign rrs_pilot = data_s2[RD_PILOT+:TKN_CW_W];
   assign rrs_level = data_s2[RD_LEVEL+:RRS_LVL_W];
   assign rrs_tbl_pur = data_s2[RD_TBL_PUR+:RRS_PUR_W];
-  assign rrs_tbl_code = data_s2[RD_TBL_CODE+:RRS_SET_W];
   assign rrs_work = data_s2[RD_WORK+:TKN_OFFSETS_W];
   assign rrs_alt = data_s2[RD_ALT+:TKN_OFFSETS_W];
   assign rrs_best_gen = data_s2[RD_BEST_GEN+:TKN_MASK_W];
@@ -183,7 +187,6 @@ module tkn_rrs_rule (
   wire rrs_ev_lu;
   wire rrs_ev_tbl;
   wire rrs_ev_end;
-  wire rrs_ev_ref;
   wire rrs_ev_run;
 
   assign rrs_ev_alloc = (ev_s2 == RRS_EV_ALLOC);
@@ -192,7 +195,6 @@ module tkn_rrs_rule (
   assign rrs_ev_lu = (ev_s2 == RRS_REQ_LU[3:0]);
   assign rrs_ev_tbl = (ev_s2 == RRS_REQ_TBL[3:0]);
   assign rrs_ev_end = (ev_s2 == RRS_REQ_END[3:0]);
-  assign rrs_ev_ref = (ev_s2 == RRS_REQ_REF[3:0]);
   assign rrs_ev_run = (ev_s2 == RRS_REQ_RUN[3:0]);
 
   // Conditions of the entry
@@ -214,6 +216,7 @@ module tkn_rrs_rule (
   wire [RRS_LVL_W-1:0] rrs_level_first;
   wire [RRS_LVL_W-1:0] rrs_level_next;
   wire [TKN_CODE_W-1:0] rrs_cur_code;
+  wire [TKN_OFFSETS_W-1:0] rrs_cur_offsets;
   wire [TKN_OFFSETS_W-1:0] rrs_probe_set;
   wire [RRS_SET_W-1:0] rrs_read_set;
   wire rrs_rd_complete;
@@ -282,6 +285,7 @@ module tkn_rrs_rule (
       .rrs_level_first        (rrs_level_first),
       .rrs_level_next         (rrs_level_next),
       .rrs_cur_code           (rrs_cur_code),
+      .rrs_cur_offsets        (rrs_cur_offsets),
       .rrs_probe_set          (rrs_probe_set),
       .rrs_read_set           (rrs_read_set),
       .rrs_rd_complete        (rrs_rd_complete),
@@ -323,6 +327,7 @@ module tkn_rrs_rule (
   reg rrs_go_held;
   reg rrs_go_gen;
   wire [TKN_CW_W-1:0] rrs_centre_cw;
+  wire [TKN_CW_W-1:0] rrs_end_centre_cw;
   reg rrs_go_idle;
   reg rrs_val_apply;
   integer cw_slot;
@@ -339,6 +344,8 @@ module tkn_rrs_rule (
     upd_push = 1'b0;
     upd_code = rrs_cur_code[TKN_RLT_CODE_W-1:0];
     upd_soft = 1'b0;
+    upd_best = 1'b0;
+    best_push = 1'b0;
     learn_push = 1'b0;
     rrs_start_read = 1'b0;
     rrs_start_kind = rrs_kind;
@@ -429,6 +436,8 @@ module tkn_rrs_rule (
       if (rrs_best_take) begin
         ctrl_n[RC_BEST_KNOWN+:TKN_MASK_W] = rrs_best_known | rrs_res_bit;
         data_n[RD_BEST+res_cw*RRS_BEST_W+:RRS_BEST_W] = {res_ones, res_weight, rrs_read_set};
+        data_n[RD_BEST_OFS+res_cw*TKN_OFFSETS_W+:TKN_OFFSETS_W] = rrs_cur_offsets;
+        best_push = 1'b1;
         data_n[RD_BEST_GEN+:TKN_MASK_W] = (rrs_best_gen & ~rrs_res_bit) |
             ({TKN_MASK_W{(rrs_kind == RRS_KIND_RETRY) ? rrs_walk_gen : rrs_trk_gen}} & rrs_res_bit);
       end
@@ -497,53 +506,11 @@ module tkn_rrs_rule (
           ctrl_n[RC_TRK_KEPT] = 1'b0;
           ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_VALLEY_INIT;
         end
-        RRS_PUR_REFRESH: begin
-          // Read looked up again after a commit, then queued again without a new count
-          if ((rrs_kind == RRS_KIND_RETRY) && !tbl_found) begin
-            // No untried entry is left: the walk ends and the read is not counted
-            ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_VALLEY;
-            for (cw_slot = 0; cw_slot < TKN_CWS; cw_slot = cw_slot + 1) begin
-              if (rrs_rd_mask[cw_slot]) begin
-                ctrl_n[RC_READS+cw_slot*TKN_READS_W+:TKN_READS_W] =
-                    rrs_reads[cw_slot*TKN_READS_W+:TKN_READS_W] - 1'b1;
-              end
-            end
-          end else begin
-            if (rrs_kind == RRS_KIND_RETRY) begin
-              data_n[RD_RETRY_E+:RRS_SET_W] = {1'b0, tbl_index};
-              data_n[RD_ALT+:TKN_OFFSETS_W] = tbl_offsets;
-              data_n[RD_WALK_GEN] = tbl_gen;
-            end else begin
-              data_n[RD_WORK+:TKN_OFFSETS_W] = tbl_offsets;
-              data_n[RD_TRK_GEN] = tbl_gen;
-            end
-            ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_READ;
-            ctrl_n[RC_RUN] = 1'b0;
-            req_push = 1'b1;
-          end
-        end
-        RRS_PUR_PREP: begin
-          data_n[RD_WORK+:TKN_OFFSETS_W] = tbl_offsets;
-          ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_SOFT;
-          ctrl_n[RC_PREP] = 1'b1;
-          ctrl_n[RC_RUN] = 1'b0;
-        end
         default: begin
           ctrl_n[RC_VAL_DONE] = 1'b1;
           ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_FINAL_READ;
         end
       endcase
-    end
-
-    if (rrs_ev_ref && (rrs_state == RRS_ST_READ)) begin
-      // Queued read whose set may have changed with a commit. A retry read is chosen
-      // again by a scan from the start of the scan that chose it, the entry after the
-      // walk's previous retry read, which its table code still holds. A tracking read
-      // is expanded again.
-      rrs_go_table = 1'b1;
-      rrs_go_op = (rrs_kind == RRS_KIND_RETRY) ? RRS_TBL_SCAN : RRS_TBL_EXPAND;
-      rrs_go_code = (rrs_kind == RRS_KIND_RETRY) ? rrs_tbl_code : rrs_trk_code;
-      rrs_go_pur = RRS_PUR_REFRESH;
     end
 
     if (rrs_ev_end) begin
@@ -555,6 +522,7 @@ module tkn_rrs_rule (
       upd_push = (TKN_RLT != 0) && rrs_end_ok;
       upd_code = {{(TKN_RLT_CODE_W - RRS_SET_W) {1'b0}}, rrs_centre_code};
       upd_soft = 1'b1;
+      upd_best = !rrs_centre_fixed && rrs_best_known[rrs_end_centre_cw];
       cpl_record = rrs_end_record;
     end
 
@@ -704,9 +672,6 @@ module tkn_rrs_rule (
                   if (rrs_val_done) begin
                     data_n[RD_CENTRE_CODE+:RRS_SET_W] = RRS_SET_LEARNED;
                     data_n[RD_WORK+:TKN_OFFSETS_W] = rrs_alt;
-                  end else if (rrs_trk_kept) begin
-                    // Keep the tracking set in alt for the soft centres
-                    data_n[RD_ALT+:TKN_OFFSETS_W] = rrs_work;
                   end
                 end
               end
@@ -734,20 +699,12 @@ module tkn_rrs_rule (
             rrs_go_idle = 1'b1;
           end else if (!rrs_prep && (rrs_pending != 8'd0)) begin
             data_n[RD_SOFT_CW+:TKN_CW_W] = rrs_pending_low;
-            if (rrs_centre_fixed) begin
-              ctrl_n[RC_PREP] = 1'b1;
-            end else if ((rrs_prep_code == RRS_SET_TRACK) && rrs_trk_kept) begin
-              data_n[RD_CENTRE_CODE+:RRS_SET_W] = rrs_trk_code;
-              data_n[RD_WORK+:TKN_OFFSETS_W] = rrs_alt;
-              ctrl_n[RC_PREP] = 1'b1;
-            end else begin
+            ctrl_n[RC_PREP] = 1'b1;
+            if (!rrs_centre_fixed) begin
+              // Centre on the best read's offsets as its request carried them
               data_n[RD_CENTRE_CODE+:RRS_SET_W] = (rrs_prep_code == RRS_SET_TRACK) ? rrs_trk_code : rrs_prep_code;
-              rrs_go_table = 1'b1;
-              rrs_go_op = RRS_TBL_EXPAND;
-              rrs_go_code = (rrs_prep_code == RRS_SET_TRACK) ? rrs_trk_code : rrs_prep_code;
-              rrs_go_pur = RRS_PUR_PREP;
-              rrs_go_held = 1'b1;
-              rrs_go_gen = (rrs_prep_code == RRS_SET_TRACK) ? rrs_trk_gen : rrs_best_gen[rrs_centre_cw];
+              data_n[RD_WORK+:TKN_OFFSETS_W] = rrs_best_known[rrs_centre_cw] ?
+                  data_s2[RD_BEST_OFS+rrs_centre_cw*TKN_OFFSETS_W+:TKN_OFFSETS_W] : {TKN_OFFSETS_W{1'b0}};
             end
           end
         end
@@ -832,8 +789,10 @@ module tkn_rrs_rule (
 
   assign learn_set = rrs_probe_set;
 
-  // Codeword whose best read gives the next soft centre
+  // Codeword whose best read gives the next soft centre, and that of the ended sequence
   assign rrs_centre_cw = rrs_best_known[rrs_pending_low] ? rrs_pending_low : rrs_pilot;
+  assign rrs_end_centre_cw = rrs_best_known[end_cw] ? end_cw : rrs_pilot;
+  assign upd_cw = rrs_end_centre_cw;
 
   wire rrs_unused_rule;
   assign rrs_unused_rule = ^rrs_cur_code[TKN_CODE_W-1:TKN_RLT_CODE_W];

@@ -294,7 +294,6 @@ module tkn_top (
   wire [31:0] reg_rr_split;
   wire [31:0] reg_page_levels;
   wire [31:0] reg_soft_delta;
-  wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
   wire [TKN_LEARNED_IDX_W-1:0] reg_rrs_learned_idx;
   wire [31:0] rrs_reg_learned_data;
   wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
@@ -654,23 +653,11 @@ module tkn_top (
       .rrs_reg_learned_data(rrs_reg_learned_data)
   );
 
-  // The sequencer still takes the flat retry table, so a retry commit is
-  // taken at once and the retry read port stays idle. The learned word of an
-  // index is selected from the sequencer's flat learned sets.
+  // The flat tables are no longer read, and the decoder still takes the flat
+  // threshold table
   wire unused_reg_table_ports;
-  wire [TKN_OFFSETS_W-1:0] rrs_learned_set;
 
-  assign rrs_learned_set = rrs_reg_learned[reg_rrs_learned_idx[TKN_LEARNED_IDX_W-1:1]*TKN_OFFSETS_W+:
-                                           TKN_OFFSETS_W];
-  assign rrs_reg_learned_data = reg_rrs_learned_idx[0] ?
-      {{(32 - (TKN_OFFSETS_W - 32)) {1'b0}}, rrs_learned_set[TKN_OFFSETS_W-1:32]} :
-      rrs_learned_set[31:0];
-
-  assign rrs_retry_commit_take = reg_retry_commit_pending;
-  assign rrs_retry_rd_en = 1'b0;
-  assign rrs_retry_rd_kept = 1'b0;
-  assign rrs_retry_rd_idx = {TKN_RETRY_IDX_W{1'b0}};
-  assign unused_reg_table_ports = ^{reg_retry_rd_data, reg_llr_act, reg_bf_thr_wr_en,
+  assign unused_reg_table_ports = ^{reg_retry_act, reg_retry_kept, reg_llr_act, reg_bf_thr_wr_en,
                                     reg_bf_thr_wr_idx, reg_bf_thr_wr_data, rst_ready};
 
   // Request port, tags, recovery ladder and completion decisions
@@ -747,15 +734,20 @@ module tkn_top (
       .rrs_reg_cpl_reads  (rrs_reg_cpl_reads),
       .rrs_reg_cpl_code   (rrs_reg_cpl_code),
       .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
-      .reg_retry_act      (reg_retry_act),
-      .reg_retry_commit   (reg_retry_commit),
-      .reg_retry_kept     (reg_retry_kept),
+      .rrs_retry_rd_en         (rrs_retry_rd_en),
+      .rrs_retry_rd_kept       (rrs_retry_rd_kept),
+      .rrs_retry_rd_idx        (rrs_retry_rd_idx),
+      .reg_retry_rd_data       (reg_retry_rd_data),
+      .reg_retry_commit_pending(reg_retry_commit_pending),
+      .rrs_retry_commit_take   (rrs_retry_commit_take),
+      .reg_retry_commit        (reg_retry_commit),
       .reg_rlt_flush      (reg_rlt_flush),
       .reg_rlt_flush_die  (reg_rlt_flush_die),
       .reg_rr_split       (reg_rr_split),
       .reg_page_levels    (reg_page_levels),
       .reg_soft_delta     (reg_soft_delta),
-      .rrs_reg_learned    (rrs_reg_learned),
+      .reg_rrs_learned_idx (reg_rrs_learned_idx),
+      .rrs_reg_learned_data(rrs_reg_learned_data),
       .rrs_rlt_lu_valid   (rrs_rlt_lu_valid),
       .rlt_rrs_lu_ready   (rlt_rrs_lu_ready),
       .rrs_rlt_lu_die     (rrs_rlt_lu_die),
