@@ -605,7 +605,7 @@ bind tkn_reg tkn_reg_chk #(
     .reg_sfb_b_err      (reg_sfb_b_err),
     .rrs_reg_cpl_corr   (rrs_reg_cpl_corr),
     .reg_out_cpl_event  (reg_out_cpl_event),
-    .reg_retry_act      (reg_retry_act),
+    .reg_retry_act      (u_tables.reg_retry_act_q),
     .reg_retry_commit   (reg_retry_commit),
     .reg_retry_commit_pending(reg_retry_commit_pending),
     .rrs_retry_commit_take(rrs_retry_commit_take),

@@ -139,9 +139,7 @@ module tkn_reg (
     ing_reg_busy,
     ing_stream_err,
     enc_reg_host_err,
-    reg_retry_act,
     reg_retry_commit,
-    reg_retry_kept,
     reg_retry_commit_pending,
     rrs_retry_commit_take,
     rrs_retry_rd_en,
@@ -151,7 +149,6 @@ module tkn_reg (
     reg_rr_split,
     reg_page_levels,
     reg_soft_delta,
-    reg_llr_act,
     sfb_llr_rd_en,
     sfb_llr_rd_idx,
     reg_llr_rd_data,
@@ -346,9 +343,7 @@ module tkn_reg (
   input wire enc_reg_host_err;
 
   // Soft path, recovery and tracking settings
-  output wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   output wire reg_retry_commit;
-  output wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
   output wire reg_retry_commit_pending;
   input wire rrs_retry_commit_take;
   input wire rrs_retry_rd_en;
@@ -358,7 +353,6 @@ module tkn_reg (
   output wire [31:0] reg_rr_split;
   output wire [31:0] reg_page_levels;
   output wire [31:0] reg_soft_delta;
-  output wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
   input wire sfb_llr_rd_en;
   input wire [TKN_LUT_W-1:0] sfb_llr_rd_idx;
   output wire [TKN_LLR_TABLE_W-1:0] reg_llr_rd_data;
@@ -565,8 +559,6 @@ module tkn_reg (
       .reg_bf_thr_wr_en        (reg_bf_thr_wr_en),
       .reg_bf_thr_wr_idx       (reg_bf_thr_wr_idx),
       .reg_bf_thr_wr_data      (reg_bf_thr_wr_data),
-      .reg_retry_act           (reg_retry_act),
-      .reg_retry_kept          (reg_retry_kept),
       .reg_retry_commit_pending(reg_retry_commit_pending),
       .rrs_retry_commit_take   (rrs_retry_commit_take),
       .reg_retry_commit        (reg_retry_commit),
@@ -574,7 +566,6 @@ module tkn_reg (
       .rrs_retry_rd_kept       (rrs_retry_rd_kept),
       .rrs_retry_rd_idx        (rrs_retry_rd_idx),
       .reg_retry_rd_data       (reg_retry_rd_data),
-      .reg_llr_act             (reg_llr_act),
       .sfb_llr_rd_en           (sfb_llr_rd_en),
       .sfb_llr_rd_idx          (sfb_llr_rd_idx),
       .reg_llr_rd_data         (reg_llr_rd_data)

@@ -14,8 +14,6 @@ module tkn_reg_tables (
     reg_bf_thr_wr_en,
     reg_bf_thr_wr_idx,
     reg_bf_thr_wr_data,
-    reg_retry_act,
-    reg_retry_kept,
     reg_retry_commit_pending,
     rrs_retry_commit_take,
     reg_retry_commit,
@@ -23,7 +21,6 @@ module tkn_reg_tables (
     rrs_retry_rd_kept,
     rrs_retry_rd_idx,
     reg_retry_rd_data,
-    reg_llr_act,
     sfb_llr_rd_en,
     sfb_llr_rd_idx,
     reg_llr_rd_data
@@ -68,8 +65,6 @@ module tkn_reg_tables (
   output reg [TKN_THR_ENTRY_W-1:0] reg_bf_thr_wr_data;
 
   // Retry table, commit and read port
-  output wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
-  output wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
   output wire reg_retry_commit_pending;
   input wire rrs_retry_commit_take;
   output wire reg_retry_commit;
@@ -79,7 +74,6 @@ module tkn_reg_tables (
   output reg [ENTRY_W-1:0] reg_retry_rd_data;
 
   // LLR tables and read port
-  output wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
   input wire sfb_llr_rd_en;
   input wire [TKN_LUT_W-1:0] sfb_llr_rd_idx;
   output reg [LLR_W-1:0] reg_llr_rd_data;
@@ -404,11 +398,6 @@ module tkn_reg_tables (
       reg_table_hit = 1'b0;
     end
   end
-
-  // Drive the flat copies kept for the units that still read them whole
-  assign reg_retry_act = reg_retry_act_q;
-  assign reg_retry_kept = reg_retry_kept_q;
-  assign reg_llr_act = reg_llr_act_q;
 
   // Pack the threshold entries for the decoder, {SWEEP, THR, WMAX} each
   genvar thr_entry;

@@ -282,9 +282,7 @@ module tkn_top (
   wire [TKN_CORR_W-1:0] reg_out_cpl_corr;
 
   // Tables and settings of recovery and the soft path
-  wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   wire reg_retry_commit;
-  wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
   wire reg_retry_commit_pending;
   wire rrs_retry_commit_take;
   wire rrs_retry_rd_en;
@@ -296,7 +294,6 @@ module tkn_top (
   wire [31:0] reg_soft_delta;
   wire [TKN_LEARNED_IDX_W-1:0] reg_rrs_learned_idx;
   wire [31:0] rrs_reg_learned_data;
-  wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
   wire sfb_llr_rd_en;
   wire [TKN_LUT_W-1:0] sfb_llr_rd_idx;
   wire [TKN_LLR_TABLE_W-1:0] reg_llr_rd_data;
@@ -623,9 +620,7 @@ module tkn_top (
       .ing_reg_busy       (ing_reg_busy),
       .ing_stream_err     (ing_stream_err),
       .enc_reg_host_err   (enc_reg_host_err),
-      .reg_retry_act      (reg_retry_act),
       .reg_retry_commit   (reg_retry_commit),
-      .reg_retry_kept     (reg_retry_kept),
       .reg_retry_commit_pending(reg_retry_commit_pending),
       .rrs_retry_commit_take(rrs_retry_commit_take),
       .rrs_retry_rd_en    (rrs_retry_rd_en),
@@ -635,7 +630,6 @@ module tkn_top (
       .reg_rr_split       (reg_rr_split),
       .reg_page_levels    (reg_page_levels),
       .reg_soft_delta     (reg_soft_delta),
-      .reg_llr_act        (reg_llr_act),
       .sfb_llr_rd_en      (sfb_llr_rd_en),
       .sfb_llr_rd_idx     (sfb_llr_rd_idx),
       .reg_llr_rd_data    (reg_llr_rd_data),
@@ -653,12 +647,11 @@ module tkn_top (
       .rrs_reg_learned_data(rrs_reg_learned_data)
   );
 
-  // The flat tables are no longer read, and the decoder still takes the flat
-  // threshold table
+  // The decoder still takes the flat threshold table
   wire unused_reg_table_ports;
 
-  assign unused_reg_table_ports = ^{reg_retry_act, reg_retry_kept, reg_llr_act, reg_bf_thr_wr_en,
-                                    reg_bf_thr_wr_idx, reg_bf_thr_wr_data, rst_ready};
+  assign unused_reg_table_ports = ^{reg_bf_thr_wr_en, reg_bf_thr_wr_idx, reg_bf_thr_wr_data,
+                                    rst_ready};
 
   // Request port, tags, recovery ladder and completion decisions
   tkn_rrs #(

@@ -213,8 +213,6 @@ module tb_reg;
   logic sfb_reg_b_ready = 1'b0;
   wire reg_sfb_b_err;
 
-  wire [895:0] reg_retry_act;
-  wire [895:0] reg_retry_kept;
   wire reg_retry_commit;
   wire reg_retry_commit_pending;
   logic rrs_retry_commit_take = 1'b0;
@@ -231,7 +229,6 @@ module tb_reg;
   wire [31:0] reg_rr_split;
   wire [31:0] reg_page_levels;
   wire [31:0] reg_soft_delta;
-  wire [255:0] reg_llr_act;
   wire [AW-1:0] reg_scratch_addr;
   wire reg_sfb_bin_clear;
   wire [3:0] reg_sfb_bin_idx;
@@ -412,9 +409,7 @@ module tb_reg;
       .sfb_reg_b_ready    (sfb_reg_b_ready),
       .reg_sfb_b_err      (reg_sfb_b_err),
       .enc_reg_host_err   (enc_reg_host_err),
-      .reg_retry_act      (reg_retry_act),
       .reg_retry_commit   (reg_retry_commit),
-      .reg_retry_kept     (reg_retry_kept),
       .reg_retry_commit_pending(reg_retry_commit_pending),
       .rrs_retry_commit_take(rrs_retry_commit_take),
       .rrs_retry_rd_en    (rrs_retry_rd_en),
@@ -424,7 +419,6 @@ module tb_reg;
       .reg_rr_split       (reg_rr_split),
       .reg_page_levels    (reg_page_levels),
       .reg_soft_delta     (reg_soft_delta),
-      .reg_llr_act        (reg_llr_act),
       .sfb_llr_rd_en      (sfb_llr_rd_en),
       .sfb_llr_rd_idx     (sfb_llr_rd_idx),
       .reg_llr_rd_data    (reg_llr_rd_data),
@@ -1645,7 +1639,6 @@ module tb_reg;
 
   // Settings pulse monitors
   int retry_commit_pulses = 0;
-  logic [895:0] retry_act_at_commit;
   int rlt_flush_pulses = 0;
   logic [2:0] rlt_flush_die_seen;
   int rlt_age_now_pulses = 0;
@@ -1653,7 +1646,6 @@ module tb_reg;
   always @(posedge clk) begin
     if (rst_n && reg_retry_commit) begin
       retry_commit_pulses++;
-      retry_act_at_commit = reg_retry_act;
     end
     if (rst_n && reg_rlt_flush) begin
       rlt_flush_pulses++;
@@ -2523,19 +2515,12 @@ module tb_reg;
   endtask
 
 
-  // The active retry table as the register map gives it, entry e in bits 56e+55..56e
-  function automatic logic [895:0] retry_table(logic [31:0] low[16], logic [31:0] high[16]);
-    logic [895:0] value;
-    for (int entry = 0; entry < 16; entry++) value[56*entry+:56] = {high[entry][23:0], low[entry]};
-    return value;
-  endfunction
 
   task automatic test_soft_regs();
     logic [31:0] low[16];
     logic [31:0] high[16];
     logic [31:0] llr_value[8];
     logic [31:0] data;
-    logic [895:0] table_before;
 
     $display("[%0t] active tables at reset", $time);
     for (int entry = 0; entry < 16; entry++) begin
@@ -2543,8 +2528,7 @@ module tb_reg;
       low[entry]  = {4{offset}};
       high[entry] = {8'd0, {3{offset}}};
     end
-    expect_eq("retry table output at reset", reg_retry_act == retry_table(low, high), 1);
-    expect_eq("LLR table output at reset", reg_llr_act, {8{32'hFDB97531}});
+    port_read_all();
     expect_eq("split output at reset", reg_rr_split, 32'h01040208);
     expect_eq("page levels output at reset", reg_page_levels, 32'h08442A11);
     expect_eq("soft deltas output at reset", reg_soft_delta, 32'h00080402);
@@ -2561,9 +2545,7 @@ module tb_reg;
       step_wr(R_RETRY + 12'(8 * entry + 4), high[entry] | 32'hAB000000);
     end
     run_steps();
-    table_before = reg_retry_act;
-    wait_cycles(4);
-    expect_eq("retry table output before the commit", reg_retry_act == table_before, 1);
+    port_read_all();
     expect_eq("commit pulses before the commit", retry_commit_pulses, 0);
     wr(R_TABLE_COMMIT, 32'h2);
     wait_cycles(4);
@@ -2571,9 +2553,7 @@ module tb_reg;
     wr(R_TABLE_COMMIT, 32'h1);
     wait_cycles(4);
     expect_eq("retry commit pulses", retry_commit_pulses, 1);
-    expect_eq("retry table output in the commit cycle", retry_act_at_commit == retry_table(low, high
-              ), 1);
-    expect_eq("retry table output after the commit", reg_retry_act == retry_table(low, high), 1);
+    port_read_all();
     for (int entry = 0; entry < 16; entry++) begin
       step_rd(R_RETRY_ACT + 12'(8 * entry), low[entry]);
       step_rd(R_RETRY_ACT + 12'(8 * entry + 4), high[entry]);
@@ -2589,12 +2569,10 @@ module tb_reg;
       step_wr(R_LLR + 12'(4 * table_index), llr_value[table_index]);
     end
     run_steps();
-    expect_eq("LLR table output before the commit", reg_llr_act, {8{32'hFDB97531}});
+    port_read_all();
     wr(R_TABLE_COMMIT, 32'h2);
     wait_cycles(2);
     for (int table_index = 0; table_index < 8; table_index++) begin
-      expect_eq($sformatf("LLR table %0d output", table_index), reg_llr_act[32*table_index+:32],
-                llr_value[table_index]);
       step_rd(R_LLR_ACT + 12'(4 * table_index), llr_value[table_index]);
     end
     run_steps();
