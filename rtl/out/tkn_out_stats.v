@@ -43,6 +43,7 @@ module tkn_out_stats (
   input wire [TKN_ITER_W-1:0] lsd_cbm_done_iters;
 
   reg [CNT_W-1:0] out_cnt_q[0:CNT_USED-1];
+  reg [CNT_W-1:0] out_cnt_mux;
   reg [CNT_W-1:0] out_cnt_step[0:TKN_CNT_N-1];
   reg [CNT_W:0] out_cnt_sum[0:CNT_USED-1];
 
@@ -107,10 +108,19 @@ module tkn_out_stats (
 
   // Read port, an AND-OR tree over one-hot selects
   always @(*) begin
-    out_reg_cnt_data = 32'd0;
+    out_cnt_mux = {CNT_W{1'b0}};
     for (read_index = 0; read_index < CNT_USED; read_index = read_index + 1) begin
-      out_reg_cnt_data = out_reg_cnt_data |
+      out_cnt_mux = out_cnt_mux |
           ({CNT_W{reg_out_cnt_idx == read_index[TKN_CNT_IDX_W-1:0]}} & out_cnt_q[read_index]);
+    end
+  end
+
+  // Register the selected counter, one cycle after its index
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_reg_cnt_data <= {CNT_W{1'b0}};
+    end else begin
+      out_reg_cnt_data <= out_cnt_mux;
     end
   end
 

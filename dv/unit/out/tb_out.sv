@@ -319,6 +319,8 @@ module tb_out;
 
   // Statistics model
   longint counter[TKN_CNT_N];
+  longint read_expected;
+  int read_index_s1;
   int clears_met;
 
   function automatic void model_reset();
@@ -343,6 +345,8 @@ module tb_out;
     clears_met = 0;
     bursts_open = 0;
     for (int index = 0; index < TKN_CNT_N; index++) counter[index] = 0;
+    read_expected = 0;
+    read_index_s1 = 0;
   endfunction
 
   function automatic void start_codeword();
@@ -648,6 +652,7 @@ module tb_out;
           out_cbm_free || out_cbm_rd_en) begin
         fail_check("output active in reset");
       end
+      read_expected = 0;
       cbm_out_valid <= 1'b0;
       reg_out_ar_ready <= 1'b0;
       reg_out_r_valid <= 1'b0;
@@ -672,15 +677,18 @@ module tb_out;
       b_fire = reg_out_b_valid && out_reg_b_ready;
       res_fire = out_rrs_res_valid && rrs_out_res_ready;
 
-      // Statistics read port shows the counters before this cycle's events
-      if (out_reg_cnt_data != 32'(counter[reg_out_cnt_idx])) begin
+      // Statistics read port holds the counter of the previous cycle's index,
+      // as it stood before that cycle's events
+      if (out_reg_cnt_data != 32'(read_expected)) begin
         fail_check($sformatf(
-                   "counter %0d reads %0d, expected %0d",
-                   reg_out_cnt_idx,
+                   "counter %0d reads %0d one cycle after its index, expected %0d",
+                   read_index_s1,
                    out_reg_cnt_data,
-                   counter[reg_out_cnt_idx]
+                   read_expected
                    ));
       end
+      read_expected = counter[reg_out_cnt_idx];
+      read_index_s1 = int'(reg_out_cnt_idx);
       stats_reads++;
       stats_step();
 
