@@ -36,7 +36,9 @@ module tkn_cbm_chk #(
     input logic [      SLOT_W-1:0] cbm_free_high,
     input logic                    cbm_open_q,
     input logic                    cbm_ing_avail,
-    input logic                    ing_cbm_take,
+    input logic                    cbm_ing_take,
+    input logic                    ing_cbm_req,
+    input logic                    cbm_ing_grant,
     input logic                    ing_cbm_wr_en,
     input logic [       COL_W-1:0] ing_cbm_wr_col,
     input logic                    ing_cbm_done_valid,
@@ -292,7 +294,7 @@ module tkn_cbm_chk #(
 
   a_ing_col0_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(ing_cbm_take && ing_cbm_wr_en && ing_cbm_wr_col == '0))
+      !(cbm_ing_take && ing_cbm_wr_en && ing_cbm_wr_col == '0))
   else $error("tkn_cbm_chk: take and first column write in one cycle");
 
   a_dec_port_owner :
@@ -317,12 +319,31 @@ module tkn_cbm_chk #(
   else $error("tkn_cbm_chk: slot offered in reset");
 
   a_take_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_cbm_take |-> cbm_ing_avail)
+  assert property (@(posedge clk) disable iff (!rst_n) cbm_ing_take |-> cbm_ing_avail)
   else $error("tkn_cbm_chk: slot taken without an offer");
+
+  // No slot goes to ingest ahead of its request, and one request gets one slot
+  a_grant_reset :
+  assert property (@(posedge clk) started && !rst_n |-> !cbm_ing_grant)
+  else $error("tkn_cbm_chk: slot granted in reset");
+
+  a_take_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) cbm_ing_take |-> ing_cbm_req && !cbm_ing_grant)
+  else $error("tkn_cbm_chk: slot given to ingest without a pending request");
+
+  a_grant_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && cbm_ing_grant |-> $past(ing_cbm_req) && !$past(cbm_ing_grant))
+  else $error("tkn_cbm_chk: grant without a pending request, or twice on one request");
+
+  a_grant_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbm_ing_grant |-> cbm_owner_q[cbm_ing_tail_q*OWN_W+:OWN_W] == OWN_ING && cbm_ing_count_q != '0)
+  else $error("tkn_cbm_chk: grant of a slot that ingest does not own");
 
   a_take_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_cbm_take |-> own_free_high == OWN_FREE && cbm_ing_count_q != 2'd2)
+      cbm_ing_take |-> own_free_high == OWN_FREE && cbm_ing_count_q != 2'd2)
   else $error("tkn_cbm_chk: ingest given a slot that is not free");
 
   a_done_held :
@@ -337,7 +358,7 @@ module tkn_cbm_chk #(
 
   a_start_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbm_bfd_start && ing_cbm_take |-> cbm_free_low != cbm_free_high)
+      cbm_bfd_start && cbm_ing_take |-> cbm_free_low != cbm_free_high)
   else $error("tkn_cbm_chk: decoder and ingest given the same slot");
 
   a_copy_start :
@@ -373,7 +394,7 @@ module tkn_cbm_chk #(
   // waits for an idle decoder
   a_priority :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_cbm_take && cbm_wait_valid && !cbm_dec_busy_q |-> cbm_free_count >= COUNT_W'(2))
+      cbm_ing_take && cbm_wait_valid && !cbm_dec_busy_q |-> cbm_free_count >= COUNT_W'(2))
   else $error("tkn_cbm_chk: last free slot given to ingest ahead of a waiting codeword");
 
   // Progress: a waiting codeword is dispatched within the bound once the
@@ -468,6 +489,11 @@ module tkn_cbm_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       cbm_wait_valid && !cbm_dec_busy_q && cbm_free_count == COUNT_W'(1) && !cbm_ing_avail);
 
+  // A decision word takes the last free slot while ingest asks for it
+  c_request_behind_decision :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ing_cbm_req && !cbm_ing_grant && cbm_start && cbm_free_count == COUNT_W'(1));
+
   c_copy :
   cover property (@(posedge clk) disable iff (!rst_n) cbm_bfd_copy);
 
@@ -521,7 +547,9 @@ bind tkn_cbm tkn_cbm_chk #(
     .cbm_free_high(cbm_free_high),
     .cbm_open_q(cbm_open_q),
     .cbm_ing_avail(cbm_ing_avail),
-    .ing_cbm_take(ing_cbm_take),
+    .cbm_ing_take(cbm_ing_take),
+    .ing_cbm_req(ing_cbm_req),
+    .cbm_ing_grant(cbm_ing_grant),
     .ing_cbm_wr_en(ing_cbm_wr_en),
     .ing_cbm_wr_col(ing_cbm_wr_col),
     .ing_cbm_done_valid(ing_cbm_done_valid),

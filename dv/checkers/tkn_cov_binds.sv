@@ -131,7 +131,7 @@ bind tkn_cbm tkn_cbm_cov u_cbm_cov (
     .clk               (clk),
     .rst_n             (rst_n),
     .cbm_ing_avail     (cbm_ing_avail),
-    .ing_cbm_take      (ing_cbm_take),
+    .ing_cbm_take      (cbm_ing_take),
     .bfd_cbm_done      (bfd_cbm_done),
     .bfd_cbm_done_ok   (bfd_cbm_done_ok),
     .bfd_cbm_done_iters(bfd_cbm_done_iters),

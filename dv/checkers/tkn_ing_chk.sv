@@ -10,8 +10,17 @@ module tkn_ing_chk #(
     input logic                s_rd_tready,
     input logic [        15:0] s_rd_tdata,
     input logic                s_rd_tlast,
-    input logic                cbm_ing_avail,
-    input logic                ing_cbm_take,
+    input logic [         4:0] s_rd_tid,
+    input logic [         2:0] s_rd_tuser,
+    input logic                ing_in_valid,
+    input logic                ing_accept,
+    input logic [        15:0] ing_in_data,
+    input logic                ing_in_last,
+    input logic [         4:0] ing_in_tid,
+    input logic [         2:0] ing_in_tuser,
+    input logic [         1:0] ing_skid_count_q,
+    input logic                ing_cbm_req,
+    input logic                cbm_ing_grant,
     input logic                ing_cbm_wr_en,
     input logic                ing_cbm_done_valid,
     input logic                ing_rrs_dlv_valid,
@@ -25,12 +34,12 @@ module tkn_ing_chk #(
     input logic [  BEAT_W-1:0] ing_beat_q,
     input logic                ing_skip_q,
     input logic                ing_slot_q,
-    input logic                ing_open_q,
     input logic                ing_soft_q
 );
 
   localparam int SYN_HOLD = 4;
-  localparam int SLOT_BEAT = 3;
+  localparam int SLOT_BEAT = 7;
+  localparam int SKID = 2;
   localparam int COLS = 145;
   localparam int COL_GAP = 8;
 
@@ -38,12 +47,43 @@ module tkn_ing_chk #(
   logic [1:0] good_pending;
   logic [2:0] syn_hold;
 
-  // Slots held: taken and not yet handed over by a done
+  // Slots held: granted and not yet handed over by a done
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slots_held <= '0;
     end else begin
-      slots_held <= slots_held + 2'(ing_cbm_take) - 2'(ing_cbm_done_valid);
+      slots_held <= slots_held + 2'(cbm_ing_grant) - 2'(ing_cbm_done_valid);
+    end
+  end
+
+  // Beats in the skid buffer, in order, against the port and the consumer
+  typedef logic [15+1+5+3:0] beat_t;
+  beat_t skid_model[$];
+  int    skid_depth;
+  logic  skid_lost;
+  logic  skid_changed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_model.delete();
+      skid_depth <= 0;
+      skid_lost <= 1'b0;
+      skid_changed <= 1'b0;
+    end else begin
+      skid_depth <= skid_depth + int'(s_rd_tvalid && s_rd_tready) - int'(ing_accept);
+      if (ing_accept) begin
+        if (skid_model.size() == 0) begin
+          skid_lost <= 1'b1;
+        end else begin
+          if (skid_model[0] != {ing_in_data, ing_in_last, ing_in_tid, ing_in_tuser}) begin
+            skid_changed <= 1'b1;
+          end
+          void'(skid_model.pop_front());
+        end
+      end
+      if (s_rd_tvalid && s_rd_tready) begin
+        skid_model.push_back({s_rd_tdata, s_rd_tlast, s_rd_tid, s_rd_tuser});
+      end
     end
   end
 
@@ -103,19 +143,57 @@ module tkn_ing_chk #(
   assert property (@(posedge clk) started && !rst_n |-> !s_rd_tready)
   else $error("tkn_ing_chk: s_rd_tready high in reset");
 
-  // The stream stalls only at the fourth beat of a hard codeword without a
-  // slot, once the registered tag lookup has said that it is hard
-  a_ready_inside :
+  // Ready comes from a register: it is high exactly when the skid buffer
+  // held at most one beat after the last edge
+  a_ready_registered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_open_q && (ing_beat_q != BEAT_W'(SLOT_BEAT) || ing_skip_q || ing_slot_q || ing_soft_q) |->
-          s_rd_tready)
-  else $error("tkn_ing_chk: s_rd_tready low outside a slot wait");
+      $past(rst_n) |-> s_rd_tready == (ing_skid_count_q < 2'(SKID)))
+  else $error("tkn_ing_chk: s_rd_tready does not follow the skid buffer's room");
 
-  // Soft data never takes a hard slot or writes one
+  a_skid_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_skid_count_q <= 2'(SKID) && int'(ing_skid_count_q) == skid_depth &&
+          ing_in_valid == (ing_skid_count_q != '0))
+  else $error("tkn_ing_chk: skid buffer holds %0d beats, %0d accepted and not taken",
+               ing_skid_count_q, skid_depth);
+
+  // No beat is lost, reordered, changed or taken twice
+  a_skid_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !skid_lost && !skid_changed)
+  else $error("tkn_ing_chk: beat lost, changed or taken twice in the skid buffer");
+
+  a_skid_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rd_tvalid && s_rd_tready |-> ing_skid_count_q < 2'(SKID) || ing_accept)
+  else $error("tkn_ing_chk: beat accepted into a full skid buffer");
+
+  // The stream waits only at the last beat of the first column block of a
+  // hard codeword without a slot, once the tag lookup has said that it is hard
+  a_wait_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_in_valid && !ing_accept |->
+          ing_beat_q == BEAT_W'(SLOT_BEAT) && !ing_skip_q && !ing_slot_q && !ing_soft_q)
+  else $error("tkn_ing_chk: beat held outside a slot wait");
+
+  // Soft data never asks for a hard slot. A request is made only without a
+  // slot, and it stays up until its grant.
   a_soft_no_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_cbm_take |-> !ing_soft_q && ing_beat_q == BEAT_W'(SLOT_BEAT))
-  else $error("tkn_ing_chk: slot taken for a soft read or away from the fourth beat");
+      !ing_cbm_req ##1 ing_cbm_req |-> !ing_soft_q)
+  else $error("tkn_ing_chk: slot asked for a soft read");
+
+  a_req_no_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_cbm_req |-> !ing_slot_q)
+  else $error("tkn_ing_chk: slot asked for while one is held");
+
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_cbm_req && !cbm_ing_grant |=> ing_cbm_req)
+  else $error("tkn_ing_chk: slot request withdrawn before its grant");
+
+  a_req_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) cbm_ing_grant |=> !ing_cbm_req && ing_slot_q)
+  else $error("tkn_ing_chk: request still up, or no slot held, after a grant");
 
   // The builder sees whole codewords: start, columns in order, one end
   a_sfb_start :
@@ -135,14 +213,11 @@ module tkn_ing_chk #(
           (!ing_sfb_end_good || sfb_next_col == COLS))
   else $error("tkn_ing_chk: soft end without a start, or good before the last column");
 
-  // Ready drops only for lack of a slot
+  // Ready drops only while a hard codeword waits for its slot
   a_ready_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && !s_rd_tready && $past(
-      s_rd_tready
-  ) |-> !cbm_ing_avail)
-  else $error("tkn_ing_chk: s_rd_tready dropped with a slot available");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !s_rd_tready && $past(s_rd_tready) |-> $past(ing_in_valid && !ing_accept))
+  else $error("tkn_ing_chk: s_rd_tready dropped without a slot wait");
 
   // The channel controller holds a beat until it is taken
   a_stream_hold :
@@ -154,11 +229,10 @@ module tkn_ing_chk #(
   ))
   else $error("tkn_ing_chk: stream beat changed before it was taken");
 
-  // A slot is taken only when offered, at an accepted beat
-  a_take_offered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ing_cbm_take |-> cbm_ing_avail && s_rd_tvalid && s_rd_tready)
-  else $error("tkn_ing_chk: slot taken without an offer");
+  // A grant comes only on a request
+  a_grant_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) cbm_ing_grant |-> ing_cbm_req)
+  else $error("tkn_ing_chk: slot granted without a request");
 
   // At most the finishing slot and the next one
   a_slots_bound :
@@ -193,6 +267,12 @@ module tkn_ing_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) syn_hold != '0 |-> $stable(ing_bfd_syn))
   else $error("tkn_ing_chk: syndrome changed within %0d cycles of a done", SYN_HOLD);
 
+  c_slot_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) ing_in_valid && !ing_accept);
+
+  c_skid_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ing_skid_count_q == 2'(SKID));
+
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) ing_cbm_done_valid && ing_beat_q != '0);
 
@@ -217,8 +297,17 @@ bind tkn_ing tkn_ing_chk #(
     .s_rd_tready       (s_rd_tready),
     .s_rd_tdata        (s_rd_tdata),
     .s_rd_tlast        (s_rd_tlast),
-    .cbm_ing_avail     (cbm_ing_avail),
-    .ing_cbm_take      (ing_cbm_take),
+    .s_rd_tid          (s_rd_tid),
+    .s_rd_tuser        (s_rd_tuser),
+    .ing_in_valid      (ing_in_valid),
+    .ing_accept        (ing_accept),
+    .ing_in_data       (ing_in_data),
+    .ing_in_last       (ing_in_last),
+    .ing_in_tid        (ing_in_tid),
+    .ing_in_tuser      (ing_in_tuser),
+    .ing_skid_count_q  (ing_skid_count_q),
+    .ing_cbm_req       (ing_cbm_req),
+    .cbm_ing_grant     (cbm_ing_grant),
     .ing_cbm_wr_en     (ing_cbm_wr_en),
     .ing_cbm_done_valid(ing_cbm_done_valid),
     .ing_rrs_dlv_valid (ing_rrs_dlv_valid),
@@ -232,6 +321,5 @@ bind tkn_ing tkn_ing_chk #(
     .ing_beat_q        (ing_beat_q),
     .ing_skip_q        (ing_skip_q),
     .ing_slot_q        (ing_slot_q),
-    .ing_open_q        (ing_open_q),
     .ing_soft_q        (ing_soft_q)
 );

@@ -3,7 +3,7 @@
 module tkn_cbm_formal (
     clk,
     rst_n,
-    ing_cbm_take,
+    ing_cbm_req,
     ing_cbm_wr_en,
     ing_cbm_wr_col,
     ing_cbm_wr_data,
@@ -49,7 +49,7 @@ module tkn_cbm_formal (
 
   input logic clk;
   input logic rst_n;
-  input logic ing_cbm_take;
+  input logic ing_cbm_req;
   input logic ing_cbm_wr_en;
   input logic [TKN_COL_W-1:0] ing_cbm_wr_col;
   input logic [TKN_Z-1:0] ing_cbm_wr_data;
@@ -92,7 +92,7 @@ module tkn_cbm_formal (
   // Good end of the codeword that ingest is receiving
   input logic env_end_good;
 
-  logic cbm_ing_avail;
+  logic cbm_ing_grant;
   logic cbm_bfd_start;
   logic cbm_bfd_copy;
   logic [TKN_WEIGHT_W-1:0] cbm_bfd_weight;
@@ -121,8 +121,8 @@ module tkn_cbm_formal (
   tkn_cbm u_cbm (
       .clk                (clk),
       .rst_n              (rst_n),
-      .cbm_ing_avail      (cbm_ing_avail),
-      .ing_cbm_take       (ing_cbm_take),
+      .ing_cbm_req        (ing_cbm_req),
+      .cbm_ing_grant      (cbm_ing_grant),
       .ing_cbm_wr_en      (ing_cbm_wr_en),
       .ing_cbm_wr_col     (ing_cbm_wr_col),
       .ing_cbm_wr_data    (ing_cbm_wr_data),
@@ -192,21 +192,25 @@ module tkn_cbm_formal (
   always @(posedge clk) started <= 1'b1;
   always @(*) if (!started) assume (!rst_n);
 
-  // Ingest holds a receiving slot from its take to a good end, and a
-  // finished codeword from that end to its done
+  // Ingest holds a receiving slot from its grant to a good end, and a
+  // finished codeword from that end to its done. A request stays up until
+  // its grant and is made only without a receiving slot.
   logic ing_receiving;
   logic ing_ended;
   logic decoder_running;
   logic output_holding;
+  logic ing_asking;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_receiving   <= 1'b0;
+      ing_asking      <= 1'b0;
       ing_ended       <= 1'b0;
       decoder_running <= 1'b0;
       output_holding  <= 1'b0;
     end else begin
-      if (ing_cbm_take) begin
+      ing_asking <= ing_cbm_req && !cbm_ing_grant;
+      if (cbm_ing_grant) begin
         ing_receiving <= 1'b1;
       end else if (env_end_good) begin
         ing_receiving <= 1'b0;
@@ -232,8 +236,9 @@ module tkn_cbm_formal (
   // Neighbour units follow their interface rules
   always @(*) begin
     if (rst_n) begin
-      assume (!ing_cbm_take || (cbm_ing_avail && !ing_receiving));
-      assume (!env_end_good || (ing_receiving && !ing_cbm_take && (!ing_ended || ing_cbm_done_valid)));
+      assume (!ing_cbm_req || !ing_receiving);
+      assume (!ing_asking || ing_cbm_req);
+      assume (!env_end_good || (ing_receiving && (!ing_ended || ing_cbm_done_valid)));
       assume (!ing_cbm_done_valid || ing_ended);
       assume (!bfd_cbm_done || decoder_running);
       assume (!out_cbm_free || output_holding);

@@ -16,7 +16,9 @@ module tkn_cbm_props (
     cbm_start,
     cbm_free_low,
     cbm_free_high,
-    ing_cbm_take,
+    cbm_ing_take,
+    ing_cbm_req,
+    cbm_ing_grant,
     cbm_dec_busy_q,
     cbm_rx_slot_q,
     cbm_dec_slot_q,
@@ -65,7 +67,9 @@ module tkn_cbm_props (
   input logic cbm_start;
   input logic [SLOT_W-1:0] cbm_free_low;
   input logic [SLOT_W-1:0] cbm_free_high;
-  input logic ing_cbm_take;
+  input logic cbm_ing_take;
+  input logic ing_cbm_req;
+  input logic cbm_ing_grant;
   input logic cbm_dec_busy_q;
   input logic [SLOT_W-1:0] cbm_rx_slot_q;
   input logic [SLOT_W-1:0] cbm_dec_slot_q;
@@ -125,14 +129,17 @@ module tkn_cbm_props (
   logic offer_soft_q;
   logic [SLOT_W-1:0] offer_slot_q;
   logic [1:0] overtakes;
+  logic request_pending_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      request_pending_q <= 1'b0;
       offer_q <= 1'b0;
       offer_soft_q <= 1'b0;
       offer_slot_q <= '0;
       overtakes <= '0;
     end else begin
+      request_pending_q <= ing_cbm_req && !cbm_ing_grant;
       offer_q <= cbm_out_valid && !out_cbm_ready;
       offer_soft_q <= cbm_out_soft;
       offer_slot_q <= cbm_outq_head;
@@ -203,14 +210,21 @@ module tkn_cbm_props (
       a_output_slot : assert (output_ok);
 
       // Grants go to free slots, and never the same slot twice in one cycle
-      a_take_free : assert (!ing_cbm_take || own_free_high == OWN_FREE);
+      a_take_free : assert (!cbm_ing_take || own_free_high == OWN_FREE);
       a_start_free : assert (!cbm_start || own_free_low == OWN_FREE);
-      a_grants_apart : assert (!(ing_cbm_take && cbm_start) || cbm_free_low != cbm_free_high);
+      a_grants_apart : assert (!(cbm_ing_take && cbm_start) || cbm_free_low != cbm_free_high);
+
+      // A slot goes to ingest only on a request pending in the cycle before
+      // the grant, and the granted slot is the one ingest fills
+      a_take_requested : assert (!cbm_ing_take || (ing_cbm_req && !cbm_ing_grant));
+      a_grant_pending : assert (!cbm_ing_grant || request_pending_q);
+      a_grant_owned :
+      assert (!cbm_ing_grant || (cbm_ing_count_q != 2'd0 && own_ing_tail == OWN_ING));
 
       // Progress: ingest never takes the last free slot from a codeword that
       // waits for an idle decoder, and such a codeword starts at once
       a_priority :
-      assert (!(ing_cbm_take && cbm_wait_valid && !cbm_dec_busy_q) || cbm_free_count >= 3'd2);
+      assert (!(cbm_ing_take && cbm_wait_valid && !cbm_dec_busy_q) || cbm_free_count >= 3'd2);
       a_dispatch :
       assert (!(cbm_open_q && cbm_wait_valid && !cbm_dec_busy_q && cbm_free_count != '0) ||
               cbm_start);
@@ -273,7 +287,9 @@ bind tkn_cbm tkn_cbm_props u_cbm_props (
     .cbm_start        (cbm_start),
     .cbm_free_low     (cbm_free_low),
     .cbm_free_high    (cbm_free_high),
-    .ing_cbm_take     (ing_cbm_take),
+    .cbm_ing_take     (cbm_ing_take),
+    .ing_cbm_req      (ing_cbm_req),
+    .cbm_ing_grant    (cbm_ing_grant),
     .cbm_dec_busy_q   (cbm_dec_busy_q),
     .cbm_rx_slot_q    (cbm_rx_slot_q),
     .cbm_dec_slot_q   (cbm_dec_slot_q),

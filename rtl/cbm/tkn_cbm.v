@@ -2,8 +2,8 @@
 module tkn_cbm (
     clk,
     rst_n,
-    cbm_ing_avail,
-    ing_cbm_take,
+    ing_cbm_req,
+    cbm_ing_grant,
     ing_cbm_wr_en,
     ing_cbm_wr_col,
     ing_cbm_wr_data,
@@ -113,8 +113,8 @@ module tkn_cbm (
   input wire rst_n;
 
   // Ingest
-  output wire cbm_ing_avail;
-  input wire ing_cbm_take;
+  input wire ing_cbm_req;
+  output reg cbm_ing_grant;
   input wire ing_cbm_wr_en;
   input wire [TKN_COL_W-1:0] ing_cbm_wr_col;
   input wire [TKN_Z-1:0] ing_cbm_wr_data;
@@ -228,6 +228,8 @@ module tkn_cbm (
 
   wire                            cbm_free_any;
   wire                            cbm_priority_hold;
+  wire                            cbm_ing_avail;
+  wire                            cbm_ing_take;
   wire                            cbm_wait_in_valid;
   wire                            cbm_wait_valid;
   wire [          TKN_SLOT_W-1:0] cbm_wait_head;
@@ -301,6 +303,20 @@ module tkn_cbm (
   assign cbm_priority_hold = !cbm_dec_busy_q && cbm_wait_valid && (cbm_free_count <= ONE_FREE);
   assign cbm_ing_avail = cbm_open_q && cbm_free_any && !cbm_priority_hold;
 
+  // Grant a slot only to a request that ingest holds up. The slot changes
+  // owner in the cycle of the decision, and the grant follows from a
+  // register; the request is still up while the grant is, so no second
+  // slot goes out on it.
+  assign cbm_ing_take = ing_cbm_req && !cbm_ing_grant && cbm_ing_avail;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cbm_ing_grant <= 1'b0;
+    end else begin
+      cbm_ing_grant <= cbm_ing_take;
+    end
+  end
+
   // Route a finished codeword
   assign cbm_done_wait = ing_cbm_done_valid && (ing_cbm_done_kind == TKN_KIND_DECODE);
   assign cbm_done_out = ing_cbm_done_valid && (ing_cbm_done_kind != TKN_KIND_DECODE);
@@ -329,7 +345,7 @@ module tkn_cbm (
       cbm_ing_tail_q  <= {TKN_SLOT_W{1'b0}};
       cbm_ing_wr_q    <= {TKN_SLOT_W{1'b0}};
     end else begin
-      if (ing_cbm_take) begin
+      if (cbm_ing_take) begin
         cbm_ing_tail_q <= cbm_free_high;
         if (cbm_ing_count_q == ING_NONE || ing_cbm_done_valid) begin
           cbm_ing_head_q <= cbm_free_high;
@@ -456,7 +472,7 @@ module tkn_cbm (
     if (!rst_n) begin
       cbm_owner_q <= {TKN_SLOTS{OWN_FREE}};
     end else begin
-      if (ing_cbm_take) begin
+      if (cbm_ing_take) begin
         cbm_owner_q[cbm_free_high*OWN_W+:OWN_W] <= OWN_ING;
       end
       if (cbm_done_wait) begin

@@ -22,8 +22,8 @@ module tkn_ing (
     ing_jt_id,
     jt_ing_row,
     reg_erase_thr,
-    cbm_ing_avail,
-    ing_cbm_take,
+    ing_cbm_req,
+    cbm_ing_grant,
     ing_cbm_wr_en,
     ing_cbm_wr_col,
     ing_cbm_wr_data,
@@ -58,8 +58,13 @@ module tkn_ing (
   localparam integer WORD_SEL_W = 3;
   localparam integer ERASE_SUM_W = TKN_ONES_W + 1;
 
+  localparam integer SKID_W = 2;
+  localparam integer SKID_DATA_W = WORD_W + 1 + TKN_TAG_W + TKN_CW_W;
+  localparam [SKID_W-1:0] SKID_EMPTY = 2'd0;
+  localparam [SKID_W-1:0] SKID_FULL = 2'd2;
+
   localparam [BEAT_W-1:0] FIRST_BEAT = 0;
-  localparam [BEAT_W-1:0] SLOT_BEAT = 3;
+  localparam [BEAT_W-1:0] SLOT_BEAT = 7;
   localparam integer LAST_BEAT_INDEX = TKN_CW_BEATS - 1;
   localparam integer LAST_WORD_INDEX = TKN_BEATS_PER_COL - 1;
   localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_INDEX[BEAT_W-1:0];
@@ -96,8 +101,8 @@ module tkn_ing (
   input wire [TKN_ONES_W-1:0] reg_erase_thr;
 
   // Slots
-  input wire cbm_ing_avail;
-  output wire ing_cbm_take;
+  output reg ing_cbm_req;
+  input wire cbm_ing_grant;
   output wire ing_cbm_wr_en;
   output wire [TKN_COL_W-1:0] ing_cbm_wr_col;
   output wire [TKN_Z-1:0] ing_cbm_wr_data;
@@ -126,8 +131,15 @@ module tkn_ing (
   output wire ing_reg_busy;
   output wire ing_stream_err;
 
+  // Skid buffer
+  reg                     ing_ready_q;
+  reg  [      SKID_W-1:0] ing_skid_count_q;
+  reg                     ing_skid_rd_q;
+  reg                     ing_skid_wr_q;
+  reg  [ SKID_DATA_W-1:0] ing_skid_q      [0:1];
+  reg  [      SKID_W-1:0] ing_skid_count_next;
+
   // Stream state
-  reg                     ing_open_q;
   reg  [      BEAT_W-1:0] ing_beat_q;
   reg                     ing_skip_q;
   reg                     ing_slot_q;
@@ -169,6 +181,15 @@ module tkn_ing (
   reg  [  TKN_PAIR_W-1:0] ing_pair_s4;
   reg  [      BEAT_W-1:0] ing_beat_s4;
   reg  [      WORD_W-1:0] ing_data_s4;
+  reg                     ing_valid_s5;
+  reg                     ing_first_s5;
+  reg                     ing_end_s5;
+  reg                     ing_good_s5;
+  reg                     ing_soft_s5;
+  reg                     ing_fwd_s5;
+  reg  [  TKN_PAIR_W-1:0] ing_pair_s5;
+  reg  [      BEAT_W-1:0] ing_beat_s5;
+  reg  [      WORD_W-1:0] ing_data_s5;
   reg  [TKN_Z-WORD_W-1:0] ing_block_q;
 
   // Codeword fields and the finished codeword
@@ -183,7 +204,14 @@ module tkn_ing (
   reg  [  TKN_CODE_W-1:0] ing_fin_code_q;
   reg  [  TKN_ONES_W-1:0] ing_fin_ones_q;
 
-  wire                    ing_need_slot;
+  wire                    ing_push;
+  wire                    ing_in_valid;
+  wire [      WORD_W-1:0] ing_in_data;
+  wire                    ing_in_last;
+  wire [   TKN_TAG_W-1:0] ing_in_tid;
+  wire [    TKN_CW_W-1:0] ing_in_tuser;
+  wire                    ing_wait_slot;
+  wire                    ing_ask;
   wire                    ing_accept;
   wire                    ing_beat_in;
   wire                    ing_first_in;
@@ -214,31 +242,60 @@ module tkn_ing (
   wire                    ing_syn_busy;
   wire                    ing_done;
 
-  // Open the stream one cycle after reset
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ing_open_q <= 1'b0;
-    end else begin
-      ing_open_q <= 1'b1;
+  // Take beats into a two-entry skid buffer. Ready is registered and drops
+  // only when both entries may be full after this cycle, so a beat offered
+  // while it is high always finds room.
+  assign ing_push = s_rd_tvalid && s_rd_tready;
+  assign s_rd_tready = ing_ready_q;
+  assign ing_in_valid = (ing_skid_count_q != SKID_EMPTY);
+  assign {ing_in_data, ing_in_last, ing_in_tid, ing_in_tuser} = ing_skid_q[ing_skid_rd_q];
+
+  always @(*) begin
+    ing_skid_count_next = ing_skid_count_q;
+    if (ing_push && !ing_accept) begin
+      ing_skid_count_next = ing_skid_count_q + 1'b1;
+    end else if (!ing_push && ing_accept) begin
+      ing_skid_count_next = ing_skid_count_q - 1'b1;
     end
   end
 
-  // A hard codeword takes its slot at its fourth beat. The tag lookup of its
-  // first beat has returned two cycles later and been registered here by
-  // then, so ready depends on no other unit's lookup logic. Soft codewords
-  // never take a slot, and a slot kept from a discarded codeword is reused.
-  assign ing_need_slot = (ing_beat_q == SLOT_BEAT) && !ing_skip_q && !ing_slot_q && !ing_soft_q;
-  assign s_rd_tready = ing_open_q && (!ing_need_slot || cbm_ing_avail);
-  assign ing_accept = s_rd_tvalid && s_rd_tready;
-  assign ing_cbm_take = ing_accept && ing_need_slot;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_ready_q      <= 1'b0;
+      ing_skid_count_q <= SKID_EMPTY;
+      ing_skid_rd_q    <= 1'b0;
+      ing_skid_wr_q    <= 1'b0;
+    end else begin
+      ing_ready_q      <= (ing_skid_count_next != SKID_FULL);
+      ing_skid_count_q <= ing_skid_count_next;
+      if (ing_push) begin
+        ing_skid_wr_q <= !ing_skid_wr_q;
+      end
+      if (ing_accept) begin
+        ing_skid_rd_q <= !ing_skid_rd_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ing_push) begin
+      ing_skid_q[ing_skid_wr_q] <= {s_rd_tdata, s_rd_tlast, s_rd_tid, s_rd_tuser};
+    end
+  end
+
+  // A hard codeword waits at the last beat of its first column block until
+  // its slot is held. Soft codewords never take a slot, and a slot kept from a
+  // discarded codeword is reused.
+  assign ing_wait_slot = (ing_beat_q == SLOT_BEAT) && !ing_skip_q && !ing_slot_q && !ing_soft_q;
+  assign ing_accept = ing_in_valid && !ing_wait_slot;
 
   // Frame the codeword
   assign ing_beat_in = ing_accept && !ing_skip_q;
   assign ing_first_in = ing_beat_in && (ing_beat_q == FIRST_BEAT);
   assign ing_at_last = (ing_beat_q == LAST_BEAT);
-  assign ing_end_in = ing_beat_in && (s_rd_tlast || ing_at_last);
-  assign ing_long_in = ing_beat_in && ing_at_last && !s_rd_tlast;
-  assign ing_good_in = ing_end_in && ing_at_last && s_rd_tlast && !ing_bad_q;
+  assign ing_end_in = ing_beat_in && (ing_in_last || ing_at_last);
+  assign ing_long_in = ing_beat_in && ing_at_last && !ing_in_last;
+  assign ing_good_in = ing_end_in && ing_at_last && ing_in_last && !ing_bad_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,19 +313,20 @@ module tkn_ing (
       // Discard a long codeword's beats up to and including its TLAST
       if (ing_long_in) begin
         ing_skip_q <= 1'b1;
-      end else if (ing_accept && ing_skip_q && s_rd_tlast) begin
+      end else if (ing_accept && ing_skip_q && ing_in_last) begin
         ing_skip_q <= 1'b0;
       end
 
-      if (ing_cbm_take) begin
+      // A good hard codeword hands its slot on at its last beat
+      if (cbm_ing_grant) begin
         ing_slot_q <= 1'b1;
       end else if (ing_good_in && !ing_soft_q) begin
         ing_slot_q <= 1'b0;
       end
 
       if (ing_first_in) begin
-        ing_tag_q <= s_rd_tid;
-        ing_cw_q  <= s_rd_tuser;
+        ing_tag_q <= ing_in_tid;
+        ing_cw_q  <= ing_in_tuser;
       end
 
       if (ing_end_in) begin
@@ -298,7 +356,7 @@ module tkn_ing (
 
   always @(posedge clk) begin
     if (ing_beat_in) begin
-      ing_data_s1 <= s_rd_tdata;
+      ing_data_s1 <= ing_in_data;
     end
   end
 
@@ -406,6 +464,21 @@ module tkn_ing (
     end
   end
 
+  // Ask for a slot once the lookup says that an open codeword is hard and
+  // none is held or asked for. The request stays up until the grant.
+  assign ing_ask = ing_look_s2 && !ing_tag_soft && !ing_end_s2 && !ing_end_in &&
+      (ing_beat_q != FIRST_BEAT) && !ing_slot_q && !ing_cbm_req;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_cbm_req <= 1'b0;
+    end else if (ing_ask) begin
+      ing_cbm_req <= 1'b1;
+    end else if (cbm_ing_grant) begin
+      ing_cbm_req <= 1'b0;
+    end
+  end
+
   // Read the job's row from the registered job
   assign ing_jt_id = ing_job_q;
 
@@ -441,17 +514,6 @@ module tkn_ing (
     end
   end
 
-  // Descramble, seeding in stage 3 once the job's row is known
-  tkn_scr_lfsr u_lfsr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .load     (ing_valid_s3 && ing_first_s3),
-      .seed_cw  (ing_cw_q),
-      .seed_row (jt_ing_row),
-      .advance  (ing_valid_s3 && !ing_first_s3),
-      .keystream(ing_keystream)
-  );
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_valid_s4 <= 1'b0;
@@ -484,19 +546,63 @@ module tkn_ing (
     end
   end
 
-  assign ing_word_clear = ing_data_s4 ^ ing_keystream;
+  // Descramble, seeding in stage 4. The job table answers the id of stage 3
+  // from its own register, so the row is there one cycle after the id.
+  tkn_scr_lfsr u_lfsr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .load     (ing_valid_s4 && ing_first_s4),
+      .seed_cw  (ing_cw_q),
+      .seed_row (jt_ing_row),
+      .advance  (ing_valid_s4 && !ing_first_s4),
+      .keystream(ing_keystream)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_valid_s5 <= 1'b0;
+      ing_first_s5 <= 1'b0;
+      ing_end_s5   <= 1'b0;
+      ing_good_s5  <= 1'b0;
+      ing_soft_s5  <= 1'b0;
+      ing_fwd_s5   <= 1'b0;
+      ing_pair_s5  <= {TKN_PAIR_W{1'b0}};
+      ing_beat_s5  <= FIRST_BEAT;
+    end else begin
+      ing_valid_s5 <= ing_valid_s4;
+      if (ing_valid_s4) begin
+        ing_first_s5 <= ing_first_s4;
+        ing_end_s5   <= ing_end_s4;
+        ing_good_s5  <= ing_good_s4;
+        ing_soft_s5  <= ing_soft_s4;
+        ing_fwd_s5   <= ing_fwd_s4;
+        ing_beat_s5  <= ing_beat_s4;
+      end
+      if (ing_valid_s4 && ing_first_s4) begin
+        ing_pair_s5 <= ing_pair_s4;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ing_valid_s4) begin
+      ing_data_s5 <= ing_data_s4;
+    end
+  end
+
+  assign ing_word_clear = ing_data_s5 ^ ing_keystream;
 
   // Assemble eight words into a column block
-  assign ing_word_sel   = ing_beat_s4[WORD_SEL_W-1:0];
-  assign ing_col_valid  = ing_valid_s4 && (ing_word_sel == LAST_WORD);
-  assign ing_col_index  = ing_beat_s4[BEAT_W-1:WORD_SEL_W];
+  assign ing_word_sel   = ing_beat_s5[WORD_SEL_W-1:0];
+  assign ing_col_valid  = ing_valid_s5 && (ing_word_sel == LAST_WORD);
+  assign ing_col_index  = ing_beat_s5[BEAT_W-1:WORD_SEL_W];
   assign ing_col_data   = {ing_word_clear, ing_block_q};
 
   genvar word;
   generate
     for (word = 0; word < TKN_BEATS_PER_COL - 1; word = word + 1) begin : g_word
       always @(posedge clk) begin
-        if (ing_valid_s4 && ing_word_sel == word) begin
+        if (ing_valid_s5 && ing_word_sel == word) begin
           ing_block_q[word*WORD_W+:WORD_W] <= ing_word_clear;
         end
       end
@@ -504,7 +610,7 @@ module tkn_ing (
   endgenerate
 
   // Forward soft column blocks; the builder takes one every 8 beats
-  assign ing_sfb_col_valid = ing_col_valid && ing_fwd_s4;
+  assign ing_sfb_col_valid = ing_col_valid && ing_fwd_s5;
   assign ing_sfb_col = ing_col_index;
   assign ing_sfb_col_data = ing_col_data;
 
@@ -518,19 +624,19 @@ module tkn_ing (
       ing_sfb_end      <= 1'b0;
       ing_sfb_end_good <= 1'b0;
     end else begin
-      ing_sfb_start <= ing_valid_s4 && ing_first_s4 && ing_fwd_s4;
-      ing_sfb_end   <= ing_valid_s4 && ing_end_s4 && ing_fwd_s4;
-      if (ing_valid_s4 && ing_first_s4) begin
-        ing_sfb_pair <= ing_pair_s4;
+      ing_sfb_start <= ing_valid_s5 && ing_first_s5 && ing_fwd_s5;
+      ing_sfb_end   <= ing_valid_s5 && ing_end_s5 && ing_fwd_s5;
+      if (ing_valid_s5 && ing_first_s5) begin
+        ing_sfb_pair <= ing_pair_s5;
       end
-      if (ing_valid_s4 && ing_end_s4) begin
-        ing_sfb_end_good <= ing_good_s4;
+      if (ing_valid_s5 && ing_end_s5) begin
+        ing_sfb_end_good <= ing_good_s5;
       end
     end
   end
 
   // Syndrome and weight of hard codewords only
-  assign ing_hard_col_valid = ing_col_valid && !ing_soft_s4;
+  assign ing_hard_col_valid = ing_col_valid && !ing_soft_s5;
 
   tkn_ing_syn u_syn (
       .clk            (clk),
@@ -564,8 +670,8 @@ module tkn_ing (
   assign ing_cbm_done_weight = ing_weight;
   assign ing_cbm_done_ones = ing_fin_ones_q;
 
-  assign ing_reg_busy = (ing_beat_q != FIRST_BEAT) || ing_skip_q || ing_valid_s1 ||
-      ing_valid_s2 || ing_valid_s3 || ing_valid_s4 || ing_sfb_start || ing_sfb_end || ing_fin_q ||
-      ing_syn_busy;
+  assign ing_reg_busy = ing_in_valid || (ing_beat_q != FIRST_BEAT) || ing_skip_q ||
+      ing_valid_s1 || ing_valid_s2 || ing_valid_s3 || ing_valid_s4 || ing_valid_s5 ||
+      ing_sfb_start || ing_sfb_end || ing_fin_q || ing_syn_busy;
 
 endmodule

@@ -23,8 +23,8 @@ module tkn_hdp (
     jt_ing_row,
     reg_erase_thr,
     reg_bf_thr,
-    cbm_ing_avail,
-    ing_cbm_take,
+    ing_cbm_req,
+    cbm_ing_grant,
     ing_cbm_wr_en,
     ing_cbm_wr_col,
     ing_cbm_wr_data,
@@ -101,8 +101,8 @@ module tkn_hdp (
   input wire [THR_TABLE_W-1:0] reg_bf_thr;
 
   // Hard slot writes
-  input wire cbm_ing_avail;
-  output wire ing_cbm_take;
+  output wire ing_cbm_req;
+  input wire cbm_ing_grant;
   output wire ing_cbm_wr_en;
   output wire [TKN_COL_W-1:0] ing_cbm_wr_col;
   output wire [TKN_Z-1:0] ing_cbm_wr_data;
@@ -180,8 +180,8 @@ module tkn_hdp (
       .ing_jt_id          (ing_jt_id),
       .jt_ing_row         (jt_ing_row),
       .reg_erase_thr      (reg_erase_thr),
-      .cbm_ing_avail      (cbm_ing_avail),
-      .ing_cbm_take       (ing_cbm_take),
+      .ing_cbm_req        (ing_cbm_req),
+      .cbm_ing_grant      (cbm_ing_grant),
       .ing_cbm_wr_en      (ing_cbm_wr_en),
       .ing_cbm_wr_col     (ing_cbm_wr_col),
       .ing_cbm_wr_data    (ing_cbm_wr_data),

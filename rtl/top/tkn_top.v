@@ -322,8 +322,8 @@ module tkn_top (
   wire [TKN_CW_W-1:0] ing_rrs_dlv_cw;
 
   // Ingest and buffer manager
-  wire cbm_ing_avail;
-  wire ing_cbm_take;
+  wire ing_cbm_req;
+  wire cbm_ing_grant;
   wire ing_cbm_wr_en;
   wire [TKN_COL_W-1:0] ing_cbm_wr_col;
   wire [TKN_Z-1:0] ing_cbm_wr_data;
@@ -776,8 +776,8 @@ module tkn_top (
       .jt_ing_row         (jt_ing_row),
       .reg_erase_thr      (reg_erase_thr),
       .reg_bf_thr         (reg_bf_thr),
-      .cbm_ing_avail      (cbm_ing_avail),
-      .ing_cbm_take       (ing_cbm_take),
+      .ing_cbm_req        (ing_cbm_req),
+      .cbm_ing_grant      (cbm_ing_grant),
       .ing_cbm_wr_en      (ing_cbm_wr_en),
       .ing_cbm_wr_col     (ing_cbm_wr_col),
       .ing_cbm_wr_data    (ing_cbm_wr_data),
@@ -822,8 +822,8 @@ module tkn_top (
   ) u_cbm (
       .clk                (clk),
       .rst_n              (rst_sync_n),
-      .cbm_ing_avail      (cbm_ing_avail),
-      .ing_cbm_take       (ing_cbm_take),
+      .ing_cbm_req        (ing_cbm_req),
+      .cbm_ing_grant      (cbm_ing_grant),
       .ing_cbm_wr_en      (ing_cbm_wr_en),
       .ing_cbm_wr_col     (ing_cbm_wr_col),
       .ing_cbm_wr_data    (ing_cbm_wr_data),

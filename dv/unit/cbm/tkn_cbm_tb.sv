@@ -19,8 +19,8 @@ module tkn_cbm_tb;
   initial #1 rst_n = 1'b0;
 
   // Ingest side
-  logic cbm_ing_avail;
-  logic ing_cbm_take = 1'b0;
+  logic ing_cbm_req = 1'b0;
+  logic cbm_ing_grant;
   logic ing_cbm_wr_en = 1'b0;
   logic [TKN_COL_W-1:0] ing_cbm_wr_col = '0;
   logic [TKN_Z-1:0] ing_cbm_wr_data = '0;
@@ -94,8 +94,8 @@ module tkn_cbm_tb;
   tkn_cbm u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
-      .cbm_ing_avail      (cbm_ing_avail),
-      .ing_cbm_take       (ing_cbm_take),
+      .ing_cbm_req        (ing_cbm_req),
+      .cbm_ing_grant      (cbm_ing_grant),
       .ing_cbm_wr_en      (ing_cbm_wr_en),
       .ing_cbm_wr_col     (ing_cbm_wr_col),
       .ing_cbm_wr_data    (ing_cbm_wr_data),
@@ -221,6 +221,10 @@ module tkn_cbm_tb;
   int copies = 0;
   int recomputes = 0;
   int take_wait_max = 0;
+  int grants = 0;
+  bit order_watch = 1'b0;
+  bit order_seen = 1'b0;
+  bit order_start_first = 1'b0;
   cw_rec wait_exp[$];
   cw_rec out_exp[$];
   int soft_started = 0;
@@ -238,9 +242,10 @@ module tkn_cbm_tb;
     end
   endtask
 
-  // Ingest model: take a slot at a codeword's first beat, write 145
-  // columns, release the slot at the last beat, then write the last column
-  // and send the done a few cycles later, overlapping the next codeword
+  // Ingest model: ask for a slot at a codeword's start and hold the request
+  // up until the grant, write 145 columns, release the slot at the last
+  // beat, then write the last column and send the done a few cycles later,
+  // overlapping the next codeword
   bit held = 1'b0;
   bit filling = 1'b0;
   bit fill_bad = 1'b0;
@@ -258,11 +263,25 @@ module tkn_cbm_tb;
   int now = 0;
 
   always @(negedge clk) begin
-    ing_cbm_take = 1'b0;
     ing_cbm_wr_en = 1'b0;
     ing_cbm_done_valid = 1'b0;
-    if (rst_n) begin
+    if (!rst_n) begin
+      ing_cbm_req = 1'b0;
+    end else begin
       now++;
+
+      // The grant ends the request and hands the slot over
+      if (cbm_ing_grant) begin
+        if (!ing_cbm_req || held) begin
+          fail("slot granted without a pending request");
+        end
+        ing_cbm_req = 1'b0;
+        held = 1'b1;
+        grants++;
+        if (now - want_since > take_wait_max) begin
+          take_wait_max = now - want_since;
+        end
+      end
 
       // Last column and done of the finishing codeword
       if (fin && now == fin_wr_time) begin
@@ -295,23 +314,17 @@ module tkn_cbm_tb;
 
       // First beat of the next codeword
       if (!filling && started < goal && now >= next_start) begin
-        if (!held && want_since < 0) begin
+        if (!held && !ing_cbm_req) begin
           want_since = now;
+          ing_cbm_req = 1'b1;
         end
-        if (held || cbm_ing_avail) begin
-          if (!held) begin
-            ing_cbm_take = 1'b1;
-            held = 1'b1;
-            if (now - want_since > take_wait_max) begin
-              take_wait_max = now - want_since;
-            end
-          end
+        if (held) begin
           want_since = -1;
           filling = 1'b1;
           fill_id = next_id;
           next_id++;
           fill_col  = 0;
-          fill_time = now + 6 + $urandom_range(col_gap_max);
+          fill_time = now + 2 + $urandom_range(col_gap_max);
           fill_bad  = ($urandom_range(99) < bad_percent);
           fill_stop = $urandom_range(LAST_COL);
           if (!fill_bad) begin
@@ -658,6 +671,12 @@ module tkn_cbm_tb;
         end
       end
 
+      // First owner change after output frees a slot in the grant order test
+      if (order_watch && !order_seen && (cbm_bfd_start || cbm_ing_grant)) begin
+        order_seen = 1'b1;
+        order_start_first = cbm_bfd_start;
+      end
+
       // Decoder start: oldest waiting codeword, copy only when fresh
       if (cbm_bfd_start) begin
         if (wait_exp.size() == 0) begin
@@ -929,7 +948,7 @@ module tkn_cbm_tb;
     out_hold_min = 0;
     out_hold_max = 260;
     finish_test(2000000);
-    if (take_wait_max != 0) begin
+    if (take_wait_max > 1) begin
       fail($sformatf("ingest waited %0d cycles for a slot at stream pace", take_wait_max));
     end
     end_test();
@@ -1009,6 +1028,39 @@ module tkn_cbm_tb;
     end_test();
   endtask
 
+  // A decoded codeword waits for its decision slot while ingest asks for a
+  // slot, and output frees the first slot: the decoder gets it, ingest waits
+  task automatic test_grant_order();
+    begin_test("grant_order", 8);
+    decode_percent = 100;
+    bad_percent = 0;
+    col_gap_min = 1;
+    col_gap_max = 1;
+    idle_max = 0;
+    bfd_latency_max = 0;
+    bfd_bubble_percent = 0;
+    out_ready_percent = 0;
+    out_hold_min = 0;
+    out_hold_max = 0;
+    out_bubble_percent = 0;
+    repeat (6000) @(posedge clk);
+    if (out_exp.size() != 3 || wait_exp.size() != 1 || !ing_cbm_req || cbm_ing_grant) begin
+      fail($sformatf(
+           "output blocked: %0d queued for output, %0d waiting, request %0d, expected 3, 1 and 1",
+           out_exp.size(), wait_exp.size(), ing_cbm_req));
+    end
+    order_seen  = 1'b0;
+    order_watch = 1'b1;
+    @(negedge clk);
+    out_ready_percent = 100;
+    finish_test(200000);
+    order_watch = 1'b0;
+    if (!order_seen || !order_start_first) begin
+      fail("the slot freed by output went to ingest ahead of the waiting decision word");
+    end
+    end_test();
+  endtask
+
   task automatic test_reset_mid_traffic();
     begin_test("reset_mid_traffic", 1000);
     col_gap_min = 1;
@@ -1032,6 +1084,7 @@ module tkn_cbm_tb;
     filling = 1'b0;
     fin = 1'b0;
     want_since = -1;
+    ing_cbm_req = 1'b0;
     next_start = 0;
     now = 0;
     bfd_go = 1'b0;
@@ -1048,7 +1101,7 @@ module tkn_cbm_tb;
     mon_cycle = 0;
     out_rec = null;
     soft_out_pending = 1'b0;
-    if (cbm_ing_avail || cbm_out_valid || cbm_bfd_start || cbm_rrs_sws_ready ||
+    if (cbm_ing_grant || cbm_out_valid || cbm_bfd_start || cbm_rrs_sws_ready ||
         cbm_lsd_start || cbm_sfb_rb_start || cbm_lsd_rd_en || cbm_sws_owner != TKN_SWS_FREE) begin
       fail("ports open in reset");
     end
@@ -1076,6 +1129,7 @@ module tkn_cbm_tb;
     test_slow_output();
     test_soft_working_set();
     test_soft_behind_offer();
+    test_grant_order();
     test_reset_mid_traffic();
     $display("%0d passed, %0d failed", passed, failed);
     $finish(0);

@@ -153,7 +153,11 @@ module tkn_ing_tb;
   localparam int SYN_HOLD = 4;
 
   // A hard codeword takes its slot at this beat, after the registered lookup
-  localparam int SLOT_BEAT = 3;
+  localparam int SLOT_BEAT = 7;
+  localparam int SKID = 2;
+  // Cycles a grant may lag its request without a stall: the request is up
+  // at the fourth beat and the slot must be held at the eighth
+  localparam int GRANT_SLACK = 2;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -190,8 +194,8 @@ module tkn_ing_tb;
   logic [TKN_ONES_W-1:0] reg_erase_thr = 15'd128;
 
   // Buffer manager
-  logic cbm_ing_avail = 1'b1;
-  logic ing_cbm_take;
+  logic ing_cbm_req;
+  logic cbm_ing_grant = 1'b0;
   logic ing_cbm_wr_en;
   logic [TKN_COL_W-1:0] ing_cbm_wr_col;
   logic [TKN_Z-1:0] ing_cbm_wr_data;
@@ -237,8 +241,8 @@ module tkn_ing_tb;
       .ing_jt_id          (ing_jt_id),
       .jt_ing_row         (jt_ing_row),
       .reg_erase_thr      (reg_erase_thr),
-      .cbm_ing_avail      (cbm_ing_avail),
-      .ing_cbm_take       (ing_cbm_take),
+      .ing_cbm_req        (ing_cbm_req),
+      .cbm_ing_grant      (cbm_ing_grant),
       .ing_cbm_wr_en      (ing_cbm_wr_en),
       .ing_cbm_wr_col     (ing_cbm_wr_col),
       .ing_cbm_wr_data    (ing_cbm_wr_data),
@@ -282,7 +286,26 @@ module tkn_ing_tb;
     rrs_ing_tag_sense <= tag_sense[ing_rrs_tag];
     rrs_ing_tag_pair  <= tag_pair[ing_rrs_tag];
   end
-  assign jt_ing_row = job_row[ing_jt_id];
+  // The job table answers from a register, one cycle after the id
+  always @(posedge clk) begin
+    jt_ing_row <= job_row[ing_jt_id];
+  end
+
+  // Buffer manager: a registered grant on a pending request, once the slot
+  // is offered and the request has waited grant_delay cycles
+  bit slot_offer = 1'b1;
+  int grant_delay = 0;
+  int req_age = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cbm_ing_grant <= 1'b0;
+      req_age = 0;
+    end else begin
+      cbm_ing_grant <= ing_cbm_req && !cbm_ing_grant && slot_offer && req_age >= grant_delay;
+      req_age = (ing_cbm_req && !cbm_ing_grant) ? req_age + 1 : 0;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && ing_rrs_dlv_valid) begin
@@ -322,6 +345,8 @@ module tkn_ing_tb;
   int stream_errs = 0;
   int expected_stream_errs = 0;
   int takes = 0;
+  int requests = 0;
+  bit req_seen = 1'b0;
   int stalls = 0;
   int inner_stalls = 0;
   int gaps = 0;
@@ -348,7 +373,7 @@ module tkn_ing_tb;
       // Stalls, and stalls inside a codeword
       if (s_rd_tvalid && !s_rd_tready) begin
         stalls++;
-        if (beat_index > SLOT_BEAT) begin
+        if (beat_index > SLOT_BEAT + SKID) begin
           inner_stalls++;
         end
       end
@@ -452,15 +477,15 @@ module tkn_ing_tb;
         fail("s_rd_tready low for a soft read");
       end
 
-      // Slot takes: exactly at the slot beat of a hard read while no slot is held
-      if (s_rd_tvalid && s_rd_tready && drive_slot && !drive_soft) begin
-        if (ing_cbm_take != !slot_held) begin
-          fail($sformatf("take %0d at a slot beat with slot held %0d", ing_cbm_take, slot_held));
-        end
-      end else if (ing_cbm_take) begin
-        fail("take outside the slot beat of a hard read");
+      // Slot requests: never while a slot is held, and only for a hard read
+      if (ing_cbm_req && !cbm_ing_grant && slot_held) begin
+        fail("slot asked for while one is held");
       end
-      if (ing_cbm_take) begin
+      if (ing_cbm_req && !req_seen) begin
+        requests++;
+      end
+      req_seen = ing_cbm_req && !cbm_ing_grant;
+      if (cbm_ing_grant) begin
         takes++;
         slot_held = 1'b1;
       end
@@ -666,7 +691,7 @@ module tkn_ing_tb;
   task automatic apply_reset();
     rst_n = 1'b0;
     s_rd_tvalid = 1'b0;
-    cbm_ing_avail = 1'b0;
+    slot_offer = 1'b0;
     repeat (3) @(negedge clk);
     slot_held = 1'b0;
     dlv_q.delete();
@@ -674,17 +699,18 @@ module tkn_ing_tb;
     sfb_q.delete();
     sfb_item = null;
     syn_hold = 0;
+    req_seen = 1'b0;
     @(posedge clk);
     #1;
     rst_n = 1'b1;
-    cbm_ing_avail = 1'b1;
+    slot_offer = 1'b1;
   endtask
 
   // Tests
   task automatic test_clean_back_to_back();
     begin_test("clean_back_to_back");
     gap_percent   = 0;
-    cbm_ing_avail = 1'b1;
+    slot_offer = 1'b1;
     for (int k = 0; k < 6; k++) begin
       send_item(make_codeword($sformatf("clean%0d", k), 1, k, 0, 100 + k));
     end
@@ -751,58 +777,58 @@ module tkn_ing_tb;
   task automatic test_slot_backpressure();
     begin_test("slot_backpressure");
     gap_percent   = 0;
-    cbm_ing_avail = 1'b0;
+    slot_offer = 1'b0;
     fork
       send_item(make_codeword("held_first", 8, 0, 5, 400));
       begin
         repeat (40) @(negedge clk);
-        cbm_ing_avail = 1'b1;
+        slot_offer = 1'b1;
         wait (beat_index == 300);
         @(negedge clk);
-        cbm_ing_avail = 1'b0;
+        slot_offer = 1'b0;
         repeat (500) @(negedge clk);
-        cbm_ing_avail = 1'b1;
+        slot_offer = 1'b1;
       end
     join
     // Ready drops at the slot beat, SLOT_BEAT cycles into the 40 without a slot
-    if (stalls < 39 - SLOT_BEAT || stalls > 42 - SLOT_BEAT) begin
+    if (stalls < 37 - SLOT_BEAT || stalls > 43 - SLOT_BEAT) begin
       fail($sformatf("%0d stalls while no slot was offered, expected about %0d", stalls,
                      40 - SLOT_BEAT));
     end
 
     // Next codeword waits for a slot after a good one
-    cbm_ing_avail = 1'b0;
+    slot_offer = 1'b0;
     stalls = 0;
     fork
       send_item(make_codeword("held_second", 8, 1, 0, 401));
       begin
         repeat (25) @(negedge clk);
-        cbm_ing_avail = 1'b1;
+        slot_offer = 1'b1;
       end
     join
-    if (stalls < 20) begin
+    if (stalls < 25 - SLOT_BEAT - SKID - 2) begin
       fail($sformatf("only %0d stalls without a slot", stalls));
     end
 
     // A discarded codeword keeps its slot, so no slot is needed after it
-    cbm_ing_avail = 1'b1;
+    slot_offer = 1'b1;
     send_item(make_codeword("held_third", 8, 2, 0, 402));
-    cbm_ing_avail = 1'b0;
+    slot_offer = 1'b0;
     stalls = 0;
     fork
       send_item(make_bad("short_then_kept", 8, 3, 100));
       begin
         repeat (60) @(negedge clk);
-        cbm_ing_avail = 1'b1;
+        slot_offer = 1'b1;
       end
     join
-    cbm_ing_avail = 1'b0;
+    slot_offer = 1'b0;
     stalls = 0;
     send_item(make_codeword("kept_slot", 8, 3, 2, 403));
     if (stalls != 0) begin
       fail($sformatf("%0d stalls although the kept slot was held", stalls));
     end
-    cbm_ing_avail = 1'b1;
+    slot_offer = 1'b1;
     if (inner_stalls != 0) begin
       fail($sformatf("%0d stalls inside a codeword", inner_stalls));
     end
@@ -861,12 +887,12 @@ module tkn_ing_tb;
         repeat (20) @(negedge clk);
         while (mix_running) begin
           @(negedge clk);
-          cbm_ing_avail = ($urandom_range(99) < 70);
+          slot_offer = ($urandom_range(99) < 70);
         end
-        cbm_ing_avail = 1'b1;
+        slot_offer = 1'b1;
       end
     join
-    cbm_ing_avail = 1'b1;
+    slot_offer = 1'b1;
     if (inner_stalls != 0) begin
       fail($sformatf("%0d stalls inside a codeword", inner_stalls));
     end
@@ -888,7 +914,7 @@ module tkn_ing_tb;
     tag_mask[15]  = 8'h24;
 
     // No slot is offered while the soft codewords stream
-    cbm_ing_avail = 1'b0;
+    slot_offer = 1'b0;
     send_item(make_codeword("soft_centre", 12, 2, 30, 700));
     send_item(make_codeword("soft_pair1", 13, 2, 45, 701));
     send_item(make_codeword("soft_pair3", 15, 5, 60, 702));
@@ -897,7 +923,7 @@ module tkn_ing_tb;
     end
 
     // Hard and soft alternate back to back
-    cbm_ing_avail = 1'b1;
+    slot_offer = 1'b1;
     send_item(make_codeword("hard_a", 3, 0, 5, 703));
     send_item(make_codeword("soft_b", 14, 1, 7, 704));
     send_item(make_codeword("hard_c", 3, 1, 0, 705));
@@ -916,16 +942,16 @@ module tkn_ing_tb;
     send_item(make_codeword("soft_after_errors", 13, 3, 9, 707));
 
     // A slot kept from a discarded hard codeword stays for the next hard one
-    cbm_ing_avail = 1'b1;
+    slot_offer = 1'b1;
     send_item(make_bad("hard_short", 4, 0, 100));
-    cbm_ing_avail = 1'b0;
+    slot_offer = 1'b0;
     send_item(make_codeword("soft_between", 14, 3, 3, 708));
     stalls = 0;
     send_item(make_codeword("hard_kept_slot", 4, 0, 2, 709));
     if (stalls != 0) begin
       fail($sformatf("%0d stalls although the kept slot was held", stalls));
     end
-    cbm_ing_avail = 1'b1;
+    slot_offer = 1'b1;
     wait_idle();
     $display("[unit_ing]      %0d soft codewords forwarded whole, %0d cut", soft_good, soft_cut);
     if (soft_good != 7 || soft_cut != 2) begin
@@ -962,6 +988,56 @@ module tkn_ing_tb;
     end_test();
   endtask
 
+  // Full rate from the first cycle after reset: the skid buffer keeps one
+  // beat per cycle and ready never drops while slots are granted at once
+  task automatic test_full_rate_from_reset();
+    begin_test("full_rate_from_reset");
+    gap_percent = 0;
+    grant_delay = 0;
+    apply_reset();
+    setup_tags();
+    stalls = 0;
+    gaps = 0;
+    beat_seen = 1'b0;
+    takes = 0;
+    requests = 0;
+    for (int k = 0; k < 5; k++) begin
+      send_item(make_codeword($sformatf("reset_rate%0d", k), 11, k, 3 * k, 800 + k));
+    end
+    // Ready rises at the first edge after reset, so the first beat waits for
+    // exactly that edge
+    if (stalls != 1 || gaps != 0) begin
+      fail($sformatf("%0d stalls and %0d idle cycles from reset at full rate, expected 1 and 0",
+                     stalls, gaps));
+    end
+    if (requests != 5 || takes != 5) begin
+      fail($sformatf("%0d requests and %0d grants for 5 hard codewords", requests, takes));
+    end
+    end_test();
+  endtask
+
+  // Grant latency: ingest asks once the tag lookup has returned, and a
+  // grant that comes within the first column block costs no stall
+  task automatic test_grant_latency();
+    int delays[6] = '{0, 1, 2, 3, 6, 20};
+    int expected;
+    begin_test("grant_latency");
+    gap_percent = 0;
+    slot_offer = 1'b1;
+    for (int k = 0; k < 6; k++) begin
+      grant_delay = delays[k];
+      stalls = 0;
+      send_item(make_codeword($sformatf("grant_after_%0d", delays[k]), 12, k, 2, 820 + k));
+      expected = (delays[k] > GRANT_SLACK) ? delays[k] - GRANT_SLACK : 0;
+      if (stalls != expected) begin
+        fail($sformatf("grant %0d cycles after the request: %0d stalls, expected %0d",
+                       delays[k], stalls, expected));
+      end
+    end
+    grant_delay = 0;
+    end_test();
+  endtask
+
   string code_path;
 
   initial begin
@@ -989,6 +1065,8 @@ module tkn_ing_tb;
     test_random_mix();
     test_soft_reads();
     test_reset_mid_traffic();
+    test_full_rate_from_reset();
+    test_grant_latency();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish(0);
