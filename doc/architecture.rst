@@ -104,8 +104,9 @@ every valid/ready pair follows the AXI handshake rules.
        cycle before. A tag is valid from its request until its response;
        delivery marks a codeword that passed every stream check
    * - Slots
-     - ``cbm_ing_avail``, ``ing_cbm_*``
-     - Ingest takes one free slot and keeps it through discarded codewords
+     - ``ing_cbm_req``, ``cbm_ing_grant``, ``ing_cbm_*``
+     - Registered request and grant; ingest holds one slot and keeps it
+       through discarded codewords
    * - Syndrome
      - ``ing_bfd_syn``
      - Stable for at least 4 cycles after the codeword's done pulse
@@ -198,9 +199,10 @@ the hard decision.
      - One done per start
    * - Output port
      - ``cbm_lsd_rd_en``, ``cbm_lsd_rd_col``, ``lsd_cbm_rd_sign`` (128)
-     - Hard decisions of one column, two cycles after ``rd_en``, the same
-       latency as a hard slot; ``tkn_cbm`` returns them on ``cbm_out_rd_data``
-       while ``cbm_out_soft`` is set
+     - Hard decisions of one column, two cycles after ``rd_en``;
+       ``tkn_cbm`` registers the read on its way in and the data on its way
+       out, and returns them on ``cbm_out_rd_data`` four cycles after the
+       read of ``tkn_out``, the same latency as a hard slot
    * - Output entry
      - ``cbm_out_soft``, ``out_cbm_free_rb``, ``out_rrs_res_soft``
      - ``cbm_out_soft`` marks the soft working set in the output queue (kind
@@ -366,9 +368,10 @@ Buffers and ownership
 
 Each hard slot is a 145 x 128-bit one-read one-write RAM and has exactly one
 owner: free, ingest, waiting, decoder received word, decoder decision word,
-output queue or output. Ingest takes a free slot at a codeword's fourth beat
-and drops ``s_rd_tready`` only when none is free. At the last beat the slot
-goes to the output queue (erased or clean) or waits for the decoder.
+output queue or output. Ingest asks for a slot once its tag lookup says that
+a codeword is hard, and gets it through a registered request and grant
+within the codeword's first column block. At the last beat the slot goes to
+the output queue (erased or clean) or waits for the decoder.
 
 The decoder takes the oldest waiting codeword together with a free slot for
 its decision word, so it needs no memory of its own. When it finishes, the
@@ -385,10 +388,37 @@ Both grants are decided from the slot states at the start of a cycle, and a
 slot freed in a cycle can be granted from the next one. The decoder takes
 the lowest-numbered free slot and ingest the highest. When exactly one slot
 is free and a codeword waits for the decoder, that slot is held for the
-decoder, so the two are never given the same slot. ``s_rd_tready`` drops at a codeword's fourth beat only
-when no slot is free or the only free slot is held for a waiting codeword's
-decision word. When a decision slot and an ingest slot join the output queue
-in the same cycle, the decision slot goes first. The recovery sequencer
+decoder, so the two are never given the same slot. When a decision slot and
+an ingest slot join the output queue in the same cycle, the decision slot
+goes first.
+
+No slot is granted to ingest ahead of its request. Ingest raises
+``ing_cbm_req`` from a register in the cycle after its registered tag
+lookup has returned, which is the codeword's fourth beat at full rate, and
+only for a hard codeword that is still open while it holds no slot. The
+request stays up until the grant. ``tkn_cbm`` decides the grant from the
+request and the slot states at the start of a cycle, gives the slot to
+ingest at the end of that cycle and raises ``cbm_ing_grant`` from a register
+for one cycle. It grants nothing in the cycle in which its grant is up, so
+one request gets one slot. A slot that output frees while ingest asks and a
+codeword waits for an idle decoder therefore goes to the decision word
+first. A slot granted ahead of the request would not. With slots granted
+ahead after reset and a fresh one granted at the first codeword's last
+beat, before that codeword reaches ``tkn_cbm``, the codeword waits for a
+decision slot with none free while the next codewords fill the slots that
+ingest already holds, and ``s_rd_tready`` stays low for good.
+
+Beats enter ingest through a two-entry skid buffer, and ``s_rd_tready``
+comes from a register. It is high in a cycle when the buffer held at most
+one beat after the edge before, so a beat taken while it is high always
+finds room, and at full rate the buffer holds one beat and the stream moves
+one beat per cycle. The beat pipeline waits at the last beat of a hard
+codeword's first column block (beat 7) until the slot is held. With a grant
+in the first cycle in which ``tkn_cbm`` can decide it, the slot is held at
+beat 5, so a grant may come up to two cycles later without a wait. While
+the pipeline waits, the buffer fills and ``s_rd_tready`` drops in the next
+cycle, so it drops only when no slot is free or the only free slot is held
+for a waiting codeword's decision word. The recovery sequencer
 accepts every outcome from the output unit without waiting for a recovery
 context; only the completion path to ``tkn_reg``, which waits for the AXI
 port, can hold it. It processes a read's response one cycle after accepting
@@ -815,16 +845,15 @@ longest wait it saw, and asserts that no source or side queue is pushed while
 it is full.
 
 Ingest presents a codeword's tag to ``tkn_rrs`` from a register in the cycle
-after the first beat, and ``tkn_rrs`` registers the result, so the lookup
-starts and ends at a flop in both units. Ingest takes the result one cycle
-later with the first beat in its second stage, registers it, and from there
-reads the job's row and seeds the descrambler in the third stage. The beat
-pipeline is four stages deep, so the lookup costs latency but no cycle of
-``s_rd_tready``. Ingest takes a hard slot at a codeword's fourth beat, the
-first beat at which its registered lookup says whether the codeword is hard,
-so ``s_rd_tready`` depends on no other unit's lookup logic. Taking the slot
-earlier would need a combinational path from ``s_rd_tid`` or from
-``tkn_rrs`` to ``s_rd_tready``.
+after the first beat leaves the skid buffer, and ``tkn_rrs`` registers the
+result, so the lookup starts and ends at a flop in both units. Ingest takes
+the result one cycle later with the first beat in its second stage and
+registers it. From there it presents the job to ``tkn_reg``, whose job table
+answers from its own register one cycle later, and it seeds the descrambler
+with the job's row in the fourth stage. The beat pipeline is five stages
+deep, so the lookups cost latency but no cycle of ``s_rd_tready``. The
+registered lookup is also what tells ingest that a codeword is hard and
+needs a slot, so the request for the slot starts at a flop too.
 
 The buffer manager starts the decoder from its own record of the dispatch
 (set at the start, cleared at the decoder's done pulse), which matches the

@@ -716,6 +716,11 @@ The channel controller must follow these rules.
 - ``s_rd_tid`` and ``s_rd_tuser`` are sampled on the first beat of each
   codeword and ignored on its other beats.
 
+The block drives ``s_rd_tready`` from a register. It is low in reset, rises
+at the first clock edge after reset and stays high at one beat per cycle.
+It drops only while a hard codeword waits for a hard slot, one cycle after
+the wait starts, and the block holds the beats it has taken by then.
+
 The block accepts a tag again only after it has sent a new request with it.
 A tag is free from the moment its response is accepted. The block never has
 two requests outstanding with one tag.

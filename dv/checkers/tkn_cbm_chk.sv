@@ -55,6 +55,7 @@ module tkn_cbm_chk #(
     input logic                    cbm_out_soft,
     input logic [      META_W-1:0] cbm_out_bundle,
     input logic                    out_cbm_rd_en,
+    input logic [       COL_W-1:0] out_cbm_rd_col,
     input logic                    out_cbm_free,
     input logic                    out_cbm_free_rb,
     input logic [             2:0] cbm_sws_owner,
@@ -67,6 +68,9 @@ module tkn_cbm_chk #(
     input logic                    cbm_lsd_start,
     input logic                    lsd_cbm_done,
     input logic                    cbm_lsd_rd_en,
+    input logic [       COL_W-1:0] cbm_lsd_rd_col,
+    input logic                    cbm_drain_en_q,
+    input logic [       COL_W-1:0] cbm_drain_col_q,
     input logic                    cbm_sfb_rb_start,
     input logic                    sfb_cbm_rb_done
 );
@@ -459,6 +463,26 @@ module tkn_cbm_chk #(
           (cbm_sws_held || (cbm_out_valid && out_cbm_ready && cbm_out_soft)))
   else $error("tkn_cbm_chk: working set read while output does not hold it");
 
+  // Output reads reach the slot RAMs and tkn_lsd one cycle late, from
+  // registers, for the slot or working set that output holds
+  a_sws_rd_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> cbm_lsd_rd_en == $past(out_cbm_rd_en && (cbm_sws_held ||
+          (cbm_out_valid && out_cbm_ready && cbm_out_soft))) &&
+          (!cbm_lsd_rd_en || cbm_lsd_rd_col == $past(out_cbm_rd_col)))
+  else $error("tkn_cbm_chk: working-set read not the registered read of output");
+
+  a_drain_rd_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> cbm_drain_en_q == $past(out_cbm_rd_en && (cbm_out_busy_q ||
+          (cbm_out_valid && out_cbm_ready && !cbm_out_soft))) &&
+          (!cbm_drain_en_q || (cbm_drain_col_q == $past(out_cbm_rd_col) && cbm_out_busy_q)))
+  else $error("tkn_cbm_chk: slot read not the registered read of output");
+
+  a_rd_kinds_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cbm_lsd_rd_en && cbm_drain_en_q))
+  else $error("tkn_cbm_chk: slot and working set read for output in one cycle");
+
   a_sws_free_rb :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_cbm_free && out_cbm_free_rb |-> cbm_sws_held ##1
@@ -577,6 +601,7 @@ bind tkn_cbm tkn_cbm_chk #(
       cbm_out_ones
     }),
     .out_cbm_rd_en(out_cbm_rd_en),
+    .out_cbm_rd_col(out_cbm_rd_col),
     .out_cbm_free(out_cbm_free),
     .out_cbm_free_rb(out_cbm_free_rb),
     .cbm_sws_owner(cbm_sws_owner),
@@ -589,6 +614,9 @@ bind tkn_cbm tkn_cbm_chk #(
     .cbm_lsd_start(cbm_lsd_start),
     .lsd_cbm_done(lsd_cbm_done),
     .cbm_lsd_rd_en(cbm_lsd_rd_en),
+    .cbm_lsd_rd_col(cbm_lsd_rd_col),
+    .cbm_drain_en_q(cbm_drain_en_q),
+    .cbm_drain_col_q(cbm_drain_col_q),
     .cbm_sfb_rb_start(cbm_sfb_rb_start),
     .sfb_cbm_rb_done(sfb_cbm_rb_done)
 );

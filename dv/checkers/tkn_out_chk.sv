@@ -121,6 +121,13 @@ module tkn_out_chk (
   assert property (@(posedge clk) disable iff (!rst_n) colq_push |-> colq_room)
   else $error("tkn_out_chk: column queue overflow");
 
+  // A slot read returns its column four cycles later, and the write pass
+  // queues exactly the columns it read
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      colq_push |-> $past(out_cbm_rd_en, 4) && $past(rst_n, 4))
+  else $error("tkn_out_chk: column queued other than four cycles after its read");
+
   // Codewords taken and not yet reported, oldest first. Bus traffic belongs to the oldest.
   typedef struct packed {
     logic [TKN_JOB_W-1:0] job;

@@ -180,7 +180,7 @@ module tkn_cbm (
   output wire [TKN_ONES_W-1:0] cbm_out_ones;
   input wire out_cbm_rd_en;
   input wire [TKN_COL_W-1:0] out_cbm_rd_col;
-  output wire [TKN_Z-1:0] cbm_out_rd_data;
+  output reg [TKN_Z-1:0] cbm_out_rd_data;
   input wire out_cbm_free;
   input wire out_cbm_free_rb;
 
@@ -250,8 +250,9 @@ module tkn_cbm (
   wire [          TKN_SLOT_W-1:0] cbm_rx_slot;
   wire [          TKN_SLOT_W-1:0] cbm_dec_slot;
   wire                            cbm_out_active;
-  wire [          TKN_SLOT_W-1:0] cbm_out_slot;
   wire [               TKN_Z-1:0] cbm_drain_rd_data;
+  reg                             cbm_drain_en_q;
+  reg  [           TKN_COL_W-1:0] cbm_drain_col_q;
   wire                            cbm_wait_in_ready;
 
   // Soft working set, tied off without the soft path
@@ -555,13 +556,27 @@ module tkn_cbm (
       cbm_head_meta[M_WEIGHT+:TKN_WEIGHT_W];
   assign cbm_out_ones = cbm_out_soft ? {TKN_ONES_W{1'b0}} : cbm_head_meta[M_ONES+:TKN_ONES_W];
 
-  // Route the RAM ports to the slots their clients own. A client may use its
-  // port in the cycle it is handed the slot.
+  // Route the RAM ports to the slots their clients own. The decoder may use
+  // its ports in the cycle it is handed its slots.
   assign cbm_dec_active = cbm_dec_busy_q || cbm_start;
   assign cbm_rx_slot = cbm_start ? cbm_wait_head : cbm_rx_slot_q;
   assign cbm_dec_slot = cbm_start ? cbm_free_low : cbm_dec_slot_q;
   assign cbm_out_active = cbm_out_busy_q || cbm_hard_take;
-  assign cbm_out_slot = cbm_hard_take ? cbm_outq_head : cbm_out_slot_q;
+
+  // Register output reads before the slot RAMs, as the working set's reads
+  // are registered before tkn_lsd, so both kinds return in the same cycle.
+  // The slot is output's by then.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cbm_drain_en_q  <= 1'b0;
+      cbm_drain_col_q <= FIRST_COL;
+    end else begin
+      cbm_drain_en_q <= out_cbm_rd_en && cbm_out_active;
+      if (out_cbm_rd_en) begin
+        cbm_drain_col_q <= out_cbm_rd_col;
+      end
+    end
+  end
 
   tkn_cbm_bank u_bank (
       .clk              (clk),
@@ -582,15 +597,17 @@ module tkn_cbm (
       .cbm_dec_rd_slot  (cbm_dec_slot),
       .cbm_dec_rd_col   (bfd_cbm_dec_rd_col),
       .cbm_dec_rd_data  (cbm_bfd_dec_rd_data),
-      .cbm_drain_rd_en  (out_cbm_rd_en && cbm_out_active),
-      .cbm_drain_rd_slot(cbm_out_slot),
-      .cbm_drain_rd_col (out_cbm_rd_col),
+      .cbm_drain_rd_en  (cbm_drain_en_q),
+      .cbm_drain_rd_slot(cbm_out_slot_q),
+      .cbm_drain_rd_col (cbm_drain_col_q),
       .cbm_drain_rd_data(cbm_drain_rd_data)
   );
 
-  // Output read data: the working set's hard decisions arrive with the same
-  // two-cycle latency as a slot read
-  assign cbm_out_rd_data = cbm_sws_rd_s2 ? lsd_cbm_rd_sign : cbm_drain_rd_data;
+  // Register the output read data. The working set's hard decisions arrive
+  // with the same latency as a slot read, four cycles after output's read.
+  always @(posedge clk) begin
+    cbm_out_rd_data <= cbm_sws_rd_s2 ? lsd_cbm_rd_sign : cbm_drain_rd_data;
+  end
 
   generate
     if (TKN_SOFT != 0) begin : g_sws
@@ -603,6 +620,8 @@ module tkn_cbm (
       reg  [TKN_ITER_W-1:0] cbm_sws_iters_q;
       reg                   cbm_lsd_start_q;
       reg                   cbm_sfb_rb_start_q;
+      reg                   cbm_lsd_rd_en_q;
+      reg   [TKN_COL_W-1:0] cbm_lsd_rd_col_q;
       reg                   cbm_sws_rd_s1;
       reg                   cbm_sws_rd_s2_q;
       wire                  cbm_sws_grant;
@@ -668,13 +687,19 @@ module tkn_cbm (
         end
       end
 
-      // Output reads of the hard decisions
+      // Output reads of the hard decisions, registered on their way to tkn_lsd
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          cbm_sws_rd_s1   <= 1'b0;
-          cbm_sws_rd_s2_q <= 1'b0;
+          cbm_lsd_rd_en_q  <= 1'b0;
+          cbm_lsd_rd_col_q <= FIRST_COL;
+          cbm_sws_rd_s1    <= 1'b0;
+          cbm_sws_rd_s2_q  <= 1'b0;
         end else begin
-          cbm_sws_rd_s1   <= cbm_lsd_rd_en;
+          cbm_lsd_rd_en_q <= out_cbm_rd_en && (cbm_sws_held_q || cbm_soft_take);
+          if (out_cbm_rd_en) begin
+            cbm_lsd_rd_col_q <= out_cbm_rd_col;
+          end
+          cbm_sws_rd_s1   <= cbm_lsd_rd_en_q;
           cbm_sws_rd_s2_q <= cbm_sws_rd_s1;
         end
       end
@@ -690,8 +715,8 @@ module tkn_cbm (
       assign cbm_sws_iters = cbm_sws_iters_q;
       assign cbm_lsd_start = cbm_lsd_start_q;
       assign cbm_sfb_rb_start = cbm_sfb_rb_start_q;
-      assign cbm_lsd_rd_en = out_cbm_rd_en && (cbm_sws_held_q || cbm_soft_take);
-      assign cbm_lsd_rd_col = out_cbm_rd_col;
+      assign cbm_lsd_rd_en = cbm_lsd_rd_en_q;
+      assign cbm_lsd_rd_col = cbm_lsd_rd_col_q;
       assign cbm_sws_rd_s2 = cbm_sws_rd_s2_q;
     end else begin : g_no_sws
       wire cbm_sws_unused;

@@ -206,9 +206,13 @@ module tkn_out (
   reg out_crc_vld_s1;
   reg out_crc_vld_s2;
   reg out_crc_vld_s3;
+  reg out_crc_vld_s4;
+  reg out_crc_vld_s5;
   reg out_crc_last_s1;
   reg out_crc_last_s2;
   reg out_crc_last_s3;
+  reg out_crc_last_s4;
+  reg out_crc_last_s5;
   reg out_crc_done;
   wire [31:0] out_crc_state;
   reg [31:0] out_crc_stored;
@@ -219,8 +223,12 @@ module tkn_out (
   reg out_wr_issue_done;
   reg out_wr_vld_s1;
   reg out_wr_vld_s2;
+  reg out_wr_vld_s3;
+  reg out_wr_vld_s4;
   reg out_wr_last_s1;
   reg out_wr_last_s2;
+  reg out_wr_last_s3;
+  reg out_wr_last_s4;
   reg [2:0] out_wr_inflight;
   wire out_wr_issue;
   wire out_colq_in_valid;
@@ -336,7 +344,7 @@ module tkn_out (
           end
         end
         ST_WRITE: begin
-          if (out_wr_vld_s2 && out_wr_last_s2) begin
+          if (out_wr_vld_s4 && out_wr_last_s4) begin
             out_cbm_free    <= 1'b1;
             out_cbm_free_rb <= out_cur_soft;
           end
@@ -420,8 +428,9 @@ module tkn_out (
     end
   end
 
-  // CRC pass over bytes 0 to 2,075. The column's own term is registered first
-  // and the loop only folds the state, both as constant XOR matrices, so the
+  // CRC pass over bytes 0 to 2,075. A slot read returns its column four
+  // cycles later, in stage 4. The column's own term is registered first and
+  // the loop only folds the state, both as constant XOR matrices, so the
   // loop stays a few XOR levels deep.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -430,9 +439,13 @@ module tkn_out (
       out_crc_vld_s1     <= 1'b0;
       out_crc_vld_s2     <= 1'b0;
       out_crc_vld_s3     <= 1'b0;
+      out_crc_vld_s4     <= 1'b0;
+      out_crc_vld_s5     <= 1'b0;
       out_crc_last_s1    <= 1'b0;
       out_crc_last_s2    <= 1'b0;
       out_crc_last_s3    <= 1'b0;
+      out_crc_last_s4    <= 1'b0;
+      out_crc_last_s5    <= 1'b0;
       out_crc_done       <= 1'b0;
       out_crc_stored     <= 32'd0;
     end else begin
@@ -442,8 +455,12 @@ module tkn_out (
       out_crc_last_s2 <= out_crc_last_s1;
       out_crc_vld_s3  <= out_crc_vld_s2;
       out_crc_last_s3 <= out_crc_last_s2;
-      out_crc_done    <= out_crc_vld_s3 && out_crc_last_s3;
-      if (out_crc_vld_s2 && out_crc_last_s2) begin
+      out_crc_vld_s4  <= out_crc_vld_s3;
+      out_crc_last_s4 <= out_crc_last_s3;
+      out_crc_vld_s5  <= out_crc_vld_s4;
+      out_crc_last_s5 <= out_crc_last_s4;
+      out_crc_done    <= out_crc_vld_s5 && out_crc_last_s5;
+      if (out_crc_vld_s4 && out_crc_last_s4) begin
         out_crc_stored <= cbm_out_rd_data[TKN_Z-1:TKN_Z-32];
       end
       if (out_take) begin
@@ -461,11 +478,11 @@ module tkn_out (
   tkn_crc32 u_crc (
       .clk          (clk),
       .rst_n        (rst_n),
-      .crc_term_en  (out_crc_vld_s2),
-      .crc_term_tail(out_crc_last_s2),
+      .crc_term_en  (out_crc_vld_s4),
+      .crc_term_tail(out_crc_last_s4),
       .crc_data     (cbm_out_rd_data),
-      .crc_fold_en  (out_crc_vld_s3),
-      .crc_fold_tail(out_crc_last_s3),
+      .crc_fold_en  (out_crc_vld_s5),
+      .crc_fold_tail(out_crc_last_s5),
       .crc_init     (out_take),
       .crc_state    (out_crc_state)
   );
@@ -484,17 +501,25 @@ module tkn_out (
       out_wr_issue_done <= 1'b0;
       out_wr_vld_s1     <= 1'b0;
       out_wr_vld_s2     <= 1'b0;
+      out_wr_vld_s3     <= 1'b0;
+      out_wr_vld_s4     <= 1'b0;
       out_wr_last_s1    <= 1'b0;
       out_wr_last_s2    <= 1'b0;
+      out_wr_last_s3    <= 1'b0;
+      out_wr_last_s4    <= 1'b0;
       out_wr_inflight   <= 3'd0;
     end else begin
       out_wr_vld_s1  <= out_wr_issue;
       out_wr_last_s1 <= out_wr_issue && (out_wr_col == LAST_CRC_COL[TKN_COL_W-1:0]);
       out_wr_vld_s2  <= out_wr_vld_s1;
       out_wr_last_s2 <= out_wr_last_s1;
-      if (out_wr_issue && !out_wr_vld_s2) begin
+      out_wr_vld_s3  <= out_wr_vld_s2;
+      out_wr_last_s3 <= out_wr_last_s2;
+      out_wr_vld_s4  <= out_wr_vld_s3;
+      out_wr_last_s4 <= out_wr_last_s3;
+      if (out_wr_issue && !out_wr_vld_s4) begin
         out_wr_inflight <= out_wr_inflight + 1'b1;
-      end else if (!out_wr_issue && out_wr_vld_s2) begin
+      end else if (!out_wr_issue && out_wr_vld_s4) begin
         out_wr_inflight <= out_wr_inflight - 1'b1;
       end
       if (out_take) begin
@@ -509,7 +534,7 @@ module tkn_out (
     end
   end
 
-  assign out_colq_in_valid = out_wr_vld_s2;
+  assign out_colq_in_valid = out_wr_vld_s4;
 
   tkn_fifo #(
       .WIDTH(TKN_Z),

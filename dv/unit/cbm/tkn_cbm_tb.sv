@@ -7,6 +7,9 @@ module tkn_cbm_tb;
 
   localparam int COLS = 145;
   localparam int LAST_COL = COLS - 1;
+  // Output reads of a hard slot and of the working set both return four
+  // cycles after the read
+  localparam int OUT_READ_LATENCY = 4;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -708,7 +711,7 @@ module tkn_cbm_tb;
         end
       end
 
-      // Read data two cycles after each read
+      // Decoder read data two cycles after each read, output read data four
       if (rx_due.size() != 0 && rx_due[0] == mon_cycle) begin
         if (cbm_bfd_rx_rd_data != received(bfd_rec.id, rx_col_due[0])) begin
           fail($sformatf("codeword %0d: received column %0d wrong", bfd_rec.id, rx_col_due[0]));
@@ -743,7 +746,7 @@ module tkn_cbm_tb;
         dec_col_due.push_back(bfd_cbm_dec_rd_col);
       end
       if (out_cbm_rd_en) begin
-        out_due.push_back(mon_cycle + 2);
+        out_due.push_back(mon_cycle + OUT_READ_LATENCY);
         out_col_due.push_back(out_cbm_rd_col);
       end
 

@@ -287,9 +287,10 @@ module tb_out;
   bit slot_held;
   bit freed_rb;
   int codeword_count;
-  bit read_valid_s1;
-  bit read_owned_s1;
-  int read_col_s1;
+  localparam int READ_LATENCY = 4;
+  bit read_valid_s[1:READ_LATENCY-1];
+  bit read_owned_s[1:READ_LATENCY-1];
+  int read_col_s[1:READ_LATENCY-1];
 
   // Bus traffic of the current codeword
   read_burst_t read_bursts[$];
@@ -330,7 +331,7 @@ module tb_out;
     write_responses.delete();
     current = null;
     slot_held = 1'b0;
-    read_valid_s1 = 1'b0;
+    for (int stage = 1; stage < READ_LATENCY; stage++) read_valid_s[stage] = 1'b0;
     outcomes = 0;
     count_written = 0;
     count_bus_err = 0;
@@ -692,13 +693,18 @@ module tb_out;
       stats_reads++;
       stats_step();
 
-      // Slot reads return two cycles later, and reads of a slot not held return noise
-      cbm_out_rd_data <= (read_valid_s1 && read_owned_s1) ? offers_column(
-          read_col_s1
-      ) : {random_word(), random_word(), random_word(), random_word()};
-      read_valid_s1 = out_cbm_rd_en;
-      read_owned_s1 = slot_held;
-      read_col_s1   = int'(out_cbm_rd_col);
+      // Slot reads return four cycles later, and reads of a slot not held return noise
+      cbm_out_rd_data <= (read_valid_s[READ_LATENCY-1] && read_owned_s[READ_LATENCY-1]) ?
+          offers_column(read_col_s[READ_LATENCY-1]) :
+          {random_word(), random_word(), random_word(), random_word()};
+      for (int stage = READ_LATENCY - 1; stage > 1; stage--) begin
+        read_valid_s[stage] = read_valid_s[stage-1];
+        read_owned_s[stage] = read_owned_s[stage-1];
+        read_col_s[stage]   = read_col_s[stage-1];
+      end
+      read_valid_s[1] = out_cbm_rd_en;
+      read_owned_s[1] = slot_held;
+      read_col_s[1]   = int'(out_cbm_rd_col);
       if (out_cbm_rd_en) begin
         slot_reads++;
         if (!slot_held)
