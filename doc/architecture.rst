@@ -242,10 +242,15 @@ so ``tkn_sfb`` must take a column block every 8 cycles.
    * - Conversion
      - ``rrs_sfb_conv_valid``, ``sfb_rrs_conv_ready``, ``rrs_sfb_conv_lut``
      - Sent after the last soft read of the sequence has ended (response
-       received); ``tkn_sfb`` folds the staging bits, spills the bins, writes
-       the LLRs with the table and ``SCRATCH`` latched at this handshake and
-       then pulses ``sfb_cbm_conv_done``. Ready stays low until every spill
-       write of the previous conversion has been answered
+       received); ``tkn_sfb`` reads the LLR table, folds the staging bits,
+       spills the bins, writes the LLRs with ``SCRATCH`` latched at this
+       handshake and then pulses ``sfb_cbm_conv_done``. The ready comes from
+       a flop. It drops after the handshake and stays low until
+       every spill write of the previous conversion has been answered, and
+       it follows the owner and the soft reads one cycle late. The
+       conversion is therefore never requested in the cycle after a release
+       of the working set, and a soft read that starts in the cycle of the
+       handshake is not taken
    * - Read-back result
      - ``sfb_rrs_rb_valid``, ``sfb_rrs_rb_corr``, ``sfb_rrs_rb_missing``
      - One per read-back; ``corr`` is the corrected-bit count, 0 when
@@ -254,11 +259,17 @@ so ``tkn_sfb`` must take a column block every 8 cycles.
      - ``sfb_reg_aw_*``, ``sfb_reg_w_*``, ``reg_sfb_b_*``, ``sfb_reg_ar_*``,
        ``reg_sfb_r_*``
      - The same signals and rules as the output unit's client
+   * - LLR table read
+     - ``sfb_llr_rd_en``, ``sfb_llr_rd_idx`` (3), ``reg_llr_rd_data`` (32)
+     - One read of the active table of the conversion, in the cycle after
+       the handshake. ``tkn_sfb`` loads the answer into its own table
+       register in the next cycle and issues the first column's APP read
+       after that
    * - Settings and counters
-     - ``reg_scratch_addr``, ``reg_llr_act`` (8 x 32), ``reg_sfb_bin_clear``,
+     - ``reg_scratch_addr``, ``reg_sfb_bin_clear``,
        ``reg_sfb_bin_idx`` (4), ``sfb_reg_bin_data`` (32)
      - Index ``b`` reads ``BIN_BITS[b]``, ``8 + b`` reads ``BIN_FLIPS[b]``,
-       combinationally
+       from a register of ``tkn_sfb`` one cycle after the index
 
 Recovery, tracking and tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -269,16 +280,23 @@ Recovery, tracking and tables
    * - Group
      - Signals
      - Rule
-   * - Tables to the sequencer
-     - ``reg_retry_act`` (16 x 56), ``reg_retry_kept`` (16 x 56),
-       ``reg_retry_commit``, ``reg_rr_split``, ``reg_page_levels``,
-       ``reg_soft_delta``
-     - Register values as the register map gives them; ``reg_retry_kept``
-       is the active retry table of before the latest commit, and
-       ``reg_retry_commit`` pulses in the cycle both change
+   * - Retry table to the sequencer
+     - ``rrs_retry_rd_en``, ``rrs_retry_rd_kept``, ``rrs_retry_rd_idx``,
+       ``reg_retry_rd_data`` (56), ``reg_retry_commit_pending``,
+       ``rrs_retry_commit_take``, ``reg_retry_commit``
+     - One entry per cycle, of the active table or with ``kept`` of the table
+       of before the latest commit, back in the next cycle. ``tkn_rrs`` takes
+       a pending commit with a one-cycle pulse only while its table unit runs
+       no operation; ``reg_retry_commit`` pulses in the next cycle, when both
+       copies have changed
+   * - Settings to the sequencer
+     - ``reg_rr_split``, ``reg_page_levels``, ``reg_soft_delta``
+     - Register values as the register map gives them
    * - Learned sets
-     - ``rrs_reg_learned`` (8 x 56)
-     - Die ``d`` in bits ``56d+55`` to ``56d``, read by ``LEARNED_*``
+     - ``reg_rrs_learned_idx`` (4), ``rrs_reg_learned_data`` (32), and
+       ``rrs_reg_learned`` (8 x 56) until ``tkn_reg`` reads the port
+     - The index holds the die in bits 3:1 and selects ``LEARNED_HI`` with
+       bit 0; the word is in a register of ``tkn_rrs`` in the next cycle
    * - Tracking lookup
      - ``rrs_rlt_lu_valid``, ``rlt_rrs_lu_ready``, ``rrs_rlt_lu_die``,
        ``rrs_rlt_lu_row``, ``rlt_rrs_lu_resp``, ``rlt_rrs_lu_hit``,
@@ -528,7 +546,8 @@ so ``STATUS[19:16]`` also counts pages still in their first step.
 The other units of ``tkn_rrs`` serve the engine. ``tkn_rrs_reqq`` queues the
 contexts' read requests and ``tkn_rrs_req`` arbitrates the request port with
 recovery ahead of first reads and keeps each tag's owner. ``tkn_rrs_table``
-expands offset codes, walks the retry table and holds the learned sets. ``tkn_rrs_track`` makes the tracking lookups, keeps
+expands offset codes, walks the retry table, takes retry commits between its
+operations and holds the learned sets. ``tkn_rrs_track`` makes the tracking lookups, keeps
 one pending tracking update per context and notes commits and flushes that
 make an update stale. ``tkn_rrs_softq`` orders the contexts that reach the
 soft step and starts one soft sequence at a time in ``tkn_rrs_soft``.
@@ -599,6 +618,11 @@ it valid (``best_known`` for the best reads).
      - 8 x 31
      - no
      - Per codeword: offset code (5), syndrome weight (11), raw ones (15)
+   * - Best offsets
+     - 8 x 56
+     - no
+     - Per codeword: the offsets that the best read's request carried, in
+       the default and ``TKN_RLT=0`` builds only
    * - Generations
      - 44
      - no
@@ -615,9 +639,10 @@ it valid (``best_known`` for the best reads).
      - no
      - Working set and alternate set
    * - Total
-     - 747
+     - 1,195
      -
-     - 5,976 flops for 8 contexts, 110 of each entry reset
+     - 9,560 flops for 8 contexts, 110 of each entry reset; 747 and 5,976
+       with ``TKN_SOFT=0``
 
 A context is in use from its allocation until a pass finds all its codewords
 completed with no read in flight. Its read in flight ends only with the
@@ -631,37 +656,49 @@ Best reads
 ~~~~~~~~~~
 
 A codeword's best read is kept as the code of its set, with its syndrome
-weight and ones count, and its offsets are expanded by ``tkn_rrs_table``
-when they are needed: at valley start for the pilot's base, and for each
-soft centre when valley search did not run. The first read is code 17. A
-retry read is its entry, expanded with the page levels of the retry walk,
-which the context keeps. A tracking read is kept as the tracking set
-itself (an internal code 18, or 17 when its offsets are all 0), because the
-code it came with can change meaning when another page of the die writes the
-learned set. Probes and the final valley read are never tried sets.
+weight and ones count. The first read is code 17. A retry read is its entry,
+and a tracking read is kept as the tracking set itself (an internal code 18,
+or 17 when its offsets are all 0), because the code it came with can change
+meaning when another page of the die writes the learned set. Probes and the
+final valley read are never tried sets.
 
-A retry code keeps its meaning over a commit. ``tkn_reg`` keeps the retry
-table of before the latest commit (``reg_retry_kept``, 896 flops), and
-``tkn_rrs_table`` counts commits in a generation bit. Every kept retry code
-carries the generation of the table its read used, and a code whose bit
-differs from the current one is expanded from the kept copy. The walk marks
-each entry whose read it made, with the generation that read used, so the
-skip rule compares a new entry only with the sets actually read, each taken
-from the copy its generation selects. The scan for the next entry compares
-one earlier entry per cycle, up to about 130 cycles. A commit in any cycle of
-the scan starts it again from its first candidate, so one scan reads the
-tables of one generation throughout, the one its result carries. A recovery
-that spans one commit is exact. After two or more, a code follows the parity
-rule of the specification.
+The soft centres take the offsets of the best reads exactly as their
+requests carried them, so the context keeps those offsets beside each code
+(``best offsets``), written in the pass that takes the best read. A centre is
+then copied into ``work`` without a table operation, however many commits
+were taken while the codeword waited for the soft decoder. The 3,584 flops
+exist only in builds with the soft path. The walk's skip rule and the valley
+base still look a retry entry up again by its code: ``tkn_reg`` keeps the
+retry table of before the latest commit, and ``tkn_rrs_table`` counts commits
+in a generation bit. Every kept retry code carries the generation of the table
+its read used, and a code whose bit differs from the current one is read from
+the kept copy. The walk marks each entry whose read it made, with that read's
+generation. A recovery in which at most one commit follows each read is
+exact, and after two or more a code follows the parity rule of the
+specification.
 
-Full offsets exist only twice per context. ``work`` holds the tracking set
-from the tracking step until valley search replaces it with the base, and
-then the soft centre. ``alt`` holds the retry entry being read, then the
-valley result being built, so that probes keep the other levels at the base.
-When the soft step starts without a valley result, ``alt`` takes the
-tracking set, if ``work`` still held it, for the centres of codewords whose
-best read was the tracking read. The completion record of a success takes its
-offsets from these sets.
+The table unit reads one entry per cycle through the registered port of
+``tkn_reg`` and serves one operation at a time. An expansion of a retry code
+reads its entry once and gives its result 3 cycles after it starts. A scan
+reads its candidate and then, for a candidate that is not a repeat of the
+default or tracking set, the tried entries below it, in increasing order. It
+issues the next read of the sequence every cycle without waiting for the
+comparison of the one before, so a skip costs one read that is dropped,
+unless that read is already the next candidate's. With ``s`` the scan's first
+entry and at most ``s`` tried entries below it, a scan issues at most
+``(15 - s)(s + 1)`` reads, 64 at most, and gives its result within 67 cycles of
+its start. A commit is taken only while the unit runs no operation, before
+the next operation starts, and an operation that is ready right after a take
+goes ahead of the next commit. A pending commit is therefore taken within 67
+cycles plus the two of the take, which the specification rounds to 80 cycles
+from the write. A result carries the offsets that its operation compared,
+and the request of the read takes them from the context unchanged.
+
+Full offsets of the working steps exist twice per context. ``work`` holds the
+tracking set from the tracking step until valley search replaces it with the
+base, and then the soft centre. ``alt`` holds the retry entry being read, then
+the valley result being built, so that probes keep the other levels at the
+base. The completion record of a success takes its offsets from these sets.
 
 Learned sets
 ~~~~~~~~~~~~
@@ -717,11 +754,6 @@ or one bit per context, so no queue can overflow and no event is dropped.
      - ``tkn_rrs_softq``
      - End of a sequence in ``tkn_rrs_soft``
      - No soft sequence starts while it waits
-   * - Refresh
-     - One register
-     - Head of the request queue, for a read at a retry entry expanded
-       before a retry-table commit
-     - The request queue waits behind it
    * - Pass
      - ``run`` bit of the entry
      - The engine, when the context can move on without an event
@@ -733,29 +765,20 @@ runs or an end waits, so an end is always served after its start.
 
 A retry-table commit or ``RLT_FLUSH`` needs no pass either. ``tkn_rrs_track``
 notes it in the cycle it occurs, in a pair of stale bits per context for its
-read in flight and one pair for the running soft sequence, and drops a
-pending update of a flushed die, or one naming a retry entry on a commit.
-The engine's tracking update reads the stale bits. A commit also marks every
-context until the context's next table result is made, and a queued read at
-a retry entry (a retry read, or a tracking read whose code names one) whose
-result was made before the commit goes back to the engine as a refresh. The
-queue also holds such a read back in the cycle of the commit pulse itself,
-because a read granted then is first offered in the next cycle, on the new
-table. A retry read is chosen again by a scan from the same start as the scan
-that chose it, the entry after the walk's previous retry read, which the
-context's table code still holds. A tracking read is expanded again. Either
-is queued again without a new count, so every request offered after a commit,
-other than a repeat, uses the new table and the walk still skips the tried
-sets. A refresh scan that finds no untried entry ends the walk and takes the
-read back out of the codewords' counts.
+read in flight, one bit per codeword for the best reads, and one flush bit for
+the running soft sequence, and drops a pending update of a flushed die, or one
+naming a retry entry on a commit. A context's commit bit is cleared by each
+of its table results, because a commit follows a read only when it is taken
+after the read's table operation, and a best read copies the bit of its read.
+The flush bit of a read is cleared when the read is granted. The engine's
+tracking update reads these bits. A read keeps the offsets that its table
+operation gave it, so a commit never sends a queued read back to the engine.
 
-A repeat is never refreshed. It sends the set that the context still holds
-from the read it repeats (``alt`` for a retry read, ``work`` for the tracking
-read), and the walk's skip rule compares later entries with that same set. A
-grant clears the stale bits of its context in ``tkn_rrs_track`` only for a
-read that is not a repeat, so a repeat keeps the marks of the read it
-repeats, and its tracking update is dropped when that read's would be.
-Neither needs a flop beyond the repeat flag of the entry.
+A repeat sends the set that the context still holds from the read it repeats
+(``alt`` for a retry read, ``work`` for the tracking read), and the walk's
+skip rule compares later entries with that same set. A repeat clears neither
+stale bit of its context, so it keeps the marks of the read it repeats, and
+its tracking update is dropped when that read's would be.
 
 Engine pipeline
 ~~~~~~~~~~~~~~~
@@ -818,8 +841,7 @@ Side outputs
        reused while its update waits
 
 A request's reads are counted when the engine queues it, because no outcome
-of that context can arrive before the request is sent. A refreshed request
-is not counted again.
+of that context can arrive before the request is sent.
 
 Event rate and service bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1045,9 +1067,6 @@ to its read-data register.
    * - ``reg_out_cnt_idx``, ``reg_sfb_bin_idx``
      - 5.25
      - 1.50 from ``paddr``
-   * - ``sfb_rrs_conv_ready``
-     - 5.75
-     - 2.00
    * - ``s_rd_tready``, ``ing_cbm_take``, ``cbm_out_rd_data``, ``cbm_lsd_rd_en``, ``cbm_lsd_rd_col``
      - 6.25
      - 2.50
@@ -1057,7 +1076,7 @@ to its read-data register.
    * - ``jt_rrs_die``, ``jt_rrs_row``, ``jt_rrs_ptype``, ``jt_rrs_mask``, ``jt_rrs_policy``, ``jt_ing_row``
      - 7.00
      - 3.25
-   * - ``out_reg_cnt_data``, ``sfb_reg_bin_data``
+   * - ``out_reg_cnt_data``
      - 8.25
      - 3.00 from the index
    * - ``cnu_rd_msg_s2``, ``cnu_wr_msg_s2``, ``cnu_wr_edge_sign_s2``
@@ -1211,11 +1230,11 @@ perimeter that result.
      - 973 (40%)
      - 0.04
    * - ``tkn_sfb``
-     - 2,545
+     - 2,325
      - 0.379
      -
      - 1,008 (40%), set to 1,280
-     - 0.63, then 0.50
+     - 0.58, then 0.45
    * - ``tkn_rrs``
      - 2,955
      - 1.068
@@ -1364,13 +1383,6 @@ of its own too.
      - ``out_cbm_rd_col``
      - ``cbm_lsd_rd_col``
      - A wire, for the same reason
-   * - ``tkn_sfb``
-     - ``cbm_sws_owner``, ``ing_sfb_start``
-     - ``sfb_rrs_conv_ready``
-     - The registered ready is ANDed with these two flop outputs so that it
-       drops in the cycle in which the working set is released or a soft
-       read starts. A registered version could grant one conversion a cycle
-       late into a released working set.
    * - ``tkn_reg``
      - ``rrs_jt_id``
      - ``jt_rrs_die``, ``jt_rrs_row``, ``jt_rrs_ptype``, ``jt_rrs_mask``, ``jt_rrs_policy``
@@ -1415,10 +1427,6 @@ of its own too.
        data at the end of the setup phase. The counter index is PADDR wired
        through ``tkn_reg``, and the counter multiplexer answers in the same
        cycle.
-   * - ``tkn_sfb``
-     - ``reg_sfb_bin_idx``
-     - ``sfb_reg_bin_data``
-     - The same APB read, for the bin counters
    * - ``tkn_reg``
      - ``paddr``
      - ``reg_out_cnt_idx``

@@ -64,7 +64,8 @@ undefined behaviour.
 
 The internal reset is released on the second rising edge of ``clk`` after
 ``rst_n`` rises, so no transfer completes on the first two edges. An APB
-access can complete from the third edge on. The other ports follow their own
+access can complete from the fourth edge on, because ``pready`` comes from
+a register that is loaded one cycle after the release at the earliest. The other ports follow their own
 flow control from the release on (the host write stream, for example, is
 ready only while a write job needs data). A transfer offered in the first
 cycle after reset waits for its ready, and it is neither lost nor taken
@@ -128,17 +129,18 @@ Ports
    * - ``prdata``
      - out
      - 32
-     - Read data, registered from the setup phase; 0 outside the access
-       phase of a read
+     - Read data, from a register, in the cycle in which ``pready`` is high;
+       0 in every other cycle
    * - ``pready``
      - out
      - 1
-     - High in the access phase (no wait states) except in reset
+     - From a register; high for one cycle to end an access, after the wait
+       states that the register map gives for its address; low in reset
    * - ``pslverr``
      - out
      - 1
-     - High in the access phase of an access to an address that is not in
-       the register map, registered from the setup phase
+     - High with ``pready`` for an access to an address that is not in the
+       register map
 
 .. list-table:: AXI4 master (64-bit data)
    :header-rows: 1
@@ -845,39 +847,37 @@ first read and can succeed at any step.
    codeword index. Not with ``TKN_SOFT=0``.
 
 Each context keeps its own copy of the seven working offsets. It copies them
-when valley search or a soft sequence starts and uses only that copy for the
-reads of that step and for its completion record. A change to the retry
-table or the die's learned set during the step does not change the step's
-reads.
+when valley search starts and uses only that copy for the reads of that step
+and for its completion record. A change to the retry table or the die's
+learned set during the step does not change the step's reads.
 
-A tried set is the set its read used, even if the retry table is committed
-later in the page's recovery, and both the retry walk and the valley base
-use it so. The sequencer keeps one copy of the retry table of before the
-latest commit for this, which makes a recovery that spans one commit exact.
-In a recovery that spans more, an entry read before two or more commits is
-taken from the active table if an even number of commits followed its read,
-and from the table of before the latest commit if the number is odd. A
-read counts as sent in the first cycle in which it is offered on the request
-port, because the port holds a request unchanged until it is accepted. The
-sequencer sees a commit in the cycle after its access phase, so a commit
-whose access phase ends in the cycle before that first offer, or in the same
-cycle, follows the read.
+The sequencer looks up the retry table in a table unit, one operation at a
+time (see retry-table commits): the expansion of an offset code into its
+offsets, for a tracking read or a valley base, or a scan of the retry walk for
+its next entry. A read carries the offsets that its operation read, and they
+are not read again, whatever commits take effect before its request is
+offered. A scan starts at the entry after the walk's previous retry read
+(entry 0 at the start of the walk) and chooses the first entry below
+``RETRY_MAX`` whose offsets on the page type's levels differ from every tried
+set of the page, all compared on the one table that the scan reads. If no
+such entry is left, the walk ends without that read, which is not counted.
 
-The walk picks each retry read on the retry table that the read is sent
-with, whichever cycle of the walk's comparisons a commit lands in. A retry
-read sent after a commit reads the first entry after the walk's previous
-retry read (from entry 0 at the start of the walk) whose offsets in the new
-table differ from every tried set, and the entries between are skipped. A
-commit that lands during the search for the next walk entry therefore
-restarts that search, and a retry read that has been chosen but not yet
-offered when a commit lands is chosen again. If no untried entry is left,
-the walk ends without that read, which is not counted.
+A tried set is the set its read used. The default levels and the tracking
+set are compared as they were read. A tried retry entry is taken from the
+table by its entry number, and so is the best read of a pilot at a retry
+entry when it becomes the valley base. For this the sequencer keeps one copy
+of the retry table as it was before the latest commit (the kept copy). The
+entry is taken from the active table when no commit, or an even number of
+commits, followed its read, and from the kept copy when the number is odd. A
+recovery in which at most one commit follows each read is therefore exact.
+After two or more, the walk can compare with, and valley search can start
+from, a set that the entry holds now and that was not read.
 
 The repeat of a hard re-read (see read failures during recovery), that of
 the tracking read included, is neither chosen nor expanded again. It sends
-the offsets and the offset code of the read it repeats, whatever commits land
-between the two, and the set of a repeated tracking or retry read stays a
-tried set. For example, a page's tracking entry names retry entry 0, which
+the offsets and the offset code of the read it repeats, whatever commits take
+effect between the two, and the set of a repeated tracking or retry read stays
+a tried set. For example, a page's tracking entry names retry entry 0, which
 holds set F, and the tracking read at F gets a FAIL. A commit then puts an
 untried set M into entry 0 and F into entry 1, before the repeat is sent. The
 page reads the default levels, F, F (the repeat, code 0), M (entry 0) and
@@ -890,13 +890,17 @@ become the best read, and a later read replaces it only with a strictly
 lower weight, so of two reads with equal weight the earlier one is kept.
 Probes and the final valley read never become a best read. A read in which
 the codeword got a FAIL or was not delivered intact leaves its best read
-unchanged.
+unchanged. The offset set of a best read is the one that its request
+carried.
 
 The soft sequence of a codeword is centred on the valley set (offset code
 16) when valley search made its final read. Otherwise it is centred on the
-codeword's own best read, with that read's code and offsets, or, if the
-codeword has none, on the best read of the pilot (see valley search). If the
-pilot has none either, the centre is the default levels (offset code 17).
+codeword's own best read, with that read's code and exactly the offsets that
+its request carried, or, if the codeword has none, on the best read of the
+pilot (see valley search). If the pilot has none either, the centre is the
+default levels (offset code 17). A retry-table commit or a learned-set write
+after the best read never moves the centre, however many of them take effect
+while the codeword waits for the soft decoder.
 
 Offset codes
 ~~~~~~~~~~~~
@@ -996,6 +1000,39 @@ response is still accepted. It writes no record and starts no read, the
 read's tag is free from then on, and the page keeps its recovery context
 until it has arrived.
 
+Retry-table commits
+~~~~~~~~~~~~~~~~~~~
+
+Writing 1 to bit 0 of ``TABLE_COMMIT`` makes a retry commit pending. It takes
+effect only between two operations of the sequencer's table unit, which
+serves the retry-table lookups of every page in recovery one at a time: the
+expansion of an offset code, the scan of a retry walk for its next entry, and
+the write of a valley result to a learned set. No operation reads two tables,
+so no scan straddles a commit and no scan is started again. When the commit
+takes effect, the shadow table becomes the active table, the active table
+becomes the kept copy, and the tracking cache starts its commit sweep.
+
+A pending commit takes effect before the table unit starts its next
+operation, and an operation that waits when a commit takes effect starts
+before another commit can take effect, so commits written back to back never
+stop a walk. A commit therefore waits at most for the one operation in
+progress, the longest of which is a scan, and it takes effect at most 80
+cycles after the access phase of its write. Bit 0 of ``TABLE_COMMIT`` reads 1
+while a retry commit is pending, from the cycle after the write's access
+phase until the commit takes effect. A ``TABLE_COMMIT``
+write while a commit is pending makes no second commit. A write to
+``RETRY_LO`` or ``RETRY_HI`` while a commit is pending waits, with ``PREADY``
+low, until the commit has taken effect, so a commit copies exactly the shadow
+table of the time of its ``TABLE_COMMIT`` write and the waiting write goes
+into the next commit.
+
+A commit follows a read when it takes effect after the table operation that
+gave the read its offsets: the expansion of the code of a tracking read, or
+the scan that chose a retry read. The repeat of a read has the operation of
+the read it repeats. The soft centre of a job with a soft policy has the
+expansion of its tracking entry as its operation. The first read and the
+reads of valley search have none, and no commit follows them.
+
 Service bound
 ~~~~~~~~~~~~~
 
@@ -1036,6 +1073,16 @@ An offset of a used level is the centre offset plus or minus the delta,
 saturated to -128 and +127; levels the page type does not use are sent as 0.
 The block has at most one soft read outstanding.
 
+The block runs one soft sequence at a time. Pages that reach the soft step,
+and jobs with a soft policy, wait in the order in which they reach it, and
+the codewords of a page follow one another in increasing index. A sequence
+starts when the previous sequence of every page has ended and the sequences
+ahead of it in that order have started, whether or not the soft working set
+is free. It latches ``SOFT_DELTA`` and ``PAGE_LEVELS`` when it starts, then
+waits for the soft working set, and its first request is the centre read.
+Its centre is fixed before it starts (see recovery) and does not change
+while it waits.
+
 A soft read that is not delivered intact counts as a FAIL at its position
 and is not repeated. After the reads, the decoder runs on the LLRs of the
 merged bins, and on success the codeword completes as ``RECOVERED`` with
@@ -1067,6 +1114,25 @@ unreliable bins, and the reliable bins reach 11, which leaves room for the
 check messages within the clipping of ``Q``. For example, the reset table
 ``0xFDB97531`` gives +1, +3, +7, +11 for bins 0 to 3 and -1, -3, -7, -11 for
 bins 4 to 7.
+
+A conversion starts in the cycle t in which the builder accepts the
+sequencer's request (``rrs_sfb_conv_valid`` and ``sfb_rrs_conv_ready`` both
+high). The builder reads the job's active table from ``tkn_reg`` in cycle
+t+1 and holds it in its own register from cycle t+3 until the conversion
+ends. An LLR commit (``COMMIT`` bit 1) whose write lands in cycle t or
+earlier is in that table. A commit that lands in cycle t+1 or later is used
+from the next conversion on.
+
+The builder's ready comes from a flop. It is high in a cycle only if, in the
+previous cycle, the working set was being built, no soft read was in
+progress or starting and every spill write of the previous conversion had
+been answered. It drops in the cycle after the request is accepted and rises
+again only after that conversion has written its last column, so no column
+is converted with an earlier table. Because the ready sees the working set
+and the soft reads one cycle late, the sequencer requests a conversion only
+after the last soft read has ended and never in the cycle after it releases
+the working set. A soft read that starts in the cycle of an accepted request
+is not taken.
 
 Layered min-sum
 ~~~~~~~~~~~~~~~
@@ -1133,14 +1199,15 @@ old ones. ``RLT_FLUSH`` starts a sweep that invalidates the 128 entries of one
 die. A retry-table commit starts a sweep that invalidates every entry whose
 code names a retry entry.
 
-An update is dropped when its winning read (for a soft decode, its centre
-set) was sent or copied before a retry-table commit and its code names a
-retry entry, or before an ``RLT_FLUSH`` of its die, since the code may no
-longer name the offsets that were read. The repeat of a hard re-read sends
-the offsets of the read it repeats, so for this rule it counts as sent when
-that read was sent. A repeat that succeeds after a commit therefore updates
-no entry when its code names a retry entry, even if the repeat itself was
-sent after the commit.
+An update whose code names a retry entry is dropped when a retry-table commit
+follows its winning read (for a soft decode, the read or the tracking entry
+that gave its centre) as the recovery section defines it, since the code may
+no longer name the offsets that were read. An update is also dropped when an
+``RLT_FLUSH`` of its die came after its winning read was sent, or, for a soft
+decode, after its sequence started. The repeat of a hard re-read sends the
+offsets of the read it repeats, so for both rules it counts as that read. A
+repeat that succeeds after a commit therefore updates no entry when its code
+names a retry entry, even if the repeat itself was sent after the commit.
 
 Operations meeting on one entry are ordered as follows. A sweep is atomic
 for the entries it covers. While an aging or commit sweep runs, or a flush of
@@ -1240,26 +1307,77 @@ All registers are 32 bits. Reset values not given are 0. Access RW is read
 and write, RO read only (writes ignored), WO write only (reads 0), W1C write
 one to clear.
 
-Every access has one setup phase and one access phase, with no wait state
-once the block is out of reset. The block decodes the address and selects the
-read data in the setup phase (``psel`` high, ``penable`` low) and drives
-``prdata`` and ``pslverr`` in the access phase from registers loaded at the
-end of the setup phase, so no input port reaches an output port through logic
-alone. A read therefore returns the value that the register holds in the
-setup cycle. A change made in the access cycle itself, such as ``CQ_TAIL``
-advancing, a counter incrementing or an ``IRQ_STATUS`` bit being set, is not
-in the returned value and shows at the next read. An access whose setup phase
-is in reset waits for ``pready`` and returns the value held in the cycle
-before the one in which ``pready`` is high.
+An access has one setup phase and an access phase of one or more cycles,
+and it ends in the cycle in which ``pready`` is high. ``pready``, ``prdata``
+and ``pslverr`` come from registers of the block, and ``prdata`` and
+``pslverr`` are 0 in every cycle in which ``pready`` is low. The wait
+states of an access, the cycles of its access phase with ``pready`` low,
+depend only on its address.
+
+.. list-table:: Wait states
+   :header-rows: 1
+
+   * - Offsets
+     - Registers
+     - Wait states
+   * - 0x2C0 to 0x2FC
+     - ``LEARNED_LO``, ``LEARNED_HI``
+     - 2
+   * - 0x300 to 0x334
+     - Completion and decoder counters
+     - 2
+   * - 0x380 to 0x3BC
+     - ``BIN_BITS``, ``BIN_FLIPS``
+     - 2, also in a build without the soft units
+   * - 0x100 to 0x17C, write
+     - ``RETRY_LO``, ``RETRY_HI``
+     - 0, or more while a retry commit is pending (see below)
+   * - Every other offset, mapped or not
+     -
+     - 0
+
+The block selects the read data of every other register in the setup phase
+(``psel`` high, ``penable`` low). A read therefore returns the value that
+the register holds in the setup cycle. A change made in the access cycle
+itself, such as ``CQ_TAIL`` advancing or an ``IRQ_STATUS`` bit being set, is
+not in the returned value and shows at the next read. The learned sets and
+the counters are held in other units of the block. A read of one of them
+returns the value that it holds in the first wait state, so a count made in
+the setup cycle is included. A write to these read-only ranges is ignored
+and takes the same two wait states. In a build without the soft units the
+bin counters read 0.
+
+The block starts to serve an access in any cycle in which ``psel`` is high,
+``pready`` is low and no access is being served. An access whose setup
+phase, or part of whose access phase, falls in a reset of the block is
+therefore served after the reset as if the first cycle after the release
+were its setup phase: ``pready`` is high in the second cycle after the
+release, or in the fourth for the learned sets and the counters, and a read
+returns the value of that first cycle.
 
 No read has a side effect: reading a register never changes it or any other
-state of the block. A write takes effect at the end of its access phase, and
-every read whose setup phase comes after that sees it. This includes the
-effects that the block applies one cycle later. The counters at 0x300 to
-0x334 read 0 after a ``STATS_CLEAR`` of bit 0, the bin counters read 0 after
-a ``STATS_CLEAR`` of bit 1, and in a build with the tracking cache
-``RLT_FLUSH`` reads busy after a write to ``RLT_FLUSH`` or ``RLT_AGE_NOW``
-and after a retry-table commit, until the sweep has finished.
+state of the block. A write takes effect at the end of the cycle in which
+``pready`` is high, and every read whose setup phase comes after that sees
+it. This includes the effects that the block applies one cycle later. The
+counters at 0x300 to 0x334 read 0 after a ``STATS_CLEAR`` of bit 0, the bin
+counters read 0 after a ``STATS_CLEAR`` of bit 1, and in a build with the
+tracking cache ``RLT_FLUSH`` reads busy after a write to ``RLT_FLUSH`` or
+``RLT_AGE_NOW`` and after a write of ``TABLE_COMMIT`` bit 0, until the sweep
+has finished.
+
+The shadow tables (``RETRY``, ``LLR``) take effect through ``TABLE_COMMIT``.
+An LLR commit (bit 1) copies the eight shadow LLR tables into the active
+ones at the end of its write. A retry commit (bit 0) is held pending, and
+``TABLE_COMMIT`` bit 0 reads 1, until the recovery sequencer takes it
+between two operations of its retry walk, within the bound that the
+recovery section gives. At the take the active retry table becomes the
+shadow and the table it replaces is kept for the reads that still use it.
+From the next cycle bit 0 reads 0 and ``RETRY_ACT`` shows the new table. A
+retry commit written while one is pending merges with it, so the sequencer
+sees one commit. A write to the retry shadow while a retry commit is pending
+waits with ``pready`` low until the commit has been taken, so a commit
+copies exactly the shadow as it was when ``TABLE_COMMIT`` was written. Reads
+of the shadow and writes elsewhere do not wait.
 
 .. list-table::
    :header-rows: 1
@@ -1396,7 +1514,9 @@ and after a retry-table commit, until the sweep has finished.
    * - 0x1A0
      - ``TABLE_COMMIT``
      - RW
-     - Write: [0] commit the retry table, [1] commit the LLR tables. Read 0
+     - Write: [0] commit the retry table, [1] commit the LLR tables. Read:
+       [0] ``PENDING``, a retry commit not yet taken (see retry-table
+       commits); [1] reads 0
    * - 0x200 + 8e, 0x204 + 8e
      - ``RETRY_ACT_LO[e]``, ``RETRY_ACT_HI[e]``
      - RO
@@ -1574,6 +1694,15 @@ Concurrent requests
      - The bit stays set
    * - ``STATS_CLEAR`` and a counter increment in one cycle
      - The counter becomes 0; the event is not counted
+   * - Two writes of ``TABLE_COMMIT`` bit 0 before the recovery sequencer
+       takes the first
+     - One retry commit
+   * - Write to the retry shadow while a retry commit is pending
+     - The write waits (``pready`` low) until the commit has been taken and
+       is not in that commit
+   * - ``TABLE_COMMIT`` bit 0 written in the cycle in which the pending
+       commit is taken
+     - Merged with the commit taken, which copies the same shadow
    * - ``JQ_TAIL`` write while a fetch is in progress
      - The fetch completes; the new tail is used from the next cycle
    * - ``CQ_HEAD`` write and an admission in one cycle
@@ -1582,14 +1711,19 @@ Concurrent requests
    * - ``CTRL.DRAIN`` set while a descriptor fetch is in flight
      - The fetch completes and its job is admitted and run; no further
        fetch starts
-   * - Retry-table commit while reads are in flight
-     - Requests sent after the commit use the new table, except a repeat,
-       which sends the offsets of the read it repeats; earlier requests and
-       every step that has copied its working offsets keep theirs; tracking
-       entries naming a retry entry are invalidated by a sweep
+   * - Retry-table commit while pages are in recovery
+     - Takes effect between two operations of the sequencer's table unit, at
+       most 80 cycles after its write; every read keeps the offsets that its
+       table operation gave it, a repeat those of the read it repeats, and a
+       soft centre those of its best read; tracking entries naming a retry
+       entry are invalidated by a sweep
+   * - ``RETRY_LO`` or ``RETRY_HI`` write while a retry commit is pending
+     - Waits with ``PREADY`` low until the commit has taken effect and goes
+       into the next commit
    * - LLR-table commit during a soft decode
-     - The conversion in progress keeps the old table; later conversions
-       use the new one
+     - A conversion uses the tables committed up to the cycle in which it
+       starts (see LLR conversion); later commits take effect at the next
+       conversion
    * - ``SOFT_DELTA`` or ``PAGE_LEVELS`` write during a soft sequence, or
        ``RR_SPLIT`` or ``PAGE_LEVELS`` write during a recovery step
      - The sequence or step keeps the values it latched when it started
@@ -1599,8 +1733,8 @@ Concurrent requests
    * - Retry-table commit or ``RLT_FLUSH`` while a recovery read is in
        flight
      - The read's success updates no tracking entry when its code names a
-       retry entry (commit) or its die was flushed; a repeat counts as sent
-       with the read it repeats
+       retry entry and the commit follows the read, or its die was flushed
+       after the read was sent; a repeat counts as the read it repeats
    * - ``BF_THR`` write during a decode
      - Takes effect at the next threshold selection
    * - ``ERASE_THR`` write during a codeword

@@ -49,8 +49,6 @@ localparam [2:0] RRS_PUR_SCAN = 3'd1;
 localparam [2:0] RRS_PUR_CENTRE = 3'd2;
 localparam [2:0] RRS_PUR_LEARN = 3'd3;
 localparam [2:0] RRS_PUR_BASE = 3'd4;
-localparam [2:0] RRS_PUR_PREP = 3'd5;
-localparam [2:0] RRS_PUR_REFRESH = 3'd6;
 
 // Offset codes 0 to 17 fit in five bits inside the sequencer
 localparam integer RRS_SET_W = 5;
@@ -131,7 +129,8 @@ localparam integer RD_TRIED = 603;
 localparam integer RD_TRIED_GEN = 619;
 localparam integer RD_TBL_HELD = 635;
 localparam integer RD_TBL_GEN = 636;
-localparam integer RD_W = 637;
+localparam integer RD_BEST_OFS = 637;
+localparam integer RD_W = 1085;
 
 // Engine requesters in rotating order, and the allocation ahead of them
 localparam integer RRS_REQ_N = 14;
@@ -155,5 +154,10 @@ localparam integer RRS_CPL_W = 108;
 
 // Service bound of every event, in cycles
 localparam integer RRS_SERVICE_BOUND = 64;
+
+// Cycles from the first cycle a retry commit is pending to its take, and the
+// longest table operation, start to result
+localparam integer RRS_COMMIT_TAKE_BOUND = 77;
+localparam integer RRS_TABLE_OP_BOUND = 70;
 
 // verilator lint_on UNUSEDPARAM

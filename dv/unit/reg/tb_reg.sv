@@ -182,7 +182,7 @@ module tb_reg;
   wire [119:0] reg_bf_thr;
   wire reg_out_stats_clear;
   wire [3:0] reg_out_cnt_idx;
-  wire [31:0] out_reg_cnt_data;
+  logic [31:0] out_reg_cnt_data;
   wire reg_out_cpl_event;
   wire [3:0] reg_out_cpl_status;
   wire [14:0] reg_out_cpl_corr;
@@ -214,7 +214,20 @@ module tb_reg;
   wire reg_sfb_b_err;
 
   wire [895:0] reg_retry_act;
+  wire [895:0] reg_retry_kept;
   wire reg_retry_commit;
+  wire reg_retry_commit_pending;
+  logic rrs_retry_commit_take = 1'b0;
+  logic rrs_retry_rd_en = 1'b0;
+  logic rrs_retry_rd_kept = 1'b0;
+  logic [3:0] rrs_retry_rd_idx = '0;
+  wire [55:0] reg_retry_rd_data;
+  logic sfb_llr_rd_en = 1'b0;
+  logic [2:0] sfb_llr_rd_idx = '0;
+  wire [31:0] reg_llr_rd_data;
+  wire reg_bf_thr_wr_en;
+  wire [2:0] reg_bf_thr_wr_idx;
+  wire [14:0] reg_bf_thr_wr_data;
   wire [31:0] reg_rr_split;
   wire [31:0] reg_page_levels;
   wire [31:0] reg_soft_delta;
@@ -222,7 +235,7 @@ module tb_reg;
   wire [AW-1:0] reg_scratch_addr;
   wire reg_sfb_bin_clear;
   wire [3:0] reg_sfb_bin_idx;
-  wire [31:0] sfb_reg_bin_data;
+  logic [31:0] sfb_reg_bin_data;
   wire [4:0] reg_rlt_shift;
   wire reg_rlt_flush;
   wire [2:0] reg_rlt_flush_die;
@@ -230,13 +243,31 @@ module tb_reg;
   wire reg_rlt_age_now;
   logic rlt_reg_busy = 1'b0;
   logic [447:0] rrs_reg_learned = '0;
+  wire [3:0] reg_rrs_learned_idx;
+  logic [31:0] rrs_reg_learned_data;
 
-  // Bin counter read port stand-in: a recognizable value per index, zero when off
+  // Read port stand-ins of the units, each answering from its own register a
+  // cycle after the index: a recognizable value per index, zero after a clear.
+  // The bin counters read zero while bin_data_on is clear.
   bit bin_data_on = 1'b0;
-  assign sfb_reg_bin_data = bin_data_on ? {16'hB1B0, 12'd0, reg_sfb_bin_idx} : 32'd0;
+  bit counters_cleared = 1'b0;
+  bit bins_cleared = 1'b0;
 
-  // Counter read port stand-in: a recognizable value per index
-  assign out_reg_cnt_data = {16'hC0DE, 12'd0, reg_out_cnt_idx};
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      counters_cleared <= 1'b0;
+      bins_cleared <= 1'b0;
+    end else begin
+      if (reg_out_stats_clear) counters_cleared <= 1'b1;
+      if (reg_sfb_bin_clear) bins_cleared <= 1'b1;
+    end
+    out_reg_cnt_data <= counters_cleared ? 32'd0 : {16'hC0DE, 12'd0, reg_out_cnt_idx};
+    sfb_reg_bin_data <= (bin_data_on && !bins_cleared) ? {16'hB1B0, 12'd0, reg_sfb_bin_idx} :
+        32'd0;
+    rrs_reg_learned_data <= reg_rrs_learned_idx[0] ?
+        {8'd0, rrs_reg_learned[56*reg_rrs_learned_idx[3:1]+32+:24]} :
+        rrs_reg_learned[56*reg_rrs_learned_idx[3:1]+:32];
+  end
 
   tkn_reg #(
       .TKN_SOFT  (1),
@@ -245,7 +276,6 @@ module tb_reg;
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
-      .rst_ready          (rst_n),
       .paddr              (paddr),
       .psel               (psel),
       .penable            (penable),
@@ -348,6 +378,9 @@ module tb_reg;
       .reg_out_b_err      (reg_out_b_err),
       .reg_erase_thr      (reg_erase_thr),
       .reg_bf_thr         (reg_bf_thr),
+      .reg_bf_thr_wr_en   (reg_bf_thr_wr_en),
+      .reg_bf_thr_wr_idx  (reg_bf_thr_wr_idx),
+      .reg_bf_thr_wr_data (reg_bf_thr_wr_data),
       .reg_out_stats_clear(reg_out_stats_clear),
       .reg_out_cnt_idx    (reg_out_cnt_idx),
       .out_reg_cnt_data   (out_reg_cnt_data),
@@ -381,10 +414,20 @@ module tb_reg;
       .enc_reg_host_err   (enc_reg_host_err),
       .reg_retry_act      (reg_retry_act),
       .reg_retry_commit   (reg_retry_commit),
+      .reg_retry_kept     (reg_retry_kept),
+      .reg_retry_commit_pending(reg_retry_commit_pending),
+      .rrs_retry_commit_take(rrs_retry_commit_take),
+      .rrs_retry_rd_en    (rrs_retry_rd_en),
+      .rrs_retry_rd_kept  (rrs_retry_rd_kept),
+      .rrs_retry_rd_idx   (rrs_retry_rd_idx),
+      .reg_retry_rd_data  (reg_retry_rd_data),
       .reg_rr_split       (reg_rr_split),
       .reg_page_levels    (reg_page_levels),
       .reg_soft_delta     (reg_soft_delta),
       .reg_llr_act        (reg_llr_act),
+      .sfb_llr_rd_en      (sfb_llr_rd_en),
+      .sfb_llr_rd_idx     (sfb_llr_rd_idx),
+      .reg_llr_rd_data    (reg_llr_rd_data),
       .reg_scratch_addr   (reg_scratch_addr),
       .reg_sfb_bin_clear  (reg_sfb_bin_clear),
       .reg_sfb_bin_idx    (reg_sfb_bin_idx),
@@ -395,7 +438,97 @@ module tb_reg;
       .reg_rlt_age_period (reg_rlt_age_period),
       .reg_rlt_age_now    (reg_rlt_age_now),
       .rlt_reg_busy       (rlt_reg_busy),
-      .rrs_reg_learned    (rrs_reg_learned)
+      .reg_rrs_learned_idx(reg_rrs_learned_idx),
+      .rrs_reg_learned_data(rrs_reg_learned_data)
+  );
+
+  // A build without the soft units, on the APB pins while soft0_on is set
+  bit soft0_on = 1'b0;
+  wire psel_soft0 = psel && soft0_on;
+  wire [31:0] prdata_soft0;
+  wire pready_soft0;
+  wire pslverr_soft0;
+
+  tkn_reg #(
+      .TKN_SOFT  (0),
+      .TKN_RLT   (1),
+      .TKN_ADDR_W(AW)
+  ) dut_soft0 (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .paddr               (paddr),
+      .psel                (psel_soft0),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .pprot               (pprot),
+      .prdata              (prdata_soft0),
+      .pready              (pready_soft0),
+      .pslverr             (pslverr_soft0),
+      .m_axi_awready       (1'b0),
+      .m_axi_wready        (1'b0),
+      .m_axi_bid           (4'd0),
+      .m_axi_bresp         (2'd0),
+      .m_axi_bvalid        (1'b0),
+      .m_axi_arready       (1'b0),
+      .m_axi_rid           (4'd0),
+      .m_axi_rdata         (64'd0),
+      .m_axi_rresp         (2'd0),
+      .m_axi_rlast         (1'b0),
+      .m_axi_rvalid        (1'b0),
+      .rrs_reg_job_ready   (1'b0),
+      .rrs_jt_id           (5'd0),
+      .ing_jt_id           (5'd0),
+      .out_jt_id           (5'd0),
+      .rrs_reg_cpl_valid   (1'b0),
+      .rrs_reg_cpl_job     (5'd0),
+      .rrs_reg_cpl_cw      (3'd0),
+      .rrs_reg_cpl_status  (4'd0),
+      .rrs_reg_cpl_flags   (5'd0),
+      .rrs_reg_cpl_decoder (2'd0),
+      .rrs_reg_cpl_corr    (15'd0),
+      .rrs_reg_cpl_iters   (5'd0),
+      .rrs_reg_cpl_reads   (5'd0),
+      .rrs_reg_cpl_code    (8'd0),
+      .rrs_reg_cpl_offsets (56'd0),
+      .out_reg_ar_valid    (1'b0),
+      .out_reg_ar_addr     ({AW{1'b0}}),
+      .out_reg_ar_len      (4'd0),
+      .out_reg_r_ready     (1'b1),
+      .out_reg_aw_valid    (1'b0),
+      .out_reg_aw_addr     ({AW{1'b0}}),
+      .out_reg_aw_len      (4'd0),
+      .out_reg_w_valid     (1'b0),
+      .out_reg_w_data      (64'd0),
+      .out_reg_w_last      (1'b0),
+      .out_reg_b_ready     (1'b1),
+      .sfb_reg_ar_valid    (1'b0),
+      .sfb_reg_ar_addr     ({AW{1'b0}}),
+      .sfb_reg_ar_len      (4'd0),
+      .sfb_reg_r_ready     (1'b1),
+      .sfb_reg_aw_valid    (1'b0),
+      .sfb_reg_aw_addr     ({AW{1'b0}}),
+      .sfb_reg_aw_len      (4'd0),
+      .sfb_reg_w_valid     (1'b0),
+      .sfb_reg_w_data      (64'd0),
+      .sfb_reg_w_last      (1'b0),
+      .sfb_reg_b_ready     (1'b1),
+      .out_reg_cnt_data    (out_reg_cnt_data),
+      .rrs_reg_busy        (1'b0),
+      .rrs_reg_rctx_busy   (4'd0),
+      .ing_reg_busy        (1'b0),
+      .ing_stream_err      (1'b0),
+      .enc_reg_host_err    (1'b0),
+      .rrs_retry_commit_take(1'b0),
+      .rrs_retry_rd_en     (1'b0),
+      .rrs_retry_rd_kept   (1'b0),
+      .rrs_retry_rd_idx    (4'd0),
+      .sfb_llr_rd_en       (1'b0),
+      .sfb_llr_rd_idx      (3'd0),
+      .sfb_reg_bin_data    (32'hB1B0_FFFF),
+      .rlt_reg_busy        (1'b0),
+      .rrs_reg_learned_data(rrs_reg_learned_data)
   );
 
   // Results
@@ -1373,6 +1506,143 @@ module tb_reg;
     rd_err_on = 1'b0;
   endtask
 
+  // Table model, from the register map and the port timing: APB writes take
+  // effect at the edge that ends their access phase, a take copies the shadow
+  // as it was before that edge, and a read port returns the table of its cycle
+
+  logic [31:0] bf_model[8];
+  logic [55:0] model_retry[16];
+  logic [55:0] model_retry_act[16];
+  logic [55:0] model_retry_kept[16];
+  logic [31:0] model_llr[8];
+  logic [31:0] model_llr_act[8];
+  bit model_pending = 1'b0;
+  bit take_auto = 1'b1;
+  int take_pct = 100;
+  bit retry_read_due = 1'b0;
+  logic [55:0] retry_read_wanted;
+  bit llr_read_due = 1'b0;
+  logic [31:0] llr_read_wanted;
+  bit thr_write_due = 1'b0;
+  logic [2:0] thr_write_index;
+  logic [14:0] thr_write_entry;
+  bit commit_due = 1'b0;
+  int takes_seen = 0;
+  int retry_reads_checked = 0;
+  int llr_reads_checked = 0;
+  int thr_writes_checked = 0;
+
+  function automatic logic [31:0] strobe_merge(logic [31:0] old_value, logic [31:0] new_value,
+                                               logic [3:0] strobe);
+    logic [31:0] value = old_value;
+    for (int lane = 0; lane < 4; lane++) if (strobe[lane]) value[8*lane+:8] = new_value[8*lane+:8];
+    return value;
+  endfunction
+
+  function automatic void model_tables_reset();
+    for (int entry = 0; entry < 16; entry++) begin
+      logic [7:0] offset = retry_reset_offset(entry);
+      model_retry[entry] = {7{offset}};
+      model_retry_act[entry] = {7{offset}};
+      model_retry_kept[entry] = {7{offset}};
+    end
+    for (int index = 0; index < 8; index++) begin
+      model_llr[index] = 32'hFDB97531;
+      model_llr_act[index] = 32'hFDB97531;
+      bf_model[index] = bf_thr_reset(index);
+    end
+    model_pending = 1'b0;
+    retry_read_due = 1'b0;
+    llr_read_due = 1'b0;
+    thr_write_due = 1'b0;
+    commit_due = 1'b0;
+  endfunction
+
+  function automatic bit in_window(logic [11:0] address, logic [11:0] base, int bytes);
+    return ({address[11:2], 2'b00} >= base) && ({address[11:2], 2'b00} < base + 12'(bytes));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_tables_reset();
+      rrs_retry_commit_take <= 1'b0;
+    end else begin
+      automatic bit access_done = psel && penable && pready;
+      automatic bit take = rrs_retry_commit_take && model_pending;
+
+      // Compare the ports with the model of the cycle that ends here
+      expect_eq("retry commit pending", reg_retry_commit_pending, model_pending);
+      expect_eq("retry commit pulse", reg_retry_commit, commit_due);
+      if (retry_read_due) begin
+        expect_eq($sformatf("retry read port at cycle %0d", cycle), reg_retry_rd_data,
+                  retry_read_wanted);
+        retry_reads_checked++;
+      end
+      if (llr_read_due) begin
+        expect_eq($sformatf("LLR read port at cycle %0d", cycle), reg_llr_rd_data, llr_read_wanted);
+        llr_reads_checked++;
+      end
+      expect_eq("threshold write forward", reg_bf_thr_wr_en, thr_write_due);
+      if (thr_write_due) begin
+        expect_eq("threshold write index", reg_bf_thr_wr_idx, thr_write_index);
+        expect_eq("threshold write entry", reg_bf_thr_wr_data, thr_write_entry);
+        thr_writes_checked++;
+      end
+
+      // Reads of this cycle see the tables before this edge
+      retry_read_due = rrs_retry_rd_en;
+      if (rrs_retry_rd_en) begin
+        retry_read_wanted = rrs_retry_rd_kept ? model_retry_kept[rrs_retry_rd_idx] :
+            model_retry_act[rrs_retry_rd_idx];
+      end
+      llr_read_due = sfb_llr_rd_en;
+      if (sfb_llr_rd_en) llr_read_wanted = model_llr_act[sfb_llr_rd_idx];
+
+      // Take a pending commit, then apply the write that ends here
+      commit_due = take;
+      if (take) begin
+        model_retry_kept = model_retry_act;
+        model_retry_act = model_retry;
+        model_pending = 1'b0;
+        takes_seen++;
+      end
+      thr_write_due = 1'b0;
+      if (access_done && pwrite) begin
+        automatic logic [3:0] entry = paddr[6:3];
+        if (in_window(paddr, R_RETRY, 128) && !paddr[2]) begin
+          model_retry[entry][31:0] = strobe_merge(model_retry[entry][31:0], pwdata, pstrb);
+        end
+        if (in_window(paddr, R_RETRY, 128) && paddr[2]) begin
+          automatic logic [31:0] value = strobe_merge({8'd0, model_retry[entry][55:32]}, pwdata,
+                                                      pstrb);
+          model_retry[entry][55:32] = value[23:0];
+        end
+        if (in_window(paddr, R_LLR, 32)) begin
+          model_llr[paddr[4:2]] = strobe_merge(model_llr[paddr[4:2]], pwdata, pstrb);
+        end
+        if (in_window(paddr, R_BF_THR, 32)) begin
+          automatic logic [31:0] value = strobe_merge(bf_model[3'(paddr[4:2] - 3'd4)], pwdata,
+                                                      pstrb);
+          value = value & 32'h0017_07FF;
+          bf_model[3'(paddr[4:2]-3'd4)] = value;
+          thr_write_due = 1'b1;
+          thr_write_index = 3'(paddr[4:2] - 3'd4);
+          thr_write_entry = {value[20], value[18:16], value[10:0]};
+        end
+        if ({paddr[11:2], 2'b00} == R_TABLE_COMMIT && pstrb[0]) begin
+          if (pwdata[0] && !take) model_pending = 1'b1;
+          if (pwdata[1]) model_llr_act = model_llr;
+        end
+      end
+
+      // Take a pending commit in the cycle after it shows, or at random
+      if (take_auto) begin
+        rrs_retry_commit_take <= (reg_retry_commit_pending || take_pct < 100) &&
+            ($urandom_range(99) < take_pct);
+      end
+    end
+  end
+
   // Settings pulse monitors
   int retry_commit_pulses = 0;
   logic [895:0] retry_act_at_commit;
@@ -1825,8 +2095,13 @@ module tb_reg;
         read_entry(R_LLR + 12'h014, 32'h12B97578), read_entry(R_RETRY_ACT + 12'h018, 32'h04040404),
         write_entry(R_RETRY_ACT + 12'h018, 32'h0), write_entry(R_LLR_ACT + 12'h008, 32'h0),
         read_entry(R_RETRY_ACT + 12'h018, 32'h04040404),
-        read_entry(R_LLR_ACT + 12'h008, 32'hFDB97531), write_entry(R_TABLE_COMMIT, 32'h1),
-        read_entry(R_RETRY_ACT + 12'h018, 32'h11223344),
+        read_entry(R_LLR_ACT + 12'h008, 32'hFDB97531), write_entry(R_TABLE_COMMIT, 32'h1)});
+  endfunction
+
+  // The active retry table changes once the sequencer has taken the commit
+  function automatic void commit_rule_steps();
+    add_steps(
+        '{read_entry(R_TABLE_COMMIT, 0), read_entry(R_RETRY_ACT + 12'h018, 32'h11223344),
         read_entry(R_RETRY_ACT + 12'h01C, 32'h00556677),
         read_entry(R_RETRY_ACT + 12'h020, 32'hFAFAFAFA),
         read_entry(R_LLR_ACT + 12'h008, 32'hFDB97531), write_entry(R_TABLE_COMMIT, 32'h2),
@@ -1876,6 +2151,13 @@ module tb_reg;
               write_entry(R_JQ_SIZE, 32'h5), read_entry(R_JQ_TAIL, 32'h0)});
   endfunction
 
+  task automatic wait_commit_taken();
+    longint deadline = cycle + 1000;
+    while (reg_retry_commit_pending && cycle < deadline) @(posedge clk);
+    if (reg_retry_commit_pending) fail("retry commit never taken");
+    @(posedge clk);
+  endtask
+
   task automatic pulse_stream_err();
     @(posedge clk);
     ing_stream_err <= 1'b1;
@@ -1898,6 +2180,9 @@ module tb_reg;
 
     $display("[%0t] access rules and table commits", $time);
     access_rule_steps();
+    run_steps();
+    wait_commit_taken();
+    commit_rule_steps();
     run_steps();
     expect_eq("erase threshold output", reg_erase_thr, 15'h7F34);
     for (int entry = 0; entry < 8; entry++) begin
@@ -1956,20 +2241,18 @@ module tb_reg;
     expect_eq("STATUS at the end", data, 32'h1);
   endtask
 
-  // Release reset at a clock edge. Every ready but PREADY stays low in the
-  // first cycle after the release. PREADY follows the synchronizer's ready
-  // copy, which the testbench ties to the reset it drives, so it rises with
-  // the release and an access completes from the next edge on.
+  // Release reset at a clock edge. Every ready stays low in the first cycle
+  // after the release, and PREADY rises only to end an access.
   task automatic release_reset();
     rst_n <= 1'b1;
     #1;
-    expect_eq("pready in the first cycle after reset", pready, 1);
+    expect_eq("pready in the first cycle after reset", pready, 0);
     expect_eq("completion ready in the first cycle after reset", reg_rrs_cpl_ready, 0);
     expect_eq("AXI read ready in the first cycle after reset", m_axi_rready, 0);
     expect_eq("AXI write response ready in the first cycle after reset", m_axi_bready, 0);
     @(posedge clk);
     #1;
-    expect_eq("pready from the first edge after reset", pready, 1);
+    expect_eq("pready without an access", pready, 0);
   endtask
 
   // Offer every request in reset and check that none is taken
@@ -2214,7 +2497,9 @@ module tb_reg;
     penable <= 1'b1;
     rst_n   <= 1'b1;
     @(posedge clk);
-    expect_eq("pready in the first cycle after reset", pready, 1);
+    expect_eq("pready in the first cycle after reset", pready, 0);
+    @(posedge clk);
+    expect_eq("pready in the second cycle after reset", pready, 1);
     expect_eq("ERASE_THR right after reset", prdata, 128);
     psel <= 1'b0;
     penable <= 1'b0;
@@ -2534,10 +2819,21 @@ module tb_reg;
     logic [31:0] data;
     logic [31:0] read_data;
     bit error;
+    int waits;
   } pin_transfer_t;
+
+  // Wait states by address range, as the register map gives them
+  function automatic int wait_states(logic [11:0] address);
+    logic [11:0] offset = {address[11:2], 2'b00};
+    if (offset >= R_LEARNED && offset < R_LEARNED + 12'h040) return 2;
+    if (offset >= R_CNT && offset < R_CNT + 12'h038) return 2;
+    if (offset >= R_BIN && offset < R_BIN + 12'h040) return 2;
+    return 0;
+  endfunction
 
   task automatic pin_transfers(ref pin_transfer_t transfers[$]);
     foreach (transfers[index]) begin
+      int waits = 0;
       psel <= 1'b1;
       penable <= 1'b0;
       pwrite <= transfers[index].write;
@@ -2549,9 +2845,17 @@ module tb_reg;
       expect_eq("pslverr in a setup phase", pslverr, 0);
       penable <= 1'b1;
       @(posedge clk);
-      expect_eq("pready in an access phase", pready, 1);
+      while (!pready && waits < 16) begin
+        expect_eq("prdata in a wait state", prdata, 0);
+        expect_eq("pslverr in a wait state", pslverr, 0);
+        waits++;
+        @(posedge clk);
+      end
+      expect_eq($sformatf("wait states of 0x%03h", transfers[index].addr), waits,
+                wait_states(transfers[index].addr));
       transfers[index].read_data = prdata;
       transfers[index].error = pslverr;
+      transfers[index].waits = waits;
     end
     psel <= 1'b0;
     penable <= 1'b0;
@@ -2666,6 +2970,364 @@ module tb_reg;
     apb_stop = 1'b0;
   endtask
 
+
+  // Table read ports, the pending retry commit and the threshold forward
+
+  task automatic port_read_all();
+    for (int entry = 0; entry < 32; entry++) begin
+      @(posedge clk);
+      rrs_retry_rd_en <= 1'b1;
+      rrs_retry_rd_kept <= entry[4];
+      rrs_retry_rd_idx <= 4'(entry);
+      sfb_llr_rd_en <= 1'b1;
+      sfb_llr_rd_idx <= 3'(entry);
+    end
+    @(posedge clk);
+    rrs_retry_rd_en <= 1'b0;
+    sfb_llr_rd_en   <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic pulse_take();
+    @(posedge clk);
+    rrs_retry_commit_take <= 1'b1;
+    @(posedge clk);
+    rrs_retry_commit_take <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  bit port_traffic_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (port_traffic_on) begin
+      rrs_retry_rd_en <= ($urandom_range(99) < 70);
+      rrs_retry_rd_kept <= 1'($urandom);
+      rrs_retry_rd_idx <= 4'($urandom);
+      sfb_llr_rd_en <= ($urandom_range(99) < 70);
+      sfb_llr_rd_idx <= 3'($urandom);
+    end
+  end
+
+  task automatic test_table_ports();
+    logic [31:0] data;
+    int pulses_before;
+    int takes_before;
+
+    $display("[%0t] both retry copies and the LLR tables at reset", $time);
+    port_read_all();
+
+    $display("[%0t] commit held pending until the take, a second commit merged", $time);
+    take_auto = 1'b0;
+    for (int entry = 0; entry < 16; entry++) begin
+      step_wr(R_RETRY + 12'(8 * entry), $urandom);
+      step_wr(R_RETRY + 12'(8 * entry + 4), $urandom);
+    end
+    for (int index = 0; index < 8; index++) step_wr(R_LLR + 12'(4 * index), $urandom);
+    run_steps();
+    pulses_before = retry_commit_pulses;
+    wr(R_TABLE_COMMIT, 32'h1);
+    rd(R_TABLE_COMMIT, data);
+    expect_eq("TABLE_COMMIT while the retry commit is pending", data, 32'h1);
+    rd(R_RETRY_ACT + 12'h008, data);
+    expect_eq("active retry entry before the take", data, model_retry_act[1][31:0]);
+    port_read_all();
+    wr(R_TABLE_COMMIT, 32'h1);
+    wait_cycles(20);
+    expect_eq("commit pulses before the take", retry_commit_pulses, pulses_before);
+    pulse_take();
+    wait_cycles(2);
+    expect_eq("commit pulses after the take", retry_commit_pulses, pulses_before + 1);
+    rd(R_TABLE_COMMIT, data);
+    expect_eq("TABLE_COMMIT after the take", data, 0);
+    for (int entry = 0; entry < 16; entry++) begin
+      step_rd(R_RETRY_ACT + 12'(8 * entry), model_retry[entry][31:0]);
+      step_rd(R_RETRY_ACT + 12'(8 * entry + 4), {8'd0, model_retry[entry][55:32]});
+    end
+    run_steps();
+    port_read_all();
+
+    $display("[%0t] a take with nothing pending", $time);
+    pulse_take();
+    wait_cycles(2);
+    expect_eq("commit pulses after a take with nothing pending", retry_commit_pulses,
+              pulses_before + 1);
+
+    $display("[%0t] LLR commit right before and after table reads", $time);
+    wr(R_TABLE_COMMIT, 32'h2);
+    port_read_all();
+
+    $display("[%0t] random table writes, commits, takes and port reads", $time);
+    take_auto = 1'b1;
+    take_pct = 15;
+    takes_before = takes_seen;
+    port_traffic_on = 1'b1;
+    for (int step = 0; step < 400; step++) begin
+      case ($urandom_range(9))
+        0, 1, 2: wr(R_RETRY + 12'($urandom_range(31) * 4), $urandom);
+        3, 4: wr(R_LLR + 12'($urandom_range(7) * 4), $urandom);
+        5: wr(R_BF_THR + 12'($urandom_range(7) * 4), $urandom);
+        6, 7: wr(R_TABLE_COMMIT, 32'($urandom_range(3)));
+        8: rd(R_TABLE_COMMIT, data);
+        default: wait_cycles($urandom_range(6));
+      endcase
+    end
+    port_traffic_on = 1'b0;
+    take_pct = 100;
+    wait_commit_taken();
+    $display("[%0t] %0d takes, %0d retry reads, %0d LLR reads, %0d threshold writes checked",
+             $time, takes_seen - takes_before, retry_reads_checked, llr_reads_checked,
+             thr_writes_checked);
+    if (takes_seen - takes_before < 10) fail("too few commits taken");
+    if (thr_writes_checked == 0) fail("no threshold write forward checked");
+  endtask
+
+  // Remote ranges: wait states, a reset inside an access, an absent unit and
+  // the retry shadow held while a commit is pending
+
+  function automatic logic [31:0] remote_value(logic [11:0] address);
+    logic [11:0] offset = {address[11:2], 2'b00};
+    logic [3:0] index = offset[5:2];
+    if (offset >= R_CNT && offset < R_CNT + 12'h038) return {16'hC0DE, 12'd0, index};
+    if (offset >= R_BIN && offset < R_BIN + 12'h040) return {16'hB1B0, 12'd0, index};
+    if (index[0]) return {8'd0, rrs_reg_learned[56*index[3:1]+32+:24]};
+    return rrs_reg_learned[56*index[3:1]+:32];
+  endfunction
+
+  // Drive one read, with a reset over two cycles from the given cycle of the
+  // access (0 setup, 1 and 2 the wait states), and count the cycles from the
+  // release to PREADY
+  task automatic read_across_reset(logic [11:0] address, int reset_at, output logic [31:0] data,
+                                   output int cycles);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    paddr <= address;
+    pstrb <= 4'h0;
+    if (reset_at == 0) rst_n <= 1'b0;
+    @(posedge clk);
+    penable <= 1'b1;
+    if (reset_at == 1) rst_n <= 1'b0;
+    @(posedge clk);
+    if (reset_at == 2) rst_n <= 1'b0;
+    @(posedge clk);
+    expect_eq("pready in reset", pready, 0);
+    @(posedge clk);
+    rst_n  <= 1'b1;
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+    end while (!pready && cycles < 16);
+    data = prdata;
+    expect_eq($sformatf("pslverr of 0x%03h across a reset", address), pslverr, 0);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic test_remote();
+    pin_transfer_t transfers[$];
+    logic [11:0] remote[$];
+    logic [31:0] data;
+    int cycles;
+    int waits;
+    longint take_cycle;
+    longint write_cycle;
+
+    apb_stop = 1'b1;
+    bin_data_on = 1'b1;
+    for (int word = 0; word < 14; word++) rrs_reg_learned[32*word+:32] = $urandom;
+    for (int index = 0; index < 14; index++) remote.push_back(R_CNT + 12'(4 * index));
+    for (int word = 0; word < 16; word++) remote.push_back(R_LEARNED + 12'(4 * word));
+    for (int word = 0; word < 16; word++) remote.push_back(R_BIN + 12'(4 * word));
+
+    $display("[%0t] every remote register back to back, two wait states each", $time);
+    transfers.delete();
+    foreach (remote[index]) transfers.push_back(pin_read(remote[index]));
+    pin_transfers(transfers);
+    foreach (transfers[index]) begin
+      expect_eq($sformatf("remote read of 0x%03h", transfers[index].addr),
+                transfers[index].read_data, remote_value(transfers[index].addr));
+      expect_eq($sformatf("remote read error of 0x%03h", transfers[index].addr),
+                transfers[index].error, 0);
+    end
+
+    $display("[%0t] remote and local accesses interleaved, writes to remote ranges", $time);
+    transfers = {pin_read(R_CNT + 12'h00C), pin_read(R_ID), pin_write(R_CNT + 12'h004, 32'hFFFF),
+                 pin_read(R_LEARNED + 12'h014), pin_write(R_BIN + 12'h020, 32'h1234),
+                 pin_read(12'h338), pin_read(R_BIN + 12'h03C), pin_read(R_ERASE_THR)};
+    pin_transfers(transfers);
+    expect_eq("counter 3", transfers[0].read_data, remote_value(R_CNT + 12'h00C));
+    expect_eq("ID between remote reads", transfers[1].read_data, 32'h544B4E31);
+    expect_eq("write to a counter error", transfers[2].error, 0);
+    expect_eq("learned word 5", transfers[3].read_data, remote_value(R_LEARNED + 12'h014));
+    expect_eq("write to a bin counter error", transfers[4].error, 0);
+    expect_eq("unmapped address after the counters", transfers[5].error, 1);
+    expect_eq("BIN_FLIPS[7]", transfers[6].read_data, remote_value(R_BIN + 12'h03C));
+    expect_eq("ERASE_THR after remote reads", transfers[7].read_data, 128);
+
+    $display("[%0t] a reset between the setup phase and PREADY", $time);
+    foreach (remote[index]) begin
+      if (index % 5 != 0) continue;
+      for (int reset_at = 0; reset_at < 3; reset_at++) begin
+        bin_data_on = 1'b1;
+        read_across_reset(remote[index], reset_at, data, cycles);
+        expect_eq($sformatf("0x%03h read across a reset at %0d", remote[index], reset_at), data,
+                  remote_value(remote[index]));
+        expect_eq($sformatf("cycles from the release to PREADY for 0x%03h", remote[index]),
+                  cycles, 4);
+      end
+    end
+    for (int reset_at = 0; reset_at < 3; reset_at++) begin
+      read_across_reset(R_ERASE_THR, reset_at, data, cycles);
+      expect_eq("ERASE_THR across a reset", data, 128);
+      expect_eq("cycles from the release to PREADY for ERASE_THR", cycles, 2);
+    end
+
+    $display("[%0t] bin counters answered without the soft units", $time);
+    soft0_on = 1'b1;
+    for (int word = 0; word < 16; word += 5) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        logic [11:0] address = (kind == 0) ? R_BIN + 12'(4 * word) : R_CNT + 12'(4 * (word % 14));
+        @(posedge clk);
+        psel <= 1'b1;
+        penable <= 1'b0;
+        pwrite <= 1'b0;
+        paddr <= address;
+        @(posedge clk);
+        penable <= 1'b1;
+        waits = 0;
+        @(posedge clk);
+        while (!pready_soft0 && waits < 16) begin
+          waits++;
+          @(posedge clk);
+        end
+        expect_eq($sformatf("wait states of 0x%03h without the soft units", address), waits, 2);
+        expect_eq($sformatf("0x%03h without the soft units", address), prdata_soft0,
+                  (kind == 0) ? 32'd0 : remote_value(address));
+        expect_eq($sformatf("error of 0x%03h without the soft units", address), pslverr_soft0, 0);
+        psel <= 1'b0;
+        penable <= 1'b0;
+      end
+    end
+    @(posedge clk);
+    soft0_on = 1'b0;
+    bin_data_on = 1'b0;
+
+    $display("[%0t] a retry shadow write waits while a commit is pending", $time);
+    take_auto = 1'b0;
+    apb_stop = 1'b0;
+    wr(R_RETRY + 12'h010, 32'h0A0B0C0D);
+    wr(R_TABLE_COMMIT, 32'h1);
+    transfers = {pin_read(R_RETRY + 12'h010), pin_read(R_TABLE_COMMIT), pin_write(R_LLR, 32'h1),
+                 pin_write(R_RETRY_ACT + 12'h010, 32'h1)};
+    apb_stop = 1'b1;
+    pin_transfers(transfers);
+    expect_eq("shadow read while pending", transfers[0].read_data, 32'h0A0B0C0D);
+    expect_eq("TABLE_COMMIT while pending", transfers[1].read_data, 1);
+    apb_stop = 1'b0;
+    write_cycle = 0;
+    fork
+      begin
+        wr(R_RETRY + 12'h010, 32'h11111111);
+        write_cycle = cycle;
+      end
+      begin
+        wait_cycles(25);
+        if (write_cycle != 0) fail("retry shadow write completed while a commit was pending");
+        take_cycle = cycle;
+        pulse_take();
+      end
+    join
+    if (write_cycle <= take_cycle) fail("retry shadow write completed before the take");
+    rd(R_RETRY_ACT + 12'h010, data);
+    expect_eq("active entry 2 holds the shadow of the commit write", data, 32'h0A0B0C0D);
+    rd(R_RETRY + 12'h010, data);
+    expect_eq("shadow entry 2 after the held write", data, 32'h11111111);
+    take_auto = 1'b1;
+    wr(R_TABLE_COMMIT, 32'h1);
+    wait_commit_taken();
+    rd(R_RETRY_ACT + 12'h010, data);
+    expect_eq("active entry 2 after the next commit", data, 32'h11111111);
+  endtask
+
+  // Client skid buffers: one beat per cycle with the memory always ready, and
+  // every beat through once under random memory readiness
+
+  bit skid_watch = 1'b0;
+  int skid_w_stalls = 0;
+  int skid_ar_stalls = 0;
+  int skid_aw_stalls = 0;
+  int skid_w_beats = 0;
+  longint skid_w_first = -1;
+  longint skid_w_last = -1;
+
+  always @(posedge clk) begin
+    if (skid_watch && rst_n) begin
+      if (sfb_reg_w_valid && !reg_sfb_w_ready) skid_w_stalls++;
+      if (sfb_reg_ar_valid && !reg_sfb_ar_ready) skid_ar_stalls++;
+      if (sfb_reg_aw_valid && !reg_sfb_aw_ready) skid_aw_stalls++;
+      if (m_axi_wvalid && m_axi_wready) begin
+        if (skid_w_first < 0) skid_w_first = cycle;
+        skid_w_last = cycle;
+        skid_w_beats++;
+      end
+    end
+  end
+
+  task automatic test_skid(int seed);
+    $display("[%0t] soft builder spill and read-back with the memory always ready", $time);
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    r_valid_pct = 100;
+    b_delay_max = 0;
+    sfb_valid_pct = 100;
+    sfb_ready_pct = 100;
+    wait_cycles(4);
+    skid_watch = 1'b1;
+    sfb_spill(870, -1, -1);
+    skid_watch = 1'b0;
+    // Write addresses run ahead of the data only as far as the write order
+    // queue allows, so their stalls are reported and not limited
+    $display("[%0t] %0d write beats in %0d cycles, stalls: W %0d, AW %0d, AR %0d", $time,
+             skid_w_beats, skid_w_last - skid_w_first + 1, skid_w_stalls, skid_aw_stalls,
+             skid_ar_stalls);
+    expect_eq("write beats of the spill", skid_w_beats, 870);
+    expect_eq("cycles of the spill's write beats", skid_w_last - skid_w_first + 1, 870);
+    expect_eq("soft builder write data stalls", skid_w_stalls, 0);
+    expect_eq("soft builder read address stalls", skid_ar_stalls, 0);
+
+    $display("[%0t] both clients and the rings under random memory readiness", $time);
+    start_traffic(4, 6);
+    out_share_pct = 100;
+    fork
+      host_run(3000000, 40, 0, 10, 8);
+      begin
+        while (host_running || host_start) begin
+          ar_ready_pct = $urandom_range(60, 5);
+          aw_ready_pct = $urandom_range(60, 5);
+          w_ready_pct = $urandom_range(60, 5);
+          r_valid_pct = $urandom_range(100, 10);
+          wait_cycles($urandom_range(300, 20));
+        end
+      end
+      begin
+        wait_cycles(10);
+        while (host_running || host_start) begin
+          sfb_valid_pct = $urandom_range(100, 50);
+          sfb_ready_pct = $urandom_range(100, 50);
+          sfb_spill($urandom_range(300, 1), -1, -1);
+        end
+      end
+    join
+    ar_ready_pct = 70;
+    aw_ready_pct = 70;
+    w_ready_pct = 70;
+    r_valid_pct = 70;
+    finish_traffic();
+  endtask
+
   // Run one test
 
   initial begin
@@ -2696,6 +3358,9 @@ module tb_reg;
       "sfb": test_sfb();
       "cq_halt": test_cq_halt();
       "apb_phases": test_apb_phases();
+      "table_ports": test_table_ports();
+      "remote": test_remote();
+      "skid": test_skid(seed);
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(10);
