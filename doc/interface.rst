@@ -1352,7 +1352,7 @@ The block starts to serve an access in any cycle in which ``psel`` is high,
 phase, or part of whose access phase, falls in a reset of the block is
 therefore served after the reset as if the first cycle after the release
 were its setup phase: ``pready`` is high in the second cycle after the
-release, or in the fourth for the learned sets and the counters, and a read
+release, or in the fourth for a range with two wait states, and a read
 returns the value of that first cycle.
 
 No read has a side effect: reading a register never changes it or any other
@@ -1369,8 +1369,8 @@ The shadow tables (``RETRY``, ``LLR``) take effect through ``TABLE_COMMIT``.
 An LLR commit (bit 1) copies the eight shadow LLR tables into the active
 ones at the end of its write. A retry commit (bit 0) is held pending, and
 ``TABLE_COMMIT`` bit 0 reads 1, until the recovery sequencer takes it
-between two operations of its retry walk, within the bound that the
-recovery section gives. At the take the active retry table becomes the
+between two operations of its table unit, within the bound given under
+retry-table commits. At the take the active retry table becomes the
 shadow and the table it replaces is kept for the reads that still use it.
 From the next cycle bit 0 reads 0 and ``RETRY_ACT`` shows the new table. A
 retry commit written while one is pending merges with it, so the sequencer
