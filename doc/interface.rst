@@ -1736,7 +1736,8 @@ Concurrent requests
        retry entry and the commit follows the read, or its die was flushed
        after the read was sent; a repeat counts as the read it repeats
    * - ``BF_THR`` write during a decode
-     - Takes effect at the next threshold selection
+     - Takes effect at the next threshold selection made two or more cycles
+       after the write's access phase
    * - ``ERASE_THR`` write during a codeword
      - Sampled at the codeword's last beat
    * - Events of two pages in recovery in one cycle

@@ -22,7 +22,9 @@ module tkn_hdp (
     ing_jt_id,
     jt_ing_row,
     reg_erase_thr,
-    reg_bf_thr,
+    reg_bf_thr_wr_en,
+    reg_bf_thr_wr_idx,
+    reg_bf_thr_wr_data,
     ing_cbm_req,
     cbm_ing_grant,
     ing_cbm_wr_en,
@@ -98,7 +100,9 @@ module tkn_hdp (
   output wire [TKN_JOB_W-1:0] ing_jt_id;
   input wire [TKN_ROW_W-1:0] jt_ing_row;
   input wire [TKN_ONES_W-1:0] reg_erase_thr;
-  input wire [THR_TABLE_W-1:0] reg_bf_thr;
+  input wire reg_bf_thr_wr_en;
+  input wire [TKN_THR_IDX_W-1:0] reg_bf_thr_wr_idx;
+  input wire [TKN_THR_ENTRY_W-1:0] reg_bf_thr_wr_data;
 
   // Hard slot writes
   output wire ing_cbm_req;
@@ -149,6 +153,9 @@ module tkn_hdp (
   // The syndrome of a whole codeword passes from ingest to the decoder in
   // one cycle, so both units are placed as one block to keep it off pins.
   wire [TKN_SYN_BITS-1:0] ing_bfd_syn;
+
+  // The decoder's own copy of the threshold table
+  wire [THR_TABLE_W-1:0] bfd_thr_table;
 
   // The buffer manager tracks decoder occupancy itself, so the decoder's busy
   // flag stays inside the block
@@ -205,6 +212,16 @@ module tkn_hdp (
       .ing_stream_err     (ing_stream_err)
   );
 
+  // Threshold table, written as tkn_reg passes each APB write on
+  tkn_bfd_thr u_bfd_thr (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .reg_bf_thr_wr_en  (reg_bf_thr_wr_en),
+      .reg_bf_thr_wr_idx (reg_bf_thr_wr_idx),
+      .reg_bf_thr_wr_data(reg_bf_thr_wr_data),
+      .bfd_thr_table     (bfd_thr_table)
+  );
+
   // Bit-flipping decoder
   tkn_bfd u_bfd (
       .clk                (clk),
@@ -213,7 +230,7 @@ module tkn_hdp (
       .cbm_bfd_copy       (cbm_bfd_copy),
       .cbm_bfd_weight     (cbm_bfd_weight),
       .ing_bfd_syn        (ing_bfd_syn),
-      .reg_bf_thr         (reg_bf_thr),
+      .reg_bf_thr         (bfd_thr_table),
       .bfd_busy           (bfd_busy_unused),
       .bfd_cbm_rx_rd_en   (bfd_cbm_rx_rd_en),
       .bfd_cbm_rx_rd_col  (bfd_cbm_rx_rd_col),

@@ -653,12 +653,11 @@ module tkn_top (
       .rrs_reg_learned_data(rrs_reg_learned_data)
   );
 
-  // The flat tables are no longer read, and the decoder still takes the flat
-  // threshold table
+  // The flat tables are no longer read
   wire unused_reg_table_ports;
 
-  assign unused_reg_table_ports = ^{reg_retry_act, reg_retry_kept, reg_llr_act, reg_bf_thr_wr_en,
-                                    reg_bf_thr_wr_idx, reg_bf_thr_wr_data, rst_ready};
+  assign unused_reg_table_ports = ^{reg_retry_act, reg_retry_kept, reg_llr_act, reg_bf_thr,
+                                    rst_ready};
 
   // Request port, tags, recovery ladder and completion decisions
   tkn_rrs #(
@@ -812,7 +811,9 @@ module tkn_top (
       .ing_jt_id          (ing_jt_id),
       .jt_ing_row         (jt_ing_row),
       .reg_erase_thr      (reg_erase_thr),
-      .reg_bf_thr         (reg_bf_thr),
+      .reg_bf_thr_wr_en   (reg_bf_thr_wr_en),
+      .reg_bf_thr_wr_idx  (reg_bf_thr_wr_idx),
+      .reg_bf_thr_wr_data (reg_bf_thr_wr_data),
       .ing_cbm_req        (ing_cbm_req),
       .cbm_ing_grant      (cbm_ing_grant),
       .ing_cbm_wr_en      (ing_cbm_wr_en),

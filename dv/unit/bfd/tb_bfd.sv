@@ -172,7 +172,10 @@ module tb_bfd;
   logic copy;
   logic [TKN_WEIGHT_W-1:0] start_weight;
   logic [TKN_SYN_BITS-1:0] syn_source;
-  logic [THR_TABLE_W-1:0] bf_thr;
+  wire [THR_TABLE_W-1:0] bf_thr;
+  logic thr_wr_en = 1'b0;
+  logic [2:0] thr_wr_idx = '0;
+  logic [TKN_THR_ENTRY_W-1:0] thr_wr_data = '0;
   wire busy;
   wire rx_rd_en;
   wire [TKN_COL_W-1:0] rx_rd_col;
@@ -187,6 +190,17 @@ module tb_bfd;
   wire done_ok;
   wire [TKN_ITER_W-1:0] done_iters;
   wire [TKN_CORR_W-1:0] done_corr;
+
+  // The decoder's copy of the threshold table, written as tkn_reg passes
+  // each APB write on
+  tkn_bfd_thr u_thr (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .reg_bf_thr_wr_en  (thr_wr_en),
+      .reg_bf_thr_wr_idx (thr_wr_idx),
+      .reg_bf_thr_wr_data(thr_wr_data),
+      .bfd_thr_table     (bf_thr)
+  );
 
   tkn_bfd u_dut (
       .clk                (clk),
@@ -310,10 +324,23 @@ module tb_bfd;
     end
   endfunction
 
-  function automatic void set_thresholds(thr_table_t table_bits);
-    bf_thr = table_bits;
+  // Write the table one entry per cycle, in a shuffled order, and check the copy
+  task automatic set_thresholds(thr_table_t table_bits);
+    int order[TKN_THR_ENTRIES];
+    foreach (order[e]) order[e] = e;
+    order.shuffle();
+    foreach (order[e]) begin
+      @(negedge clk);
+      thr_wr_en   = 1'b1;
+      thr_wr_idx  = 3'(order[e]);
+      thr_wr_data = table_bits[TKN_THR_ENTRY_W*order[e]+:TKN_THR_ENTRY_W];
+    end
+    @(negedge clk);
+    thr_wr_en = 1'b0;
+    check("threshold copy written", bf_thr == table_bits,
+          $sformatf("copy %h, written %h", bf_thr, table_bits));
     job_t::model_thresholds(table_bits);
-  endfunction
+  endtask
 
   function automatic thr_table_t reset_thresholds();
     thr_table_t table_bits;
@@ -489,8 +516,10 @@ module tb_bfd;
     copy = 1'b0;
     start_weight = '0;
     syn_source = '0;
-    set_thresholds(reset_thresholds());
+    job_t::model_thresholds(reset_thresholds());
     reset_block(4);
+    check("threshold copy after reset", bf_thr == reset_thresholds(),
+          $sformatf("copy %h, reset values %h", bf_thr, reset_thresholds()));
 
     // Single errors
     $display("[unit_bfd] single errors");
@@ -569,6 +598,8 @@ module tb_bfd;
     start_job(job, 1'b0);
     repeat ($urandom_range(300, 20)) @(posedge clk);
     reset_block(3);
+    check("threshold copy after a reset in a decode", bf_thr == reset_thresholds(),
+          $sformatf("copy %h, reset values %h", bf_thr, reset_thresholds()));
     job = new();
     job.random_errors("after reset", 1.0e-3, 1'b1);
     load_slots(job, 1'b1);
