@@ -10,7 +10,6 @@ module tkn_reg_tables (
     reg_table_rd_data,
     reg_table_hit,
     reg_table_wait,
-    reg_bf_thr,
     reg_bf_thr_wr_en,
     reg_bf_thr_wr_idx,
     reg_bf_thr_wr_data,
@@ -28,7 +27,6 @@ module tkn_reg_tables (
 
   `include "tkn_defs.vh"
 
-  localparam integer THR_TABLE_W = TKN_THR_ENTRIES * TKN_THR_ENTRY_W;
   localparam integer WMAX_W = TKN_WEIGHT_W;
   localparam integer THR_LSB = 16;
   localparam integer SWEEP_BIT = 20;
@@ -59,7 +57,6 @@ module tkn_reg_tables (
   output wire reg_table_wait;
 
   // Threshold table and its write forward
-  output wire [THR_TABLE_W-1:0] reg_bf_thr;
   output reg reg_bf_thr_wr_en;
   output reg [TKN_THR_IDX_W-1:0] reg_bf_thr_wr_idx;
   output reg [TKN_THR_ENTRY_W-1:0] reg_bf_thr_wr_data;
@@ -398,17 +395,5 @@ module tkn_reg_tables (
       reg_table_hit = 1'b0;
     end
   end
-
-  // Pack the threshold entries for the decoder, {SWEEP, THR, WMAX} each
-  genvar thr_entry;
-  generate
-    for (thr_entry = 0; thr_entry < TKN_THR_ENTRIES; thr_entry = thr_entry + 1) begin : g_bf_thr
-      assign reg_bf_thr[thr_entry*TKN_THR_ENTRY_W+:TKN_THR_ENTRY_W] = {
-        reg_bf_sweep_q[thr_entry],
-        reg_bf_thr_q[thr_entry*TKN_THR_W+:TKN_THR_W],
-        reg_bf_wmax_q[thr_entry*WMAX_W+:WMAX_W]
-      };
-    end
-  endgenerate
 
 endmodule

@@ -88,7 +88,6 @@ module tkn_top (
   `include "tkn_defs.vh"
 
   localparam integer AW = TKN_ADDR_W;
-  localparam integer THR_TABLE_W = TKN_THR_ENTRIES * TKN_THR_ENTRY_W;
 
 
   input wire clk;
@@ -270,7 +269,6 @@ module tkn_top (
 
   // Settings and statistics
   wire [TKN_ONES_W-1:0] reg_erase_thr;
-  wire [THR_TABLE_W-1:0] reg_bf_thr;
   wire reg_bf_thr_wr_en;
   wire [TKN_THR_IDX_W-1:0] reg_bf_thr_wr_idx;
   wire [TKN_THR_ENTRY_W-1:0] reg_bf_thr_wr_data;
@@ -605,7 +603,6 @@ module tkn_top (
       .sfb_reg_b_ready    (sfb_reg_b_ready),
       .reg_sfb_b_err      (reg_sfb_b_err),
       .reg_erase_thr      (reg_erase_thr),
-      .reg_bf_thr         (reg_bf_thr),
       .reg_bf_thr_wr_en   (reg_bf_thr_wr_en),
       .reg_bf_thr_wr_idx  (reg_bf_thr_wr_idx),
       .reg_bf_thr_wr_data (reg_bf_thr_wr_data),
@@ -647,11 +644,11 @@ module tkn_top (
       .rrs_reg_learned_data(rrs_reg_learned_data)
   );
 
-  // The decoder still takes the flat threshold table
-  wire unused_reg_table_ports;
+  // PREADY comes from a register of tkn_reg, so the synchronizer's ready copy
+  // is left without a load
+  wire unused_rst_ready;
 
-  assign unused_reg_table_ports = ^{reg_bf_thr_wr_en, reg_bf_thr_wr_idx, reg_bf_thr_wr_data,
-                                    rst_ready};
+  assign unused_rst_ready = rst_ready;
 
   // Request port, tags, recovery ladder and completion decisions
   tkn_rrs #(
@@ -805,7 +802,9 @@ module tkn_top (
       .ing_jt_id          (ing_jt_id),
       .jt_ing_row         (jt_ing_row),
       .reg_erase_thr      (reg_erase_thr),
-      .reg_bf_thr         (reg_bf_thr),
+      .reg_bf_thr_wr_en   (reg_bf_thr_wr_en),
+      .reg_bf_thr_wr_idx  (reg_bf_thr_wr_idx),
+      .reg_bf_thr_wr_data (reg_bf_thr_wr_data),
       .ing_cbm_req        (ing_cbm_req),
       .cbm_ing_grant      (cbm_ing_grant),
       .ing_cbm_wr_en      (ing_cbm_wr_en),

@@ -179,7 +179,6 @@ module tb_reg;
   wire reg_out_b_err;
 
   wire [14:0] reg_erase_thr;
-  wire [119:0] reg_bf_thr;
   wire reg_out_stats_clear;
   wire [3:0] reg_out_cnt_idx;
   logic [31:0] out_reg_cnt_data;
@@ -374,7 +373,6 @@ module tb_reg;
       .out_reg_b_ready    (out_reg_b_ready),
       .reg_out_b_err      (reg_out_b_err),
       .reg_erase_thr      (reg_erase_thr),
-      .reg_bf_thr         (reg_bf_thr),
       .reg_bf_thr_wr_en   (reg_bf_thr_wr_en),
       .reg_bf_thr_wr_idx  (reg_bf_thr_wr_idx),
       .reg_bf_thr_wr_data (reg_bf_thr_wr_data),
@@ -2164,11 +2162,6 @@ module tb_reg;
     reset_value_steps();
     run_steps();
     expect_eq("erase threshold output", reg_erase_thr, 128);
-    for (int entry = 0; entry < 8; entry++) begin
-      logic [31:0] value = bf_thr_reset(entry);
-      expect_eq($sformatf("threshold output %0d", entry), reg_bf_thr[15*entry+:15], {
-                value[20], value[18:16], value[10:0]});
-    end
 
     $display("[%0t] access rules and table commits", $time);
     access_rule_steps();
@@ -2177,10 +2170,6 @@ module tb_reg;
     commit_rule_steps();
     run_steps();
     expect_eq("erase threshold output", reg_erase_thr, 15'h7F34);
-    for (int entry = 0; entry < 8; entry++) begin
-      expect_eq($sformatf("threshold output %0d", entry), reg_bf_thr[15*entry+:15], {
-                1'(entry % 2), 3'(entry), 11'(100 * entry + 5)});
-    end
 
     $display("[%0t] statistics clear", $time);
     stats_clear_pulses = 0;
