@@ -1,10 +1,13 @@
-// Retry table expansion, retry walk and learned sets
+// Retry table expansion, retry walk, commits and learned sets
 module tkn_rrs_table (
     clk,
     rst_n,
-    reg_retry_act,
-    reg_retry_kept,
-    reg_retry_commit,
+    rrs_retry_rd_en,
+    rrs_retry_rd_kept,
+    rrs_retry_rd_idx,
+    reg_retry_rd_data,
+    reg_retry_commit_pending,
+    rrs_retry_commit_take,
     op_valid,
     op_ready,
     op_ctx,
@@ -40,14 +43,17 @@ module tkn_rrs_table (
 
   localparam [1:0] ENG_IDLE = 2'd0;
   localparam [1:0] ENG_RUN = 2'd1;
-  localparam [1:0] ENG_CAND = 2'd2;
-  localparam [1:0] ENG_CMP = 2'd3;
+  localparam [1:0] ENG_EXP = 2'd2;
+  localparam [1:0] ENG_SCAN = 2'd3;
 
   input wire clk;
   input wire rst_n;
-  input wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
-  input wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
-  input wire reg_retry_commit;
+  output reg rrs_retry_rd_en;
+  output reg rrs_retry_rd_kept;
+  output reg [3:0] rrs_retry_rd_idx;
+  input wire [TKN_OFFSETS_W-1:0] reg_retry_rd_data;
+  input wire reg_retry_commit_pending;
+  output reg rrs_retry_commit_take;
   input wire op_valid;
   output wire op_ready;
   input wire [RRS_CTX_W-1:0] op_ctx;
@@ -77,50 +83,81 @@ module tkn_rrs_table (
   output wire tbl_busy;
   output reg [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
 
+  // Operation and its operands
   reg [1:0] rrs_eng;
   reg [RRS_TBL_OP_W-1:0] rrs_op;
-  reg [RRS_SET_W-1:0] rrs_code;
+  reg rrs_code_default;
   reg [3:0] rrs_retry_max;
   reg rrs_trk;
   reg [TKN_DIE_W-1:0] rrs_die;
   reg [TKN_OFFSETS_W-1:0] rrs_level_mask;
   reg [TKN_OFFSETS_W-1:0] rrs_op_set;
-  reg [RRS_SET_W-1:0] rrs_cand_index;
-  reg [3:0] rrs_cmp_index;
-  reg rrs_gen;
-  reg rrs_held;
-  reg rrs_code_gen;
   reg [TKN_RETRY_ENTRIES-1:0] rrs_tried;
   reg [TKN_RETRY_ENTRIES-1:0] rrs_tried_gen;
-
-  wire rrs_gen_now;
-  wire rrs_scanning;
-  wire rrs_restart;
-  wire rrs_read_kept;
-
-  wire rrs_start;
-  wire [3:0] rrs_read_index;
-  wire [TKN_OFFSETS_W-1:0] rrs_entry;
-  wire [TKN_OFFSETS_W-1:0] rrs_entry_masked;
-  wire [TKN_OFFSETS_W-1:0] rrs_learned_masked;
-  wire [TKN_OFFSETS_W-1:0] rrs_learned_kept;
   reg [TKN_OFFSETS_W-1:0] rrs_op_mask;
   reg [TKN_OFFSETS_W-1:0] rrs_learn_mask;
+
+  // Table generation, one bit that toggles at every commit taken
+  reg rrs_gen;
+  reg rrs_after_take;
+  wire rrs_op_can_start;
+  wire rrs_start;
+  wire rrs_take_next;
+
+  // Reads in flight: the role of the read in the port and of the data coming back
+  reg rrs_rd_cand;
+  reg rrs_chk_valid;
+  reg rrs_chk_cand;
+  reg [3:0] rrs_chk_idx;
+  reg rrs_chk_last;
+  reg rrs_rd_last;
+
+  // Walk scan: the next read to issue, and the candidate under comparison
+  reg [RRS_SET_W-1:0] rrs_gen_cand;
+  reg rrs_gen_is_cand;
+  reg [3:0] rrs_gen_tried;
+  reg rrs_gen_open;
+  reg [3:0] rrs_chk_cand_idx;
+  reg [TKN_OFFSETS_W-1:0] rrs_cand_value;
+
+  wire [TKN_OFFSETS_W-1:0] rrs_data_masked;
+  wire rrs_cand_end;
+  wire rrs_chk_dup;
+  wire rrs_chk_hit;
+  wire rrs_chk_found;
+  wire rrs_redirect;
+  wire [3:0] rrs_cur_cand;
+  wire [RRS_SET_W-1:0] rrs_next_cand;
+  wire rrs_next_end;
+  wire rrs_keep_flight;
+  wire rrs_scan_finish;
+  wire rrs_exp_finish;
+  wire rrs_run_finish;
+  wire rrs_finish;
+
+  wire [TKN_OFFSETS_W-1:0] rrs_learned_masked;
+  wire [TKN_OFFSETS_W-1:0] rrs_learned_kept;
   wire rrs_valley_write;
   wire [TKN_OFFSETS_W-1:0] rrs_valley_value;
   wire [TKN_OFFSETS_W-1:0] rrs_learn_before;
   wire [TKN_OFFSETS_W-1:0] rrs_learn_value;
-  wire rrs_cand_end;
-  wire rrs_cand_dup;
-  wire rrs_cmp_hit;
-  wire rrs_cmp_last;
-  wire rrs_finish;
+  wire rrs_code_retry;
 
   integer level_index;
 
-  // Take the next operation once the result of the last one was taken
-  assign rrs_start = (rrs_eng == ENG_IDLE) && op_valid && !tbl_valid;
-  assign op_ready  = rrs_start;
+  // Lowest tried entry at or above a start and below a candidate
+  function [4:0] tried_from;
+    input [TKN_RETRY_ENTRIES-1:0] tried;
+    input [4:0] from;
+    input [4:0] below;
+    integer entry;
+    begin
+      tried_from = 5'd16;
+      for (entry = TKN_RETRY_ENTRIES - 1; entry >= 0; entry = entry - 1) begin
+        if (tried[entry] && (entry >= from) && (entry < below)) tried_from = entry[4:0];
+      end
+    end
+  endfunction
 
   // Byte masks of the levels the page types use
   always @(*) begin
@@ -130,28 +167,188 @@ module tkn_rrs_table (
     end
   end
 
-  // Table generation, one bit that toggles at every commit. The active table is already
-  // the new one in the cycle of the commit pulse, so the pulse counts in that cycle.
-  assign rrs_gen_now = rrs_gen ^ reg_retry_commit;
+  // A commit is taken only while no operation runs. An operation that can start goes
+  // ahead of a pending commit only right after a commit was taken, so neither waits
+  // for more than one of the other.
+  assign rrs_op_can_start = (rrs_eng == ENG_IDLE) && op_valid && !tbl_valid && !rrs_retry_commit_take;
+  assign rrs_start = rrs_op_can_start && (!reg_retry_commit_pending || rrs_after_take);
+  assign op_ready = rrs_start;
+  assign rrs_take_next = reg_retry_commit_pending && (rrs_eng == ENG_IDLE) && !rrs_retry_commit_take && !rrs_start;
 
-  // A commit during a walk scan starts the scan again from its first candidate. Every
-  // entry it reads then comes from the tables of one generation, the one its result
-  // carries, and no commit ever falls between two reads of one scan.
-  assign rrs_scanning = ((rrs_eng == ENG_RUN) && (rrs_op == RRS_TBL_SCAN)) || (rrs_eng == ENG_CAND) ||
-      (rrs_eng == ENG_CMP);
-  assign rrs_restart = rrs_scanning && reg_retry_commit;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_retry_commit_take <= 1'b0;
+      rrs_gen               <= 1'b0;
+      rrs_after_take        <= 1'b0;
+    end else begin
+      rrs_retry_commit_take <= rrs_take_next;
+      if (rrs_retry_commit_take) begin
+        rrs_gen <= !rrs_gen;
+      end
+      if (rrs_retry_commit_take) begin
+        rrs_after_take <= 1'b1;
+      end else if (rrs_start) begin
+        rrs_after_take <= 1'b0;
+      end
+    end
+  end
 
-  // A held code, and a tried walk entry, read an odd number of commits ago name the
-  // table of before the latest commit
-  assign rrs_read_kept = ((rrs_eng == ENG_RUN) && rrs_held && (rrs_code_gen != rrs_gen_now)) ||
-      ((rrs_eng == ENG_CMP) && (rrs_tried_gen[rrs_cmp_index] != rrs_gen));
+  // Comparisons on the returned entry, on the page type's levels only
+  assign rrs_data_masked = reg_retry_rd_data & rrs_level_mask;
+  assign rrs_code_retry = !op_code[RRS_SET_W-1];
 
-  // One retry-table read port, shared by expansion and the walk
-  assign rrs_read_index = (rrs_eng == ENG_CMP) ? rrs_cmp_index : (rrs_eng == ENG_CAND) ? rrs_cand_index[3:0] :
-      rrs_code[3:0];
-  assign rrs_entry = rrs_read_kept ? reg_retry_kept[rrs_read_index*TKN_OFFSETS_W+:TKN_OFFSETS_W] :
-      reg_retry_act[rrs_read_index*TKN_OFFSETS_W+:TKN_OFFSETS_W];
-  assign rrs_entry_masked = rrs_entry & rrs_level_mask;
+  // Walk: a candidate is skipped when it equals the default set, the tracking set or a
+  // tried entry below it; the last comparison that finds no equal set chooses it
+  assign rrs_cand_end = op_code[RRS_SET_W-1] || (op_code[3:0] >= op_retry_max);
+  assign rrs_chk_dup = rrs_chk_cand && ((rrs_data_masked == {TKN_OFFSETS_W{1'b0}}) ||
+      (rrs_trk && (rrs_data_masked == rrs_op_set)));
+  assign rrs_chk_hit = !rrs_chk_cand && (rrs_data_masked == rrs_cand_value);
+  assign rrs_chk_found = rrs_chk_valid && (rrs_eng == ENG_SCAN) && !rrs_chk_dup && !rrs_chk_hit && rrs_chk_last;
+  assign rrs_redirect = rrs_chk_valid && (rrs_eng == ENG_SCAN) && (rrs_chk_dup || rrs_chk_hit);
+  assign rrs_cur_cand = rrs_chk_cand ? rrs_chk_idx : rrs_chk_cand_idx;
+  assign rrs_next_cand = {1'b0, rrs_cur_cand} + 1'b1;
+  assign rrs_next_end = rrs_next_cand[RRS_SET_W-1] || (rrs_next_cand[3:0] >= rrs_retry_max);
+
+  // A redirect to the next candidate keeps the read in flight when that read already
+  // is the next candidate's own
+  assign rrs_keep_flight = rrs_retry_rd_en && rrs_rd_cand && (rrs_retry_rd_idx == rrs_next_cand[3:0]);
+
+  assign rrs_scan_finish = rrs_chk_found || (rrs_redirect && rrs_next_end);
+  assign rrs_exp_finish = (rrs_eng == ENG_EXP) && rrs_chk_valid;
+  assign rrs_run_finish = (rrs_eng == ENG_RUN);
+  assign rrs_finish = rrs_scan_finish || rrs_exp_finish || rrs_run_finish;
+
+  // Read issue: an expansion reads its entry once, a scan reads each candidate and
+  // then the tried entries below it, one per cycle
+  reg rrs_issue;
+  reg rrs_issue_cand;
+  reg rrs_issue_kept;
+  reg [3:0] rrs_issue_idx;
+  reg rrs_issue_last;
+  reg [4:0] rrs_issue_first_tried;
+  reg [4:0] rrs_issue_next_tried;
+  reg [RRS_SET_W-1:0] rrs_after_cand;
+  reg rrs_after_is_cand;
+  reg [3:0] rrs_after_tried;
+  reg rrs_after_open;
+
+  always @(*) begin
+    rrs_issue = 1'b0;
+    rrs_issue_cand = 1'b0;
+    rrs_issue_kept = 1'b0;
+    rrs_issue_idx = 4'd0;
+    rrs_issue_last = 1'b0;
+    rrs_after_cand = rrs_gen_cand;
+    rrs_after_is_cand = rrs_gen_is_cand;
+    rrs_after_tried = rrs_gen_tried;
+    rrs_after_open = rrs_gen_open;
+    rrs_issue_first_tried = 5'd16;
+    rrs_issue_next_tried = 5'd16;
+    if (rrs_start) begin
+      // First read of the operation
+      if ((op_kind == RRS_TBL_EXPAND) && rrs_code_retry) begin
+        rrs_issue = 1'b1;
+        rrs_issue_idx = op_code[3:0];
+        rrs_issue_kept = op_held && (op_gen != rrs_gen);
+      end else if ((op_kind == RRS_TBL_SCAN) && !rrs_cand_end) begin
+        rrs_issue = 1'b1;
+        rrs_issue_cand = 1'b1;
+        rrs_issue_idx = op_code[3:0];
+        rrs_issue_first_tried = tried_from(op_tried, 5'd0, op_code);
+        rrs_issue_last = rrs_issue_first_tried[4];
+        rrs_after_cand = op_code + 1'b1;
+        rrs_after_is_cand = rrs_issue_last;
+        rrs_after_tried = rrs_issue_first_tried[3:0];
+        rrs_after_open = 1'b1;
+      end
+    end else if ((rrs_eng == ENG_SCAN) && !rrs_scan_finish) begin
+      if (rrs_redirect && !rrs_keep_flight) begin
+        // Start the next candidate again after a skip
+        rrs_issue = 1'b1;
+        rrs_issue_cand = 1'b1;
+        rrs_issue_idx = rrs_next_cand[3:0];
+        rrs_issue_first_tried = tried_from(rrs_tried, 5'd0, rrs_next_cand);
+        rrs_issue_last = rrs_issue_first_tried[4];
+        rrs_after_cand = rrs_next_cand + 1'b1;
+        rrs_after_is_cand = rrs_issue_last;
+        rrs_after_tried = rrs_issue_first_tried[3:0];
+        rrs_after_open = 1'b1;
+      end else if (rrs_gen_open && rrs_gen_is_cand) begin
+        // Next candidate, issued ahead of the comparisons of the one before
+        if (rrs_gen_cand[RRS_SET_W-1] || (rrs_gen_cand[3:0] >= rrs_retry_max)) begin
+          rrs_after_open = 1'b0;
+        end else begin
+          rrs_issue = 1'b1;
+          rrs_issue_cand = 1'b1;
+          rrs_issue_idx = rrs_gen_cand[3:0];
+          rrs_issue_first_tried = tried_from(rrs_tried, 5'd0, rrs_gen_cand);
+          rrs_issue_last = rrs_issue_first_tried[4];
+          rrs_after_cand = rrs_gen_cand + 1'b1;
+          rrs_after_is_cand = rrs_issue_last;
+          rrs_after_tried = rrs_issue_first_tried[3:0];
+        end
+      end else if (rrs_gen_open) begin
+        // Tried entry below the candidate, from the table its generation names
+        rrs_issue = 1'b1;
+        rrs_issue_idx = rrs_gen_tried;
+        rrs_issue_kept = (rrs_tried_gen[rrs_gen_tried] != rrs_gen);
+        rrs_issue_next_tried = tried_from(rrs_tried, {1'b0, rrs_gen_tried} + 1'b1, rrs_gen_cand - 1'b1);
+        rrs_issue_last = rrs_issue_next_tried[4];
+        rrs_after_is_cand = rrs_issue_last;
+        rrs_after_tried = rrs_issue_next_tried[3:0];
+      end
+    end
+  end
+
+  // Read port and the roles of the reads in flight
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_retry_rd_en   <= 1'b0;
+      rrs_retry_rd_kept <= 1'b0;
+      rrs_retry_rd_idx  <= 4'd0;
+      rrs_rd_cand       <= 1'b0;
+      rrs_rd_last       <= 1'b0;
+      rrs_chk_valid     <= 1'b0;
+      rrs_chk_cand      <= 1'b0;
+      rrs_chk_idx       <= 4'd0;
+      rrs_chk_last      <= 1'b0;
+      rrs_gen_cand      <= {RRS_SET_W{1'b0}};
+      rrs_gen_is_cand   <= 1'b0;
+      rrs_gen_tried     <= 4'd0;
+      rrs_gen_open      <= 1'b0;
+    end else begin
+      rrs_retry_rd_en   <= rrs_issue;
+      rrs_retry_rd_kept <= rrs_issue_kept;
+      rrs_retry_rd_idx  <= rrs_issue_idx;
+      rrs_rd_cand       <= rrs_issue_cand;
+      rrs_rd_last       <= rrs_issue_last;
+      // A read in flight behind a skip is dropped, unless it is the next candidate's
+      rrs_chk_valid     <= rrs_retry_rd_en && !rrs_finish && !(rrs_redirect && !rrs_keep_flight);
+      rrs_chk_cand      <= rrs_rd_cand;
+      rrs_chk_idx       <= rrs_retry_rd_idx;
+      rrs_chk_last      <= rrs_rd_last;
+      if (rrs_finish) begin
+        rrs_gen_open <= 1'b0;
+      end else begin
+        rrs_gen_cand    <= rrs_after_cand;
+        rrs_gen_is_cand <= rrs_after_is_cand;
+        rrs_gen_tried   <= rrs_after_tried;
+        rrs_gen_open    <= rrs_after_open;
+      end
+    end
+  end
+
+  // Candidate under comparison: its value stays while its tried entries come back
+  always @(posedge clk) begin
+    if (rrs_chk_valid && rrs_chk_cand && !rrs_chk_dup) begin
+      rrs_cand_value <= rrs_data_masked;
+    end
+    if (rrs_chk_valid && rrs_chk_cand) begin
+      rrs_chk_cand_idx <= rrs_chk_idx;
+    end
+  end
+
+  // Learned sets
   assign rrs_learned_masked = rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] & rrs_level_mask;
   assign rrs_learned_kept = rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] & ~rrs_level_mask;
 
@@ -164,29 +361,15 @@ module tkn_rrs_table (
       rrs_reg_learned[learn_die*TKN_OFFSETS_W+:TKN_OFFSETS_W];
   assign rrs_learn_value = (rrs_learn_before & ~rrs_learn_mask) | (learn_set & rrs_learn_mask);
 
-  // Walk: a candidate is skipped when it equals the default set, the tracking set or a
-  // tried entry before it. Untried entries are compared too, but never match.
-  assign rrs_cand_end = rrs_cand_index[RRS_SET_W-1] || (rrs_cand_index[3:0] >= rrs_retry_max);
-  assign rrs_cand_dup = (rrs_entry_masked == {TKN_OFFSETS_W{1'b0}}) || (rrs_trk && (rrs_entry_masked == rrs_op_set));
-  assign rrs_cmp_hit = rrs_tried[rrs_cmp_index] && (rrs_entry_masked == tbl_offsets);
-  assign rrs_cmp_last = (rrs_cmp_index + 1'b1 == rrs_cand_index[3:0]);
-  assign rrs_finish = ((rrs_eng == ENG_RUN) && (rrs_op != RRS_TBL_SCAN)) || (!reg_retry_commit &&
-      (((rrs_eng == ENG_CAND) && (rrs_cand_end || (!rrs_cand_dup && (rrs_cand_index == {RRS_SET_W{1'b0}})))) ||
-       ((rrs_eng == ENG_CMP) && !rrs_cmp_hit && rrs_cmp_last)));
-
+  // Operation state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rrs_eng         <= ENG_IDLE;
       rrs_op          <= RRS_TBL_EXPAND;
-      rrs_code        <= {RRS_SET_W{1'b0}};
+      rrs_code_default <= 1'b0;
       rrs_retry_max   <= 4'd0;
       rrs_trk         <= 1'b0;
       rrs_die         <= {TKN_DIE_W{1'b0}};
-      rrs_cand_index  <= {RRS_SET_W{1'b0}};
-      rrs_cmp_index   <= 4'd0;
-      rrs_gen         <= 1'b0;
-      rrs_held        <= 1'b0;
-      rrs_code_gen    <= 1'b0;
       rrs_tried       <= {TKN_RETRY_ENTRIES{1'b0}};
       rrs_tried_gen   <= {TKN_RETRY_ENTRIES{1'b0}};
       tbl_gen         <= 1'b0;
@@ -196,73 +379,39 @@ module tkn_rrs_table (
       tbl_index       <= 4'd0;
       rrs_reg_learned <= {TKN_LEARNED_ALL_W{1'b0}};
     end else begin
-      rrs_gen <= rrs_gen_now;
       if (tbl_take) begin
         tbl_valid <= 1'b0;
       end
       if (rrs_finish) begin
         tbl_valid <= 1'b1;
-        tbl_gen   <= rrs_gen_now;
+        rrs_eng   <= ENG_IDLE;
       end
-      if (rrs_restart) begin
-        rrs_cand_index <= rrs_code;
-        rrs_eng        <= ENG_CAND;
-      end else begin
-        case (rrs_eng)
-          ENG_IDLE: begin
-            if (rrs_start) begin
-              rrs_eng        <= ENG_RUN;
-              tbl_ctx        <= op_ctx;
-              rrs_op         <= op_kind;
-              rrs_code       <= op_code;
-              rrs_retry_max  <= op_retry_max;
-              rrs_trk        <= op_trk;
-              rrs_die        <= op_die;
-              rrs_cand_index <= op_code;
-              rrs_held       <= op_held;
-              rrs_code_gen   <= op_gen;
-              rrs_tried      <= op_tried;
-              rrs_tried_gen  <= op_tried_gen;
-            end
-          end
-          ENG_RUN: begin
-            if (rrs_op == RRS_TBL_WRITE) begin
-              rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] <= rrs_valley_value;
-              rrs_eng <= ENG_IDLE;
-            end else if (rrs_op == RRS_TBL_SCAN) begin
-              rrs_eng <= ENG_CAND;
-            end else begin
-              rrs_eng <= ENG_IDLE;
-            end
-          end
-          ENG_CAND: begin
-            if (rrs_cand_end) begin
-              tbl_found <= 1'b0;
-              rrs_eng   <= ENG_IDLE;
-            end else if (rrs_cand_dup) begin
-              rrs_cand_index <= rrs_cand_index + 1'b1;
-            end else if (rrs_cand_index == {RRS_SET_W{1'b0}}) begin
-              tbl_found <= 1'b1;
-              tbl_index <= rrs_cand_index[3:0];
-              rrs_eng   <= ENG_IDLE;
-            end else begin
-              rrs_cmp_index <= 4'd0;
-              rrs_eng       <= ENG_CMP;
-            end
-          end
-          default: begin
-            if (rrs_cmp_hit) begin
-              rrs_cand_index <= rrs_cand_index + 1'b1;
-              rrs_eng        <= ENG_CAND;
-            end else if (rrs_cmp_last) begin
-              tbl_found <= 1'b1;
-              tbl_index <= rrs_cand_index[3:0];
-              rrs_eng   <= ENG_IDLE;
-            end else begin
-              rrs_cmp_index <= rrs_cmp_index + 1'b1;
-            end
-          end
-        endcase
+      if (rrs_start) begin
+        tbl_ctx       <= op_ctx;
+        tbl_gen       <= rrs_gen;
+        rrs_op        <= op_kind;
+        rrs_code_default <= op_code[0];
+        rrs_retry_max <= op_retry_max;
+        rrs_trk       <= op_trk;
+        rrs_die       <= op_die;
+        rrs_tried     <= op_tried;
+        rrs_tried_gen <= op_tried_gen;
+        if ((op_kind == RRS_TBL_SCAN) && !rrs_cand_end) begin
+          rrs_eng <= ENG_SCAN;
+        end else if ((op_kind == RRS_TBL_EXPAND) && rrs_code_retry) begin
+          rrs_eng <= ENG_EXP;
+        end else begin
+          rrs_eng <= ENG_RUN;
+        end
+      end
+      if (rrs_chk_found) begin
+        tbl_found <= 1'b1;
+        tbl_index <= rrs_cur_cand;
+      end else if (rrs_finish) begin
+        tbl_found <= 1'b0;
+      end
+      if (rrs_valley_write) begin
+        rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] <= rrs_valley_value;
       end
       if (learn_valid) begin
         rrs_reg_learned[learn_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] <= rrs_learn_value;
@@ -270,26 +419,25 @@ module tkn_rrs_table (
     end
   end
 
-  // Operands and results; during the walk the candidate waits in tbl_offsets
+  // Operands and results; a scan's result carries the offsets it compared
   always @(posedge clk) begin
     if (rrs_start) begin
       rrs_level_mask <= rrs_op_mask;
       rrs_op_set <= op_set;
     end
-    if (rrs_eng == ENG_RUN) begin
-      if (rrs_code[4:1] == 4'b1000) begin
-        tbl_offsets <= rrs_code[0] ? {TKN_OFFSETS_W{1'b0}} : rrs_learned_masked;
-      end else begin
-        tbl_offsets <= rrs_entry_masked;
-      end
+    if (rrs_run_finish) begin
+      tbl_offsets <= rrs_code_default ? {TKN_OFFSETS_W{1'b0}} : rrs_learned_masked;
     end
-    if (rrs_eng == ENG_CAND) begin
-      tbl_offsets <= rrs_entry_masked;
+    if (rrs_exp_finish) begin
+      tbl_offsets <= rrs_data_masked;
+    end
+    if (rrs_chk_found) begin
+      tbl_offsets <= rrs_chk_cand ? rrs_data_masked : rrs_cand_value;
     end
   end
 
   // Result made in this cycle, for the stale-read marks of its context
   assign tbl_done = rrs_finish;
-  assign tbl_busy = (rrs_eng != ENG_IDLE) || tbl_valid;
+  assign tbl_busy = (rrs_eng != ENG_IDLE) || tbl_valid || rrs_retry_commit_take || rrs_retry_rd_en;
 
 endmodule

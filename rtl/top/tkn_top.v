@@ -88,7 +88,6 @@ module tkn_top (
   `include "tkn_defs.vh"
 
   localparam integer AW = TKN_ADDR_W;
-  localparam integer THR_TABLE_W = TKN_THR_ENTRIES * TKN_THR_ENTRY_W;
 
 
   input wire clk;
@@ -270,7 +269,9 @@ module tkn_top (
 
   // Settings and statistics
   wire [TKN_ONES_W-1:0] reg_erase_thr;
-  wire [THR_TABLE_W-1:0] reg_bf_thr;
+  wire reg_bf_thr_wr_en;
+  wire [TKN_THR_IDX_W-1:0] reg_bf_thr_wr_idx;
+  wire [TKN_THR_ENTRY_W-1:0] reg_bf_thr_wr_data;
   wire reg_out_stats_clear;
   wire [TKN_CNT_IDX_W-1:0] reg_out_cnt_idx;
   wire [31:0] out_reg_cnt_data;
@@ -279,14 +280,21 @@ module tkn_top (
   wire [TKN_CORR_W-1:0] reg_out_cpl_corr;
 
   // Tables and settings of recovery and the soft path
-  wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   wire reg_retry_commit;
-  wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
+  wire reg_retry_commit_pending;
+  wire rrs_retry_commit_take;
+  wire rrs_retry_rd_en;
+  wire rrs_retry_rd_kept;
+  wire [TKN_RETRY_IDX_W-1:0] rrs_retry_rd_idx;
+  wire [TKN_OFFSETS_W-1:0] reg_retry_rd_data;
   wire [31:0] reg_rr_split;
   wire [31:0] reg_page_levels;
   wire [31:0] reg_soft_delta;
-  wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
-  wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
+  wire [TKN_LEARNED_IDX_W-1:0] reg_rrs_learned_idx;
+  wire [31:0] rrs_reg_learned_data;
+  wire sfb_llr_rd_en;
+  wire [TKN_LUT_W-1:0] sfb_llr_rd_idx;
+  wire [TKN_LLR_TABLE_W-1:0] reg_llr_rd_data;
   wire [AW-1:0] reg_scratch_addr;
   wire reg_sfb_bin_clear;
   wire [TKN_BIN_IDX_W-1:0] reg_sfb_bin_idx;
@@ -322,8 +330,8 @@ module tkn_top (
   wire [TKN_CW_W-1:0] ing_rrs_dlv_cw;
 
   // Ingest and buffer manager
-  wire cbm_ing_avail;
-  wire ing_cbm_take;
+  wire ing_cbm_req;
+  wire cbm_ing_grant;
   wire ing_cbm_wr_en;
   wire [TKN_COL_W-1:0] ing_cbm_wr_col;
   wire [TKN_Z-1:0] ing_cbm_wr_data;
@@ -474,7 +482,6 @@ module tkn_top (
   ) u_reg (
       .clk                (clk),
       .rst_n              (rst_sync_n),
-      .rst_ready          (rst_ready),
       .paddr              (paddr),
       .psel               (psel),
       .penable            (penable),
@@ -596,7 +603,9 @@ module tkn_top (
       .sfb_reg_b_ready    (sfb_reg_b_ready),
       .reg_sfb_b_err      (reg_sfb_b_err),
       .reg_erase_thr      (reg_erase_thr),
-      .reg_bf_thr         (reg_bf_thr),
+      .reg_bf_thr_wr_en   (reg_bf_thr_wr_en),
+      .reg_bf_thr_wr_idx  (reg_bf_thr_wr_idx),
+      .reg_bf_thr_wr_data (reg_bf_thr_wr_data),
       .reg_out_stats_clear(reg_out_stats_clear),
       .reg_out_cnt_idx    (reg_out_cnt_idx),
       .out_reg_cnt_data   (out_reg_cnt_data),
@@ -608,13 +617,19 @@ module tkn_top (
       .ing_reg_busy       (ing_reg_busy),
       .ing_stream_err     (ing_stream_err),
       .enc_reg_host_err   (enc_reg_host_err),
-      .reg_retry_act      (reg_retry_act),
       .reg_retry_commit   (reg_retry_commit),
-      .reg_retry_kept     (reg_retry_kept),
+      .reg_retry_commit_pending(reg_retry_commit_pending),
+      .rrs_retry_commit_take(rrs_retry_commit_take),
+      .rrs_retry_rd_en    (rrs_retry_rd_en),
+      .rrs_retry_rd_kept  (rrs_retry_rd_kept),
+      .rrs_retry_rd_idx   (rrs_retry_rd_idx),
+      .reg_retry_rd_data  (reg_retry_rd_data),
       .reg_rr_split       (reg_rr_split),
       .reg_page_levels    (reg_page_levels),
       .reg_soft_delta     (reg_soft_delta),
-      .reg_llr_act        (reg_llr_act),
+      .sfb_llr_rd_en      (sfb_llr_rd_en),
+      .sfb_llr_rd_idx     (sfb_llr_rd_idx),
+      .reg_llr_rd_data    (reg_llr_rd_data),
       .reg_scratch_addr   (reg_scratch_addr),
       .reg_sfb_bin_clear  (reg_sfb_bin_clear),
       .reg_sfb_bin_idx    (reg_sfb_bin_idx),
@@ -625,8 +640,15 @@ module tkn_top (
       .reg_rlt_age_period (reg_rlt_age_period),
       .reg_rlt_age_now    (reg_rlt_age_now),
       .rlt_reg_busy       (rlt_reg_busy),
-      .rrs_reg_learned    (rrs_reg_learned)
+      .reg_rrs_learned_idx(reg_rrs_learned_idx),
+      .rrs_reg_learned_data(rrs_reg_learned_data)
   );
+
+  // PREADY comes from a register of tkn_reg, so the synchronizer's ready copy
+  // is left without a load
+  wire unused_rst_ready;
+
+  assign unused_rst_ready = rst_ready;
 
   // Request port, tags, recovery ladder and completion decisions
   tkn_rrs #(
@@ -702,15 +724,20 @@ module tkn_top (
       .rrs_reg_cpl_reads  (rrs_reg_cpl_reads),
       .rrs_reg_cpl_code   (rrs_reg_cpl_code),
       .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
-      .reg_retry_act      (reg_retry_act),
-      .reg_retry_commit   (reg_retry_commit),
-      .reg_retry_kept     (reg_retry_kept),
+      .rrs_retry_rd_en         (rrs_retry_rd_en),
+      .rrs_retry_rd_kept       (rrs_retry_rd_kept),
+      .rrs_retry_rd_idx        (rrs_retry_rd_idx),
+      .reg_retry_rd_data       (reg_retry_rd_data),
+      .reg_retry_commit_pending(reg_retry_commit_pending),
+      .rrs_retry_commit_take   (rrs_retry_commit_take),
+      .reg_retry_commit        (reg_retry_commit),
       .reg_rlt_flush      (reg_rlt_flush),
       .reg_rlt_flush_die  (reg_rlt_flush_die),
       .reg_rr_split       (reg_rr_split),
       .reg_page_levels    (reg_page_levels),
       .reg_soft_delta     (reg_soft_delta),
-      .rrs_reg_learned    (rrs_reg_learned),
+      .reg_rrs_learned_idx (reg_rrs_learned_idx),
+      .rrs_reg_learned_data(rrs_reg_learned_data),
       .rrs_rlt_lu_valid   (rrs_rlt_lu_valid),
       .rlt_rrs_lu_ready   (rlt_rrs_lu_ready),
       .rrs_rlt_lu_die     (rrs_rlt_lu_die),
@@ -775,9 +802,11 @@ module tkn_top (
       .ing_jt_id          (ing_jt_id),
       .jt_ing_row         (jt_ing_row),
       .reg_erase_thr      (reg_erase_thr),
-      .reg_bf_thr         (reg_bf_thr),
-      .cbm_ing_avail      (cbm_ing_avail),
-      .ing_cbm_take       (ing_cbm_take),
+      .reg_bf_thr_wr_en   (reg_bf_thr_wr_en),
+      .reg_bf_thr_wr_idx  (reg_bf_thr_wr_idx),
+      .reg_bf_thr_wr_data (reg_bf_thr_wr_data),
+      .ing_cbm_req        (ing_cbm_req),
+      .cbm_ing_grant      (cbm_ing_grant),
       .ing_cbm_wr_en      (ing_cbm_wr_en),
       .ing_cbm_wr_col     (ing_cbm_wr_col),
       .ing_cbm_wr_data    (ing_cbm_wr_data),
@@ -822,8 +851,8 @@ module tkn_top (
   ) u_cbm (
       .clk                (clk),
       .rst_n              (rst_sync_n),
-      .cbm_ing_avail      (cbm_ing_avail),
-      .ing_cbm_take       (ing_cbm_take),
+      .ing_cbm_req        (ing_cbm_req),
+      .cbm_ing_grant      (cbm_ing_grant),
       .ing_cbm_wr_en      (ing_cbm_wr_en),
       .ing_cbm_wr_col     (ing_cbm_wr_col),
       .ing_cbm_wr_data    (ing_cbm_wr_data),
@@ -1035,7 +1064,9 @@ module tkn_top (
           .reg_sfb_r_err      (reg_sfb_r_err),
           .reg_sfb_r_last     (reg_sfb_r_last),
           .reg_scratch_addr   (reg_scratch_addr),
-          .reg_llr_act        (reg_llr_act),
+          .sfb_llr_rd_en      (sfb_llr_rd_en),
+          .sfb_llr_rd_idx     (sfb_llr_rd_idx),
+          .reg_llr_rd_data    (reg_llr_rd_data),
           .reg_sfb_bin_clear  (reg_sfb_bin_clear),
           .reg_sfb_bin_idx    (reg_sfb_bin_idx),
           .sfb_reg_bin_data   (sfb_reg_bin_data)
@@ -1051,7 +1082,7 @@ module tkn_top (
                              sfb_lsd_app_wr_col, sfb_lsd_app_wr_data, reg_sfb_ar_ready,
                              reg_sfb_r_valid, reg_sfb_r_data, reg_sfb_r_err, reg_sfb_r_last,
                              reg_sfb_aw_ready, reg_sfb_w_ready, reg_sfb_b_valid, reg_sfb_b_err,
-                             reg_scratch_addr, reg_llr_act, reg_sfb_bin_clear, reg_sfb_bin_idx};
+                             reg_scratch_addr, reg_llr_rd_data, reg_sfb_bin_clear, reg_sfb_bin_idx};
       assign lsd_cbm_done = 1'b0;
       assign lsd_cbm_done_ok = 1'b0;
       assign lsd_cbm_done_iters = {TKN_ITER_W{1'b0}};
@@ -1063,6 +1094,8 @@ module tkn_top (
       assign sfb_lsd_app_wr_col = {TKN_COL_W{1'b0}};
       assign sfb_lsd_app_wr_data = {TKN_APP_ROW_W{1'b0}};
       assign sfb_rrs_conv_ready = 1'b0;
+      assign sfb_llr_rd_en = 1'b0;
+      assign sfb_llr_rd_idx = {TKN_LUT_W{1'b0}};
       assign sfb_cbm_conv_done = 1'b0;
       assign sfb_cbm_rb_done = 1'b0;
       assign sfb_rrs_rb_valid = 1'b0;

@@ -6,6 +6,7 @@ module tb_rrs #(
 );
 
 `include "tkn_defs.vh"
+`include "tkn_rrs_ctx.vh"
 
   localparam int CLK_HALF = 5;
   localparam int CASE_CYCLES = 200000;
@@ -71,11 +72,20 @@ module tb_rrs #(
   logic [TKN_PTYPE_W-1:0] table_ptype[TKN_JOBS];
   logic [TKN_MASK_W-1:0] table_mask[TKN_JOBS];
   logic [TKN_POLICY_W-1:0] table_policy[TKN_JOBS];
-  wire [TKN_DIE_W-1:0] jt_rrs_die = table_die[rrs_jt_id];
-  wire [TKN_ROW_W-1:0] jt_rrs_row = table_row[rrs_jt_id];
-  wire [TKN_PTYPE_W-1:0] jt_rrs_ptype = table_ptype[rrs_jt_id];
-  wire [TKN_MASK_W-1:0] jt_rrs_mask = table_mask[rrs_jt_id];
-  wire [TKN_POLICY_W-1:0] jt_rrs_policy = table_policy[rrs_jt_id];
+  logic [TKN_DIE_W-1:0] jt_rrs_die;
+  logic [TKN_ROW_W-1:0] jt_rrs_row;
+  logic [TKN_PTYPE_W-1:0] jt_rrs_ptype;
+  logic [TKN_MASK_W-1:0] jt_rrs_mask;
+  logic [TKN_POLICY_W-1:0] jt_rrs_policy;
+
+  // Registered read of the job table: the fields of an id in the cycle after it
+  always @(posedge clk) begin
+    jt_rrs_die    <= table_die[rrs_jt_id];
+    jt_rrs_row    <= table_row[rrs_jt_id];
+    jt_rrs_ptype  <= table_ptype[rrs_jt_id];
+    jt_rrs_mask   <= table_mask[rrs_jt_id];
+    jt_rrs_policy <= table_policy[rrs_jt_id];
+  end
 
   // Channel request and response
   wire m_req_valid;
@@ -138,16 +148,32 @@ module tb_rrs #(
   wire rrs_read_sent;
   wire rrs_read_fail;
 
-  // Tables and settings
+  // Tables and settings. The retry table stands in for tkn_reg: a commit written by a
+  // case is held pending until the sequencer takes it, and entries are read through a
+  // registered port.
   logic [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   logic reg_retry_commit;
   logic [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
+  logic [TKN_RETRY_ALL_W-1:0] retry_shadow;
+  logic reg_retry_commit_pending;
+  logic [TKN_OFFSETS_W-1:0] reg_retry_rd_data;
+  wire rrs_retry_rd_en;
+  wire rrs_retry_rd_kept;
+  wire [3:0] rrs_retry_rd_idx;
+  wire rrs_retry_commit_take;
+  bit commit_request;
+  logic [TKN_RETRY_ALL_W-1:0] commit_request_table;
+  longint commit_pending_since;
+  int commit_wait_max;
+  int commits_taken;
   logic reg_rlt_flush;
   logic [TKN_DIE_W-1:0] reg_rlt_flush_die;
   logic [31:0] reg_rr_split;
   logic [31:0] reg_page_levels;
   logic [31:0] reg_soft_delta;
-  wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
+  wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned = u_dut.rrs_reg_learned;
+  logic [TKN_DIE_W:0] reg_rrs_learned_idx;
+  wire [31:0] rrs_reg_learned_data;
 
   // Tracking cache
   wire rrs_rlt_lu_valid;
@@ -262,15 +288,20 @@ module tb_rrs #(
       .rrs_reg_cpl_reads  (rrs_reg_cpl_reads),
       .rrs_reg_cpl_code   (rrs_reg_cpl_code),
       .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
-      .reg_retry_act      (reg_retry_act),
-      .reg_retry_commit   (reg_retry_commit),
-      .reg_retry_kept     (reg_retry_kept),
+      .rrs_retry_rd_en         (rrs_retry_rd_en),
+      .rrs_retry_rd_kept       (rrs_retry_rd_kept),
+      .rrs_retry_rd_idx        (rrs_retry_rd_idx),
+      .reg_retry_rd_data       (reg_retry_rd_data),
+      .reg_retry_commit_pending(reg_retry_commit_pending),
+      .rrs_retry_commit_take   (rrs_retry_commit_take),
+      .reg_retry_commit        (reg_retry_commit),
       .reg_rlt_flush      (reg_rlt_flush),
       .reg_rlt_flush_die  (reg_rlt_flush_die),
       .reg_rr_split       (reg_rr_split),
       .reg_page_levels    (reg_page_levels),
       .reg_soft_delta     (reg_soft_delta),
-      .rrs_reg_learned    (rrs_reg_learned),
+      .reg_rrs_learned_idx (reg_rrs_learned_idx),
+      .rrs_reg_learned_data(rrs_reg_learned_data),
       .rrs_rlt_lu_valid   (rrs_rlt_lu_valid),
       .rlt_rrs_lu_ready   (rlt_rrs_lu_ready),
       .rrs_rlt_lu_die     (rrs_rlt_lu_die),
@@ -1058,9 +1089,42 @@ module tb_rrs #(
 
 `include "tb_rrs_ladder.svh"
 
+  // Retry table of tkn_reg: the read of a cycle comes back in the next, and a taken
+  // commit makes the shadow active and the active table the kept copy. The entry read
+  // in the cycle of the take is still the old one.
+  always @(posedge clk) begin
+    reg_retry_commit <= rst_n && rrs_retry_commit_take;
+    if (rrs_retry_rd_en) begin
+      reg_retry_rd_data <= rrs_retry_rd_kept ? reg_retry_kept[TKN_OFFSETS_W*rrs_retry_rd_idx+:TKN_OFFSETS_W] :
+          reg_retry_act[TKN_OFFSETS_W*rrs_retry_rd_idx+:TKN_OFFSETS_W];
+    end
+    if (rst_n && rrs_retry_commit_take) begin
+      if (!reg_retry_commit_pending) fail_check("commit taken while none was pending");
+      reg_retry_kept <= reg_retry_act;
+      reg_retry_act <= retry_shadow;
+      commits_taken++;
+      if (int'(cycle - commit_pending_since) > commit_wait_max) commit_wait_max = int'(cycle - commit_pending_since);
+    end
+    if (commit_request) begin
+      retry_shadow = commit_request_table;
+      commit_request = 1'b0;
+      reg_retry_commit_pending <= 1'b1;
+      commit_pending_since = cycle + 1;
+    end else if (rst_n && rrs_retry_commit_take) begin
+      reg_retry_commit_pending <= 1'b0;
+    end
+  end
+
+  // Write a commit of a new table, as TABLE_COMMIT after the shadow writes would
+  function automatic void write_commit(input logic [TKN_RETRY_ALL_W-1:0] table_value);
+    commit_request = 1'b1;
+    commit_request_table = table_value;
+  endfunction
+
   // Testbench step, in the mode of the running case
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    reg_rrs_learned_idx <= (TKN_DIE_W + 1)'(cycle * 7);
     if (!rst_n) begin
       if (m_req_valid || s_rsp_ready || rrs_reg_cpl_valid) begin
         fail_check($sformatf("port open in reset: request valid %0d, response ready %0d, completion valid %0d",
@@ -1514,10 +1578,10 @@ module tb_rrs #(
     case_ladder_all_busy();
     case_ladder_commit();
     case_ladder_commit_soft();
-    case_ladder_commit_scan(1);
-    case_ladder_commit_scan(2);
-    case_ladder_commit_scan(3);
-    case_ladder_commit_waiting();
+    case_ladder_commit_scan();
+    case_ladder_commit_centre(1);
+    case_ladder_commit_centre(2);
+    case_ladder_commit_centre(3);
     case_ladder_commit_track_repeat(1'b0);
     case_ladder_commit_track_repeat(1'b1);
     case_ladder_commit_retry_repeat();
