@@ -286,7 +286,7 @@ module tkn_sfb_chk (
   assert property (@(posedge clk) started && !rst_n |->
       !sfb_lsd_app_rd_en && !sfb_lsd_app_wr_en && !sfb_rrs_conv_ready && !sfb_cbm_conv_done &&
       !sfb_cbm_rb_done && !sfb_rrs_rb_valid && !sfb_reg_aw_valid && !sfb_reg_w_valid &&
-      !sfb_reg_ar_valid && !sfb_reg_r_ready)
+      !sfb_reg_ar_valid && !sfb_reg_r_ready && !sfb_llr_rd_en)
   else $error("tkn_sfb_chk: port active in reset");
 
   // The APP port is used only while the builder owns the working set
