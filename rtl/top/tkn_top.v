@@ -282,9 +282,7 @@ module tkn_top (
   wire [TKN_CORR_W-1:0] reg_out_cpl_corr;
 
   // Tables and settings of recovery and the soft path
-  wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   wire reg_retry_commit;
-  wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
   wire reg_retry_commit_pending;
   wire rrs_retry_commit_take;
   wire rrs_retry_rd_en;
@@ -294,10 +292,8 @@ module tkn_top (
   wire [31:0] reg_rr_split;
   wire [31:0] reg_page_levels;
   wire [31:0] reg_soft_delta;
-  wire [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
   wire [TKN_LEARNED_IDX_W-1:0] reg_rrs_learned_idx;
   wire [31:0] rrs_reg_learned_data;
-  wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
   wire sfb_llr_rd_en;
   wire [TKN_LUT_W-1:0] sfb_llr_rd_idx;
   wire [TKN_LLR_TABLE_W-1:0] reg_llr_rd_data;
@@ -336,8 +332,8 @@ module tkn_top (
   wire [TKN_CW_W-1:0] ing_rrs_dlv_cw;
 
   // Ingest and buffer manager
-  wire cbm_ing_avail;
-  wire ing_cbm_take;
+  wire ing_cbm_req;
+  wire cbm_ing_grant;
   wire ing_cbm_wr_en;
   wire [TKN_COL_W-1:0] ing_cbm_wr_col;
   wire [TKN_Z-1:0] ing_cbm_wr_data;
@@ -624,9 +620,7 @@ module tkn_top (
       .ing_reg_busy       (ing_reg_busy),
       .ing_stream_err     (ing_stream_err),
       .enc_reg_host_err   (enc_reg_host_err),
-      .reg_retry_act      (reg_retry_act),
       .reg_retry_commit   (reg_retry_commit),
-      .reg_retry_kept     (reg_retry_kept),
       .reg_retry_commit_pending(reg_retry_commit_pending),
       .rrs_retry_commit_take(rrs_retry_commit_take),
       .rrs_retry_rd_en    (rrs_retry_rd_en),
@@ -636,7 +630,6 @@ module tkn_top (
       .reg_rr_split       (reg_rr_split),
       .reg_page_levels    (reg_page_levels),
       .reg_soft_delta     (reg_soft_delta),
-      .reg_llr_act        (reg_llr_act),
       .sfb_llr_rd_en      (sfb_llr_rd_en),
       .sfb_llr_rd_idx     (sfb_llr_rd_idx),
       .reg_llr_rd_data    (reg_llr_rd_data),
@@ -654,24 +647,11 @@ module tkn_top (
       .rrs_reg_learned_data(rrs_reg_learned_data)
   );
 
-  // The sequencer still takes the flat retry table, so a retry commit is
-  // taken at once and the retry read port stays idle. The learned word of an
-  // index is selected from the sequencer's flat learned sets.
+  // The decoder still takes the flat threshold table
   wire unused_reg_table_ports;
-  wire [TKN_OFFSETS_W-1:0] rrs_learned_set;
 
-  assign rrs_learned_set = rrs_reg_learned[reg_rrs_learned_idx[TKN_LEARNED_IDX_W-1:1]*TKN_OFFSETS_W+:
-                                           TKN_OFFSETS_W];
-  assign rrs_reg_learned_data = reg_rrs_learned_idx[0] ?
-      {{(32 - (TKN_OFFSETS_W - 32)) {1'b0}}, rrs_learned_set[TKN_OFFSETS_W-1:32]} :
-      rrs_learned_set[31:0];
-
-  assign rrs_retry_commit_take = reg_retry_commit_pending;
-  assign rrs_retry_rd_en = 1'b0;
-  assign rrs_retry_rd_kept = 1'b0;
-  assign rrs_retry_rd_idx = {TKN_RETRY_IDX_W{1'b0}};
-  assign unused_reg_table_ports = ^{reg_retry_rd_data, reg_llr_act, reg_bf_thr_wr_en,
-                                    reg_bf_thr_wr_idx, reg_bf_thr_wr_data, rst_ready};
+  assign unused_reg_table_ports = ^{reg_bf_thr_wr_en, reg_bf_thr_wr_idx, reg_bf_thr_wr_data,
+                                    rst_ready};
 
   // Request port, tags, recovery ladder and completion decisions
   tkn_rrs #(
@@ -747,15 +727,20 @@ module tkn_top (
       .rrs_reg_cpl_reads  (rrs_reg_cpl_reads),
       .rrs_reg_cpl_code   (rrs_reg_cpl_code),
       .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
-      .reg_retry_act      (reg_retry_act),
-      .reg_retry_commit   (reg_retry_commit),
-      .reg_retry_kept     (reg_retry_kept),
+      .rrs_retry_rd_en         (rrs_retry_rd_en),
+      .rrs_retry_rd_kept       (rrs_retry_rd_kept),
+      .rrs_retry_rd_idx        (rrs_retry_rd_idx),
+      .reg_retry_rd_data       (reg_retry_rd_data),
+      .reg_retry_commit_pending(reg_retry_commit_pending),
+      .rrs_retry_commit_take   (rrs_retry_commit_take),
+      .reg_retry_commit        (reg_retry_commit),
       .reg_rlt_flush      (reg_rlt_flush),
       .reg_rlt_flush_die  (reg_rlt_flush_die),
       .reg_rr_split       (reg_rr_split),
       .reg_page_levels    (reg_page_levels),
       .reg_soft_delta     (reg_soft_delta),
-      .rrs_reg_learned    (rrs_reg_learned),
+      .reg_rrs_learned_idx (reg_rrs_learned_idx),
+      .rrs_reg_learned_data(rrs_reg_learned_data),
       .rrs_rlt_lu_valid   (rrs_rlt_lu_valid),
       .rlt_rrs_lu_ready   (rlt_rrs_lu_ready),
       .rrs_rlt_lu_die     (rrs_rlt_lu_die),
@@ -821,8 +806,8 @@ module tkn_top (
       .jt_ing_row         (jt_ing_row),
       .reg_erase_thr      (reg_erase_thr),
       .reg_bf_thr         (reg_bf_thr),
-      .cbm_ing_avail      (cbm_ing_avail),
-      .ing_cbm_take       (ing_cbm_take),
+      .ing_cbm_req        (ing_cbm_req),
+      .cbm_ing_grant      (cbm_ing_grant),
       .ing_cbm_wr_en      (ing_cbm_wr_en),
       .ing_cbm_wr_col     (ing_cbm_wr_col),
       .ing_cbm_wr_data    (ing_cbm_wr_data),
@@ -867,8 +852,8 @@ module tkn_top (
   ) u_cbm (
       .clk                (clk),
       .rst_n              (rst_sync_n),
-      .cbm_ing_avail      (cbm_ing_avail),
-      .ing_cbm_take       (ing_cbm_take),
+      .ing_cbm_req        (ing_cbm_req),
+      .cbm_ing_grant      (cbm_ing_grant),
       .ing_cbm_wr_en      (ing_cbm_wr_en),
       .ing_cbm_wr_col     (ing_cbm_wr_col),
       .ing_cbm_wr_data    (ing_cbm_wr_data),

@@ -287,9 +287,10 @@ module tb_out;
   bit slot_held;
   bit freed_rb;
   int codeword_count;
-  bit read_valid_s1;
-  bit read_owned_s1;
-  int read_col_s1;
+  localparam int READ_LATENCY = 4;
+  bit read_valid_s[1:READ_LATENCY-1];
+  bit read_owned_s[1:READ_LATENCY-1];
+  int read_col_s[1:READ_LATENCY-1];
 
   // Bus traffic of the current codeword
   read_burst_t read_bursts[$];
@@ -319,6 +320,8 @@ module tb_out;
 
   // Statistics model
   longint counter[TKN_CNT_N];
+  longint read_expected;
+  int read_index_s1;
   int clears_met;
 
   function automatic void model_reset();
@@ -328,7 +331,7 @@ module tb_out;
     write_responses.delete();
     current = null;
     slot_held = 1'b0;
-    read_valid_s1 = 1'b0;
+    for (int stage = 1; stage < READ_LATENCY; stage++) read_valid_s[stage] = 1'b0;
     outcomes = 0;
     count_written = 0;
     count_bus_err = 0;
@@ -343,6 +346,8 @@ module tb_out;
     clears_met = 0;
     bursts_open = 0;
     for (int index = 0; index < TKN_CNT_N; index++) counter[index] = 0;
+    read_expected = 0;
+    read_index_s1 = 0;
   endfunction
 
   function automatic void start_codeword();
@@ -648,6 +653,7 @@ module tb_out;
           out_cbm_free || out_cbm_rd_en) begin
         fail_check("output active in reset");
       end
+      read_expected = 0;
       cbm_out_valid <= 1'b0;
       reg_out_ar_ready <= 1'b0;
       reg_out_r_valid <= 1'b0;
@@ -672,25 +678,33 @@ module tb_out;
       b_fire = reg_out_b_valid && out_reg_b_ready;
       res_fire = out_rrs_res_valid && rrs_out_res_ready;
 
-      // Statistics read port shows the counters before this cycle's events
-      if (out_reg_cnt_data != 32'(counter[reg_out_cnt_idx])) begin
+      // Statistics read port holds the counter of the previous cycle's index,
+      // as it stood before that cycle's events
+      if (out_reg_cnt_data != 32'(read_expected)) begin
         fail_check($sformatf(
-                   "counter %0d reads %0d, expected %0d",
-                   reg_out_cnt_idx,
+                   "counter %0d reads %0d one cycle after its index, expected %0d",
+                   read_index_s1,
                    out_reg_cnt_data,
-                   counter[reg_out_cnt_idx]
+                   read_expected
                    ));
       end
+      read_expected = counter[reg_out_cnt_idx];
+      read_index_s1 = int'(reg_out_cnt_idx);
       stats_reads++;
       stats_step();
 
-      // Slot reads return two cycles later, and reads of a slot not held return noise
-      cbm_out_rd_data <= (read_valid_s1 && read_owned_s1) ? offers_column(
-          read_col_s1
-      ) : {random_word(), random_word(), random_word(), random_word()};
-      read_valid_s1 = out_cbm_rd_en;
-      read_owned_s1 = slot_held;
-      read_col_s1   = int'(out_cbm_rd_col);
+      // Slot reads return four cycles later, and reads of a slot not held return noise
+      cbm_out_rd_data <= (read_valid_s[READ_LATENCY-1] && read_owned_s[READ_LATENCY-1]) ?
+          offers_column(read_col_s[READ_LATENCY-1]) :
+          {random_word(), random_word(), random_word(), random_word()};
+      for (int stage = READ_LATENCY - 1; stage > 1; stage--) begin
+        read_valid_s[stage] = read_valid_s[stage-1];
+        read_owned_s[stage] = read_owned_s[stage-1];
+        read_col_s[stage]   = read_col_s[stage-1];
+      end
+      read_valid_s[1] = out_cbm_rd_en;
+      read_owned_s[1] = slot_held;
+      read_col_s[1]   = int'(out_cbm_rd_col);
       if (out_cbm_rd_en) begin
         slot_reads++;
         if (!slot_held)

@@ -149,6 +149,7 @@
   // Retry-table commit made when the response of a step marked for it is accepted
   int commit_entry;
   logic [TKN_OFFSETS_W-1:0] commit_value;
+  logic [TKN_OFFSETS_W-1:0] commit_values[$];
   int commits_done;
 
   // Retry-table commit made a number of cycles after the retry walk's table unit starts
@@ -160,9 +161,6 @@
   bit scan_commit_made;
   int scan_commit_hits;
   logic [TKN_RETRY_ALL_W-1:0] scan_commit_table;
-  bit scan_commit_after_done;
-  bit scan_commit_done_seen;
-  int scan_commit_waiting;
 
   // Offset sets of the specification
   function automatic logic [TKN_OFFSETS_W-1:0] uniform_set(input int value);
@@ -373,7 +371,9 @@
     max_ctx_busy = 0;
     commit_entry = 0;
     commit_value = '0;
+    commit_values.delete();
     commits_done = 0;
+    commits_taken = 0;
     scan_commit_code = -1;
     scan_commit_delay = 0;
     scan_commit_wait = 0;
@@ -381,9 +381,6 @@
     scan_commit_made = 1'b0;
     scan_commit_hits = 0;
     scan_commit_table = '0;
-    scan_commit_after_done = 1'b0;
-    scan_commit_done_seen = 1'b0;
-    scan_commit_waiting = 0;
   endfunction
 
   // Register values after reset
@@ -393,6 +390,10 @@
     end
     reg_retry_commit = 1'b0;
     reg_retry_kept = reg_retry_act;
+    retry_shadow = reg_retry_act;
+    reg_retry_commit_pending = 1'b0;
+    reg_retry_rd_data = '0;
+    commit_request = 1'b0;
     reg_rlt_flush = 1'b0;
     reg_rlt_flush_die = '0;
     reg_rr_split = TKN_RR_SPLIT_RESET;
@@ -470,30 +471,19 @@
     return steps.size() - 1;
   endfunction
 
-  // Commit at a set cycle of a walk scan, or of the wait of its result. The pulse of the
-  // last step is seen in the cycle it was driven for, so a hit counts a commit that fell
-  // while the table unit scanned. After the result, a second scan from the same entry
-  // counts as the rescan of the waiting read.
+  // Commit written at a set cycle after a walk scan from a given entry starts. A hit
+  // counts a commit written while that scan still ran.
   task automatic scan_commit_step();
-    if (reg_retry_commit && scan_commit_made && u_dut.u_lad.u_table.rrs_scanning) scan_commit_hits++;
-    if (scan_commit_made && scan_commit_after_done && u_dut.u_lad.u_table.rrs_start &&
-        (u_dut.u_lad.u_table.op_kind == 2'd1) && (int'(u_dut.u_lad.u_table.op_code) == scan_commit_code)) begin
-      scan_commit_waiting++;
-    end
     if (scan_commit_code >= 0 && !scan_commit_armed && u_dut.u_lad.u_table.rrs_start &&
         (u_dut.u_lad.u_table.op_kind == 2'd1) && (int'(u_dut.u_lad.u_table.op_code) == scan_commit_code)) begin
       scan_commit_armed = 1'b1;
       scan_commit_wait = scan_commit_delay;
-    end
-    if (scan_commit_armed && scan_commit_after_done && !scan_commit_done_seen) begin
-      scan_commit_done_seen = u_dut.u_lad.u_table.tbl_done;
     end else if (scan_commit_armed && !scan_commit_made) begin
       if (scan_commit_wait == 0) begin
-        reg_retry_kept <= reg_retry_act;
-        reg_retry_act <= scan_commit_table;
-        reg_retry_commit <= 1'b1;
+        write_commit(scan_commit_table);
         commits_done++;
         scan_commit_made = 1'b1;
+        if (u_dut.u_lad.u_table.rrs_eng == 2'd3) scan_commit_hits++;
       end else begin
         scan_commit_wait--;
       end
@@ -704,12 +694,13 @@
     if (busy_now > max_ctx_busy) max_ctx_busy = busy_now;
 
     // Handshakes of this cycle
-    reg_retry_commit <= 1'b0;
     if (ing_rrs_dlv_valid) s_tag_dlv[ing_rrs_dlv_tag][ing_rrs_dlv_cw] = 1'b1;
     if (rsp_fire && tag_step[s_rsp_tag] >= 0 && steps[tag_step[s_rsp_tag]].commit) begin
-      reg_retry_kept <= reg_retry_act;
-      reg_retry_act[TKN_OFFSETS_W*commit_entry+:TKN_OFFSETS_W] <= commit_value;
-      reg_retry_commit <= 1'b1;
+      logic [TKN_RETRY_ALL_W-1:0] table_value;
+      table_value = reg_retry_commit_pending ? retry_shadow : reg_retry_act;
+      if (commit_values.size() != 0) commit_value = commit_values.pop_front();
+      table_value[TKN_OFFSETS_W*commit_entry+:TKN_OFFSETS_W] = commit_value;
+      write_commit(table_value);
       commits_done++;
     end
     scan_commit_step();
@@ -1520,50 +1511,26 @@
     script_end();
   endtask
 
-  // Retry walk on a one-level page with the last of one to three commits landed at a
-  // chosen cycle of the scan for the entry after 3. Entries 4 to 12 repeat entry 3, so
-  // the scan runs about 60 cycles. Earlier commits fall at the responses of the reads
-  // of entries 1 (two commits) or 0 and 1 (three), and set entry 0 to 11.
-  //   One: entry 0 becomes 50 and entry 13 becomes 10, the set entry 0 was read with,
-  //   so 13 is skipped and 14 (60) is read.
-  //   Two: entry 0 was read two commits before the scan and is taken from the active
-  //   table (12). Entry 13 becomes 12 and is skipped, entry 14 becomes 10 and is read.
-  //   Three: entry 0 was read three commits before (kept table, 11) and entry 1 two
-  //   (active, 21). Entry 12 becomes 21 and 13 becomes 11, both skipped, and entry 14
-  //   becomes 10 and is read.
-  task automatic commit_scan_script(input int job, input int delay, input int commits);
+  // Retry walk on a one-level page with a commit written at a chosen cycle of the scan
+  // for the entry after 3. Entries 4 to 12 repeat entry 3 and entry 13 holds 50, so the
+  // scan compares about 60 entries. The commit puts 10, the set of entry 0, into entry 13
+  // and 60 into entry 14. The scan runs on the old table to its end and chooses entry 13
+  // at 50, whose read fails. The commit is taken after that scan, so the scan from entry
+  // 14 runs on the new table, compares the tried entries 0 to 3 and 13 from the kept copy
+  // and reads entry 14 at 60. The success updates the tracking entry, because the commit
+  // came before the scan that chose entry 14.
+  task automatic commit_scan_script(input int job, input int delay);
     int index;
-    logic [TKN_OFFSETS_W-1:0] read_set;
     reg_rr_split = 32'h0104020F;
     for (int entry = 0; entry < TKN_RETRY_ENTRIES; entry++) begin
       reg_retry_act[TKN_OFFSETS_W*entry+:TKN_OFFSETS_W] =
-          uniform_set((entry < 3) ? 10 * (entry + 1) : (entry < 13) ? 40 : 10 * (entry - 8));
+          uniform_set((entry < 3) ? 10 * (entry + 1) : (entry < 13) ? 40 : (entry == 13) ? 50 : 70);
     end
     reg_retry_kept = reg_retry_act;
+    retry_shadow = reg_retry_act;
     scan_commit_table = reg_retry_act;
-    commit_entry = 0;
-    commit_value = uniform_set(11);
-    case (commits)
-      1: begin
-        scan_commit_table[TKN_OFFSETS_W*0+:TKN_OFFSETS_W] = uniform_set(50);
-        scan_commit_table[TKN_OFFSETS_W*13+:TKN_OFFSETS_W] = uniform_set(10);
-        read_set = used_only(uniform_set(60), 3);
-      end
-      2: begin
-        scan_commit_table[TKN_OFFSETS_W*0+:TKN_OFFSETS_W] = uniform_set(12);
-        scan_commit_table[TKN_OFFSETS_W*13+:TKN_OFFSETS_W] = uniform_set(12);
-        scan_commit_table[TKN_OFFSETS_W*14+:TKN_OFFSETS_W] = uniform_set(10);
-        read_set = used_only(uniform_set(10), 3);
-      end
-      default: begin
-        scan_commit_table[TKN_OFFSETS_W*0+:TKN_OFFSETS_W] = uniform_set(12);
-        scan_commit_table[TKN_OFFSETS_W*1+:TKN_OFFSETS_W] = uniform_set(21);
-        scan_commit_table[TKN_OFFSETS_W*12+:TKN_OFFSETS_W] = uniform_set(21);
-        scan_commit_table[TKN_OFFSETS_W*13+:TKN_OFFSETS_W] = uniform_set(11);
-        scan_commit_table[TKN_OFFSETS_W*14+:TKN_OFFSETS_W] = uniform_set(10);
-        read_set = used_only(uniform_set(10), 3);
-      end
-    endcase
+    scan_commit_table[TKN_OFFSETS_W*13+:TKN_OFFSETS_W] = uniform_set(10);
+    scan_commit_table[TKN_OFFSETS_W*14+:TKN_OFFSETS_W] = uniform_set(60);
     scan_commit_code = 4;
     scan_commit_delay = delay;
     add_job(job, 2, 3, 8'h01, TKN_POL_AUTO, 0);
@@ -1573,80 +1540,91 @@
     for (int entry = 0; entry < 4; entry++) begin
       index = hard_read(job, 8'h01, used_only(uniform_set(10 * (entry + 1)), 3), TKN_CODE_W'(entry));
       set_out(index, 0, dec_fail(300 + entry, 9000));
-      if ((commits == 2 && entry == 1) || (commits == 3 && entry < 2)) steps[index].commit = 1'b1;
     end
-    index = hard_read(job, 8'h01, read_set, 8'd14);
+    index = hard_read(job, 8'h01, used_only(uniform_set(50), 3), 8'd13);
+    set_out(index, 0, dec_fail(350, 9000));
+    index = hard_read(job, 8'h01, used_only(uniform_set(60), 3), 8'd14);
     set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 3, 17, 80, 9000));
-    expect_record(job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 17, 3, 6, 8'd14, read_set);
+    expect_record(job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 17, 3, 7, 8'd14, used_only(uniform_set(60), 3));
     expect_update(job, 14);
   endtask
 
-  task automatic case_ladder_commit_scan(input int commits);
-    int delays[$] = '{0, 1, 2, 3, 4, 5, 6, 8, 11, 15, 20, 26, 33, 41, 47, 52, 56, 58, 59, 60};
+  // A commit written in every cycle of the scan from entry 4, and a few cycles past it
+  task automatic case_ladder_commit_scan();
     int hits = 0;
-    foreach (delays[index]) begin
-      script_begin($sformatf("ladder_commit_scan_%0d_%0d", commits, delays[index]), 40 + index);
-      commit_scan_script(20, delays[index], commits);
+    int last_delay;
+    last_delay = RRS_TABLE_OP_BOUND + 4;
+    for (int delay = 0; delay <= last_delay; delay++) begin
+      script_begin($sformatf("ladder_commit_scan_%0d", delay), 40 + delay);
+      commit_scan_script(20, delay);
       script_finish(CASE_CYCLES);
-      if (commits_done != commits) begin
-        fail_check($sformatf("%0d commits made, expected %0d", commits_done, commits));
+      if (commits_done != 1 || commits_taken != 1) begin
+        fail_check($sformatf("%0d commits written and %0d taken, expected 1", commits_done, commits_taken));
       end
       hits += scan_commit_hits;
 
       // Check the count within the last case, so that a shortfall fails it
-      if (index == delays.size() - 1) begin
-        $display("[unit_rrs] last commit inside the scan in %0d of %0d runs with %0d commit(s)", hits,
-                 delays.size(), commits);
-        if (hits < delays.size() - 2) begin
-          fail_check($sformatf("only %0d of %0d commits fell inside the scan", hits, delays.size()));
+      if (delay == last_delay) begin
+        $display("[unit_rrs] commit written inside the scan in %0d of %0d runs, longest wait for a take %0d cycles",
+                 hits, last_delay + 1, commit_wait_max);
+        if (hits < 50) fail_check($sformatf("only %0d commits fell inside the scan", hits));
+        if (commit_wait_max > RRS_COMMIT_TAKE_BOUND) begin
+          fail_check($sformatf("a commit waited %0d cycles for its take, bound %0d", commit_wait_max,
+                               RRS_COMMIT_TAKE_BOUND));
         end
       end
       script_end();
     end
   endtask
 
-  // Walk on the tables of commit_scan_script with one commit landing 1 to 3 cycles after
-  // the result of the scan from entry 4, while its read at entry 13 (50) waits to be
-  // offered. The new table sets entry 5 to 90, so the read is chosen again from entry 4,
-  // the entry after the previous retry read, and entry 5 is read. A scan from the waiting
-  // read's own entry would read entry 13 again.
-  task automatic case_ladder_commit_waiting();
-    int delays[$] = '{0, 1, 2};
+  // Soft centre after commits. Codeword 1 makes its best read at retry entry 0, and one
+  // to three commits then rewrite entry 0, at the responses of the reads of entries 0
+  // and 1 and of the first probe. The pilot, codeword 0, succeeds on that probe, so
+  // valley search ends without a result and codeword 1 is centred on its own best read:
+  // entry 0 as it was read, whatever the number of commits. Its tracking update is
+  // dropped, because the commits follow that read.
+  task automatic case_ladder_commit_centre(input int commits);
     int index;
     logic [TKN_OFFSETS_W-1:0] read_set;
-    foreach (delays[run]) begin
-      script_begin($sformatf("ladder_commit_waiting_%0d", delays[run]), 70 + run);
-      reg_rr_split = 32'h0104020F;
-      for (int entry = 0; entry < TKN_RETRY_ENTRIES; entry++) begin
-        reg_retry_act[TKN_OFFSETS_W*entry+:TKN_OFFSETS_W] =
-            uniform_set((entry < 3) ? 10 * (entry + 1) : (entry < 13) ? 40 : 10 * (entry - 8));
-      end
-      reg_retry_kept = reg_retry_act;
-      scan_commit_table = reg_retry_act;
-      scan_commit_table[TKN_OFFSETS_W*5+:TKN_OFFSETS_W] = uniform_set(90);
-      scan_commit_code = 4;
-      scan_commit_delay = delays[run];
-      scan_commit_after_done = 1'b1;
-      read_set = used_only(uniform_set(90), 3);
-      add_job(22, 2, 3, 8'h01, TKN_POL_AUTO, 0);
-      exp_lookups[22] = (TB_RLT != 0) ? 1 : 0;
-      index = hard_read(22, 8'h01, '0, TKN_CODE_DEFAULT);
-      set_out(index, 0, dec_fail(400, 9000));
-      for (int entry = 0; entry < 4; entry++) begin
-        index = hard_read(22, 8'h01, used_only(uniform_set(10 * (entry + 1)), 3), TKN_CODE_W'(entry));
-        set_out(index, 0, dec_fail(300 + entry, 9000));
-      end
-      index = hard_read(22, 8'h01, read_set, 8'd5);
-      set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 3, 17, 80, 9000));
-      expect_record(22, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 17, 3, 6, 8'd5, read_set);
-      expect_update(22, 5);
-      script_finish(CASE_CYCLES);
-      if (commits_done != 1) fail_check($sformatf("%0d commits made, expected 1", commits_done));
-      if (scan_commit_waiting != 1) begin
-        fail_check($sformatf("%0d scans from entry 4 after the commit, expected 1", scan_commit_waiting));
-      end
-      script_end();
+    logic [TKN_OFFSETS_W-1:0] probe;
+    script_begin($sformatf("ladder_commit_centre_%0d", commits), 90 + commits);
+    reg_rr_split = 32'h00040202;
+    read_set = retry_set(0, 2);
+    commit_entry = 0;
+    commit_values.push_back(uniform_set(30));
+    commit_values.push_back(uniform_set(-30));
+    commit_values.push_back(uniform_set(50));
+    add_job(26, 2, 2, 8'h03, TKN_POL_AUTO, 0);
+    index = hard_read(26, 8'h03, '0, TKN_CODE_DEFAULT);
+    set_out(index, 0, dec_fail(100, 9000));
+    set_out(index, 1, dec_fail(200, 8000));
+    index = hard_read(26, 8'h03, read_set, 8'd0);
+    set_out(index, 0, dec_fail(150, 9000));
+    set_out(index, 1, dec_fail(120, 8000));
+    steps[index].commit = 1'b1;
+    index = hard_read(26, 8'h03, retry_set(1, 2), 8'd1);
+    set_out(index, 0, dec_fail(160, 9000));
+    set_out(index, 1, dec_fail(130, 8000));
+    steps[index].commit = (commits >= 2);
+    probe = with_level('0, 3, -4);
+    index = hard_read(26, 8'h03, probe, TKN_CODE_LEARNED);
+    set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 4, 20, 90, 9500));
+    set_out(index, 1, dec_fail(150, 8000));
+    steps[index].commit = (commits >= 3);
+    expect_record(26, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 20, 4, 4, TKN_CODE_LEARNED, probe);
+    expect_update(26, 16);
+    if (TB_SOFT != 0) begin
+      soft_reads(26, 1, 2, read_set, 8'd0, 7, -1);
+      soft_results[26][1] = '{kind: TKN_RES_WRITTEN, iters: 6, corr: 25, missing: 0, bus_err: 0};
+      expect_record(26, 1, TKN_ST_RECOVERED, '0, TKN_DEC_LSD, 25, 6, 11, 8'd0, read_set);
+    end else begin
+      expect_record(26, 1, TKN_ST_UNCORR, '0, TKN_DEC_BF, 0, 8, 4, TKN_CODE_NONE, '0);
     end
+    script_finish(CASE_CYCLES);
+    if (commits_done != commits || commits_taken != commits) begin
+      fail_check($sformatf("%0d commits written and %0d taken, expected %0d", commits_done, commits_taken, commits));
+    end
+    script_end();
   endtask
 
   // Tracking read at retry entry 0 that gets a FAIL, with a commit at its response that puts
