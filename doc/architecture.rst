@@ -1248,11 +1248,11 @@ perimeter that result.
      - 777 (12%)
      - 0.04
    * - ``tkn_reg``
-     - 1,703
+     - 1,583
      - 0.883
      -
      - 1,521 (40%), set to 2,040
-     - 0.28, then 0.21
+     - 0.26, then 0.19
    * - ``tkn_cnu_lanes``
      - 781
      - 0.131
