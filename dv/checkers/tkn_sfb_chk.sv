@@ -327,21 +327,23 @@ module tkn_sfb_chk (
   // The ready comes from a flop and follows the working set and the soft
   // reads one cycle late
   a_conv_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sfb_rrs_conv_ready |-> $past(rst_n) && $past(cbm_sws_owner) == TKN_SWS_BUILD &&
-          !$past(ing_sfb_start) && !read_open && !conv_open && !rb_open)
+  assert property (@(posedge clk) disable iff (!rst_n) sfb_rrs_conv_ready |-> $past(
+      rst_n
+  ) && $past(
+      cbm_sws_owner
+  ) == TKN_SWS_BUILD && !$past(
+      ing_sfb_start
+  ) && !read_open && !conv_open && !rb_open)
   else $error("tkn_sfb_chk: conversion ready outside an idle build");
 
   // A grant lands neither in a released working set nor on a soft read that
   // starts in the same cycle, and the ready drops in the next cycle
   a_conv_grant_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      conv_fire |-> cbm_sws_owner == TKN_SWS_BUILD)
+  assert property (@(posedge clk) disable iff (!rst_n) conv_fire |-> cbm_sws_owner == TKN_SWS_BUILD)
   else $error("tkn_sfb_chk: conversion granted in a released working set");
 
   a_conv_grant_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      conv_fire |-> !ing_sfb_start && !read_open)
+  assert property (@(posedge clk) disable iff (!rst_n) conv_fire |-> !ing_sfb_start && !read_open)
   else $error("tkn_sfb_chk: conversion granted on a soft read");
 
   a_conv_ready_drop :
@@ -365,9 +367,13 @@ module tkn_sfb_chk (
   end
 
   a_llr_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> sfb_llr_rd_en == $past(conv_fire) &&
-          (!sfb_llr_rd_en || sfb_llr_rd_idx == $past(rrs_sfb_conv_lut)))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> sfb_llr_rd_en == $past(
+      conv_fire
+  ) && (!sfb_llr_rd_en || sfb_llr_rd_idx == $past(
+      rrs_sfb_conv_lut
+  )))
   else $error("tkn_sfb_chk: LLR table read not in the cycle after the grant, or of another table");
 
   a_conv_ready_table :
@@ -507,14 +513,27 @@ module tkn_sfb_chk (
   // Counters move only in a commit or by a clear, and a read answers one
   // cycle after its index
   a_counters_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n, 2) && $past(reg_sfb_bin_idx) == $past(reg_sfb_bin_idx, 2) &&
-      !$past(commit_active, 2) && !$past(reg_sfb_bin_clear, 2) |-> $stable(sfb_reg_bin_data))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n, 2
+  ) && $past(
+      reg_sfb_bin_idx
+  ) == $past(
+      reg_sfb_bin_idx, 2
+  ) && !$past(
+      commit_active, 2
+  ) && !$past(
+      reg_sfb_bin_clear, 2
+  ) |-> $stable(
+      sfb_reg_bin_data
+  ))
   else $error("tkn_sfb_chk: bin counter changed outside a commit");
 
   a_counter_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> sfb_reg_bin_data == $past(counter_value))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> sfb_reg_bin_data == $past(
+      counter_value
+  ))
   else $error("tkn_sfb_chk: bin counter read does not hold the counter of the last index");
 
   a_commit_in_rb :

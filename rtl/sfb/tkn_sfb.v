@@ -453,8 +453,8 @@ module tkn_sfb (
     end
   end
 
-  assign sfb_lsd_app_wr_en = sfb_app_wr_en_s4;
-  assign sfb_lsd_app_wr_col = sfb_app_wr_col_s4;
+  assign sfb_lsd_app_wr_en   = sfb_app_wr_en_s4;
+  assign sfb_lsd_app_wr_col  = sfb_app_wr_col_s4;
   assign sfb_lsd_app_wr_data = sfb_app_wr_word;
 
   // Convert the table to initial APP values as it arrives. An entry's

@@ -225,7 +225,7 @@ module tb_sfb;
   logic llr_commit = 1'b0;
 
   function automatic logic [TKN_LLR_TABLE_W-1:0] table_of(logic [TKN_LLR_ALL_W-1:0] tables,
-                                                         int index);
+                                                          int index);
     return tables[TKN_LLR_TABLE_W*index+:TKN_LLR_TABLE_W];
   endfunction
 
@@ -664,7 +664,7 @@ module tb_sfb;
       grant_waiting <= 1'b1;
       grants++;
       // A commit in the cycle of the grant or earlier is in the table
-      grant_table   <= table_of(llr_commit ? llr_written : llr_active, int'(rrs_sfb_conv_lut));
+      grant_table <= table_of(llr_commit ? llr_written : llr_active, int'(rrs_sfb_conv_lut));
     end else if (grant_waiting && sfb_lsd_app_rd_en) begin
       grant_waiting <= 1'b0;
       if (int'(cycle - grant_cycle) < grant_gap_min) grant_gap_min = int'(cycle - grant_cycle);
@@ -774,7 +774,7 @@ module tb_sfb;
           return;
         end
       end
-      tables = random_tables();
+      tables   = random_tables();
       old_word = table_of(llr_active, seq.lut);
       if (table_of(tables, seq.lut) == old_word) tables[TKN_LLR_TABLE_W*seq.lut] ^= 1'b1;
       new_word = table_of(tables, seq.lut);
@@ -791,8 +791,8 @@ module tb_sfb;
       llr_commit <= 1'b0;
       rrs_sfb_conv_valid <= 1'b0;
       table_word = (seq.commit_offset <= 0) ? new_word : old_word;
-      check($sformatf("%s grant", seq.name), grants == grants_before + 1 &&
-            grant_table == table_word, $sformatf(
+      check($sformatf("%s grant", seq.name),
+            grants == grants_before + 1 && grant_table == table_word, $sformatf(
             "%0d grants, table %h, expected %h", grants - grants_before, grant_table, table_word));
     end
     if (chance(30)) reg_scratch_addr <= random_scratch();
@@ -831,8 +831,9 @@ module tb_sfb;
     missing_expect = (seq.spill_err_burst >= 0) || (seq.rb_err_beat[0] >= 0 && seq.rb_err_beat[1] >= 0);
     passes_expect = (seq.spill_err_burst >= 0) ? 0 : (seq.rb_err_beat[0] >= 0) ? 2 : 1;
     if (!seq.rb_early) begin
-      for (int waited = 0; spill_w_beats < TKN_SPILL_BEATS || spill_b_count < spill_bursts;
-           waited++) begin
+      for (
+          int waited = 0; spill_w_beats < TKN_SPILL_BEATS || spill_b_count < spill_bursts; waited++
+      ) begin
         tick();
         if (aborted) return;
         if (waited >= WAIT_LIMIT) begin
@@ -920,8 +921,8 @@ module tb_sfb;
   // Conversion ready, sampled in the middle of each cycle: it follows the
   // owner and the soft reads one cycle late, and drops after a grant
   task automatic check_ready(string what, bit expected);
-    check($sformatf("ready %s", what), sfb_rrs_conv_ready == expected,
-          $sformatf("ready %0d, expected %0d", sfb_rrs_conv_ready, expected));
+    check($sformatf("ready %s", what), sfb_rrs_conv_ready == expected, $sformatf(
+          "ready %0d, expected %0d", sfb_rrs_conv_ready, expected));
   endtask
 
   task automatic ready_timing();
