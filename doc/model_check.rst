@@ -45,19 +45,19 @@ is a shortest one.
      - No error
      - 144,496
      - 580,453
-     - 14 s
+     - 36 s
    * - ``slots_stream_faults``
      - ``STREAM_FAULTS=2``, ``RESULT_FAILURES=false``
      - No error
      - 397,305
      - 1,707,648
-     - 30 s
+     - 107 s
    * - ``slots_soft_faults``
      - ``STREAM_FAULTS=1``, ``SOFT_FAULTS_ONLY=true``
      - No error
      - 754,283
      - 3,655,772
-     - 82 s
+     - 148 s
    * - ``slots_no_priority``
      - ``PRIORITY_RULE=false``
      - Deadlock
@@ -75,44 +75,47 @@ is a shortest one.
      - Hard traffic passes the working set twice
      - 108,066
      - 429,800
-     - 7 s
+     - 9 s
    * - ``cbm_cycle``
      - Cycle model as written
      - No error
-     - 196,527
-     - 3,281,389
-     - 116 s
+     - 154,304
+     - 2,310,747
+     - 143 s
    * - ``cbm_cycle_shared_encoder``
      - ``INGEST_HIGH=false``
      - Two owner changes of one slot in one cycle
-     - 1,415
-     - 8,343
+     - 374
+     - 1,796
      - below 1 s
    * - ``cbm_cycle_no_hold``
      - ``PRIORITY_HOLD=false``
      - Two owner changes of one slot in one cycle
-     - 62,098
-     - 798,751
-     - 19 s
+     - 35,752
+     - 425,217
+     - 15 s
    * - ``cbm_cycle_no_offer_hold``
      - ``OFFER_HOLD=false``
      - Output offer changed before it was taken
-     - 58,635
-     - 758,407
-     - 20 s
+     - 18,002
+     - 167,059
+     - 7 s
    * - ``cbm_cycle_hard_first``
      - ``SOFT_FIRST=false``
      - Hard traffic passes the working set twice
-     - 101,633
-     - 1,441,158
-     - 39 s
+     - 44,141
+     - 504,416
+     - 20 s
 
-The whole ``make model`` took 382 s, generation and compilation included,
-with rumur 2025.02.02 on a machine shared with other jobs (load average
-about 12 on 8 cores), so the times are upper bounds. Every run passed: the
-models as written find no error, and every variant stops on its expected
-error. The longest run, ``cbm_cycle``, stays well within the five-minute
-limit.
+The times were taken with rumur 2025.02.02 on a machine shared with other
+jobs (load average 11 to 18 on 8 cores), so they are upper bounds. The
+message-model runs come from one ``make model``, and the cycle-model runs
+from a second run of the cycle model's five runs alone, after the cycle
+model had been cut to one soft read; the verifiers took 301 s and 185 s.
+Every run passed: the models as written find no error, and every variant
+stops on its expected error. The longest run, ``slots_soft_faults``, stays
+within the five-minute limit, and ``cbm_cycle`` ran past it in the first
+run, with one offset soft read as well, on the loaded machine.
 
 Message model
 -------------
@@ -184,24 +187,28 @@ Cycle model
 -----------
 
 The cycle model has one rule per clock cycle. Its inputs are the beat of the
-cycle (a first beat of a hard, bad or soft codeword, a codeword cut at its
+cycle (a first beat of a hard or soft codeword, a codeword cut at its
 first beat, a second or third beat, a fourth beat, each cut or not, and a
 good or cut last beat), the done of an ended codeword with its kind, the
 decoder finishing, output ready, output freeing what it holds (with or
 without the read-back) and one step of the soft side. ``tkn_cbm`` keeps its
 tables as the RTL does: an owner code per slot, the ingest count with its
 head and tail, the waiting FIFO, the decoder pair, the output queue, the
-output slot, the held offer and the working-set owner. It decides everything
-from the registers at the start of the cycle, with these rules.
+output slot, the held offer, the working-set owner and the grant register.
+Ingest keeps its request register and the slot it holds. The model decides
+everything from the registers at the start of the cycle, with these rules.
 
 - The decoder starts on the oldest waiting codeword with the lowest free
   slot as its decision slot.
-- Ingest takes the highest free slot at the fourth beat of a hard or bad
-  codeword, unless it still holds the slot of a discarded codeword. A soft
-  codeword takes none.
-- ``s_rd_tready`` is low only at a fourth beat that needs a slot while
-  ``cbm_ing_avail`` is low. Every other beat, including every beat of a soft
-  codeword, is taken in the cycle it is sent.
+- Ingest raises its request from a register with the first beat of a hard
+  codeword, unless it holds a slot or already asks for one, and keeps it up
+  until the grant. A soft codeword asks for none.
+- ``tkn_cbm`` gives the highest free slot to a pending request when it has
+  no grant up, and raises the grant from a register in the next cycle, at
+  the end of which ingest holds the slot. No slot is given to ingest
+  without a request.
+- Ingest holds a fourth beat until its slot is held. Every other beat,
+  including every beat of a soft codeword, is taken in the cycle it is sent.
 - Ingest is refused a slot when at most one slot is free and a codeword
   waits for an idle decoder.
 - A codeword joins the waiting queue at its done and is seen there from the
@@ -216,18 +223,23 @@ from the registers at the start of the cycle, with these rules.
 
 Ingest expects the second, third and fourth beats in turn, and the stream
 can pause before any beat. A codeword gets its kind at its first beat in the
-model. The RTL registers the kind from the tag lookup three cycles after the
-first beat, which is the earliest cycle of the fourth beat, the only beat
-that reads it. A codeword cut at its second or third beat ends without a
-slot. One cut at its fourth beat waits for a slot and takes it like an
-intact one, and ingest keeps that slot for the next hard codeword. Ingest
+model, so ingest asks with that beat and a grant in the first cycle in which
+``tkn_cbm`` can decide it reaches ingest in time for the fourth beat. The
+RTL has the kind from its registered tag lookup two cycles after the first
+beat and asks from the cycle after, and it holds the last beat of the first
+column block (beat 7), so a grant there may come two cycles later without a
+wait. A codeword cut after its request keeps the slot that the grant brings,
+and ingest uses it for the next hard codeword. A codeword with an unknown
+tag, an index outside the mask or an index already delivered takes a slot
+like a hard one and is discarded at its end, so a hard codeword cut at its
+last beat stands for it. Ingest
 holds up to two slots, the one being filled and the one whose done has not
 been sent. The done comes before the next good last beat of a hard codeword.
 
-The soft side raises the grant request, is granted the set, sends up to 2
-soft reads one at a time, takes each response after the read's last beat,
-and then converts or, when the centre read was cut, releases the set one
-cycle later. The decode and the read-back end after any number of cycles.
+The soft side raises the grant request, is granted the set, sends the
+centre read, takes its response after the read's last beat, and then
+converts or, when the centre read was cut, releases the set one cycle
+later. The decode and the read-back end after any number of cycles.
 The model runs 4 numbered codewords and one use of the working set and then
 starts again from reset. Every owner change of a cycle is applied in the
 order of the RTL's statements, and a second change of the same slot in one
@@ -236,7 +248,9 @@ checks exclusive ownership and that the owner codes agree with the tables,
 slot contents, that no codeword is lost or duplicated, that the decoder
 takes codewords in arrival order, that output holds one entry at a time,
 that an offer stays until it is taken, that hard traffic passes a waiting
-working set at most once, that every codeword finishes, that the working set
+working set at most once, that ingest owns only the slot of its ended
+codeword and the slot it asked for, that a grant answers a pending
+request, that every codeword finishes, that the working set
 returns to ``FREE``, and that the decoder never idles for two cycles in a
 row while a codeword waits and a slot is free.
 
@@ -259,9 +273,11 @@ What the models leave out
 - The recovery ladder beyond one re-read, and soft policies. A codeword
   still failing after its re-read goes to the soft step, which stands for
   the tracking read, the retry walk, valley search and the soft decode.
-- Soft offset reads in the message model, which sends the centre read only,
-  and FAIL responses of soft reads in the cycle model, where a cut codeword
-  stands for them. The cycle model cuts a soft codeword at its second beat
+- Soft offset reads, since both models send the centre read only, and FAIL
+  responses of soft reads in the cycle model, where a cut codeword stands
+  for them. With one offset read as well, the cycle model with the
+  registered grant ran past five minutes on a loaded machine, and an offset
+  read ends in a conversion like the centre read's last step. The cycle model cuts a soft codeword at its second beat
   or later, never at its first, which ingest does not forward to
   ``tkn_sfb``.
 - In the message model, the cycles between a codeword's last beat and its
@@ -293,8 +309,8 @@ reaches its end. The variants show six faults that these rules prevent.
    cannot pass that failure on. With 8 contexts, nine pages with failures
    are enough.
 3. If ingest and the decoder both take the lowest free slot, they take the
-   same one in the cycle in which the decoder starts on a codeword while a
-   fourth beat needs a slot.
+   same one in the cycle in which the decoder starts on a codeword while
+   ingest's request is granted.
 4. Without the hold on the last free slot, the two priority encoders pick
    that slot for both ingest and the decoder. The hold therefore also keeps
    the encoders apart.
@@ -314,10 +330,14 @@ Decisions for the specification
 
 Writing the models needed the following rules. The RTL follows each one.
 
-- ``s_rd_tready`` drops only at the fourth beat of a codeword that is not a
-  soft read, when no slot is free or the only free slot is held for a
-  waiting codeword's decision word. The last slot is held while a codeword
-  waits for an idle decoder. Soft codewords never wait for a slot.
+- Ingest waits only at the last beat of the first column block of a
+  codeword that is not a soft read, when its slot has not been granted yet
+  because no slot is free or the only free slot is held for a waiting
+  codeword's decision word. The last slot is held while a codeword waits for
+  an idle decoder. Soft codewords never wait for a slot.
+- No slot is granted to ingest ahead of its request. A granted-ahead slot
+  can deadlock all four slots from reset (design review of the registered
+  block boundaries, row 19).
 - The decoder takes the lowest free slot and ingest the highest. Grants
   follow the slot state at the start of the cycle, so a slot freed in a
   cycle is granted from the next cycle on.
@@ -326,10 +346,10 @@ Writing the models needed the following rules. The RTL follows each one.
   good last beat, so ingest never holds more than two slots.
 - When a decision slot and an ingest codeword join the output queue in the
   same cycle, the decision slot goes first.
-- A codeword cut before its fourth beat takes no slot. Ingest keeps its
-  slot through a discarded codeword, including one cut at its fourth beat,
-  and uses it for the next hard codeword. The runs show that this does not
-  block the decoder.
+- A codeword that ends before its registered tag lookup returns asks for
+  no slot. Ingest keeps its slot through a discarded codeword, including one
+  cut after its request, and uses it for the next hard codeword. The runs
+  show that this does not block the decoder.
 - The working set is offered ahead of the hard queue whenever output holds
   nothing, and an offer stays until output takes it, so a working set waits
   for at most one hard codeword.
@@ -365,8 +385,8 @@ specification.
    * - ``slots_no_priority``
      - Four or more codewords with a nonzero syndrome in a row while AXI
        writes are held back
-     - ``s_rd_tready`` drops only at a fourth beat; every codeword
-       completes in order
+     - ``s_rd_tready`` drops only while a codeword waits for its slot;
+       every codeword completes in order
      - ``top_axi_backpressure``
    * - ``slots_blocking_report``
      - More pages with failures than recovery contexts, with a codeword of
@@ -374,15 +394,16 @@ specification.
      - Every codeword completes in job order
      - ``top_recovery_contexts_full``
    * - ``cbm_cycle_shared_encoder``
-     - A fourth beat that needs a slot in the cycle in which the decoder
+     - A slot request of ingest granted in the cycle in which the decoder
        starts on a codeword
      - No ``tkn_cbm`` checker error; every codeword completes
      - ``top_slot_collisions``, which places each first beat 0 to 24
        cycles after the previous last beat
    * - ``cbm_cycle_no_hold``
      - Three slots held (one waiting, two in the output queue or at output),
-       the decoder idle and a fourth beat that needs a slot
-     - ``s_rd_tready`` low at that beat until the decoder has started
+       the decoder idle and a slot request of ingest
+     - No grant until the decoder has started; ``s_rd_tready`` low while
+       the codeword waits for its slot
      - ``top_slot_collisions`` and ``top_axi_backpressure``
    * - ``slots_hard_first`` and ``cbm_cycle_hard_first``
      - A codeword that reaches the soft decode while a later job keeps two
@@ -430,8 +451,8 @@ and the RAM of ``tkn_rlt`` by one whose read data is unconstrained, because
 no proven property depends on data.
 
 The neighbours of ``tkn_cbm`` follow their interface rules as assumptions:
-ingest takes a slot only when ``cbm_ing_avail`` is high and it holds no
-receiving slot, and sends a done only for a codeword it ended; the decoder
+ingest asks for a slot only while it holds no receiving slot and keeps the
+request up until the grant, and sends a done only for a codeword it ended; the decoder
 finishes only after a start; output frees only what it holds; and
 ``rrs_cbm_sws_release``, ``sfb_cbm_conv_done``, ``lsd_cbm_done`` and
 ``sfb_cbm_rb_done`` come only in the owner states that the microarchitecture

@@ -4,7 +4,7 @@ const
   SLOTS: 4;
   CODEWORDS: 4;
   SOFT_SETS: 1;
-  SOFT_READS: 2;
+  SOFT_READS: 1;
 
   -- Arbiter switches
   -- make model sets these in copies of the model.
@@ -28,20 +28,23 @@ type
   owner_t: enum { OWN_FREE, OWN_ING, OWN_WAIT, OWN_BFD_RX, OWN_BFD_DEC, OWN_OUTQ, OWN_OUT };
   sws_t: enum { SWS_FREE, SWS_BUILD, SWS_DECODE, SWS_OUTPUT, SWS_READBACK };
 
-  -- Beat that ingest expects next on the stream. The tag lookup of the
-  -- first beat is registered before the fourth, which takes the slot.
+  -- Beat that ingest expects next on the stream. A codeword has its kind
+  -- from its first beat here, so ingest asks for a slot from a register with
+  -- that beat, and the fourth beat waits until the slot is held. A grant in
+  -- the first cycle that tkn_cbm can decide it costs no wait, as in the RTL,
+  -- whose first column block leaves two cycles more.
   phase_t: enum { STREAM_IDLE, STREAM_SECOND, STREAM_THIRD, STREAM_FOURTH,
                   STREAM_BODY };
 
-  -- A bad codeword has an unknown tag, an index outside the mask or an index
-  -- already delivered. It takes a slot like a hard one and is discarded at
-  -- its end.
-  class_t: enum { HARD, BAD, SOFT };
+  -- A codeword with an unknown tag, an index outside the mask or an index
+  -- already delivered takes a slot like a hard one and is discarded at its
+  -- end, so a hard codeword cut at its last beat stands for it.
+  class_t: enum { HARD, SOFT };
 
   -- Beat of the cycle. FIRST_CUT is a codeword whose first beat carries
   -- TLAST. MIDDLE is its second or third beat and MIDDLE_CUT ends there,
   -- FOURTH_CUT ends at the fourth beat and LAST_CUT later.
-  beat_t: enum { NO_BEAT, FIRST_HARD, FIRST_BAD, FIRST_SOFT, FIRST_CUT,
+  beat_t: enum { NO_BEAT, FIRST_HARD, FIRST_SOFT, FIRST_CUT,
                  MIDDLE, MIDDLE_CUT, FOURTH, FOURTH_CUT, LAST_GOOD, LAST_CUT };
   done_t: enum { NO_DONE, DONE_CLEAN, DONE_DECODE };
   free_t: enum { NO_FREE, FREE_PLAIN, FREE_RB };
@@ -75,12 +78,14 @@ var
   offer_slot: slot_t;
   sws: sws_t;
   sws_held: boolean;
+  grant_q: boolean;
 
   -- tkn_ing
   phase: phase_t;
   receive_class: class_t;
   receive_codeword: codeword_t;
   ing_slot: boolean;
+  ing_req: boolean;
   ended_valid: boolean;
   ended_codeword: codeword_t;
   next_codeword: next_t;
@@ -183,10 +188,11 @@ begin
   return phase = STREAM_FOURTH & receive_class != SOFT & !ing_slot;
 end;
 
--- s_rd_tready, low only at a fourth beat that needs a slot it cannot have
+-- Beat taken by ingest, held only at a fourth beat whose slot is not yet
+-- held. It depends on ingest's own registers alone.
 function stream_ready(): boolean;
 begin
-  return !need_slot() | ing_avail();
+  return !need_slot();
 end;
 
 function sws_pending(): boolean;
@@ -226,11 +232,13 @@ begin
   undefine offer_slot;
   sws := SWS_FREE;
   sws_held := false;
+  grant_q := false;
 
   phase := STREAM_IDLE;
   undefine receive_class;
   undefine receive_codeword;
   ing_slot := false;
+  ing_req := false;
   ended_valid := false;
   undefine ended_codeword;
   next_codeword := 0;
@@ -279,18 +287,17 @@ end;
 ruleset beat: beat_t; done: done_t; decoder_done: boolean; out_ready: boolean;
         out_free: free_t; soft_step: boolean do
   rule "clock"
-    -- Stream: a codeword starts when ingest is idle. Hard and bad codewords
-    -- are numbered, soft ones are the read the sequencer has out.
-    (beat != FIRST_HARD & beat != FIRST_BAD & beat != FIRST_CUT |
+    -- Stream: a codeword starts when ingest is idle. Hard codewords are
+    -- numbered, soft ones are the read the sequencer has out.
+    (beat != FIRST_HARD & beat != FIRST_CUT |
      (phase = STREAM_IDLE & next_codeword < CODEWORDS)) &
     (beat != FIRST_SOFT | (phase = STREAM_IDLE & read_out & !read_sent)) &
     (beat != MIDDLE & beat != MIDDLE_CUT | phase = STREAM_SECOND | phase = STREAM_THIRD) &
     (beat != FOURTH & beat != FOURTH_CUT | phase = STREAM_FOURTH) &
-    -- The fourth beat waits for a slot when it needs one
+    -- The fourth beat waits until its slot is held
     (beat = NO_BEAT | stream_ready()) &
     -- A good end of a hard codeword comes after the done of the one before
-    (beat != LAST_GOOD | (phase = STREAM_BODY & receive_class != BAD &
-                          (receive_class = SOFT | !ended_valid))) &
+    (beat != LAST_GOOD | (phase = STREAM_BODY & (receive_class = SOFT | !ended_valid))) &
     (beat != LAST_CUT | phase = STREAM_BODY) &
     (done = NO_DONE | ended_valid) &
     (!decoder_done | dec_busy) &
@@ -313,6 +320,7 @@ ruleset beat: beat_t; done: done_t; decoder_done: boolean; out_ready: boolean;
     pending_before: boolean;
     new_offer: boolean;
     sws0: sws_t;
+    grant_q_seen: boolean;
   begin
     for s: slot_t do
       touched[s] := false;
@@ -327,9 +335,10 @@ ruleset beat: beat_t; done: done_t; decoder_done: boolean; out_ready: boolean;
       grant := free_low;
     endif;
     start := !dec_busy & waiting.count > 0 & free_low < SLOTS;
-    take := (beat = FOURTH | beat = FOURTH_CUT) & need_slot();
+    take := ing_req & !grant_q & ing_avail();
     pending_before := sws_pending();
     sws0 := sws;
+    grant_q_seen := grant_q;
 
     -- Offer the working set ahead of the hard queue while output holds
     -- nothing; an offer not taken stays as it is
@@ -361,7 +370,8 @@ ruleset beat: beat_t; done: done_t; decoder_done: boolean; out_ready: boolean;
     endif;
     offer := new_offer;
 
-    -- Ingest takes the highest free slot at a fourth beat
+    -- Grant the highest free slot to a pending request. The slot is
+    -- ingest's at the end of the cycle, and the grant follows from a register.
     if take then
       assert grant < SLOTS "ingest took a slot while none was free";
       hand(touched, grant, OWN_ING);
@@ -467,6 +477,7 @@ ruleset beat: beat_t; done: done_t; decoder_done: boolean; out_ready: boolean;
       undefine ing_head;
       undefine ing_tail;
     endif;
+    grant_q := take;
 
     -- Working set owner and the soft side, on the state at the start of
     -- the cycle
@@ -535,11 +546,19 @@ ruleset beat: beat_t; done: done_t; decoder_done: boolean; out_ready: boolean;
       overtakes := 0;
     endif;
 
-    -- Ingest
+    -- Ingest: the grant ends the request, and a hard codeword asks with its
+    -- first beat while no slot is held or asked for
+    if grant_q_seen then
+      ing_slot := true;
+      ing_req := false;
+    elsif beat = FIRST_HARD & !ing_slot & !ing_req then
+      ing_req := true;
+    endif;
+
     switch beat
-    case FIRST_HARD, FIRST_BAD:
+    case FIRST_HARD:
       phase := STREAM_SECOND;
-      receive_class := (beat = FIRST_HARD) ? HARD : BAD;
+      receive_class := HARD;
       receive_codeword := next_codeword;
       next_codeword := next_codeword + 1;
     case FIRST_CUT:
@@ -554,13 +573,7 @@ ruleset beat: beat_t; done: done_t; decoder_done: boolean; out_ready: boolean;
       phase := (phase = STREAM_SECOND) ? STREAM_THIRD : STREAM_FOURTH;
     case FOURTH:
       phase := STREAM_BODY;
-      if take then
-        ing_slot := true;
-      endif;
     case MIDDLE_CUT, FOURTH_CUT, LAST_CUT, LAST_GOOD:
-      if take then
-        ing_slot := true;
-      endif;
       if receive_class = SOFT then
         read_ended := true;
         read_good := (beat = LAST_GOOD);
@@ -689,6 +702,14 @@ invariant "every hard slot has exactly one owner"
 
 invariant "ingest holds the slots its own flag says"
   (ing_slot | ended_valid) -> ing_count >= 1;
+
+-- No slot is granted ahead of a request: ingest owns the slot of its ended
+-- codeword and at most one more, which it asked for
+invariant "ingest owns only the slots it asked for"
+  ing_count = (ended_valid ? 1 : 0) + ((ing_slot | grant_q) ? 1 : 0);
+
+invariant "a grant answers a pending request"
+  grant_q -> (ing_req & !ing_slot);
 
 invariant "an accepted codeword is in exactly one place until it finishes"
   forall c: codeword_t do

@@ -305,9 +305,9 @@ module tkn_cbm (
   assign cbm_ing_avail = cbm_open_q && cbm_free_any && !cbm_priority_hold;
 
   // Grant a slot only to a request that ingest holds up. The slot changes
-  // owner in the cycle of the decision, and the grant follows from a
-  // register; the request is still up while the grant is, so no second
-  // slot goes out on it.
+  // owner in the cycle of the decision and the grant follows from a
+  // register. The request is still up while the grant is, so no second slot
+  // goes out on it.
   assign cbm_ing_take = ing_cbm_req && !cbm_ing_grant && cbm_ing_avail;
 
   always @(posedge clk or negedge rst_n) begin
