@@ -111,7 +111,8 @@ The times were taken with rumur 2025.02.02 on a machine shared with other
 jobs (load average 11 to 18 on 8 cores), so they are upper bounds. The
 message-model runs come from one ``make model``, and the cycle-model runs
 from a second run of the cycle model's five runs alone, after the cycle
-model had been cut to one soft read; the verifiers took 301 s and 185 s.
+model had been cut to one soft read. The verifiers of the two took 301 s
+and 185 s.
 Every run passed: the models as written find no error, and every variant
 stops on its expected error. The longest run, ``slots_soft_faults``, stays
 within the five-minute limit, and ``cbm_cycle`` ran past it in the first
