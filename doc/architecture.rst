@@ -436,12 +436,15 @@ in the first cycle in which ``tkn_cbm`` can decide it, the slot is held at
 beat 5, so a grant may come up to two cycles later without a wait. While
 the pipeline waits, the buffer fills and ``s_rd_tready`` drops in the next
 cycle, so it drops only when no slot is free or the only free slot is held
-for a waiting codeword's decision word. The recovery sequencer
-accepts every outcome from the output unit without waiting for a recovery
-context; only the completion path to ``tkn_reg``, which waits for the AXI
-port, can hold it. It processes a read's response one cycle after accepting
-it, so a delivery mark that ingest makes in the cycle after the read's last
-beat is still seen.
+for a waiting codeword's decision word.
+
+The recovery sequencer accepts every outcome from the output unit without
+waiting for a recovery context. Only the completion path to ``tkn_reg``,
+which waits for the AXI port, can hold it. It processes a read's response
+one cycle after accepting it. Ingest makes a codeword's delivery mark two
+cycles after ``s_rd_tready`` took its last beat (one in the skid buffer,
+one in the first stage), and the response comes one cycle after that beat
+at the earliest, so the mark is still seen.
 
 Output drains a slot in about 400 cycles against the 1,160 cycles that
 ingest needs for one codeword. ``s_rd_tready`` stays high while the
