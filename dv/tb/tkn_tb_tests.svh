@@ -606,13 +606,15 @@
       @(posedge vif.clk);
       if (vif.pready !== 1'b0) tb_error("PREADY high on the second edge after reset");
       @(posedge vif.clk);
+      if (vif.pready !== 1'b0) tb_error("PREADY high on the third edge after reset");
+      @(posedge vif.clk);
       if (vif.pready !== 1'b1) begin
-        int edges = 3;
+        int edges = 4;
         while (vif.pready !== 1'b1 && edges < 50) begin
           @(posedge vif.clk);
           edges++;
         end
-        tb_error($sformatf("first APB access after reset completed on edge %0d, not on edge 3", edges));
+        tb_error($sformatf("first APB access after reset completed on edge %0d, not on edge 4", edges));
       end
       if (vif.prdata[0] !== 1'b1)
         tb_error($sformatf("STATUS read 0x%08h in the first access, IDLE expected", vif.prdata));
@@ -900,7 +902,7 @@
         @(posedge vif.clk);
         edges++;
       end while (vif.pready !== 1'b1 && edges < 50);
-      if (edges != 3) tb_error($sformatf("write held through the reset completed on edge %0d, not on edge 3", edges));
+      if (edges != 4) tb_error($sformatf("write held through the reset completed on edge %0d, not on edge 4", edges));
       vif.psel <= 1'b0;
       vif.penable <= 1'b0;
       vif.pwrite <= 1'b0;
@@ -927,7 +929,7 @@
         @(posedge vif.clk);
         edges++;
       end while (vif.pready !== 1'b1 && edges < 50);
-      if (edges != 3) tb_error($sformatf("write in the first cycle after reset completed on edge %0d, not on edge 3", edges));
+      if (edges != 4) tb_error($sformatf("write in the first cycle after reset completed on edge %0d, not on edge 4", edges));
       vif.psel <= 1'b0;
       vif.penable <= 1'b0;
       vif.pwrite <= 1'b0;
