@@ -7,11 +7,14 @@ top-level testbench that runs every test on the default, ``TKN_SOFT=0`` and
 DPI, from zlib's CRC-32 and from the testbench's own recovery model. The
 bound checkers in
 ``dv/checkers/`` hold the concurrent assertions, which stay on in every run.
-Two probes of the top-level testbench are bound to ``tkn_lsd`` and
-``tkn_cbm``. The first tells the scoreboard whether each layered decode
-ended with all flags set or at the check after iteration 20, which the
-scoreboard compares with the model at the codeword's completion. The second
-counts the buffer-manager events that a test must reach.
+Three probes of the top-level testbench are bound to ``tkn_lsd``,
+``tkn_cbm`` and ``tkn_reg``. The first tells the scoreboard whether each
+layered decode ended with all flags set or at the check after iteration 20,
+which the scoreboard compares with the model at the codeword's completion.
+The second counts the buffer-manager events that a test must reach. The
+third reports the cycle and the table index of every LLR table read that
+``tkn_reg`` serves (``sfb_llr_rd_en``, ``sfb_llr_rd_idx``), so that a test
+can place an LLR commit against the commit point of a conversion.
 
 The tables below take the specification section by section. Each row names
 a feature or rule, the tests that exercise it and the cover points that show
@@ -78,6 +81,16 @@ Clock and reset
        ``top_reset_apb``
      - ``cov_reset_first_apb``, ``cov_reset_first_read_stream``,
        ``cov_reset_first_host_stream``
+   * - A read of a counter, bin counter or learned set held in its access
+       phase through a reset of the block that falls in its setup phase or
+       in either wait state: ``PREADY`` low in reset and on the first two
+       edges after it, and the access completed after the reset with a
+       fetch in the first cycle after the release, two wait states and the
+       reset value 0, in each of the three builds (Clock and reset,
+       Register map)
+     - ``top_apb_remote``, ``top_soft0_apb_remote``,
+       ``top_rlt0_apb_remote``
+     - none
    * - Drain without reset (Clock and reset)
      - ``top_drain``, ``unit_reg`` (``drain``)
      - ``cov_drained``
@@ -230,6 +243,14 @@ Hard decoding
    * - Four hard slots, slot reuse and a held output (CRC check and output)
      - ``top_slot_collisions``, ``top_axi_backpressure``,
        ``top_throughput``, ``unit_cbm``
+     - ``cov_cbm_slots_full``
+   * - Read stream at full rate from reset while every AXI write is held
+       and then trickles, with most codewords waiting for a decision word:
+       ``s_rd_tready`` high through the first two codewords, the stream
+       held back once the buffer is full, no deadlock and every codeword
+       completed once in job order, in two rounds, the second after a reset
+       (The channel read stream, CRC check and output)
+     - ``top_full_rate_backpressure``
      - ``cov_cbm_slots_full``
    * - CRC mismatch on a valid wrong codeword (CRC check and output)
      - ``top_wrong_codeword_crc``, ``top_recovery_wrong_codeword``,
@@ -387,6 +408,19 @@ Soft decoding
      - ``cov_llr_table_0``, ``cov_llr_table_1``, ``cov_llr_table_2``,
        ``cov_llr_table_3``, ``cov_llr_table_4``, ``cov_llr_table_5``,
        ``cov_llr_table_6``, ``cov_llr_table_7``
+   * - Back-to-back soft codewords, each with another LLR table than the
+       one before (among them a table with every sign inverted), one table
+       read per conversion naming its job's table, and bits, iterations and
+       corrected bits as the model's (LLR conversion)
+     - ``top_soft_llr_switch``
+     - none
+   * - An LLR commit landing in each cycle from five before to four after
+       the cycle in which ``tkn_reg`` serves a conversion's table read,
+       alternating between the reset table and its sign-inverted copy. The
+       model decodes with the new table exactly when the commit landed
+       before that cycle (LLR conversion, Concurrent requests)
+     - ``top_soft_llr_commit_sweep``
+     - none
    * - Bins and the malformed-read rule (Bins)
      - ``unit_sfb``, ``top_soft_read_fail``, ``top_soft_stream_error``
      - ``cov_fail_soft_read``
@@ -530,6 +564,15 @@ Errors, registers and interrupts
        set, and a counter read in the cycle after ``STATS_CLEAR`` is 0
        while records are published (Concurrent requests)
      - ``top_clear_races``
+     - none
+   * - Every counter of ``tkn_out``, bin counter of ``tkn_sfb`` and
+       learned set read back to back with ``PSEL`` held high, with exactly
+       two wait states and the model's value, then in a random order
+       interleaved with registers of ``tkn_reg`` read with no wait state.
+       Without the soft decoder the bin counters read 0 with the same two
+       wait states. In each of the three builds (Register map)
+     - ``top_apb_remote``, ``top_soft0_apb_remote``,
+       ``top_rlt0_apb_remote``
      - none
    * - Register map, table shadows and statistics (Register map)
      - ``top_stats``, ``top_stats_publish``, ``top_soft3_stats``,

@@ -47,12 +47,15 @@ TB_TESTS_default += top_soft_edge_minimum top_soft_edge_back_to_back top_soft_ed
 TB_TESTS_default += top_regs_unmapped top_ring_config top_ring_min_size top_irq_rules top_clear_races
 TB_TESTS_default += top_recovery_mix_tables top_recovery_mix_ring
 TB_TESTS_default += top_rsp_dropped_update top_rsp_hold_marks top_rsp_hold_bound top_rsp_backpressure
+TB_TESTS_default += top_apb_remote top_full_rate_backpressure top_soft_llr_switch top_soft_llr_commit_sweep
 TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs
 TB_TESTS_soft0 += top_soft0_reset_first_cycle top_soft0_reset_ports
 TB_TESTS_soft0 += top_soft0_engine_queues_full
+TB_TESTS_soft0 += top_soft0_apb_remote
 TB_TESTS_rlt0 := top_rlt0_smoke top_rlt0_ladder top_rlt0_regs top_rlt0_reset_first_cycle \
   top_rlt0_reset_ports
 TB_TESTS_rlt0 += top_rlt0_engine_queues_full top_rlt0_engine_reset_queued
+TB_TESTS_rlt0 += top_rlt0_apb_remote
 
 # Extra simulator arguments, for example +VERBOSE
 TB_RUN_FLAGS ?=
@@ -90,7 +93,8 @@ TB_MODEL_SRCS = $(or $(MODEL_SRCS),$(filter-out %selftest.c,$(wildcard dv/model/
 TB_SV := dv/tb/tkn_tb_if.sv dv/tb/tkn_tb_pkg.sv dv/tb/tkn_tb_axi.sv dv/tb/tkn_tb_chan.sv \
   dv/tb/tkn_tb_host_stream.sv dv/tb/tkn_tb.sv
 # Probes bound into the RTL units for the scoreboard; the gate-level build has no units to bind to
-TB_PROBES := dv/tb/tkn_tb_lsd_probe.sv dv/tb/tkn_tb_cbm_probe.sv
+TB_PROBES := dv/tb/tkn_tb_lsd_probe.sv dv/tb/tkn_tb_cbm_probe.sv dv/tb/tkn_tb_llr_probe.sv \
+  dv/tb/tkn_tb_sfb_probe.sv
 TB_DEPS = $(TB_SV) $(TB_PROBES) $(wildcard dv/tb/*.svh) $(wildcard dv/checkers/*.sv) \
   $(TB_MODEL_SRCS) $(wildcard dv/model/*.h dv/model/*.svh sw/*.h) $(TKN_F) \
   $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/include/*.vh)

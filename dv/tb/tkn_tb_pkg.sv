@@ -576,6 +576,15 @@ package tkn_tb_pkg;
     int programs_done;
     longint unsigned cq_write_cycle[int];
 
+    // Soft prediction held until the design starts its conversion, and the
+    // conversion starts and LLR table reads seen
+    bit llr_hold;
+    tb_job llr_held_job;
+    int llr_held_index;
+    realtime conv_start_time[$];
+    realtime llr_read_time[$];
+    int llr_read_index[$];
+
     function new(tb_mem memory);
       mem = memory;
       erased_code = -1;
@@ -596,6 +605,10 @@ package tkn_tb_pkg;
       cq_write_errors = 0;
       data_write_errors = 0;
       block_from_id = -1;
+      llr_held_job = null;
+      conv_start_time.delete();
+      llr_read_time.delete();
+      llr_read_index.delete();
       clear_counts();
     endfunction
 
@@ -1018,7 +1031,13 @@ package tkn_tb_pkg;
         rec_desync++;
         tb_error($sformatf("job %0d: %s", read.job.id, tkn_rec_message()));
       end else if ((result & REC_RSP_DECODE) != 0) begin
-        soft_decode(read.job, result & 7);
+        if (llr_hold) begin
+          if (llr_held_job != null) tb_error($sformatf("job %0d: soft decode due while one waits for its table read", read.job.id));
+          llr_held_job = read.job;
+          llr_held_index = result & 7;
+        end else begin
+          soft_decode(read.job, result & 7);
+        end
       end
     endfunction
 
@@ -1053,6 +1072,17 @@ package tkn_tb_pkg;
       tb_info($sformatf("job %0d cw %0d: soft decode with table 0x%08h: success %0d, CRC %0d, %0d iterations, %0d corrected%s",
                         job.id, index, table_word, result[0], result[1], result[2], result[3],
                         entry.soft_check ? ", decided by the check pass" : ""));
+    endfunction
+
+    // Conversion request accepted by tkn_sfb
+    function void on_conv_start();
+      conv_start_time.push_back($realtime);
+    endfunction
+
+    // LLR table read of a conversion at the port of tkn_reg
+    function void on_llr_read(int index);
+      llr_read_time.push_back($realtime);
+      llr_read_index.push_back(index);
     endfunction
 
     // End of a layered decode at the design's decoder port
@@ -1610,5 +1640,6 @@ package tkn_tb_pkg;
 `include "tkn_tb_ring_edge_tests.svh"
 `include "tkn_tb_rec_mix_tests.svh"
 `include "tkn_tb_rsp_tests.svh"
+`include "tkn_tb_boundary_tests.svh"
 
 endpackage
