@@ -10,8 +10,13 @@ module tkn_rrs_ctx (
     ctx_data_all
 );
 
+  parameter integer TKN_SOFT = 1;
+
   `include "tkn_defs.vh"
   `include "tkn_rrs_ctx.vh"
+
+  // Offsets of the best reads serve only the soft centres
+  localparam integer KEEP_W = (TKN_SOFT != 0) ? RD_W : RD_BEST_OFS;
 
   input wire clk;
   input wire rst_n;
@@ -28,7 +33,7 @@ module tkn_rrs_ctx (
   generate
     for (entry = 0; entry < TKN_RCTX; entry = entry + 1) begin : g_entry
       reg [RC_W-1:0] rrs_ctrl;
-      reg [RD_W-1:0] rrs_data;
+      reg [KEEP_W-1:0] rrs_data;
       wire rrs_write;
 
       assign rrs_write = wr_valid && (wr_ctx == entry[RRS_CTX_W-1:0]);
@@ -45,12 +50,20 @@ module tkn_rrs_ctx (
       // Data fields, written before they are read
       always @(posedge clk) begin
         if (rrs_write) begin
-          rrs_data <= wr_data;
+          rrs_data <= wr_data[KEEP_W-1:0];
         end
       end
 
       assign ctx_ctrl_all[entry*RC_W+:RC_W] = rrs_ctrl;
-      assign ctx_data_all[entry*RD_W+:RD_W] = rrs_data;
+      assign ctx_data_all[entry*RD_W+:KEEP_W] = rrs_data;
+      if (KEEP_W < RD_W) begin : g_no_best_offsets
+        assign ctx_data_all[entry*RD_W+KEEP_W+:RD_W-KEEP_W] = {(RD_W - KEEP_W) {1'b0}};
+      end
+    end
+
+    if (KEEP_W < RD_W) begin : g_unused
+      wire rrs_unused_best;
+      assign rrs_unused_best = ^wr_data[RD_W-1:KEEP_W];
     end
   endgenerate
 

@@ -39,9 +39,13 @@ module tkn_rrs_lad (
     sfb_rrs_rb_valid,
     sfb_rrs_rb_corr,
     sfb_rrs_rb_missing,
-    reg_retry_act,
+    rrs_retry_rd_en,
+    rrs_retry_rd_kept,
+    rrs_retry_rd_idx,
+    reg_retry_rd_data,
+    reg_retry_commit_pending,
+    rrs_retry_commit_take,
     reg_retry_commit,
-    reg_retry_kept,
     reg_rlt_flush,
     reg_rlt_flush_die,
     reg_rr_split,
@@ -152,9 +156,13 @@ module tkn_rrs_lad (
   input wire sfb_rrs_rb_valid;
   input wire [TKN_CORR_W-1:0] sfb_rrs_rb_corr;
   input wire sfb_rrs_rb_missing;
-  input wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
+  output wire rrs_retry_rd_en;
+  output wire rrs_retry_rd_kept;
+  output wire [3:0] rrs_retry_rd_idx;
+  input wire [TKN_OFFSETS_W-1:0] reg_retry_rd_data;
+  input wire reg_retry_commit_pending;
+  output wire rrs_retry_commit_take;
   input wire reg_retry_commit;
-  input wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
   input wire reg_rlt_flush;
   input wire [TKN_DIE_W-1:0] reg_rlt_flush_die;
   input wire [31:0] reg_rr_split;
@@ -241,7 +249,6 @@ module tkn_rrs_lad (
   reg [1:0] rrs_alloc_pairs;
 
   // Recovery requests, waiting in context order
-  wire [TKN_RCTX-1:0] rrs_exp_commit;
   wire rrs_ref_valid;
   wire rrs_reqq_busy;
   wire [CTX_W-1:0] rrs_ref_ctx;
@@ -338,6 +345,9 @@ module tkn_rrs_lad (
   wire rrs_upd_push;
   wire [TKN_RLT_CODE_W-1:0] rrs_upd_code;
   wire rrs_upd_soft;
+  wire rrs_upd_best;
+  wire [TKN_CW_W-1:0] rrs_upd_cw;
+  wire rrs_best_push;
   wire rrs_learn_push;
   wire [TKN_OFFSETS_W-1:0] rrs_learn_set;
   wire rrs_eng_busy;
@@ -399,7 +409,9 @@ module tkn_rrs_lad (
   end
 
   // Context table
-  tkn_rrs_ctx u_ctx (
+  tkn_rrs_ctx #(
+      .TKN_SOFT(TKN_SOFT)
+  ) u_ctx (
       .clk         (clk),
       .rst_n       (rst_n),
       .wr_valid    (rrs_wr_valid),
@@ -418,8 +430,8 @@ module tkn_rrs_lad (
       .ctx_data_all(rrs_ctx_data_all),
       .push_valid  (rrs_wr_valid && rrs_req_push),
       .push_ctx    (rrs_ctx_s2),
-      .exp_commit  (rrs_exp_commit),
-      .retry_commit(reg_retry_commit),
+      .exp_commit  ({TKN_RCTX{1'b0}}),
+      .retry_commit(1'b0),
       .alloc_valid (rrs_alloc_valid),
       .alloc_ctx   (rrs_alloc_ctx),
       .look_ctx    (look_ctx),
@@ -537,7 +549,7 @@ module tkn_rrs_lad (
 
   // A best read is expanded with the levels it was read with
   assign rrs_tblq_pur = rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TBL_PUR+:RRS_PUR_W];
-  assign rrs_tblq_levels = ((rrs_tblq_pur == RRS_PUR_BASE) || (rrs_tblq_pur == RRS_PUR_PREP)) ?
+  assign rrs_tblq_levels = (rrs_tblq_pur == RRS_PUR_BASE) ?
       rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_WALK_LEVELS+:TKN_LEVELS] :
       rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_LEVELS+:TKN_LEVELS];
 
@@ -549,9 +561,12 @@ module tkn_rrs_lad (
   tkn_rrs_table u_table (
       .clk             (clk),
       .rst_n           (rst_n),
-      .reg_retry_act   (reg_retry_act),
-      .reg_retry_kept  (reg_retry_kept),
-      .reg_retry_commit(reg_retry_commit),
+      .rrs_retry_rd_en         (rrs_retry_rd_en),
+      .rrs_retry_rd_kept       (rrs_retry_rd_kept),
+      .rrs_retry_rd_idx        (rrs_retry_rd_idx),
+      .reg_retry_rd_data       (reg_retry_rd_data),
+      .reg_retry_commit_pending(reg_retry_commit_pending),
+      .rrs_retry_commit_take   (rrs_retry_commit_take),
       .op_valid        (rrs_tblq_valid),
       .op_ready        (rrs_tblq_pop),
       .op_ctx          (rrs_tblq_head),
@@ -608,6 +623,11 @@ module tkn_rrs_lad (
       .upd_ctx          (rrs_ctx_s2),
       .upd_code         (rrs_upd_code),
       .upd_soft         (rrs_upd_soft),
+      .upd_best         (rrs_upd_best),
+      .upd_cw           (rrs_upd_cw),
+      .best_push        (rrs_wr_valid && rrs_best_push),
+      .best_ctx         (rrs_ctx_s2),
+      .best_cw          (rrs_res_cw),
       .rd_sent          (rec_grant),
       .rd_sent_ctx      (rec_ctx),
       .rd_sent_repeat   (rrs_ctx_ctrl_all[rec_ctx*RC_W+RC_ATT]),
@@ -617,7 +637,6 @@ module tkn_rrs_lad (
       .alloc_ctx        (rrs_ctx_free),
       .exp_done         (rrs_tbl_done),
       .exp_ctx          (rrs_tbl_ctx),
-      .exp_commit       (rrs_exp_commit),
       .reg_retry_commit (reg_retry_commit),
       .reg_rlt_flush    (reg_rlt_flush),
       .reg_rlt_flush_die(reg_rlt_flush_die),
@@ -781,6 +800,9 @@ module tkn_rrs_lad (
       .upd_push       (rrs_upd_push),
       .upd_code       (rrs_upd_code),
       .upd_soft       (rrs_upd_soft),
+      .upd_best       (rrs_upd_best),
+      .upd_cw         (rrs_upd_cw),
+      .best_push      (rrs_best_push),
       .learn_push     (rrs_learn_push),
       .learn_set      (rrs_learn_set)
   );
