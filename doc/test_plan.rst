@@ -83,10 +83,11 @@ Clock and reset
        ``cov_reset_first_host_stream``
    * - A read of a counter, bin counter or learned set held in its access
        phase through a reset of the block that falls in its setup phase or
-       in either wait state: ``PREADY`` low in reset and on the first two
-       edges after it, and the access completed after the reset with a
-       fetch in the first cycle after the release, two wait states and the
-       reset value 0, in each of the three builds (Clock and reset,
+       in either wait state, and a read of ``ID`` held through a reset:
+       ``PREADY`` low in reset and on the first two edges after it, and the
+       access completed after the reset as if the first cycle after the
+       release were its setup phase (on edge 6, or edge 4 for ``ID``), with
+       the reset value, in each of the three builds (Clock and reset,
        Register map)
      - ``top_apb_remote``, ``top_soft0_apb_remote``,
        ``top_rlt0_apb_remote``
@@ -410,15 +411,18 @@ Soft decoding
        ``cov_llr_table_6``, ``cov_llr_table_7``
    * - Back-to-back soft codewords, each with another LLR table than the
        one before (among them a table with every sign inverted), one table
-       read per conversion naming its job's table, and bits, iterations and
-       corrected bits as the model's (LLR conversion)
+       read per conversion in the cycle after its start naming its job's
+       table, and bits, iterations and corrected bits as the model's (LLR
+       conversion)
      - ``top_soft_llr_switch``
      - none
-   * - An LLR commit landing in each cycle from five before to four after
-       the cycle in which ``tkn_reg`` serves a conversion's table read,
-       alternating between the reset table and its sign-inverted copy. The
-       model decodes with the new table exactly when the commit landed
-       before that cycle (LLR conversion, Concurrent requests)
+   * - An LLR commit landing in each cycle from four before to four after
+       the start of a conversion (the cycle in which ``tkn_sfb`` accepts
+       the request), alternating between the reset table and its
+       sign-inverted copy. The model decodes with the new table exactly when
+       the commit landed in the start cycle or earlier, and ``tkn_reg``
+       serves the job's table in the cycle after the start (LLR conversion,
+       Concurrent requests)
      - ``top_soft_llr_commit_sweep``
      - none
    * - Bins and the malformed-read rule (Bins)
@@ -567,10 +571,12 @@ Errors, registers and interrupts
      - none
    * - Every counter of ``tkn_out``, bin counter of ``tkn_sfb`` and
        learned set read back to back with ``PSEL`` held high, with exactly
-       two wait states and the model's value, then in a random order
-       interleaved with registers of ``tkn_reg`` read with no wait state.
-       Without the soft decoder the bin counters read 0 with the same two
-       wait states. In each of the three builds (Register map)
+       two wait states, ``PRDATA`` and ``PSLVERR`` 0 in them and the model's
+       value, then in a random order interleaved with registers of
+       ``tkn_reg`` read with no wait state. A write to each remote range
+       takes the same two wait states and changes nothing. Without the soft
+       decoder the bin counters read 0 with the same two wait states. In
+       each of the three builds (Register map)
      - ``top_apb_remote``, ``top_soft0_apb_remote``,
        ``top_rlt0_apb_remote``
      - none
