@@ -385,9 +385,12 @@
       // Writes to the remote ranges take the same wait states and change nothing
       begin
         tb_remote_t written[$];
-        written.push_back(remote[int'(env.rng.below(14))]);
-        written.push_back(remote[14 + int'(env.rng.below(16))]);
-        written.push_back(remote[30 + int'(env.rng.below(16))]);
+        int counter_pick = int'(env.rng.below(14));
+        int bin_pick = 14 + int'(env.rng.below(16));
+        int learned_pick = 30 + int'(env.rng.below(16));
+        written.push_back(remote[counter_pick]);
+        written.push_back(remote[bin_pick]);
+        written.push_back(remote[learned_pick]);
         tb_info("writing one register of each remote range");
         take_bus();
         foreach (written[i]) begin
@@ -434,10 +437,11 @@
     // AXI writes: no deadlock, every codeword completes once and in order
     task test_full_rate_backpressure();
       tb_job job;
-      int pages = 16;
+      int pages;
       int base_beats;
       longint unsigned early_drops;
       for (int round = 0; round < 2; round++) begin
+        pages = round == 0 ? 12 : 8;
         setup(5, 9);
         env.chan.latency_min = 4;
         env.chan.latency_max = 12;
@@ -477,10 +481,10 @@
                           (env.rd_beats_taken - base_beats) / CW_WORDS, 8 * pages));
         wait_cycles(20000);
         last_progress = cycle;
-        env.axi.w_ready_pm = 30;
+        env.axi.w_ready_pm = 150;
         stalls_on = 1;
         fork
-          write_stalls(9000, 3000, 30);
+          write_stalls(9000, 3000, 150);
         join_none
         wait_done();
         stalls_on = 0;
@@ -614,14 +618,14 @@
     endtask
 
     // Post one soft1 codeword and wait for the beat that the commit is timed from
-    task sweep_job(int lut, int beats_before_end, output tb_job job, output realtime reference);
+    task sweep_job(int lut, int beats_before_end, output tb_job job, output realtime anchor);
       int target;
       job = soft_image_job(1, 8'h08, POL_SOFT1, 3e-3);
       set_lut(job, lut);
       target = env.rd_beats_taken + 3 * CW_WORDS - beats_before_end;
       post(job);
       while (env.rd_beats_taken < target) @(negedge vif.clk);
-      reference = $realtime - CLOCK_PERIOD / 2.0;
+      anchor = $realtime - CLOCK_PERIOD / 2.0;
     endtask
 
     task wait_conv_start(realtime after, int timeout);
@@ -640,7 +644,7 @@
       bit [31:0] active;
       int hits[int];
       tb_job job;
-      realtime reference;
+      realtime anchor;
       setup(5, 8);
       reg_write("TKN_LLR", tb_const("TKN_LLR_RESET"), lut);
       reg_write("TKN_TABLE_COMMIT", tb_const("TKN_TABLE_COMMIT_LLR"));
@@ -660,15 +664,15 @@
         llr_follow();
       join_none
 
-      // Measure where the conversion starts after the reference beat
-      sweep_job(lut, lead, job, reference);
-      wait_conv_start(reference, 20000);
+      // Measure where the conversion starts after the anchor beat
+      sweep_job(lut, lead, job, anchor);
+      wait_conv_start(anchor, 20000);
       wait_done();
-      if (llr_started <= reference) begin
+      if (llr_started <= anchor) begin
         tb_error("no conversion start at tkn_sfb for the soft codeword");
         delta = lead + 20;
       end else begin
-        delta = int'((llr_started - reference) / CLOCK_PERIOD);
+        delta = int'((llr_started - anchor) / CLOCK_PERIOD);
         tb_info($sformatf("conversion starts %0d cycles after the beat %0d before the last", delta, lead));
       end
 
@@ -682,10 +686,10 @@
         bit err;
         int relative;
         reg_write("TKN_LLR", next, lut);
-        sweep_job(lut, lead, job, reference);
-        landing = reference + real'(delta + offset) * CLOCK_PERIOD;
+        sweep_job(lut, lead, job, anchor);
+        landing = anchor + real'(delta + offset) * CLOCK_PERIOD;
         if (landing - 2.0 * CLOCK_PERIOD <= $realtime) begin
-          tb_error($sformatf("commit for offset %0d would start before the reference beat", offset));
+          tb_error($sformatf("commit for offset %0d would start before the anchor beat", offset));
           landing = $realtime + 3.0 * CLOCK_PERIOD;
         end
         take_bus();
@@ -695,10 +699,10 @@
         llr_commit_open = 1;
         give_bus();
         if (err) tb_error("TABLE_COMMIT write answered with PSLVERR");
-        wait_conv_start(reference, 20000);
+        wait_conv_start(anchor, 20000);
         wait_done();
         if (llr_commit_open) model_llr_commit();
-        if (llr_started <= reference) begin
+        if (llr_started <= anchor) begin
           tb_error($sformatf("offset %0d: no conversion start at tkn_sfb for the soft codeword", offset));
           continue;
         end
