@@ -83,6 +83,7 @@ TB_SEEDS_top_rsp_dropped_update := 51 52
 TB_SEEDS_top_rsp_hold_marks := 53 54
 TB_SEEDS_top_rsp_hold_bound := 55 56
 TB_SEEDS_top_rsp_backpressure := 57 58
+TB_SEEDS_top_apb_remote := 61 62
 tb_seeds = $(or $(TB_SEEDS_$(1)),1)
 
 TOP_TESTS += $(foreach config,$(TB_CONFIGS),$(addprefix test-,$(TB_TESTS_$(config))))

@@ -487,8 +487,11 @@
           write_stalls(9000, 3000, 150);
         join_none
         wait_done();
+
+        // Let the stall process end before the next round holds every write again
         stalls_on = 0;
-        wait_cycles(1);
+        wait_cycles(9000);
+        last_progress = cycle;
         env.axi.w_ready_pm = 1000;
         finish_checks();
         tb_info($sformatf("round %0d: %0d codewords, %0d bit-flipping decodes, TREADY low for %0d cycles", round,
