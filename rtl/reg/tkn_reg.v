@@ -124,7 +124,6 @@ module tkn_reg (
     sfb_reg_b_ready,
     reg_sfb_b_err,
     reg_erase_thr,
-    reg_bf_thr,
     reg_bf_thr_wr_en,
     reg_bf_thr_wr_idx,
     reg_bf_thr_wr_data,
@@ -179,7 +178,6 @@ module tkn_reg (
   localparam integer JOBS_W = TKN_JOB_W + 1;
   localparam integer RECORDS_W = 4;
   localparam integer FIRST_W = TKN_JOB_W + TKN_CW_W;
-  localparam integer THR_TABLE_W = TKN_THR_ENTRIES * TKN_THR_ENTRY_W;
   localparam integer CLIENTS = 3;
   localparam integer CLIENT_OWN = 0;
   localparam integer CLIENT_OUT = 1;
@@ -326,7 +324,6 @@ module tkn_reg (
 
   // Settings, statistics and activity
   output wire [TKN_ONES_W-1:0] reg_erase_thr;
-  output wire [THR_TABLE_W-1:0] reg_bf_thr;
   output wire reg_bf_thr_wr_en;
   output wire [TKN_THR_IDX_W-1:0] reg_bf_thr_wr_idx;
   output wire [TKN_THR_ENTRY_W-1:0] reg_bf_thr_wr_data;
@@ -555,7 +552,6 @@ module tkn_reg (
       .reg_table_rd_data       (reg_table_rd_data),
       .reg_table_hit           (reg_table_hit),
       .reg_table_wait          (reg_table_wait),
-      .reg_bf_thr              (reg_bf_thr),
       .reg_bf_thr_wr_en        (reg_bf_thr_wr_en),
       .reg_bf_thr_wr_idx       (reg_bf_thr_wr_idx),
       .reg_bf_thr_wr_data      (reg_bf_thr_wr_data),
