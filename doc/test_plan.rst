@@ -7,14 +7,16 @@ top-level testbench that runs every test on the default, ``TKN_SOFT=0`` and
 DPI, from zlib's CRC-32 and from the testbench's own recovery model. The
 bound checkers in
 ``dv/checkers/`` hold the concurrent assertions, which stay on in every run.
-Three probes of the top-level testbench are bound to ``tkn_lsd``,
-``tkn_cbm`` and ``tkn_reg``. The first tells the scoreboard whether each
-layered decode ended with all flags set or at the check after iteration 20,
-which the scoreboard compares with the model at the codeword's completion.
-The second counts the buffer-manager events that a test must reach. The
-third reports the cycle and the table index of every LLR table read that
-``tkn_reg`` serves (``sfb_llr_rd_en``, ``sfb_llr_rd_idx``), so that a test
-can place an LLR commit against the commit point of a conversion.
+Four probes of the top-level testbench are bound to ``tkn_lsd``,
+``tkn_cbm``, ``tkn_reg`` and ``tkn_sfb``. The first tells the scoreboard
+whether each layered decode ended with all flags set or at the check after
+iteration 20, which the scoreboard compares with the model at the
+codeword's completion. The second counts the buffer-manager events that a
+test must reach. The third reports the cycle and the table index of every
+LLR table read that ``tkn_reg`` serves (``sfb_llr_rd_en``,
+``sfb_llr_rd_idx``), and the fourth the cycle in which ``tkn_sfb`` accepts
+each conversion request, so that a test can place an LLR commit against the
+commit point of a conversion.
 
 The tables below take the specification section by section. Each row names
 a feature or rule, the tests that exercise it and the cover points that show
@@ -252,7 +254,7 @@ Hard decoding
        completed once in job order, in two rounds, the second after a reset
        (The channel read stream, CRC check and output)
      - ``top_full_rate_backpressure``
-     - ``cov_cbm_slots_full``
+     - none
    * - CRC mismatch on a valid wrong codeword (CRC check and output)
      - ``top_wrong_codeword_crc``, ``top_recovery_wrong_codeword``,
        ``top_soft_wrong_codeword``, ``unit_out``
