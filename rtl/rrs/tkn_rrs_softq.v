@@ -149,12 +149,11 @@ module tkn_rrs_softq (
   );
 
   // The head context offers its prepared codeword. A context in the queue is in the
-  // soft step, or expanding its next centre, until its last failing codeword has ended.
+  // soft step until its last failing codeword has ended.
   assign rrs_head_state = ctx_ctrl_all[head_ctx*RC_W+RC_STATE+:RRS_STATE_W];
   assign rrs_head_offer = (rrs_head_state == RRS_ST_SOFT) && ctx_ctrl_all[head_ctx*RC_W+RC_PREP];
   assign rrs_head_more = ctx_ctrl_all[head_ctx*RC_W+RC_BUSY] &&
-      (ctx_ctrl_all[head_ctx*RC_W+RC_FAIL+:TKN_MASK_W] != 8'd0) &&
-      ((rrs_head_state == RRS_ST_SOFT) || (rrs_head_state == RRS_ST_TABLE));
+      (ctx_ctrl_all[head_ctx*RC_W+RC_FAIL+:TKN_MASK_W] != 8'd0) && (rrs_head_state == RRS_ST_SOFT);
   assign rrs_head_cw = ctx_data_all[head_ctx*RD_W+RD_SOFT_CW+:TKN_CW_W];
   assign rrs_head_code = {
     {(TKN_CODE_W - RRS_SET_W) {1'b0}}, ctx_data_all[head_ctx*RD_W+RD_CENTRE_CODE+:RRS_SET_W]

@@ -1549,11 +1549,12 @@
     expect_update(job, 14);
   endtask
 
-  // A commit written in every cycle of the scan from entry 4, and a few cycles past it
+  // A commit written in every cycle of the scan from entry 4, which reads 50 entries,
+  // and in the cycles after it until the read of entry 13 is sent
   task automatic case_ladder_commit_scan();
     int hits = 0;
     int last_delay;
-    last_delay = RRS_TABLE_OP_BOUND + 4;
+    last_delay = 63;
     for (int delay = 0; delay <= last_delay; delay++) begin
       script_begin($sformatf("ladder_commit_scan_%0d", delay), 40 + delay);
       commit_scan_script(20, delay);
