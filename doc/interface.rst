@@ -718,6 +718,11 @@ The channel controller must follow these rules.
 - ``s_rd_tid`` and ``s_rd_tuser`` are sampled on the first beat of each
   codeword and ignored on its other beats.
 
+The block drives ``s_rd_tready`` from a register. It is low in reset, rises
+at the first clock edge after reset and stays high at one beat per cycle.
+It drops only while a hard codeword waits for a hard slot, one cycle after
+the wait starts, and the block holds the beats it has taken by then.
+
 The block accepts a tag again only after it has sent a new request with it.
 A tag is free from the moment its response is accepted. The block never has
 two requests outstanding with one tag.
@@ -1110,6 +1115,25 @@ check messages within the clipping of ``Q``. For example, the reset table
 ``0xFDB97531`` gives +1, +3, +7, +11 for bins 0 to 3 and -1, -3, -7, -11 for
 bins 4 to 7.
 
+A conversion starts in the cycle t in which the builder accepts the
+sequencer's request (``rrs_sfb_conv_valid`` and ``sfb_rrs_conv_ready`` both
+high). The builder reads the job's active table from ``tkn_reg`` in cycle
+t+1 and holds it in its own register from cycle t+3 until the conversion
+ends. An LLR commit (``COMMIT`` bit 1) whose write lands in cycle t or
+earlier is in that table. A commit that lands in cycle t+1 or later is used
+from the next conversion on.
+
+The builder's ready comes from a flop. It is high in a cycle only if, in the
+previous cycle, the working set was being built, no soft read was in
+progress or starting and every spill write of the previous conversion had
+been answered. It drops in the cycle after the request is accepted and rises
+again only after that conversion has written its last column, so no column
+is converted with an earlier table. Because the ready sees the working set
+and the soft reads one cycle late, the sequencer requests a conversion only
+after the last soft read has ended and never in the cycle after it releases
+the working set. A soft read that starts in the cycle of an accepted request
+is not taken.
+
 Layered min-sum
 ~~~~~~~~~~~~~~~
 
@@ -1328,7 +1352,7 @@ The block starts to serve an access in any cycle in which ``psel`` is high,
 phase, or part of whose access phase, falls in a reset of the block is
 therefore served after the reset as if the first cycle after the release
 were its setup phase: ``pready`` is high in the second cycle after the
-release, or in the fourth for the learned sets and the counters, and a read
+release, or in the fourth for a range with two wait states, and a read
 returns the value of that first cycle.
 
 No read has a side effect: reading a register never changes it or any other
@@ -1345,8 +1369,8 @@ The shadow tables (``RETRY``, ``LLR``) take effect through ``TABLE_COMMIT``.
 An LLR commit (bit 1) copies the eight shadow LLR tables into the active
 ones at the end of its write. A retry commit (bit 0) is held pending, and
 ``TABLE_COMMIT`` bit 0 reads 1, until the recovery sequencer takes it
-between two operations of its retry walk, within the bound that the
-recovery section gives. At the take the active retry table becomes the
+between two operations of its table unit, within the bound given under
+retry-table commits. At the take the active retry table becomes the
 shadow and the table it replaces is kept for the reads that still use it.
 From the next cycle bit 0 reads 0 and ``RETRY_ACT`` shows the new table. A
 retry commit written while one is pending merges with it, so the sequencer
@@ -1697,8 +1721,9 @@ Concurrent requests
      - Waits with ``PREADY`` low until the commit has taken effect and goes
        into the next commit
    * - LLR-table commit during a soft decode
-     - The conversion in progress keeps the old table; later conversions
-       use the new one
+     - A conversion uses the tables committed up to the cycle in which it
+       starts (see LLR conversion); later commits take effect at the next
+       conversion
    * - ``SOFT_DELTA`` or ``PAGE_LEVELS`` write during a soft sequence, or
        ``RR_SPLIT`` or ``PAGE_LEVELS`` write during a recovery step
      - The sequence or step keeps the values it latched when it started
@@ -1711,7 +1736,8 @@ Concurrent requests
        retry entry and the commit follows the read, or its die was flushed
        after the read was sent; a repeat counts as the read it repeats
    * - ``BF_THR`` write during a decode
-     - Takes effect at the next threshold selection
+     - Takes effect at the next threshold selection made two or more cycles
+       after the write's access phase
    * - ``ERASE_THR`` write during a codeword
      - Sampled at the codeword's last beat
    * - Events of two pages in recovery in one cycle

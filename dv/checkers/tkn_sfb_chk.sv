@@ -15,6 +15,8 @@ module tkn_sfb_chk (
     rrs_sfb_conv_valid,
     sfb_rrs_conv_ready,
     rrs_sfb_conv_lut,
+    sfb_llr_rd_en,
+    sfb_llr_rd_idx,
     sfb_cbm_conv_done,
     cbm_sfb_rb_start,
     sfb_cbm_rb_done,
@@ -48,7 +50,9 @@ module tkn_sfb_chk (
     queue_pop,
     queue_count,
     pass_start,
-    commit_active
+    commit_active,
+    counter_value,
+    conv_issue
 );
 
   parameter integer TKN_ADDR_W = 40;
@@ -77,6 +81,8 @@ module tkn_sfb_chk (
   input logic rrs_sfb_conv_valid;
   input logic sfb_rrs_conv_ready;
   input logic [TKN_LUT_W-1:0] rrs_sfb_conv_lut;
+  input logic sfb_llr_rd_en;
+  input logic [TKN_LUT_W-1:0] sfb_llr_rd_idx;
   input logic sfb_cbm_conv_done;
   input logic cbm_sfb_rb_start;
   input logic sfb_cbm_rb_done;
@@ -111,6 +117,8 @@ module tkn_sfb_chk (
   input logic [1:0] queue_count;
   input logic pass_start;
   input logic commit_active;
+  input logic [31:0] counter_value;
+  input logic conv_issue;
 
   logic conv_fire;
   logic aw_fire;
@@ -316,10 +324,59 @@ module tkn_sfb_chk (
   ))
   else $error("tkn_sfb_chk: conversion request dropped or changed before it was taken");
 
+  // The ready comes from a flop and follows the working set and the soft
+  // reads one cycle late
   a_conv_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sfb_rrs_conv_ready |-> cbm_sws_owner == TKN_SWS_BUILD && !read_open && !conv_open && !rb_open)
+      sfb_rrs_conv_ready |-> $past(rst_n) && $past(cbm_sws_owner) == TKN_SWS_BUILD &&
+          !$past(ing_sfb_start) && !read_open && !conv_open && !rb_open)
   else $error("tkn_sfb_chk: conversion ready outside an idle build");
+
+  // A grant lands neither in a released working set nor on a soft read that
+  // starts in the same cycle, and the ready drops in the next cycle
+  a_conv_grant_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      conv_fire |-> cbm_sws_owner == TKN_SWS_BUILD)
+  else $error("tkn_sfb_chk: conversion granted in a released working set");
+
+  a_conv_grant_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      conv_fire |-> !ing_sfb_start && !read_open)
+  else $error("tkn_sfb_chk: conversion granted on a soft read");
+
+  a_conv_ready_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) conv_fire |=> !sfb_rrs_conv_ready)
+  else $error("tkn_sfb_chk: conversion ready still high after a grant");
+
+  // One table read per grant, in the next cycle, and no conversion read or
+  // ready until the answer is in the table register
+  logic table_pending;
+  logic table_answer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_pending <= 1'b0;
+      table_answer  <= 1'b0;
+    end else begin
+      table_answer <= sfb_llr_rd_en;
+      if (conv_fire) table_pending <= 1'b1;
+      else if (table_answer) table_pending <= 1'b0;
+    end
+  end
+
+  a_llr_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> sfb_llr_rd_en == $past(conv_fire) &&
+          (!sfb_llr_rd_en || sfb_llr_rd_idx == $past(rrs_sfb_conv_lut)))
+  else $error("tkn_sfb_chk: LLR table read not in the cycle after the grant, or of another table");
+
+  a_conv_ready_table :
+  assert property (@(posedge clk) disable iff (!rst_n) sfb_rrs_conv_ready |-> !table_pending)
+  else $error("tkn_sfb_chk: conversion ready before the table is in its register");
+
+  a_conv_first_table :
+  assert property (@(posedge clk) disable iff (!rst_n) conv_issue |-> !table_pending)
+  else $error("tkn_sfb_chk: conversion read before its table is in the register");
 
   a_conv_done :
   assert property (@(posedge clk) disable iff (!rst_n) sfb_cbm_conv_done |-> conv_open)
@@ -447,20 +504,18 @@ module tkn_sfb_chk (
         sfb_rrs_rb_missing
     );
 
-  // Counters move only in a commit or by a clear
+  // Counters move only in a commit or by a clear, and a read answers one
+  // cycle after its index
   a_counters_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && $stable(
-      reg_sfb_bin_idx
-  ) && !$past(
-      commit_active
-  ) && !$past(
-      reg_sfb_bin_clear
-  ) |-> $stable(
-      sfb_reg_bin_data
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n, 2) && $past(reg_sfb_bin_idx) == $past(reg_sfb_bin_idx, 2) &&
+      !$past(commit_active, 2) && !$past(reg_sfb_bin_clear, 2) |-> $stable(sfb_reg_bin_data))
   else $error("tkn_sfb_chk: bin counter changed outside a commit");
+
+  a_counter_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> sfb_reg_bin_data == $past(counter_value))
+  else $error("tkn_sfb_chk: bin counter read does not hold the counter of the last index");
 
   a_commit_in_rb :
   assert property (@(posedge clk) disable iff (!rst_n) commit_active |-> rb_open && !pass_err)
@@ -503,6 +558,8 @@ bind tkn_sfb tkn_sfb_chk #(
     .rrs_sfb_conv_valid(rrs_sfb_conv_valid),
     .sfb_rrs_conv_ready(sfb_rrs_conv_ready),
     .rrs_sfb_conv_lut  (rrs_sfb_conv_lut),
+    .sfb_llr_rd_en     (sfb_llr_rd_en),
+    .sfb_llr_rd_idx    (sfb_llr_rd_idx),
     .sfb_cbm_conv_done (sfb_cbm_conv_done),
     .cbm_sfb_rb_start  (cbm_sfb_rb_start),
     .sfb_cbm_rb_done   (sfb_cbm_rb_done),
@@ -536,5 +593,7 @@ bind tkn_sfb tkn_sfb_chk #(
     .queue_pop         (u_spill.sfb_pop),
     .queue_count       (sfb_queue_count),
     .pass_start        (sfb_pass_start),
-    .commit_active     (u_stats.sfb_commit_active)
+    .commit_active     (u_stats.sfb_commit_active),
+    .counter_value     (u_stats.sfb_counter[reg_sfb_bin_idx]),
+    .conv_issue        (sfb_conv_issue)
 );

@@ -10,12 +10,9 @@ module tkn_reg_tables (
     reg_table_rd_data,
     reg_table_hit,
     reg_table_wait,
-    reg_bf_thr,
     reg_bf_thr_wr_en,
     reg_bf_thr_wr_idx,
     reg_bf_thr_wr_data,
-    reg_retry_act,
-    reg_retry_kept,
     reg_retry_commit_pending,
     rrs_retry_commit_take,
     reg_retry_commit,
@@ -23,7 +20,6 @@ module tkn_reg_tables (
     rrs_retry_rd_kept,
     rrs_retry_rd_idx,
     reg_retry_rd_data,
-    reg_llr_act,
     sfb_llr_rd_en,
     sfb_llr_rd_idx,
     reg_llr_rd_data
@@ -31,7 +27,6 @@ module tkn_reg_tables (
 
   `include "tkn_defs.vh"
 
-  localparam integer THR_TABLE_W = TKN_THR_ENTRIES * TKN_THR_ENTRY_W;
   localparam integer WMAX_W = TKN_WEIGHT_W;
   localparam integer THR_LSB = 16;
   localparam integer SWEEP_BIT = 20;
@@ -62,14 +57,11 @@ module tkn_reg_tables (
   output wire reg_table_wait;
 
   // Threshold table and its write forward
-  output wire [THR_TABLE_W-1:0] reg_bf_thr;
   output reg reg_bf_thr_wr_en;
   output reg [TKN_THR_IDX_W-1:0] reg_bf_thr_wr_idx;
   output reg [TKN_THR_ENTRY_W-1:0] reg_bf_thr_wr_data;
 
   // Retry table, commit and read port
-  output wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
-  output wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
   output wire reg_retry_commit_pending;
   input wire rrs_retry_commit_take;
   output wire reg_retry_commit;
@@ -79,7 +71,6 @@ module tkn_reg_tables (
   output reg [ENTRY_W-1:0] reg_retry_rd_data;
 
   // LLR tables and read port
-  output wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
   input wire sfb_llr_rd_en;
   input wire [TKN_LUT_W-1:0] sfb_llr_rd_idx;
   output reg [LLR_W-1:0] reg_llr_rd_data;
@@ -404,22 +395,5 @@ module tkn_reg_tables (
       reg_table_hit = 1'b0;
     end
   end
-
-  // Drive the flat copies kept for the units that still read them whole
-  assign reg_retry_act = reg_retry_act_q;
-  assign reg_retry_kept = reg_retry_kept_q;
-  assign reg_llr_act = reg_llr_act_q;
-
-  // Pack the threshold entries for the decoder, {SWEEP, THR, WMAX} each
-  genvar thr_entry;
-  generate
-    for (thr_entry = 0; thr_entry < TKN_THR_ENTRIES; thr_entry = thr_entry + 1) begin : g_bf_thr
-      assign reg_bf_thr[thr_entry*TKN_THR_ENTRY_W+:TKN_THR_ENTRY_W] = {
-        reg_bf_sweep_q[thr_entry],
-        reg_bf_thr_q[thr_entry*TKN_THR_W+:TKN_THR_W],
-        reg_bf_wmax_q[thr_entry*WMAX_W+:WMAX_W]
-      };
-    end
-  endgenerate
 
 endmodule

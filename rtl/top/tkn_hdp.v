@@ -22,9 +22,11 @@ module tkn_hdp (
     ing_jt_id,
     jt_ing_row,
     reg_erase_thr,
-    reg_bf_thr,
-    cbm_ing_avail,
-    ing_cbm_take,
+    reg_bf_thr_wr_en,
+    reg_bf_thr_wr_idx,
+    reg_bf_thr_wr_data,
+    ing_cbm_req,
+    cbm_ing_grant,
     ing_cbm_wr_en,
     ing_cbm_wr_col,
     ing_cbm_wr_data,
@@ -98,11 +100,13 @@ module tkn_hdp (
   output wire [TKN_JOB_W-1:0] ing_jt_id;
   input wire [TKN_ROW_W-1:0] jt_ing_row;
   input wire [TKN_ONES_W-1:0] reg_erase_thr;
-  input wire [THR_TABLE_W-1:0] reg_bf_thr;
+  input wire reg_bf_thr_wr_en;
+  input wire [TKN_THR_IDX_W-1:0] reg_bf_thr_wr_idx;
+  input wire [TKN_THR_ENTRY_W-1:0] reg_bf_thr_wr_data;
 
   // Hard slot writes
-  input wire cbm_ing_avail;
-  output wire ing_cbm_take;
+  output wire ing_cbm_req;
+  input wire cbm_ing_grant;
   output wire ing_cbm_wr_en;
   output wire [TKN_COL_W-1:0] ing_cbm_wr_col;
   output wire [TKN_Z-1:0] ing_cbm_wr_data;
@@ -150,6 +154,9 @@ module tkn_hdp (
   // one cycle, so both units are placed as one block to keep it off pins.
   wire [TKN_SYN_BITS-1:0] ing_bfd_syn;
 
+  // The decoder's own copy of the threshold table
+  wire [THR_TABLE_W-1:0] bfd_thr_table;
+
   // The buffer manager tracks decoder occupancy itself, so the decoder's busy
   // flag stays inside the block
   wire bfd_busy_unused;
@@ -180,8 +187,8 @@ module tkn_hdp (
       .ing_jt_id          (ing_jt_id),
       .jt_ing_row         (jt_ing_row),
       .reg_erase_thr      (reg_erase_thr),
-      .cbm_ing_avail      (cbm_ing_avail),
-      .ing_cbm_take       (ing_cbm_take),
+      .ing_cbm_req        (ing_cbm_req),
+      .cbm_ing_grant      (cbm_ing_grant),
       .ing_cbm_wr_en      (ing_cbm_wr_en),
       .ing_cbm_wr_col     (ing_cbm_wr_col),
       .ing_cbm_wr_data    (ing_cbm_wr_data),
@@ -205,6 +212,16 @@ module tkn_hdp (
       .ing_stream_err     (ing_stream_err)
   );
 
+  // Threshold table, written as tkn_reg passes each APB write on
+  tkn_bfd_thr u_bfd_thr (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .reg_bf_thr_wr_en  (reg_bf_thr_wr_en),
+      .reg_bf_thr_wr_idx (reg_bf_thr_wr_idx),
+      .reg_bf_thr_wr_data(reg_bf_thr_wr_data),
+      .bfd_thr_table     (bfd_thr_table)
+  );
+
   // Bit-flipping decoder
   tkn_bfd u_bfd (
       .clk                (clk),
@@ -213,7 +230,7 @@ module tkn_hdp (
       .cbm_bfd_copy       (cbm_bfd_copy),
       .cbm_bfd_weight     (cbm_bfd_weight),
       .ing_bfd_syn        (ing_bfd_syn),
-      .reg_bf_thr         (reg_bf_thr),
+      .reg_bf_thr         (bfd_thr_table),
       .bfd_busy           (bfd_busy_unused),
       .bfd_cbm_rx_rd_en   (bfd_cbm_rx_rd_en),
       .bfd_cbm_rx_rd_col  (bfd_cbm_rx_rd_col),
