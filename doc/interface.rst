@@ -698,7 +698,10 @@ For policy ``soft1`` to ``soft3`` the block sends no hard read. It recovers
 each selected codeword directly with a soft sequence of 1 to 3 delta pairs
 and the job's LLR table, centred on the tracking entry when ``TKN_RLT`` is 1,
 ``RR_SPLIT.TRACK_EN`` is set and the entry is valid, and on the default
-levels otherwise. With ``TKN_SOFT=0`` such a job reads nothing and
+levels otherwise. The entry is looked up when the job takes its recovery
+context, and its code is expanded into offsets right after the lookup. That
+set is the centre of every selected codeword, however long they wait for the
+soft decoder and whatever commits, flushes or learned-set writes follow. With ``TKN_SOFT=0`` such a job reads nothing and
 each codeword completes uncorrectable with the unsupported flag and
 ``READS`` 0.
 
