@@ -49,7 +49,11 @@ bind tkn_rrs_req tkn_rrs_req_chk #(
     .TAGS    (TKN_TAGS),
     .TAG_W   (TKN_TAG_W),
     .REC_N   (2),
-    .FIELDS_W(2 + TKN_DIE_W + TKN_ROW_W + TKN_PTYPE_W + TKN_OFFSETS_W + 2 + TKN_MASK_W + TKN_JOB_W)
+    .FIELDS_W(2 + TKN_DIE_W + TKN_ROW_W + TKN_PTYPE_W + TKN_OFFSETS_W + 2 + TKN_MASK_W + TKN_JOB_W),
+    .MASK_W  (TKN_MASK_W),
+    .CW_W    (TKN_CW_W),
+    .FILL_W  (TKN_BATCH_FILL_W),
+    .HOLD    (TKN_BATCH_HOLD)
 ) u_rrs_req_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -73,7 +77,19 @@ bind tkn_rrs_req tkn_rrs_req_chk #(
     .rsp_valid_s1      (rsp_valid_s1),
     .rsp_tag_s1        (rsp_tag_s1),
     .ing_rrs_tag       (ing_rrs_tag),
-    .rrs_ing_tag_valid (rrs_ing_tag_valid)
+    .rrs_ing_tag_valid (rrs_ing_tag_valid),
+    .s_rsp_valid       (s_rsp_valid),
+    .s_rsp_ready       (s_rsp_ready),
+    .s_rsp_tag         (s_rsp_tag),
+    .s_rsp_fail        (s_rsp_fail),
+    .rsp_stall         (rsp_stall),
+    .bat_fill_next     (bat_fill_next),
+    .rrs_tag_repeat    (rrs_tag_repeat),
+    .rrs_tag_mask      (rrs_tag_mask),
+    .rrs_tag_dlv       (rrs_tag_dlv),
+    .ing_rrs_dlv_valid (ing_rrs_dlv_valid),
+    .ing_rrs_dlv_tag   (ing_rrs_dlv_tag),
+    .ing_rrs_dlv_cw    (ing_rrs_dlv_cw)
 );
 
 bind tkn_rrs_cpl tkn_rrs_cpl_chk #(

@@ -4,7 +4,11 @@ module tkn_rrs_req_chk #(
     parameter int TAGS = 32,
     parameter int TAG_W = 5,
     parameter int REC_N = 9,
-    parameter int FIELDS_W = 102
+    parameter int FIELDS_W = 102,
+    parameter int MASK_W = 8,
+    parameter int CW_W = 3,
+    parameter int FILL_W = 4,
+    parameter int HOLD = 8
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -26,7 +30,19 @@ module tkn_rrs_req_chk #(
     input logic                rsp_valid_s1,
     input logic [   TAG_W-1:0] rsp_tag_s1,
     input logic [   TAG_W-1:0] ing_rrs_tag,
-    input logic                rrs_ing_tag_valid
+    input logic                rrs_ing_tag_valid,
+    input logic                s_rsp_valid,
+    input logic                s_rsp_ready,
+    input logic [   TAG_W-1:0] s_rsp_tag,
+    input logic                s_rsp_fail,
+    input logic                rsp_stall,
+    input logic [  FILL_W-1:0] bat_fill_next,
+    input logic [    TAGS-1:0] rrs_tag_repeat,
+    input logic [  MASK_W-1:0] rrs_tag_mask      [TAGS],
+    input logic [  MASK_W-1:0] rrs_tag_dlv       [TAGS],
+    input logic                ing_rrs_dlv_valid,
+    input logic [   TAG_W-1:0] ing_rrs_dlv_tag,
+    input logic [    CW_W-1:0] ing_rrs_dlv_cw
 );
 
   // A waiting recovery source sees each other source served once at most
@@ -134,6 +150,80 @@ module tkn_rrs_req_chk #(
   a_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) waits_in_bound)
   else $error("tkn_rrs_req_chk: recovery source passed over more than %0d times", MAX_PASSED);
+
+  // A response needs a batch queue entry when it may give up a codeword: its
+  // read repeats a hard job's first read and a codeword of it is undelivered
+  logic [MASK_W-1:0] offer_dlv;
+  logic offer_gives_up;
+  logic rsp_fire;
+  logic pending_push;
+  logic queue_full;
+  logic [TAGS-1:0] open_gives_up;
+  logic [TAGS-1:0] answered;
+  logic offer_waits;
+  logic offer_waited_q;
+  logic gives_up_q;
+  logic full_q;
+  logic open_q;
+
+  assign rsp_fire = s_rsp_valid && s_rsp_ready;
+  assign offer_dlv = rrs_tag_dlv[s_rsp_tag] |
+      ((ing_rrs_dlv_valid && ing_rrs_dlv_tag == s_rsp_tag) ? MASK_W'(1) << ing_rrs_dlv_cw : '0);
+  assign offer_gives_up = rrs_tag_repeat[s_rsp_tag] &&
+      (s_rsp_fail || (rrs_tag_mask[s_rsp_tag] & ~offer_dlv) != '0);
+  assign pending_push = (rsp_fire && offer_gives_up) || (rsp_valid_s1 && rsp_stall);
+  assign queue_full = int'(bat_fill_next) + int'(pending_push) >= HOLD;
+  assign offer_waits = s_rsp_valid && !s_rsp_ready;
+
+  always_comb begin
+    answered = '0;
+    if (rsp_fire) answered[s_rsp_tag] = 1'b1;
+    if (rsp_valid_s1) answered[rsp_tag_s1] = 1'b1;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      open_gives_up[tag] = rrs_tag_valid[tag] && rrs_tag_repeat[tag] && !answered[tag] &&
+          (rrs_tag_mask[tag] & ~rrs_tag_dlv[tag]) != '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_waited_q <= 1'b0;
+      gives_up_q     <= 1'b0;
+      full_q         <= 1'b0;
+      open_q         <= 1'b0;
+    end else begin
+      offer_waited_q <= offer_waits;
+      gives_up_q     <= offer_gives_up;
+      full_q         <= queue_full;
+      open_q         <= open_gives_up != '0;
+    end
+  end
+
+  // A response is held past its first cycle only while one of its own
+  // codewords is undelivered and the batch queue is full. In its first cycle
+  // s_rsp_ready was set before the tag was seen, so it may be low while any
+  // read that may give a codeword up is open.
+  a_rsp_hold_own :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_waits && offer_waited_q |-> gives_up_q && full_q)
+  else $error("tkn_rrs_req_chk: response of tag %0d held with every codeword delivered or the batch queue not full",
+              s_rsp_tag);
+
+  a_rsp_hold_first :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_waits && !offer_waited_q |-> full_q && open_q)
+  else $error("tkn_rrs_req_chk: response of tag %0d held in its first cycle with no read that may need the batch queue",
+              s_rsp_tag);
+
+  // The port takes no response that must wait for the batch queue, so the
+  // response stage never stalls
+  a_rsp_no_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_s1 |-> !rsp_stall)
+  else $error("tkn_rrs_req_chk: response of tag %0d stalled after it was taken", rsp_tag_s1);
+
+  c_rsp_held :
+  cover property (@(posedge clk) disable iff (!rst_n) offer_waits && offer_waited_q);
+
+  c_rsp_second_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_fire && offer_waited_q && !gives_up_q);
 
   c_all_tags :
   cover property (@(posedge clk) disable iff (!rst_n) rrs_tag_valid == '1);

@@ -25,6 +25,7 @@ module tkn_rrs_req_formal (
     base_program,
     base_owner,
     base_owner_idx,
+    base_repeat,
     base_job,
     base_mask,
     base_die,
@@ -35,6 +36,7 @@ module tkn_rrs_req_formal (
     s_rsp_tag,
     s_rsp_fail,
     rsp_stall,
+    bat_fill_next,
     ing_rrs_tag,
     ing_rrs_dlv_valid,
     ing_rrs_dlv_tag,
@@ -70,6 +72,7 @@ module tkn_rrs_req_formal (
   input logic base_program;
   input logic [OWN_W-1:0] base_owner;
   input logic [CTX_W-1:0] base_owner_idx;
+  input logic base_repeat;
   input logic [TKN_JOB_W-1:0] base_job;
   input logic [TKN_MASK_W-1:0] base_mask;
   input logic [TKN_DIE_W-1:0] base_die;
@@ -80,6 +83,7 @@ module tkn_rrs_req_formal (
   input logic [TKN_TAG_W-1:0] s_rsp_tag;
   input logic s_rsp_fail;
   input logic rsp_stall;
+  input logic [TKN_BATCH_FILL_W-1:0] bat_fill_next;
   input logic [TKN_TAG_W-1:0] ing_rrs_tag;
   input logic ing_rrs_dlv_valid;
   input logic [TKN_TAG_W-1:0] ing_rrs_dlv_tag;
@@ -151,6 +155,7 @@ module tkn_rrs_req_formal (
       .base_program     (base_program),
       .base_owner       (base_owner),
       .base_owner_idx   (base_owner_idx),
+      .base_repeat      (base_repeat),
       .base_job         (base_job),
       .base_mask        (base_mask),
       .base_die         (base_die),
@@ -174,6 +179,7 @@ module tkn_rrs_req_formal (
       .s_rsp_fail       (s_rsp_fail),
       .rsp_valid_s1     (rsp_valid_s1),
       .rsp_stall        (rsp_stall),
+      .bat_fill_next    (bat_fill_next),
       .rsp_tag_s1       (rsp_tag_s1),
       .rsp_owner_s1     (rsp_owner_s1),
       .rsp_owner_idx_s1 (rsp_owner_idx_s1),
@@ -219,6 +225,29 @@ module tkn_rrs_req_formal (
           sent[tag] <= 1'b0;
         end
       end
+    end
+  end
+
+  // A response stays on the port unchanged until it is taken
+  logic rsp_wait_q;
+  logic [TKN_TAG_W-1:0] rsp_tag_q;
+  logic rsp_fail_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_wait_q <= 1'b0;
+      rsp_tag_q  <= '0;
+      rsp_fail_q <= 1'b0;
+    end else begin
+      rsp_wait_q <= s_rsp_valid && !s_rsp_ready;
+      rsp_tag_q  <= s_rsp_tag;
+      rsp_fail_q <= s_rsp_fail;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && rsp_wait_q) begin
+      assume (s_rsp_valid && s_rsp_tag == rsp_tag_q && s_rsp_fail == rsp_fail_q);
     end
   end
 

@@ -27,7 +27,15 @@ module tkn_rrs_req_props (
     rsp_fail_s1,
     rsp_marked_s1,
     table_mask,
-    table_dlv
+    table_dlv,
+    s_rsp_valid,
+    s_rsp_ready,
+    s_rsp_fail,
+    rsp_stall,
+    bat_fill_next,
+    offer_repeat,
+    offer_mask,
+    offer_dlv
 );
 
   localparam int TAGS = 32;
@@ -65,6 +73,14 @@ module tkn_rrs_req_props (
   input logic [7:0] rsp_marked_s1;
   input logic [7:0] table_mask;
   input logic [7:0] table_dlv;
+  input logic s_rsp_valid;
+  input logic s_rsp_ready;
+  input logic s_rsp_fail;
+  input logic rsp_stall;
+  input logic [3:0] bat_fill_next;
+  input logic offer_repeat;
+  input logic [7:0] offer_mask;
+  input logic [7:0] offer_dlv;
 
   logic [REC_N-1:0] rec_grant;
   logic [3:0] grants;
@@ -73,6 +89,31 @@ module tkn_rrs_req_props (
   logic [TAG_W-1:0] offer_tag_q;
   logic look_tag_valid_q;
   logic look_pending_q;
+  logic offer_gives_up;
+  logic queue_full;
+  logic offer_waits;
+  logic offer_waited_q;
+  logic gives_up_q;
+  logic full_q;
+
+  // A response held past its first cycle may give up one of its own
+  // codewords, and the batch queue is full
+  assign offer_gives_up = offer_repeat && (s_rsp_fail || (offer_mask & ~offer_dlv) != 8'd0);
+  assign queue_full = ({1'b0, bat_fill_next} + 5'((s_rsp_valid && s_rsp_ready && offer_gives_up) ||
+                                                  (rsp_valid_s1 && rsp_stall))) >= 5'd8;
+  assign offer_waits = s_rsp_valid && !s_rsp_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_waited_q <= 1'b0;
+      gives_up_q <= 1'b0;
+      full_q <= 1'b0;
+    end else begin
+      offer_waited_q <= offer_waits;
+      gives_up_q <= offer_gives_up;
+      full_q <= queue_full;
+    end
+  end
 
   assign rec_grant = {soft_req_ready, ctx_req_grant};
 
@@ -128,6 +169,12 @@ module tkn_rrs_req_props (
       // The entry registered with the response's tag equals the table's
       a_rsp_entry_copy : assert (rsp_entry == table_entry);
       a_rsp_marks_copy : assert (rsp_marked_s1 == (rsp_fail_s1 ? 8'd0 : (table_mask & table_dlv)));
+
+      // A response is held past its first cycle only for its own codeword. The
+      // stall of the response stage is an input here; the checker of the
+      // request port asserts that it never comes.
+      a_rsp_hold_own :
+      assert (!(offer_waits && offer_waited_q && !(rsp_valid_s1 && rsp_stall)) || (gives_up_q && full_q));
 
       // The request holds until the channel takes it
       a_request_hold :
@@ -191,5 +238,14 @@ bind tkn_rrs_req tkn_rrs_req_props u_req_props (
     .rsp_fail_s1(rsp_fail_s1),
     .rsp_marked_s1(rsp_marked_s1),
     .table_mask(rrs_tag_mask[rsp_tag_s1]),
-    .table_dlv(rrs_tag_dlv[rsp_tag_s1])
+    .table_dlv(rrs_tag_dlv[rsp_tag_s1]),
+    .s_rsp_valid(s_rsp_valid),
+    .s_rsp_ready(s_rsp_ready),
+    .s_rsp_fail(s_rsp_fail),
+    .rsp_stall(rsp_stall),
+    .bat_fill_next(bat_fill_next),
+    .offer_repeat(rrs_tag_repeat[s_rsp_tag]),
+    .offer_mask(rrs_tag_mask[s_rsp_tag]),
+    .offer_dlv(rrs_tag_dlv[s_rsp_tag] |
+               ((ing_rrs_dlv_valid && ing_rrs_dlv_tag == s_rsp_tag) ? 8'd1 << ing_rrs_dlv_cw : 8'd0))
 );

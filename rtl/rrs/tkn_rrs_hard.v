@@ -15,6 +15,7 @@ module tkn_rrs_hard (
     rsp_marked_s1,
     rsp_job_next,
     rsp_stall,
+    bat_fill_next,
     rep_valid,
     rep_ready,
     rep_job,
@@ -42,10 +43,11 @@ module tkn_rrs_hard (
       TKN_READS_W + TKN_CODE_W + TKN_OFFSETS_W;
   localparam integer REPEAT_DEPTH = TKN_TAGS;
   localparam integer REPEAT_W = TKN_JOB_W + TKN_MASK_W;
-  localparam integer BATCH_DEPTH = 8;
+  localparam integer BATCH_DEPTH = TKN_BATCH_HOLD + 1;
   localparam integer BATCH_W = TKN_JOB_W + TKN_MASK_W + 1;
   localparam integer REPEAT_CNT_W = 6;
-  localparam integer BATCH_CNT_W = 4;
+  localparam integer BATCH_CNT_W = TKN_BATCH_FILL_W;
+  localparam [BATCH_CNT_W-1:0] BATCH_HOLD_FILL = TKN_BATCH_HOLD[BATCH_CNT_W-1:0];
   localparam integer STEP_BITS = TKN_JOBS * TKN_CWS;
   localparam [TKN_READS_W-1:0] READS_NONE = 5'd0;
   localparam [TKN_READS_W-1:0] READS_FIRST = 5'd1;
@@ -68,6 +70,7 @@ module tkn_rrs_hard (
   input wire [TKN_MASK_W-1:0] rsp_marked_s1;
   input wire [TKN_JOB_W-1:0] rsp_job_next;
   output wire rsp_stall;
+  output wire [BATCH_CNT_W-1:0] bat_fill_next;
 
   output wire rep_valid;
   input wire rep_ready;
@@ -118,6 +121,9 @@ module tkn_rrs_hard (
   wire rrs_batch_out_ready;
   wire [BATCH_W-1:0] rrs_batch_out_data;
   wire [BATCH_CNT_W-1:0] rrs_batch_count;
+  wire rrs_batch_push;
+  wire rrs_batch_pop;
+  wire rrs_batch_room;
 
   wire rrs_batch_given_up;
   wire [TKN_JOB_W-1:0] rrs_batch_job;
@@ -173,7 +179,8 @@ module tkn_rrs_hard (
 
   // Stall on the queue that an unmarked codeword of the read needs. Only marks
   // registered before this cycle count, so that no delivery mark reaches
-  // s_rsp_ready; a mark of this cycle holds the response for one cycle at most.
+  // s_rsp_ready. The request port keeps a response that may give a codeword
+  // up off the port while the queue is full, so this stall only guards it.
   assign rrs_rsp_unmarked = rsp_mask_s1 & ~rsp_marked_s1;
   assign rrs_rsp_may_give_up = |(rrs_rsp_unmarked & rrs_rsp_repeat_used);
   assign rrs_rsp_may_repeat = |(rrs_rsp_unmarked & ~rrs_rsp_repeat_used);
@@ -181,8 +188,11 @@ module tkn_rrs_hard (
       ((rrs_rsp_may_give_up && !rrs_batch_in_ready) || (rrs_rsp_may_repeat && !rrs_repeat_in_ready));
   assign rrs_rsp_go = rrs_rsp_here && !rsp_stall;
 
-  // Admission waits while a response may push the batch queue in the same cycle
-  assign adm_ready = rrs_batch_in_ready && !rrs_rsp_here;
+  // Admission waits while the queue is full or a response may push it in the
+  // same cycle. The entry above TKN_BATCH_HOLD takes a response that the port let
+  // in while an unsupported job was admitted in that cycle.
+  assign rrs_batch_room = (rrs_batch_count < BATCH_HOLD_FILL);
+  assign adm_ready = rrs_batch_room && !rrs_rsp_here;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,6 +260,12 @@ module tkn_rrs_hard (
       .out_data (rrs_batch_out_data),
       .count    (rrs_batch_count)
   );
+
+  // Fill after this cycle, for the response port's hold
+  assign rrs_batch_push = rrs_batch_in_valid && rrs_batch_in_ready;
+  assign rrs_batch_pop = rrs_batch_out_valid && rrs_batch_out_ready;
+  assign bat_fill_next = rrs_batch_count + {{(BATCH_CNT_W - 1) {1'b0}}, rrs_batch_push} -
+      {{(BATCH_CNT_W - 1) {1'b0}}, rrs_batch_pop};
 
   // Walk the batch mask, lowest codeword first
   assign rrs_batch_given_up = rrs_batch_out_data[BATCH_W-1];

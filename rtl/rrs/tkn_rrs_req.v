@@ -28,6 +28,7 @@ module tkn_rrs_req (
     base_program,
     base_owner,
     base_owner_idx,
+    base_repeat,
     base_job,
     base_mask,
     base_die,
@@ -51,6 +52,7 @@ module tkn_rrs_req (
     s_rsp_fail,
     rsp_valid_s1,
     rsp_stall,
+    bat_fill_next,
     rsp_tag_s1,
     rsp_owner_s1,
     rsp_owner_idx_s1,
@@ -84,7 +86,9 @@ module tkn_rrs_req (
   localparam [1:0] OWN_CTX = 2'd1;
   localparam [1:0] OWN_SOFT = 2'd2;
   localparam [1:0] OWN_WRITE = 2'd3;
-
+  localparam integer HOLD_W = TKN_BATCH_FILL_W + 1;
+  localparam [HOLD_W-1:0] HOLD_FILL = TKN_BATCH_HOLD[HOLD_W-1:0];
+  localparam [TKN_TAGS-1:0] TAG_ONE = {{(TKN_TAGS - 1) {1'b0}}, 1'b1};
 
   input wire clk;
   input wire rst_n;
@@ -117,6 +121,7 @@ module tkn_rrs_req (
   input wire base_program;
   input wire [OWN_W-1:0] base_owner;
   input wire [CTX_W-1:0] base_owner_idx;
+  input wire base_repeat;
   input wire [TKN_JOB_W-1:0] base_job;
   input wire [TKN_MASK_W-1:0] base_mask;
   input wire [TKN_DIE_W-1:0] base_die;
@@ -143,6 +148,7 @@ module tkn_rrs_req (
 
   output reg rsp_valid_s1;
   input wire rsp_stall;
+  input wire [TKN_BATCH_FILL_W-1:0] bat_fill_next;
   output reg [TKN_TAG_W-1:0] rsp_tag_s1;
   output reg [OWN_W-1:0] rsp_owner_s1;
   output reg [CTX_W-1:0] rsp_owner_idx_s1;
@@ -176,8 +182,8 @@ module tkn_rrs_req (
   reg [TKN_JOB_W-1:0] rrs_tag_job[0:TKN_TAGS-1];
   reg [TKN_MASK_W-1:0] rrs_tag_mask[0:TKN_TAGS-1];
   reg [TKN_MASK_W-1:0] rrs_tag_dlv[0:TKN_TAGS-1];
+  reg [TKN_TAGS-1:0] rrs_tag_repeat;
   reg [TKN_PAIR_W-1:0] rrs_soft_pair_q;
-  reg rrs_rsp_open;
 
   // Arbitration
   reg rrs_tag_free_found;
@@ -199,6 +205,7 @@ module tkn_rrs_req (
   reg [CTX_W-1:0] rrs_issue_owner_idx;
   reg [1:0] rrs_issue_sense;
   reg [1:0] rrs_issue_op;
+  reg rrs_issue_repeat;
 
   // Responses
   wire rrs_rsp_accept;
@@ -221,6 +228,19 @@ module tkn_rrs_req (
   wire [OWN_W-1:0] rrs_look_owner;
   wire [CTX_W-1:0] rrs_look_idx;
 
+  // Port hold
+  reg rrs_rsp_ready_q;
+  reg [TKN_TAGS-1:0] rrs_tag_risk;
+  wire rrs_take_repeat;
+  wire rrs_take_risk;
+  wire [TKN_TAGS-1:0] rrs_rsp_taken;
+  wire rrs_risk_open;
+  wire rrs_rsp_pending;
+  wire [HOLD_W-1:0] rrs_hold_fill;
+  wire rrs_batch_full_next;
+  wire rrs_rsp_peek;
+  wire rrs_rsp_ready_next;
+
   // Tag lookup
   wire rrs_look_valid;
   wire [TKN_PAIR_W-1:0] rrs_look_pair;
@@ -229,6 +249,7 @@ module tkn_rrs_req (
 
   integer free_index;
   integer table_index;
+  integer risk_index;
 
   // Lowest free tag
   always @(*) begin
@@ -269,6 +290,7 @@ module tkn_rrs_req (
       rrs_issue_owner_idx = {CTX_W{1'b0}};
       rrs_issue_sense     = TKN_SENSE_SOFT;
       rrs_issue_op        = TKN_REQ_OP_READ;
+      rrs_issue_repeat    = 1'b0;
     end else if (rrs_issue_rec) begin
       rrs_issue_mask      = rec_mask;
       rrs_issue_die       = rec_die;
@@ -280,6 +302,7 @@ module tkn_rrs_req (
       rrs_issue_owner_idx = rec_ctx;
       rrs_issue_sense     = TKN_SENSE_HARD;
       rrs_issue_op        = TKN_REQ_OP_READ;
+      rrs_issue_repeat    = 1'b0;
     end else begin
       rrs_issue_mask      = base_program ? 8'hFF : base_mask;
       rrs_issue_die       = base_die;
@@ -291,6 +314,7 @@ module tkn_rrs_req (
       rrs_issue_owner_idx = base_owner_idx;
       rrs_issue_sense     = base_program ? TKN_SENSE_PROGRAM : TKN_SENSE_HARD;
       rrs_issue_op        = base_program ? TKN_REQ_OP_PROGRAM : TKN_REQ_OP_READ;
+      rrs_issue_repeat    = base_repeat;
     end
   end
 
@@ -336,7 +360,7 @@ module tkn_rrs_req (
   end
 
   // Response capture; processed one cycle later so that late delivery marks are seen
-  assign s_rsp_ready = rrs_rsp_open && !(rsp_valid_s1 && rsp_stall);
+  assign s_rsp_ready = rrs_rsp_ready_q && !(rsp_valid_s1 && rsp_stall);
   assign rrs_rsp_accept = s_rsp_valid && s_rsp_ready;
 
   // Look up the arriving tag, with the table writes of this cycle
@@ -349,6 +373,31 @@ module tkn_rrs_req (
   assign rrs_take_dlv = rrs_take_issue ? {TKN_MASK_W{1'b0}} :
       (rrs_tag_dlv[s_rsp_tag] | (rrs_take_mark ? (8'd1 << ing_rrs_dlv_cw) : {TKN_MASK_W{1'b0}}));
   assign rrs_take_marked = s_rsp_fail ? {TKN_MASK_W{1'b0}} : (rrs_take_mask & rrs_take_dlv);
+  assign rrs_take_repeat = rrs_take_issue ? rrs_issue_repeat : rrs_tag_repeat[s_rsp_tag];
+
+  // A repeat of a hard job's first read with a codeword not yet delivered
+  // intact may give a codeword up, so its response needs a batch queue entry
+  always @(*) begin
+    for (risk_index = 0; risk_index < TKN_TAGS; risk_index = risk_index + 1) begin
+      rrs_tag_risk[risk_index] = rrs_tag_valid[risk_index] && rrs_tag_repeat[risk_index] &&
+          (|(rrs_tag_mask[risk_index] & ~rrs_tag_dlv[risk_index]));
+    end
+  end
+
+  assign rrs_take_risk = rrs_take_repeat && (s_rsp_fail || (|(rrs_take_mask & ~rrs_take_dlv)));
+
+  // Hold the port while the batch queue is full and a response that may need
+  // it can come. s_rsp_ready comes from a flop, so it falls before the tag is
+  // seen. A response offered then is taken in its second cycle unless it may
+  // need the queue itself.
+  assign rrs_rsp_taken = (rrs_rsp_accept ? (TAG_ONE << s_rsp_tag) : {TKN_TAGS{1'b0}}) |
+      (rsp_valid_s1 ? (TAG_ONE << rsp_tag_s1) : {TKN_TAGS{1'b0}});
+  assign rrs_risk_open = |(rrs_tag_risk & ~rrs_rsp_taken);
+  assign rrs_rsp_pending = (rrs_rsp_accept && rrs_take_risk) || (rsp_valid_s1 && rsp_stall);
+  assign rrs_hold_fill = {1'b0, bat_fill_next} + {{TKN_BATCH_FILL_W{1'b0}}, rrs_rsp_pending};
+  assign rrs_batch_full_next = (rrs_hold_fill >= HOLD_FILL);
+  assign rrs_rsp_peek = s_rsp_valid && !rrs_rsp_accept && !rrs_take_risk;
+  assign rrs_rsp_ready_next = !rrs_batch_full_next || !rrs_risk_open || rrs_rsp_peek;
 
   // Marks of the held tag arriving in this cycle
   assign rrs_rsp_dlv_here = ing_rrs_dlv_valid && (ing_rrs_dlv_tag == rsp_tag_s1);
@@ -381,10 +430,10 @@ module tkn_rrs_req (
       rsp_mask_s1      <= {TKN_MASK_W{1'b0}};
       rsp_marked_s1    <= {TKN_MASK_W{1'b0}};
       rrs_read_fail    <= 1'b0;
-      rrs_rsp_open     <= 1'b0;
+      rrs_rsp_ready_q  <= 1'b0;
     end else begin
-      rrs_rsp_open  <= 1'b1;
-      rrs_read_fail <= rrs_rsp_accept && s_rsp_fail;
+      rrs_rsp_ready_q <= rrs_rsp_ready_next;
+      rrs_read_fail   <= rrs_rsp_accept && s_rsp_fail;
       if (!(rsp_valid_s1 && rsp_stall)) begin
         rsp_valid_s1 <= rrs_rsp_accept;
       end
@@ -409,7 +458,8 @@ module tkn_rrs_req (
   // Tag table
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rrs_tag_valid <= {TKN_TAGS{1'b0}};
+      rrs_tag_valid  <= {TKN_TAGS{1'b0}};
+      rrs_tag_repeat <= {TKN_TAGS{1'b0}};
       for (table_index = 0; table_index < TKN_TAGS; table_index = table_index + 1) begin
         rrs_tag_owner[table_index]     <= OWN_HARD;
         rrs_tag_owner_idx[table_index] <= {CTX_W{1'b0}};
@@ -426,6 +476,7 @@ module tkn_rrs_req (
       end
       if (rrs_issue) begin
         rrs_tag_valid[rrs_tag_free]     <= 1'b1;
+        rrs_tag_repeat[rrs_tag_free]    <= rrs_issue_repeat;
         rrs_tag_owner[rrs_tag_free]     <= rrs_issue_owner;
         rrs_tag_owner_idx[rrs_tag_free] <= rrs_issue_owner_idx;
         rrs_tag_job[rrs_tag_free]       <= rrs_issue_job;
