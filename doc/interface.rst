@@ -1002,20 +1002,31 @@ that can (an outcome that is written or erased, or the end of a soft
 sequence) is served within 64 cycles, not counting cycles in which the
 previous completion record of a page in recovery waits to be written. The
 response to a read of a page in recovery never waits for the sequencer: it is
-accepted in the cycle it is offered, unless a response of a job with policy
-``hard`` is held ahead of it. Events of different pages that arrive together
-are served in a free order.
+accepted in the cycle it is offered. It waits only behind a held response of
+a job with policy ``hard``, and for one cycle in the state of the batch queue
+described below. Events of different pages that arrive together are served
+in a free order.
 
-A response of a job with policy ``hard`` is held only when it ends the first
-step of a codeword without a decode (the codeword had its repeat and was
-again not delivered intact, or got a FAIL) while 8 earlier such responses,
-or soft-policy jobs admitted with ``TKN_SOFT=0``, still have records waiting
-to be taken for the completion ring. A response whose codewords were all
-delivered is never held. While one is held, ``s_rsp_ready`` stays low, at
-most until 32 further records of read and write jobs have been written to
-the completion ring, besides any records of invalid descriptors, so the wait
-depends only on the completion ring's writes. A halted completion ring holds
-it until the ring is resumed.
+A response of a job with policy ``hard`` is held when it ends the first step
+of a codeword without a decode (the codeword had its repeat and was again not
+delivered intact, or got a FAIL) while 8 earlier such responses, or
+soft-policy jobs admitted with ``TKN_SOFT=0``, still have records waiting to
+be taken for the completion ring. The block keeps these 8 in its batch
+queue. While a response is held, ``s_rsp_ready`` stays low, at most until 32
+further records of read and write jobs have been written to the completion
+ring, besides any records of invalid descriptors, so the wait depends only on
+the completion ring's writes. A halted completion ring holds it until the
+ring is resumed.
+
+The block sets ``s_rsp_ready`` one cycle ahead, before it sees the tag of the
+response it takes. While the batch queue is full and a repeat of a ``hard``
+job's first read is outstanding with a codeword not yet delivered intact,
+``s_rsp_ready`` is therefore low. A response offered in that state waits one
+cycle and is accepted in its second cycle, unless it is held as above. A
+response whose codewords were all delivered is never held longer than that
+cycle. A codeword counts as delivered intact from the cycle after its last
+beat is accepted. A response must stay on the port unchanged until it is
+accepted.
 
 Soft decoding
 -------------
