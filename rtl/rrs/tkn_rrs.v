@@ -341,6 +341,7 @@ module tkn_rrs (
   wire [TKN_MASK_W-1:0] rrs_rsp_dlv_s1;
   wire [TKN_MASK_W-1:0] rrs_rsp_marked_s1;
   wire [TKN_JOB_W-1:0] rrs_rsp_job_next;
+  wire [TKN_BATCH_FILL_W-1:0] rrs_bat_fill_next;
   wire rrs_req_busy;
   wire rrs_hard_busy;
 
@@ -447,6 +448,7 @@ module tkn_rrs (
       .rsp_marked_s1  (rrs_rsp_marked_s1),
       .rsp_job_next   (rrs_rsp_job_next),
       .rsp_stall      (rrs_hard_stall),
+      .bat_fill_next  (rrs_bat_fill_next),
       .rep_valid      (rrs_rep_valid),
       .rep_ready      (rrs_rep_ready),
       .rep_job        (rrs_rep_job),
@@ -542,6 +544,7 @@ module tkn_rrs (
       .base_program     (rrs_base_program),
       .base_owner       (rrs_base_owner),
       .base_owner_idx   (rrs_base_owner_idx),
+      .base_repeat      (rrs_rep_valid),
       .base_job         (rrs_base_job),
       .base_mask        (rrs_base_mask),
       .base_die         (jt_rrs_die),
@@ -565,6 +568,7 @@ module tkn_rrs (
       .s_rsp_fail       (s_rsp_fail),
       .rsp_valid_s1     (rrs_rsp_valid_s1),
       .rsp_stall        (rrs_rsp_stall),
+      .bat_fill_next    (rrs_bat_fill_next),
       .rsp_tag_s1       (rrs_rsp_tag_s1),
       .rsp_owner_s1     (rrs_rsp_owner_s1),
       .rsp_owner_idx_s1 (rrs_rsp_owner_idx_s1),
