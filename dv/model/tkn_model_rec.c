@@ -15,12 +15,15 @@
  * the specification, one outcome each. Only timing is left open: the cycle in
  * which a setting, a tracking sweep or a table change is seen by a request. A
  * page keeps every state that those windows allow, and each request of the
- * design keeps only the states that could have issued it. A hard read at a
- * retry entry has no such window: it uses the table in effect in the cycle it
- * is sent. A repeat after a FAIL sends the set of the read it repeats.
+ * design keeps only the states that could have issued it. A retry-table
+ * commit is taken between two table operations, at most the specification's
+ * bound after its write, so a retry scan reads one table generation: any
+ * generation taken by the time its request is offered and not before the
+ * event that started it. A repeat after a FAIL sends the set of the read it
+ * repeats.
  */
 
-#define REC_MAX_STATES  32
+#define REC_MAX_STATES  64
 #define REC_MAX_ALTS    256
 #define REC_MAX_TRIED   40
 #define REC_LEVELS      7
@@ -31,6 +34,9 @@
 #define REC_CODE_PROBE  REC_CODE_LEARNED
 #define REC_LARGE       0x7FFFFFFF
 #define REC_COMMITS     64
+
+/* Cycles around a commit's take in which its tracking sweep or drop is left open */
+#define REC_TAKE_SLACK  2
 
 /* Cycles in which an earlier table value or a running sweep may still be seen */
 #define REC_TABLE_WINDOW 32
@@ -76,7 +82,7 @@ typedef struct {
     int code;
     int probe;
     int retry;
-    long long read_at;
+    int par_mask;
     uint32_t read_levels;
     int have[REC_CWS];
     int weight[REC_CWS];
@@ -113,8 +119,9 @@ typedef struct {
     int ntried;
     rec_tried_t tried[REC_MAX_TRIED];
 
-    /* Retry walk */
+    /* Retry walk, and the table generation of the scan being made */
     int retry_next;
+    int gen_now;
 
     /* Valley search */
     int valley_ran;
@@ -214,16 +221,24 @@ static struct {
     int age_period;
     long long age_since;
 
-    /* Retry tables after each commit, by commit number, with the stamp of each commit */
+    /*
+     * Retry tables by generation, one per commit taken, with the cycles in
+     * which the take may have happened, and the tracking entries as they were
+     * before the latest commit's sweep
+     */
     int stamped;
     long long stamp;
-    long long commits;
-    long long commit_stamp[REC_COMMITS];
+    long long gens;
+    long long take_lo[REC_COMMITS];
+    long long take_hi[REC_COMMITS];
+    int take_known[REC_COMMITS];
     uint64_t tables[REC_COMMITS][16];
+    uint64_t rlt_pre[RLT_ENTRIES];
     char msg[4096];
 } rec;
 
 static rec_alt_t alt_buf[REC_MAX_ALTS];
+static long long take_latest(void);
 static int alt_count;
 
 static void rec_msg(const char *fmt, ...)
@@ -300,7 +315,10 @@ static int ver_values(const rec_ver_t *ver, uint64_t *out)
     return 1;
 }
 
-static int code_values(int die, int code, uint64_t *out)
+static int entry_values(int entry, long long from, long long to, uint64_t *out, long long *gens);
+
+/* Values of an offset code expanded by an operation between the cycles from and rec.since */
+static int code_values(int die, int code, long long from, uint64_t *out)
 {
     if (code == REC_CODE_DEFAULT) {
         out[0] = 0;
@@ -320,7 +338,7 @@ static int code_values(int die, int code, uint64_t *out)
         }
         return n;
     }
-    return ver_values(&rec.retry[code & 15], out);
+    return entry_values(code & 15, from, rec.since, out, NULL);
 }
 
 static void ver_write(rec_ver_t *ver, uint64_t value)
@@ -339,69 +357,92 @@ void tkn_rec_stamp(long long stamp)
     rec.stamped = 1;
 }
 
-static long long rec_when(void)
+/* Retry table of one generation */
+static uint64_t table_entry(long long gen, int entry)
 {
-    return rec.stamped ? rec.stamp : rec.now;
+    return rec.tables[gen % REC_COMMITS][entry & 15] & 0x00FFFFFFFFFFFFFFull;
 }
 
 /*
- * Commits in effect at a time. A commit is stamped one cycle after the end of
- * its access phase, so a request first offered in that cycle or the one
- * before still reads the table before it.
+ * Generations a table operation may have read when it ran between the cycles
+ * from and to: every commit surely taken before from, up to every commit that
+ * may have been taken by to
  */
-static long long commits_before(long long when)
+static void gen_range(long long from, long long to, long long *lo, long long *hi)
 {
-    long long n = rec.commits;
+    long long n = rec.gens;
+    long long oldest = rec.gens - REC_COMMITS + 2;
 
-    while (n > 0 && n > rec.commits - REC_COMMITS + 1 &&
-           rec.commit_stamp[n % REC_COMMITS] >= when)
-        n--;
+    if (oldest < 0)
+        oldest = 0;
+    *hi = n;
+    while (*hi > oldest && rec.take_lo[*hi % REC_COMMITS] > to)
+        (*hi)--;
+    *lo = *hi;
+    while (*lo > oldest && rec.take_hi[*lo % REC_COMMITS] + REC_TAKE_SLACK >= from)
+        (*lo)--;
+}
+
+/* Distinct values of a retry entry over the generations an operation may read */
+static int entry_values(int entry, long long from, long long to, uint64_t *out, long long *gens)
+{
+    long long lo;
+    long long hi;
+    int n = 0;
+
+    gen_range(from, to, &lo, &hi);
+    for (long long g = hi; g >= lo && n < 8; g--) {
+        uint64_t value = table_entry(g, entry);
+        int dup = 0;
+        for (int i = 0; i < n; i++)
+            dup |= out[i] == value;
+        if (!dup) {
+            if (gens)
+                gens[n] = g;
+            out[n++] = value;
+        }
+    }
     return n;
 }
 
-static uint64_t table_entry(long long commit, int entry)
-{
-    return rec.tables[commit % REC_COMMITS][entry & 15];
-}
-
-/* Retry entry as a request sent now reads it */
-static uint64_t retry_now(int entry)
-{
-    return table_entry(commits_before(rec_when()), entry);
-}
-
-/* Values of an offset code for a hard read sent now */
-static int read_values(int die, int code, uint64_t *out)
-{
-    if (code >= 0 && code < 16) {
-        out[0] = retry_now(code);
-        return 1;
-    }
-    return code_values(die, code, out);
-}
-
 /*
- * A tried set of a retry read stands for its entry in the active table after
- * an even number of later commits, and in the table of before the latest
- * commit after an odd number. Over none or one commit that is the set it read.
+ * A tried set of a retry read stands, for a scan of generation gen, for its
+ * entry in that generation's table after an even number of later commits,
+ * and in the table before it after an odd number. Over none or one commit that
+ * is the set it read, and only the parity of its own generation matters. Where
+ * that parity is open, par_mask holds bit 0 for even and bit 1 for odd.
  */
-static uint64_t tried_full(const rec_tried_t *t)
+static uint64_t tried_full_par(const rec_tried_t *t, long long gen, int par)
 {
-    long long active;
-    long long followed;
+    long long use = gen;
 
     if (!t->retry)
         return t->full;
-    active = commits_before(rec_when());
-    followed = active - commits_before(t->read_at);
-    return table_entry((followed & 1) ? active - 1 : active, t->code) & 0x00FFFFFFFFFFFFFFull;
+    if (((gen ^ par) & 1) && gen > 0)
+        use = gen - 1;
+    return table_entry(use, t->code);
 }
 
-static uint64_t tried_offsets(int ptype, const rec_tried_t *t)
+static uint64_t tried_offsets_par(int ptype, const rec_tried_t *t, long long gen, int par)
 {
     if (!t->retry)
         return t->offsets;
-    return off_mask(tried_full(t), t->read_levels, ptype);
+    return off_mask(tried_full_par(t, gen, par), t->read_levels, ptype);
+}
+
+/* Parities of a tried set under which a scan of generation gen sees the given offsets */
+static int tried_match(int ptype, const rec_tried_t *t, long long gen, uint64_t offsets)
+{
+    int mask = 0;
+
+    if (t->probe)
+        return 0;
+    if (!t->retry)
+        return t->offsets == offsets ? 3 : 0;
+    for (int par = 0; par < 2; par++)
+        if (((t->par_mask >> par) & 1) && tried_offsets_par(ptype, t, gen, par) == offsets)
+            mask |= 1 << par;
+    return mask;
 }
 
 /* Note changes of the settings that a step or a soft sequence latches */
@@ -481,13 +522,20 @@ static int rlt_update_begin(int die, int row, int code, long long sent_lo, long 
 
     if (!rec.has_rlt)
         return 0;
-    if (code >= 0 && code < 16 && rec.commit_at > changed)
+    long long latest = changed;
+    long long margin = REC_TABLE_WINDOW;
+
+    /* A commit counts from its take, and the scan of the read may come well before its offer */
+    if (code >= 0 && code < 16 && rec.commit_at > changed) {
         changed = rec.commit_at;
+        latest = take_latest();
+        margin += TKN_REC_COMMIT_BOUND;
+    }
     if (changed > sent + REC_TABLE_WINDOW)
         return 0;
     if (rec.rlt_pending[index] == 0)
         rec.rlt_before[index] = rec.rlt[index];
-    if (changed >= sent_lo - REC_TABLE_WINDOW) {
+    if (latest >= sent_lo - margin) {
         rec.rlt[index] |= RLT_YOUNG(code);
         rec.rlt_hist[index] |= rec.rlt[index];
         return 0;
@@ -518,6 +566,10 @@ static int rlt_lookup_more(int die, int row, uint64_t more, int *out)
     int index = rlt_index(die, row);
     uint64_t p = (rec.rlt_met[index] ? rec.rlt_before[index] : rec.rlt[index]) | more;
     int n = 0;
+
+    /* Before the latest commit is taken its sweep has not started */
+    if (rec.gens > 0 && rec.since >= rec.commit_at && rec.since <= take_latest() + REC_TAKE_SLACK)
+        p |= rec.rlt_pre[index];
 
     if (rec.age_period > 0)
         p |= rlt_age_of(p) | rlt_age_of(rlt_age_of(p));
@@ -571,20 +623,72 @@ void tkn_rec_rlt_period(int period)
     rec.age_since = rec.now;
 }
 
+/*
+ * A retry-table commit was written. It is pending until the sequencer takes
+ * it, at most the bound after the write. A second write while the first is
+ * pending merges with it: the shadow cannot change while a commit is pending,
+ * so a write with the same content as a commit that may still be pending is
+ * taken as merged, and one with new content shows that the commit before was
+ * taken.
+ */
 void tkn_rec_retry_commit(void)
 {
+    long long n = rec.gens;
+    uint64_t table[16];
+    int same = 1;
     int maybe = rec.now - rec.sweep_at < REC_SWEEP_WINDOW;
 
     rec.commit_at = rec.now;
-    rec.commits++;
-    rec.commit_stamp[rec.commits % REC_COMMITS] = rec_when();
     for (int e = 0; e < 16; e++) {
-        rec.tables[rec.commits % REC_COMMITS][e] = retry_active(e);
-        ver_write(&rec.retry[e], retry_active(e));
+        table[e] = retry_active(e);
+        same &= (table[e] & 0x00FFFFFFFFFFFFFFull) == table_entry(n, e);
     }
+    if (n > 0 && !rec.take_known[n % REC_COMMITS] && rec.take_hi[n % REC_COMMITS] >= rec.now) {
+        if (same)
+            return;
+        rec.take_hi[n % REC_COMMITS] = rec.now;
+    }
+    n = ++rec.gens;
+    rec.take_lo[n % REC_COMMITS] = rec.now;
+    rec.take_hi[n % REC_COMMITS] = rec.now + TKN_REC_COMMIT_BOUND + REC_TAKE_SLACK;
+    rec.take_known[n % REC_COMMITS] = 0;
+    for (int e = 0; e < 16; e++) {
+        rec.tables[n % REC_COMMITS][e] = table[e];
+        ver_write(&rec.retry[e], table[e]);
+    }
+
+    /* The sweep starts at the take, so a lookup before it may still find the old entry */
+    memcpy(rec.rlt_pre, rec.rlt, sizeof rec.rlt_pre);
     for (int i = 0; i < RLT_ENTRIES; i++)
         rlt_sweep(i, rlt_commit_of, maybe);
     rec.sweep_at = rec.now;
+}
+
+/* The testbench saw the latest commit taken between the cycles lo and hi */
+void tkn_rec_retry_taken(long long lo, long long hi)
+{
+    long long n = rec.gens % REC_COMMITS;
+
+    if (rec.gens == 0)
+        return;
+    if (lo > rec.take_lo[n])
+        rec.take_lo[n] = lo;
+    if (hi < rec.take_hi[n])
+        rec.take_hi[n] = hi;
+    if (rec.take_lo[n] > rec.take_hi[n])
+        rec_msg("commit reported taken outside its window; ");
+    rec.take_known[n] = 1;
+}
+
+int tkn_rec_commit_bound(void)
+{
+    return TKN_REC_COMMIT_BOUND;
+}
+
+/* Latest cycle in which the latest commit may have been taken */
+static long long take_latest(void)
+{
+    return rec.gens > 0 ? rec.take_hi[rec.gens % REC_COMMITS] : -(1ll << 40);
 }
 
 /* A lookup was taken in the same cycle as the pending update of its entry */
@@ -665,7 +769,9 @@ void tkn_rec_reset(int has_soft, int has_rlt)
         rec.retry[e].at = -(1ll << 40);
         rec.tables[0][e] = rec.retry[e].cur;
     }
-    rec.commit_stamp[0] = -(1ll << 40);
+    rec.take_lo[0] = -(1ll << 40);
+    rec.take_hi[0] = -(1ll << 40);
+    rec.take_known[0] = 1;
     for (int d = 0; d < 8; d++) {
         rec.learned[d].at = -(1ll << 40);
         rec.learned_full[d].at = -(1ll << 40);
@@ -764,12 +870,51 @@ static int hard_room(const rec_state_t *s, int mask)
     return out;
 }
 
-static int tried_find(const rec_page_t *page, const rec_state_t *s, uint64_t offsets)
+/* Tried set that surely equals the given offsets in a scan of generation gen */
+static int tried_find(const rec_page_t *page, const rec_state_t *s, long long gen, uint64_t offsets)
 {
-    for (int t = 0; t < s->ntried; t++)
-        if (!s->tried[t].probe && tried_offsets(page->ptype, &s->tried[t]) == offsets)
+    for (int t = 0; t < s->ntried; t++) {
+        int match = tried_match(page->ptype, &s->tried[t], gen, offsets);
+        if (match && match == (s->tried[t].retry ? s->tried[t].par_mask : 3))
             return t;
+    }
     return -1;
+}
+
+/*
+ * Compare a retry entry with the tried sets in a scan of generation gen: 1
+ * when tried, 0 when untried. Where the answer rests on the open parity of
+ * some tried set, the state is split and each part keeps the parities that
+ * give its answer; the other part goes to *other with its answer returned in
+ * *other_answer (-1 when there is none).
+ */
+static int tried_split(const rec_page_t *page, rec_state_t *s, long long gen, uint64_t offsets,
+                       rec_state_t *other, int *other_answer)
+{
+    *other_answer = -1;
+    for (int t = 0; t < s->ntried; t++) {
+        rec_tried_t *tried = &s->tried[t];
+        int match = tried_match(page->ptype, tried, gen, offsets);
+        int all = tried->retry ? tried->par_mask : 3;
+        if (!match)
+            continue;
+        if (match == all)
+            return 1;
+
+        /* Split: this part takes the parities that match, the other the rest */
+        memcpy(other, s, sizeof *s);
+        other->tried[t].par_mask = all & ~match;
+        tried->par_mask = match;
+        {
+            static rec_state_t deeper;
+            int deeper_answer;
+            *other_answer = tried_split(page, other, gen, offsets, &deeper, &deeper_answer);
+            if (deeper_answer >= 0)
+                rec_msg("retry scan split on more than one open parity; ");
+        }
+        return 1;
+    }
+    return 0;
 }
 
 static void push_alt(const rec_state_t *s, int end, int sense, int mask, uint64_t offsets)
@@ -821,7 +966,7 @@ static int emit_hard(const rec_page_t *page, const rec_state_t *s, int kind, int
     }
     /* Probes are kept apart from the tried sets, so that no walk or base uses them */
     if (!s->repeat && (kind == K_FIRST || kind == K_TRACK || kind == K_RETRY || kind == K_PROBE)) {
-        int index = kind == K_PROBE ? -1 : tried_find(page, &t, t.offsets);
+        int index = kind == K_PROBE ? -1 : tried_find(page, &t, t.gen_now, t.offsets);
         if (index < 0 && t.ntried < REC_MAX_TRIED) {
             index = t.ntried++;
             memset(&t.tried[index], 0, sizeof t.tried[index]);
@@ -830,7 +975,7 @@ static int emit_hard(const rec_page_t *page, const rec_state_t *s, int kind, int
             t.tried[index].code = code;
             t.tried[index].probe = kind == K_PROBE;
             t.tried[index].retry = kind == K_RETRY;
-            t.tried[index].read_at = rec_when();
+            t.tried[index].par_mask = 1 << (t.gen_now & 1);
             t.tried[index].read_levels = s->levels;
         }
         t.cur_tried = index;
@@ -1045,6 +1190,41 @@ static void soft_at(const rec_page_t *page, const rec_state_t *s, int c, uint64_
     emit_soft(page, &t, c);
 }
 
+/* Scan the walk's entries on one generation and emit the read it picks, splitting on open parities */
+static void retry_scan(const rec_page_t *page, rec_state_t *s, int retry_max)
+{
+    int entry;
+
+    for (entry = s->retry_next; entry < retry_max && entry < 16; entry++) {
+        rec_state_t *other = (rec_state_t *)malloc(sizeof *other);
+        int other_answer;
+        int tried;
+        if (!other)
+            abort();
+        tried = tried_split(page, s, s->gen_now,
+                            off_mask(table_entry(s->gen_now, entry), s->levels, page->ptype),
+                            other, &other_answer);
+        if (other_answer >= 0) {
+            other->retry_next = other_answer ? entry + 1 : entry;
+            retry_scan(page, other, retry_max);
+        }
+        free(other);
+        if (!tried)
+            break;
+    }
+    if (entry >= retry_max || entry >= 16) {
+        s->retry_next = entry;
+        s->step = S_VALLEY;
+        gen(page, s);
+        return;
+    }
+    s->retry_next = entry + 1;
+    if (!emit_hard(page, s, K_RETRY, entry, table_entry(s->gen_now, entry), phase_mask(s, CW_FAILING))) {
+        s->step = S_VALLEY;
+        gen(page, s);
+    }
+}
+
 /* Walk the ladder from a state with no open read and emit every possible next request */
 static void gen(const rec_page_t *page, const rec_state_t *in)
 {
@@ -1103,8 +1283,8 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                     gen(page, &t);
                 }
                 if (codes[i] < RLT_CODES) {
-                    uint64_t values[4];
-                    int nv = read_values(page->die, codes[i], values);
+                    uint64_t values[8];
+                    int nv = code_values(page->die, codes[i], s->event_at, values);
                     for (int v = 0; v < nv; v++) {
                         if (!emit_hard(page, s, K_TRACK, codes[i], values[v], phase_mask(s, CW_FAILING))) {
                             static rec_state_t t;
@@ -1120,37 +1300,34 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
         }
 
         case S_RETRY: {
-            int entry = s->retry_next;
             int retry_max;
-            static rec_state_t t;
-            uint64_t value;
+            int first;
+            long long lo;
+            long long hi;
             if (s->latch_for != LATCH_RETRY) {
                 latch_step(page, s, LATCH_RETRY);
                 goto out;
             }
             retry_max = (int)(s->split & TKN_RR_SPLIT_RETRY_MAX_MASK);
-            if (entry >= retry_max || entry >= 16) {
+            if (s->retry_next >= retry_max || s->retry_next >= 16) {
                 s->step = S_VALLEY;
                 continue;
             }
             /* Stop the walk early to keep room for valley search */
-            {
-                int first = lowest_failing(s);
-                if (first >= 0 &&
-                    TKN_REC_HARD_CAP - s->cw[first].hard - 1 < valley_need(page, s->split, s->levels)) {
-                    s->step = S_VALLEY;
-                    continue;
-                }
+            first = lowest_failing(s);
+            if (first >= 0 &&
+                TKN_REC_HARD_CAP - s->cw[first].hard - 1 < valley_need(page, s->split, s->levels)) {
+                s->step = S_VALLEY;
+                continue;
             }
-            /* Skip or read the entry on the table that the read would be sent with */
-            value = retry_now(entry);
-            memcpy(&t, s, sizeof t);
-            t.retry_next = entry + 1;
-            if (tried_find(page, &t, off_mask(value, s->levels, page->ptype)) >= 0) {
-                gen(page, &t);
-            } else if (!emit_hard(page, &t, K_RETRY, entry, value, phase_mask(s, CW_FAILING))) {
-                t.step = S_VALLEY;
-                gen(page, &t);
+
+            /* One scan reads one table generation, from the entry after the walk's last read */
+            gen_range(s->event_at, rec.since, &lo, &hi);
+            for (long long g = lo; g <= hi; g++) {
+                static rec_state_t t;
+                memcpy(&t, s, sizeof t);
+                t.gen_now = (int)g;
+                retry_scan(page, &t, retry_max);
             }
             goto out;
         }
@@ -1185,19 +1362,41 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                 if ((levels >> l) & 1)
                     s->levels_of_page[s->nlev++] = l;
             s->lev_i = 0;
-            /* Take the earliest read that reached the pilot's lowest weight as the base */
+            /*
+             * Take the earliest read that reached the pilot's lowest weight as the
+             * base, expanded on the table generation of valley start
+             */
             for (int t = 0; t < s->ntried; t++) {
+                long long lo;
+                long long hi;
                 if (!s->tried[t].have[s->pilot] || s->tried[t].probe || s->tried[t].weight[s->pilot] != best)
                     continue;
-                s->base_tried = t;
-                s->base = tried_offsets(page->ptype, &s->tried[t]);
-                s->work = s->base;
-                s->base_full = tried_full(&s->tried[t]);
-                s->work_full = s->base_full;
-                s->step = S_PROBE;
-                if (s->nlev > 0)
-                    start_level(s);
-                break;
+                gen_range(s->event_at, rec.since, &lo, &hi);
+                if (!s->tried[t].retry)
+                    hi = lo;
+                for (long long g = hi; g >= lo; g--) {
+                    for (int par = 0; par < 2; par++) {
+                        static rec_state_t v;
+                        if (s->tried[t].retry && !((s->tried[t].par_mask >> par) & 1))
+                            continue;
+                        if (!s->tried[t].retry && par)
+                            continue;
+                        memcpy(&v, s, sizeof v);
+                        v.gen_now = (int)g;
+                        if (v.tried[t].retry)
+                            v.tried[t].par_mask = 1 << par;
+                        v.base_tried = t;
+                        v.base = tried_offsets_par(page->ptype, &s->tried[t], g, par);
+                        v.work = v.base;
+                        v.base_full = tried_full_par(&s->tried[t], g, par);
+                        v.work_full = v.base_full;
+                        v.step = S_PROBE;
+                        if (v.nlev > 0)
+                            start_level(&v);
+                        gen(page, &v);
+                    }
+                }
+                goto out;
             }
             continue;
         }
@@ -1313,8 +1512,8 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                         codes[n++] = RLT_CODES;
                     for (int i = 0; i < n; i++) {
                         int use = codes[i] == RLT_CODES ? REC_CODE_DEFAULT : codes[i];
-                        uint64_t values[4];
-                        int nv = code_values(page->die, use, values);
+                        uint64_t values[8];
+                        int nv = code_values(page->die, use, s->event_at, values);
                         for (int v = 0; v < nv; v++)
                             soft_at(page, s, c, values[v], use);
                     }
@@ -1325,10 +1524,11 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                     /* Without a best read of its own, take the pilot's, else the default levels */
                     if (centre < 0 && s->pilot >= 0)
                         centre = own_centre(s, s->pilot);
+                    /* The centre is the best read's set as it was read, whatever commits followed */
                     if (centre < 0)
                         soft_at(page, s, c, 0, REC_CODE_DEFAULT);
                     else
-                        soft_at(page, s, c, tried_offsets(page->ptype, &s->tried[centre]), s->tried[centre].code);
+                        soft_at(page, s, c, s->tried[centre].offsets, s->tried[centre].code);
                 }
                 break;
             }
@@ -1433,6 +1633,36 @@ static void settle(rec_page_t *page)
     page->nstates = n;
 }
 
+/*
+ * Join states that differ only in the open parities of their tried sets, so
+ * that a walk whose scans could each have read one of two generations keeps
+ * one state per outcome rather than one per combination
+ */
+static int states_join(rec_state_t *set, int n)
+{
+    static rec_state_t probe;
+
+    for (int i = 0; i < n; i++)
+        set[i].gen_now = 0;
+    for (int i = 0; i < n; i++) {
+        for (int j = i + 1; j < n; j++) {
+            if (set[j].ntried != set[i].ntried)
+                continue;
+            memcpy(&probe, &set[j], sizeof probe);
+            for (int t = 0; t < probe.ntried; t++)
+                probe.tried[t].par_mask = set[i].tried[t].par_mask;
+            if (memcmp(&probe, &set[i], sizeof probe) != 0)
+                continue;
+            for (int t = 0; t < probe.ntried; t++)
+                set[i].tried[t].par_mask |= set[j].tried[t].par_mask;
+            memmove(&set[j], &set[j + 1], sizeof(rec_state_t) * (size_t)(n - j - 1));
+            n--;
+            j--;
+        }
+    }
+    return n;
+}
+
 static void describe_alt(const rec_alt_t *alt)
 {
     const char *kinds[] = {"first", "repeat", "tracking", "retry", "probe", "valley", "soft"};
@@ -1493,6 +1723,7 @@ int tkn_rec_request(int job, int tag, int sense, int mask, long long offsets,
         page->desync = 1;
         return 1;
     }
+    n = states_join(next, n);
     memcpy(page->states, next, sizeof(rec_state_t) * (size_t)n);
     page->nstates = n;
     if (looked)

@@ -13,6 +13,9 @@ extern "C" {
 #define TKN_REC_HARD_CAP 16
 #define TKN_REC_SOFT_CAP 7
 
+/* Most cycles from the end of a retry-table commit's access phase to its take */
+#define TKN_REC_COMMIT_BOUND 192
+
 /* Fields of an expected completion record (tkn_rec_record) */
 #define TKN_REC_F_STATUS   0
 #define TKN_REC_F_FLAGS    1
@@ -65,6 +68,8 @@ void tkn_rec_rlt_flush(int die);
 void tkn_rec_rlt_age(void);
 void tkn_rec_rlt_period(int period);
 void tkn_rec_retry_commit(void);
+void tkn_rec_retry_taken(long long lo, long long hi);
+int tkn_rec_commit_bound(void);
 void tkn_rec_rlt_met(int die, int row);
 int tkn_rec_rlt_state(int die, int row);
 long long tkn_rec_learned(int die);

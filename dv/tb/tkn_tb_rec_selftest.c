@@ -371,6 +371,258 @@ static void test_outcomes(void)
     tkn_model_set_reg((int)TKN_RR_SPLIT, (int)TKN_RR_SPLIT_RESET);
 }
 
+/* Hand-driven pages for the retry-table commit cases */
+static long long clock_now;
+
+static void at(long long cycle)
+{
+    clock_now = cycle;
+    tkn_rec_time(cycle);
+}
+
+/* Offsets of a page type's levels all at one value */
+static long long common_set(int value, int ptype)
+{
+    unsigned int levels = (unsigned int)tkn_model_get_reg((int)TKN_PAGE_LEVELS) >> (8 * ptype);
+    long long set = 0;
+
+    for (int l = 0; l < 7; l++)
+        if ((levels >> l) & 1)
+            set |= (long long)(unsigned char)value << (8 * l);
+    return set;
+}
+
+/* Write the shadow table, one common offset per entry, and commit it */
+static void commit_table(const int *values)
+{
+    for (int e = 0; e < 16; e++) {
+        unsigned int v = (unsigned char)values[e];
+        tkn_model_set_reg((int)TKN_RETRY_LO(e), (int)(v | v << 8 | v << 16 | v << 24));
+        tkn_model_set_reg((int)TKN_RETRY_HI(e), (int)(v | v << 8 | v << 16));
+    }
+    tkn_model_set_reg((int)TKN_TABLE_COMMIT, (int)TKN_TABLE_COMMIT_RETRY);
+    tkn_rec_retry_commit();
+}
+
+static int offer(int job, int sense, long long offsets)
+{
+    return tkn_rec_request(job, job & 31, sense, 1, offsets, clock_now) == 0;
+}
+
+/* Outcome and response of the open read of codeword 0: a failed decode of the given weight, or a FAIL */
+static int answer(int job, int weight, int fail, long long response_at)
+{
+    if (!fail) {
+        int info[8] = {TKN_MODEL_BF_FAIL, 0, 8, 0, 9000, weight, 0, 0};
+        tkn_rec_hard_outcome(job, job & 31, 0, info);
+    }
+    at(response_at);
+    return tkn_rec_response(job, job & 31, fail) >= 0;
+}
+
+/* One read offered at the cycle given and answered 1,000 cycles later */
+static int hand_read(int job, long long cycle, long long offsets, int weight, int fail)
+{
+    at(cycle);
+    if (!offer(job, 0, offsets))
+        return 0;
+    return answer(job, weight, fail, cycle + 1000);
+}
+
+/*
+ * A scan reads one generation: within the bound after a commit the walk may
+ * read either table, never a mix, and after it only the new one
+ */
+static void test_commit_window(void)
+{
+    int old_table[16];
+    int new_table[16];
+    int later_table[16];
+    long long x;
+    long long y;
+    long long z;
+    long long base = 100000;
+    int ok;
+
+    printf("retry scans on one table generation around a commit\n");
+    for (int e = 0; e < 16; e++)
+        old_table[e] = new_table[e] = later_table[e] = 30 + 2 * e;
+    old_table[0] = 0;
+    old_table[1] = 10;
+    old_table[2] = 20;
+    new_table[0] = 40;
+    new_table[1] = 0;
+    new_table[2] = 20;
+    later_table[0] = 50;
+    later_table[1] = 0;
+    later_table[2] = 20;
+    x = common_set(10, 0);
+    y = common_set(20, 0);
+    z = common_set(40, 0);
+    tkn_model_set_reg((int)TKN_RR_SPLIT, 0x00040208);
+    at(base);
+    commit_table(old_table);
+    tkn_rec_retry_taken(base + 1, base + 2);
+
+    /* Pages whose first read is answered before the next commit */
+    for (int job = 600; job < 606; job++) {
+        at(base + 1000);
+        tkn_rec_job(job, 7, 0x7F0000 + job, 0, 0x01, (int)TKN_POLICY_AUTO, 0);
+        check(hand_read(job, base + 1100, 0, 300, 0), "first read of a commit-window page");
+    }
+
+    /* Commit while their walks start, and requests offered within the bound */
+    at(base + 2110);
+    commit_table(new_table);
+    at(base + 2150);
+    check(offer(600, 0, x), "walk on the old table within the bound (entry 1)");
+    check(offer(601, 0, z), "walk on the new table within the bound (entry 0)");
+    ok = offer(602, 0, y);
+    check(!ok, "no scan that skips entry 0 on the old table and entry 1 on the new");
+
+    /* A page whose walk starts past the bound reads the new table only */
+    tkn_rec_job(606, 7, 0x7F0606, 0, 0x01, (int)TKN_POLICY_AUTO, 0);
+    tkn_rec_job(607, 7, 0x7F0607, 0, 0x01, (int)TKN_POLICY_AUTO, 0);
+    at(base + 2200);
+    check(offer(606, 0, 0) && answer(606, 300, 0, base + 2110 + TKN_REC_COMMIT_BOUND + 40),
+          "first read answered after the bound");
+    at(base + 2210);
+    check(offer(607, 0, 0) && answer(607, 300, 0, base + 2110 + TKN_REC_COMMIT_BOUND + 40),
+          "first read answered after the bound");
+    at(clock_now + 50);
+    check(!offer(606, 0, x), "no read on the old table after the bound");
+    check(offer(607, 0, z), "the new table after the bound");
+
+    /* A take that the testbench saw narrows the window */
+    base = clock_now + 5000;
+    at(base);
+    for (int job = 608; job < 611; job++) {
+        tkn_rec_job(job, 7, 0x7F0000 + job, 0, 0x01, (int)TKN_POLICY_AUTO, 0);
+        check(offer(job, 0, 0), "first read before the reported take");
+    }
+    at(base + 1000);
+    commit_table(later_table);
+    tkn_rec_retry_taken(base + 1003, base + 1005);
+    check(answer(608, 300, 0, base + 1001), "first read answered before the take");
+    check(answer(609, 300, 0, base + 1020), "first read answered after the take");
+    check(answer(610, 300, 0, base + 1020), "first read answered after the take");
+    at(base + 1040);
+    check(offer(608, 0, z), "the table before the take for a walk that may have scanned before it");
+    check(!offer(609, 0, z), "no read on the table before a take seen before the walk started");
+    check(offer(610, 0, common_set(50, 0)), "the table of the reported take");
+    tkn_model_set_reg((int)TKN_RR_SPLIT, (int)TKN_RR_SPLIT_RESET);
+}
+
+/*
+ * A walk over two commits, each taken while a retry read is in flight: with
+ * the parity rule, entry 0 read before both stands for its entry in the active
+ * table, and entry 2 read before one for the set it read
+ */
+static void test_commit_parity(void)
+{
+    int a = -4, b = 10, c = 8, d = -12, e = 14;
+    int tables[3][16];
+    long long t;
+
+    printf("parity rule of a walk over two commits\n");
+    for (int k = 0; k < 3; k++)
+        for (int i = 0; i < 16; i++)
+            tables[k][i] = 40 + 2 * i;
+    tables[0][0] = a;
+    tables[1][0] = b;
+    tables[1][1] = a;
+    tables[1][2] = c;
+    memcpy(tables[2], tables[1], sizeof tables[2]);
+    tables[2][0] = d;
+    tables[2][2] = e;
+    tables[2][3] = d;
+    tables[2][4] = c;
+    tables[2][5] = a;
+    tables[2][6] = b;
+    tkn_model_set_reg((int)TKN_RR_SPLIT, 0x0004020C);
+    t = clock_now + 10000;
+    at(t);
+    commit_table(tables[0]);
+    tkn_rec_retry_taken(t + 1, t + 2);
+    tkn_rec_job(620, 4, 0x7E0000, 1, 0x01, (int)TKN_POLICY_AUTO, 0);
+    tkn_rec_job(621, 4, 0x7E0001, 1, 0x01, (int)TKN_POLICY_AUTO, 0);
+    for (int job = 620; job < 622; job++) {
+        check(hand_read(job, t + 1000, 0, 300, 0), "first read of the parity walk");
+        at(t + 3000);
+        check(offer(job, 0, common_set(a, 1)), "entry 0 before the commits");
+    }
+    at(t + 3500);
+    commit_table(tables[1]);
+    tkn_rec_retry_taken(t + 3501, t + 3503);
+    for (int job = 620; job < 622; job++) {
+        check(answer(job, 290, 0, t + 5000), "entry 0 answered");
+        at(t + 5100);
+        check(offer(job, 0, common_set(c, 1)), "entry 1 skipped as the set read at entry 0, entry 2 read");
+    }
+    at(t + 5500);
+    commit_table(tables[2]);
+    tkn_rec_retry_taken(t + 5501, t + 5503);
+    for (int job = 620; job < 622; job++)
+        check(answer(job, 280, 0, t + 7000), "entry 2 answered");
+    at(t + 7100);
+    check(!offer(621, 0, common_set(d, 1)), "entry 3 skipped: entry 0 after two commits stands for its active set");
+    check(offer(620, 0, common_set(a, 1)), "entry 4 skipped as the set read at entry 2, entry 5 read");
+    check(answer(620, 270, 0, t + 8000), "entry 5 answered");
+    at(t + 8100);
+    check(offer(620, 0, common_set(b, 1)), "entry 6 read after entry 5");
+    tkn_model_set_reg((int)TKN_RR_SPLIT, (int)TKN_RR_SPLIT_RESET);
+}
+
+/*
+ * A best read at retry entry 0, a walk that ends without room for valley
+ * search, and one, two or three commits of entry 0 before the first soft read:
+ * the soft sequence is centred on the set that was read
+ */
+static void test_commit_soft_centre(void)
+{
+    int table[16];
+    long long best;
+    long long t;
+
+    printf("soft centre after commits that follow the best read\n");
+    for (int i = 0; i < 16; i++)
+        table[i] = 40 + 2 * i;
+    table[0] = -6;
+    best = common_set(-6, 1);
+    tkn_model_set_reg((int)TKN_RR_SPLIT, 0x00040408);
+    for (int commits = 1; commits <= 3; commits++) {
+        int job = 630 + 2 * commits;
+        t = clock_now + 10000;
+        at(t);
+        commit_table(table);
+        tkn_rec_retry_taken(t + 1, t + 2);
+        tkn_rec_job(job, 3, 0x7D0000 + job, 1, 0x01, (int)TKN_POLICY_AUTO, 0);
+        tkn_rec_job(job + 1, 3, 0x7D0001 + job, 1, 0x01, (int)TKN_POLICY_AUTO, 0);
+        for (int p = job; p < job + 2; p++) {
+            check(hand_read(p, t + 100, 0, 300, 0), "first read");
+            check(hand_read(p, t + 2000, best, 100, 0), "best read at entry 0");
+            check(hand_read(p, t + 4000, common_set(table[1], 1), 200, 0), "entry 1");
+            check(hand_read(p, t + 6000, common_set(table[2], 1), 0, 1), "FAIL at entry 2");
+            check(hand_read(p, t + 8000, common_set(table[2], 1), 0, 1), "FAIL of its repeat");
+        }
+
+        /* Commits of a new entry 0 while the pages wait for the soft decoder */
+        for (int k = 0; k < commits; k++) {
+            table[0] = 20 + 6 * k + 2 * commits;
+            at(t + 10000 + 1000 * k);
+            commit_table(table);
+            tkn_rec_retry_taken(clock_now + 1, clock_now + 2);
+        }
+        at(t + 20000);
+        check(!offer(job + 1, 1, common_set(table[0], 1)), "no soft centre on entry 0 as committed later");
+        check(offer(job, 1, best), commits == 1 ? "soft centre on the best read after one commit" :
+              commits == 2 ? "soft centre on the best read after two commits" :
+              "soft centre on the best read after three commits");
+        table[0] = -6;
+    }
+    tkn_model_set_reg((int)TKN_RR_SPLIT, (int)TKN_RR_SPLIT_RESET);
+}
+
 /* One page through the whole ladder with its steps printed, for tuning tests */
 static void explore(int argc, char **argv)
 {
@@ -408,6 +660,9 @@ int main(int argc, char **argv)
     test_caps();
     test_latch();
     test_outcomes();
+    test_commit_window();
+    test_commit_parity();
+    test_commit_soft_centre();
     printf("%d passed, %d failed\n", checks - failures, failures);
     return failures != 0;
 }
