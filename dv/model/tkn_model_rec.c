@@ -161,6 +161,7 @@ typedef struct {
     int pairs;
     int desync;
     int in_recovery;
+    int failing_seen;
     int published;
     int released;
     rec_record_t final[REC_CWS];
@@ -932,6 +933,7 @@ static void push_alt(const rec_state_t *s, int end, int sense, int mask, uint64_
 }
 
 static void gen(const rec_page_t *page, const rec_state_t *in);
+static void note_failing(rec_page_t *page);
 
 /* Emit a hard read; returns 0 when no codeword has room */
 static int emit_hard(const rec_page_t *page, const rec_state_t *s, int kind, int code,
@@ -1850,6 +1852,7 @@ void tkn_rec_hard_outcome(int job, int tag, int cw, const int *info)
             }
         }
     }
+    note_failing(page);
 }
 
 void tkn_rec_soft_delivered(int job, int tag, int cw)
@@ -2003,6 +2006,7 @@ int tkn_rec_response(int job, int tag, int fail)
     memcpy(page->states, next, sizeof(rec_state_t) * (size_t)n);
     page->nstates = n;
     settle(page);
+    note_failing(page);
     if (page->released)
         return late_response(job, page);
     return result;
@@ -2174,6 +2178,29 @@ void tkn_rec_keep(int job, int cw, int status, int reads, int code)
     }
     if (n > 0)
         page->nstates = n;
+}
+
+/* Note that a page has a failing codeword, from which on it needs a recovery context */
+static void note_failing(rec_page_t *page)
+{
+    for (int i = 0; i < page->nstates && !page->failing_seen; i++)
+        for (int c = 0; c < REC_CWS; c++)
+            if (page->states[i].cw[c].phase == CW_FAILING)
+                page->failing_seen = 1;
+}
+
+/*
+ * A page holds a recovery context from the first failing codeword (every
+ * codeword of a soft policy) until its last record is written and its last
+ * read answered
+ */
+int tkn_rec_in_context(int job)
+{
+    rec_page_t *page = page_of(job);
+
+    if (!page)
+        return 0;
+    return page->policy != TKN_POLICY_AUTO || page->failing_seen || page->in_recovery;
 }
 
 int tkn_rec_in_recovery(int job)

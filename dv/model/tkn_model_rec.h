@@ -59,6 +59,7 @@ int tkn_rec_record(int job, int cw, int *fields);
 void tkn_rec_published(int job, int cw);
 void tkn_rec_keep(int job, int cw, int status, int reads, int code);
 int tkn_rec_in_recovery(int job);
+int tkn_rec_in_context(int job);
 int tkn_rec_step_of(int job, int cw);
 int tkn_rec_steps(int job);
 const char *tkn_rec_message(void);

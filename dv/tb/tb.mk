@@ -47,6 +47,7 @@ TB_TESTS_default += top_soft_edge_minimum top_soft_edge_back_to_back top_soft_ed
 TB_TESTS_default += top_regs_unmapped top_ring_config top_ring_min_size top_irq_rules top_clear_races
 TB_TESTS_default += top_recovery_mix_tables top_recovery_mix_ring
 TB_TESTS_default += top_rsp_dropped_update top_rsp_hold_marks top_rsp_hold_bound top_rsp_backpressure
+TB_TESTS_default += top_commit_soft_centre top_commit_storm top_commit_pending_write top_commit_dropped_track
 TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs
 TB_TESTS_soft0 += top_soft0_reset_first_cycle top_soft0_reset_ports
 TB_TESTS_soft0 += top_soft0_engine_queues_full
@@ -58,10 +59,9 @@ TB_TESTS_rlt0 += top_rlt0_engine_queues_full top_rlt0_engine_reset_queued
 TB_RUN_FLAGS ?=
 
 # Seeds per test: three for the random tests, four for the commit offsets of
-# top_commit_scan, two for the tables of top_commit_repeat and two for each
-# register and ring edge test
-# top_commit_scan, and two for the tables of top_commit_repeat and for each
-# response port test
+# top_commit_scan, and two for the tables of top_commit_repeat, for each
+# register and ring edge test, for each response port test and for the
+# commit storm, the pending shadow writes and the dropped tracking update
 TB_SEEDS_top_random := 11 12 13
 TB_SEEDS_top_recovery_random := 21 22 23
 TB_SEEDS_top_commit_scan := 31 32 33 34
@@ -80,6 +80,9 @@ TB_SEEDS_top_rsp_dropped_update := 51 52
 TB_SEEDS_top_rsp_hold_marks := 53 54
 TB_SEEDS_top_rsp_hold_bound := 55 56
 TB_SEEDS_top_rsp_backpressure := 57 58
+TB_SEEDS_top_commit_storm := 61 62
+TB_SEEDS_top_commit_pending_write := 63 64
+TB_SEEDS_top_commit_dropped_track := 65 66
 tb_seeds = $(or $(TB_SEEDS_$(1)),1)
 
 TOP_TESTS += $(foreach config,$(TB_CONFIGS),$(addprefix test-,$(TB_TESTS_$(config))))

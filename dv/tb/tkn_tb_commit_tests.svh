@@ -2,6 +2,9 @@
 
   class tb_commit_tests extends tb_engine_tests;
 
+    // Land value that stands for no commit
+    localparam int LAND_NONE_CYCLE = -1000;
+
     // Offsets drawn so far for the tables of one test
     int drawn[$];
 
@@ -28,6 +31,55 @@
     task commit_retry();
       reg_write("TKN_TABLE_COMMIT", tb_const("TKN_TABLE_COMMIT_RETRY"));
     endtask
+
+    // Commits polled to their take, how many a read saw pending, and the slowest take
+    int polled_commits;
+    int polled_pending;
+    int take_worst;
+
+    // Write a retry commit and read TABLE_COMMIT until bit 0 shows it taken. The take lies between
+    // the setup cycle of the last read that saw it pending and that of the first that did not, and
+    // the recovery model is told so. Returns the cycle in which the write's access phase ended and
+    // the cycles from then to the first read that saw the commit taken.
+    task commit_and_poll(output longint unsigned written, output int took);
+      bit [31:0] value;
+      longint unsigned pending_at;
+      longint unsigned setup_at;
+      int bound = tkn_rec_commit_bound();
+      commit_retry();
+      written = cycle;
+      pending_at = written;
+      do begin
+        setup_at = cycle;
+        reg_read("TKN_TABLE_COMMIT", value);
+        if (value[0]) pending_at = setup_at;
+      end while (value[0] && cycle <= written + longint'(bound) + 64);
+      took = int'(setup_at - written);
+      polled_commits++;
+      if (pending_at != written) polled_pending++;
+      if (took > take_worst) take_worst = took;
+      if (value[0]) tb_error($sformatf("retry commit still pending %0d cycles after its write", int'(cycle - written)));
+      else if (took > bound + 2)
+        tb_error($sformatf("retry commit taken %0d cycles after its write, the bound is %0d", took, bound));
+      tkn_rec_time(longint'(cycle));
+      tkn_rec_retry_taken(longint'(pending_at) - 2, longint'(setup_at) + 2);
+    endtask
+
+    // Read RLT_FLUSH until no sweep runs or waits
+    task wait_sweep(int timeout, output int waited);
+      bit [31:0] value;
+      waited = 0;
+      do begin
+        reg_read("TKN_RLT_FLUSH", value);
+        waited += 2;
+      end while (value[31] && waited < timeout);
+      if (value[31]) tb_error($sformatf("RLT_FLUSH still busy %0d cycles after the sweep began", waited));
+    endtask
+
+    function void report_takes();
+      tb_info($sformatf("%0d retry commits polled to their take, %0d seen pending by a read, slowest take seen %0d cycles after its write (bound %0d)",
+                        polled_commits, polled_pending, take_worst, tkn_rec_commit_bound()));
+    endfunction
 
     // Even offset from -60 to 60, not 0 and not drawn before
     function int draw_offset();
@@ -93,57 +145,79 @@
       new_table[pick_new] = moved;
     endfunction
 
-    // One page whose walk reads entry 0 and then compares a run of entries,
-    // with the commit landing the given number of cycles after the response of
-    // the read at entry 0 (none when negative). That response is held back
-    // until the read's outcome is long known, so it is the event that starts
-    // the comparisons. Returns the cycles from that response to the next read.
+    // One page whose walk reads entry 0 and then compares a run of entries, with the commit written
+    // the given number of cycles after the response of the read at entry 0 (before it when
+    // negative, none at LAND_NONE_CYCLE). That response is held back until the read's outcome is
+    // long known, so it is the event that starts the comparisons. A commit is taken only between
+    // two operations of the table unit, so the scan compares on one table throughout and is never
+    // restarted: it reads the new table only when the commit was taken before it began, and the
+    // read follows the response as soon as without a commit. Returns the cycles from that response
+    // to the next read.
     task scan_page(int old_table[16], int new_table[16], int pick_old, int pick_new, int ptype,
-                   int die, int land, output int delay, output bit took_new);
+                   int die, int land, int calibration, output int delay, output bit took_new);
       tb_job page;
       int taken;
-      int landed = -1;
+      int took = 0;
+      int landed = LAND_NONE_CYCLE;
+      int taken_at = LAND_NONE_CYCLE;
+      int allowance;
       longint unsigned anchor;
+      longint unsigned written;
       bit [55:0] set_old = common_set(old_table[pick_old], ptype);
       bit [55:0] set_new = common_set(new_table[pick_new], ptype);
       load_retry(old_table);
+      wait_cycles(tkn_rec_commit_bound() + 8);
       page = image_page(die, fresh_row(), ptype, 8'h01, POL_AUTO, 1.4e-2);
       serve_at(page, 0, set_old, noisy_image(page, 0, 5e-4));
       serve_at(page, 0, set_new, noisy_image(page, 0, 5e-4));
       env.chan.add_rsp_delay(die, page.row, ptype, 2, 3000);
       post(page);
       wait_requests(page, 2);
-      if (land >= 0) load_shadow(new_table);
+      if (land != LAND_NONE_CYCLE) load_shadow(new_table);
       taken = env.rsp_taken;
-      wait_response_taken(taken, 20000);
-      anchor = cycle;
+
+      // A commit while the read at entry 0 is in flight, with no scan of the page running
+      if (land != LAND_NONE_CYCLE && land < 0) begin
+        commit_and_poll(written, took);
+        wait_response_taken(taken, 20000);
+        anchor = cycle;
+        landed = int'(written) - int'(anchor);
+        taken_at = landed + took;
+      end else begin
+        wait_response_taken(taken, 20000);
+        anchor = cycle;
+      end
 
       // Land the commit: its access phase ends land cycles after the response
-      if (land >= 0) begin
+      if (land != LAND_NONE_CYCLE && land >= 0) begin
         if (land > 2) wait_cycles(land - 2);
-        commit_retry();
-        landed = int'(cycle - anchor);
+        commit_and_poll(written, took);
+        landed = int'(written - anchor);
+        taken_at = landed + took;
       end
       wait_done();
 
       delay = page.req_cycle.size() > 2 ? int'(page.req_cycle[2] - anchor) : -1;
       took_new = page.req_offsets.size() > 2 && page.req_offsets[2] == set_new;
-      tb_info($sformatf("job %0d: commit %0d cycles after the response, read at entry %0d sent after %0d cycles (%s table)",
-                        page.id, landed, took_new ? pick_new : pick_old, delay,
-                        took_new ? "new" : "old"));
+      tb_info($sformatf("job %0d: commit written %0d and seen taken %0d cycles after the response, read at entry %0d sent after %0d cycles (%s table)",
+                        page.id, landed, taken_at, took_new ? pick_new : pick_old, delay, took_new ? "new" : "old"));
       require(page.req_offsets.size() == 3 && page.req_offsets[1] == common_set(old_table[0], ptype),
               "first read, entry 0 and one more retry read");
       if (page.req_offsets.size() > 2 && page.req_offsets[2] != set_old && page.req_offsets[2] != set_new)
         tb_error($sformatf("job %0d: retry read at 0x%014h, neither entry %0d of the old table nor entry %0d of the new",
                            page.id, page.req_offsets[2], pick_old, pick_new));
       if (repeated_sets(page) != 0) tb_error($sformatf("job %0d: the walk read a tried set again", page.id));
-      // The sequencer sees the commit a cycle after its access phase, and the
-      // cycle counts here are known to one cycle; the model times it exactly
-      if (land >= 0 && delay >= landed + 3 && !took_new)
-        tb_error($sformatf("job %0d: read sent %0d cycles after the commit on the old table", page.id, delay - landed));
-      if (land >= 0 && delay >= 0 && delay < landed && took_new)
+      if (land == LAND_NONE_CYCLE && took_new) tb_error($sformatf("job %0d: new table read without a commit", page.id));
+      if (land != LAND_NONE_CYCLE && delay >= 0 && delay < landed && took_new)
         tb_error($sformatf("job %0d: read sent before the commit on the new table", page.id));
-      if (land < 0 && took_new) tb_error($sformatf("job %0d: new table read without a commit", page.id));
+      if (land != LAND_NONE_CYCLE && land < 0 && !took_new)
+        tb_error($sformatf("job %0d: the commit was taken before the response, and the scan read the old table", page.id));
+
+      // No restart: the comparisons take as long as without a commit, plus one take
+      allowance = 8 + (pick_new > pick_old ? 4 * (pick_new - pick_old) : 0);
+      if (calibration > 0 && delay > calibration + allowance)
+        tb_error($sformatf("job %0d: read sent %0d cycles after the response, %0d without a commit; the scan was restarted or held",
+                           page.id, delay, calibration));
       require(page.cw[0].last_status == ST_RECOVERED, "the page recovered at the read after the comparisons");
     endtask
 
@@ -171,33 +245,39 @@
                         ptype, old_table, pick_old, new_table, pick_new));
 
       tb_info("a page without a commit, to measure the comparisons");
-      scan_page(old_table, new_table, pick_old, pick_new, ptype, 0, -1, calibration, took_new);
+      scan_page(old_table, new_table, pick_old, pick_new, ptype, 0, LAND_NONE_CYCLE, 0, calibration, took_new);
       require(calibration > 0, "the read after the comparisons was sent");
 
-      // Offsets around the send of that read, then drawn up to it and on to 136 cycles
-      for (int d = calibration - 2; d <= calibration + 2; d++) if (d >= 2) lands.push_back(d);
-      for (int i = 0; i < 12; i++) lands.push_back(env.rng.range(2, calibration + 8));
+      // Before the response, around the send of that read, then drawn up to it and on to 136 cycles
+      lands.push_back(-env.rng.range(200, 1000));
+      lands.push_back(-env.rng.range(20, 150));
+      for (int d = calibration - 2; d <= calibration + 2; d++) if (d >= 0) lands.push_back(d);
+      for (int i = 0; i < 12; i++) lands.push_back(env.rng.range(0, calibration + 8));
       late = calibration + 9 > 136 ? calibration + 40 : 136;
       for (int i = 0; i < 4; i++) lands.push_back(env.rng.range(calibration + 9, late));
       foreach (lands[i]) begin
         tb_info($sformatf("page %0d of %0d: commit %0d cycles after the response", i + 1, lands.size(), lands[i]));
-        scan_page(old_table, new_table, pick_old, pick_new, ptype, (i + 1) % 8, lands[i], delay, took_new);
+        scan_page(old_table, new_table, pick_old, pick_new, ptype, (i + 1) % 8, lands[i], calibration, delay, took_new);
         if (took_new) new_reads++;
         else old_reads++;
       end
       finish_checks();
       report_recovery();
+      report_takes();
       tb_info($sformatf("%0d reads on the new table, %0d on the old; without a commit the read followed the response by %0d cycles",
                         new_reads, old_reads, calibration));
-      require(new_reads > 0 && old_reads > 0, "commits landed both before and after the read was sent");
+      require(new_reads > 0 && old_reads > 0, "commits landed both before and after the scan began");
       engine_defaults();
     endtask
 
-    // One page whose walk spans two or three commits, each landing while a
-    // read is in flight. With A to G the common offsets below, the parity rule
-    // gives the walk the reads 0, A, C, A, B (two commits) and 0, A, C, A, C, E
-    // (three commits); the page recovers at the last one.
-    task parity_page(int commits, int die, int ptype);
+    // One page whose walk spans two or three commits, each landing while a read is in flight, so
+    // that no scan of the page runs and each is taken at once. With A to G the common offsets
+    // below, the parity rule gives the walk the reads 0, A, C, A, B (two commits) and 0, A, C, A,
+    // C, E (three commits); the page recovers at the last one. With scan_late set, the second
+    // commit is written just after the response of the read at entry 2 instead, while the next
+    // scan may be running: that scan then reads either table, and only on the table before does
+    // it read entry 3 (offset 46) ahead of 0, A, C, A, B.
+    task parity_page(int commits, int die, int ptype, bit scan_late = 0);
       int a = -4;
       int b = 10;
       int c = 8;
@@ -207,6 +287,10 @@
       int g = 22;
       int tables[4][16];
       int expected[$];
+      int other[$];
+      bit [55:0] seen[$];
+      bit match_expected;
+      bit match_other;
       tb_job page;
       for (int t = 0; t < 4; t++) for (int i = 0; i < 16; i++) tables[t][i] = 40 + 2 * i;
 
@@ -236,33 +320,50 @@
       tables[3][10] = e;
       if (commits == 2) expected = '{0, a, c, a, b};
       else expected = '{0, a, c, a, c, e};
+      other = '{0, a, c, 46, a, b};
 
-      tb_info($sformatf("a walk over %0d commits on die %0d, page type %0d", commits, die, ptype));
+      tb_info($sformatf("a walk over %0d commits on die %0d, page type %0d%s", commits, die, ptype,
+                        scan_late ? ", the second just after a response" : ""));
       load_retry(tables[0]);
+      wait_cycles(tkn_rec_commit_bound() + 8);
       page = image_page(die, fresh_row(), ptype, 8'h01, POL_AUTO, 1.4e-2);
-      serve_at(page, 0, common_set(expected[expected.size() - 1], ptype), noisy_image(page, 0, 5e-4));
+      serve_at(page, 0, common_set(b, ptype), noisy_image(page, 0, 5e-4));
+      if (commits == 3) serve_at(page, 0, common_set(e, ptype), noisy_image(page, 0, 5e-4));
+      if (scan_late) env.chan.add_rsp_delay(die, page.row, ptype, 3, 2000);
       post(page);
 
-      // Commit k while the k-th retry read is in flight
+      // Commit k while the k-th retry read is in flight, or just after its response
       for (int k = 1; k <= commits; k++) begin
+        longint unsigned written;
+        int took;
+        int taken;
         wait_requests(page, k + 1);
-        wait_cycles(50);
-        tb_info($sformatf("commit %0d while retry read %0d is in flight", k, k));
-        load_retry(tables[k]);
-        require(page.req_cycle.size() == k + 1, "the commit landed before the next read was sent");
+        if (scan_late && k == 2) begin
+          load_shadow(tables[k]);
+          taken = env.rsp_taken;
+          wait_response_taken(taken, 20000);
+          tb_info($sformatf("commit %0d just after the response of retry read %0d", k, k));
+        end else begin
+          wait_cycles(50);
+          tb_info($sformatf("commit %0d while retry read %0d is in flight", k, k));
+          load_shadow(tables[k]);
+          require(page.req_cycle.size() == k + 1, "the commit landed before the next read was sent");
+        end
+        commit_and_poll(written, took);
       end
       wait_done();
 
-      foreach (expected[i]) begin
-        if (i >= page.req_offsets.size()) begin
-          tb_error($sformatf("job %0d: %0d requests, expected %0d", page.id, page.req_offsets.size(), expected.size()));
-          break;
-        end
-        if (page.req_offsets[i] != common_set(expected[i], ptype))
-          tb_error($sformatf("job %0d: request %0d at 0x%014h, expected common offset %0d", page.id, i,
-                             page.req_offsets[i], expected[i]));
-      end
-      require(page.req_offsets.size() == expected.size(), "no read after the expected ones");
+      foreach (page.req_offsets[i]) seen.push_back(page.req_offsets[i]);
+      match_expected = seen.size() == expected.size();
+      foreach (expected[i]) if (i < seen.size() && seen[i] != common_set(expected[i], ptype)) match_expected = 0;
+      match_other = scan_late && seen.size() == other.size();
+      foreach (other[i]) if (i < seen.size() && seen[i] != common_set(other[i], ptype)) match_other = 0;
+      if (!match_expected && !match_other)
+        foreach (seen[i])
+          tb_error($sformatf("job %0d: request %0d at 0x%014h, expected common offset %0d", page.id, i, seen[i],
+                             i < expected.size() ? expected[i] : 0));
+      if (scan_late) tb_info($sformatf("job %0d: the scan after the response read the %s table", page.id,
+                                       match_other ? "earlier" : "committed"));
       require(page.cw[0].last_status == ST_RECOVERED, "the page recovered at the last read");
     endtask
 
@@ -273,8 +374,11 @@
       set_split(rr_split(12, 2, 4, 0));
       parity_page(2, 2, 1);
       parity_page(3, 5, 0);
+      parity_page(2, 6, 2, 1);
+      parity_page(2, 7, 1, 1);
       finish_checks();
       report_recovery();
+      report_takes();
       engine_defaults();
     endtask
 
@@ -285,9 +389,6 @@
     localparam int LAND_AFTER_RESPONSE = 1;
     localparam int LAND_BEHIND_FIRST_READ = 2;
     localparam int LAND_REPEAT_OFFERED = 3;
-
-    // Land value that stands for no commit
-    localparam int LAND_NONE_CYCLE = -1000;
 
     // How the repeat ends: it recovers the codeword, it is delivered and fails to decode so the
     // walk goes on, or it gets a FAIL too so valley search starts
@@ -610,12 +711,432 @@
       engine_defaults();
     endtask
 
+    // Image of a codeword on which bit flipping fails, at the given error rate
+    function tb_image failing_image(tb_job job, int index, real rber);
+      for (int attempt = 0; attempt < 50; attempt++) begin
+        tb_image image = noisy_image(job, index, rber);
+        int info[8];
+        byte unsigned decoded[SECTOR_BYTES];
+        if (tkn_model_read_outcome(image.words, job.row, index, decoded, info) == 3) return image;
+      end
+      tb_error($sformatf("no image at RBER %0.1e on which bit flipping fails", rber));
+      return noisy_image(job, index, rber);
+    endfunction
+
+    // A page of the middle type makes its best read at retry entry 0, reads entry 1, and gets a
+    // FAIL on entry 2 and on its repeat, which ends the walk with no room left for valley search
+    // (four probes a level). The retry table is then committed the given number of times, each
+    // time with a new entry 0, before the page's first soft read: while the FAIL response of the
+    // repeat is held, or, with busy set, while a soft3 page of another die holds the soft decoder.
+    // The soft sequence is centred on the set of the best read as it was read.
+    task centre_page(int commits, bit busy, int die);
+      int entries[16];
+      int soft_index = -1;
+      bit [55:0] best;
+      tb_job page;
+      tb_job holder;
+      longint unsigned first_written = 0;
+      longint unsigned last_taken = 0;
+      drawn.delete();
+      for (int e = 0; e < 16; e++) entries[e] = draw_offset();
+      load_retry(entries);
+      wait_cycles(tkn_rec_commit_bound() + 8);
+      best = common_set(entries[0], 1);
+      tb_info($sformatf("die %0d: best read at entry 0 (offset %0d), then %0d commits %s", die, entries[0], commits,
+                        busy ? "while another page holds the soft decoder" : "while the last FAIL response is held"));
+
+      if (busy) begin
+        holder = image_page((die + 1) % 8, fresh_row(), 1, 8'h01, POL_SOFT3, 1.4e-2);
+        post(holder);
+        wait_requests(holder, 1);
+      end
+      page = image_page(die, fresh_row(), 1, 8'h01, POL_AUTO, 1.4e-2);
+      serve_at(page, 0, best, failing_image(page, 0, 6e-3));
+      env.chan.add_fault(die, page.row, 1, 4, -1, F_FAIL);
+      env.chan.add_fault(die, page.row, 1, 5, -1, F_FAIL);
+      post(page);
+      wait_requests(page, 5);
+      if (busy) begin
+        wait_cycles(800);
+        require(holder.req_cycle.size() < 7 || !holder.cw[0].completed, "the soft3 page still holds the soft decoder");
+      end else begin
+        env.chan.rsp_hold = 1;
+        wait_pending(1, 20000);
+      end
+
+      // Commit a new entry 0, and other entries, the given number of times
+      for (int k = 0; k < commits; k++) begin
+        longint unsigned written;
+        int took;
+        entries[0] = draw_offset();
+        entries[env.rng.range(1, 15)] = draw_offset();
+        load_shadow(entries);
+        commit_and_poll(written, took);
+        if (k == 0) first_written = written;
+        last_taken = written + longint'(took);
+      end
+      require(page.req_cycle.size() == 5, "the page made no soft read while the commits landed");
+      env.chan.rsp_hold = 0;
+      wait_done();
+
+      foreach (page.req_sense[i]) if (soft_index < 0 && page.req_sense[i] == 1) soft_index = i;
+      require(page.req_cycle.size() > 1 && page.req_cycle[1] < first_written, "the best read was sent before the commits");
+      if (soft_index < 0) begin
+        tb_error($sformatf("job %0d: no soft read", page.id));
+        return;
+      end
+      require(page.req_cycle[soft_index] > last_taken, "the first soft read was sent after the last commit was taken");
+      tb_info($sformatf("job %0d: first soft read at 0x%014h, best read 0x%014h, entry 0 now 0x%014h", page.id,
+                        page.req_offsets[soft_index], best, common_set(entries[0], 1)));
+      if (page.req_offsets[soft_index] != best)
+        tb_error($sformatf("job %0d: soft sequence centred on 0x%014h after %0d commits, the best read was at 0x%014h",
+                           page.id, page.req_offsets[soft_index], commits, best));
+    endtask
+
+    // Odd and even numbers of commits between a best read and the first soft read
+    task test_commit_soft_centre();
+      max_cycles = 4_000_000;
+      setup(5, 8);
+      engine_defaults();
+      set_split(rr_split(8, 4, 4, 0));
+      centre_page(1, 0, 0);
+      centre_page(2, 0, 2);
+      centre_page(2, 1, 4);
+      centre_page(3, 1, 6);
+      finish_checks();
+      report_recovery();
+      report_takes();
+      require(has_soft != 0, "a build with the soft decoder");
+      engine_defaults();
+    endtask
+
+    // Commit storm: the shadow table changed and committed every 32 to 64 cycles while eight
+    // pages recover. A shadow write waits while a commit is pending, so the end of the first
+    // write after a commit that is not polled bounds its take.
+    bit storm_run;
+    bit storm_busy;
+    int storm_table[16];
+    int storm_commits;
+    int storm_held;
+    int storm_held_worst;
+    longint unsigned storm_cycles_all;
+
+    task storm_driver(int pool[$]);
+      longint unsigned written = cycle;
+      bit unpolled = 0;
+      int bound = tkn_rec_commit_bound();
+      storm_busy = 1;
+      while (storm_run) begin
+        int gap = env.rng.range(32, 64);
+        int changes = env.rng.range(1, 3);
+        while (cycle < written + longint'(gap)) @(posedge vif.clk);
+        for (int i = 0; i < changes; i++) begin
+          int entry = int'(env.rng.below(16));
+          int value;
+          bit [7:0] v;
+          longint unsigned start;
+          do value = pool[env.rng.below(pool.size())]; while (value == storm_table[entry]);
+          storm_table[entry] = value;
+          v = 8'(value);
+          start = cycle;
+          reg_write("TKN_RETRY_LO", {v, v, v, v}, entry);
+          if (i == 0 && unpolled) begin
+            int held = int'(cycle - start) - 2;
+            tkn_rec_time(longint'(cycle));
+            tkn_rec_retry_taken(longint'(written) - 2, longint'(cycle) + 2);
+            if (held > 0) begin
+              storm_held++;
+              if (held > storm_held_worst) storm_held_worst = held;
+              if (cycle > written + longint'(bound) + 4)
+                tb_error($sformatf("shadow write held until %0d cycles after the retry commit, the bound is %0d",
+                                   int'(cycle - written), bound));
+            end
+          end
+          reg_write("TKN_RETRY_HI", {8'h00, v, v, v}, entry);
+        end
+        unpolled = env.rng.chance(500);
+        if (unpolled) begin
+          commit_retry();
+          written = cycle;
+        end else begin
+          int took;
+          commit_and_poll(written, took);
+        end
+        storm_commits++;
+      end
+      storm_busy = 0;
+    endtask
+
+    task storm_monitor(tb_job pages[$]);
+      while (storm_run) begin
+        int count = 0;
+        @(posedge vif.clk);
+        foreach (pages[i]) count += tkn_rec_in_context(pages[i].id) != 0;
+        if (count == pages.size()) storm_cycles_all++;
+      end
+    endtask
+
+    function bit page_done(tb_job job);
+      for (int k = 0; k < 8; k++) if (job.mask[k] && !job.cw[k].completed) return 0;
+      return 1;
+    endfunction
+
+    task test_commit_storm();
+      int pool[$] = '{-14, -10, -6, -2, 2, 6, 10, 14, 18, 22};
+      tb_job pages[$];
+      longint unsigned start;
+      int waited = 0;
+      int open;
+      max_cycles = 6_000_000;
+      setup(5, 8);
+      engine_defaults();
+      set_split(rr_split(15, 2, 4, 0));
+      foreach (storm_table[e]) storm_table[e] = pool[env.rng.below(pool.size())];
+      load_retry(storm_table);
+      wait_cycles(tkn_rec_commit_bound() + 8);
+
+      // Eight pages, one per die, each of which succeeds at one set of the pool alone
+      for (int d = 0; d < 8; d++) begin
+        int ptype = env.rng.range(0, 2);
+        int mask = env.rng.chance(400) ? 8'h03 : 8'h01;
+        int good = pool[env.rng.below(pool.size())];
+        tb_job page = image_page(d, fresh_row(), ptype, mask, POL_AUTO, 1.4e-2);
+        serve_at(page, 0, common_set(good, ptype), noisy_image(page, 0, 5e-4));
+        tb_info($sformatf("job %0d: die %0d page type %0d mask 0x%02h, succeeds at common offset %0d", page.id, d,
+                          ptype, mask, good));
+        pages.push_back(page);
+        post(page);
+      end
+
+      // Start the storm once every page is in recovery
+      do begin
+        wait_cycles(16);
+        waited += 16;
+        open = 0;
+        foreach (pages[i]) open += tkn_rec_in_context(pages[i].id) != 0;
+      end while (open < 8 && waited < 200000);
+      require(open == 8, "all eight pages in recovery before the storm");
+      tb_info("commit storm starts");
+      storm_run = 1;
+      start = cycle;
+      fork
+        storm_driver(pool);
+        storm_monitor(pages);
+      join_none
+
+      // Run for at least 20,000 cycles, and on while any page recovers
+      do begin
+        wait_cycles(100);
+        open = 0;
+        foreach (pages[i]) open += !page_done(pages[i]);
+      end while ((open > 0 || cycle < start + 20000) && cycle < start + 2_000_000 && error_count < error_limit);
+      storm_run = 0;
+      while (storm_busy) @(posedge vif.clk);
+      tb_info($sformatf("commit storm ends after %0d cycles and %0d commits", int'(cycle - start), storm_commits));
+
+      finish_checks();
+      report_recovery();
+      report_takes();
+      tb_info($sformatf("%0d cycles of the storm with all eight pages in recovery; %0d shadow writes held by a pending commit, the longest %0d cycles",
+                        storm_cycles_all, storm_held, storm_held_worst));
+
+      // Every codeword within the read caps
+      foreach (pages[i]) begin
+        tb_job page = pages[i];
+        for (int k = 0; k < 8; k++) begin
+          int hard_reads = -1;
+          int soft_reads = 0;
+          if (!page.mask[k]) continue;
+          foreach (page.req_mask[r]) begin
+            if (!page.req_mask[r][k]) continue;
+            if (page.req_sense[r] == 1) soft_reads++;
+            else hard_reads++;
+          end
+          tb_info($sformatf("job %0d cw %0d: %s after %0d hard re-reads and %0d soft reads", page.id, k,
+                            status_name(page.cw[k].last_status), hard_reads, soft_reads));
+          if (hard_reads > 16 || soft_reads > 7)
+            tb_error($sformatf("job %0d cw %0d: %0d hard re-reads and %0d soft reads, past the caps", page.id, k, hard_reads,
+                               soft_reads));
+        end
+        if (!page_done(page)) tb_error($sformatf("job %0d did not complete", page.id));
+      end
+      require(storm_cycles_all >= 20000, "at least 20,000 cycles of the storm with all eight pages in recovery");
+      require(polled_commits >= 20, "twenty commits polled to their take");
+      require(polled_pending + storm_held > 0, "a commit seen pending");
+      engine_defaults();
+    endtask
+
+    // A page whose walk compares a long run of entries after its read at entry 0, with a commit
+    // written the given number of cycles after that read's response, and entry 15 of the shadow
+    // written right behind it. That write waits while the commit is pending, and the commit takes
+    // entry 15 as it was when the commit was written. With check_first set, TABLE_COMMIT is read
+    // between the two writes.
+    task pending_page(int old_table[16], int new_table[16], int pick_old, int pick_new, int ptype, int die,
+                      int land, bit check_first, output bit seen_pending, output int held);
+      tb_job page;
+      int taken;
+      int took;
+      longint unsigned anchor;
+      longint unsigned written;
+      longint unsigned start;
+      bit [7:0] later = 8'(-100 - die);
+      bit [31:0] value;
+      seen_pending = 0;
+      held = 0;
+      load_retry(old_table);
+      wait_cycles(tkn_rec_commit_bound() + 8);
+      page = image_page(die, fresh_row(), ptype, 8'h01, POL_AUTO, 1.4e-2);
+      serve_at(page, 0, common_set(old_table[pick_old], ptype), noisy_image(page, 0, 5e-4));
+      serve_at(page, 0, common_set(new_table[pick_new], ptype), noisy_image(page, 0, 5e-4));
+      env.chan.add_rsp_delay(die, page.row, ptype, 2, 3000);
+      post(page);
+      wait_requests(page, 2);
+      load_shadow(new_table);
+      taken = env.rsp_taken;
+      wait_response_taken(taken, 20000);
+      anchor = cycle;
+      if (land > 2) wait_cycles(land - 2);
+
+      // Commit, then write the shadow behind it
+      commit_retry();
+      written = cycle;
+      if (check_first) begin
+        reg_read("TKN_TABLE_COMMIT", value);
+        seen_pending = value[0];
+      end
+      start = cycle;
+      reg_write("TKN_RETRY_LO", {later, later, later, later}, 15);
+      held = int'(cycle - start) - 2;
+      if (held > 0) seen_pending = 1;
+      tkn_rec_time(longint'(cycle));
+      tkn_rec_retry_taken(longint'(written) - 2, longint'(cycle) + 2);
+      if (cycle > written + longint'(tkn_rec_commit_bound()) + 4)
+        tb_error($sformatf("job %0d: shadow write held until %0d cycles after the commit, the bound is %0d", page.id,
+                           int'(cycle - written), tkn_rec_commit_bound()));
+
+      // The write ended once the commit was taken, and the commit has the shadow of its write
+      reg_read("TKN_TABLE_COMMIT", value);
+      if (value[0]) tb_error($sformatf("job %0d: commit still pending after a shadow write that waited for it", page.id));
+      reg_expect("TKN_RETRY_ACT_LO", {4{8'(new_table[15])}}, 15);
+      reg_expect("TKN_RETRY_LO", {4{later}}, 15);
+      reg_write("TKN_RETRY_HI", {8'h00, later, later, later}, 15);
+      commit_and_poll(written, took);
+      reg_expect("TKN_RETRY_ACT_LO", {4{later}}, 15);
+      reg_expect("TKN_RETRY_ACT_HI", {8'h00, later, later, later}, 15);
+      wait_done();
+      tb_info($sformatf("job %0d: commit %0d cycles after the response, %s, shadow write held %0d cycles", page.id,
+                        int'(written - anchor), seen_pending ? "seen pending" : "not seen pending", held));
+      require(page.cw[0].last_status == ST_RECOVERED, "the page recovered");
+    endtask
+
+    // Shadow writes while a retry commit is pending
+    task test_commit_pending_write();
+      int old_table[16];
+      int new_table[16];
+      int pick_old;
+      int pick_new;
+      int ptype;
+      int pending = 0;
+      int held_worst = 0;
+      setup(5, 8);
+      engine_defaults();
+      set_split(rr_split(15, 2, 4, 0));
+      scan_tables(old_table, new_table, pick_old, pick_new);
+      old_table[15] = 60;
+      new_table[15] = 58;
+      ptype = env.rng.range(0, 2);
+      for (int land = 0; land <= 80; land += 4) begin
+        bit seen;
+        int held;
+        pending_page(old_table, new_table, pick_old, pick_new, ptype, (land / 4) % 8, land, (land / 4) % 2, seen, held);
+        pending += seen;
+        if (held > held_worst) held_worst = held;
+      end
+      finish_checks();
+      report_recovery();
+      report_takes();
+      tb_info($sformatf("%0d of 21 commits seen pending, shadow writes held up to %0d cycles", pending, held_worst));
+      require(pending > 0, "a shadow write or a read while the commit was pending");
+      engine_defaults();
+    endtask
+
+    // A page wins with the repeat of its retry read at entry 0 after a commit that put the default
+    // levels into entry 0, so its tracking update is dropped, and a page of its block group
+    // follows. Its walk skips entry 0, which equals its first read, and reads entry 1, while a
+    // tracking entry that named entry 0 would have sent a tracking read at the default levels
+    // first, so the two are told apart at the request port.
+    task test_commit_dropped_track();
+      int old_table[16];
+      int new_table[16];
+      int waited;
+      bit [55:0] failed_set;
+      bit [55:0] walk_set;
+      tb_job page;
+      tb_job after;
+      longint unsigned written;
+      int took;
+      int die;
+      int ptype;
+      setup(5, 8);
+      engine_defaults();
+      env.chan.rsp_latency_min = 0;
+      env.chan.rsp_latency_max = 0;
+      set_split(rr_split(8, 2, 4, 1));
+      die = int'(env.rng.below(8));
+      ptype = env.rng.range(0, 2);
+      drawn.delete();
+      for (int e = 0; e < 16; e++) old_table[e] = draw_offset();
+      new_table = old_table;
+      new_table[0] = 0;
+      new_table[1] = draw_offset();
+      failed_set = common_set(old_table[0], ptype);
+      walk_set = common_set(new_table[1], ptype);
+      load_retry(old_table);
+      wait_cycles(tkn_rec_commit_bound() + 8);
+      reg_write("TKN_RLT_FLUSH", die);
+      wait_sweep(4000, waited);
+
+      // The read at entry 0 gets a FAIL, the commit lands while it is held, and the repeat wins
+      page = image_page(die, fresh_row(), ptype, 8'h01, POL_AUTO, 1.4e-2);
+      env.chan.add_fault(die, page.row, ptype, 2, -1, F_FAIL);
+      serve_at(page, 0, failed_set, noisy_image(page, 0, 5e-4));
+      post(page);
+      wait_requests(page, 2);
+      env.chan.rsp_hold = 1;
+      wait_pending(1, 20000);
+      load_shadow(new_table);
+      commit_and_poll(written, took);
+      wait_sweep(4000, waited);
+      require(page.req_cycle.size() == 2, "the repeat waited for the held FAIL response");
+      env.chan.rsp_hold = 0;
+      wait_done();
+      expect_reads(page, '{56'h0, failed_set, failed_set});
+
+      // The next page of the block group, after any update has been written
+      wait_cycles(1000);
+      after = image_page(die, group_row(page.row, 3), ptype, 8'h01, POL_AUTO, 1.4e-2);
+      serve_at(after, 0, walk_set, noisy_image(after, 0, 5e-4));
+      post(after);
+      wait_done();
+      if (after.req_offsets.size() > 1 && after.req_offsets[1] == 0)
+        tb_error($sformatf("job %0d: tracking read at the default levels, entry 0 of the table, so the repeat's success updated the tracking entry",
+                           after.id));
+      expect_reads(after, '{56'h0, walk_set});
+      finish_checks();
+      report_recovery();
+      engine_defaults();
+    endtask
+
     task run(string name);
       case (name)
         "top_commit_scan": test_commit_scan();
         "top_commit_parity": test_commit_parity();
         "top_commit_repeat": test_commit_repeat();
         "top_commit_track_repeat": test_commit_track_repeat();
+        "top_commit_soft_centre": test_commit_soft_centre();
+        "top_commit_storm": test_commit_storm();
+        "top_commit_pending_write": test_commit_pending_write();
+        "top_commit_dropped_track": test_commit_dropped_track();
         default: super.run(name);
       endcase
     endtask

@@ -25,11 +25,14 @@
   import "DPI-C" function void tkn_rec_keep(input int job, input int cw, input int status,
                                             input int reads, input int code);
   import "DPI-C" function int tkn_rec_in_recovery(input int job);
+  import "DPI-C" function int tkn_rec_in_context(input int job);
   import "DPI-C" function string tkn_rec_message();
   import "DPI-C" function void tkn_rec_rlt_flush(input int die);
   import "DPI-C" function void tkn_rec_rlt_age();
   import "DPI-C" function void tkn_rec_rlt_period(input int period);
   import "DPI-C" function void tkn_rec_retry_commit();
+  import "DPI-C" function void tkn_rec_retry_taken(input longint lo, input longint hi);
+  import "DPI-C" function int tkn_rec_commit_bound();
   import "DPI-C" function void tkn_rec_rlt_met(input int die, input int row);
   import "DPI-C" function int tkn_rec_rlt_state(input int die, input int row);
   import "DPI-C" function longint tkn_rec_learned(input int die);

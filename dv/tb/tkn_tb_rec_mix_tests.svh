@@ -13,6 +13,7 @@
     bit disturb_run;
     int disturb_procs;
     int max_in_recovery;
+    int max_contexts_busy;
     int landed_track;
     int landed_walk;
     int landed_valley;
@@ -35,12 +36,17 @@
       return 1;
     endfunction
 
+    // Pages that hold a recovery context: a policy auto page from its first failing codeword, a
+    // soft-policy page from the fetch of its descriptor, so that one waiting for the soft decoder
+    // counts, each until its last record is written and its last read answered
     function int pages_in_recovery();
       int count = 0;
-      foreach (env.sb.jobs[j])
-        if (env.sb.jobs[j].op == OP_READ && env.sb.jobs[j].policy != POL_HARD)
-          count += tkn_rec_in_recovery(env.sb.jobs[j].id) != 0;
-      return count;
+      foreach (env.sb.jobs[j]) begin
+        tb_job job = env.sb.jobs[j];
+        if (job.op != OP_READ || !job.rec) continue;
+        if (tkn_rec_in_context(job.id) != 0 && (job.policy == POL_AUTO || job.fetch_ok)) count++;
+      end
+      return count > 8 ? 8 : count;
     endfunction
 
     // Count the steps that a table or setting change lands in
@@ -120,6 +126,7 @@
     endtask
 
     task monitor_recovery();
+      int polls = 0;
       disturb_procs++;
       while (disturb_run) begin
         int count;
@@ -128,6 +135,16 @@
         if (count > max_in_recovery) begin
           max_in_recovery = count;
           tb_info($sformatf("%0d pages in recovery at once", count));
+        end
+
+        // Read the design's own count of busy contexts now and then
+        if (++polls % 32 == 0) begin
+          bit [31:0] status;
+          int busy;
+          reg_read("TKN_STATUS", status);
+          busy = int'(status[19:16]);
+          if (busy > 8) tb_error($sformatf("STATUS reports %0d recovery contexts busy", busy));
+          if (busy > max_contexts_busy) max_contexts_busy = busy;
         end
       end
       disturb_procs--;
@@ -218,8 +235,8 @@
     endtask
 
     function void report_mix();
-      tb_info($sformatf("most pages in recovery at once %0d; %0d retry commits, %0d LLR commits, %0d flushes, %0d setting writes",
-                        max_in_recovery, retry_commits, llr_commits, flushes, setting_writes));
+      tb_info($sformatf("most pages in recovery at once %0d (STATUS read up to %0d contexts busy); %0d retry commits, %0d LLR commits, %0d flushes, %0d setting writes",
+                        max_in_recovery, max_contexts_busy, retry_commits, llr_commits, flushes, setting_writes));
       tb_info($sformatf("changes landed on pages in the tracking step %0d, retry walk %0d, valley search %0d, soft sequence %0d",
                         landed_track, landed_walk, landed_valley, landed_soft));
       report_recovery();

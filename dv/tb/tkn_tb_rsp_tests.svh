@@ -187,16 +187,6 @@
                            index, w1[7:0], w1[63:8], code, offsets));
     endfunction
 
-    task wait_sweep(int timeout, output int waited);
-      bit [31:0] value;
-      waited = 0;
-      do begin
-        reg_read("TKN_RLT_FLUSH", value);
-        waited += 2;
-      end while (value[31] && waited < timeout);
-      if (value[31]) tb_error($sformatf("RLT_FLUSH still busy %0d cycles after the sweep began", waited));
-    endtask
-
     // One page wins with the repeat of a retry read at entry 1 that got a FAIL, and a page of its
     // block group follows. The commit or flush lands while the FAIL response is held, and the
     // response is released only after the sweep has ended, so a tracking update of the success
