@@ -83,6 +83,8 @@ typedef struct {
     int probe;
     int retry;
     int par_mask;
+    long long scan_lo;
+    long long scan_hi;
     uint32_t read_levels;
     int have[REC_CWS];
     int weight[REC_CWS];
@@ -114,6 +116,9 @@ typedef struct {
     long long req_since;
     long long centre_at;
     long long copy_at;
+    long long scan_lo;
+    long long centre_scan_lo;
+    long long centre_scan_hi;
 
     /* Tried sets */
     int ntried;
@@ -181,10 +186,16 @@ typedef struct {
     rec_state_t st;
 } rec_alt_t;
 
+#define REC_VER_HISTORY 6
+
 typedef struct {
     uint64_t cur;
     uint64_t prev;
     long long at;
+    /* Earlier values, each with the cycle in which it was replaced */
+    uint64_t old[REC_VER_HISTORY];
+    long long old_until[REC_VER_HISTORY];
+    int nold;
 } rec_ver_t;
 
 /* Tracking-cache possibilities: young code c in bit c, old code c in bit 18 + c */
@@ -346,6 +357,12 @@ static void ver_write(rec_ver_t *ver, uint64_t value)
 {
     if (ver->cur == value)
         return;
+    memmove(&ver->old[1], &ver->old[0], sizeof ver->old[0] * (REC_VER_HISTORY - 1));
+    memmove(&ver->old_until[1], &ver->old_until[0], sizeof ver->old_until[0] * (REC_VER_HISTORY - 1));
+    ver->old[0] = ver->cur;
+    ver->old_until[0] = rec.now;
+    if (ver->nold < REC_VER_HISTORY)
+        ver->nold++;
     ver->prev = ver->cur;
     ver->cur = value;
     ver->at = rec.now;
@@ -454,15 +471,26 @@ static void settings_poll(void)
     ver_write(&rec.soft_delta, reg(TKN_SOFT_DELTA));
 }
 
-/* Values a setting may have had at some cycle from the given one on */
+/*
+ * Values a setting may have had at some cycle from the given one on. A soft
+ * sequence may latch long after the event that ended the step before, since
+ * it waits for the sequences of other pages.
+ */
 static int setting_values(const rec_ver_t *ver, long long from, uint32_t *out)
 {
+    int n = 1;
+
     out[0] = (uint32_t)ver->cur;
-    if (ver->prev != ver->cur && ver->at >= from - REC_TABLE_WINDOW) {
-        out[1] = (uint32_t)ver->prev;
-        return 2;
+    for (int i = 0; i < ver->nold; i++) {
+        int dup = 0;
+        if (ver->old_until[i] < from - REC_TABLE_WINDOW)
+            break;
+        for (int j = 0; j < n; j++)
+            dup |= out[j] == (uint32_t)ver->old[i];
+        if (!dup)
+            out[n++] = (uint32_t)ver->old[i];
     }
-    return 1;
+    return n;
 }
 
 /* Tracking cache */
@@ -511,39 +539,43 @@ static void rlt_sweep(int index, uint64_t (*op)(uint64_t), int maybe)
 }
 
 /*
- * An update is dropped when its read was sent, or its soft centre copied,
- * before a commit (retry codes) or a flush of its die. The read or copy
- * happened between the cycles sent_lo and sent; near a change the outcome is
- * kept open. Returns 0 when no update is pending afterwards.
+ * An update is dropped when a flush of its die came after its winning read
+ * was sent (flush_lo to flush_hi), or, for a code that names a retry entry,
+ * when a commit took effect after the table operation that gave the read its
+ * offsets (scan_lo to scan_hi). Near either the outcome is kept open. Returns
+ * 0 when no update is pending afterwards.
  */
-static int rlt_update_begin(int die, int row, int code, long long sent_lo, long long sent)
+static int rlt_update_begin(int die, int row, int code, long long flush_lo, long long flush_hi,
+                            long long scan_lo, long long scan_hi)
 {
     int index = rlt_index(die, row);
-    long long changed = rec.flush_at[die & 7];
+    long long flush = rec.flush_at[die & 7];
+    int sure = 0;
+    int maybe = 0;
 
     if (!rec.has_rlt)
         return 0;
-    long long latest = changed;
-    long long margin = REC_TABLE_WINDOW;
-
-    /* A commit counts from its take, and the scan of the read may come well before its offer */
-    if (code >= 0 && code < 16 && rec.commit_at > changed) {
-        changed = rec.commit_at;
-        latest = take_latest();
-        margin += TKN_REC_COMMIT_BOUND;
+    if (flush > flush_hi + REC_TABLE_WINDOW)
+        sure = 1;
+    else if (flush >= flush_lo - REC_TABLE_WINDOW)
+        maybe = 1;
+    if (code >= 0 && code < 16 && rec.gens > 0) {
+        long long lo = rec.take_lo[rec.gens % REC_COMMITS];
+        long long hi = rec.take_hi[rec.gens % REC_COMMITS];
+        if (lo > scan_hi + REC_TAKE_SLACK)
+            sure = 1;
+        else if (hi + REC_TAKE_SLACK >= scan_lo)
+            maybe = 1;
     }
-    if (changed > sent + REC_TABLE_WINDOW)
+    if (sure)
         return 0;
     if (rec.rlt_pending[index] == 0)
         rec.rlt_before[index] = rec.rlt[index];
-    if (latest >= sent_lo - margin) {
-        rec.rlt[index] |= RLT_YOUNG(code);
-        rec.rlt_hist[index] |= rec.rlt[index];
-        return 0;
-    }
-    rec.rlt_pending[index]++;
     rec.rlt[index] |= RLT_YOUNG(code);
     rec.rlt_hist[index] |= rec.rlt[index];
+    if (maybe)
+        return 0;
+    rec.rlt_pending[index]++;
     return 1;
 }
 
@@ -953,6 +985,7 @@ static int emit_hard(const rec_page_t *page, const rec_state_t *s, int kind, int
     if (!s->repeat) {
         t.req_at = rec.now;
         t.req_since = rec.since;
+        t.scan_lo = s->event_at;
     }
     t.mask = mask;
     t.offsets = off_mask(offsets, s->levels, page->ptype);
@@ -978,6 +1011,8 @@ static int emit_hard(const rec_page_t *page, const rec_state_t *s, int kind, int
             t.tried[index].probe = kind == K_PROBE;
             t.tried[index].retry = kind == K_RETRY;
             t.tried[index].par_mask = 1 << (t.gen_now & 1);
+            t.tried[index].scan_lo = t.scan_lo;
+            t.tried[index].scan_hi = t.req_since;
             t.tried[index].read_levels = s->levels;
         }
         t.cur_tried = index;
@@ -1146,9 +1181,9 @@ enum { LATCH_NONE, LATCH_TRACK, LATCH_RETRY, LATCH_VALLEY, LATCH_SOFT };
 
 static void latch_step(const rec_page_t *page, const rec_state_t *s, int which)
 {
-    uint32_t splits[2];
-    uint32_t levels[2];
-    uint32_t deltas[2];
+    uint32_t splits[REC_VER_HISTORY + 1];
+    uint32_t levels[REC_VER_HISTORY + 1];
+    uint32_t deltas[REC_VER_HISTORY + 1];
     int ns = setting_values(&rec.split, s->event_at, splits);
     int nl = setting_values(&rec.page_levels, s->event_at, levels);
     int nd = 1;
@@ -1156,10 +1191,14 @@ static void latch_step(const rec_page_t *page, const rec_state_t *s, int which)
 
     if (!t)
         abort();
-    if (which == LATCH_SOFT)
+    /* A soft sequence uses no RR_SPLIT field */
+    if (which == LATCH_SOFT) {
         nd = setting_values(&rec.soft_delta, s->event_at, deltas);
-    else
+        splits[0] = s->split;
+        ns = 1;
+    } else {
         deltas[0] = s->delta;
+    }
     for (int i = 0; i < ns; i++) {
         for (int j = 0; j < nl; j++) {
             for (int k = 0; k < nd; k++) {
@@ -1178,11 +1217,14 @@ static void latch_step(const rec_page_t *page, const rec_state_t *s, int which)
 }
 
 /* One soft sequence alternative of codeword c at a centre */
-static void soft_at(const rec_page_t *page, const rec_state_t *s, int c, uint64_t centre, int code)
+static void soft_at(const rec_page_t *page, const rec_state_t *s, int c, uint64_t centre, int code,
+                    long long scan_lo, long long scan_hi)
 {
     static rec_state_t t;
 
     memcpy(&t, s, sizeof t);
+    t.centre_scan_lo = scan_lo;
+    t.centre_scan_hi = scan_hi;
     t.step = S_SOFT;
     t.soft_cw = c;
     t.soft_pos = 0;
@@ -1517,10 +1559,10 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                         uint64_t values[8];
                         int nv = code_values(page->die, use, s->event_at, values);
                         for (int v = 0; v < nv; v++)
-                            soft_at(page, s, c, values[v], use);
+                            soft_at(page, s, c, values[v], use, s->event_at, rec.since);
                     }
                 } else if (s->valley_ran) {
-                    soft_at(page, s, c, s->work, REC_CODE_LEARNED);
+                    soft_at(page, s, c, s->work, REC_CODE_LEARNED, 0, 0);
                 } else {
                     int centre = own_centre(s, c);
                     /* Without a best read of its own, take the pilot's, else the default levels */
@@ -1528,9 +1570,10 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                         centre = own_centre(s, s->pilot);
                     /* The centre is the best read's set as it was read, whatever commits followed */
                     if (centre < 0)
-                        soft_at(page, s, c, 0, REC_CODE_DEFAULT);
+                        soft_at(page, s, c, 0, REC_CODE_DEFAULT, 0, 0);
                     else
-                        soft_at(page, s, c, s->tried[centre].offsets, s->tried[centre].code);
+                        soft_at(page, s, c, s->tried[centre].offsets, s->tried[centre].code,
+                                s->tried[centre].scan_lo, s->tried[centre].scan_hi);
                 }
                 break;
             }
@@ -1845,7 +1888,8 @@ void tkn_rec_hard_outcome(int job, int tag, int cw, const int *info)
         if (success && !was_final && !updated && page->track_pending[cw] == 0) {
             if (s->kind == K_TRACK || s->kind == K_RETRY || s->kind == K_PROBE || s->kind == K_FINAL) {
                 int code = s->code;
-                if (rlt_update_begin(page->die, page->row, code, s->req_since, s->req_at))
+                if (rlt_update_begin(page->die, page->row, code, s->req_since, s->req_at, s->scan_lo,
+                                     s->req_since))
                     page->track_pending[cw] = code + 1;
                 page->track_begun[cw] = rec.now;
                 updated = 1;
@@ -2041,7 +2085,8 @@ void tkn_rec_soft_result(int job, int cw, int ok, int crc_ok, int iters, int cor
             w->rec.written = 1;
             w->rec.soft_ok = 1;
             if (!updated && page->track_pending[cw] == 0) {
-                if (rlt_update_begin(page->die, page->row, s->centre_code, s->copy_at, s->centre_at))
+                if (rlt_update_begin(page->die, page->row, s->centre_code, s->copy_at, s->centre_at,
+                                     s->centre_scan_lo, s->centre_scan_hi))
                     page->track_pending[cw] = s->centre_code + 1;
                 page->track_begun[cw] = rec.now;
                 updated = 1;

@@ -14,7 +14,7 @@ extern "C" {
 #define TKN_REC_SOFT_CAP 7
 
 /* Most cycles from the end of a retry-table commit's access phase to its take */
-#define TKN_REC_COMMIT_BOUND 192
+#define TKN_REC_COMMIT_BOUND 80
 
 /* Fields of an expected completion record (tkn_rec_record) */
 #define TKN_REC_F_STATUS   0
@@ -36,11 +36,10 @@ extern "C" {
 /*
  * Every call names the job by its testbench id. Time is the cycle count of
  * the testbench, used for the windows in which a table change, a setting or
- * a tracking sweep may or may not be seen by a request. A stamp is the
- * simulation time of a clock edge: that of the cycle a request was first
- * offered, of a response or of the end of a retry-table commit's access
- * phase. Stamps order a commit and a request in one cycle the same from
- * every process of the testbench; without them the cycle count is used.
+ * a tracking sweep may or may not be seen by a request. A retry commit is
+ * reported when its write ends, and the testbench may narrow the cycles of
+ * its take with tkn_rec_retry_taken once it has read TABLE_COMMIT. Stamps
+ * are kept for the testbench's calls and no longer order anything.
  */
 void tkn_rec_reset(int has_soft, int has_rlt);
 void tkn_rec_time(long long cycle);

@@ -791,10 +791,40 @@
       engine_defaults();
     endtask
 
+    // Every read tag in use at once: hard one-codeword jobs on every die, whose responses the
+    // channel holds until 32 requests are open
+    task test_rsp_all_tags();
+      int most = 0;
+      int waited = 0;
+      setup(6, 8);
+      engine_defaults();
+      rsp_watch = 1;
+      env.chan.rsp_hold = 1;
+      for (int i = 0; i < 40; i++) begin
+        tb_job job = new_read(i % 8, fresh_row(), int'(env.rng.below(3)), 8'h01, POL_HARD);
+        cw_noisy(job, 0, 0.0);
+        post(job);
+      end
+      while (most < 32 && waited < 400000) begin
+        int open = 0;
+        @(posedge vif.clk);
+        waited++;
+        foreach (rsp_open[t]) open += rsp_open[t];
+        if (open > most) most = open;
+      end
+      tb_info($sformatf("at most %0d read tags in use at once, %0d cycles after the first post", most, waited));
+      env.chan.rsp_hold = 0;
+      finish_checks();
+      rsp_watch = 0;
+      require(most == 32, "every read tag in use at once");
+      engine_defaults();
+    endtask
+
     task run(string name);
       rsp_watch = name.substr(0, 7) == "top_rsp_";
       case (name)
         "top_rsp_dropped_update": test_rsp_dropped_update();
+        "top_rsp_all_tags": test_rsp_all_tags();
         "top_rsp_hold_marks": test_rsp_hold_marks();
         "top_rsp_hold_bound": test_rsp_hold_bound();
         "top_rsp_backpressure": test_rsp_backpressure();
