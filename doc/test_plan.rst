@@ -263,8 +263,32 @@ Recovery
        ``ladder_commit_waiting``)
      - ``cov_scan_restart``
    * - Tried sets over two and three commits in one recovery, the parity
-       rule (Recovery)
+       rule, and a commit written just after a response, which the next
+       scan reads on one table or the other (Recovery, Retry-table commits)
      - ``top_commit_parity``
+     - none
+   * - A commit written before, during and after a walk's scan takes effect
+       between table operations within 80 cycles, as ``TABLE_COMMIT`` bit 0
+       shows, and the scan reads one table and is never started again
+       (Retry-table commits)
+     - ``top_commit_scan``, ``top_commit_storm``
+     - none
+   * - A ``TABLE_COMMIT`` write every 32 to 64 cycles for at least 20,000
+       cycles while eight pages recover: every read checked against the
+       recovery model, every codeword within the read caps and completed in
+       job order, every take within the bound (Retry-table commits)
+     - ``top_commit_storm``
+     - none
+   * - A shadow write while a retry commit is pending waits with ``PREADY``
+       low until the commit has taken effect, and the commit copies the
+       shadow of its own write (Retry-table commits, Concurrent requests)
+     - ``top_commit_pending_write``, ``top_commit_storm``
+     - none
+   * - The soft centre is the best read's set as its request carried it,
+       after one, two and three commits between the best read and the first
+       soft read, with the last response held and with the soft decoder
+       busy (Recovery, Soft decoding)
+     - ``top_commit_soft_centre``
      - none
    * - A FAIL repeat of a retry read sends the failed read's offsets
        whatever commits land before it, and that set stays the tried set
@@ -283,7 +307,10 @@ Recovery
      - ``unit_rrs`` (``ladder_commit_track_repeat_1``,
        ``ladder_commit_retry_repeat``, which check the update port).
        ``top_commit_repeat`` runs the case, but its next page reads the
-       same set whether it comes from the tracking entry or from the walk
+       same set whether it comes from the tracking entry or from the walk.
+       In ``top_commit_dropped_track`` the commit puts the default levels
+       into entry 0, so the next page's walk skips entry 0 and a tracking
+       read at code 0 would repeat its first read
      - none
    * - The same at the request port: after a repeat at retry entry 1 wins,
        the next page of its block group reads entry 0 of the walk when a
@@ -357,7 +384,10 @@ Recovery
        retry-table and LLR-table commits, ``RLT_FLUSH`` and ``RR_SPLIT`` or
        ``SOFT_DELTA`` writes landing during tracking, retry walks, valley
        searches and soft sequences, random FAIL responses and stream errors,
-       and a slow AXI slave (Recovery, Tracking cache, Concurrent requests)
+       and a slow AXI slave (Recovery, Tracking cache, Concurrent requests).
+       A page counts as in recovery from its first failing codeword, or for
+       a soft policy from the fetch of its descriptor, until its last record
+       is written and its last read answered
      - ``top_recovery_mix_tables``
      - ``cov_contexts_full``
    * - The same traffic with the completion ring halted twice by a record
