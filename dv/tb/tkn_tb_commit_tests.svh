@@ -32,6 +32,24 @@
       reg_write("TKN_TABLE_COMMIT", tb_const("TKN_TABLE_COMMIT_RETRY"));
     endtask
 
+    // Access phases with PREADY low, counted while a test watches them
+    bit apb_watch;
+    int apb_wait_cycles;
+
+    task watch_apb_waits();
+      while (apb_watch) begin
+        @(posedge vif.clk);
+        if (vif.rst_n && vif.psel && vif.penable && !vif.pready) apb_wait_cycles++;
+      end
+    endtask
+
+    task start_apb_watch();
+      apb_watch = 1;
+      fork
+        watch_apb_waits();
+      join_none
+    endtask
+
     // Commits polled to their take, how many a read saw pending, and the slowest take
     int polled_commits;
     int polled_pending;
@@ -834,14 +852,14 @@
           int entry = int'(env.rng.below(16));
           int value;
           bit [7:0] v;
-          longint unsigned start;
+          int waits;
           do value = pool[env.rng.below(pool.size())]; while (value == storm_table[entry]);
           storm_table[entry] = value;
           v = 8'(value);
-          start = cycle;
+          waits = apb_wait_cycles;
           reg_write("TKN_RETRY_LO", {v, v, v, v}, entry);
           if (i == 0 && unpolled) begin
-            int held = int'(cycle - start) - 2;
+            int held = apb_wait_cycles - waits;
             tkn_rec_time(longint'(cycle));
             tkn_rec_retry_taken(longint'(written) - 2, longint'(cycle) + 2);
             if (held > 0) begin
@@ -917,6 +935,7 @@
       end while (open < 8 && waited < 200000);
       require(open == 8, "all eight pages in recovery before the storm");
       tb_info("commit storm starts");
+      start_apb_watch();
       storm_run = 1;
       start = cycle;
       fork
@@ -932,6 +951,7 @@
       end while ((open > 0 || cycle < start + 20000) && cycle < start + 2_000_000 && error_count < error_limit);
       storm_run = 0;
       while (storm_busy) @(posedge vif.clk);
+      apb_watch = 0;
       tb_info($sformatf("commit storm ends after %0d cycles and %0d commits", int'(cycle - start), storm_commits));
 
       finish_checks();
@@ -978,7 +998,7 @@
       int took;
       longint unsigned anchor;
       longint unsigned written;
-      longint unsigned start;
+      int waits;
       bit [7:0] later = 8'(-100 - die);
       bit [31:0] value;
       seen_pending = 0;
@@ -1004,9 +1024,9 @@
         reg_read("TKN_TABLE_COMMIT", value);
         seen_pending = value[0];
       end
-      start = cycle;
+      waits = apb_wait_cycles;
       reg_write("TKN_RETRY_LO", {later, later, later, later}, 15);
-      held = int'(cycle - start) - 2;
+      held = apb_wait_cycles - waits;
       if (held > 0) seen_pending = 1;
       tkn_rec_time(longint'(cycle));
       tkn_rec_retry_taken(longint'(written) - 2, longint'(cycle) + 2);
@@ -1024,8 +1044,10 @@
       reg_expect("TKN_RETRY_ACT_LO", {4{later}}, 15);
       reg_expect("TKN_RETRY_ACT_HI", {8'h00, later, later, later}, 15);
       wait_done();
-      tb_info($sformatf("job %0d: commit %0d cycles after the response, %s, shadow write held %0d cycles", page.id,
-                        int'(written - anchor), seen_pending ? "seen pending" : "not seen pending", held));
+      tb_info($sformatf("job %0d: commit %0d cycles after the response, %s, shadow write held %0d cycles; reads %p, entry %0d of the old table 0x%014h, entry %0d of the new 0x%014h",
+                        page.id, int'(written - anchor), seen_pending ? "seen pending" : "not seen pending", held,
+                        page.req_offsets, pick_old, common_set(old_table[pick_old], ptype), pick_new,
+                        common_set(new_table[pick_new], ptype)));
       require(page.cw[0].last_status == ST_RECOVERED, "the page recovered");
     endtask
 
@@ -1045,6 +1067,7 @@
       old_table[15] = 60;
       new_table[15] = 58;
       ptype = env.rng.range(0, 2);
+      start_apb_watch();
       for (int land = 0; land <= 80; land += 4) begin
         bit seen;
         int held;
@@ -1055,6 +1078,7 @@
       finish_checks();
       report_recovery();
       report_takes();
+      apb_watch = 0;
       tb_info($sformatf("%0d of 21 commits seen pending, shadow writes held up to %0d cycles", pending, held_worst));
       require(pending > 0, "a shadow write or a read while the commit was pending");
       engine_defaults();
@@ -1097,6 +1121,8 @@
       wait_sweep(4000, waited);
 
       // The read at entry 0 gets a FAIL, the commit lands while it is held, and the repeat wins
+      tb_info($sformatf("die %0d page type %0d: the repeat of entry 0 wins after a commit that puts the default levels into entry 0",
+                        die, ptype));
       page = image_page(die, fresh_row(), ptype, 8'h01, POL_AUTO, 1.4e-2);
       env.chan.add_fault(die, page.row, ptype, 2, -1, F_FAIL);
       serve_at(page, 0, failed_set, noisy_image(page, 0, 5e-4));
@@ -1118,6 +1144,9 @@
       serve_at(after, 0, walk_set, noisy_image(after, 0, 5e-4));
       post(after);
       wait_done();
+      if (after.req_offsets.size() > 1)
+        tb_info($sformatf("job %0d: second read at 0x%014h, entry 1 of the walk 0x%014h, the repeat won at 0x%014h",
+                          after.id, after.req_offsets[1], walk_set, failed_set));
       if (after.req_offsets.size() > 1 && after.req_offsets[1] == 0)
         tb_error($sformatf("job %0d: tracking read at the default levels, entry 0 of the table, so the repeat's success updated the tracking entry",
                            after.id));
