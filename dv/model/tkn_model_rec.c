@@ -40,6 +40,7 @@
 
 /* Cycles in which an earlier table value or a running sweep may still be seen */
 #define REC_TABLE_WINDOW 32
+#define REC_LATCH_WINDOW 256
 #define REC_SWEEP_WINDOW 4096
 
 enum { S_FIRST, S_REPEAT, S_TRACK, S_RETRY, S_VALLEY, S_PROBE, S_FINAL, S_RREPEAT,
@@ -472,24 +473,31 @@ static void settings_poll(void)
 }
 
 /*
- * Values a setting may have had at some cycle from the given one on. A soft
- * sequence may latch long after the event that ended the step before, since
- * it waits for the sequences of other pages.
+ * Values a setting may have had at some cycle from one cycle to another. A
+ * step latches its settings when the event that ends the step before is
+ * served, within REC_LATCH_WINDOW cycles, while a soft sequence may latch
+ * long after, since it waits for the sequences of other pages.
  */
-static int setting_values(const rec_ver_t *ver, long long from, uint32_t *out)
+static int setting_values(const rec_ver_t *ver, long long from, long long to, uint32_t *out)
 {
-    int n = 1;
+    int n = 0;
 
-    out[0] = (uint32_t)ver->cur;
+    if (ver->at <= to || ver->nold == 0)
+        out[n++] = (uint32_t)ver->cur;
     for (int i = 0; i < ver->nold; i++) {
+        long long start = i + 1 < ver->nold ? ver->old_until[i + 1] : -(1ll << 40);
         int dup = 0;
         if (ver->old_until[i] < from - REC_TABLE_WINDOW)
             break;
+        if (start > to)
+            continue;
         for (int j = 0; j < n; j++)
             dup |= out[j] == (uint32_t)ver->old[i];
         if (!dup)
             out[n++] = (uint32_t)ver->old[i];
     }
+    if (n == 0)
+        out[n++] = (uint32_t)ver->cur;
     return n;
 }
 
@@ -1184,8 +1192,9 @@ static void latch_step(const rec_page_t *page, const rec_state_t *s, int which)
     uint32_t splits[REC_VER_HISTORY + 1];
     uint32_t levels[REC_VER_HISTORY + 1];
     uint32_t deltas[REC_VER_HISTORY + 1];
-    int ns = setting_values(&rec.split, s->event_at, splits);
-    int nl = setting_values(&rec.page_levels, s->event_at, levels);
+    long long to = which == LATCH_SOFT ? rec.since : s->event_at + REC_LATCH_WINDOW;
+    int ns = setting_values(&rec.split, s->event_at, to, splits);
+    int nl = setting_values(&rec.page_levels, s->event_at, to, levels);
     int nd = 1;
     rec_state_t *t = (rec_state_t *)malloc(sizeof *t);
 
@@ -1193,7 +1202,7 @@ static void latch_step(const rec_page_t *page, const rec_state_t *s, int which)
         abort();
     /* A soft sequence uses no RR_SPLIT field */
     if (which == LATCH_SOFT) {
-        nd = setting_values(&rec.soft_delta, s->event_at, deltas);
+        nd = setting_values(&rec.soft_delta, s->event_at, to, deltas);
         splits[0] = s->split;
         ns = 1;
     } else {
