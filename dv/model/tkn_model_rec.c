@@ -1780,6 +1780,13 @@ int tkn_rec_request(int job, int tag, int sense, int mask, long long offsets,
     n = states_join(next, n);
     memcpy(page->states, next, sizeof(rec_state_t) * (size_t)n);
     page->nstates = n;
+    if (getenv("TKN_REC_TRACE")) {
+        const char *kinds[] = {"first", "repeat", "tracking", "retry", "probe", "valley", "soft"};
+        printf("rec: cycle %lld job %d tag %d offsets 0x%014llx:", rec.now, job, tag, (unsigned long long)got);
+        for (int i = 0; i < n; i++)
+            printf(" [%s code %d repeat %d]", kinds[next[i].kind], next[i].code, next[i].repeat);
+        printf("\n");
+    }
     if (looked)
         rec.rlt_met[rlt_index(page->die, page->row)] = 0;
     return 0;

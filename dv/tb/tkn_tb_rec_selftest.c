@@ -623,6 +623,46 @@ static void test_commit_soft_centre(void)
     tkn_model_set_reg((int)TKN_RR_SPLIT, (int)TKN_RR_SPLIT_RESET);
 }
 
+/*
+ * A commit written just after the response of the read at entry 0, which
+ * entry 1 repeats: neither table lets the next scan read that set again
+ */
+static void test_commit_no_repeat(void)
+{
+    int old_table[16];
+    int new_table[16];
+    long long t;
+
+    printf("no retry read repeats a tried set around a commit\n");
+    for (int e = 0; e < 16; e++) {
+        old_table[e] = e < 10 ? (e % 3 == 2 ? 0 : -6) : 20 + 2 * e;
+        new_table[e] = e < 8 ? (e % 3 == 2 ? 0 : -6) : 30 + 2 * e;
+    }
+    new_table[0] = 36;
+    tkn_model_set_reg((int)TKN_RR_SPLIT, 0x0004020F);
+    t = clock_now + 10000;
+    at(t);
+    commit_table(old_table);
+    tkn_rec_job(640, 2, 0x7C0000, 1, 0x01, (int)TKN_POLICY_AUTO, 0);
+    tkn_rec_job(641, 2, 0x7C0001, 1, 0x01, (int)TKN_POLICY_AUTO, 0);
+    tkn_rec_job(642, 2, 0x7C0002, 1, 0x01, (int)TKN_POLICY_AUTO, 0);
+    tkn_rec_job(643, 2, 0x7C0003, 1, 0x01, (int)TKN_POLICY_AUTO, 0);
+    for (int job = 640; job < 644; job++) {
+        check(hand_read(job, t + 200, 0, 300, 0), "first read");
+        at(t + 2000);
+        check(offer(job, 0, common_set(-6, 1)), "entry 0");
+        check(answer(job, 290, 0, t + 6000), "entry 0 answered");
+    }
+    at(t + 6014);
+    commit_table(new_table);
+    at(t + 6025);
+    check(!offer(640, 0, common_set(-6, 1)), "no second read of the set read at entry 0");
+    check(offer(641, 0, common_set(40, 1)), "entry 10 of the table before the commit");
+    check(!offer(642, 0, common_set(36, 1)), "no scan back to entry 0");
+    check(offer(643, 0, common_set(46, 1)), "entry 8 of the committed table");
+    tkn_model_set_reg((int)TKN_RR_SPLIT, (int)TKN_RR_SPLIT_RESET);
+}
+
 /* One page through the whole ladder with its steps printed, for tuning tests */
 static void explore(int argc, char **argv)
 {
@@ -663,6 +703,7 @@ int main(int argc, char **argv)
     test_commit_window();
     test_commit_parity();
     test_commit_soft_centre();
+    test_commit_no_repeat();
     printf("%d passed, %d failed\n", checks - failures, failures);
     return failures != 0;
 }
