@@ -22,6 +22,11 @@ module tkn_rrs_track (
     upd_ctx,
     upd_code,
     upd_soft,
+    upd_best,
+    upd_cw,
+    best_push,
+    best_ctx,
+    best_cw,
     rd_sent,
     rd_sent_ctx,
     rd_sent_repeat,
@@ -31,7 +36,6 @@ module tkn_rrs_track (
     alloc_ctx,
     exp_done,
     exp_ctx,
-    exp_commit,
     reg_retry_commit,
     reg_rlt_flush,
     reg_rlt_flush_die,
@@ -73,6 +77,11 @@ module tkn_rrs_track (
   input wire [RRS_CTX_W-1:0] upd_ctx;
   input wire [TKN_RLT_CODE_W-1:0] upd_code;
   input wire upd_soft;
+  input wire upd_best;
+  input wire [TKN_CW_W-1:0] upd_cw;
+  input wire best_push;
+  input wire [RRS_CTX_W-1:0] best_ctx;
+  input wire [TKN_CW_W-1:0] best_cw;
   input wire rd_sent;
   input wire [RRS_CTX_W-1:0] rd_sent_ctx;
   input wire rd_sent_repeat;
@@ -82,7 +91,6 @@ module tkn_rrs_track (
   input wire [RRS_CTX_W-1:0] alloc_ctx;
   input wire exp_done;
   input wire [RRS_CTX_W-1:0] exp_ctx;
-  output reg [TKN_RCTX-1:0] exp_commit;
   input wire reg_retry_commit;
   input wire reg_rlt_flush;
   input wire [TKN_DIE_W-1:0] reg_rlt_flush_die;
@@ -156,15 +164,19 @@ module tkn_rrs_track (
   // Without the tracking cache no lookup is queued and the top feeds misses
   assign rrs_rlt_lu_valid = (TKN_RLT != 0) && rrs_lu_offer;
 
-  // Stale reads: a commit, or a flush of the page's die, after the read or the
-  // soft centre was sent. An event in the cycle of the update counts too. A repeat
-  // sends the set of the read it repeats, so it keeps that read's marks and adds its own.
+  // Stale reads. A commit is stale for a read when it was taken after the table
+  // operation that gave the read its offsets, so a context's mark is cleared by each of
+  // its table results, and a best read keeps the mark of its read. A flush is stale
+  // for a read sent before it, or a soft sequence started before it. An event in the
+  // cycle of the update counts too. A repeat sends the set of the read it repeats, so
+  // it keeps that read's marks and adds its own.
   reg [TKN_RCTX-1:0] rrs_flush_hit;
   reg [TKN_RCTX-1:0] rrs_rd_commit;
   reg [TKN_RCTX-1:0] rrs_rd_flush;
-  reg rrs_soft_commit;
+  reg [TKN_RCTX*TKN_CWS-1:0] rrs_best_commit;
   reg rrs_soft_flush;
   reg [RRS_CTX_W-1:0] rrs_soft_ctx;
+  wire [TKN_RCTX-1:0] rrs_exp_clear;
   integer flush_index;
 
   always @(*) begin
@@ -174,37 +186,30 @@ module tkn_rrs_track (
     end
   end
 
-  // Commit since the last table result of a context was made, so that a queued read is
-  // looked up again
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      exp_commit <= {TKN_RCTX{1'b0}};
-    end else begin
-      exp_commit <= (exp_commit & ~({{(TKN_RCTX - 1) {1'b0}}, exp_done} << exp_ctx)) | {TKN_RCTX{reg_retry_commit}};
-    end
-  end
+  assign rrs_exp_clear = {{(TKN_RCTX - 1) {1'b0}}, exp_done} << exp_ctx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rrs_rd_commit   <= {TKN_RCTX{1'b0}};
       rrs_rd_flush    <= {TKN_RCTX{1'b0}};
-      rrs_soft_commit <= 1'b0;
+      rrs_best_commit <= {(TKN_RCTX * TKN_CWS) {1'b0}};
       rrs_soft_flush  <= 1'b0;
       rrs_soft_ctx    <= {RRS_CTX_W{1'b0}};
     end else begin
-      rrs_rd_commit <= rrs_rd_commit | {TKN_RCTX{reg_retry_commit}};
-      rrs_rd_flush  <= rrs_rd_flush | rrs_flush_hit;
+      rrs_rd_commit   <= (rrs_rd_commit | {TKN_RCTX{reg_retry_commit}}) & ~rrs_exp_clear;
+      rrs_best_commit <= rrs_best_commit | {(TKN_RCTX * TKN_CWS) {reg_retry_commit}};
+      if (best_push) begin
+        rrs_best_commit[{best_ctx, best_cw}] <= rrs_rd_commit[best_ctx] || reg_retry_commit;
+      end
+      rrs_rd_flush <= rrs_rd_flush | rrs_flush_hit;
       if (rd_sent && !rd_sent_repeat) begin
-        rrs_rd_commit[rd_sent_ctx] <= reg_retry_commit;
-        rrs_rd_flush[rd_sent_ctx]  <= rrs_flush_hit[rd_sent_ctx];
+        rrs_rd_flush[rd_sent_ctx] <= rrs_flush_hit[rd_sent_ctx];
       end
       if (soft_start) begin
-        rrs_soft_ctx    <= soft_start_ctx;
-        rrs_soft_commit <= reg_retry_commit;
-        rrs_soft_flush  <= rrs_flush_hit[soft_start_ctx];
+        rrs_soft_ctx   <= soft_start_ctx;
+        rrs_soft_flush <= rrs_flush_hit[soft_start_ctx];
       end else begin
-        rrs_soft_commit <= rrs_soft_commit || reg_retry_commit;
-        rrs_soft_flush  <= rrs_soft_flush || rrs_flush_hit[rrs_soft_ctx];
+        rrs_soft_flush <= rrs_soft_flush || rrs_flush_hit[rrs_soft_ctx];
       end
     end
   end
@@ -216,6 +221,7 @@ module tkn_rrs_track (
   reg rrs_upd_found;
   reg [RRS_CTX_W-1:0] rrs_upd_pick;
   wire rrs_upd_retry;
+  wire rrs_upd_commit;
   wire rrs_upd_stale;
   wire rrs_upd_same;
   wire rrs_upd_take;
@@ -223,10 +229,10 @@ module tkn_rrs_track (
   integer update_index;
 
   assign rrs_upd_retry = (upd_code < RETRY_CODES);
-  assign rrs_upd_stale = upd_soft ?
-      (rrs_soft_flush || rrs_flush_hit[rrs_soft_ctx] || ((rrs_soft_commit || reg_retry_commit) && rrs_upd_retry)) :
-      (rrs_rd_flush[upd_ctx] || rrs_flush_hit[upd_ctx] ||
-       ((rrs_rd_commit[upd_ctx] || reg_retry_commit) && rrs_upd_retry));
+  assign rrs_upd_commit = reg_retry_commit ||
+      ((upd_soft && upd_best) ? rrs_best_commit[{upd_ctx, upd_cw}] : rrs_rd_commit[upd_ctx]);
+  assign rrs_upd_stale = (rrs_upd_commit && rrs_upd_retry) || (upd_soft ?
+      (rrs_soft_flush || rrs_flush_hit[rrs_soft_ctx]) : (rrs_rd_flush[upd_ctx] || rrs_flush_hit[upd_ctx]));
   assign rrs_upd_same = rrs_upd_sent[upd_ctx] &&
       (rrs_upd_code[upd_ctx*TKN_RLT_CODE_W+:TKN_RLT_CODE_W] == upd_code);
 
