@@ -36,7 +36,9 @@ module tkn_cbm_chk #(
     input logic [      SLOT_W-1:0] cbm_free_high,
     input logic                    cbm_open_q,
     input logic                    cbm_ing_avail,
-    input logic                    ing_cbm_take,
+    input logic                    cbm_ing_take,
+    input logic                    ing_cbm_req,
+    input logic                    cbm_ing_grant,
     input logic                    ing_cbm_wr_en,
     input logic [       COL_W-1:0] ing_cbm_wr_col,
     input logic                    ing_cbm_done_valid,
@@ -53,6 +55,7 @@ module tkn_cbm_chk #(
     input logic                    cbm_out_soft,
     input logic [      META_W-1:0] cbm_out_bundle,
     input logic                    out_cbm_rd_en,
+    input logic [       COL_W-1:0] out_cbm_rd_col,
     input logic                    out_cbm_free,
     input logic                    out_cbm_free_rb,
     input logic [             2:0] cbm_sws_owner,
@@ -65,6 +68,9 @@ module tkn_cbm_chk #(
     input logic                    cbm_lsd_start,
     input logic                    lsd_cbm_done,
     input logic                    cbm_lsd_rd_en,
+    input logic [       COL_W-1:0] cbm_lsd_rd_col,
+    input logic                    cbm_drain_en_q,
+    input logic [       COL_W-1:0] cbm_drain_col_q,
     input logic                    cbm_sfb_rb_start,
     input logic                    sfb_cbm_rb_done
 );
@@ -292,7 +298,7 @@ module tkn_cbm_chk #(
 
   a_ing_col0_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(ing_cbm_take && ing_cbm_wr_en && ing_cbm_wr_col == '0))
+      !(cbm_ing_take && ing_cbm_wr_en && ing_cbm_wr_col == '0))
   else $error("tkn_cbm_chk: take and first column write in one cycle");
 
   a_dec_port_owner :
@@ -317,12 +323,31 @@ module tkn_cbm_chk #(
   else $error("tkn_cbm_chk: slot offered in reset");
 
   a_take_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_cbm_take |-> cbm_ing_avail)
+  assert property (@(posedge clk) disable iff (!rst_n) cbm_ing_take |-> cbm_ing_avail)
   else $error("tkn_cbm_chk: slot taken without an offer");
+
+  // No slot goes to ingest ahead of its request, and one request gets one slot
+  a_grant_reset :
+  assert property (@(posedge clk) started && !rst_n |-> !cbm_ing_grant)
+  else $error("tkn_cbm_chk: slot granted in reset");
+
+  a_take_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) cbm_ing_take |-> ing_cbm_req && !cbm_ing_grant)
+  else $error("tkn_cbm_chk: slot given to ingest without a pending request");
+
+  a_grant_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && cbm_ing_grant |-> $past(ing_cbm_req) && !$past(cbm_ing_grant))
+  else $error("tkn_cbm_chk: grant without a pending request, or twice on one request");
+
+  a_grant_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbm_ing_grant |-> cbm_owner_q[cbm_ing_tail_q*OWN_W+:OWN_W] == OWN_ING && cbm_ing_count_q != '0)
+  else $error("tkn_cbm_chk: grant of a slot that ingest does not own");
 
   a_take_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_cbm_take |-> own_free_high == OWN_FREE && cbm_ing_count_q != 2'd2)
+      cbm_ing_take |-> own_free_high == OWN_FREE && cbm_ing_count_q != 2'd2)
   else $error("tkn_cbm_chk: ingest given a slot that is not free");
 
   a_done_held :
@@ -337,7 +362,7 @@ module tkn_cbm_chk #(
 
   a_start_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbm_bfd_start && ing_cbm_take |-> cbm_free_low != cbm_free_high)
+      cbm_bfd_start && cbm_ing_take |-> cbm_free_low != cbm_free_high)
   else $error("tkn_cbm_chk: decoder and ingest given the same slot");
 
   a_copy_start :
@@ -373,7 +398,7 @@ module tkn_cbm_chk #(
   // waits for an idle decoder
   a_priority :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_cbm_take && cbm_wait_valid && !cbm_dec_busy_q |-> cbm_free_count >= COUNT_W'(2))
+      cbm_ing_take && cbm_wait_valid && !cbm_dec_busy_q |-> cbm_free_count >= COUNT_W'(2))
   else $error("tkn_cbm_chk: last free slot given to ingest ahead of a waiting codeword");
 
   // Progress: a waiting codeword is dispatched within the bound once the
@@ -438,6 +463,26 @@ module tkn_cbm_chk #(
           (cbm_sws_held || (cbm_out_valid && out_cbm_ready && cbm_out_soft)))
   else $error("tkn_cbm_chk: working set read while output does not hold it");
 
+  // Output reads reach the slot RAMs and tkn_lsd one cycle late, from
+  // registers, for the slot or working set that output holds
+  a_sws_rd_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> cbm_lsd_rd_en == $past(out_cbm_rd_en && (cbm_sws_held ||
+          (cbm_out_valid && out_cbm_ready && cbm_out_soft))) &&
+          (!cbm_lsd_rd_en || cbm_lsd_rd_col == $past(out_cbm_rd_col)))
+  else $error("tkn_cbm_chk: working-set read not the registered read of output");
+
+  a_drain_rd_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> cbm_drain_en_q == $past(out_cbm_rd_en && (cbm_out_busy_q ||
+          (cbm_out_valid && out_cbm_ready && !cbm_out_soft))) &&
+          (!cbm_drain_en_q || (cbm_drain_col_q == $past(out_cbm_rd_col) && cbm_out_busy_q)))
+  else $error("tkn_cbm_chk: slot read not the registered read of output");
+
+  a_rd_kinds_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cbm_lsd_rd_en && cbm_drain_en_q))
+  else $error("tkn_cbm_chk: slot and working set read for output in one cycle");
+
   a_sws_free_rb :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_cbm_free && out_cbm_free_rb |-> cbm_sws_held ##1
@@ -467,6 +512,11 @@ module tkn_cbm_chk #(
   c_priority_hold :
   cover property (@(posedge clk) disable iff (!rst_n)
       cbm_wait_valid && !cbm_dec_busy_q && cbm_free_count == COUNT_W'(1) && !cbm_ing_avail);
+
+  // A decision word takes the last free slot while ingest asks for it
+  c_request_behind_decision :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ing_cbm_req && !cbm_ing_grant && cbm_start && cbm_free_count == COUNT_W'(1));
 
   c_copy :
   cover property (@(posedge clk) disable iff (!rst_n) cbm_bfd_copy);
@@ -521,7 +571,9 @@ bind tkn_cbm tkn_cbm_chk #(
     .cbm_free_high(cbm_free_high),
     .cbm_open_q(cbm_open_q),
     .cbm_ing_avail(cbm_ing_avail),
-    .ing_cbm_take(ing_cbm_take),
+    .cbm_ing_take(cbm_ing_take),
+    .ing_cbm_req(ing_cbm_req),
+    .cbm_ing_grant(cbm_ing_grant),
     .ing_cbm_wr_en(ing_cbm_wr_en),
     .ing_cbm_wr_col(ing_cbm_wr_col),
     .ing_cbm_done_valid(ing_cbm_done_valid),
@@ -549,6 +601,7 @@ bind tkn_cbm tkn_cbm_chk #(
       cbm_out_ones
     }),
     .out_cbm_rd_en(out_cbm_rd_en),
+    .out_cbm_rd_col(out_cbm_rd_col),
     .out_cbm_free(out_cbm_free),
     .out_cbm_free_rb(out_cbm_free_rb),
     .cbm_sws_owner(cbm_sws_owner),
@@ -561,6 +614,9 @@ bind tkn_cbm tkn_cbm_chk #(
     .cbm_lsd_start(cbm_lsd_start),
     .lsd_cbm_done(lsd_cbm_done),
     .cbm_lsd_rd_en(cbm_lsd_rd_en),
+    .cbm_lsd_rd_col(cbm_lsd_rd_col),
+    .cbm_drain_en_q(cbm_drain_en_q),
+    .cbm_drain_col_q(cbm_drain_col_q),
     .cbm_sfb_rb_start(cbm_sfb_rb_start),
     .sfb_cbm_rb_done(sfb_cbm_rb_done)
 );

@@ -282,9 +282,7 @@ module tkn_top (
   wire [TKN_CORR_W-1:0] reg_out_cpl_corr;
 
   // Tables and settings of recovery and the soft path
-  wire [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   wire reg_retry_commit;
-  wire [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
   wire reg_retry_commit_pending;
   wire rrs_retry_commit_take;
   wire rrs_retry_rd_en;
@@ -296,7 +294,6 @@ module tkn_top (
   wire [31:0] reg_soft_delta;
   wire [TKN_LEARNED_IDX_W-1:0] reg_rrs_learned_idx;
   wire [31:0] rrs_reg_learned_data;
-  wire [TKN_LLR_ALL_W-1:0] reg_llr_act;
   wire sfb_llr_rd_en;
   wire [TKN_LUT_W-1:0] sfb_llr_rd_idx;
   wire [TKN_LLR_TABLE_W-1:0] reg_llr_rd_data;
@@ -335,8 +332,8 @@ module tkn_top (
   wire [TKN_CW_W-1:0] ing_rrs_dlv_cw;
 
   // Ingest and buffer manager
-  wire cbm_ing_avail;
-  wire ing_cbm_take;
+  wire ing_cbm_req;
+  wire cbm_ing_grant;
   wire ing_cbm_wr_en;
   wire [TKN_COL_W-1:0] ing_cbm_wr_col;
   wire [TKN_Z-1:0] ing_cbm_wr_data;
@@ -623,9 +620,7 @@ module tkn_top (
       .ing_reg_busy       (ing_reg_busy),
       .ing_stream_err     (ing_stream_err),
       .enc_reg_host_err   (enc_reg_host_err),
-      .reg_retry_act      (reg_retry_act),
       .reg_retry_commit   (reg_retry_commit),
-      .reg_retry_kept     (reg_retry_kept),
       .reg_retry_commit_pending(reg_retry_commit_pending),
       .rrs_retry_commit_take(rrs_retry_commit_take),
       .rrs_retry_rd_en    (rrs_retry_rd_en),
@@ -635,7 +630,6 @@ module tkn_top (
       .reg_rr_split       (reg_rr_split),
       .reg_page_levels    (reg_page_levels),
       .reg_soft_delta     (reg_soft_delta),
-      .reg_llr_act        (reg_llr_act),
       .sfb_llr_rd_en      (sfb_llr_rd_en),
       .sfb_llr_rd_idx     (sfb_llr_rd_idx),
       .reg_llr_rd_data    (reg_llr_rd_data),
@@ -653,14 +647,11 @@ module tkn_top (
       .rrs_reg_learned_data(rrs_reg_learned_data)
   );
 
-  // The builder still takes the flat LLR tables, so its read port stays idle.
-  // The flat retry tables are no longer read.
+  // The decoder still takes the flat threshold table
   wire unused_reg_table_ports;
 
-  assign sfb_llr_rd_en = 1'b0;
-  assign sfb_llr_rd_idx = {TKN_LUT_W{1'b0}};
-  assign unused_reg_table_ports = ^{reg_llr_rd_data, reg_bf_thr_wr_en, reg_bf_thr_wr_idx, reg_bf_thr_wr_data,
-                                    rst_ready, reg_retry_act, reg_retry_kept};
+  assign unused_reg_table_ports = ^{reg_bf_thr_wr_en, reg_bf_thr_wr_idx, reg_bf_thr_wr_data,
+                                    rst_ready};
 
   // Request port, tags, recovery ladder and completion decisions
   tkn_rrs #(
@@ -815,8 +806,8 @@ module tkn_top (
       .jt_ing_row         (jt_ing_row),
       .reg_erase_thr      (reg_erase_thr),
       .reg_bf_thr         (reg_bf_thr),
-      .cbm_ing_avail      (cbm_ing_avail),
-      .ing_cbm_take       (ing_cbm_take),
+      .ing_cbm_req        (ing_cbm_req),
+      .cbm_ing_grant      (cbm_ing_grant),
       .ing_cbm_wr_en      (ing_cbm_wr_en),
       .ing_cbm_wr_col     (ing_cbm_wr_col),
       .ing_cbm_wr_data    (ing_cbm_wr_data),
@@ -861,8 +852,8 @@ module tkn_top (
   ) u_cbm (
       .clk                (clk),
       .rst_n              (rst_sync_n),
-      .cbm_ing_avail      (cbm_ing_avail),
-      .ing_cbm_take       (ing_cbm_take),
+      .ing_cbm_req        (ing_cbm_req),
+      .cbm_ing_grant      (cbm_ing_grant),
       .ing_cbm_wr_en      (ing_cbm_wr_en),
       .ing_cbm_wr_col     (ing_cbm_wr_col),
       .ing_cbm_wr_data    (ing_cbm_wr_data),
@@ -1074,7 +1065,9 @@ module tkn_top (
           .reg_sfb_r_err      (reg_sfb_r_err),
           .reg_sfb_r_last     (reg_sfb_r_last),
           .reg_scratch_addr   (reg_scratch_addr),
-          .reg_llr_act        (reg_llr_act),
+          .sfb_llr_rd_en      (sfb_llr_rd_en),
+          .sfb_llr_rd_idx     (sfb_llr_rd_idx),
+          .reg_llr_rd_data    (reg_llr_rd_data),
           .reg_sfb_bin_clear  (reg_sfb_bin_clear),
           .reg_sfb_bin_idx    (reg_sfb_bin_idx),
           .sfb_reg_bin_data   (sfb_reg_bin_data)
@@ -1090,7 +1083,7 @@ module tkn_top (
                              sfb_lsd_app_wr_col, sfb_lsd_app_wr_data, reg_sfb_ar_ready,
                              reg_sfb_r_valid, reg_sfb_r_data, reg_sfb_r_err, reg_sfb_r_last,
                              reg_sfb_aw_ready, reg_sfb_w_ready, reg_sfb_b_valid, reg_sfb_b_err,
-                             reg_scratch_addr, reg_llr_act, reg_sfb_bin_clear, reg_sfb_bin_idx};
+                             reg_scratch_addr, reg_llr_rd_data, reg_sfb_bin_clear, reg_sfb_bin_idx};
       assign lsd_cbm_done = 1'b0;
       assign lsd_cbm_done_ok = 1'b0;
       assign lsd_cbm_done_iters = {TKN_ITER_W{1'b0}};
@@ -1102,6 +1095,8 @@ module tkn_top (
       assign sfb_lsd_app_wr_col = {TKN_COL_W{1'b0}};
       assign sfb_lsd_app_wr_data = {TKN_APP_ROW_W{1'b0}};
       assign sfb_rrs_conv_ready = 1'b0;
+      assign sfb_llr_rd_en = 1'b0;
+      assign sfb_llr_rd_idx = {TKN_LUT_W{1'b0}};
       assign sfb_cbm_conv_done = 1'b0;
       assign sfb_cbm_rb_done = 1'b0;
       assign sfb_rrs_rb_valid = 1'b0;
