@@ -24,7 +24,8 @@
  */
 
 #define REC_MAX_STATES  64
-#define REC_MAX_ALTS    256
+#define REC_MAX_ALTS    1024
+#define REC_MAX_VALUES  32
 #define REC_MAX_TRIED   40
 #define REC_LEVELS      7
 #define REC_CWS         8
@@ -187,7 +188,7 @@ typedef struct {
     rec_state_t st;
 } rec_alt_t;
 
-#define REC_VER_HISTORY 6
+#define REC_VER_HISTORY 16
 
 typedef struct {
     uint64_t cur;
@@ -318,14 +319,23 @@ static uint64_t retry_active(int entry)
 }
 
 /* Values a versioned table entry may have for a request valid since rec.since */
-static int ver_values(const rec_ver_t *ver, uint64_t *out)
+static int ver_values(const rec_ver_t *ver, long long from, uint64_t *out)
 {
+    int n = 1;
+
     out[0] = ver->cur;
-    if (ver->prev != ver->cur && ver->at >= rec.since - REC_TABLE_WINDOW) {
-        out[1] = ver->prev;
-        return 2;
+    if (from > rec.since)
+        from = rec.since;
+    for (int i = 0; i < ver->nold && n < REC_MAX_VALUES / 2; i++) {
+        int dup = 0;
+        if (ver->old_until[i] < from - REC_TABLE_WINDOW)
+            break;
+        for (int j = 0; j < n; j++)
+            dup |= out[j] == ver->old[i];
+        if (!dup)
+            out[n++] = ver->old[i];
     }
-    return 1;
+    return n;
 }
 
 static int entry_values(int entry, long long from, long long to, uint64_t *out, long long *gens);
@@ -338,11 +348,14 @@ static int code_values(int die, int code, long long from, uint64_t *out)
         return 1;
     }
     if (code == REC_CODE_LEARNED) {
-        /* The learned set may keep the base's offsets of levels the page does not use */
-        uint64_t more[2];
-        int n = ver_values(&rec.learned[die & 7], out);
-        int m = ver_values(&rec.learned_full[die & 7], more);
-        for (int i = 0; i < m; i++) {
+        /*
+         * The learned set may keep the base's offsets of levels the page does
+         * not use, and the expansion may be made at any time since from
+         */
+        uint64_t more[REC_MAX_VALUES];
+        int n = ver_values(&rec.learned[die & 7], from, out);
+        int m = ver_values(&rec.learned_full[die & 7], from, more);
+        for (int i = 0; i < m && n < REC_MAX_VALUES; i++) {
             int dup = 0;
             for (int j = 0; j < n; j++)
                 dup |= out[j] == more[i];
@@ -410,7 +423,7 @@ static int entry_values(int entry, long long from, long long to, uint64_t *out, 
     int n = 0;
 
     gen_range(from, to, &lo, &hi);
-    for (long long g = hi; g >= lo && n < 8; g--) {
+    for (long long g = hi; g >= lo && n < REC_MAX_VALUES; g--) {
         uint64_t value = table_entry(g, entry);
         int dup = 0;
         for (int i = 0; i < n; i++)
@@ -1336,7 +1349,7 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                     gen(page, &t);
                 }
                 if (codes[i] < RLT_CODES) {
-                    uint64_t values[8];
+                    uint64_t values[REC_MAX_VALUES];
                     int nv = code_values(page->die, codes[i], s->event_at, values);
                     for (int v = 0; v < nv; v++) {
                         if (!emit_hard(page, s, K_TRACK, codes[i], values[v], phase_mask(s, CW_FAILING))) {
@@ -1565,7 +1578,7 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                         codes[n++] = RLT_CODES;
                     for (int i = 0; i < n; i++) {
                         int use = codes[i] == RLT_CODES ? REC_CODE_DEFAULT : codes[i];
-                        uint64_t values[8];
+                        uint64_t values[REC_MAX_VALUES];
                         int nv = code_values(page->die, use, s->event_at, values);
                         for (int v = 0; v < nv; v++)
                             soft_at(page, s, c, values[v], use, s->event_at, rec.since);
@@ -1696,6 +1709,9 @@ static int states_join(rec_state_t *set, int n)
 {
     static rec_state_t probe;
 
+    if (n <= 0)
+        return 0;
+
     for (int i = 0; i < n; i++)
         set[i].gen_now = 0;
     for (int i = 0; i < n; i++) {
@@ -1778,6 +1794,8 @@ int tkn_rec_request(int job, int tag, int sense, int mask, long long offsets,
         return 1;
     }
     n = states_join(next, n);
+    if (n > REC_MAX_STATES)
+        n = REC_MAX_STATES;
     memcpy(page->states, next, sizeof(rec_state_t) * (size_t)n);
     page->nstates = n;
     if (getenv("TKN_REC_TRACE")) {

@@ -47,7 +47,8 @@ TB_TESTS_default += top_soft_edge_minimum top_soft_edge_back_to_back top_soft_ed
 TB_TESTS_default += top_regs_unmapped top_ring_config top_ring_min_size top_irq_rules top_clear_races
 TB_TESTS_default += top_recovery_mix_tables top_recovery_mix_ring
 TB_TESTS_default += top_rsp_dropped_update top_rsp_hold_marks top_rsp_hold_bound top_rsp_backpressure
-TB_TESTS_default += top_commit_soft_centre top_commit_storm top_commit_pending_write top_commit_dropped_track
+TB_TESTS_default += top_commit_soft_centre top_commit_storm top_commit_pending_write top_commit_dropped_track \
+  top_rsp_all_tags
 TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs
 TB_TESTS_soft0 += top_soft0_reset_first_cycle top_soft0_reset_ports
 TB_TESTS_soft0 += top_soft0_engine_queues_full

@@ -998,6 +998,7 @@
       int took;
       longint unsigned anchor;
       longint unsigned written;
+      longint unsigned first_written;
       int waits;
       bit [7:0] later = 8'(-100 - die);
       bit [31:0] value;
@@ -1020,6 +1021,7 @@
       // Commit, then write the shadow behind it
       commit_retry();
       written = cycle;
+      first_written = written;
       if (check_first) begin
         reg_read("TKN_TABLE_COMMIT", value);
         seen_pending = value[0];
@@ -1045,7 +1047,7 @@
       reg_expect("TKN_RETRY_ACT_HI", {8'h00, later, later, later}, 15);
       wait_done();
       tb_info($sformatf("job %0d: commit %0d cycles after the response, %s, shadow write held %0d cycles; reads %p, entry %0d of the old table 0x%014h, entry %0d of the new 0x%014h",
-                        page.id, int'(written - anchor), seen_pending ? "seen pending" : "not seen pending", held,
+                        page.id, int'(first_written - anchor), seen_pending ? "seen pending" : "not seen pending", held,
                         page.req_offsets, pick_old, common_set(old_table[pick_old], ptype), pick_new,
                         common_set(new_table[pick_new], ptype)));
       require(page.cw[0].last_status == ST_RECOVERED, "the page recovered");

@@ -212,6 +212,8 @@
         set_lut(job, int'(env.rng.below(8)));
         wave_pages.push_back(job);
         post(job);
+        tb_info($sformatf("job %0d: die %0d row 0x%0h type %0d mask 0x%02h policy %0d", job.id, die, row, job.ptype,
+                          mask, policies[i]));
         if (env.rng.chance(250)) begin
           int hard_die = int'(env.rng.below(8));
           job = tlc_read(hard_die, tlc_fresh_row(hard_die), int'(env.rng.below(3)), int'(env.rng.below(255)) + 1,
