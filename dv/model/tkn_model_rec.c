@@ -1213,11 +1213,25 @@ static void latch_step(const rec_page_t *page, const rec_state_t *s, int which)
 
     if (!t)
         abort();
-    /* A soft sequence uses no RR_SPLIT field */
+    /*
+     * A soft sequence of policy auto uses no RR_SPLIT field, and one of a soft
+     * policy only TRACK_EN
+     */
     if (which == LATCH_SOFT) {
         nd = setting_values(&rec.soft_delta, s->event_at, to, deltas);
-        splits[0] = s->split;
-        ns = 1;
+        if (page->policy == TKN_POLICY_AUTO) {
+            splits[0] = s->split;
+            ns = 1;
+        } else {
+            int track = 0;
+            for (int i = 0; i < ns; i++)
+                track |= 1 << ((splits[i] & TKN_RR_SPLIT_TRACK_EN) != 0);
+            ns = 0;
+            if (track & 1)
+                splits[ns++] = 0;
+            if (track & 2)
+                splits[ns++] = TKN_RR_SPLIT_TRACK_EN;
+        }
     } else {
         deltas[0] = s->delta;
     }
