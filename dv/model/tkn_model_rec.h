@@ -13,6 +13,9 @@ extern "C" {
 #define TKN_REC_HARD_CAP 16
 #define TKN_REC_SOFT_CAP 7
 
+/* Most cycles from the end of a retry-table commit's access phase to its take */
+#define TKN_REC_COMMIT_BOUND 80
+
 /* Fields of an expected completion record (tkn_rec_record) */
 #define TKN_REC_F_STATUS   0
 #define TKN_REC_F_FLAGS    1
@@ -33,11 +36,10 @@ extern "C" {
 /*
  * Every call names the job by its testbench id. Time is the cycle count of
  * the testbench, used for the windows in which a table change, a setting or
- * a tracking sweep may or may not be seen by a request. A stamp is the
- * simulation time of a clock edge: that of the cycle a request was first
- * offered, of a response or of the end of a retry-table commit's access
- * phase. Stamps order a commit and a request in one cycle the same from
- * every process of the testbench; without them the cycle count is used.
+ * a tracking sweep may or may not be seen by a request. A retry commit is
+ * reported when its write ends, and the testbench may narrow the cycles of
+ * its take with tkn_rec_retry_taken once it has read TABLE_COMMIT. Stamps
+ * are kept for the testbench's calls and no longer order anything.
  */
 void tkn_rec_reset(int has_soft, int has_rlt);
 void tkn_rec_time(long long cycle);
@@ -56,6 +58,7 @@ int tkn_rec_record(int job, int cw, int *fields);
 void tkn_rec_published(int job, int cw);
 void tkn_rec_keep(int job, int cw, int status, int reads, int code);
 int tkn_rec_in_recovery(int job);
+int tkn_rec_in_context(int job);
 int tkn_rec_step_of(int job, int cw);
 int tkn_rec_steps(int job);
 const char *tkn_rec_message(void);
@@ -65,6 +68,8 @@ void tkn_rec_rlt_flush(int die);
 void tkn_rec_rlt_age(void);
 void tkn_rec_rlt_period(int period);
 void tkn_rec_retry_commit(void);
+void tkn_rec_retry_taken(long long lo, long long hi);
+int tkn_rec_commit_bound(void);
 void tkn_rec_rlt_met(int die, int row);
 int tkn_rec_rlt_state(int die, int row);
 long long tkn_rec_learned(int die);
