@@ -5,7 +5,7 @@ The architecture was reviewed before any design work, by working concrete
 cases through it: operations that meet on the same state, full queues, and
 errors and resets in mid-operation. The budgets were recomputed. Every fault
 below was shown with a failing case, and the architecture was changed to fix
-it, except rows 61 and 62, whose fixes are still to be made.
+it.
 Rows 1 to 18 come from the review of the first plan, rows 19 to 23
 from the review of the fixed plan, row 24 from the model of the
 bit-flipping rule, rows 25 to 38 from the review of the interfaces of
@@ -20,8 +20,10 @@ after a probe success and its hold of a ``hard`` job's response, row 58
 from the top-level tests of retry-table commits around a FAIL repeat,
 row 59 from the synthesis of the final tree, row 60 from the placement
 of ``tkn_cnu`` split into lane groups, row 61 from the top-level tests
-that mix retry-table commits with every recovery step, and row 62 from the
-top-level tests of the response port.
+that mix retry-table commits with every recovery step, row 62 from the
+top-level tests of the response port, rows 63 to 67 from the review of the
+registered block boundaries and narrow table ports, and row 68 from the
+timing of ``tkn_reg``.
 Each row names the test or run that
 covers it. A test that does not exist yet is marked as not yet written, and
 a row whose fix is partial says what remains.
@@ -558,11 +560,13 @@ costs time or correction power within it.
        contexts wait behind it, and every page in recovery stops until the
        commits stop. The specification gives no bound for this.
      - minor
-     - None in the design, because a scan must compare on one table
-       throughout. The specification states that a walk's next retry read,
-       and every table operation queued behind its scan, waits while
-       commits come closer together than the longest scan.
-     - not yet written
+     - A written commit is held pending in ``tkn_reg`` and taken by
+       ``tkn_rrs`` only between two operations of its table unit, so no
+       scan restarts and a commit waits at most one scan. The specification
+       bounds the take at 80 cycles after the write.
+     - ``top_commit_storm`` (a commit every 32 to 64 cycles while eight
+       pages recover), ``unit_rrs`` (a commit in every cycle of a scan), the
+       take bound asserted in the checker of ``tkn_rrs``
    * - 50
      - A soft codeword arrives with a beat in every cycle. The registered tag
        lookup says that it is soft no earlier than the cycle of its fourth
@@ -809,16 +813,16 @@ costs time or correction power within it.
        that waits for the soft decoder starts. The recovery model resolves
        the centre at the end of the step before, so it disagrees with both.
      - minor
-     - Not fixed. Either the specification extends the parity rule to the
-       best read and fixes the start of a waiting soft sequence (at its
-       first soft read), and the model follows, or every context keeps the
-       offsets of each codeword's best read (56 bits a codeword, about 3,600
-       flops in all). A wrong centre costs correction power only, because a
-       soft decode still needs a zero syndrome and a matching CRC.
-     - ``top_recovery_mix_tables`` (seeds 71, 72) and
-       ``top_recovery_mix_ring`` (seeds 81, 82), both in ``KNOWN_FAILING``.
-       Seed 82 also shows a soft read of page 36 where the model expected
-       only valley probes, which is not yet explained
+     - Every context keeps the offsets of each codeword's best read as its
+       request carried them (56 bits a codeword, only in builds with the
+       soft path), and the soft centre is copied from there with no table
+       operation, so later commits cannot change it. The specification
+       states when a waiting soft sequence starts and what it latches, and
+       the recovery model follows it.
+     - ``top_commit_soft_centre`` (one, two and three commits between the
+       best read and the first soft read), ``top_recovery_mix_ring`` (seeds
+       81, 82), ``unit_rrs``, the centre assertion in the checker of
+       ``tkn_rrs``
    * - 62
      - Eight failing ``hard`` jobs of eight codewords fill the batch queue
        while no completion record can be written. A ``hard`` job whose
@@ -830,7 +834,88 @@ costs time or correction power within it.
        response in the cycle it is offered unless a ``hard`` response is
        held ahead of it.
      - serious
-     - Not yet found. The cases ran on the RTL before row 59's fix, which
-       the checker of ``tkn_rrs`` compares with the old lookup in every
-       cycle, so they stand for the final RTL too.
-     - ``top_rsp_hold_marks`` (seeds 53, 54), in ``KNOWN_FAILING``
+     - The response stage took every response before it could look up its
+       tag, and held one that gave a codeword up only after taking it, so
+       the ready fell for whichever response came next. The tag table now
+       marks the reads that repeat a ``hard`` job's first read, and the
+       registered ready is low only while the batch queue is full and such
+       a read is outstanding with a codeword not yet delivered. A response
+       offered then is taken in its second cycle unless it gives a codeword
+       up itself.
+     - ``top_rsp_hold_marks`` (seeds 53, 54, 61, 62), ``top_hard_batch_full``,
+       ``formal-rrs_req``, the hold assertions of the request checker
+   * - 63
+     - A slot granted to ingest ahead of a request, through a registered
+       grant buffer: after reset S1 and S2 wait in the buffer, codeword A
+       fills S0, and at A's last beat the buffer refills with S3 before A's
+       route reaches ``tkn_cbm``. A then waits for a decision slot with none
+       free, B to D fill S1 to S3, and TREADY drops for good.
+     - serious
+     - No slot is granted ahead. Ingest asks from a flop once a codeword's
+       kind is known and gets its slot from a flop of ``tkn_cbm`` within the
+       first column block, and a freed slot still goes to a waiting decision
+       word first.
+     - ``unit_cbm`` (``grant_order``), ``unit_ing`` (``full_rate_from_reset``),
+       ``top_full_rate_backpressure``, ``top_throughput``, the Murphi cycle
+       model with the registered grant, ``formal-cbm``
+   * - 64
+     - Outputs settle at 3.75 ns and inputs were assumed at 3.75 ns, so the
+       route between two blocks got no time. Outputs hold 0.3 ns and inputs
+       needed 0.3 ns, so 0.2 ns of skew between two trees fails hold while
+       both blocks pass.
+     - serious
+     - Inputs are assumed to arrive at 5.0 ns and to hold 0.1 ns, leaving
+       1.25 ns of setup and 0.2 ns of hold for the route and the skew.
+     - ``make pnr`` of the blocks that ran with the new port delays (README,
+       Place and route). The other blocks have not run with them.
+   * - 65
+     - Retry entries are read one per cycle through a registered port while
+       a commit is seen in the cycle each entry is read: old e0 = L is
+       skipped, the commit lands, new e1 = L is skipped again and e2 is
+       chosen, a set neither table gives alone.
+     - serious
+     - A commit is held pending in ``tkn_reg`` and taken only between two
+       operations of the table unit, so a scan compares on one table. A
+       request carries the offsets its scan compared, and they are not read
+       again.
+     - ``unit_rrs`` (a commit written in every cycle of a scan),
+       ``top_commit_scan``, ``top_commit_storm``, the scan assertions of the
+       checker of ``tkn_rrs``
+   * - 66
+     - APB wait states with PREADY wired from the reset synchronizer return
+       the previous read's data. With real wait states, a reset between the
+       setup phase and PREADY leaves the master in its access phase, no
+       fetch starts and PREADY stays low. A bin-counter read with
+       ``TKN_SOFT=0`` waits on a unit that is not there.
+     - serious
+     - PREADY comes from a flop of ``tkn_reg`` that reset clears, a fetch
+       starts in any cycle with PSEL high and none outstanding, and
+       ``tkn_reg`` answers the addresses of absent units itself. Remote
+       ranges take two wait states.
+     - ``unit_reg`` (``remote``), ``top_apb_remote``,
+       ``top_soft0_apb_remote``, ``top_rlt0_apb_remote``, ``top_reset_apb``
+   * - 67
+     - A conversion starts at t with LLR table 5 after one with table 2. The
+       registered table read lands at t+2, but column 0 arrives at t+2 with
+       the ready high, so 128 LLRs use table 2.
+     - serious
+     - ``tkn_sfb`` drops its conversion ready when a conversion starts and
+       raises it only once that conversion's table is in its own register.
+       The commit point is the cycle in which ``tkn_reg`` serves the read.
+     - ``unit_sfb`` (a commit in each cycle around a grant),
+       ``top_soft_llr_switch``, ``top_soft_llr_commit_sweep``, the
+       conversion assertions of the checker of ``tkn_sfb``
+   * - 68
+     - The clock tree step of ``tkn_reg`` inserted 6,025 hold buffers for
+       6,342 endpoints. OpenSTA on its synthesized netlist at the fast
+       corner, with an ideal clock, finds 2,842 outputs launched straight
+       from flops (about 0.13 ns after the edge) that must hold 0.3 ns, and
+       8,449 flop-to-flop transfers with no logic between them under the
+       flow's 0.2 ns hold margin (none under a 0.1 ns margin).
+     - minor
+     - Most of those outputs were the flat retry, LLR and threshold tables,
+       which no longer cross the boundary (1,583 port bits instead of
+       4,045). The margin stays, because the layouts that finished used
+       most of it after extraction. The reason is kept in
+       ``syn/tkn_top.sdc``.
+     - The layout of ``tkn_reg`` has not run since
