@@ -241,8 +241,9 @@ so ``tkn_sfb`` must take a column block every 8 cycles.
        codeword delivered intact
    * - Conversion
      - ``rrs_sfb_conv_valid``, ``sfb_rrs_conv_ready``, ``rrs_sfb_conv_lut``
-     - Sent after the last soft read of the sequence has ended (response
-       received); ``tkn_sfb`` reads the LLR table, folds the staging bits,
+     - Sent only after the response to the last soft read of the sequence
+       and after ``tkn_rrs`` has seen ``ing_sfb_end`` for every soft read
+       that ingest forwarded (see the soft sequence below); ``tkn_sfb`` reads the LLR table, folds the staging bits,
        spills the bins, writes the LLRs with ``SCRATCH`` latched at this
        handshake and then pulses ``sfb_cbm_conv_done``. The ready comes from
        a flop. It drops after the handshake and stays low until
@@ -380,6 +381,26 @@ request per failing codeword, and the queue is served in request order.
        ``sfb_rrs_rb_*``, ``reg_soft_delta``, ``reg_page_levels``
      - The sequence latches ``SOFT_DELTA`` and ``PAGE_LEVELS`` at its start
        and releases the working set itself only when no decode runs
+   * - Ingest
+     - ``ing_sfb_start``, ``ing_sfb_end`` (the flops that ``tkn_ing`` sends
+       to ``tkn_sfb``)
+     - A forwarded soft read is open from its start to its end. The sequence
+       settles before it converts or releases, as described below
+
+After the response to its last soft read, or to a soft read that failed, the
+sequence settles. It waits until no forwarded soft read is open and 12
+cycles have passed with neither ``ing_sfb_start`` nor ``ing_sfb_end``. Only
+then does it request the conversion, or pulse ``rrs_cbm_sws_release`` when
+the centre read failed. The response alone is not enough, because ingest
+ends a soft read several cycles after its last beat (skid buffer, registered
+tag lookup and five beat stages), and ``tkn_sfb`` writes the last merged
+column of a read up to 4 cycles after its end. The owner leaves ``BUILD`` in
+the cycle after the release, so a release on the response would let that
+write, or a read that ingest had not yet started, reach a working set that
+is no longer being built. The checker of ``tkn_rrs_soft`` asserts that a
+release comes at least 4 cycles after the last end with no read open, that
+a conversion is requested with no read open, and that every forwarded soft
+read starts and ends while the sequence holds the working set.
 
 Buffers and ownership
 ---------------------

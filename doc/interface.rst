@@ -1085,7 +1085,11 @@ they were when the sequence started. Soft reads have sense 1 and a mask with
 the one codeword.
 An offset of a used level is the centre offset plus or minus the delta,
 saturated to -128 and +127; levels the page type does not use are sent as 0.
-The block has at most one soft read outstanding.
+The block has at most one soft read outstanding. After the response to the
+last soft read of a sequence, the block converts the bins, or frees the
+soft working set when the centre read failed, only once every beat of its
+soft reads has passed ingest and been merged. This costs at least 12 cycles
+after the response.
 
 The block runs one soft sequence at a time. Pages that reach the soft step,
 and jobs with a soft policy, wait in the order in which they reach it, and

@@ -1675,3 +1675,84 @@ bind tkn_rrs_req tkn_rrs_rsp_chk u_rrs_rsp_chk (
     .dlv_tag        (ing_rrs_dlv_tag),
     .dlv_cw         (ing_rrs_dlv_cw)
 );
+
+// Soft working set against the soft reads that ingest forwards
+module tkn_rrs_soft_chk (
+    clk,
+    rst_n,
+    sws_valid,
+    sws_ready,
+    sws_release,
+    conv_valid,
+    conv_ready,
+    ing_start,
+    ing_end
+);
+
+  localparam int MERGE_CYCLES = 4;
+
+  input logic clk;
+  input logic rst_n;
+  input logic sws_valid;
+  input logic sws_ready;
+  input logic sws_release;
+  input logic conv_valid;
+  input logic conv_ready;
+  input logic ing_start;
+  input logic ing_end;
+
+  logic held_q;
+  logic open_q;
+  int unsigned since_end_q;
+
+  // Follow the set and the forwarded read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q      <= 1'b0;
+      open_q      <= 1'b0;
+      since_end_q <= MERGE_CYCLES;
+    end else begin
+      if (sws_valid && sws_ready) held_q <= 1'b1;
+      else if (sws_release || (conv_valid && conv_ready)) held_q <= 1'b0;
+      if (ing_start) open_q <= 1'b1;
+      else if (ing_end) open_q <= 1'b0;
+      if (ing_end) since_end_q <= 1;
+      else if (since_end_q < MERGE_CYCLES) since_end_q <= since_end_q + 1;
+    end
+  end
+
+  // The set is released only after ingest has ended every soft read and the
+  // builder has written the last merged column
+  a_release_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sws_release |-> !open_q && !ing_start && !ing_end && (since_end_q >= MERGE_CYCLES))
+  else $error("tkn_rrs_soft_chk: set released with a soft read open %0d or ended %0d cycles before",
+              open_q, since_end_q);
+
+  // The conversion is requested only after the end of every soft read
+  a_conv_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      conv_valid |-> !open_q && !ing_start && !ing_end)
+  else $error("tkn_rrs_soft_chk: conversion requested while a soft read is open");
+
+  // Every forwarded soft read starts and ends while the sequence holds the set
+  a_read_in_set :
+  assert property (@(posedge clk) disable iff (!rst_n) (ing_start || ing_end) |-> held_q)
+  else $error("tkn_rrs_soft_chk: soft read forwarded outside the working set of the sequence");
+
+  cov_release_after_end :
+  cover property (@(posedge clk) disable iff (!rst_n) sws_release && (since_end_q == MERGE_CYCLES) && held_q);
+
+endmodule
+
+bind tkn_rrs_soft tkn_rrs_soft_chk u_rrs_soft_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .sws_valid  (rrs_cbm_sws_valid),
+    .sws_ready  (cbm_rrs_sws_ready),
+    .sws_release(rrs_cbm_sws_release),
+    .conv_valid (rrs_sfb_conv_valid),
+    .conv_ready (sfb_rrs_conv_ready),
+    .ing_start  (ing_sfb_start),
+    .ing_end    (ing_sfb_end)
+);

@@ -115,6 +115,8 @@ module tkn_rrs (
     sfb_rrs_rb_valid,
     sfb_rrs_rb_corr,
     sfb_rrs_rb_missing,
+    ing_sfb_start,
+    ing_sfb_end,
     rrs_reg_busy,
     rrs_reg_rctx_busy,
     rrs_read_sent,
@@ -277,6 +279,8 @@ module tkn_rrs (
   input wire sfb_rrs_rb_valid;
   input wire [TKN_CORR_W-1:0] sfb_rrs_rb_corr;
   input wire sfb_rrs_rb_missing;
+  input wire ing_sfb_start;
+  input wire ing_sfb_end;
 
   output wire rrs_reg_busy;
   output reg [3:0] rrs_reg_rctx_busy;
@@ -647,6 +651,8 @@ module tkn_rrs (
       .sfb_rrs_rb_valid   (sfb_rrs_rb_valid),
       .sfb_rrs_rb_corr    (sfb_rrs_rb_corr),
       .sfb_rrs_rb_missing (sfb_rrs_rb_missing),
+      .ing_sfb_start      (ing_sfb_start),
+      .ing_sfb_end        (ing_sfb_end),
       .rrs_retry_rd_en         (rrs_retry_rd_en),
       .rrs_retry_rd_kept       (rrs_retry_rd_kept),
       .rrs_retry_rd_idx        (rrs_retry_rd_idx),

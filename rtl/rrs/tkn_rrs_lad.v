@@ -39,6 +39,8 @@ module tkn_rrs_lad (
     sfb_rrs_rb_valid,
     sfb_rrs_rb_corr,
     sfb_rrs_rb_missing,
+    ing_sfb_start,
+    ing_sfb_end,
     rrs_retry_rd_en,
     rrs_retry_rd_kept,
     rrs_retry_rd_idx,
@@ -156,6 +158,8 @@ module tkn_rrs_lad (
   input wire sfb_rrs_rb_valid;
   input wire [TKN_CORR_W-1:0] sfb_rrs_rb_corr;
   input wire sfb_rrs_rb_missing;
+  input wire ing_sfb_start;
+  input wire ing_sfb_end;
   output wire rrs_retry_rd_en;
   output wire rrs_retry_rd_kept;
   output wire [3:0] rrs_retry_rd_idx;
@@ -701,6 +705,8 @@ module tkn_rrs_lad (
       .sfb_rrs_rb_valid   (sfb_rrs_rb_valid),
       .sfb_rrs_rb_corr    (sfb_rrs_rb_corr),
       .sfb_rrs_rb_missing (sfb_rrs_rb_missing),
+      .ing_sfb_start      (ing_sfb_start),
+      .ing_sfb_end        (ing_sfb_end),
       .reg_soft_delta     (reg_soft_delta),
       .reg_page_levels    (reg_page_levels),
       .softq_busy         (rrs_softq_busy)

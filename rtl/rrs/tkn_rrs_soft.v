@@ -43,6 +43,8 @@ module tkn_rrs_soft (
     sfb_rrs_rb_valid,
     sfb_rrs_rb_corr,
     sfb_rrs_rb_missing,
+    ing_sfb_start,
+    ing_sfb_end,
     reg_soft_delta,
     reg_page_levels,
     soft_lad_done_valid,
@@ -59,15 +61,22 @@ module tkn_rrs_soft (
 
   `include "tkn_defs.vh"
 
-  localparam integer STATE_W = 3;
-  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
-  localparam [STATE_W-1:0] ST_GRANT = 3'd1;
-  localparam [STATE_W-1:0] ST_ISSUE = 3'd2;
-  localparam [STATE_W-1:0] ST_REQ = 3'd3;
-  localparam [STATE_W-1:0] ST_RSP = 3'd4;
-  localparam [STATE_W-1:0] ST_CONV = 3'd5;
-  localparam [STATE_W-1:0] ST_RESULT = 3'd6;
-  localparam [STATE_W-1:0] ST_DONE = 3'd7;
+  localparam integer STATE_W = 4;
+  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
+  localparam [STATE_W-1:0] ST_GRANT = 4'd1;
+  localparam [STATE_W-1:0] ST_ISSUE = 4'd2;
+  localparam [STATE_W-1:0] ST_REQ = 4'd3;
+  localparam [STATE_W-1:0] ST_RSP = 4'd4;
+  localparam [STATE_W-1:0] ST_CONV = 4'd5;
+  localparam [STATE_W-1:0] ST_RESULT = 4'd6;
+  localparam [STATE_W-1:0] ST_DONE = 4'd7;
+  localparam [STATE_W-1:0] ST_SETTLE = 4'd8;
+
+  // Quiet cycles after the last response, ingest start or end. Ingest marks
+  // the end of a soft read at most 7 cycles after its last beat, and the
+  // builder writes the last merged column at most 4 cycles after that end.
+  localparam integer SETTLE_W = 4;
+  localparam [SETTLE_W-1:0] SETTLE_LAST = 4'd11;
 
   localparam integer INDEX_W = 3;
   localparam integer SUM_W = TKN_OFS_W + 2;
@@ -130,6 +139,9 @@ module tkn_rrs_soft (
   input wire [TKN_CORR_W-1:0] sfb_rrs_rb_corr;
   input wire sfb_rrs_rb_missing;
 
+  input wire ing_sfb_start;
+  input wire ing_sfb_end;
+
   input wire [31:0] reg_soft_delta;
   input wire [31:0] reg_page_levels;
 
@@ -166,6 +178,12 @@ module tkn_rrs_soft (
   reg [INDEX_W-1:0] rrs_soft_reads;
   reg rrs_soft_rb_seen;
   reg rrs_soft_res_written;
+
+  // Ingest side of the soft reads
+  reg rrs_soft_ing_open;
+  reg [SETTLE_W-1:0] rrs_soft_settle;
+  reg rrs_soft_settle_release;
+  wire rrs_soft_ing_busy;
 
   // Next read
   wire [TOTAL_W-1:0] rrs_soft_total;
@@ -233,6 +251,19 @@ module tkn_rrs_soft (
   end
 
   assign rrs_rsp_good = !soft_rsp_fail && soft_rsp_dlv;
+  assign rrs_soft_ing_busy = rrs_soft_ing_open || ing_sfb_start || ing_sfb_end;
+
+  // Follow the soft read that ingest is forwarding
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_soft_ing_open <= 1'b0;
+    end else if (ing_sfb_start) begin
+      rrs_soft_ing_open <= 1'b1;
+    end else if (ing_sfb_end) begin
+      rrs_soft_ing_open <= 1'b0;
+    end
+  end
+
   assign rrs_res_written = (soft_res_kind == TKN_RES_WRITTEN);
 
   // Sequence control
@@ -256,6 +287,8 @@ module tkn_rrs_soft (
       rrs_soft_reads        <= {INDEX_W{1'b0}};
       rrs_soft_rb_seen      <= 1'b0;
       rrs_soft_res_written  <= 1'b0;
+      rrs_soft_settle       <= {SETTLE_W{1'b0}};
+      rrs_soft_settle_release <= 1'b0;
       soft_req_valid        <= 1'b0;
       soft_req_offsets      <= {TKN_OFFSETS_W{1'b0}};
       soft_req_pair         <= {TKN_PAIR_W{1'b0}};
@@ -325,7 +358,9 @@ module tkn_rrs_soft (
             rrs_cbm_sws_release <= 1'b1;
             rrs_soft_state      <= ST_DONE;
           end else begin
-            rrs_soft_state <= ST_CONV;
+            rrs_soft_settle         <= {SETTLE_W{1'b0}};
+            rrs_soft_settle_release <= 1'b0;
+            rrs_soft_state          <= ST_SETTLE;
           end
         end
 
@@ -343,15 +378,29 @@ module tkn_rrs_soft (
             if (!rrs_rsp_good) begin
               soft_lad_done_fail <= 1'b1;
             end
-            if (!rrs_rsp_good && rrs_soft_centre_next) begin
-              // Centre read lost: release the set without a decode
-              rrs_cbm_sws_release <= 1'b1;
-              rrs_soft_state      <= ST_DONE;
-            end else if (!rrs_rsp_good) begin
-              rrs_soft_state <= ST_CONV;
+            rrs_soft_settle         <= {SETTLE_W{1'b0}};
+            rrs_soft_settle_release <= rrs_soft_centre_next;
+            if (!rrs_rsp_good) begin
+              rrs_soft_state <= ST_SETTLE;
             end else begin
               rrs_soft_state <= ST_ISSUE;
             end
+          end
+        end
+
+        // Wait until ingest has ended every soft read and the builder has
+        // merged its last column. A lost centre read releases the set
+        // without a decode.
+        ST_SETTLE: begin
+          if (rrs_soft_ing_busy) begin
+            rrs_soft_settle <= {SETTLE_W{1'b0}};
+          end else if (rrs_soft_settle != SETTLE_LAST) begin
+            rrs_soft_settle <= rrs_soft_settle + 1'b1;
+          end else if (rrs_soft_settle_release) begin
+            rrs_cbm_sws_release <= 1'b1;
+            rrs_soft_state      <= ST_DONE;
+          end else begin
+            rrs_soft_state <= ST_CONV;
           end
         end
 

@@ -770,6 +770,8 @@ module tkn_top (
       .sfb_rrs_rb_valid   (sfb_rrs_rb_valid),
       .sfb_rrs_rb_corr    (sfb_rrs_rb_corr),
       .sfb_rrs_rb_missing (sfb_rrs_rb_missing),
+      .ing_sfb_start      (ing_sfb_start),
+      .ing_sfb_end        (ing_sfb_end),
       .rrs_reg_busy       (rrs_reg_busy),
       .rrs_reg_rctx_busy  (rrs_reg_rctx_busy),
       .rrs_read_sent      (rrs_read_sent),

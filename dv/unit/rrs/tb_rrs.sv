@@ -212,6 +212,8 @@ module tb_rrs #(
   logic sfb_rrs_rb_valid;
   logic [TKN_CORR_W-1:0] sfb_rrs_rb_corr;
   logic sfb_rrs_rb_missing;
+  logic ing_sfb_start;
+  logic ing_sfb_end;
   logic out_rrs_res_soft;
   wire [TKN_PAIR_W-1:0] rrs_ing_tag_pair;
 
@@ -334,6 +336,8 @@ module tb_rrs #(
       .sfb_rrs_rb_valid   (sfb_rrs_rb_valid),
       .sfb_rrs_rb_corr    (sfb_rrs_rb_corr),
       .sfb_rrs_rb_missing (sfb_rrs_rb_missing),
+      .ing_sfb_start      (ing_sfb_start),
+      .ing_sfb_end        (ing_sfb_end),
       .rrs_reg_busy       (rrs_reg_busy),
       .rrs_reg_rctx_busy  (rrs_reg_rctx_busy),
       .rrs_read_sent      (rrs_read_sent),

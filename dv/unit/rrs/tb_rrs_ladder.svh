@@ -106,6 +106,8 @@
   step_t steps[$];
   sjob_t sjobs[$];
   chan_t chan[$];
+  int ing_start_wait = -1;
+  int ing_end_wait = -1;
   sout_t souts[$];
   update_t exp_updates[$];
   enc_done_t enc_dones[$];
@@ -418,12 +420,18 @@
       sfb_rrs_rb_valid <= 1'b0;
       sfb_rrs_rb_corr <= '0;
       sfb_rrs_rb_missing <= 1'b0;
+      ing_sfb_start <= 1'b0;
+      ing_sfb_end <= 1'b0;
       out_rrs_res_soft <= 1'b0;
     end
   endtask
 
   task automatic script_reset_step();
     rlt_rrs_lu_resp <= 1'b0;
+    ing_sfb_start <= 1'b0;
+    ing_sfb_end <= 1'b0;
+    ing_start_wait = -1;
+    ing_end_wait = -1;
     enc_rrs_done_valid <= 1'b0;
     sfb_rrs_rb_valid <= 1'b0;
     out_rrs_res_soft <= 1'b0;
@@ -708,6 +716,8 @@
       if (chan.size() == 0 || chan[0].tag != int'(s_rsp_tag)) begin
         fail_check($sformatf("response for tag %0d accepted out of turn", s_rsp_tag));
       end else begin
+        // Let ingest start and end a delivered soft read only after its response
+        if (steps[chan[0].step].sense == TKN_SENSE_SOFT && !s_rsp_fail) ing_start_wait = pick(0, 3);
         void'(chan.pop_front());
       end
       s_tag_open[s_rsp_tag] = 1'b0;
@@ -895,6 +905,22 @@
       enc_rrs_done_bad <= enc_dones[0].bad;
       enc_done[enc_dones[0].job] = 1'b1;
       void'(enc_dones.pop_front());
+    end
+
+    // Ingest start and end of the last soft read
+    ing_sfb_start <= 1'b0;
+    ing_sfb_end <= 1'b0;
+    if (ing_start_wait > 0) begin
+      ing_start_wait--;
+    end else if (ing_start_wait == 0) begin
+      ing_sfb_start <= 1'b1;
+      ing_start_wait = -1;
+      ing_end_wait = pick(1, 5);
+    end else if (ing_end_wait > 0) begin
+      ing_end_wait--;
+    end else if (ing_end_wait == 0) begin
+      ing_sfb_end <= 1'b1;
+      ing_end_wait = -1;
     end
 
     // Read-back of the bins after a written soft decode
