@@ -196,10 +196,14 @@ Read jobs
    * - Full tag pool and request port held (The channel read stream)
      - ``top_jobs_in_flight``, ``top_random``
      - ``cov_tags_full``
-   * - A ``hard`` job's response waits only while the queue that one of its
-       undelivered codewords needs is full (Service bound)
+   * - A ``hard`` job's response is held at the port (``s_rsp_valid`` high,
+       ``s_rsp_ready`` low) only while the batch queue holds eight entries,
+       and for more than one cycle only while its own read would give a
+       codeword up, with the last mark of a delivered repeat arriving in the
+       cycle its response is offered (Service bound)
      - ``unit_rrs`` (``batch_full``)
-     - ``cov_hold_given_up``
+     - ``cov_hold_given_up`` (a response that would give a codeword up,
+       held at the port)
    * - At the ports, with the batch queue full and records released one
        at a time by the AXI slave: a response held while it gives up one
        codeword and the mark of another is still on its way, taken after

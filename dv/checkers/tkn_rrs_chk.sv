@@ -62,7 +62,8 @@ module tkn_rrs_chk (
     lad_soft_valid,
     soft_lad_ready,
     lad_soft_ctx,
-    lad_soft_cw
+    lad_soft_cw,
+    rsp_gives_up
 );
 
 `include "tkn_defs.vh"
@@ -132,6 +133,7 @@ module tkn_rrs_chk (
   input logic soft_lad_ready;
   input logic [2:0] lad_soft_ctx;
   input logic [TKN_CW_W-1:0] lad_soft_cw;
+  input logic rsp_gives_up;
 
   logic job_fire;
   logic req_fire;
@@ -511,6 +513,10 @@ module tkn_rrs_chk (
   c_fail :
   cover property (@(posedge clk) disable iff (!rst_n) rsp_fire && s_rsp_fail);
 
+  // A response that would give a codeword up held at the port
+  cov_hold_given_up :
+  cover property (@(posedge clk) disable iff (!rst_n) s_rsp_valid && !s_rsp_ready && rsp_gives_up);
+
 endmodule
 
 bind tkn_rrs tkn_rrs_chk u_rrs_chk (
@@ -575,7 +581,8 @@ bind tkn_rrs tkn_rrs_chk u_rrs_chk (
     .lad_soft_valid     (u_lad.u_softq.lad_soft_valid),
     .soft_lad_ready     (u_lad.u_softq.soft_lad_ready),
     .lad_soft_ctx       (u_lad.rrs_softq_head),
-    .lad_soft_cw        (u_lad.u_softq.rrs_head_cw)
+    .lad_soft_cw        (u_lad.u_softq.rrs_head_cw),
+    .rsp_gives_up       (u_req.rrs_take_risk)
 );
 
 // Recovery engine checker: service bound, queue overflow, ladder reads
@@ -1558,9 +1565,6 @@ module tkn_rrs_hard_chk (
           ((|(rsp_mask & ~rsp_dlv & repeat_used)) || (rsp_dlv != rsp_marked)))
   else $error("tkn_rrs_hard_chk: response held with mask %h, delivered %h, marked %h, repeats %h", rsp_mask,
               rsp_dlv, rsp_marked, repeat_used);
-
-  cov_hold_given_up :
-  cover property (@(posedge clk) disable iff (!rst_n) rsp_stall && (rsp_dlv == rsp_marked));
 
 endmodule
 

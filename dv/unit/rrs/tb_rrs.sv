@@ -451,16 +451,13 @@ module tb_rrs #(
   int max_open;
 
   // Holds of the response in processing, and the batch queue
-  bit held_need;
-  bit held_late;
-  bit held_repeat;
   int hold_cycles;
   int hold_records;
   int max_hold_records;
   int holds_needed;
-  int holds_late;
+  int holds_short;
   int passed_full;
-  int repeats_passed_full;
+  int repeats_taken_full;
   int batch_full_cycles;
 
   function automatic int open_count();
@@ -517,16 +514,13 @@ module tb_rrs #(
     repeats_seen = 0;
     given_up = 0;
     max_open = 0;
-    held_need = 1'b0;
-    held_late = 1'b0;
-    held_repeat = 1'b0;
     hold_cycles = 0;
     hold_records = 0;
     max_hold_records = 0;
     holds_needed = 0;
-    holds_late = 0;
+    holds_short = 0;
     passed_full = 0;
-    repeats_passed_full = 0;
+    repeats_taken_full = 0;
     batch_full_cycles = 0;
   endfunction
 
@@ -655,11 +649,6 @@ module tb_rrs #(
     job = tag_job[tag];
     missing = fail ? tag_mask[tag] : (tag_mask[tag] & ~tag_dlv[tag]);
     again = '0;
-    held_need = 1'b0;
-    held_repeat = 1'b0;
-    for (int cw = 0; cw < TKN_CWS; cw++) begin
-      if (tag_mask[tag][cw] && repeated[job][cw]) held_repeat = 1'b1;
-    end
     for (int cw = 0; cw < TKN_CWS; cw++) begin
       if (missing[cw]) begin
         failed_step[job][cw] = 1'b1;
@@ -679,7 +668,6 @@ module tb_rrs #(
           };
           expected_valid[job][cw] = 1'b1;
           given_up++;
-          held_need = 1'b1;
         end
       end
     end
@@ -833,34 +821,58 @@ module tb_rrs #(
     return TKN_TAG_W'(random_word());
   endfunction
 
-  // A response in processing waits only while the batch queue is full and a codeword of
-  // its read is given up, or for one cycle when a mark of its read comes in that cycle.
-  // A wait ends within 32 records taken by the completion port, since the completion
-  // arbiter serves the batch queue at least every fourth record.
+  // Codewords of the offered read that were read before, and those it would give up
+  function automatic bit offered_repeat(input int tag);
+    return |(tag_mask[tag] & repeated_mask(tag_job[tag]));
+  endfunction
+
+  function automatic bit offered_gives_up(input int tag);
+    logic [TKN_MASK_W-1:0] missing;
+    missing = tag_fail[tag] ? tag_mask[tag] : (tag_mask[tag] & ~tag_dlv[tag]);
+    return |(missing & repeated_mask(tag_job[tag]));
+  endfunction
+
+  function automatic logic [TKN_MASK_W-1:0] repeated_mask(input int job);
+    logic [TKN_MASK_W-1:0] mask;
+    for (int cw = 0; cw < TKN_CWS; cw++) mask[cw] = repeated[job][cw];
+    return mask;
+  endfunction
+
+  // A response is held at the port only while the batch queue holds eight entries,
+  // counting one taken in the cycle before. A response that would give a codeword up
+  // waits until the queue has room, within 32 records taken by the completion port,
+  // since the completion arbiter serves the batch queue at least every fourth record.
+  // Any other response is taken in its second cycle.
   function automatic void check_hold(input bit first, input bit cpl_fire);
     bit held;
     bit full;
-    held = u_dut.u_req.rsp_valid_s1 && u_dut.u_hard.rsp_stall;
-    full = (u_dut.u_hard.rrs_batch_count == 4'd8);
-    batch_full_cycles += int'(full);
+    bit full_now;
+    bit gives_up;
+    int tag;
+    held = s_rsp_valid && !s_rsp_ready;
+    full_now = (u_dut.u_hard.rrs_batch_count == 4'd8);
+    full = (int'(u_dut.u_hard.rrs_batch_count) + int'(u_dut.u_req.rsp_valid_s1)) >= 8;
+    batch_full_cycles += int'(full_now);
     if (first && !u_dut.u_req.rsp_valid_s1) fail_check("response accepted but not in processing in the next cycle");
-    if (!first && hold_cycles == 0) return;
+    if (!s_rsp_valid) return;
+    tag = int'(s_rsp_tag);
+    gives_up = offered_gives_up(tag);
     if (held) begin
       if (!full) begin
         fail_check("response held while the batch queue has room");
-      end else if (!held_need && !(held_late && hold_cycles == 0)) begin
+      end else if (hold_cycles != 0 && !gives_up) begin
         fail_check($sformatf("response held for %0d cycles with no codeword given up", hold_cycles + 1));
       end
       hold_records += int'(cpl_fire);
       hold_cycles++;
       return;
     end
+    repeats_taken_full += int'(full_now && offered_repeat(tag) && !gives_up);
     if (hold_cycles == 0) begin
-      passed_full += int'(full);
-      repeats_passed_full += int'(full && held_repeat);
+      passed_full += int'(full_now);
     end else begin
-      holds_needed += int'(held_need);
-      holds_late += int'(!held_need);
+      holds_needed += int'(gives_up);
+      holds_short += int'(!gives_up);
       if (hold_records > max_hold_records) max_hold_records = hold_records;
       if (hold_records > 32) begin
         fail_check($sformatf("response held over %0d completion records", hold_records));
@@ -911,7 +923,6 @@ module tb_rrs #(
     // Response accepted last cycle, with this cycle's marks
     processing = process_valid;
     if (process_valid) begin
-      held_late = ing_rrs_dlv_valid && (int'(ing_rrs_dlv_tag) == process_tag);
       process_response(process_tag, process_fail);
       process_valid = 1'b0;
     end
@@ -1407,9 +1418,10 @@ module tb_rrs #(
   endtask
 
   // Batch queue full while completions are held back. Every first read FAILs. Eight jobs
-  // whose repeats FAIL too fill the queue; repeats that deliver every codeword then pass
-  // it, those with a mark in their processing cycle after one cycle; a ninth repeat that
-  // FAILs waits until completions flow again, within 32 records.
+  // whose repeats FAIL too fill the queue. Six repeats that deliver every codeword are
+  // then taken within two cycles, the three whose last mark comes with the response in
+  // their second; a ninth repeat that FAILs waits at the port until completions flow
+  // again, within 32 records.
   task automatic case_batch_full();
     int waited;
     begin_case("batch_full", 11);
@@ -1421,7 +1433,7 @@ module tb_rrs #(
     apply_reset(4);
     for (int index = 0; index < 8; index++) queue_planned(8'hFF, 1, -1, 0);
     for (int index = 0; index < 3; index++) queue_planned(8'h05, 0, -1, 1);
-    for (int index = 0; index < 3; index++) queue_planned(8'h0C, 0, 1, 2);
+    for (int index = 0; index < 3; index++) queue_planned(8'h0C, 0, 0, 2);
     queue_planned(8'h01, 1, -1, 3);
     waited = 0;
     while ((admissions.size() != 0 || reg_rrs_job_valid) && waited < 2000) begin
@@ -1447,13 +1459,13 @@ module tb_rrs #(
     p_cpl_ready = 40;
     wait_idle(CASE_CYCLES);
     check_quiet();
-    if (repeats_passed_full < 3) begin
-      fail_check($sformatf("%0d delivered repeats passed the full batch queue, expected 3", repeats_passed_full));
+    if (repeats_taken_full < 6) begin
+      fail_check($sformatf("%0d delivered repeats taken with the batch queue full, expected 6", repeats_taken_full));
     end
-    if (holds_late < 3) fail_check($sformatf("%0d one-cycle holds for a late mark, expected 3", holds_late));
+    if (holds_short < 3) fail_check($sformatf("%0d one-cycle holds for a mark with the response, expected 3", holds_short));
     if (holds_needed < 1) fail_check("no hold of a given-up read");
-    end_case($sformatf("%0d cycles full, %0d passed it, %0d delivered repeats, %0d late holds, %0d needed holds, at most %0d records held; %s",
-                       batch_full_cycles, passed_full, repeats_passed_full, holds_late, holds_needed,
+    end_case($sformatf("%0d cycles full, %0d passed it, %0d delivered repeats taken full, %0d one-cycle holds, %0d needed holds, at most %0d records held; %s",
+                       batch_full_cycles, passed_full, repeats_taken_full, holds_short, holds_needed,
                        max_hold_records, stats()));
   endtask
 
