@@ -602,7 +602,6 @@ module tkn_rrs_eng_chk (
     tbl_ctx,
     end_valid,
     end_ctx,
-    ref_valid,
     res_cpl,
     ev_take,
     wr_valid,
@@ -650,9 +649,8 @@ module tkn_rrs_eng_chk (
   input logic [RRS_CTX_W-1:0] tbl_ctx;
   input logic end_valid;
   input logic [RRS_CTX_W-1:0] end_ctx;
-  input logic ref_valid;
   input logic res_cpl;
-  input logic [RRS_REQ_REF:0] ev_take;
+  input logic [RRS_REQ_END:0] ev_take;
   input logic wr_valid;
   input logic [3:0] ev_s2;
   input logic [RRS_CTX_W-1:0] ctx_s2;
@@ -677,7 +675,7 @@ module tkn_rrs_eng_chk (
   input logic out_res_valid;
   input logic tblq_valid;
 
-  // Requesters: the allocation, six event sources and one run bit per context
+  // Requesters: the allocation, five event sources and one run bit per context
   logic [WAIT_N-1:0] waiting;
   logic [WAIT_N-1:0] served;
   logic [WAIT_N-1:0] completing;
@@ -698,10 +696,10 @@ module tkn_rrs_eng_chk (
       run_bits[ctx] = ctx_ctrl_all[ctx*RC_W+RC_RUN] && ctx_ctrl_all[ctx*RC_W+RC_BUSY];
       state_of[ctx] = ctx_ctrl_all[ctx*RC_W+RC_STATE+:RRS_STATE_W];
     end
-    waiting = {run_bits, ref_valid, end_valid, tbl_valid, lu_valid, res_valid, rsp_valid, alloc_valid};
+    waiting = {run_bits, end_valid, tbl_valid, lu_valid, res_valid, rsp_valid, alloc_valid};
     served = '0;
     served[0] = alloc_take;
-    for (int source = 0; source <= RRS_REQ_REF; source++) served[source+1] = ev_take[source];
+    for (int source = 0; source <= RRS_REQ_END; source++) served[source+1] = ev_take[source];
     completing = '0;
     completing[RRS_REQ_RES+1] = res_cpl;
     completing[RRS_REQ_END+1] = 1'b1;
@@ -863,7 +861,6 @@ bind tkn_rrs_lad tkn_rrs_eng_chk u_rrs_eng_chk (
     .tbl_ctx      (rrs_tbl_ctx),
     .end_valid    (rrs_end_valid),
     .end_ctx      (rrs_end_ctx),
-    .ref_valid    (rrs_ref_valid),
     .res_cpl      ((rrs_res_kind == TKN_RES_WRITTEN) || (rrs_res_kind == TKN_RES_ERASED)),
     .ev_take      (rrs_ev_take),
     .wr_valid     (rrs_wr_valid),

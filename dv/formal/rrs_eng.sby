@@ -14,9 +14,9 @@ read_slang -I . tkn_rrs_eng.v tkn_rrs_eng_formal.sv --top tkn_rrs_eng_formal
 prep -top tkn_rrs_eng_formal
 # Keep each task's own assertions and check their count
 turns: chformal -remove */*.a_reserved_turns */a_reserved_wait */a_cpl_kept
-turns: select -assert-count 15 t:$check r:FLAVOR=assert %i
+turns: select -assert-count 14 t:$check r:FLAVOR=assert %i
 reserved: chformal -remove */*.a_turns */a_turn_length */a_cpl_kept
-reserved: select -assert-count 15 t:$check r:FLAVOR=assert %i
+reserved: select -assert-count 14 t:$check r:FLAVOR=assert %i
 cpl: chformal -remove */*.a_turns */a_turn_length */*.a_reserved_turns */a_reserved_wait
 cpl: select -assert-count 1 t:$check r:FLAVOR=assert %i
 flatten

@@ -16,7 +16,7 @@ module tkn_rrs_eng_formal (
   `include "tkn_defs.vh"
   `include "tkn_rrs_ctx.vh"
 
-  // Event sources ahead of the run bits: response, result, lookup, table, end, refresh
+  // Event sources ahead of the run bits: response, result, lookup, table, end
   localparam int SOURCES = RRS_REQ_RUN;
   localparam int REQS = RRS_REQ_N;
 
@@ -31,7 +31,7 @@ module tkn_rrs_eng_formal (
   input logic cpl_push;
   input logic cpl_take;
 
-  logic [RRS_REQ_REF:0] ev_take;
+  logic [RRS_REQ_END:0] ev_take;
   logic alloc_take;
   logic wr_valid;
   logic [RRS_CTX_W-1:0] wr_ctx;
@@ -78,8 +78,6 @@ module tkn_rrs_eng_formal (
       .tbl_ctx     (src_ctx[RRS_REQ_TBL*RRS_CTX_W+:RRS_CTX_W]),
       .end_valid   (src_valid[RRS_REQ_END]),
       .end_ctx     (src_ctx[RRS_REQ_END*RRS_CTX_W+:RRS_CTX_W]),
-      .ref_valid   (src_valid[RRS_REQ_REF]),
-      .ref_ctx     (src_ctx[RRS_REQ_REF*RRS_CTX_W+:RRS_CTX_W]),
       .ctx_ctrl_all(ctrl_all),
       .ctx_data_all('0),
       .ev_take     (ev_take),

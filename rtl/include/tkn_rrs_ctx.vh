@@ -133,15 +133,14 @@ localparam integer RD_BEST_OFS = 637;
 localparam integer RD_W = 1085;
 
 // Engine requesters in rotating order, and the allocation ahead of them
-localparam integer RRS_REQ_N = 14;
+localparam integer RRS_REQ_N = 13;
 localparam integer RRS_REQ_W = 4;
 localparam integer RRS_REQ_RSP = 0;
 localparam integer RRS_REQ_RES = 1;
 localparam integer RRS_REQ_LU = 2;
 localparam integer RRS_REQ_TBL = 3;
 localparam integer RRS_REQ_END = 4;
-localparam integer RRS_REQ_REF = 5;
-localparam integer RRS_REQ_RUN = 6;
+localparam integer RRS_REQ_RUN = 5;
 localparam [3:0] RRS_EV_ALLOC = 4'd15;
 
 // Best read of a codeword: code, syndrome weight, raw ones

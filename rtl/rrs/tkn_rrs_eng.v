@@ -15,8 +15,6 @@ module tkn_rrs_eng (
     tbl_ctx,
     end_valid,
     end_ctx,
-    ref_valid,
-    ref_ctx,
     ctx_ctrl_all,
     ctx_data_all,
     ev_take,
@@ -57,11 +55,9 @@ module tkn_rrs_eng (
   input wire [RRS_CTX_W-1:0] tbl_ctx;
   input wire end_valid;
   input wire [RRS_CTX_W-1:0] end_ctx;
-  input wire ref_valid;
-  input wire [RRS_CTX_W-1:0] ref_ctx;
   input wire [TKN_RCTX*RC_W-1:0] ctx_ctrl_all;
   input wire [TKN_RCTX*RD_W-1:0] ctx_data_all;
-  output wire [RRS_REQ_REF:0] ev_take;
+  output wire [RRS_REQ_END:0] ev_take;
   output wire alloc_take;
   output wire wr_valid;
   output wire [RRS_CTX_W-1:0] wr_ctx;
@@ -80,7 +76,7 @@ module tkn_rrs_eng (
   output reg [RRS_CPL_W-1:0] cpl_record;
   output wire eng_busy;
 
-  // Requesters in rotating order: six event sources, then one run bit per context
+  // Requesters in rotating order: five event sources, then one run bit per context
   reg [RRS_REQ_N-1:0] rrs_rq_valid;
   reg [RRS_REQ_N*RRS_CTX_W-1:0] rrs_rq_ctx;
   reg [RRS_REQ_N-1:0] rrs_rq_cpl;
@@ -128,8 +124,6 @@ module tkn_rrs_eng (
     rrs_rq_valid[RRS_REQ_END] = end_valid;
     rrs_rq_ctx[RRS_REQ_END*RRS_CTX_W+:RRS_CTX_W] = end_ctx;
     rrs_rq_cpl[RRS_REQ_END] = 1'b1;
-    rrs_rq_valid[RRS_REQ_REF] = ref_valid;
-    rrs_rq_ctx[RRS_REQ_REF*RRS_CTX_W+:RRS_CTX_W] = ref_ctx;
     for (index = 0; index < TKN_RCTX; index = index + 1) begin
       rrs_rq_valid[RRS_REQ_RUN+index] = ctx_ctrl_all[index*RC_W+RC_RUN] && ctx_ctrl_all[index*RC_W+RC_BUSY];
       rrs_rq_ctx[(RRS_REQ_RUN+index)*RRS_CTX_W+:RRS_CTX_W] = index[RRS_CTX_W-1:0];
@@ -232,7 +226,6 @@ module tkn_rrs_eng (
   assign ev_take[RRS_REQ_LU] = rrs_valid_s2 && (rrs_src_s2 == RRS_REQ_LU[3:0]);
   assign ev_take[RRS_REQ_TBL] = rrs_valid_s2 && (rrs_src_s2 == RRS_REQ_TBL[3:0]);
   assign ev_take[RRS_REQ_END] = rrs_valid_s2 && (rrs_src_s2 == RRS_REQ_END[3:0]);
-  assign ev_take[RRS_REQ_REF] = rrs_valid_s2 && (rrs_src_s2 == RRS_REQ_REF[3:0]);
   assign alloc_take = rrs_valid_s2 && (rrs_src_s2 == RRS_EV_ALLOC);
 
   // Completion register

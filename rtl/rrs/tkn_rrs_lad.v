@@ -253,9 +253,7 @@ module tkn_rrs_lad (
   reg [1:0] rrs_alloc_pairs;
 
   // Recovery requests, waiting in context order
-  wire rrs_ref_valid;
   wire rrs_reqq_busy;
-  wire [CTX_W-1:0] rrs_ref_ctx;
 
   // Responses waiting for the engine
   wire rrs_rspq_ready;
@@ -329,7 +327,7 @@ module tkn_rrs_lad (
   wire soft_res_valid;
 
   // Engine and its rule
-  wire [RRS_REQ_REF:0] rrs_ev_take;
+  wire [RRS_REQ_END:0] rrs_ev_take;
   wire rrs_wr_valid;
   wire [CTX_W-1:0] rrs_wr_ctx;
   wire [RC_W-1:0] rrs_wr_ctrl;
@@ -434,8 +432,6 @@ module tkn_rrs_lad (
       .ctx_data_all(rrs_ctx_data_all),
       .push_valid  (rrs_wr_valid && rrs_req_push),
       .push_ctx    (rrs_ctx_s2),
-      .exp_commit  ({TKN_RCTX{1'b0}}),
-      .retry_commit(1'b0),
       .alloc_valid (rrs_alloc_valid),
       .alloc_ctx   (rrs_alloc_ctx),
       .look_ctx    (look_ctx),
@@ -449,9 +445,6 @@ module tkn_rrs_lad (
       .rec_row     (rec_row),
       .rec_ptype   (rec_ptype),
       .rec_job     (rec_job),
-      .ref_valid   (rrs_ref_valid),
-      .ref_take    (rrs_ev_take[RRS_REQ_REF]),
-      .ref_ctx     (rrs_ref_ctx),
       .reqq_busy   (rrs_reqq_busy)
   );
 
@@ -730,8 +723,6 @@ module tkn_rrs_lad (
       .tbl_ctx     (rrs_tbl_ctx),
       .end_valid   (rrs_end_valid),
       .end_ctx     (rrs_end_ctx),
-      .ref_valid   (rrs_ref_valid),
-      .ref_ctx     (rrs_ref_ctx),
       .ctx_ctrl_all(rrs_ctx_ctrl_all),
       .ctx_data_all(rrs_ctx_data_all),
       .ev_take     (rrs_ev_take),

@@ -6,8 +6,6 @@ module tkn_rrs_reqq (
     ctx_data_all,
     push_valid,
     push_ctx,
-    exp_commit,
-    retry_commit,
     alloc_valid,
     alloc_ctx,
     look_ctx,
@@ -21,9 +19,6 @@ module tkn_rrs_reqq (
     rec_row,
     rec_ptype,
     rec_job,
-    ref_valid,
-    ref_take,
-    ref_ctx,
     reqq_busy
 );
 
@@ -36,8 +31,6 @@ module tkn_rrs_reqq (
   input wire [TKN_RCTX*RD_W-1:0] ctx_data_all;
   input wire push_valid;
   input wire [RRS_CTX_W-1:0] push_ctx;
-  input wire [TKN_RCTX-1:0] exp_commit;
-  input wire retry_commit;
   input wire alloc_valid;
   input wire [RRS_CTX_W-1:0] alloc_ctx;
   input wire [RRS_CTX_W-1:0] look_ctx;
@@ -51,9 +44,6 @@ module tkn_rrs_reqq (
   output wire [TKN_ROW_W-1:0] rec_row;
   output wire [TKN_PTYPE_W-1:0] rec_ptype;
   output wire [TKN_JOB_W-1:0] rec_job;
-  output reg ref_valid;
-  input wire ref_take;
-  output reg [RRS_CTX_W-1:0] ref_ctx;
   output wire reqq_busy;
 
   localparam integer CTX_W = RRS_CTX_W;
@@ -63,10 +53,6 @@ module tkn_rrs_reqq (
   wire [CTX_W-1:0] rrs_reqq_head;
   wire [3:0] rrs_reqq_count;
   wire [RRS_KIND_W-1:0] rrs_reqq_kind;
-  wire rrs_reqq_att;
-  wire rrs_reqq_commit;
-  wire rrs_reqq_stale;
-  wire rrs_reqq_pop;
 
   // Offsets and code of a context's read in flight
   function [TKN_OFFSETS_W-1:0] read_offsets;
@@ -112,34 +98,13 @@ module tkn_rrs_reqq (
       .in_ready (rrs_in_ready),
       .in_data  (push_ctx),
       .out_valid(rrs_reqq_valid),
-      .out_ready(rrs_reqq_pop),
+      .out_ready(rec_grant),
       .out_data (rrs_reqq_head),
       .count    (rrs_reqq_count)
   );
 
-  // A read at a retry entry chosen before a commit goes back to the engine to be chosen
-  // again, so that every request offered after a commit uses the new table. The commit
-  // pulse counts in its own cycle too, since a grant then is offered in the next. A
-  // repeat, of a retry read or a tracking read, keeps the set of the read it repeats,
-  // which the context still holds.
+  // Kind of the read at the head
   assign rrs_reqq_kind = ctx_ctrl_all[rrs_reqq_head*RC_W+RC_KIND+:RRS_KIND_W];
-  assign rrs_reqq_att = ctx_ctrl_all[rrs_reqq_head*RC_W+RC_ATT];
-  assign rrs_reqq_commit = exp_commit[rrs_reqq_head] || retry_commit;
-  assign rrs_reqq_stale = rrs_reqq_commit && !rrs_reqq_att && ((rrs_reqq_kind == RRS_KIND_RETRY) ||
-      ((rrs_reqq_kind == RRS_KIND_TRACK) && !ctx_data_all[rrs_reqq_head*RD_W+RD_TRK_CODE+RRS_SET_W-1]));
-  assign rrs_reqq_pop = rec_grant || (rrs_reqq_valid && rrs_reqq_stale && !ref_valid);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_valid <= 1'b0;
-      ref_ctx   <= {CTX_W{1'b0}};
-    end else if (rrs_reqq_valid && rrs_reqq_stale && !ref_valid) begin
-      ref_valid <= 1'b1;
-      ref_ctx   <= rrs_reqq_head;
-    end else if (ref_take) begin
-      ref_valid <= 1'b0;
-    end
-  end
 
   // Fields of the context at the head, and of the context a delivered tag names
   assign rec_mask = ctx_data_all[rrs_reqq_head*RD_W+RD_RD_MASK+:TKN_MASK_W];
@@ -161,9 +126,9 @@ module tkn_rrs_reqq (
       ctx_data_all[look_ctx*RD_W+RD_RETRY_E+:RRS_SET_W]
   );
 
-  assign rec_valid = rrs_reqq_valid && !rrs_reqq_stale;
+  assign rec_valid = rrs_reqq_valid;
   assign rec_ctx = rrs_reqq_head;
-  assign reqq_busy = rrs_reqq_valid || ref_valid;
+  assign reqq_busy = rrs_reqq_valid;
 
   wire rrs_unused_reqq;
   assign rrs_unused_reqq = ^{rrs_in_ready, rrs_reqq_count};
