@@ -812,7 +812,7 @@ allocation goes first. Events that may complete a codeword (an outcome that
 is written or erased, a soft end, a pass of a context at the end of the
 ladder) take the completion register by reservation: one of them at a time,
 chosen in rotating order, holds the reservation and is served as soon as the
-register is empty. The other 14 requesters (six event sources and the 8
+register is empty. The other 13 requesters (five event sources and the 8
 ``run`` bits, less those that may complete a codeword) are served in
 rotating order from the one after the last served. In s2 the engine reads
 the entry through the table's read multiplexer and the event's data from its
@@ -876,12 +876,12 @@ response, at most 8 outcomes, at most two table or lookup results and at most
 8 passes, so the 8 contexts bring well under 20 events per 1,160 cycles to an
 engine that serves one per cycle.
 
-An event that cannot complete a codeword has its turn within 13 turns of the
+An event that cannot complete a codeword has its turn within 12 turns of the
 others, and a turn lasts at most 2 cycles (one blocked cycle). Reserved
 events take at most one cycle in three, because the completion register is
 busy for at least two cycles after each, and allocations take at most 8
 cycles because at most 8 contexts are free. In a wait of ``W`` cycles,
-``W <= 26 + W/3 + 8``, so ``W <= 51``. Such an event never waits for the
+``W <= 24 + W/3 + 8``, so ``W <= 48``. Such an event never waits for the
 completion port. An event that may complete a codeword waits for at most 9
 other reservations, each served within 3 cycles in which the completion
 register is empty, so it is served within 38 cycles not counting those in
