@@ -908,21 +908,21 @@ runs from ``tkn_bfd`` through ``tkn_cbm`` and back. The decoder's checker
 asserts that every start finds the decoder idle.
 
 The readies of ``tkn_rrs`` and ``tkn_rlt`` come from flops alone, so neither
-block is crossed from an input to an output through logic. A response of a
-``hard`` job stalls only on the queue that an undelivered codeword of its read
-needs (the repeat queue, or the batch queue after a repeat), judged by the
-delivery marks registered before the cycle in which the response is processed.
-The mark that ``tkn_ing`` sends in that cycle is left out, so it never reaches
-``s_rsp_ready``. Ingest marks a codeword in the cycle after its last beat, and
-the response comes after that beat and is processed one cycle after it is
-accepted, so with ``tkn_ing`` the registered marks are always complete. A
-later mark, which ``tkn_ing`` never sends, costs one held cycle while the
-queue is full. The repeat queue holds 32 entries, one per job, and a job has
-at most one repeat waiting, so it never stalls a response. The batch queue (8
-entries) drains through the completion arbiter, which serves it at least every
-fourth record, and the completion port waits only for the AXI port, so a held
-response waits for at most 32 records and nothing on that path waits for the
-response port. The outcome register takes an outcome only while it is empty,
+block is crossed from an input to an output through logic. The registered
+``s_rsp_ready`` is cleared while the batch queue holds 8 entries, counting a
+response taken but not yet pushed, and an outstanding repeat read has a
+codeword that is not yet delivered. A response offered then is taken in its
+second cycle unless its own read would give a codeword up, judged with the
+delivery marks up to that cycle. Such a response waits at the port until the
+queue has room. The batch queue has a ninth entry, which takes a response let
+in while an unsupported job is admitted in the same cycle. Ingest marks a
+codeword in the cycle after its last beat, and the response comes after that
+beat, so a delivered repeat is never held for more than one cycle. The repeat
+queue holds 32 entries, one per job, and a job has at most one repeat
+waiting, so it never holds a response. The batch queue drains through the
+completion arbiter, which serves it at least every fourth record, and the
+completion port waits only for the AXI port, so a held response waits for at
+most 32 records and nothing on that path waits for the response port. The outcome register takes an outcome only while it is empty,
 which costs one cycle between two outcomes and keeps ``reg_rrs_cpl_ready``
 away from ``rrs_out_res_ready``. The tracking cache holds off every lookup and
 update during a flush of fewer than 8 dies, and every update while one is
