@@ -73,8 +73,9 @@ module tkn_rrs_soft (
   localparam [STATE_W-1:0] ST_SETTLE = 4'd8;
 
   // Quiet cycles after the last response, ingest start or end. Ingest marks
-  // the end of a soft read at most 7 cycles after its last beat, and the
-  // builder writes the last merged column at most 4 cycles after that end.
+  // the end of a soft read some cycles after its last beat (skid buffer, tag
+  // lookup, five beat stages), and the builder writes the last merged column
+  // up to 4 cycles after that end.
   localparam integer SETTLE_W = 4;
   localparam [SETTLE_W-1:0] SETTLE_LAST = 4'd11;
 
