@@ -241,8 +241,9 @@ so ``tkn_sfb`` must take a column block every 8 cycles.
        codeword delivered intact
    * - Conversion
      - ``rrs_sfb_conv_valid``, ``sfb_rrs_conv_ready``, ``rrs_sfb_conv_lut``
-     - Sent after the last soft read of the sequence has ended (response
-       received); ``tkn_sfb`` reads the LLR table, folds the staging bits,
+     - Sent only after the response to the last soft read of the sequence
+       and after ``tkn_rrs`` has seen ``ing_sfb_end`` for every soft read
+       that ingest forwarded (see the soft sequence below); ``tkn_sfb`` reads the LLR table, folds the staging bits,
        spills the bins, writes the LLRs with ``SCRATCH`` latched at this
        handshake and then pulses ``sfb_cbm_conv_done``. The ready comes from
        a flop. It drops after the handshake and stays low until
@@ -380,6 +381,26 @@ request per failing codeword, and the queue is served in request order.
        ``sfb_rrs_rb_*``, ``reg_soft_delta``, ``reg_page_levels``
      - The sequence latches ``SOFT_DELTA`` and ``PAGE_LEVELS`` at its start
        and releases the working set itself only when no decode runs
+   * - Ingest
+     - ``ing_sfb_start``, ``ing_sfb_end`` (the flops that ``tkn_ing`` sends
+       to ``tkn_sfb``)
+     - A forwarded soft read is open from its start to its end. The sequence
+       settles before it converts or releases, as described below
+
+After the response to its last soft read, or to a soft read that failed, the
+sequence settles. It waits until no forwarded soft read is open and 12
+cycles have passed with neither ``ing_sfb_start`` nor ``ing_sfb_end``. Only
+then does it request the conversion, or pulse ``rrs_cbm_sws_release`` when
+the centre read failed. The response alone is not enough, because ingest
+ends a soft read several cycles after its last beat (skid buffer, registered
+tag lookup and five beat stages), and ``tkn_sfb`` writes the last merged
+column of a read up to 4 cycles after its end. The owner leaves ``BUILD`` in
+the cycle after the release, so a release on the response would let that
+write, or a read that ingest had not yet started, reach a working set that
+is no longer being built. The checker of ``tkn_rrs_soft`` asserts that a
+release comes at least 4 cycles after the last end with no read open, that
+a conversion is requested with no read open, and that every forwarded soft
+read starts and ends while the sequence holds the working set.
 
 Buffers and ownership
 ---------------------
@@ -791,7 +812,7 @@ allocation goes first. Events that may complete a codeword (an outcome that
 is written or erased, a soft end, a pass of a context at the end of the
 ladder) take the completion register by reservation: one of them at a time,
 chosen in rotating order, holds the reservation and is served as soon as the
-register is empty. The other 14 requesters (six event sources and the 8
+register is empty. The other 13 requesters (five event sources and the 8
 ``run`` bits, less those that may complete a codeword) are served in
 rotating order from the one after the last served. In s2 the engine reads
 the entry through the table's read multiplexer and the event's data from its
@@ -855,12 +876,12 @@ response, at most 8 outcomes, at most two table or lookup results and at most
 8 passes, so the 8 contexts bring well under 20 events per 1,160 cycles to an
 engine that serves one per cycle.
 
-An event that cannot complete a codeword has its turn within 13 turns of the
+An event that cannot complete a codeword has its turn within 12 turns of the
 others, and a turn lasts at most 2 cycles (one blocked cycle). Reserved
 events take at most one cycle in three, because the completion register is
 busy for at least two cycles after each, and allocations take at most 8
 cycles because at most 8 contexts are free. In a wait of ``W`` cycles,
-``W <= 26 + W/3 + 8``, so ``W <= 51``. Such an event never waits for the
+``W <= 24 + W/3 + 8``, so ``W <= 48``. Such an event never waits for the
 completion port. An event that may complete a codeword waits for at most 9
 other reservations, each served within 3 cycles in which the completion
 register is empty, so it is served within 38 cycles not counting those in
@@ -887,21 +908,21 @@ runs from ``tkn_bfd`` through ``tkn_cbm`` and back. The decoder's checker
 asserts that every start finds the decoder idle.
 
 The readies of ``tkn_rrs`` and ``tkn_rlt`` come from flops alone, so neither
-block is crossed from an input to an output through logic. A response of a
-``hard`` job stalls only on the queue that an undelivered codeword of its read
-needs (the repeat queue, or the batch queue after a repeat), judged by the
-delivery marks registered before the cycle in which the response is processed.
-The mark that ``tkn_ing`` sends in that cycle is left out, so it never reaches
-``s_rsp_ready``. Ingest marks a codeword in the cycle after its last beat, and
-the response comes after that beat and is processed one cycle after it is
-accepted, so with ``tkn_ing`` the registered marks are always complete. A
-later mark, which ``tkn_ing`` never sends, costs one held cycle while the
-queue is full. The repeat queue holds 32 entries, one per job, and a job has
-at most one repeat waiting, so it never stalls a response. The batch queue (8
-entries) drains through the completion arbiter, which serves it at least every
-fourth record, and the completion port waits only for the AXI port, so a held
-response waits for at most 32 records and nothing on that path waits for the
-response port. The outcome register takes an outcome only while it is empty,
+block is crossed from an input to an output through logic. The registered
+``s_rsp_ready`` is cleared while the batch queue holds 8 entries, counting a
+response taken but not yet pushed, and an outstanding repeat read has a
+codeword that is not yet delivered. A response offered then is taken in its
+second cycle unless its own read would give a codeword up, judged with the
+delivery marks up to that cycle. Such a response waits at the port until the
+queue has room. The batch queue has a ninth entry, which takes a response let
+in while an unsupported job is admitted in the same cycle. Ingest marks a
+codeword in the cycle after its last beat, and the response comes after that
+beat, so a delivered repeat is never held for more than one cycle. The repeat
+queue holds 32 entries, one per job, and a job has at most one repeat
+waiting, so it never holds a response. The batch queue drains through the
+completion arbiter, which serves it at least every fourth record, and the
+completion port waits only for the AXI port, so a held response waits for at
+most 32 records and nothing on that path waits for the response port. The outcome register takes an outcome only while it is empty,
 which costs one cycle between two outcomes and keeps ``reg_rrs_cpl_ready``
 away from ``rrs_out_res_ready``. The tracking cache holds off every lookup and
 update during a flush of fewer than 8 dies, and every update while one is

@@ -62,7 +62,8 @@ module tkn_rrs_chk (
     lad_soft_valid,
     soft_lad_ready,
     lad_soft_ctx,
-    lad_soft_cw
+    lad_soft_cw,
+    rsp_gives_up
 );
 
 `include "tkn_defs.vh"
@@ -132,6 +133,7 @@ module tkn_rrs_chk (
   input logic soft_lad_ready;
   input logic [2:0] lad_soft_ctx;
   input logic [TKN_CW_W-1:0] lad_soft_cw;
+  input logic rsp_gives_up;
 
   logic job_fire;
   logic req_fire;
@@ -511,6 +513,10 @@ module tkn_rrs_chk (
   c_fail :
   cover property (@(posedge clk) disable iff (!rst_n) rsp_fire && s_rsp_fail);
 
+  // A response that would give a codeword up held at the port
+  cov_hold_given_up :
+  cover property (@(posedge clk) disable iff (!rst_n) s_rsp_valid && !s_rsp_ready && rsp_gives_up);
+
 endmodule
 
 bind tkn_rrs tkn_rrs_chk u_rrs_chk (
@@ -575,7 +581,8 @@ bind tkn_rrs tkn_rrs_chk u_rrs_chk (
     .lad_soft_valid     (u_lad.u_softq.lad_soft_valid),
     .soft_lad_ready     (u_lad.u_softq.soft_lad_ready),
     .lad_soft_ctx       (u_lad.rrs_softq_head),
-    .lad_soft_cw        (u_lad.u_softq.rrs_head_cw)
+    .lad_soft_cw        (u_lad.u_softq.rrs_head_cw),
+    .rsp_gives_up       (u_req.rrs_take_risk)
 );
 
 // Recovery engine checker: service bound, queue overflow, ladder reads
@@ -595,7 +602,6 @@ module tkn_rrs_eng_chk (
     tbl_ctx,
     end_valid,
     end_ctx,
-    ref_valid,
     res_cpl,
     ev_take,
     wr_valid,
@@ -643,9 +649,8 @@ module tkn_rrs_eng_chk (
   input logic [RRS_CTX_W-1:0] tbl_ctx;
   input logic end_valid;
   input logic [RRS_CTX_W-1:0] end_ctx;
-  input logic ref_valid;
   input logic res_cpl;
-  input logic [RRS_REQ_REF:0] ev_take;
+  input logic [RRS_REQ_END:0] ev_take;
   input logic wr_valid;
   input logic [3:0] ev_s2;
   input logic [RRS_CTX_W-1:0] ctx_s2;
@@ -670,7 +675,7 @@ module tkn_rrs_eng_chk (
   input logic out_res_valid;
   input logic tblq_valid;
 
-  // Requesters: the allocation, six event sources and one run bit per context
+  // Requesters: the allocation, five event sources and one run bit per context
   logic [WAIT_N-1:0] waiting;
   logic [WAIT_N-1:0] served;
   logic [WAIT_N-1:0] completing;
@@ -691,10 +696,10 @@ module tkn_rrs_eng_chk (
       run_bits[ctx] = ctx_ctrl_all[ctx*RC_W+RC_RUN] && ctx_ctrl_all[ctx*RC_W+RC_BUSY];
       state_of[ctx] = ctx_ctrl_all[ctx*RC_W+RC_STATE+:RRS_STATE_W];
     end
-    waiting = {run_bits, ref_valid, end_valid, tbl_valid, lu_valid, res_valid, rsp_valid, alloc_valid};
+    waiting = {run_bits, end_valid, tbl_valid, lu_valid, res_valid, rsp_valid, alloc_valid};
     served = '0;
     served[0] = alloc_take;
-    for (int source = 0; source <= RRS_REQ_REF; source++) served[source+1] = ev_take[source];
+    for (int source = 0; source <= RRS_REQ_END; source++) served[source+1] = ev_take[source];
     completing = '0;
     completing[RRS_REQ_RES+1] = res_cpl;
     completing[RRS_REQ_END+1] = 1'b1;
@@ -856,7 +861,6 @@ bind tkn_rrs_lad tkn_rrs_eng_chk u_rrs_eng_chk (
     .tbl_ctx      (rrs_tbl_ctx),
     .end_valid    (rrs_end_valid),
     .end_ctx      (rrs_end_ctx),
-    .ref_valid    (rrs_ref_valid),
     .res_cpl      ((rrs_res_kind == TKN_RES_WRITTEN) || (rrs_res_kind == TKN_RES_ERASED)),
     .ev_take      (rrs_ev_take),
     .wr_valid     (rrs_wr_valid),
@@ -1559,9 +1563,6 @@ module tkn_rrs_hard_chk (
   else $error("tkn_rrs_hard_chk: response held with mask %h, delivered %h, marked %h, repeats %h", rsp_mask,
               rsp_dlv, rsp_marked, repeat_used);
 
-  cov_hold_given_up :
-  cover property (@(posedge clk) disable iff (!rst_n) rsp_stall && (rsp_dlv == rsp_marked));
-
 endmodule
 
 bind tkn_rrs_hard tkn_rrs_hard_chk u_rrs_hard_chk (
@@ -1674,4 +1675,85 @@ bind tkn_rrs_req tkn_rrs_rsp_chk u_rrs_rsp_chk (
     .dlv_valid      (ing_rrs_dlv_valid),
     .dlv_tag        (ing_rrs_dlv_tag),
     .dlv_cw         (ing_rrs_dlv_cw)
+);
+
+// Soft working set against the soft reads that ingest forwards
+module tkn_rrs_soft_chk (
+    clk,
+    rst_n,
+    sws_valid,
+    sws_ready,
+    sws_release,
+    conv_valid,
+    conv_ready,
+    ing_start,
+    ing_end
+);
+
+  localparam int MERGE_CYCLES = 4;
+
+  input logic clk;
+  input logic rst_n;
+  input logic sws_valid;
+  input logic sws_ready;
+  input logic sws_release;
+  input logic conv_valid;
+  input logic conv_ready;
+  input logic ing_start;
+  input logic ing_end;
+
+  logic held_q;
+  logic open_q;
+  int unsigned since_end_q;
+
+  // Follow the set and the forwarded read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q      <= 1'b0;
+      open_q      <= 1'b0;
+      since_end_q <= MERGE_CYCLES;
+    end else begin
+      if (sws_valid && sws_ready) held_q <= 1'b1;
+      else if (sws_release || (conv_valid && conv_ready)) held_q <= 1'b0;
+      if (ing_start) open_q <= 1'b1;
+      else if (ing_end) open_q <= 1'b0;
+      if (ing_end) since_end_q <= 1;
+      else if (since_end_q < MERGE_CYCLES) since_end_q <= since_end_q + 1;
+    end
+  end
+
+  // The set is released only after ingest has ended every soft read and the
+  // builder has written the last merged column
+  a_release_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sws_release |-> !open_q && !ing_start && !ing_end && (since_end_q >= MERGE_CYCLES))
+  else $error("tkn_rrs_soft_chk: set released with a soft read open %0d or ended %0d cycles before",
+              open_q, since_end_q);
+
+  // The conversion is requested only after the end of every soft read
+  a_conv_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      conv_valid |-> !open_q && !ing_start && !ing_end)
+  else $error("tkn_rrs_soft_chk: conversion requested while a soft read is open");
+
+  // Every forwarded soft read starts and ends while the sequence holds the set
+  a_read_in_set :
+  assert property (@(posedge clk) disable iff (!rst_n) (ing_start || ing_end) |-> held_q)
+  else $error("tkn_rrs_soft_chk: soft read forwarded outside the working set of the sequence");
+
+  cov_release_after_end :
+  cover property (@(posedge clk) disable iff (!rst_n) sws_release && (since_end_q == MERGE_CYCLES) && held_q);
+
+endmodule
+
+bind tkn_rrs_soft tkn_rrs_soft_chk u_rrs_soft_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .sws_valid  (rrs_cbm_sws_valid),
+    .sws_ready  (cbm_rrs_sws_ready),
+    .sws_release(rrs_cbm_sws_release),
+    .conv_valid (rrs_sfb_conv_valid),
+    .conv_ready (sfb_rrs_conv_ready),
+    .ing_start  (ing_sfb_start),
+    .ing_end    (ing_sfb_end)
 );
