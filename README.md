@@ -46,7 +46,7 @@ read ──►│ tkn_ing ──► tkn_bfd     │◄────────�
             │                                            └────────────┘ │
             └───────────────────────────────────────────────────────────┘
 
- rst_n ──► tkn_rst_sync ──► synchronized reset of every unit, PREADY
+ rst_n ──► tkn_rst_sync ──► synchronized reset of every unit
 ```
 
 A few links are left out of the drawing. The sequencer asks `tkn_cbm` for
@@ -63,14 +63,24 @@ counters of `tkn_sfb`.
   of both rings; descriptor fetch and admission with completion-entry
   reservation; 32 jobs in flight; record writes in any order with `CQ_TAIL`
   published in job order; statistics counted when `CQ_TAIL` publishes a
-  record; `PREADY` from the reset synchronizer's own register; `PRDATA` and
-  `PSLVERR` selected in the setup phase and held in registers, so no input
-  port reaches an output port through logic alone (checked by `make elab`).
+  record. `PREADY`, `PRDATA` and `PSLVERR` come from registers of `tkn_reg`
+  that reset clears. Registers inside `tkn_reg` answer with no wait state,
+  the counters of `tkn_out`, the bin counters of `tkn_sfb` and the learned
+  sets with two, and an access that spans a reset of the block completes
+  after it.
+- Registered block boundaries: every output of a layout block comes from a
+  flop or a macro's registered output (checked by `make elab-blocks`). The
+  job table is read one cycle after its id, the AXI client readies come
+  from two-entry skid buffers, and the retry, LLR and threshold tables and
+  the learned sets cross no block boundary as flat buses but through narrow
+  registered ports.
 - Ingest of the 16-bit stream at one beat per cycle with descrambling, raw
   ones count, erased detection and the on-the-fly syndrome; soft reads go to
-  the soft-information builder and never take a hard slot. The tag lookup in
-  the sequencer is registered, and ingest takes a hard slot at a codeword's
-  fourth beat with no bubble in `s_rd_tready`.
+  the soft-information builder and never take a hard slot. `s_rd_tready`
+  comes from a flop through a two-entry skid buffer. Ingest asks for a hard
+  slot from a flop once the registered tag lookup gives a codeword's kind,
+  and `tkn_cbm` grants it from a flop within the first column block, so no
+  slot is granted ahead of a request.
 - Buffer manager with four hard slots and one soft working set, each with
   exactly one owner at a time as it passes among ingest, the decoders, the
   soft-information builder and output. Later codewords pass one that is in
@@ -98,17 +108,17 @@ counters of `tkn_sfb`.
   engine: tracking read, retry walk that keeps room for valley search,
   valley search one level at a time from the pilot's best read (ended at
   once if the pilot succeeds), then soft decoding centred on the valley
-  result or each codeword's best read; best reads kept as offset codes, with
-  the retry table as it was before the last commit kept beside the active
-  one and the generation of every tried retry entry; settings latched per
-  step; soft policies `soft1` to `soft3`; read caps of 1 + 16 + 7 per
-  codeword; every event served within the specification's bound of 64
-  cycles. Every choice of the ladder has one specified outcome, and a
-  retry-table commit during a walk gives the read the specification states
-  (the search restarts, and a chosen read not yet offered is chosen again).
-  The unit test of `tkn_rrs` places one, two or three commits at 20 delays
-  from 0 to 60 cycles after the walk's table search starts, and the top-level
-  test at offsets drawn over four seeds, so not every cycle is tested.
+  result or each codeword's best read; the offsets of every best read kept
+  as its request carried them, so a soft sequence is centred on exactly the
+  set that was read; settings latched per step; soft policies `soft1` to
+  `soft3`; read caps of 1 + 16 + 7 per codeword; every event served within
+  the specification's bound of 64 cycles. The sequencer reads one retry
+  entry per cycle, of the active table or the one before the last commit,
+  through a registered port of `tkn_reg`. A retry-table commit is held
+  pending (`TABLE_COMMIT` bit 0) and taken only between two operations of
+  the table unit, at most 80 cycles after its write, so no scan straddles
+  or restarts, and a request carries the offsets its scan compared. The unit
+  test of `tkn_rrs` writes a commit in every cycle of a scan.
 - Tracking cache of 1,024 entries with aging, flush and commit sweeps, and
   one pending update per recovery context, dropped when a commit or a flush
   of its die came after its read. Its readies, like those of the sequencer's
@@ -164,7 +174,7 @@ tests and cover points of each feature of the specification.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default, `TKN_SOFT=0`, `TKN_RLT=0` and macro-tiled views |
-| `make elab` | Yosys reads each build and fails on any latch, combinational loop, undriven or multiply driven net; then lists the paths from an input to an output through logic alone in every layout block (`make elab-blocks`) and fails on one that `doc/architecture.rst` does not keep with a reason |
+| `make elab` | Yosys reads each build and fails on any latch, combinational loop, undriven or multiply driven net; then lists the paths from an input to an output in every layout block (`make elab-blocks`) and fails on any that passes through logic; a plain wire is listed and allowed |
 | `make test` | unit tests, model self-tests, a short accuracy run and the top-level tests of the three builds |
 | `make coverage` | the tests, then line and branch coverage of the RTL per unit and the test plan's cover points, merged from the tests' data files; fails under 90% of lines or branches, on a cover point never hit and on a missing data file |
 | `make mutants` | the mutant table's rows of the units whose tests pass |
@@ -325,19 +335,21 @@ from the one configuration in `syn/config.mk` and the one SDC in
 Every block gets the 80 MHz clock. Its port delays are given against the
 clock as it arrives at one flop of the block (`-reference_pin` in
 `syn/tkn_top.sdc`), so at each corner a port models a neighbour's flop on
-the same tree: inputs arrive at most 3.75 ns and at least 0.3 ns after that
-edge, and outputs settle within the same 3.75 ns and hold 0.3 ns. The
-outputs of the paths kept from an input to an output settle later, by the
-budgets of the table `settle_budget` in the same file, and the blocks that
-receive them assume that arrival (`doc/architecture.rst`, Port timing). The constraints have no timing exception. Pins
+the same tree: outputs settle within 3.75 ns and hold 0.3 ns after that
+edge, and inputs are assumed to arrive only at 5.0 ns and to hold only
+0.1 ns, which leaves 1.25 ns of setup and 0.2 ns of hold for the route
+between two blocks and the skew between their trees. No path crosses a
+block from an input to an output through logic, so only the ports between
+`tkn_cnu`, its lane groups and `tkn_lsd` have settle times of their own
+(`settle_budget` in the same file, `doc/architecture.rst`, Port timing).
+The constraints have no timing exception. Pins
 are spread along the die's edges at least 3 tracks apart, and the dies of
 `tkn_reg` and `tkn_sfb` are sized by their pin counts (`doc/architecture.rst`,
 Layout). The slot macros of `tkn_cbm` are placed by hand
 (`syn/cbm_macros.tcl`), the others by the macro placer. A block passes with
 every signal net routed, no violation left by the detailed router, no
 negative setup or hold slack at the slow (1.08 V, 125 C) and fast (1.32 V,
--40 C) corners, timed with the extracted parasitics after hold repair, and
-no negative slack on a path kept from an input to an output. The report
+-40 C) corners, timed with the extracted parasitics after hold repair. The report
 also gives the insertion delay of the reference flop beside the block's
 minimum, mean and maximum at both corners. A block
 that was not run, or whose flow stopped, fails.
