@@ -154,6 +154,8 @@ module tkn_reg_tables (
   integer thr_slot;
   integer retry_slot;
   integer llr_slot;
+  integer retry_port_slot;
+  integer llr_port_slot;
 
   always @(*) begin
     reg_bf_value = 32'd0;
@@ -339,11 +341,11 @@ module tkn_reg_tables (
 
   always @(*) begin
     reg_retry_port_entry = {ENTRY_W{1'b0}};
-    for (retry_slot = 0; retry_slot < RETRY_ENTRIES; retry_slot = retry_slot + 1) begin
+    for (retry_port_slot = 0; retry_port_slot < RETRY_ENTRIES; retry_port_slot = retry_port_slot + 1) begin
       reg_retry_port_entry = reg_retry_port_entry |
-          ({ENTRY_W{rrs_retry_rd_idx == retry_slot[TKN_RETRY_IDX_W-1:0]}} &
-          (rrs_retry_rd_kept ? reg_retry_kept_q[retry_slot*ENTRY_W+:ENTRY_W] :
-          reg_retry_act_q[retry_slot*ENTRY_W+:ENTRY_W]));
+          ({ENTRY_W{rrs_retry_rd_idx == retry_port_slot[TKN_RETRY_IDX_W-1:0]}} &
+          (rrs_retry_rd_kept ? reg_retry_kept_q[retry_port_slot*ENTRY_W+:ENTRY_W] :
+          reg_retry_act_q[retry_port_slot*ENTRY_W+:ENTRY_W]));
     end
   end
 
@@ -360,10 +362,10 @@ module tkn_reg_tables (
 
   always @(*) begin
     reg_llr_port_table = {LLR_W{1'b0}};
-    for (llr_slot = 0; llr_slot < LLR_TABLES; llr_slot = llr_slot + 1) begin
+    for (llr_port_slot = 0; llr_port_slot < LLR_TABLES; llr_port_slot = llr_port_slot + 1) begin
       reg_llr_port_table = reg_llr_port_table |
-          ({LLR_W{sfb_llr_rd_idx == llr_slot[TKN_LUT_W-1:0]}} &
-          reg_llr_act_q[llr_slot*LLR_W+:LLR_W]);
+          ({LLR_W{sfb_llr_rd_idx == llr_port_slot[TKN_LUT_W-1:0]}} &
+          reg_llr_act_q[llr_port_slot*LLR_W+:LLR_W]);
     end
   end
 

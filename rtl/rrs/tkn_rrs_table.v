@@ -232,6 +232,18 @@ module tkn_rrs_table (
   reg [3:0] rrs_after_tried;
   reg rrs_after_open;
 
+  // Search the tried entries outside the issue decision, so that the
+  // function's arguments are assigned in every cycle and infer no latch
+  wire [4:0] rrs_op_first_tried;
+  wire [4:0] rrs_next_first_tried;
+  wire [4:0] rrs_gen_first_tried;
+  wire [4:0] rrs_gen_next_tried;
+
+  assign rrs_op_first_tried = tried_from(op_tried, 5'd0, op_code);
+  assign rrs_next_first_tried = tried_from(rrs_tried, 5'd0, rrs_next_cand);
+  assign rrs_gen_first_tried = tried_from(rrs_tried, 5'd0, rrs_gen_cand);
+  assign rrs_gen_next_tried = tried_from(rrs_tried, {1'b0, rrs_gen_tried} + 1'b1, rrs_gen_cand - 1'b1);
+
   always @(*) begin
     rrs_issue = 1'b0;
     rrs_issue_cand = 1'b0;
@@ -254,7 +266,7 @@ module tkn_rrs_table (
         rrs_issue = 1'b1;
         rrs_issue_cand = 1'b1;
         rrs_issue_idx = op_code[3:0];
-        rrs_issue_first_tried = tried_from(op_tried, 5'd0, op_code);
+        rrs_issue_first_tried = rrs_op_first_tried;
         rrs_issue_last = rrs_issue_first_tried[4];
         rrs_after_cand = op_code + 1'b1;
         rrs_after_is_cand = rrs_issue_last;
@@ -267,7 +279,7 @@ module tkn_rrs_table (
         rrs_issue = 1'b1;
         rrs_issue_cand = 1'b1;
         rrs_issue_idx = rrs_next_cand[3:0];
-        rrs_issue_first_tried = tried_from(rrs_tried, 5'd0, rrs_next_cand);
+        rrs_issue_first_tried = rrs_next_first_tried;
         rrs_issue_last = rrs_issue_first_tried[4];
         rrs_after_cand = rrs_next_cand + 1'b1;
         rrs_after_is_cand = rrs_issue_last;
@@ -281,7 +293,7 @@ module tkn_rrs_table (
           rrs_issue = 1'b1;
           rrs_issue_cand = 1'b1;
           rrs_issue_idx = rrs_gen_cand[3:0];
-          rrs_issue_first_tried = tried_from(rrs_tried, 5'd0, rrs_gen_cand);
+          rrs_issue_first_tried = rrs_gen_first_tried;
           rrs_issue_last = rrs_issue_first_tried[4];
           rrs_after_cand = rrs_gen_cand + 1'b1;
           rrs_after_is_cand = rrs_issue_last;
@@ -292,7 +304,7 @@ module tkn_rrs_table (
         rrs_issue = 1'b1;
         rrs_issue_idx = rrs_gen_tried;
         rrs_issue_kept = (rrs_tried_gen[rrs_gen_tried] != rrs_gen);
-        rrs_issue_next_tried = tried_from(rrs_tried, {1'b0, rrs_gen_tried} + 1'b1, rrs_gen_cand - 1'b1);
+        rrs_issue_next_tried = rrs_gen_next_tried;
         rrs_issue_last = rrs_issue_next_tried[4];
         rrs_after_is_cand = rrs_issue_last;
         rrs_after_tried = rrs_issue_next_tried[3:0];
