@@ -22,8 +22,9 @@ row 59 from the synthesis of the final tree, row 60 from the placement
 of ``tkn_cnu`` split into lane groups, row 61 from the top-level tests
 that mix retry-table commits with every recovery step, row 62 from the
 top-level tests of the response port, rows 63 to 67 from the review of the
-registered block boundaries and narrow table ports, and row 68 from the
-timing of ``tkn_reg``.
+registered block boundaries and narrow table ports, row 68 from the
+timing of ``tkn_reg``, and row 69 from the top-level tests of the
+registered boundaries.
 Each row names the test or run that
 covers it. A test that does not exist yet is marked as not yet written, and
 a row whose fix is partial says what remains.
@@ -919,3 +920,17 @@ costs time or correction power within it.
        most of it after extraction. The reason is kept in
        ``syn/tkn_top.sdc``.
      - The layout of ``tkn_reg`` has not run since
+   * - 69
+     - A soft read is cut short, and its response comes a few cycles after
+       its last beat. With the two cycles that the skid buffer and the
+       registered job-table read add to ingest, the sequencer releases the
+       soft working set in the same cycle as ingest ends the read, and the
+       builder's write of the last merged column lands after the set is
+       free.
+     - serious
+     - The sequencer asks for the conversion and releases the set only when
+       no soft read is open at ingest and 12 cycles have passed with no soft
+       read starting or ending, so every merged column has been written.
+     - ``top_soft_stream_error``, ``unit_rrs`` (soft reads ending 1 to 5
+       cycles after their responses), the soft-read assertions of the
+       checker of ``tkn_rrs``

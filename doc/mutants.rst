@@ -113,7 +113,7 @@ The shares follow the expected size of each unit.
    * - ``tkn_rrs``
      - 2
      - 1
-     - M33, M35, M36 (M32 and M34 left the table)
+     - M35, M36, M38 (M32, M33 and M34 left the table)
    * - ``tkn_sfb``
      - 1
      - 1
@@ -385,7 +385,8 @@ Results
      - ``tkn_rrs``
      - control
      - ``invert_condition``
-     - Killed by ``test-unit_rrs`` (cycle watchdog)
+     - Left the table: its line went when the batch queue's admission took
+       the fill count of the response port
    * - M34
      - ``tkn_rrs``
      - data
@@ -406,6 +407,11 @@ Results
      - data
      - ``invert_value``
      - Killed by ``test-unit_rlt`` (``a_full_sweeps``); drawn to replace M19
+   * - M38
+     - ``tkn_rrs``
+     - control
+     - ``invert_condition``
+     - Killed by ``test-unit_rrs`` (cycle watchdog); drawn to replace M33
 
 ``make mutants`` runs all 30 rows. Twenty-five are killed by their unit
 tests. M04, M07, M11 and M13 survive their tests, and ``make mutants``
@@ -417,7 +423,9 @@ register was removed, and M31 was drawn for ``tkn_enc`` in its place. M32
 and M34 left it when the recovery contexts of ``tkn_rrs`` became one engine
 over a context table, and ``tools/mutants.py redraw rrs`` drew M35 and M36
 in their place. M19 left it when the readies of ``tkn_rlt`` were taken from
-flops alone, and ``tools/mutants.py redraw rlt`` drew M37.
+flops alone, and ``tools/mutants.py redraw rlt`` drew M37. M33 left it when
+the admission of the batch queue of ``tkn_rrs`` took the fill count of the
+response port, and ``tools/mutants.py redraw rrs`` drew M38.
 
 Survivors
 ---------

@@ -284,12 +284,13 @@ Recovery
    * - Retry walk and its success (Recovery, Offset codes)
      - ``top_recovery_retry``, ``top_recovery_commit``, ``unit_rrs``
      - ``cov_ladder_retry_read``, ``cov_exit_retry``
-   * - Retry-table commit during the walk's comparisons, at offsets drawn
-       over four seeds, and a chosen read chosen again (Recovery)
+   * - Retry-table commit written during the walk's comparisons, at offsets
+       drawn over four seeds, and taken only after the scan ends (Recovery,
+       Retry-table commits)
      - ``top_commit_scan``, ``top_engine_commit_walk``,
        ``top_engine_commit_queued``, ``unit_rrs`` (``ladder_commit_scan``,
        ``ladder_commit_waiting``)
-     - ``cov_scan_restart``
+     - ``cov_take_after_scan``
    * - Tried sets over two and three commits in one recovery, the parity
        rule, and a commit written just after a response, which the next
        scan reads on one table or the other (Recovery, Retry-table commits)

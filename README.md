@@ -54,8 +54,12 @@ the soft working set, starts the LLR conversion in `tkn_sfb` and takes the
 corrected-bit count of its read-back, and `tkn_sfb` tells `tkn_cbm` when
 conversion and read-back end. `tkn_enc` reports the end of every write job
 to the sequencer. `tkn_reg` gives ingest the row of each job for the
-descrambler seed and reads the statistics counters of `tkn_out` and the bin
-counters of `tkn_sfb`.
+descrambler seed, passes each threshold write to the decoder's own copy,
+serves retry entries to the sequencer and LLR tables to `tkn_sfb` through
+registered read ports, and reads the statistics counters of `tkn_out`, the
+bin counters of `tkn_sfb` and the learned sets of the sequencer with APB
+wait states. Ingest tells the sequencer when each soft read starts and
+ends.
 
 ## Features of this release
 
@@ -201,55 +205,60 @@ for `make model`.
 
 ## Measured results
 
-Every figure names the make target that printed it. Timing before placement
-has no wire parasitics, so it is optimistic.
+Every figure names the make target that printed it and the tree it ran on.
+"This tree" is the tree of this release, with the registered block
+boundaries; "the previous tree" is the previous release's final tree, whose
+figures were not measured again. Timing before placement has no wire
+parasitics, so it is optimistic.
 
 | Result | Value | Target | Make target |
 |---|---|---|---|
-| Throughput, 64 pages (512 codewords) from the cell model, output always ready | cell model target 1.077e-3, realized RBER 1.026e-3; `s_rd_tready` never dropped; 512 of 512 (100%) finished in `tkn_bfd` | never drops at RBER 1e-3; at least 99.5% | `make test-top_throughput` |
-| Bit-flipping success within 8 iterations, model, BSC RBER 1e-3 | 1,996 of 2,000 (99.80%), no wrong codeword | at least 99.5% | `make bf-rate`, on a tree whose model sources equal the final tree's |
-| Soft decoding accuracy, model | at RBER 1.117e-2 (target 1.1174e-2, TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with the table computed from the channel (0xFBA97321) fails 342 (1.710%), with the reset table 1,909 (9.545%); float sum-product fails 98; no wrong codeword | fixed point at most 2% | `make accuracy`, on the previous release's tree, whose model sources this release does not change; the final tree's run repeated the same search to the same target RBER, channel tables and centre offsets, and was stopped at about 9,576 of the final 20,000 codewords when the release had to land |
-| Cycles per soft iteration | worst 603 (11 stall cycles), as the unit test of `tkn_lsd` reported it in the final tree's `.ci/run` | at most 700 | `make test-unit_lsd`, in `.ci/run`; `make soft-latency` did not run on the final tree |
+| Throughput, 64 pages (512 codewords) from the cell model, output always ready | cell model target 1.077e-3, realized RBER 1.026e-3; `s_rd_tready` never dropped; 512 of 512 (100%) finished in `tkn_bfd` | never drops at RBER 1e-3; at least 99.5% | `make test-top_throughput`, this tree |
+| Bit-flipping success within 8 iterations, model, BSC RBER 1e-3 | 1,996 of 2,000 (99.80%), no wrong codeword | at least 99.5% | `make bf-rate`, on a tree whose bit-flipping model sources equal this tree's |
+| Soft decoding accuracy, model | at RBER 1.117e-2 (target 1.1174e-2, TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with the table computed from the channel (0xFBA97321) fails 342 (1.710%), with the reset table 1,909 (9.545%); float sum-product fails 98; no wrong codeword | fixed point at most 2% | `make accuracy`, on an earlier tree whose decoder, soft-builder and cell-model sources equal this tree's (only the recovery model changed); it did not run on this tree |
+| Cycles per soft iteration | worst 603 (11 stall cycles), as the unit test of `tkn_lsd` and `top_soft_luts` report it | at most 700 | `make test-unit_lsd` and `make test-top_soft_luts`, this tree; `make soft-latency` did not run on this tree |
 | RTL against the model | final bits, iterations and corrected bits equal on every codeword of the unit and top-level tests | every codeword | `make test` |
-| Read and iteration caps | no read request past 1 + 16 + 7 reads of a codeword and no decode past 8 (bit flipping) or 20 (layered) iterations, asserted by the checkers of `tkn_rrs`, `tkn_bfd` and `tkn_lsd` in every top-level test, which all passed in the final tree's `.ci/run`; the most reads one codeword used is not printed, so no worst case is measured | every recovery within the read and iteration caps | `make test`, `make test-top_recovery_caps` |
-| Invariants | one record per accepted codeword, published in job order, and every status equal to the model's, which reports success only with a zero syndrome and a matching CRC, checked by the scoreboard and the checkers of `tkn_reg`, `tkn_reg_cq` and `tkn_rrs` in every top-level test, which all passed in the final tree's `.ci/run`; in-order `CQ_TAIL` publication is also proved (formal row below) | exactly one completion per accepted codeword, in job order; success only with a zero syndrome and a matching CRC | `make test`, `make formal-reg_cq` |
-| Reset, RTL | no transfer offered or taken in reset or on the first two edges after it, asserted by the top-level checker in every top-level test; reset in mid-traffic on every port and a transfer in the first cycle after reset in each build (`top_reset_traffic`, `top_reset_ports`, `top_reset_first_cycle`, `top_reset_apb` and the `TKN_SOFT=0` and `TKN_RLT=0` versions), which all passed in the final tree's `.ci/run` | no port takes a transfer in reset; each reset alone, in mid-traffic, and an access in the first cycle after it | `make test` |
-| Code structure | 15 x 145 circulants of 128, column weights, dual-diagonal parity and a girth of at least 6 checked on `rtl/include/tkn_code.vh`, passed in the final tree's `.ci/run`; girth not measured here, because no run's printed girth is recorded | information columns of weight 4, dual-diagonal parity, no 4-cycles | `make code-selftest` |
-| Coverage of the RTL, unit and top-level tests of the three builds | lines 99.5% (4,276 of 4,299), branches 98.6% (1,485 of 1,506), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 119 test-plan cover points, every one hit; the known failing tests are left out of the merge | at least 90% of lines and of branches, every cover point hit | `make coverage` |
-| Continuous integration | 195 passed, 0 failed on the final tree: lint 8, elab 3 and the input-to-output listing with budgets of 11 layout blocks, 3 simulator builds, 115 top-level tests, 11 unit tests, 4 model and code checks, 13 proofs, 29 mutant rows and the coverage report; 3 top-level tests are known failing (`top_recovery_mix_tables`, `top_recovery_mix_ring`, `top_rsp_hold_marks`) and mutant row M25 is waived. 2,369 s (39.5 minutes) on 5 cores (`taskset -c 0-4`, `RUN_JOBS=5`, a cold build folder and compiler cache, package installation included) beside `make gate-top` on the other three, 10,044 CPU seconds in the targets; the 2-core figure (46.4 minutes) is of an earlier release with 5,096 CPU seconds; commits after the CI tree change only this README, the design review and the include path of `make gate-top`, which CI does not run | all pass, about half an hour on 2 cores | `make ci`, by `.ci/run` |
-| Mutants (30 rows) | 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M37 replaces M19, whose line is gone; 15 rows in control logic and 15 in data paths, as the class column of `dv/mutants/mutants.tsv` gives | 30 one-line faults, half in control logic; every row killed or proved, at most two waived | `make mutants` |
-| Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority, completion arbiter, request port, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-rrs_eng_turns` and `formal-cbm`, took 353 s and 191 s in the final tree's `.ci/run` on 5 cores | every proof finishes | `make formal` |
-| Murphi models | 11 of 11 runs as expected: 4 pass, each of 7 variants without one design rule stops on its error; largest 754,283 states, the cycle model with the slot taken at the fourth beat 196,527 states in 116 s; 382 s in all | every model passes in under 5 minutes | `make model`, on an earlier tree with the same Murphi models; it did not run on the final tree |
-| Setup, default build, slow corner (1.08 V, 125 C), before placement, final tree | worst +2.319 ns, on the top-level output `s_rsp_ready` (from the registered mask of the response, `u_rrs/u_req/rsp_mask_s1`), no failing endpoint; the worst internal path +3.117 ns (`tkn_rrs`, engine context select to a context entry); no input reaches an output through logic alone | no negative slack at 80 MHz, no input-to-output path | `make synth` |
-| Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, final tree | worst -0.270 ns, in `tkn_cnu`, `tkn_lsd`, `tkn_cbm`, `tkn_rlt` and on the registered outputs of `tkn_reg`, `tkn_rrs`, `tkn_enc` and `tkn_ing`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
-| Standard-cell area, default and `TKN_SOFT=0`, final tree | 5.914 mm2 (331,738 cells) and 3.484 mm2 (194,269 cells), a share of 58.9% | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
-| Layout, unit by unit | 2 of 10 blocks pass on the final tree: `tkn_rlt` (setup +0.577 ns, hold +0.079 ns) and `tkn_out` (setup +0.082 ns, hold +0.149 ns), every net routed and no DRC; `tkn_reg` and `tkn_cbm` were stopped in their flows, the other six did not run, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
-| Declared on-chip RAM, final tree | 343,808 bits in 84 macros holding 614,400 bits, itemized in the on-chip RAM table | at most 336 Kibit (344,064 bits), itemized | `make synth` |
-| Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of the final tree | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus 13, cell models without timing, 79 s and 50 s of simulation) | every control output known after reset | `make gate-reset` |
-| Gate-level top-level test, default netlist of the final tree | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 58,388 cycles in 130 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,503 cycles in 31 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values, testbench built in 29 minutes | passes one top-level test | `make gate-top` |
+| Read and iteration caps | no read request past 1 + 16 + 7 reads of a codeword and no decode past 8 (bit flipping) or 20 (layered) iterations, asserted by the checkers of `tkn_rrs`, `tkn_bfd` and `tkn_lsd` in every top-level test, which all passed in this tree's `.ci/run`; the most reads one codeword used is not printed, so no worst case is measured | every recovery within the read and iteration caps | `make test`, `make test-top_recovery_caps` |
+| Invariants | one record per accepted codeword, published in job order, and every status equal to the model's, which reports success only with a zero syndrome and a matching CRC, checked by the scoreboard and the checkers of `tkn_reg`, `tkn_reg_cq` and `tkn_rrs` in every top-level test, which all passed in this tree's `.ci/run`; in-order `CQ_TAIL` publication is also proved (formal row below) | exactly one completion per accepted codeword, in job order; success only with a zero syndrome and a matching CRC | `make test`, `make formal-reg_cq` |
+| Reset, RTL | no transfer offered or taken in reset or on the first two edges after it, asserted by the top-level checker in every top-level test; an APB access completes from the fourth edge, `PREADY` being a register of `tkn_reg`; reset in mid-traffic on every port, a transfer in the first cycle after reset and a remote register read across a reset in each build (`top_reset_traffic`, `top_reset_ports`, `top_reset_first_cycle`, `top_reset_apb`, `top_apb_remote` and the `TKN_SOFT=0` and `TKN_RLT=0` versions), which all passed in this tree's `.ci/run` | no port takes a transfer in reset; each reset alone, in mid-traffic, and an access in the first cycle after it | `make test` |
+| Code structure | 15 x 145 circulants of 128, column weights, dual-diagonal parity and a girth of at least 6 checked on `rtl/include/tkn_code.vh`, passed in this tree's `.ci/run`; girth not measured here, because no run's printed girth is recorded | information columns of weight 4, dual-diagonal parity, no 4-cycles | `make code-selftest` |
+| Coverage of the RTL, unit and top-level tests of the three builds | lines 99.7% (4,546 of 4,558), branches 99.1% (1,560 of 1,574), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 121 test-plan cover points, every one hit, `c_all_tags` among the checker points hit; the known failing test is left out of the merge | at least 90% of lines and of branches, every cover point hit | `make coverage-report` on the data of this tree's `.ci/run`, with the test plan's commit row naming `cov_take_after_scan` |
+| Continuous integration, this tree | 202 passed, 7 failed in 1,898 s on 8 cores (`RUN_JOBS=8`), 10,137 CPU seconds in the targets; the failures and the targets run again after their fixes are in the known issues | all pass, about half an hour on 2 cores | `make ci`, by `.ci/run` |
+| Continuous integration, previous tree | 195 passed, 0 failed on the final tree: lint 8, elab 3 and the input-to-output listing with budgets of 11 layout blocks, 3 simulator builds, 115 top-level tests, 11 unit tests, 4 model and code checks, 13 proofs, 29 mutant rows and the coverage report; 3 top-level tests are known failing (`top_recovery_mix_tables`, `top_recovery_mix_ring`, `top_rsp_hold_marks`) and mutant row M25 is waived. 2,369 s (39.5 minutes) on 5 cores (`taskset -c 0-4`, `RUN_JOBS=5`, a cold build folder and compiler cache, package installation included) beside `make gate-top` on the other three, 10,044 CPU seconds in the targets; the 2-core figure (46.4 minutes) is of an earlier release with 5,096 CPU seconds; commits after the CI tree change only this README, the design review and the include path of `make gate-top`, which CI does not run | all pass, about half an hour on 2 cores | `make ci`, by `.ci/run` |
+| Mutants (30 rows) | in this tree's `.ci/run` and after it: 25 killed, 3 proved equivalent (M07, M11, M13), 1 waived (M25), M04 @M04ROW@; M37 replaces M19 and M38 replaces M33, whose lines are gone; 15 rows in control logic and 15 in data paths, as the class column of `dv/mutants/mutants.tsv` gives | 30 one-line faults, half in control logic; every row killed or proved, at most two waived | `make mutants` |
+| Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority with the registered slot grant, completion arbiter, request port with the response hold, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-cbm` and `formal-rrs_req`, took 409 s and 372 s in this tree's `.ci/run` on 8 cores | every proof finishes | `make formal`, in `.ci/run` |
+| Murphi models | every run as expected: the message models pass and each variant without one design rule stops on its error; the cycle model with the registered slot request and grant 154,304 states in 143 s on a loaded machine | every model passes in under 5 minutes | `make model`, on a tree with the same Murphi models as this tree |
+| Setup, default build, slow corner (1.08 V, 125 C), before placement, previous tree | worst +2.319 ns, on the top-level output `s_rsp_ready` (from the registered mask of the response, `u_rrs/u_req/rsp_mask_s1`), no failing endpoint; the worst internal path +3.117 ns (`tkn_rrs`, engine context select to a context entry); no input reaches an output through logic alone | no negative slack at 80 MHz, no input-to-output path | `make synth` |
+| Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, previous tree | worst -0.270 ns, in `tkn_cnu`, `tkn_lsd`, `tkn_cbm`, `tkn_rlt` and on the registered outputs of `tkn_reg`, `tkn_rrs`, `tkn_enc` and `tkn_ing`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
+| Standard-cell area, default and `TKN_SOFT=0`, previous tree | 5.914 mm2 (331,738 cells) and 3.484 mm2 (194,269 cells), a share of 58.9% | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
+| Layout, unit by unit | 2 of 11 blocks pass on this tree's RTL with the new port delays: `tkn_rlt` (setup +1.112 ns, hold +0.100 ns) and `tkn_cnu_lanes` (setup +0.350 ns, hold +0.105 ns), every net routed and no DRC; `tkn_enc` and `tkn_cnu` were stopped in their flows, the other seven did not run on this tree, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
+| Declared on-chip RAM, previous tree, whose RAM wrappers and arrays this tree keeps | 343,808 bits in 84 macros holding 614,400 bits, itemized in the on-chip RAM table | at most 336 Kibit (344,064 bits), itemized | `make synth` |
+| Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of the previous tree | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus 13, cell models without timing, 79 s and 50 s of simulation) | every control output known after reset | `make gate-reset` |
+| Gate-level top-level test, default netlist of the previous tree | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 58,388 cycles in 130 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,503 cycles in 31 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values, testbench built in 29 minutes | passes one top-level test | `make gate-top` |
 
-Coverage per unit folder of `rtl/`, as `make coverage` reports it. Verilator
+Coverage per unit folder of `rtl/`, as `make coverage-report` reports it on the data of this tree's `.ci/run`. Verilator
 counts the lines of procedural blocks and the branches of `if`, `case` and
 `?:`, so continuous assignments without a condition have no points.
 
 | Unit | Lines | Branches |
 |---|---|---|
-| `bfd` | 297 of 297 | 50 of 50 |
-| `cbm` | 219 of 219 | 124 of 124 |
+| `bfd` | 302 of 305 | 52 of 52 |
+| `cbm` | 237 of 237 | 130 of 130 |
 | `cnu` | 95 of 95 | 54 of 54 |
 | `common` | 88 of 88 | 46 of 46 |
 | `enc` | 223 of 223 | 96 of 96 |
-| `ing` | 225 of 225 | 92 of 92 |
+| `ing` | 273 of 273 | 110 of 110 |
 | `lsd` | 335 of 335 | 94 of 96 |
-| `out` | 257 of 257 | 86 of 86 |
-| `reg` | 671 of 671 | 229 of 230 |
+| `out` | 278 of 278 | 88 of 88 |
+| `reg` | 744 of 744 | 241 of 242 |
 | `rlt` | 157 of 157 | 36 of 36 |
-| `rrs` | 1,309 of 1,331 | 449 of 466 |
-| `sfb` | 395 of 396 | 127 of 128 |
+| `rrs` | 1,395 of 1,403 | 474 of 484 |
+| `sfb` | 414 of 415 | 137 of 138 |
 | `top` | 5 of 5 | 2 of 2 |
 
-`make synth` ran on the final tree (23 minutes of Yosys, peak 1.8 GB, on
-3 cores beside a layout and then CI), and `make synth-soft0` after it. The slack of a unit is that of the worst path ending
+`make synth` ran on the previous tree (23 minutes of Yosys, peak 1.8 GB, on
+3 cores beside a layout and then CI), and `make synth-soft0` after it; neither
+ran on this tree. The slack of a unit is that of the worst path ending
 at one of its flops or macro pins, so the hold figure of `tkn_cbm` is from
 the decoder's flops to the slot macros.
 
@@ -355,239 +364,178 @@ minimum, mean and maximum at both corners. A block
 that was not run, or whose flow stopped, fails.
 
 Every block is laid out whole except `tkn_cnu`, which is split into 8
-placed abstracts of one lane group; none is reduced. You select
-blocks with `PNR_BLOCKS` and the cores of each run with `SYN_CORES`, for
-example `make pnr PNR_BLOCKS=tkn_out SYN_CORES=3`. Blocks listed together
-run one after another, and runs of different blocks can go side by side in
-one build folder. `make pnr-report` prints the table below from the reports
-of the runs in the build folder.
+placed abstracts of one lane group; none is reduced. `tkn_reg`, `tkn_rrs`,
+`tkn_hdp` and `tkn_lsd` are past 40,000 cells, and none of them has run
+since its ports were registered, so it is not known whether each finishes
+within four hours on 3 cores. You select blocks with `PNR_BLOCKS` and the
+cores of each run with `SYN_CORES`, for example
+`make pnr PNR_BLOCKS=tkn_out SYN_CORES=3`. Blocks listed together run one
+after another, and runs of different blocks can go side by side in one
+build folder. `make pnr-report` prints the table below from the reports of
+the runs in the build folder.
 
 The runs of this release used 3 cores each (`SYN_CORES=3`), two at a time,
-with single simulations on the other two cores. Each row gives the tree it
-ran on.
+with simulations on the other cores. They ran on a tree whose RTL of
+`tkn_rlt`, `tkn_cnu`, `tkn_cnu_lanes` and `tkn_enc` equals this tree's and
+whose constraints differ only in settle times of ports that these blocks
+do not have. The lower rows are of the previous release's RTL and
+constraints.
 
-| Block | Tree | Stage reached | Nets (unrouted) | DRC | Setup WNS / TNS slow (ns) | Hold WNS fast (ns) | Insertion slow min / mean / max, reference (ns) | Insertion fast min / mean / max, reference (ns) | Input-to-output paths, worst setup / hold (ns) | Cells (mm2) | Macros | Steps / wall (min) | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `tkn_rlt` | final | finish | 1,667 (0) | 0 | +0.577 / 0 | +0.079 | 0.421 / 0.487 / 0.543, 0.540 | 0.177 / 0.245 / 0.299, 0.297 | none | 1,534 (0.020) | 1 | 15 / 24 | PASS |
-| `tkn_out` | final | finish | 11,344 (0) | 0 | +0.082 / 0 | +0.149 | 0.574 / 0.610 / 0.643, 0.615 | 0.245 / 0.281 / 0.321, 0.288 | 1, +0.082 / +0.575 | 11,093 (0.190) | 0 | 58 / 68 | PASS |
-| `tkn_out` | earlier constraints | finish | 11,325 (0) | 0 | +0.178 / 0 | +0.131 | 0.584 / 0.613 / 0.654, 0.625 | 0.260 / 0.287 / 0.326, 0.301 | 1, +0.178 / +0.369 | 11,068 (0.189) | 0 | 59 / 68 | PASS on the earlier tree |
-| `tkn_reg` | final | detailed route, first pass 90% through with 48,198 violations | | | -0.008 after global route and repair (`jt_rrs_row[6]`) | +0.200 after global route (6,025 hold buffers at the clock tree) | | | | 1.215 mm2 placed, 30% of the die | 0 | 142 | stopped |
-| `tkn_reg` | final, earlier run | detailed route, first pass 20% through with 0 violations | | | -0.012 after global route (`jt_rrs_row[6]`) | repaired at the clock tree (6,025 buffers, +0.200 with margin) | | | | 1.215 mm2 placed, 30% of the die | 0 | 116 | stopped |
-| `tkn_cbm` | final | finish | 13,750 (0) | 0 | -0.184 / -0.558 (`lsd_cbm_rd_sign[21]` to `cbm_out_rd_data[21]`) | +0.008 | 0.931 / 1.103 / 1.411, 0.995 | 0.433 / 0.568 / 0.789, 0.497 | 4, -0.184 / +0.291 | 13,078 (0.179) | 16 | 69 / 77 | FAIL |
-| `tkn_cbm` | final, 20 um corridor | global route | | | no violation after the clock tree (+0.42) | | | | | | 16 | 21 | FAIL, 4 cells of Metal5 overflow |
+| Block | Tree | Stage reached | Nets (unrouted) | DRC | Setup WNS / TNS slow (ns) | Hold WNS fast (ns) | Insertion slow min / mean / max, reference (ns) | Insertion fast min / mean / max, reference (ns) | Cells (mm2) | Macros | Steps / wall (min) | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `tkn_rlt` | this tree | finish | 1,665 (0) | 0 | +1.112 / 0 | +0.100 | 0.429 / 0.475 / 0.497, 0.484 | 0.194 / 0.241 / 0.257, 0.249 | 1,532 (0.020) | 1 | 39 / 54 | PASS |
+| `tkn_cnu_lanes` | this tree | finish | 11,925 (0) | 0 | +0.350 / 0 | +0.105 | 0.435 / 0.574 / 0.590, 0.573 | 0.195 / 0.252 / 0.273, 0.246 | 11,629 (0.170) | 0 | 109 / 122 | PASS |
+| `tkn_enc` | this tree | detailed route, second pass 80% through with 11,947 violations (18,085 after the first) | | | +1.78 after global route | | | | 0.355 mm2 placed, 43% of the core | 0 | 108 | stopped |
+| `tkn_cnu` | this tree | global placement, 37.8% of the tiles overflowed in the routability loop | | | +0.084 in timing-driven placement | | | | | 11 and 8 lane groups | 39 | stopped |
+| `tkn_rlt` | previous | finish | 1,667 (0) | 0 | +0.577 / 0 | +0.079 | 0.421 / 0.487 / 0.543, 0.540 | 0.177 / 0.245 / 0.299, 0.297 | 1,534 (0.020) | 1 | 15 / 24 | PASS |
+| `tkn_out` | previous | finish | 11,344 (0) | 0 | +0.082 / 0 | +0.149 | 0.574 / 0.610 / 0.643, 0.615 | 0.245 / 0.281 / 0.321, 0.288 | 11,093 (0.190) | 0 | 58 / 68 | PASS on the previous RTL |
+| `tkn_reg` | previous | detailed route, first pass 90% through with 48,198 violations | | | -0.008 after global route and repair | +0.200 after global route (6,025 hold buffers at the clock tree) | | | 1.215 mm2 placed, 30% of the die | 0 | 142 | stopped |
+| `tkn_cbm` | previous | finish | 13,750 (0) | 0 | -0.184 / -0.558 (`lsd_cbm_rd_sign[21]` to `cbm_out_rd_data[21]`, a path from an input to an output that this tree registers) | +0.008 | 0.931 / 1.103 / 1.411, 0.995 | 0.433 / 0.568 / 0.789, 0.497 | 13,078 (0.179) | 16 | 69 / 77 | FAIL |
 
-`tkn_out` passed first on the tree whose constraints gave the AXI readies
-of `tkn_reg` and the counter index 1 ns less time, and before its counter
-multiplexer became an AND-OR tree, and again on the final tree. In both
-runs its worst path is that multiplexer, from `reg_out_cnt_idx` to
-`out_reg_cnt_data`. The first run of this release's `tkn_reg`, on the same earlier
-constraints, missed setup after its clock tree on 35 outputs of kept paths
-(-0.644 ns on `reg_out_ar_ready`, up to -0.181 ns on the job-table reads),
-whose input and output pins lie up to 2 mm apart on its 2,040 um die; it
-was stopped there, the budgets were widened to include that wire, and it
-runs again.
+`tkn_rlt` passed again with inputs assumed at 5.0 ns and holding 0.1 ns.
+The lane group of `tkn_cnu` passed on the retimed RTL, whose groups
+register their own copies of the s2 tags and signs, with its pins on the
+left and right edges; its abstract is in the build folder for `tkn_cnu`.
+`tkn_cnu`, on the macro plan of 2,600 x 3,300 um with the groups in two
+columns beside one column of memories, reached global placement with
++0.084 ns in the timing-driven step, against -1.95 ns and 49.8% overflowed
+tiles on the earlier plan, and was stopped after 39 minutes so that CI
+could run on the whole machine. `tkn_enc` met setup after global routing
+by +1.78 ns, but its detailed router left 18,085 violations after the
+first pass and 11,947 at 80% of the second when it was stopped after 108
+minutes, so its routing congestion, not its timing, is the next step.
 
-`tkn_cbm` ran twice on the final tree. Its first run ended in global
-routing with one track too many in 4 cells of Metal5, all in the 20 um
-corridor between the middle two rows of slot macros, which wires cross from
-one channel to the other. With that corridor at 60 um and the die 40 um
-taller, the second run routed every net with no DRC violation, but missed
-setup at the slow corner by 0.184 ns on 4 bits of `cbm_out_rd_data`, the
-kept path from the soft working set's signs (`lsd_cbm_rd_sign`) to the
-output unit. The input buffer of that path, a `buf_1` driving the wire from
-its pin to the multiplexer, takes 1.59 ns of the 2.5 ns that the budgets
-leave inside the block. After global routing and its repair the worst
-path had been -0.066 ns, on `cbm_out_iters`. Placing
-those input and output pins side by side, or repairing to a setup margin
-before detailed routing, is the next step. This is the second attempt, so
-the block's figures go to the known issues as they are.
-
-`tkn_reg` ran twice on the final tree and was stopped both times, the
-second after 142 minutes with its first detailed-route pass 90% through and
-48,198 violations, to free the cores for synthesis and CI. The first fifth
-of that pass, which had no violation in both runs, is not a sign that the
-whole die routes, and the previous release's run on a die of 1,521 um had
-75,658 violations after its first pass. At that rate the block will not
-finish within four hours on 3 cores, so it is the next block to split or to
-register its 20 kept paths from inputs to outputs (the job-table reads
-and the AXI readies, whose pins lie up to 2 mm apart). Its clock tree step
-found 6,342 endpoints under the hold margin of 0.2 ns and inserted 6,025
-hold buffers, whose causes were not analysed. 
-
-Before the lane groups registered their own copies of the s2 tags and
-signs, one lane group (then 781 port bits) routed with no DRC violation,
-setup +0.071 ns and hold +0.076 ns, in 181 minutes on 2 shared cores, with
-the lane budgets on a scratch copy of the constraints. `tkn_cnu` with the 8
-abstracts on a die of 4,040 x 2,100 um reached placement with -1.95 ns of
-setup on the s2 message paths (the broadcast of the edge position across
-the die, then the lane arc) and 49.8% of its placement tiles overflowed,
-and it was not routed. The groups now register their own copies (design
-review row 60), and `tkn_cnu` is planned on 2,600 x 3,300 um with the groups
-in two columns beside one column of memories. Neither `tkn_cnu_lanes` nor
-`tkn_cnu` has been run on this RTL and plan, so `tkn_lsd`, which takes the
-abstract of `tkn_cnu`, has no layout either. `tkn_hdp`, `tkn_enc`,
-`tkn_sfb` and `tkn_rrs` did not run in this release.
-
-The previous release's runs, on its RTL and constraints, reached these
-stages: `tkn_out` finished with hold at the fast corner failing by
-0.093 ns on 78 outputs, because one clock latency served both corners (the
-fault that the reference flop fixes); `tkn_reg` was stopped after 216
-minutes in the fourth pass of detailed routing (43,327 violations after the
-third) on a die of 1,521 um; `tkn_cnu` was stopped after 107 minutes in its
-first pass (39,359 violations at 80%), so it is split; `tkn_hdp` was stopped
-after 66 minutes in its first pass (15,204 violations at 40%). Before that,
-`tkn_cbm` was stopped in global routing after its clock tree, `tkn_enc` in
-detailed routing, `tkn_sfb` in global routing and `tkn_rrs` in global
-placement. `tkn_lsd` has not been run, since it takes the abstract of a
-finished `tkn_cnu`.
+`tkn_out`, `tkn_cbm` and `tkn_reg` changed in this release (the counter and
+combined read ports of `tkn_out` and `tkn_cbm` are registered, and `tkn_reg`
+lost its flat tables and its paths from inputs to outputs), so their rows
+above stand only for the previous RTL. The failing path of `tkn_cbm` and
+the 20 paths of `tkn_reg` that missed their budgets no longer exist. The
+hold buffers of `tkn_reg` are design review row 68.
 
 ## Known issues
 
 Each line is a target not met or not measured, a test that fails with its
 reason, or a weakness that a review, a probe or a test found. Release 1.0
-needs every layout block to pass `make pnr`, so this release is not 1.0:
-the layout line below says where the runs stand.
+needs every layout block to pass `make pnr` on the release's RTL, so this
+release is not 1.0: the layout line below says where the runs stand.
 
+- `make pnr` passes for 2 of the 11 layout blocks on this release's RTL,
+  `tkn_rlt` and the lane group `tkn_cnu_lanes` of the split `tkn_cnu`, both
+  with the new port delays. `tkn_enc` met setup after global routing but was
+  stopped in its second detailed-route pass with 11,947 violations (18,085
+  after the first), and `tkn_cnu` was stopped in global placement, both
+  after their first attempt of this release so that CI could run on the
+  whole machine. `tkn_lsd` takes the abstract of `tkn_cnu`.
+  `tkn_out` and `tkn_cbm` passed and missed setup by 0.184 ns on a path
+  from an input to an output, on the previous release's RTL and
+  constraints; both changed since (the registered read port and counter
+  port, and the new port delays), and neither has run again. `tkn_reg`,
+  `tkn_hdp`, `tkn_sfb` and `tkn_rrs` did not run in this release. Whether
+  `tkn_reg` (now 1,583 port bits instead of 4,045) or the blocks past
+  40,000 cells finish within four hours on 3 cores is not known, so no
+  block has been reduced or split beyond `tkn_cnu`.
+- `make synth` and `make synth-soft0` did not run on this release's RTL,
+  because the layouts and CI took the machine. The figures of the measured
+  results and the area miss below are of the previous release's tree, so
+  the effect of the registered boundaries (skid buffers, registered reads,
+  the threshold copy in `tkn_hdp`, the 3,584 flops of best-read offsets in
+  the default build's `tkn_rrs`, and the flat tables removed from
+  `tkn_reg`'s ports) on area and timing before placement is not measured.
+  `make gate-reset`, `make gate-top`, `make accuracy`, `make bf-rate` and
+  `make soft-latency` did not run on this tree either; the unit test of
+  `tkn_lsd` in CI reports the worst soft iteration.
 - The `TKN_SOFT=0` build misses its area target: `make synth-soft0` of the
-  final tree gives 3.484 of 5.914 mm2, a share of 58.9% against at most
-  40%, after three attempts. The largest contributors of that build are
-  `tkn_rrs` 1.063 mm2 (30.5%), `tkn_reg` 0.945 (27.1%), `tkn_bfd` 0.586
-  (16.8%), `tkn_enc` 0.347 and `tkn_ing` 0.271 mm2. The third attempt
-  rebuilt the recovery ladder as one engine over a context table (`tkn_rrs`
-  from 1.414 to 1.068 mm2 in the default build, by `make synth` of that RTL)
-  and reviewed the flop storage of `tkn_reg`, `tkn_bfd`, `tkn_enc` and
-  `tkn_ing`: their per-job fields are under 1% of each unit, and the
-  job-table fields are looked up cycle by cycle by the first reads, ingest
-  and the record writer, so none moved to memory. The largest store left in
-  flops is the per-record statistics of `tkn_reg_cq` (256 records of 16
-  bits, up to 0.32 mm2), read once when `CQ_TAIL` publishes a record;
+  previous release's tree gave 3.484 of 5.914 mm2, a share of 58.9% against
+  at most 40%, after three attempts. The largest contributors of that build
+  were `tkn_rrs` 1.063 mm2 (30.5%), `tkn_reg` 0.945 (27.1%), `tkn_bfd` 0.586
+  (16.8%), `tkn_enc` 0.347 and `tkn_ing` 0.271 mm2. The largest store left
+  in flops is the per-record statistics of `tkn_reg_cq` (256 records of 16
+  bits, up to 0.32 mm2), read once when `CQ_TAIL` publishes a record, and
   moving it to memory needs a read-back of the completion ring, which the
-  specification does not allow today. The on-chip RAM budget has 256 bits
-  left, so no table can move into RAM. The soft units add 2.430 mm2 to the
-  default build, so the share reaches 40% only when the logic that both
-  builds share shrinks from 3.484 mm2 to about 1.62 mm2, by about 1.86 mm2.
-  Clock-gate wrappers for held flop groups (about 16 um2 of hold multiplexer
-  per flop) were not tried.
-- `make pnr` passes for 2 of the 10 layout blocks, `tkn_rlt` and `tkn_out`,
-  so this release is not 1.0. `tkn_cbm` routed clean on its second run but
-  missed setup by 0.184 ns on a kept path, and its figures stand as its
-  result after two attempts. `tkn_reg` was stopped in its first
-  detailed-route pass with 48,198 violations. `tkn_hdp`, `tkn_enc`,
-  `tkn_sfb` and `tkn_rrs` did not run, `tkn_cnu_lanes` and `tkn_cnu` have
-  not run on the retimed RTL and the new macro plan, and `tkn_lsd` takes
-  the abstract of `tkn_cnu`. The place-and-route section gives the figures.
-- The layouts of `tkn_rlt`, `tkn_out`, `tkn_reg` and `tkn_cbm` ran on
-  trees whose later commits change neither the RTL nor the constraints of
-  those blocks. The retiming of the lane groups changed `tkn_lsd`,
-  `tkn_cnu` and the settle budgets of their ports only.
+  specification does not allow. The on-chip RAM budget has 256 bits left,
+  so no table can move into RAM. The share reaches 40% only when the logic
+  that both builds share shrinks from about 3.48 mm2 to about 1.62 mm2.
+  Clock-gate wrappers for held flop groups were not tried.
+- The hold buffers that the clock tree step of `tkn_reg` inserted (6,025
+  for 6,342 endpoints) have a known cause (design review row 68): OpenSTA
+  on its previous synthesized netlist finds 2,842 outputs launched straight
+  from flops that must hold 0.3 ns and 8,449 flop-to-flop transfers under
+  the flow's 0.2 ns hold margin. The narrow table ports remove most of
+  those outputs, and the margin stays. No layout of `tkn_reg` has run since.
 - The stock flow spends most of a small block's time in pin access, before
-  global routing and again before detailed routing (31 and 36 minutes of
-  the 79 for the 1,428 cells of `tkn_rlt` in the previous release's
-  `make pnr` on a shared machine).
-- The top-level output `s_rsp_ready` missed the output budget that every
-  output has (settled within 30% of the period) by 0.900 ns in `make synth`
-  of the previous tree, because the ready passed from the registered
-  response tag through the tag table's delivery marks. The response stage
-  now registers the entry of the response's tag with the tag, and the
-  repeat bits of its job, and `make synth` of the final tree gives
-  `s_rsp_ready` +2.319 ns, the worst path of the design before placement.
-- Each block is timed alone against its port budgets. The paths kept from
-  an input to an output through logic get the budgets of `settle_budget` in
-  `syn/tkn_top.sdc`. The budgets of `tkn_reg` held after its global routing
-  (one job-table read output at -0.008 ns after repair) but its layout did
-  not finish. In `tkn_cbm` the kept path from `lsd_cbm_rd_sign` to
-  `cbm_out_rd_data` missed its 2.5 ns by 0.184 ns after detailed routing,
-  and `tkn_sfb` and `tkn_hdp` have no finished layout yet. The 20 kept paths
-  of `tkn_reg` could be registered at the cost of a cycle per job-table read
-  and a skid buffer per AXI client, which was not done. The settle budgets
-  of the lane-group ports are estimates from one placement of `tkn_cnu`.
+  global routing and again before detailed routing.
 - The port delays refer to one flop of each block, the first standard-cell
   flop by name. Neither block of a connection counts the skew between a
   neighbour's flop and that neighbour's reference flop, which the layout
-  report prints.
+  report prints. The settle times of the ports between `tkn_cnu`, its lane
+  groups and `tkn_lsd` are estimates from one placement of `tkn_cnu`; the
+  lane group met them with +0.350 ns of setup, and `tkn_cnu` has not
+  finished a layout.
 - Timing of the whole design is known only before placement, without wire
-  parasitics. The closest unit in `make synth` of the final tree is `tkn_rrs` (+3.117 ns). Inside each APP
-  slice the read address passes one multiplexer after its flops before it
-  reaches 4 macros; registering it would add a cycle to the decoder and to
-  the output port.
-- Hold at the fast corner fails before the flow's hold repair (-0.270 ns
-  in the default build and -0.185 ns in `TKN_SOFT=0`, the worst of each
-  group on an SRAM data or address pin). The layouts that reached the clock
-  tree repair it.
-- `top_recovery_mix_tables` and `top_recovery_mix_ring` fail on every seed
-  and are listed in `KNOWN_FAILING` (design review row 61, not fixed). On
-  seed 71, page 6 (die 6, type 1, policy
-  `auto`) had its best read of codeword 0 at retry offsets of -8 (syndrome
-  weight 401) in cycle 100,130, and then waited for the soft decoder while
-  about 30 retry-table commits landed. Its first soft read, in cycle
-  420,544, was centred on +4 on levels 2, 4 and 6, and the recovery model
-  expected +14 (a probe of valley search or a soft centre). Page 12 (die 5)
-  shows the same in cycle 802,066 (+20 sent, +5 expected). The section on
-  recovery keeps the offset set of every best read and centres the soft
-  sequence on it, and applies the parity rule only to the retry walk and the
-  valley base, so by the specification the centre is -8. The model applies
-  the parity rule to the soft centre at the end of the step before, and the
-  design seemingly at its first soft read (five commits fell between the
-  two, an odd number), so neither sends the set that was read. The specification does not say when a soft sequence that waits for
-  the soft decoder starts. Every seed run shows the same mismatch:
-  `top_recovery_mix_tables` seed 72 (page 22, cycle 1,152,296) and
-  `top_recovery_mix_ring` seeds 81 (page 40, cycle 1,074,873) and 82 (pages
-  11, 5, 17 and 36). After it, the model no longer predicts the page, so the
-  soft-decode and bin counters differ at the end. No run exceeded a read
-  cap, published a record out of order or twice, wrote wrong data or hit a
-  watchdog. The aim of eight pages in recovery at once, as the model counts
-  them, was missed on every seed (at most 6 or 7 before a mismatch).
-- `top_recovery_mix_tables` and `top_recovery_mix_ring` count the pages in
-  recovery from the recovery model, which counts a page only from its first
-  recovery request, so a soft-policy page that waits for the soft decoder is
-  not counted. The steps that a change lands in are those of every choice
-  the model keeps open. Neither test writes `PAGE_LEVELS` during traffic,
-  and the completion ring is held back only by a record write error. An LLR
-  commit between the start of a conversion and the response of its last
-  soft read would be checked against the new table.
+  parasitics, and only for the previous release's tree (closest unit
+  `tkn_rrs`, +3.117 ns; hold -0.270 ns before repair, the worst of each
+  group on an SRAM data or address pin). Inside each APP slice the read
+  address passes one multiplexer after its flops before it reaches 4 macros.
+- `top_recovery_mix_ring` fails on seed 81 and is listed in `KNOWN_FAILING`
+  (seed 82 passes, and `top_recovery_mix_tables` passes on seeds 71 and 72
+  with eight pages in recovery at once). In the run of `.ci/run` on this
+  tree, job 8 (die 2, page type 2) sent a valley probe at -4 on one level in
+  cycle 124,061, 434 cycles after an `RR_SPLIT` write, where the recovery
+  model expected -3; job 15 shows the same in cycle 311,668, and the model
+  no longer predicts those pages after it, so their records and the soft
+  and bin counters differ at the end. The same seed passed on the tree
+  before the sequencer waited for ingest to end its soft reads, which moved
+  the timing of every later event. Whether the sequencer latched the probe
+  settings outside the window that the specification gives, or the model
+  judges that window wrongly, was not traced. No run exceeded a read cap,
+  published a record out of order or twice, wrote wrong data or hit a
+  watchdog.
+- `top_recovery_mix_tables` and `top_recovery_mix_ring` count an `auto` page
+  as in recovery from its first failing codeword and a soft-policy page from
+  the fetch of its descriptor. Neither test writes `PAGE_LEVELS` during
+  traffic, and the completion ring is held back only by a record write
+  error.
 - The specification's parity rule for retry entries read before two or
   more retry-table commits of one page's recovery keeps two copies of the
   table, so after two commits the walk can read a tried set again or skip
-  one never tried. Commits closer together than a walk's search (up to about
-  130 cycles) restart it each time and hold off that page's walk and every
-  table operation behind it, with no bound in the specification (row 49).
-- The tracking update of a repeat that succeeds after a retry-table commit,
-  of a read sent before it, is dropped, and only `unit_rrs` checks this at
-  the update port. In `top_commit_repeat` the next page of the block group
-  reads the same set from the retry walk as it would from the tracking
-  entry, so no top-level test yet tells the two apart.
-- A `hard` job's response waits while the batch queue (8 entries) is full
-  and one of its codewords is still undelivered, which happens only while
-  completions are held back. `top_hard_batch_full` holds them back with the
-  completion ring halted by a record write error and with an AXI slave that
-  takes no write address, and checks that every codeword completes once in
-  job order after the release. The specification bounds the hold by 32
-  completion records (row 57 of `doc/design_review.rst`).
-  `top_rsp_hold_bound` and `top_rsp_backpressure` check that bound on every
-  response taken while records are released one at a time (at most 8 were
-  written during one hold).
-- `top_rsp_hold_marks` fails on both seeds and is listed in `KNOWN_FAILING`
-  (design review row 62, not fixed). With the batch queue filled by eight
-  failing `hard` jobs and record writes blocked, seed 54 sees the response
-  of `hard` job 3, whose repeat delivered its one codeword intact, held at
-  the port for 7,309 cycles, although a response whose codewords were all
-  delivered is never held. Seed 53 sees the response to a recovery read of
-  an `auto` page wait 7,308 cycles with no `hard` response held ahead of it.
-  Both ran on the RTL before the response stage registered its tag's entry,
-  and that change is checked cycle by cycle against the old lookup, so the
-  cases stand for both. While the batch queue is full, no new `hard` job
-  sends its first read; the specification allows this but does not say it.
+  one never tried. Two commits written back to back before a take merge
+  into one, which the ports show only through the take bound.
+- While the batch queue of `hard` jobs is full and a read that repeats a
+  `hard` job's first read still has an undelivered codeword, every response
+  waits one cycle at the port, and a response that would give a codeword up
+  is held until the queue has room. `top_hard_batch_full`,
+  `top_rsp_hold_bound` and `top_rsp_backpressure` check that the hold ends
+  within the specification's bound of 32 completion records. While the
+  batch queue is full, no new `hard` job sends its first read; the
+  specification allows this but does not say it.
+- `tkn_rrs` asks for a conversion and releases the soft working set only
+  when no soft read is open at ingest and 12 cycles have passed with no soft
+  read starting or ending (design review row 69). The window rests on
+  ingest's fixed delay from an accepted beat to the end of its read (7
+  cycles seen): the first beats of a very short soft read held in the skid
+  buffer behind a hard codeword that waits for its slot for longer than the
+  window would break it. The checker of `tkn_rrs` asserts that every soft
+  read forwarded to `tkn_sfb` starts and ends while its sequence holds the
+  set, and no test has seen it fire. A busy output of `tkn_ing` would close
+  the gap.
 - `STATUS[19:16]` counts pages still in their first step too, because a job
   with policy `auto` takes a recovery context at its first read, and at most
   4 write jobs can be in flight.
 - The scoreboard's recovery model checks one outcome for every choice of the
-  ladder, and leaves open only timing: a table or setting change may be seen
-  up to 32 cycles after it and a sweep up to 4,096 cycles, except the retry
-  table of a hard read, which is exact. A tracking lookup made between a
-  success and its published record may return the old or the new code, since
-  the specification gives that window no length in cycles, and
-  `top_rlt_sweeps` learns the cycle in which a lookup and an update meet from
-  the checker of `tkn_rlt`.
+  ladder, and leaves open only timing: a retry-table commit may be taken up
+  to the specification's 80 cycles after its write unless a test has read
+  `TABLE_COMMIT` bit 0, a step's settings may be latched up to 256 cycles
+  after the event before it, a sweep may take up to 4,096 cycles, and the
+  centre of a soft-policy sequence may be looked up at any time, although
+  the specification fixes it at the cycle the page takes its context. A
+  tracking lookup made between a success and its published record may
+  return the old or the new code, since the specification gives that window
+  no length in cycles.
+- `top_soft_llr_switch` changes the LLR table between soft codewords whose
+  conversions are about 3,500 cycles apart, because the next codeword waits
+  for the soft working set, and no mutant has been drawn on the faults of
+  design review rows 63 and 67, so the boundary tests are not shown to
+  catch them. Most of the boundary tests ran on one seed.
 - Counter saturation is driven by the statistics case of the unit test of
   `tkn_out`; from the ports only `CNT_CORR_BITS` saturates from zero.
 - The short accuracy run in `make test` sits exactly at its limit (9
@@ -601,10 +549,10 @@ the layout line below says where the runs stand.
   `tkn_cbm`, `tkn_rrs_req`, `tkn_reg_cq` and `tkn_rrs_eng` as assumptions,
   and leave out the sweep lengths of `tkn_rlt`. The engine proof, in three
   tasks (`formal-rrs_eng_turns`, `_reserved`, `_cpl`), proves the engine's
-  turns, not the 64-cycle bound itself, which was undecided after 25
-  minutes; the bound is asserted in the checker of `tkn_rrs` in every test.
-  The side queues of `tkn_rrs` are not proved. Each proof is given 30
-  minutes before it counts as failed.
+  turns, not the 64-cycle bound itself; the bound is asserted in the checker
+  of `tkn_rrs` in every test. The side queues of `tkn_rrs` and the take of a
+  retry-table commit are not proved. Each proof is given 30 minutes before
+  it counts as failed.
 - The engine rules out the case of an outcome that arrives while its
   context waits for a table or lookup result (a context asks for one only
   between reads), so `top_engine_wait_table` checks that case at the ports
@@ -615,44 +563,44 @@ the layout line below says where the runs stand.
   unit tests of `dv/unit/common` and `dv/unit/rrs`.
 - The Murphi models leave out tags and the request port's priority, take one
   soft step per cycle, and check hard-read and soft-read faults in separate
-  runs, because together they run past five minutes. The cycle model gives a
-  codeword its kind at the first beat and keeps TREADY high except at a
-  fourth beat that needs a slot by construction, not by an invariant.
+  runs, because together they run past five minutes. The cycle model takes
+  the registered slot request and grant, but ingest asks at a codeword's
+  first beat, the cut codeword stands for every malformed one, and the soft
+  side sends only the centre read; with an offset read as well it ran past
+  five minutes. `make model` ran on a tree with the same Murphi models.
 - No test sends a request for the soft working set while it is taken:
   `tkn_rrs` keeps a waiting codeword in its own soft queue and asks only
   after the set is free again, so `cov_cbm_sws_regrant` counts a grant
-  within 128 cycles of the set coming free instead. The held hard offer is
-  reached at the top level only with clean hard codewords behind a soft
-  sequence, since decoded ones wait for a decision slot while the output is
-  held.
-- `tkn_rrs.v`, `tkn_rrs_lad.v` and `tkn_rrs_rule.v` are 723 to 830 lines
-  long, most of it port lists and declarations; each has under 600 lines of
-  logic.
+  within 128 cycles of the set coming free instead.
+- Several files of `tkn_rrs` pass 700 lines, most of it port lists and
+  declarations; each has under 600 lines of logic.
 - `make elab-blocks` follows adders and wide multiplexers as whole cells,
   so it can list a path that does not exist, though it never misses one.
 - The gate-level top-level tests run in Verilator from random initial
   values, not from X, and without the bound checkers; only the reset test
   starts from X, in Icarus. `make gate-top` needs about 9 GB and about 40
   minutes, so it stays outside CI.
-- `.ci/run` misses the specification's aim of half an hour on 2 cores,
-  after three attempts. In the previous release it took 46.4 minutes
-  (2,783 s, 5,096 CPU seconds in its targets) with `taskset -c 0,1` and
-  `RUN_JOBS=2`, from a cold build folder and compiler cache, while the
-  layouts ran on the other six cores. This release's run took 39.5 minutes
-  on 5 cores with 10,044 CPU seconds in its targets, so 2 cores need at
-  least 84 minutes, within CI's limit of 120 minutes; it was not repeated
-  on 2. The largest targets were the default top-level build (553
-  CPU seconds), the unit test of `tkn_lsd` (498 for its three views), the
-  two mixed recovery tests, which are known failing (441 and 440 for two
-  seeds each), and the proof of the engine's turns (291). One simulator build
-  per unit testbench is not possible without dropping a view, because no
-  unit testbench has runs that differ only in plusargs: the `TKN_SOFT`,
-  `TKN_RLT`, synthesis and reversed-code views each elaborate other RTL.
-  Coverage, which every simulator build carries so that the tests' own runs
-  give its data, about doubles the run time of a top-level test
-  (`top_throughput` 43.6 against 78.2 CPU seconds in an earlier
-  measurement), because Verilator counts every block and branch of the logic
-  evaluated in each cycle.
-- The checker cover point `c_all_tags` (every read tag in use at once) is
-  never hit; it is not one of the test plan's cover points, so the coverage
-  report only names it.
+- `.ci/run` on this tree took 1,898 s (31.6 minutes) on 8 cores
+  (`RUN_JOBS=8`, a cold build folder, package installation included, with
+  no layout beside it) and 10,137 CPU seconds in its targets, so 2 cores need
+  at least 84 minutes. It was not run with `taskset -c 0,1` and
+  `RUN_JOBS=2`, so the aim of half an hour on 2 cores is missed and the
+  bound of 100 minutes on 2 cores that the layout work asks for is not
+  measured. That run gave 202 passed and 7 failed, and the tree was then
+  mended: the elaboration of the three builds (a loop variable shared by
+  two processes in `tkn_reg_tables`, and latches from a function called
+  inside a decision in `tkn_rrs_table`), mutant row M33, whose line is gone
+  (it leaves the table and the redraw of `tkn_rrs` adds M38, killed by
+  `test-unit_rrs`), `top_recovery_mix_ring` seed 81 (now known failing, above),
+  the coverage report that waited on it, and mutant row M04, whose
+  equivalence proof was undecided at its 900 s limit with 188 CPU seconds
+  on the loaded machine. After the fixes, `make elab-default`,
+  `elab-soft0`, `elab-rlt0`, the lint views, `test-unit_rrs`,
+  `mutant-M38`, @M04@ and the coverage report on the data of that run
+  were run again; the full `.ci/run` was not repeated. The largest targets
+  were the three top-level builds (574, 534 and 399 CPU seconds), the two
+  mixed recovery tests (583 and 486) and the unit test of `tkn_lsd` (497).
+  One simulator build per unit testbench is not possible without dropping a
+  view, because the `TKN_SOFT`, `TKN_RLT`, synthesis and reversed-code views
+  each elaborate other RTL, and coverage, which every simulator build
+  carries, about doubles the run time of a top-level test.
