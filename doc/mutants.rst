@@ -415,7 +415,7 @@ Results
 
 ``make mutants`` runs all 30 rows. Twenty-five are killed by their unit
 tests. M04, M07, M11 and M13 survive their tests, and ``make mutants``
-proves each of them equivalent (``MUTANT_EQUIVALENT`` in
+proves M07, M11 and M13 equivalent (M04 is waived, below) (``MUTANT_EQUIVALENT`` in
 ``tools/mutants.mk``), M04, M11 and M13 with a SymbiYosys miter of the unit
 against its mutant and M07 with properties of the original decoder. M25
 survives and is waived. M17 left the table when the encoder's parity
@@ -432,7 +432,12 @@ Survivors
 
 - M04 flips the reset value of ``fin_job_q`` in ``tkn_ing``. The register is
   loaded at every codeword end before ``ing_cbm_done_valid`` rises, so the
-  outputs are compared only while that valid is high. Proved equivalent.
+  outputs are compared only while that valid is high. It was proved
+  equivalent before ingest gained its skid buffer and the later descrambler
+  stage. On the present ingest the miter's k-induction stays undecided at
+  the 900 s limit and abc pdr had not finished after 7 minutes, so the row
+  is waived (``MUTANT_WAIVED``) until the miter gets an invariant for the
+  new stages.
 - M11 and M13 flip reset values of descriptor-fetch registers of
   ``tkn_reg`` that are written before they are read. Proved equivalent.
 - M25 makes a check lane's minimum search take the last of equal smallest

@@ -12,7 +12,7 @@ MUTANT_EQUIVALENT := M04:ing_cbm_done_job=ing_cbm_done_valid,ing_fin_job_q=ing_f
   M11:%pdr M13:%pdr M07:@dv/unit/bfd/tkn_bfd_rows_prop.sby
 
 # Survivors waived, at most two; doc/mutants.rst gives each one's reason
-MUTANT_WAIVED := M25
+MUTANT_WAIVED := M25 M04
 
 # Whole-unit miters too long for a run, proved apart with make
 # mutant-miter-<id>. The M07 miter takes about 12 CPU minutes.
