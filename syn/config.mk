@@ -117,6 +117,15 @@ ifeq ($(TKN_BLOCK),tkn_out)
 export PLACE_DENSITY ?= 0.50
 endif
 
+# The encoder's parity generator is a dense XOR network over the 128-bit
+# column. On a 40% core at density 0.60 global routing found room for it,
+# but the detailed router left 18,085 violations after its first pass, so
+# the encoder gets a larger core and a sparser placement.
+ifeq ($(TKN_BLOCK),tkn_enc)
+export CORE_UTILIZATION ?= 25
+export PLACE_DENSITY ?= 0.40
+endif
+
 # The soft builder (2,545 pin bits) and the register block (4,045, most of
 # them the shadowed tables) have more pins than the edge of a 40% core
 # holds at 2 um a pin, so their die is sized from the pin count instead.
