@@ -253,7 +253,7 @@ Results
      - ``tkn_ing``
      - data
      - ``reset_value_flip``
-     - Survived, proved equivalent at the unit's outputs under their valids
+     - Survived, proved equivalent by the finished-job properties of ``tkn_ing``
    * - M05
      - ``tkn_cbm``
      - control
@@ -415,14 +415,13 @@ Results
 
 ``make mutants`` runs all 30 rows. Twenty-five are killed by their unit
 tests. M04, M07, M11 and M13 survive their tests, and ``make mutants``
-proves M07, M11 and M13 equivalent (M04 is waived, below) (``MUTANT_EQUIVALENT`` in
-``tools/mutants.mk``), M04, M11 and M13 with a SymbiYosys miter of the unit
-against its mutant and M07 with properties of the original decoder. M25
-survives and is waived. M17 left the table when the encoder's parity
-register was removed, and M31 was drawn for ``tkn_enc`` in its place. M32
-and M34 left it when the recovery contexts of ``tkn_rrs`` became one engine
-over a context table, and ``tools/mutants.py redraw rrs`` drew M35 and M36
-in their place. M19 left it when the readies of ``tkn_rlt`` were taken from
+proves them equivalent (``MUTANT_EQUIVALENT`` in ``tools/mutants.mk``), M11
+and M13 with a SymbiYosys miter of the unit against its mutant and M04 and
+M07 with properties of the original unit. M25 survives and is waived. M17
+left the table when the encoder's parity register was removed, and M31 was
+drawn for ``tkn_enc`` in its place. M32 and M34 left it when the recovery
+contexts of ``tkn_rrs`` became one engine over a context table, and
+``tools/mutants.py redraw rrs`` drew M35 and M36 in their place. M19 left it when the readies of ``tkn_rlt`` were taken from
 flops alone, and ``tools/mutants.py redraw rlt`` drew M37. M33 left it when
 the admission of the batch queue of ``tkn_rrs`` took the fill count of the
 response port, and ``tools/mutants.py redraw rrs`` drew M38.
@@ -430,14 +429,34 @@ response port, and ``tools/mutants.py redraw rrs`` drew M38.
 Survivors
 ---------
 
-- M04 flips the reset value of ``fin_job_q`` in ``tkn_ing``. The register is
-  loaded at every codeword end before ``ing_cbm_done_valid`` rises, so the
-  outputs are compared only while that valid is high. It was proved
-  equivalent before ingest gained its skid buffer and the later descrambler
-  stage. On the present ingest the miter's k-induction stays undecided at
-  the 900 s limit and abc pdr had not finished after 7 minutes, so the row
-  is waived (``MUTANT_WAIVED``) until the miter gets an invariant for the
-  new stages.
+- M04 flips the reset value of ``ing_fin_job_q`` in ``tkn_ing``, the job of
+  the finished hard codeword. The register is loaded at the end of every
+  good hard codeword, in the same cycle as ``ing_fin_q``, and its only
+  reader is the output ``ing_cbm_done_job``, which ``tkn_cbm`` reads only
+  under ``ing_cbm_done_valid``. Both versions therefore differ only until
+  the first codeword end after reset, when no done can be valid.
+  ``dv/unit/ing/tkn_ing_fin_prop.sby`` checks with Yosys that no logic of
+  the unit reads ``ing_fin_job_q``, then proves by k-induction (depth 2,
+  about 2 s) that ``ing_cbm_done_valid`` is high only after a codeword end
+  has loaded the register since the last reset, and that the done then
+  carries that end's job. ``make mutants`` runs this proof. The checker of
+  ``tkn_ing`` asserts the same order in simulation (``a_done_once``).
+  Proved equivalent.
+
+  The whole-unit miter proves the same without the argument above, and runs
+  apart from ``make mutants`` (``make mutant-miter-M04``). Every output and
+  register is compared, ``ing_cbm_done_job`` only under
+  ``ing_cbm_done_valid`` and ``ing_fin_job_q`` only under ``ing_fin_q``.
+  The two entries of the skid buffer form a memory, which the miter neither
+  assumes equal at the start nor compares, and a beat can wait in an entry
+  behind a slot request for any number of cycles, so k-induction alone
+  cannot rule out an entry that differs. Without a bound on the entries
+  k-induction stayed undecided at the 900 s limit and ``abc pdr`` had not
+  finished after 7 minutes. The invariants in
+  ``dv/unit/ing/tkn_ing_m04_miter.svh`` bound the fill count, tie the write
+  pointer to the read pointer and the count, and compare the entries that
+  hold a beat. With them k-induction with ``smtbmc bitwuzla`` at depth 2
+  passes in 554 s (about 9 CPU minutes).
 - M11 and M13 flip reset values of descriptor-fetch registers of
   ``tkn_reg`` that are written before they are read. Proved equivalent.
 - M25 makes a check lane's minimum search take the last of equal smallest

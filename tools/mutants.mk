@@ -8,16 +8,19 @@ MUTANT_CI := yes
 # registers compared only under a valid, or as ID:@TASK with the SymbiYosys
 # task whose properties prove the row equivalent. %pdr or %induction runs
 # only the engine that finishes the row's miter.
-MUTANT_EQUIVALENT := M04:ing_cbm_done_job=ing_cbm_done_valid,ing_fin_job_q=ing_fin_q,%induction \
+MUTANT_EQUIVALENT := M04:@dv/unit/ing/tkn_ing_fin_prop.sby \
   M11:%pdr M13:%pdr M07:@dv/unit/bfd/tkn_bfd_rows_prop.sby
 
 # Survivors waived, at most two; doc/mutants.rst gives each one's reason
-MUTANT_WAIVED := M25 M04
+MUTANT_WAIVED := M25
 
 # Whole-unit miters too long for a run, proved apart with make
-# mutant-miter-<id>. The M07 miter takes about 12 CPU minutes.
+# mutant-miter-<id>. The M07 miter takes about 12 CPU minutes, the M04
+# miter about 9.
 MUTANT_MITER_M07 := u_loop.bfd_syn_q,bfd_code_s4,+dv/unit/bfd/tkn_bfd_m07_miter.svh
 MUTANT_MITER_FLAGS_M07 := --depth 2 --engine "smtbmc bitwuzla"
+MUTANT_MITER_M04 := ing_cbm_done_job=ing_cbm_done_valid,ing_fin_job_q=ing_fin_q,+dv/unit/ing/tkn_ing_m04_miter.svh
+MUTANT_MITER_FLAGS_M04 := --depth 2 --engine "smtbmc bitwuzla"
 
 MUTANT_BUILD = $(BUILD)/mutants
 MUTANT_JOBS ?= 2
