@@ -456,7 +456,7 @@ Survivors
   ``dv/unit/ing/tkn_ing_m04_miter.svh`` bound the fill count, tie the write
   pointer to the read pointer and the count, and compare the entries that
   hold a beat. With them k-induction with ``smtbmc bitwuzla`` at depth 2
-  passes in 554 s (about 9 CPU minutes).
+  passed in two runs, in 554 s and 479 s (8 to 9 CPU minutes).
 - M11 and M13 flip reset values of descriptor-fetch registers of
   ``tkn_reg`` that are written before they are read. Proved equivalent.
 - M25 makes a check lane's minimum search take the last of equal smallest

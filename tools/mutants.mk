@@ -16,7 +16,7 @@ MUTANT_WAIVED := M25
 
 # Whole-unit miters too long for a run, proved apart with make
 # mutant-miter-<id>. The M07 miter takes about 12 CPU minutes, the M04
-# miter about 9.
+# miter 8 to 9.
 MUTANT_MITER_M07 := u_loop.bfd_syn_q,bfd_code_s4,+dv/unit/bfd/tkn_bfd_m07_miter.svh
 MUTANT_MITER_FLAGS_M07 := --depth 2 --engine "smtbmc bitwuzla"
 MUTANT_MITER_M04 := ing_cbm_done_job=ing_cbm_done_valid,ing_fin_job_q=ing_fin_q,+dv/unit/ing/tkn_ing_m04_miter.svh
