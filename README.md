@@ -193,6 +193,7 @@ tests and cover points of each feature of the specification.
 | `make pnr` | OpenROAD flow on every layout block of the default build, outside CI |
 | `make pnr-report` | the layout table again, from the runs already made |
 | `make mutant-miter-M07` | whole-decoder miter of mutant M07, outside CI |
+| `make mutant-miter-M04` | whole-unit miter of mutant M04 against `tkn_ing`, outside CI |
 
 A test listed in `KNOWN_FAILING` in the Makefile still runs in every
 `make test`, is reported as `KNOWN` and counts in neither number of the
@@ -225,7 +226,7 @@ parasitics, so it is optimistic.
 | Coverage of the RTL, unit and top-level tests of the three builds | lines 99.7% (4,546 of 4,558), branches 99.1% (1,560 of 1,574), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 121 test-plan cover points, every one hit, `c_all_tags` among the checker points hit; the known failing test is left out of the merge | at least 90% of lines and of branches, every cover point hit | `make coverage-report` on the data of this tree's `.ci/run`, with the test plan's commit row naming `cov_take_after_scan` |
 | Continuous integration, this tree | 202 passed, 7 failed in 1,898 s on 8 cores (`RUN_JOBS=8`), 10,137 CPU seconds in the targets; the failures and the targets run again after their fixes are in the known issues | all pass, about half an hour on 2 cores | `make ci`, by `.ci/run` |
 | Continuous integration, previous tree | 195 passed, 0 failed on the final tree: lint 8, elab 3 and the input-to-output listing with budgets of 11 layout blocks, 3 simulator builds, 115 top-level tests, 11 unit tests, 4 model and code checks, 13 proofs, 29 mutant rows and the coverage report; 3 top-level tests are known failing (`top_recovery_mix_tables`, `top_recovery_mix_ring`, `top_rsp_hold_marks`) and mutant row M25 is waived. 2,369 s (39.5 minutes) on 5 cores (`taskset -c 0-4`, `RUN_JOBS=5`, a cold build folder and compiler cache, package installation included) beside `make gate-top` on the other three, 10,044 CPU seconds in the targets; the 2-core figure (46.4 minutes) is of an earlier release with 5,096 CPU seconds; commits after the CI tree change only this README, the design review and the include path of `make gate-top`, which CI does not run | all pass, about half an hour on 2 cores | `make ci`, by `.ci/run` |
-| Mutants (30 rows) | in this tree's `.ci/run` and after it: 25 killed, 3 proved equivalent (M07, M11, M13), 1 waived (M25), M04 waived (its equivalence proof is undecided on the new ingest pipeline); M37 replaces M19 and M38 replaces M33, whose lines are gone; 15 rows in control logic and 15 in data paths, as the class column of `dv/mutants/mutants.tsv` gives | 30 one-line faults, half in control logic; every row killed or proved, at most two waived | `make mutants` |
+| Mutants (30 rows) | in this tree's `.ci/run` and after it: 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M04 by a property of `tkn_ing` that a done is valid only after a codeword end has loaded the job (`make mutant-M04`, 70 s with its unit test, 2 s of proof); M37 replaces M19 and M38 replaces M33, whose lines are gone; 15 rows in control logic and 15 in data paths, as the class column of `dv/mutants/mutants.tsv` gives | 30 one-line faults, half in control logic; every row killed or proved, at most two waived | `make mutants` |
 | Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority with the registered slot grant, completion arbiter, request port with the response hold, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-cbm` and `formal-rrs_req`, took 409 s and 372 s in this tree's `.ci/run` on 8 cores | every proof finishes | `make formal`, in `.ci/run` |
 | Murphi models | every run as expected: the message models pass and each variant without one design rule stops on its error; the cycle model with the registered slot request and grant 154,304 states in 143 s on a loaded machine | every model passes in under 5 minutes | `make model`, on a tree with the same Murphi models as this tree |
 | Setup, default build, slow corner (1.08 V, 125 C), before placement, previous tree | worst +2.319 ns, on the top-level output `s_rsp_ready` (from the registered mask of the response, `u_rrs/u_req/rsp_mask_s1`), no failing endpoint; the worst internal path +3.117 ns (`tkn_rrs`, engine context select to a context entry); no input reaches an output through logic alone | no negative slack at 80 MHz, no input-to-output path | `make synth` |
@@ -543,12 +544,6 @@ release is not 1.0: the layout line below says where the runs stand.
   the accuracy RBER, against 1.7% for the table computed from the channel.
 - Mutant M25 (a check lane's tie on the smallest magnitude) survives and is
   waived: with a tie both scaled minima are equal, so no message can change.
-- Mutant M04 (the reset value of a data register of ingest, loaded before
-  it is read) survives `test-unit_ing` and is waived, the second of the two
-  waivers allowed: its miter's k-induction was undecided at the 900 s limit
-  on the ingest with the skid buffer and the later descrambler stage, and
-  abc pdr had not finished after 7 minutes. It was proved equivalent on the
-  previous ingest.
 - The hazard scoreboard of `tkn_lsd` never stalls with the committed code's
   edge order; only the unit test with a reversed edge order exercises it.
 - The proofs stub the RAMs, so they prove no data, take the neighbours of
