@@ -27,6 +27,7 @@ TB_TESTS_default += top_soft_luts top_soft_mask top_soft_read_fail top_soft_stre
   top_soft3_stats top_soft_last_iteration top_soft_reset
 TB_TESTS_default += top_soft_check_pass
 TB_TESTS_default += top_soft_working_set_busy
+TB_TESTS_default += top_soft_skid_slot_wait
 TB_TESTS_default += top_recovery_track top_recovery_retry top_recovery_valley top_recovery_soft \
   top_recovery_stale_track top_recovery_two_pages top_recovery_commit top_recovery_read_fail \
   top_recovery_caps top_recovery_order top_recovery_contexts_busy top_recovery_erased \

@@ -158,6 +158,7 @@ module tkn_tb_chan (
     for (int k = 0; k < 8; k++) begin
       if (req.mask[k]) begin
         tb_fault_kind kind = env.chan.take(req.key, req.read_number, k);
+        int short_beats = env.chan.taken_beats;
         tb_xfer xfer = new_xfer(req, k);
         if (kind == F_NONE && rng.chance(env.chan.stream_err_pm)) kind = kinds[rng.below(kinds.size())];
         env.read_words(req.die, req.row, req.ptype, req.offsets, k, xfer.words, req.sense);
@@ -165,7 +166,7 @@ module tkn_tb_chan (
           kind = kind == F_BADIDX ? F_SHORT : F_REPEAT;
         case (kind)
           F_SHORT: begin
-            xfer.beats = rng.range(1, CW_LAST);
+            xfer.beats = short_beats > 0 ? short_beats : rng.range(1, CW_LAST);
             xfer.intact = 0;
           end
           F_LONG: begin

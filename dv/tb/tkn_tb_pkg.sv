@@ -218,6 +218,7 @@ package tkn_tb_pkg;
     int read_number;
     int cw;
     tb_fault_kind kind;
+    int beats;
     bit used;
   endclass
 
@@ -268,22 +269,28 @@ package tkn_tb_pkg;
       return -1;
     endfunction
 
+    // A short codeword has the given number of beats, or a random number for 0
     function void add_fault(int die, int row, int ptype, int read_number, int cw,
-                            tb_fault_kind kind);
+                            tb_fault_kind kind, int beats = 0);
       tb_fault fault = new;
       fault.key = page_key(die, row, ptype);
       fault.read_number = read_number;
       fault.cw = cw;
       fault.kind = kind;
+      fault.beats = beats;
       faults.push_back(fault);
     endfunction
 
-    // Take the planned fault for one read or one codeword of a read
+    // Take the planned fault for one read or one codeword of a read, and its length
+    int taken_beats;
+
     function tb_fault_kind take(bit [31:0] key, int read_number, int cw);
+      taken_beats = 0;
       foreach (faults[i]) begin
         if (!faults[i].used && faults[i].key == key && faults[i].read_number == read_number &&
             faults[i].cw == cw) begin
           faults[i].used = 1;
+          taken_beats = faults[i].beats;
           return faults[i].kind;
         end
       end

@@ -200,6 +200,131 @@
       require(env.sb.soft_seen == 5, "five soft decodes on the reads merged before the fault");
     endtask
 
+    // Wait until the channel closes a read of the page after the given cycle
+    task wait_until_closed(bit [31:0] key, longint unsigned after, int limit, output bit closed);
+      int waited = 0;
+      closed = 0;
+      while (waited < limit) begin
+        if (env.last_close.exists(key) && env.last_close[key] > after) begin
+          closed = 1;
+          return;
+        end
+        @(posedge vif.clk);
+        waited++;
+      end
+    endtask
+
+    // A short soft read queued in the skid buffer behind a hard codeword of 8
+    // beats that waits for a slot, while the four hard slots hold clean
+    // codewords whose writes are held back. The last soft read of a soft1
+    // sequence, then its centre read, is cut to the given number of beats.
+    task test_soft_skid_slot_wait();
+      int beats[3] = '{1, 2, 1};
+      int positions[3] = '{3, 3, 1};
+      int sent = 0;
+      setup(5, 8);
+      tlc_drift(2.0);
+      env.chan.interleave = 0;
+      env.chan.latency_min = 5;
+      env.chan.latency_max = 20;
+      foreach (beats[i]) begin
+        tb_job filler;
+        tb_job cut;
+        tb_job soft_page;
+        tb_job next_soft;
+        bit [31:0] key;
+        bit closed;
+        int base_beats;
+        int waited;
+        int starts_before;
+        longint unsigned held_from;
+        tb_info($sformatf("round %0d: soft read %0d cut to %0d beats behind a hard codeword cut to 8 beats",
+                          i, positions[i], beats[i]));
+
+        // Fill the four hard slots with clean codewords whose writes cannot finish
+        env.axi.w_ready_pm = 0;
+        env.chan.rsp_hold = 1;
+        filler = new_read(4, fresh_row(), 0, 8'h0F, POL_HARD);
+        for (int k = 0; k < 4; k++) cw_noisy(filler, k, 0.0);
+        base_beats = env.rd_beats_taken;
+        post(filler);
+        waited = 0;
+        while (env.rd_beats_taken - base_beats < 4 * CW_WORDS && waited < 100000) begin
+          @(posedge vif.clk);
+          waited++;
+        end
+        require(env.rd_beats_taken - base_beats >= 4 * CW_WORDS, "four clean codewords in the hard slots");
+        wait_cycles(300);
+
+        // Hard codeword that stops at the slot wait with its last beat in the skid buffer
+        cut = new_read(5, fresh_row(), 1, 8'h01, POL_HARD);
+        cw_noisy(cut, 0, 0.0);
+        env.chan.add_fault(cut.die, cut.row, cut.ptype, 1, 0, F_SHORT, 8);
+
+        // Soft sequence whose cut read comes after the hard codeword
+        soft_page = soft_job(i, 1, 8'h01 << (i + 2), POL_SOFT1, 0);
+        key = page_key(soft_page.die, soft_page.row, soft_page.ptype);
+        env.chan.add_fault(soft_page.die, soft_page.row, soft_page.ptype, positions[i], i + 2, F_SHORT, beats[i]);
+        if (positions[i] > 1) begin
+          env.chan.add_rsp_delay(soft_page.die, soft_page.row, soft_page.ptype, positions[i] - 1, 4000);
+          post(soft_page);
+          wait_soft_reads(soft_page, positions[i] - 1);
+          wait_until_closed(key, soft_page.req_cycle[positions[i]-2], 100000, closed);
+          require(closed, "soft read before the cut one delivered");
+          post(cut);
+        end else begin
+          post(cut);
+        end
+        waited = 0;
+        while (cut.req_cycle.size() == 0 && waited < 100000) begin
+          @(posedge vif.clk);
+          waited++;
+        end
+        require(cut.req_cycle.size() != 0, "hard read of the cut codeword requested");
+        wait_cycles(200);
+        if (positions[i] > 1 && soft_reads_of(soft_page) >= positions[i])
+          tb_error($sformatf("round %0d: cut soft read requested before the hard codeword was sent", i));
+
+        // A centre read goes out once the codeword waits, and a second sequence
+        // waits for the set to show when it is freed
+        if (positions[i] == 1) begin
+          next_soft = soft_job(6, 1, 8'h02, POL_SOFT1, 0);
+          post(soft_page);
+          post(next_soft);
+        end
+
+        // The cut read is sent behind the waiting codeword; writes stay held for 3,000 cycles
+        starts_before = env.sb.conv_start_time.size();
+        wait_soft_reads(soft_page, positions[i]);
+        wait_until_closed(key, soft_page.req_cycle[positions[i]-1], 10000, closed);
+        sent += closed;
+        held_from = cycle;
+        wait_cycles(3000);
+        if (!closed) begin
+          tb_info($sformatf("round %0d: the cut read of %0d beats waits at the stream, so its response cannot come before the slot wait ends",
+                            i, beats[i]));
+        end else if ((positions[i] > 1 && env.sb.conv_start_time.size() > starts_before) ||
+                     (positions[i] == 1 && soft_reads_of(next_soft) > 0)) begin
+          string what = positions[i] > 1 ? "converted" : "freed and taken again";
+          tb_error($sformatf("round %0d: the working set was %s while the cut read's beat sat in the skid buffer",
+                             i, what));
+        end else begin
+          tb_info($sformatf("round %0d: the set is still held %0d cycles after the cut read was sent",
+                            i, cycle - held_from));
+        end
+
+        // Let the writes and the held hard-read responses go
+        env.axi.w_ready_pm = 1000;
+        env.chan.rsp_hold = 0;
+        wait_done();
+      end
+      finish_checks();
+      report_soft();
+      require(sent == 2, "both one-beat soft reads sent in full while the codeword waited");
+      require(env.sb.cnt_stream_err == 6, "six discarded codewords, the hard and the soft one of each round");
+      require(env.sb.soft_seen >= 3, "soft decodes of rounds 0 and 1 and of the sequence after the centre FAIL");
+    endtask
+
     // Soft decodes that converge to a valid codeword whose CRC does not match
     task test_soft_wrong_codeword();
       tb_job job;
@@ -829,6 +954,7 @@
         "top_soft_mask": test_soft_mask();
         "top_soft_read_fail": test_soft_read_fail();
         "top_soft_stream_error": test_soft_stream_error();
+        "top_soft_skid_slot_wait": test_soft_skid_slot_wait();
         "top_soft_wrong_codeword": test_soft_wrong_codeword();
         "top_soft_order": test_soft_order();
         "top_soft_hard_traffic": test_soft_hard_traffic();
