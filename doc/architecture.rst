@@ -383,24 +383,36 @@ request per failing codeword, and the queue is served in request order.
        and releases the working set itself only when no decode runs
    * - Ingest
      - ``ing_sfb_start``, ``ing_sfb_end`` (the flops that ``tkn_ing`` sends
-       to ``tkn_sfb``)
-     - A forwarded soft read is open from its start to its end. The sequence
-       settles before it converts or releases, as described below
+       to ``tkn_sfb``), ``ing_rrs_soft_busy``
+     - A forwarded soft read is open from its start to its end. The busy
+       flag is a flop of ``tkn_ing`` that is high while ingest may hold a
+       beat of a soft read. The sequence settles before it converts or
+       releases, as described below
 
 After the response to its last soft read, or to a soft read that failed, the
-sequence settles. It waits until no forwarded soft read is open and 12
-cycles have passed with neither ``ing_sfb_start`` nor ``ing_sfb_end``. Only
-then does it request the conversion, or pulse ``rrs_cbm_sws_release`` when
-the centre read failed. The response alone is not enough, because ingest
-ends a soft read several cycles after its last beat (skid buffer, registered
-tag lookup and five beat stages), and ``tkn_sfb`` writes the last merged
-column of a read up to 4 cycles after its end. The owner leaves ``BUILD`` in
-the cycle after the release, so a release on the response would let that
-write, or a read that ingest had not yet started, reach a working set that
-is no longer being built. The checker of ``tkn_rrs_soft`` asserts that a
-release comes at least 4 cycles after the last end with no read open, that
-a conversion is requested with no read open, and that every forwarded soft
-read starts and ends while the sequence holds the working set.
+sequence settles. It waits until no forwarded soft read is open,
+``ing_rrs_soft_busy`` is low and 4 further cycles have passed with neither
+the busy flag nor ``ing_sfb_start`` nor ``ing_sfb_end``. Only then does it
+request the conversion, or pulse ``rrs_cbm_sws_release`` when the centre
+read failed. The response alone is not enough, because it may come as soon
+as the last beat is in the skid buffer of ingest, and that beat can wait
+there behind the last beat of a hard codeword that waits for a hard slot.
+``tkn_ing`` therefore raises its busy flag, one cycle after the cause, for
+every beat in the skid buffer that opens a codeword (its kind is unknown
+until the tag lookup), for a first beat before its lookup, for every beat of
+a forwarded soft codeword from the skid buffer to the last beat stage, and
+for its start and end pulses. The 4 cycles cover the write of the last
+merged column, which ``tkn_sfb`` makes up to 4 cycles after the end. The
+owner leaves ``BUILD`` in the cycle after the release, so an early release
+would let that write, or a read that ingest had not yet started, reach a
+working set that is no longer being built. The checker of ``tkn_ing``
+asserts that the busy flag is high from the cycle after the first beat of
+every forwarded soft read sits in the skid buffer to the cycle after its end,
+and low once ingest holds no beat. The checker of ``tkn_rrs_soft`` asserts
+that a release or a conversion request follows a cycle with the busy flag
+low, that a release comes at least 4 cycles after the last end with no read
+open, and that every forwarded soft read starts and ends while the sequence
+holds the working set.
 
 Buffers and ownership
 ---------------------
@@ -1128,6 +1140,13 @@ in which the requesting side drives the port from its own flop.
      - ``tkn_rrs`` and ``tkn_hdp`` to ``tkn_reg`` and back
      - The fields of the id of cycle t are in a register of ``tkn_reg`` in
        cycle t+1.
+   * - ``ing_rrs_soft_busy``
+     - ``tkn_hdp`` to ``tkn_rrs``
+     - High in cycle t+1 when ingest held in cycle t a beat in its skid
+       buffer that opens a codeword, a first beat whose tag lookup has not
+       answered, a beat of a forwarded soft codeword, or the start or end
+       pulse of one. The soft sequence frees or converts the working set only
+       after it has been low for 4 cycles.
    * - ``reg_out_cnt_idx``, ``out_reg_cnt_data``
      - ``tkn_reg`` to ``tkn_out`` and back
      - The counter selected by the index of cycle t is in a register of

@@ -928,9 +928,17 @@ costs time or correction power within it.
        builder's write of the last merged column lands after the set is
        free.
      - serious
-     - The sequencer asks for the conversion and releases the set only when
-       no soft read is open at ingest and 12 cycles have passed with no soft
-       read starting or ending, so every merged column has been written.
-     - ``top_soft_stream_error``, ``unit_rrs`` (soft reads ending 1 to 5
-       cycles after their responses), the soft-read assertions of the
-       checker of ``tkn_rrs``
+     - Fixed. A fixed quiet window after the response was not enough, because
+       the last beat of a one-beat soft read can wait in the skid buffer
+       behind a hard codeword that waits for its slot for as long as every
+       slot is held. ``tkn_ing`` now sends ``ing_rrs_soft_busy`` from a flop,
+       high while it may hold a beat of a soft read, and the sequencer asks
+       for the conversion or releases the set only when no soft read is open,
+       the flag is low and 4 further quiet cycles have passed for the last
+       merged column.
+     - ``top_soft_skid_slot_wait`` (a one-beat last read and a one-beat
+       centre read behind a hard codeword of 8 beats with every write held;
+       it failed on the tree before the fix), ``top_soft_stream_error``,
+       ``unit_rrs`` (every third soft read held 20 cycles in ingest with the
+       flag up), ``unit_ing`` and the soft-busy assertions of the checkers
+       of ``tkn_ing`` and ``tkn_rrs_soft``

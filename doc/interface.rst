@@ -1087,9 +1087,11 @@ An offset of a used level is the centre offset plus or minus the delta,
 saturated to -128 and +127; levels the page type does not use are sent as 0.
 The block has at most one soft read outstanding. After the response to the
 last soft read of a sequence, the block converts the bins, or frees the
-soft working set when the centre read failed, only once every beat of its
-soft reads has passed ingest and been merged. This costs at least 12 cycles
-after the response.
+soft working set when the centre read failed, only once ingest holds no
+beat of its soft reads and the last of them has been merged. A beat counts
+as held from the cycle after it is accepted on ``s_rd_tready``, including
+while it waits behind a hard codeword that waits for a hard slot, so the
+conversion or the release can wait for as long as that hard codeword waits.
 
 The block runs one soft sequence at a time. Pages that reach the soft step,
 and jobs with a soft policy, wait in the order in which they reach it, and

@@ -462,6 +462,13 @@ Soft decoding
        Concurrent requests)
      - ``top_soft_llr_commit_sweep``
      - none
+   * - The bins are converted, or the set freed after a failed centre read,
+       only once ingest holds no beat of the sequence's soft reads, also when
+       a one-beat soft read waits in the skid buffer behind a hard codeword
+       that waits for its slot (Soft decoding)
+     - ``top_soft_skid_slot_wait``, ``top_soft_stream_error``, ``unit_rrs``,
+       ``unit_ing``
+     - none
    * - Bins and the malformed-read rule (Bins)
      - ``unit_sfb``, ``top_soft_read_fail``, ``top_soft_stream_error``
      - ``cov_fail_soft_read``

@@ -31,6 +31,12 @@ module tkn_ing_chk #(
     input logic [         7:0] ing_sfb_col,
     input logic                ing_sfb_end,
     input logic                ing_sfb_end_good,
+    input logic                ing_rrs_soft_busy,
+    input logic                ing_valid_s1,
+    input logic                ing_valid_s2,
+    input logic                ing_valid_s3,
+    input logic                ing_valid_s4,
+    input logic                ing_valid_s5,
     input logic [  BEAT_W-1:0] ing_beat_q,
     input logic                ing_skip_q,
     input logic                ing_slot_q,
@@ -42,6 +48,7 @@ module tkn_ing_chk #(
   localparam int SKID = 2;
   localparam int COLS = 145;
   localparam int COL_GAP = 8;
+  localparam int START_LAG = 6;
 
   logic [1:0] slots_held;
   logic [1:0] good_pending;
@@ -130,6 +137,65 @@ module tkn_ing_chk #(
       end else if (sfb_gap < COL_GAP) begin
         sfb_gap <= sfb_gap + 1;
       end
+    end
+  end
+
+  // Soft busy flag against every forwarded soft read: the cycle in which the
+  // read's first beat entered the skid buffer, and the last cycle with the flag low
+  longint unsigned now;
+  longint unsigned skid_push[$];
+  longint unsigned first_accept[$];
+  longint unsigned first_push[$];
+  longint unsigned soft_push;
+  longint unsigned busy_low;
+  logic soft_push_known;
+  logic end_check;
+  logic soft_uncovered;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now = 0;
+      skid_push.delete();
+      first_accept.delete();
+      first_push.delete();
+      soft_push = 0;
+      busy_low = 0;
+      soft_push_known = 1'b0;
+      end_check = 1'b0;
+      soft_uncovered <= 1'b0;
+    end else begin
+      now++;
+
+      // The flag is registered, so it covers a beat from the cycle after it sits in the buffer
+      if (end_check) begin
+        if (soft_push_known && (!ing_rrs_soft_busy || busy_low >= soft_push + 2)) soft_uncovered <= 1'b1;
+        end_check = 1'b0;
+      end
+      if (!ing_rrs_soft_busy) busy_low = now;
+
+      if (ing_sfb_start) begin
+        soft_push_known = 1'b0;
+        foreach (first_accept[i]) begin
+          if (first_accept[i] + 64'(START_LAG) == now) begin
+            soft_push = first_push[i];
+            soft_push_known = 1'b1;
+          end
+        end
+      end
+      if (ing_sfb_end) end_check = 1'b1;
+
+      while (first_accept.size() != 0 && first_accept[0] + 64'(START_LAG) < now) begin
+        void'(first_accept.pop_front());
+        void'(first_push.pop_front());
+      end
+      if (ing_accept && skid_push.size() != 0) begin
+        if (!ing_skip_q && ing_beat_q == '0) begin
+          first_accept.push_back(now);
+          first_push.push_back(skid_push[0]);
+        end
+        void'(skid_push.pop_front());
+      end
+      if (s_rd_tvalid && s_rd_tready) skid_push.push_back(now);
     end
   end
 
@@ -267,6 +333,24 @@ module tkn_ing_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) syn_hold != '0 |-> $stable(ing_bfd_syn))
   else $error("tkn_ing_chk: syndrome changed within %0d cycles of a done", SYN_HOLD);
 
+  // Every forwarded soft read keeps the busy flag up from the cycle after its
+  // first beat entered the skid buffer to the cycle after its end
+  a_soft_busy_cover :
+  assert property (@(posedge clk) disable iff (!rst_n) !soft_uncovered)
+  else $error("tkn_ing_chk: soft busy flag low while a forwarded soft read was still in ingest");
+
+  // The flag drops once ingest holds no beat at all
+  a_soft_busy_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ing_in_valid && ing_beat_q == '0 && !ing_skip_q && !ing_valid_s1 && !ing_valid_s2 &&
+          !ing_valid_s3 && !ing_valid_s4 && !ing_valid_s5 && !ing_sfb_start && !ing_sfb_end
+          |=> !ing_rrs_soft_busy)
+  else $error("tkn_ing_chk: soft busy flag up with no beat in ingest");
+
+  c_soft_busy_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ing_rrs_soft_busy && ing_in_valid && !ing_accept && ing_skid_count_q == 2'(SKID) && ing_in_last);
+
   c_slot_wait :
   cover property (@(posedge clk) disable iff (!rst_n) ing_in_valid && !ing_accept);
 
@@ -318,6 +402,12 @@ bind tkn_ing tkn_ing_chk #(
     .ing_sfb_col       (ing_sfb_col),
     .ing_sfb_end       (ing_sfb_end),
     .ing_sfb_end_good  (ing_sfb_end_good),
+    .ing_rrs_soft_busy (ing_rrs_soft_busy),
+    .ing_valid_s1      (ing_valid_s1),
+    .ing_valid_s2      (ing_valid_s2),
+    .ing_valid_s3      (ing_valid_s3),
+    .ing_valid_s4      (ing_valid_s4),
+    .ing_valid_s5      (ing_valid_s5),
     .ing_beat_q        (ing_beat_q),
     .ing_skip_q        (ing_skip_q),
     .ing_slot_q        (ing_slot_q),

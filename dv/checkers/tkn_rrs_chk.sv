@@ -1687,7 +1687,8 @@ module tkn_rrs_soft_chk (
     conv_valid,
     conv_ready,
     ing_start,
-    ing_end
+    ing_end,
+    ing_busy
 );
 
   localparam int MERGE_CYCLES = 4;
@@ -1701,6 +1702,7 @@ module tkn_rrs_soft_chk (
   input logic conv_ready;
   input logic ing_start;
   input logic ing_end;
+  input logic ing_busy;
 
   logic held_q;
   logic open_q;
@@ -1730,6 +1732,18 @@ module tkn_rrs_soft_chk (
   else $error("tkn_rrs_soft_chk: set released with a soft read open %0d or ended %0d cycles before",
               open_q, since_end_q);
 
+  // The set is freed or converted only after a cycle in which ingest held no
+  // soft beat. The checker of tkn_ing shows that the flag is up from the
+  // first beat of every forwarded soft read in the skid buffer to its end.
+  a_release_ing_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) sws_release |-> !$past(ing_busy))
+  else $error("tkn_rrs_soft_chk: set released while ingest held a beat of a soft read");
+
+  a_conv_ing_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      conv_valid && !$past(conv_valid) |-> !$past(ing_busy))
+  else $error("tkn_rrs_soft_chk: conversion requested while ingest held a beat of a soft read");
+
   // The conversion is requested only after the end of every soft read
   a_conv_after_end :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1755,5 +1769,6 @@ bind tkn_rrs_soft tkn_rrs_soft_chk u_rrs_soft_chk (
     .conv_valid (rrs_sfb_conv_valid),
     .conv_ready (sfb_rrs_conv_ready),
     .ing_start  (ing_sfb_start),
-    .ing_end    (ing_sfb_end)
+    .ing_end    (ing_sfb_end),
+    .ing_busy   (ing_rrs_soft_busy)
 );

@@ -43,6 +43,7 @@ module tkn_ing (
     ing_sfb_col_data,
     ing_sfb_end,
     ing_sfb_end_good,
+    ing_rrs_soft_busy,
     ing_reg_busy,
     ing_stream_err
 );
@@ -126,6 +127,7 @@ module tkn_ing (
   output wire [TKN_Z-1:0] ing_sfb_col_data;
   output reg ing_sfb_end;
   output reg ing_sfb_end_good;
+  output reg ing_rrs_soft_busy;
 
   // Status
   output wire ing_reg_busy;
@@ -241,6 +243,10 @@ module tkn_ing (
   wire                    ing_weight_done;
   wire                    ing_syn_busy;
   wire                    ing_done;
+  wire                    ing_head_opens;
+  wire                    ing_next_opens;
+  wire                    ing_fwd_open;
+  wire                    ing_fwd_staged;
 
   // Take beats into a two-entry skid buffer. Ready is registered and drops
   // only when both entries may be full after this cycle, so a beat offered
@@ -669,6 +675,26 @@ module tkn_ing (
   assign ing_cbm_done_code = ing_fin_code_q;
   assign ing_cbm_done_weight = ing_weight;
   assign ing_cbm_done_ones = ing_fin_ones_q;
+
+  // Tell the sequencer while a soft read may still be in ingest. A beat that
+  // opens a codeword has no known kind until its lookup, so it counts from the
+  // skid buffer on; the beat behind a waiting hard codeword's last beat is one.
+  assign ing_head_opens = ing_in_valid && !ing_skip_q && (ing_beat_q == FIRST_BEAT);
+  assign ing_next_opens = (ing_skid_count_q == SKID_FULL) && ing_in_last;
+  assign ing_fwd_open = ing_fwd_s2 &&
+      (ing_in_valid || ing_valid_s1 || ing_valid_s2 || (ing_beat_q != FIRST_BEAT));
+  assign ing_fwd_staged = (ing_valid_s3 && ing_fwd_s3) || (ing_valid_s4 && ing_fwd_s4) ||
+      (ing_valid_s5 && ing_fwd_s5);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_rrs_soft_busy <= 1'b0;
+    end else begin
+      ing_rrs_soft_busy <= (TKN_SOFT != 0) && (ing_head_opens || ing_next_opens ||
+          (ing_valid_s1 && ing_first_s1) || ing_fwd_open || ing_fwd_staged ||
+          ing_sfb_start || ing_sfb_end);
+    end
+  end
 
   assign ing_reg_busy = ing_in_valid || (ing_beat_q != FIRST_BEAT) || ing_skip_q ||
       ing_valid_s1 || ing_valid_s2 || ing_valid_s3 || ing_valid_s4 || ing_valid_s5 ||

@@ -117,6 +117,7 @@ module tkn_rrs (
     sfb_rrs_rb_missing,
     ing_sfb_start,
     ing_sfb_end,
+    ing_rrs_soft_busy,
     rrs_reg_busy,
     rrs_reg_rctx_busy,
     rrs_read_sent,
@@ -281,6 +282,7 @@ module tkn_rrs (
   input wire sfb_rrs_rb_missing;
   input wire ing_sfb_start;
   input wire ing_sfb_end;
+  input wire ing_rrs_soft_busy;
 
   output wire rrs_reg_busy;
   output reg [3:0] rrs_reg_rctx_busy;
@@ -653,6 +655,7 @@ module tkn_rrs (
       .sfb_rrs_rb_missing (sfb_rrs_rb_missing),
       .ing_sfb_start      (ing_sfb_start),
       .ing_sfb_end        (ing_sfb_end),
+      .ing_rrs_soft_busy  (ing_rrs_soft_busy),
       .rrs_retry_rd_en         (rrs_retry_rd_en),
       .rrs_retry_rd_kept       (rrs_retry_rd_kept),
       .rrs_retry_rd_idx        (rrs_retry_rd_idx),

@@ -41,6 +41,7 @@ module tkn_rrs_lad (
     sfb_rrs_rb_missing,
     ing_sfb_start,
     ing_sfb_end,
+    ing_rrs_soft_busy,
     rrs_retry_rd_en,
     rrs_retry_rd_kept,
     rrs_retry_rd_idx,
@@ -160,6 +161,7 @@ module tkn_rrs_lad (
   input wire sfb_rrs_rb_missing;
   input wire ing_sfb_start;
   input wire ing_sfb_end;
+  input wire ing_rrs_soft_busy;
   output wire rrs_retry_rd_en;
   output wire rrs_retry_rd_kept;
   output wire [3:0] rrs_retry_rd_idx;
@@ -700,6 +702,7 @@ module tkn_rrs_lad (
       .sfb_rrs_rb_missing (sfb_rrs_rb_missing),
       .ing_sfb_start      (ing_sfb_start),
       .ing_sfb_end        (ing_sfb_end),
+      .ing_rrs_soft_busy  (ing_rrs_soft_busy),
       .reg_soft_delta     (reg_soft_delta),
       .reg_page_levels    (reg_page_levels),
       .softq_busy         (rrs_softq_busy)

@@ -45,6 +45,7 @@ module tkn_rrs_soft (
     sfb_rrs_rb_missing,
     ing_sfb_start,
     ing_sfb_end,
+    ing_rrs_soft_busy,
     reg_soft_delta,
     reg_page_levels,
     soft_lad_done_valid,
@@ -72,12 +73,12 @@ module tkn_rrs_soft (
   localparam [STATE_W-1:0] ST_DONE = 4'd7;
   localparam [STATE_W-1:0] ST_SETTLE = 4'd8;
 
-  // Quiet cycles after the last response, ingest start or end. Ingest marks
-  // the end of a soft read some cycles after its last beat (skid buffer, tag
-  // lookup, five beat stages), and the builder writes the last merged column
-  // up to 4 cycles after that end.
-  localparam integer SETTLE_W = 4;
-  localparam [SETTLE_W-1:0] SETTLE_LAST = 4'd11;
+  // Quiet cycles once ingest holds no soft beat. Ingest's busy flag covers
+  // every beat from the skid buffer to the end of its read, but the builder
+  // writes the last merged column up to 4 cycles after that end, so the set
+  // waits 4 more cycles before it is freed or converted.
+  localparam integer SETTLE_W = 2;
+  localparam [SETTLE_W-1:0] SETTLE_LAST = 2'd3;
 
   localparam integer INDEX_W = 3;
   localparam integer SUM_W = TKN_OFS_W + 2;
@@ -142,6 +143,7 @@ module tkn_rrs_soft (
 
   input wire ing_sfb_start;
   input wire ing_sfb_end;
+  input wire ing_rrs_soft_busy;
 
   input wire [31:0] reg_soft_delta;
   input wire [31:0] reg_page_levels;
@@ -252,7 +254,8 @@ module tkn_rrs_soft (
   end
 
   assign rrs_rsp_good = !soft_rsp_fail && soft_rsp_dlv;
-  assign rrs_soft_ing_busy = rrs_soft_ing_open || ing_sfb_start || ing_sfb_end;
+  assign rrs_soft_ing_busy = rrs_soft_ing_open || ing_sfb_start || ing_sfb_end ||
+      ing_rrs_soft_busy;
 
   // Follow the soft read that ingest is forwarding
   always @(posedge clk or negedge rst_n) begin
@@ -389,7 +392,7 @@ module tkn_rrs_soft (
           end
         end
 
-        // Wait until ingest has ended every soft read and the builder has
+        // Wait until ingest holds no beat of a soft read and the builder has
         // merged its last column. A lost centre read releases the set
         // without a decode.
         ST_SETTLE: begin

@@ -50,6 +50,7 @@ module tkn_rrs_softq (
     sfb_rrs_rb_missing,
     ing_sfb_start,
     ing_sfb_end,
+    ing_rrs_soft_busy,
     reg_soft_delta,
     reg_page_levels,
     softq_busy
@@ -110,6 +111,7 @@ module tkn_rrs_softq (
   input wire sfb_rrs_rb_missing;
   input wire ing_sfb_start;
   input wire ing_sfb_end;
+  input wire ing_rrs_soft_busy;
   input wire [31:0] reg_soft_delta;
   input wire [31:0] reg_page_levels;
   output wire softq_busy;
@@ -256,6 +258,7 @@ module tkn_rrs_softq (
           .sfb_rrs_rb_missing(sfb_rrs_rb_missing),
           .ing_sfb_start(ing_sfb_start),
           .ing_sfb_end(ing_sfb_end),
+          .ing_rrs_soft_busy(ing_rrs_soft_busy),
           .reg_soft_delta(reg_soft_delta),
           .reg_page_levels(reg_page_levels),
           .soft_lad_done_valid(soft_lad_done_valid),
@@ -299,7 +302,7 @@ module tkn_rrs_softq (
 
       wire rrs_unused_soft_inputs;
       assign rrs_unused_soft_inputs = ^{cbm_rrs_sws_ready, sfb_rrs_conv_ready, sfb_rrs_rb_valid,
-                                    sfb_rrs_rb_corr, sfb_rrs_rb_missing, ing_sfb_start, ing_sfb_end, reg_soft_delta, reg_page_levels,
+                                    sfb_rrs_rb_corr, sfb_rrs_rb_missing, ing_sfb_start, ing_sfb_end, ing_rrs_soft_busy, reg_soft_delta, reg_page_levels,
                                     soft_req_ready, soft_rsp_valid, soft_rsp_fail, soft_rsp_dlv,
                                     soft_res_valid, soft_res_kind, soft_res_iters, soft_res_bus_err,
                                     lad_soft_valid, rrs_head_cw};

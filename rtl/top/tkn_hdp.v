@@ -45,6 +45,7 @@ module tkn_hdp (
     ing_sfb_col_data,
     ing_sfb_end,
     ing_sfb_end_good,
+    ing_rrs_soft_busy,
     ing_reg_busy,
     ing_stream_err,
     cbm_bfd_start,
@@ -127,6 +128,7 @@ module tkn_hdp (
   output wire [TKN_Z-1:0] ing_sfb_col_data;
   output wire ing_sfb_end;
   output wire ing_sfb_end_good;
+  output wire ing_rrs_soft_busy;
 
   // Status
   output wire ing_reg_busy;
@@ -208,6 +210,7 @@ module tkn_hdp (
       .ing_sfb_col_data   (ing_sfb_col_data),
       .ing_sfb_end        (ing_sfb_end),
       .ing_sfb_end_good   (ing_sfb_end_good),
+      .ing_rrs_soft_busy  (ing_rrs_soft_busy),
       .ing_reg_busy       (ing_reg_busy),
       .ing_stream_err     (ing_stream_err)
   );

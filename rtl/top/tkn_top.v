@@ -352,6 +352,7 @@ module tkn_top (
   wire [TKN_Z-1:0] ing_sfb_col_data;
   wire ing_sfb_end;
   wire ing_sfb_end_good;
+  wire ing_rrs_soft_busy;
 
   // Buffer manager and bit-flipping decoder
   wire cbm_bfd_start;
@@ -772,6 +773,7 @@ module tkn_top (
       .sfb_rrs_rb_missing (sfb_rrs_rb_missing),
       .ing_sfb_start      (ing_sfb_start),
       .ing_sfb_end        (ing_sfb_end),
+      .ing_rrs_soft_busy  (ing_rrs_soft_busy),
       .rrs_reg_busy       (rrs_reg_busy),
       .rrs_reg_rctx_busy  (rrs_reg_rctx_busy),
       .rrs_read_sent      (rrs_read_sent),
@@ -827,6 +829,7 @@ module tkn_top (
       .ing_sfb_col_data   (ing_sfb_col_data),
       .ing_sfb_end        (ing_sfb_end),
       .ing_sfb_end_good   (ing_sfb_end_good),
+      .ing_rrs_soft_busy  (ing_rrs_soft_busy),
       .ing_reg_busy       (ing_reg_busy),
       .ing_stream_err     (ing_stream_err),
       .cbm_bfd_start      (cbm_bfd_start),

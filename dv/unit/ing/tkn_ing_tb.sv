@@ -215,6 +215,7 @@ module tkn_ing_tb;
   logic [TKN_Z-1:0] ing_sfb_col_data;
   logic ing_sfb_end;
   logic ing_sfb_end_good;
+  logic ing_rrs_soft_busy;
   logic ing_reg_busy;
   logic ing_stream_err;
 
@@ -262,6 +263,7 @@ module tkn_ing_tb;
       .ing_sfb_col_data   (ing_sfb_col_data),
       .ing_sfb_end        (ing_sfb_end),
       .ing_sfb_end_good   (ing_sfb_end_good),
+      .ing_rrs_soft_busy  (ing_rrs_soft_busy),
       .ing_reg_busy       (ing_reg_busy),
       .ing_stream_err     (ing_stream_err)
   );
@@ -635,7 +637,7 @@ module tkn_ing_tb;
   task automatic wait_idle();
     int timeout = 0;
     while ((dlv_q.size() != 0 || done_q.size() != 0 || sfb_q.size() != 0 || sfb_item != null ||
-            ing_reg_busy) && timeout < 200) begin
+            ing_reg_busy || ing_rrs_soft_busy) && timeout < 200) begin
       @(posedge clk);
       timeout++;
     end

@@ -214,6 +214,7 @@ module tb_rrs #(
   logic sfb_rrs_rb_missing;
   logic ing_sfb_start;
   logic ing_sfb_end;
+  logic ing_rrs_soft_busy;
   logic out_rrs_res_soft;
   wire [TKN_PAIR_W-1:0] rrs_ing_tag_pair;
 
@@ -338,6 +339,7 @@ module tb_rrs #(
       .sfb_rrs_rb_missing (sfb_rrs_rb_missing),
       .ing_sfb_start      (ing_sfb_start),
       .ing_sfb_end        (ing_sfb_end),
+      .ing_rrs_soft_busy  (ing_rrs_soft_busy),
       .rrs_reg_busy       (rrs_reg_busy),
       .rrs_reg_rctx_busy  (rrs_reg_rctx_busy),
       .rrs_read_sent      (rrs_read_sent),

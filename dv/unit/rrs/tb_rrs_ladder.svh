@@ -108,6 +108,7 @@
   chan_t chan[$];
   int ing_start_wait = -1;
   int ing_end_wait = -1;
+  int ing_soft_reads = 0;
   sout_t souts[$];
   update_t exp_updates[$];
   enc_done_t enc_dones[$];
@@ -422,6 +423,7 @@
       sfb_rrs_rb_missing <= 1'b0;
       ing_sfb_start <= 1'b0;
       ing_sfb_end <= 1'b0;
+      ing_rrs_soft_busy <= 1'b0;
       out_rrs_res_soft <= 1'b0;
     end
   endtask
@@ -430,6 +432,7 @@
     rlt_rrs_lu_resp <= 1'b0;
     ing_sfb_start <= 1'b0;
     ing_sfb_end <= 1'b0;
+    ing_rrs_soft_busy <= 1'b0;
     ing_start_wait = -1;
     ing_end_wait = -1;
     enc_rrs_done_valid <= 1'b0;
@@ -717,7 +720,13 @@
         fail_check($sformatf("response for tag %0d accepted out of turn", s_rsp_tag));
       end else begin
         // Let ingest start and end a delivered soft read only after its response
-        if (steps[chan[0].step].sense == TKN_SENSE_SOFT && !s_rsp_fail) ing_start_wait = pick(0, 3);
+        // Every third one waits in ingest for 20 more cycles, as behind a hard
+        // codeword that waits for its slot, with the busy flag up
+        if (steps[chan[0].step].sense == TKN_SENSE_SOFT && !s_rsp_fail) begin
+          ing_start_wait = pick(0, 3);
+          ing_soft_reads++;
+          if (ing_soft_reads % 3 == 0) ing_start_wait += 20;
+        end
         void'(chan.pop_front());
       end
       s_tag_open[s_rsp_tag] = 1'b0;
@@ -922,6 +931,7 @@
       ing_sfb_end <= 1'b1;
       ing_end_wait = -1;
     end
+    ing_rrs_soft_busy <= ing_start_wait >= 0 || ing_end_wait >= 0;
 
     // Read-back of the bins after a written soft decode
     sfb_rrs_rb_valid <= 1'b0;

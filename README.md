@@ -59,7 +59,7 @@ serves retry entries to the sequencer and LLR tables to `tkn_sfb` through
 registered read ports, and reads the statistics counters of `tkn_out`, the
 bin counters of `tkn_sfb` and the learned sets of the sequencer with APB
 wait states. Ingest tells the sequencer when each soft read starts and
-ends.
+ends, and from a flop while it may still hold a beat of one.
 
 ## Features of this release
 
@@ -508,16 +508,11 @@ release is not 1.0: the layout line below says where the runs stand.
   within the specification's bound of 32 completion records. While the
   batch queue is full, no new `hard` job sends its first read; the
   specification allows this but does not say it.
-- `tkn_rrs` asks for a conversion and releases the soft working set only
-  when no soft read is open at ingest and 12 cycles have passed with no soft
-  read starting or ending (design review row 69). The window rests on
-  ingest's fixed delay from an accepted beat to the end of its read (7
-  cycles seen): the first beats of a very short soft read held in the skid
-  buffer behind a hard codeword that waits for its slot for longer than the
-  window would break it. The checker of `tkn_rrs` asserts that every soft
-  read forwarded to `tkn_sfb` starts and ends while its sequence holds the
-  set, and no test has seen it fire. A busy output of `tkn_ing` would close
-  the gap.
+- While a hard codeword waits for a hard slot with a beat of a soft read
+  behind it in the skid buffer of ingest, `tkn_rrs` holds the soft working
+  set, neither converting nor freeing it, until that beat has left ingest
+  (design review row 69, `top_soft_skid_slot_wait`). The wait lasts as long
+  as every hard slot is held, for example by held AXI writes.
 - `STATUS[19:16]` counts pages still in their first step too, because a job
   with policy `auto` takes a recovery context at its first read, and at most
   4 write jobs can be in flight.
