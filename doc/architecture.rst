@@ -999,7 +999,8 @@ Layout
 ``make pnr`` lays the design out block by block with the stock OpenROAD
 flow, from ``syn/config.mk`` and ``syn/tkn_top.sdc``. Every block is a whole
 unit at full size, except ``tkn_cnu``, which is split into groups of check
-lanes. None is reduced.
+lanes. None is reduced yet, and Block size below gives the sizes at which
+``tkn_reg`` and ``tkn_rrs`` are to be laid out.
 
 .. list-table::
    :header-rows: 1
@@ -1041,6 +1042,79 @@ of its own grid and joins the two at every crossing. The TopMetal1 stripes
 of ``tkn_cnu`` are its power pins in turn, and ``tkn_lsd`` straps them with
 TopMetal2. ``syn/pdn.tcl`` finds the layer of each abstract's power pins in
 its LEF view and picks the layer above.
+
+Block size
+~~~~~~~~~~
+
+A layout run cannot be resumed in a later session, so every block must
+finish within four hours on 3 cores with a second run beside it. Blocks of
+11,000 to 13,000 cells took 68 to 77 minutes and the denser lane group of
+11,629 cells 122 minutes, while ``tkn_cnu`` laid out whole (71,361 cells)
+was still in its first detailed-route pass after 107 minutes. A block is
+therefore laid out near 25,000 cells and at most about 32,000. A larger
+block is laid out at a reduced size, which is the same RTL with a smaller
+count of jobs, recovery contexts or tags, and ``make synth`` still
+synthesizes and times the full size. The counts below are those of the
+layout flow's synthesis of each block alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells, full size
+     - Layout size
+     - Cells at the layout size
+   * - ``tkn_reg``
+     - 56,766
+     - 4 jobs in flight instead of 32
+     - 29,471
+   * - ``tkn_rrs``
+     - 65,271
+     - 2 recovery contexts instead of 8, 8 jobs and 8 tags instead of 32
+     - 32,236
+   * - ``tkn_hdp``
+     - 64,560
+     - Whole
+     - 64,560
+   * - ``tkn_lsd``
+     - 39,225 and 56 SRAM macros
+     - Whole, with the ``tkn_cnu`` abstract
+     - 39,225
+
+The retry, LLR and threshold tables of ``tkn_reg`` (16,451 cells) do not
+depend on the jobs in flight, so fewer than 4 jobs gain little. In
+``tkn_rrs`` the context table holds about 2,700 cells per context, and the
+retry-table unit and the ladder rules stay near 11,000 cells at any count,
+so 4 jobs and 4 tags instead of 8 would save only 1,400 cells more.
+
+These counts are local constants of ``rtl/include/tkn_defs.vh`` and
+``rtl/include/tkn_rrs_ctx.vh``, which every unit includes, so
+``syn/config.mk`` cannot set them for one block. A reduced layout needs
+them as parameters of the block's top module, passed to every module that
+uses them:
+
+- ``tkn_reg``: ``TKN_JOBS`` and ``TKN_JOB_W``, used by ``tkn_reg``,
+  ``tkn_reg_jt``, ``tkn_reg_cq``, ``tkn_reg_jq`` and ``tkn_reg_apb``.
+  ``tkn_reg_apb`` packs the job count into ``STATUS`` by position, so that
+  field must keep its 6 bits at any count.
+- ``tkn_rrs``: ``TKN_RCTX`` and ``RRS_CTX_W``, used by ``tkn_rrs``,
+  ``tkn_rrs_lad``, ``tkn_rrs_ctx``, ``tkn_rrs_eng``, ``tkn_rrs_track``,
+  ``tkn_rrs_softq``, ``tkn_rrs_reqq`` and ``tkn_rrs_table``. ``TKN_TAGS``
+  and ``TKN_TAG_W``, used by ``tkn_rrs``, ``tkn_rrs_req``, ``tkn_rrs_hard``
+  and ``tkn_rrs_wr``. ``TKN_JOBS`` and ``TKN_JOB_W``, used by ``tkn_rrs``
+  and ten of its modules. ``tkn_rrs_req`` declares its own context width of
+  3, and the data fields of a context (``RD_DIE`` and those after it) are
+  placed for a 5-bit job id, so both must follow the parameters.
+
+Until the RTL has these parameters, both blocks are laid out whole, and
+neither is expected to finish.
+
+``tkn_hdp`` and ``tkn_lsd`` have no count to reduce, because their lanes
+are the 128 bits of the code's circulant. Passing the syndrome 128 bits a
+cycle would make ingest a block of its own (14,843 cells), but the decoder
+with its threshold copy would still hold 49,717 cells, so ``tkn_hdp`` stays
+whole and is not expected to finish either. ``tkn_lsd`` is below 40,000
+cells in this count and is the nearest of the four to the limit.
 
 Port timing
 ~~~~~~~~~~~

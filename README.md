@@ -364,11 +364,39 @@ minimum, mean and maximum at both corners. A block
 that was not run, or whose flow stopped, fails.
 
 Every block is laid out whole except `tkn_cnu`, which is split into 8
-placed abstracts of one lane group; none is reduced. `tkn_reg`, `tkn_rrs`,
-`tkn_hdp` and `tkn_lsd` are past 40,000 cells, and none of them has run
-since its ports were registered, so it is not known whether each finishes
-within four hours on 3 cores. You select blocks with `PNR_BLOCKS` and the
-cores of each run with `SYN_CORES`, for example
+placed abstracts of one lane group, and no block is reduced yet. A run
+cannot be resumed, so it must end within four hours on 3 cores beside a
+second run. Blocks of 11,000 to 13,000 cells took 68 to 77 minutes and the
+denser lane group of 11,629 cells 122 minutes, while `tkn_cnu` laid out
+whole (71,361 cells) and `tkn_reg` on the previous RTL were stopped in their
+first detailed-route pass after 107 and 142 minutes. A block is therefore
+laid out near 25,000 cells and at most about 32,000 (`doc/architecture.rst`,
+Block size). The table gives the four blocks past 40,000 cells in
+`make synth`, as the layout flow's own synthesis of each block alone counts
+them on this tree (the flow's `synth` step with `TKN_BLOCK` set, on one
+core, `tkn_lsd` with `tkn_cnu` as a black box). The smaller sizes were
+synthesized the same way from a copy of `rtl/include` with the constants
+changed, because the RTL has no parameter for them yet.
+
+| Block | Port bits | Cells, full size | Smaller sizes tried, cells | Layout size |
+|---|---|---|---|---|
+| `tkn_reg` | 1,583 | 56,766 (1.033 mm2) | 16 jobs in flight 41,139; 8 jobs 33,409; 4 jobs 29,471 (1,568 port bits) | 4 jobs, once the RTL has the parameter |
+| `tkn_rrs` | 817 | 65,271 (1.467 mm2) | 4 recovery contexts 47,784; 2 contexts 39,574; 2 contexts, 8 jobs and 8 tags 32,236 (789 port bits); 2 contexts, 4 jobs and 4 tags 30,850 | 2 contexts, 8 jobs and 8 tags, once the RTL has the parameters |
+| `tkn_hdp` | 919 | 64,560 (0.978 mm2) | none; as two blocks, `tkn_ing` 14,843 and `tkn_bfd` with the threshold copy 49,717 | whole |
+| `tkn_lsd` | 1,960 | 39,225 (0.823 mm2) and 56 SRAM macros | none | whole |
+
+The sizes that scale `tkn_reg` and `tkn_rrs` are local constants of
+`rtl/include/tkn_defs.vh` and `rtl/include/tkn_rrs_ctx.vh`, which every
+unit includes, so `syn/config.mk` cannot set them for one block. Until the
+RTL takes them as parameters, `make pnr` lays out both blocks whole, and
+neither is expected to finish within four hours. `tkn_hdp` and `tkn_lsd`
+have no count to reduce, because their lanes are the 128 bits of the code's
+circulant. `tkn_hdp` is laid out whole and is not expected to finish
+either. `tkn_lsd`, below 40,000 cells in this count, is laid out whole
+after `tkn_cnu` and is the nearest of the four to the limit.
+
+You select blocks with `PNR_BLOCKS` and the cores of each run with
+`SYN_CORES`, for example
 `make pnr PNR_BLOCKS=tkn_out SYN_CORES=3`. Blocks listed together run one
 after another, and runs of different blocks can go side by side in one
 build folder. `make pnr-report` prints the table below from the reports of
@@ -430,10 +458,12 @@ release is not 1.0: the layout line below says where the runs stand.
   from an input to an output, on the previous release's RTL and
   constraints; both changed since (the registered read port and counter
   port, and the new port delays), and neither has run again. `tkn_reg`,
-  `tkn_hdp`, `tkn_sfb` and `tkn_rrs` did not run in this release. Whether
-  `tkn_reg` (now 1,583 port bits instead of 4,045) or the blocks past
-  40,000 cells finish within four hours on 3 cores is not known, so no
-  block has been reduced or split beyond `tkn_cnu`.
+  `tkn_hdp`, `tkn_sfb` and `tkn_rrs` did not run in this release.
+  `tkn_reg` (56,766 cells), `tkn_rrs` (65,271) and `tkn_hdp` (64,560) are
+  not expected to finish within four hours on 3 cores at full size. The
+  first two need their jobs, recovery contexts and tags as RTL parameters
+  before they can be laid out reduced, and `tkn_hdp` has no size to reduce
+  (Place and route, above).
 - `make synth` and `make synth-soft0` did not run on this release's RTL,
   because the layouts and CI took the machine. The figures of the measured
   results and the area miss below are of the previous release's tree, so
