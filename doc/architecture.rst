@@ -1111,9 +1111,9 @@ neither is expected to finish.
 
 ``tkn_hdp`` and ``tkn_lsd`` have no count to reduce, because their lanes
 are the 128 bits of the code's circulant. Passing the syndrome 128 bits a
-cycle would make ingest a block of its own (14,843 cells), but the decoder
-with its threshold copy would still hold 49,717 cells, so ``tkn_hdp`` stays
-whole and is not expected to finish either. ``tkn_lsd`` is below 40,000
+cycle would make ingest a block of its own (14,843 cells), but
+``tkn_bfd`` alone would still hold 49,339 cells, so ``tkn_hdp`` stays whole
+and is not expected to finish either. ``tkn_lsd`` is below 40,000
 cells in this count and is the nearest of the four to the limit.
 
 Port timing

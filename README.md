@@ -378,12 +378,21 @@ core, `tkn_lsd` with `tkn_cnu` as a black box). The smaller sizes were
 synthesized the same way from a copy of `rtl/include` with the constants
 changed, because the RTL has no parameter for them yet.
 
-| Block | Port bits | Cells, full size | Smaller sizes tried, cells | Layout size |
+| Block | Size | Cells | Port bits | Use |
 |---|---|---|---|---|
-| `tkn_reg` | 1,583 | 56,766 (1.033 mm2) | 16 jobs in flight 41,139; 8 jobs 33,409; 4 jobs 29,471 (1,568 port bits) | 4 jobs, once the RTL has the parameter |
-| `tkn_rrs` | 817 | 65,271 (1.467 mm2) | 4 recovery contexts 47,784; 2 contexts 39,574; 2 contexts, 8 jobs and 8 tags 32,236 (789 port bits); 2 contexts, 4 jobs and 4 tags 30,850 | 2 contexts, 8 jobs and 8 tags, once the RTL has the parameters |
-| `tkn_hdp` | 919 | 64,560 (0.978 mm2) | none; as two blocks, `tkn_ing` 14,843 and `tkn_bfd` with the threshold copy 49,717 | whole |
-| `tkn_lsd` | 1,960 | 39,225 (0.823 mm2) and 56 SRAM macros | none | whole |
+| `tkn_reg` | full, 32 jobs in flight | 56,766 (1.033 mm2) | 1,583 | `make synth`, and layout for now |
+| `tkn_reg` | 16 jobs | 41,139 | 1,578 | |
+| `tkn_reg` | 8 jobs | 33,409 | 1,573 | |
+| `tkn_reg` | 4 jobs | 29,471 | 1,568 | layout, once the RTL has the parameter |
+| `tkn_rrs` | full, 8 recovery contexts, 32 jobs and 32 tags | 65,271 (1.467 mm2) | 817 | `make synth`, and layout for now |
+| `tkn_rrs` | 4 contexts | 47,784 | 817 | |
+| `tkn_rrs` | 2 contexts | 39,574 | 817 | |
+| `tkn_rrs` | 2 contexts, 8 jobs and 8 tags | 32,236 | 789 | layout, once the RTL has the parameters |
+| `tkn_rrs` | 2 contexts, 4 jobs and 4 tags | 30,850 | 775 | |
+| `tkn_hdp` | full | 64,560 (0.978 mm2) | 919 | `make synth` and layout |
+| `tkn_hdp` | its `tkn_ing` alone | 14,843 | 2,374 | |
+| `tkn_hdp` | its `tkn_bfd` alone | 49,339 | 2,489 | |
+| `tkn_lsd` | full, `tkn_cnu` as a black box | 39,225 (0.823 mm2) and 56 SRAM macros | 1,960 | `make synth` and layout |
 
 The sizes that scale `tkn_reg` and `tkn_rrs` are local constants of
 `rtl/include/tkn_defs.vh` and `rtl/include/tkn_rrs_ctx.vh`, which every
