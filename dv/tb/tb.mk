@@ -6,9 +6,11 @@ JOBS ?= 2
 TKN_F ?= rtl/tkn.f
 # The throughput and random tests run long, so the top-level build optimizes
 # its C++. -O1 runs as fast as the default -Os here and compiles in about 60%
-# of the time.
+# of the time. The simulator's runtime library is compiled with -O3, because
+# every assertion asks it whether assertions are on, which takes about a sixth
+# of a top-level test at -O1.
 TB_SIM_FLAGS ?= --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
-  $(COVERAGE_FLAGS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+  $(COVERAGE_FLAGS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O3
 RUN_TESTS ?= MAKE="$(MAKE)" tools/run_tests.sh
 
 TB_BUILD = $(BUILD)/tb
