@@ -544,15 +544,8 @@ def prove_row(row, qualified, differ, work, timeout, invariants=(), depth=4, eng
         handle.write(f"read_slang -I {include} {' '.join(sources)} --top mutant_miter\n")
         handle.write("prep -flatten -top mutant_miter\nmemory_map\nopt -full\ntechmap\nopt -fast\n")
         handle.write("setundef -undriven -zero\nsetundef -zero\n")
-    try:
-        result = subprocess.run(["sby", "-f", "-d", os.path.join(work, "sby"), os.path.join(work, "miter.sby")],
-                                capture_output=True, text=True, timeout=timeout,
-                                env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
-        output = result.stdout + result.stderr
-        status = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) else ""
-        status = None
+    status, output = run_proof(["sby", "-f", "-d", os.path.join(work, "sby"), os.path.join(work, "miter.sby")],
+                               timeout)
     with open(os.path.join(work, "sby.log"), "w", encoding="utf-8") as handle:
         handle.write(output)
     if status == 0 and "DONE (PASS" in output:
@@ -564,6 +557,21 @@ def prove_row(row, qualified, differ, work, timeout, invariants=(), depth=4, eng
     return False, f"proof did not run, see {work}/sby.log"
 
 
+def run_proof(command, timeout):
+    """Run a proof in a session of its own and return its status (None at the
+    time limit) and output. At the limit the whole session is killed, because
+    SymbiYosys leaves its solvers running when only it is stopped."""
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               errors="replace", env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+        return process.returncode, output
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        return None, output
+
+
 # Proof engines that a row may name, so that only the one that finishes runs
 ENGINES = {"pdr": "abc pdr", "induction": "smtbmc bitwuzla"}
 
@@ -572,12 +580,10 @@ def prove_task(task, work, timeout):
     """Run a SymbiYosys task on the original design, for a row whose miter is
     too large to prove and whose equivalence follows from the task's
     properties, as doc/mutants.rst explains for that row."""
-    try:
-        result = subprocess.run(["sby", "-f", "-d", work, task], capture_output=True, text=True, timeout=timeout,
-                                env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
-    except subprocess.TimeoutExpired:
+    status, output = run_proof(["sby", "-f", "-d", work, task], timeout)
+    if status is None:
         return False, f"proof undecided at the {timeout} s limit, see {work}"
-    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+    if status == 0 and "DONE (PASS" in output:
         return True, f"proved equivalent by the properties of {task}"
     return False, f"{task} did not pass, see {work}"
 
