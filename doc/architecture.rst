@@ -559,9 +559,10 @@ The 8 recovery contexts are entries of one context table
 (``tkn_rrs_ctx``), and one pipelined sequencing engine (``tkn_rrs_eng``
 with its rule ``tkn_rrs_rule`` and the conditions ``tkn_rrs_cond`` that the
 rule reads) applies the ladder to them. ``tkn_rrs_lad`` holds these together
-with the units the engine drives. The table holds plain flops with one write
-port and read multiplexers, and no logic per entry beyond write enables and
-the reset of its control fields. Every change
+with the units the engine drives. The table holds plain flops with the engine's
+write port, a second write port for the settings sampled at each response,
+and read multiplexers, and no logic per entry beyond write enables and the
+reset of its control fields. Every change
 of an entry is one pass of the engine: it takes one event, reads the entry of
 that event's context, applies the ladder rule of the specification and writes
 the entry back. A job with policy ``auto`` takes a context at its first read,
@@ -625,6 +626,14 @@ it valid (``best_known`` for the best reads).
      - no
      - ``PAGE_LEVELS`` and ``RR_SPLIT`` fields latched when a step starts,
        and the levels of the retry walk
+   * - Settings at the latest response
+     - 21
+     - yes
+     - ``RETRY_MAX``, ``PROBES`` = 4, ``STEP``, ``TRACK_EN`` and the page
+       type's levels, sampled in the cycle after each response to the
+       context is accepted and taken by the next tracking, retry or valley
+       step. The field is written beside the engine, so a response that
+       waits in the engine's queue keeps the values of its own cycle
    * - ``rd_mask``, ``dlv``
      - 2 x 8
      - no

@@ -23,8 +23,9 @@ of ``tkn_cnu`` split into lane groups, row 61 from the top-level tests
 that mix retry-table commits with every recovery step, row 62 from the
 top-level tests of the response port, rows 63 to 67 from the review of the
 registered block boundaries and narrow table ports, row 68 from the
-timing of ``tkn_reg``, and row 69 from the top-level tests of the
-registered boundaries.
+timing of ``tkn_reg``, row 69 from the top-level tests of the
+registered boundaries, and row 70 from the mixed recovery tests with
+``RR_SPLIT`` writes.
 Each row names the test or run that
 covers it. A test that does not exist yet is marked as not yet written, and
 a row whose fix is partial says what remains.
@@ -934,3 +935,22 @@ costs time or correction power within it.
      - ``top_soft_stream_error``, ``unit_rrs`` (soft reads ending 1 to 5
        cycles after their responses), the soft-read assertions of the
        checker of ``tkn_rrs``
+   * - 70
+     - ``RR_SPLIT`` changes ``STEP`` from 3 to 4 about 770 cycles after the
+       response to a page's last retry read. The last codeword of that read
+       takes 8 decoder iterations, so its outcome is served 1,180 cycles
+       after the response, and only then does valley search start and take
+       ``STEP`` 4. "Latched when a step starts" gives no cycle, so firmware
+       cannot tell whether a write takes effect, and the recovery model
+       guessed a window of 256 cycles after the response.
+     - minor
+     - A tracking, retry or valley step takes ``RR_SPLIT`` and
+       ``PAGE_LEVELS`` as they were when the response to the page's latest
+       read was accepted. Each context samples them beside the engine in the
+       cycle after each of its responses, so a write whose access phase ends
+       in the cycle of the response or earlier takes effect, and a later one
+       does not.
+     - ``unit_rrs`` (``ladder_split_latch``: a write one cycle after the
+       response and one in its cycle, with the outcomes held back),
+       ``top_recovery_mix_ring``, ``top_recovery_settings``,
+       ``top_step_settings``

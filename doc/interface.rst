@@ -962,8 +962,22 @@ lowest-index failing codeword fewer hard re-reads than valley search needs
 (``P`` per level of the page type, plus 1). Valley search runs only when its
 pilot has a best read and room for all of its reads, and is skipped
 otherwise. A step that would exceed the cap of any of its codewords reads
-only the codewords with room left. Each context latches ``RR_SPLIT`` and
-``PAGE_LEVELS`` when a step starts and uses those values for the whole step.
+only the codewords with room left.
+
+The tracking step, the retry walk and valley search each take ``RR_SPLIT``
+and ``PAGE_LEVELS`` as they were when the response to the page's latest read
+before the step was accepted, and keep those values for the whole step. That
+read is the first read for the tracking step, the tracking read for the retry
+walk (the first read when no tracking read was made), and the walk's last
+read for valley search (again the latest earlier read when the walk made
+none), and a repeat counts as the latest read. A write whose access phase ends in the cycle in which that
+response is accepted (``s_rsp_valid`` and ``s_rsp_ready`` high), or earlier,
+takes effect for the step. A later write does not, however long the step then
+waits for outcomes, the table unit or the completion port before its first
+read or table operation. For example, a write of ``RR_SPLIT.STEP`` one cycle
+after the response to the last retry read of a walk is accepted leaves the
+probes of the valley search that follows at the old step. A soft sequence
+latches its own settings when it starts (see soft decoding).
 
 Read failures during recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1742,9 +1756,13 @@ Concurrent requests
      - A conversion uses the tables committed up to the cycle in which it
        starts (see LLR conversion); later commits take effect at the next
        conversion
-   * - ``SOFT_DELTA`` or ``PAGE_LEVELS`` write during a soft sequence, or
-       ``RR_SPLIT`` or ``PAGE_LEVELS`` write during a recovery step
-     - The sequence or step keeps the values it latched when it started
+   * - ``SOFT_DELTA`` or ``PAGE_LEVELS`` write during a soft sequence
+     - The sequence keeps the values it latched when it started
+   * - ``RR_SPLIT`` or ``PAGE_LEVELS`` write during a recovery step
+     - The tracking step, the retry walk and valley search keep the values
+       of the cycle in which the response to the page's latest read before
+       the step was accepted; a write whose access phase ends in that cycle
+       or earlier takes effect for the step (see recovery)
    * - ``SCRATCH`` write during a soft decode
      - The spill and the read-back of that decode use the address latched
        when its conversion started

@@ -402,9 +402,10 @@ Recovery
    * - Eight pages in recovery (Recovery)
      - ``top_recovery_contexts_full``, ``top_recovery_contexts_busy``
      - ``cov_contexts_full``
-   * - Settings latched per step (Recovery, Concurrent requests)
+   * - Settings latched per step, and a step's settings taken at the
+       response to the page's latest read (Recovery, Concurrent requests)
      - ``top_recovery_settings``, ``top_step_settings``,
-       ``top_soft_settings``
+       ``top_soft_settings``, ``unit_rrs`` (``ladder_split_latch``)
      - none
    * - Recovery engine internals
      - ``unit_rrs``, ``top_recovery_random``

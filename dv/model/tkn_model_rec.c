@@ -41,7 +41,8 @@
 
 /* Cycles in which an earlier table value or a running sweep may still be seen */
 #define REC_TABLE_WINDOW 32
-#define REC_LATCH_WINDOW 256
+/* Cycles either side of a response in which the testbench may see a register write out of order */
+#define REC_LATCH_SLACK 2
 #define REC_SWEEP_WINDOW 4096
 
 enum { S_FIRST, S_REPEAT, S_TRACK, S_RETRY, S_VALLEY, S_PROBE, S_FINAL, S_RREPEAT,
@@ -486,10 +487,10 @@ static void settings_poll(void)
 }
 
 /*
- * Values a setting may have had at some cycle from one cycle to another. A
- * step latches its settings when the event that ends the step before is
- * served, within REC_LATCH_WINDOW cycles, while a soft sequence may latch
- * long after, since it waits for the sequences of other pages.
+ * Values a setting had at some cycle from one cycle to another. A tracking,
+ * retry or valley step uses the values of the cycle of the page's latest
+ * response, while a soft sequence may latch long after, since it waits for
+ * the sequences of other pages.
  */
 static int setting_values(const rec_ver_t *ver, long long from, long long to, uint32_t *out)
 {
@@ -500,7 +501,7 @@ static int setting_values(const rec_ver_t *ver, long long from, long long to, ui
     for (int i = 0; i < ver->nold; i++) {
         long long start = i + 1 < ver->nold ? ver->old_until[i + 1] : -(1ll << 40);
         int dup = 0;
-        if (ver->old_until[i] < from - REC_TABLE_WINDOW)
+        if (ver->old_until[i] < from)
             break;
         if (start > to)
             continue;
@@ -1194,9 +1195,11 @@ static int lowest_failing(const rec_state_t *s)
 }
 
 /*
- * Start a step: RR_SPLIT and PAGE_LEVELS (and SOFT_DELTA for a soft
- * sequence) are latched at some cycle after the event that ended the step
- * before, so every value they had since then is allowed
+ * Start a step. A tracking, retry or valley step takes RR_SPLIT and
+ * PAGE_LEVELS as they were at the page's latest response (event_at), give or
+ * take the testbench's slack. A soft sequence latches them and SOFT_DELTA at
+ * some cycle after the event that ended the step before, so every value they
+ * had since then is allowed.
  */
 enum { LATCH_NONE, LATCH_TRACK, LATCH_RETRY, LATCH_VALLEY, LATCH_SOFT };
 
@@ -1205,9 +1208,10 @@ static void latch_step(const rec_page_t *page, const rec_state_t *s, int which)
     uint32_t splits[REC_VER_HISTORY + 1];
     uint32_t levels[REC_VER_HISTORY + 1];
     uint32_t deltas[REC_VER_HISTORY + 1];
-    long long to = which == LATCH_SOFT ? rec.since : s->event_at + REC_LATCH_WINDOW;
-    int ns = setting_values(&rec.split, s->event_at, to, splits);
-    int nl = setting_values(&rec.page_levels, s->event_at, to, levels);
+    long long from = which == LATCH_SOFT ? s->event_at - REC_TABLE_WINDOW : s->event_at - REC_LATCH_SLACK;
+    long long to = which == LATCH_SOFT ? rec.since : s->event_at + REC_LATCH_SLACK;
+    int ns = setting_values(&rec.split, from, to, splits);
+    int nl = setting_values(&rec.page_levels, from, to, levels);
     int nd = 1;
     rec_state_t *t = (rec_state_t *)malloc(sizeof *t);
 
@@ -1218,7 +1222,7 @@ static void latch_step(const rec_page_t *page, const rec_state_t *s, int which)
      * policy only TRACK_EN
      */
     if (which == LATCH_SOFT) {
-        nd = setting_values(&rec.soft_delta, s->event_at, to, deltas);
+        nd = setting_values(&rec.soft_delta, from, to, deltas);
         if (page->policy == TKN_POLICY_AUTO) {
             splits[0] = s->split;
             ns = 1;

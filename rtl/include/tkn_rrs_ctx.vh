@@ -132,6 +132,15 @@ localparam integer RD_TBL_GEN = 636;
 localparam integer RD_BEST_OFS = 637;
 localparam integer RD_W = 1085;
 
+// Settings of an entry sampled at its latest response, which the next
+// tracking, retry or valley step takes
+localparam integer RS_RETRY_MAX = 0;
+localparam integer RS_P4 = 4;
+localparam integer RS_VSTEP = 5;
+localparam integer RS_TRACK = 13;
+localparam integer RS_LEVELS = 14;
+localparam integer RS_W = 21;
+
 // Engine requesters in rotating order, and the allocation ahead of them
 localparam integer RRS_REQ_N = 13;
 localparam integer RRS_REQ_W = 4;

@@ -20,10 +20,13 @@ module tkn_rrs_cond (
     end_fail,
     reg_rr_split,
     reg_page_levels,
+    step_set,
     rrs_step_start,
     rrs_track_on,
     rrs_levels_reg,
     rrs_p4_now,
+    rrs_retry_max_now,
+    rrs_vstep_now,
     rrs_room_any,
     rrs_fail_low,
     rrs_mask_plain,
@@ -95,10 +98,13 @@ module tkn_rrs_cond (
   input wire end_fail;
   input wire [31:0] reg_rr_split;
   input wire [31:0] reg_page_levels;
+  input wire [RS_W-1:0] step_set;
   output wire rrs_step_start;
   output wire rrs_track_on;
   output wire [TKN_LEVELS-1:0] rrs_levels_reg;
   output wire rrs_p4_now;
+  output wire [3:0] rrs_retry_max_now;
+  output wire [TKN_OFS_W-1:0] rrs_vstep_now;
   output wire rrs_room_any;
   output wire [TKN_CW_W-1:0] rrs_fail_low;
   output wire [TKN_MASK_W-1:0] rrs_mask_plain;
@@ -256,8 +262,11 @@ module tkn_rrs_cond (
   assign rrs_work = data_s2[RD_WORK+:TKN_OFFSETS_W];
   assign rrs_alt = data_s2[RD_ALT+:TKN_OFFSETS_W];
 
-  // Settings of a step that starts in this pass
+  // Settings of a step that starts in this pass. The tracking, retry and
+  // valley steps take the values sampled at the page's latest response, the
+  // soft steps the register values of this pass.
   wire rrs_decide;
+  wire rrs_hard_step;
   wire [TKN_LEVELS-1:0] rrs_levels_now;
   wire [RRS_LVL_W-1:0] rrs_level_n;
   wire [NEED_W-1:0] rrs_need;
@@ -267,10 +276,19 @@ module tkn_rrs_cond (
       ((rrs_step == RRS_STEP_TRACK) || (rrs_step == RRS_STEP_VALLEY) || (rrs_step == RRS_STEP_OVER) ||
        (rrs_step == RRS_STEP_SOFT_LOOKUP) ||
        ((rrs_step == RRS_STEP_RETRY) && (rrs_retry_e == {RRS_SET_W{1'b0}})));
-  assign rrs_track_on = (TKN_RLT != 0) && reg_rr_split[TKN_RRS_TRACK_EN];
-  assign rrs_levels_reg = reg_page_levels[rrs_ptype*8+:TKN_LEVELS];
+  assign rrs_hard_step = (rrs_step == RRS_STEP_TRACK) || (rrs_step == RRS_STEP_RETRY) ||
+      (rrs_step == RRS_STEP_VALLEY);
+  assign rrs_track_on = (TKN_RLT != 0) &&
+      (rrs_hard_step ? step_set[RS_TRACK] : reg_rr_split[TKN_RRS_TRACK_EN]);
+  assign rrs_levels_reg = rrs_hard_step ? step_set[RS_LEVELS+:TKN_LEVELS] :
+      reg_page_levels[rrs_ptype*8+:TKN_LEVELS];
   assign rrs_levels_now = rrs_step_start ? rrs_levels_reg : rrs_levels;
-  assign rrs_p4_now = rrs_step_start ? (reg_rr_split[TKN_RRS_PROBES_LSB+:3] == 3'd4) : rrs_p4;
+  assign rrs_p4_now = !rrs_step_start ? rrs_p4 : rrs_hard_step ? step_set[RS_P4] :
+      (reg_rr_split[TKN_RRS_PROBES_LSB+:3] == 3'd4);
+  assign rrs_retry_max_now = rrs_hard_step ? step_set[RS_RETRY_MAX+:4] :
+      reg_rr_split[TKN_RRS_RETRY_MAX_LSB+:4];
+  assign rrs_vstep_now = rrs_hard_step ? step_set[RS_VSTEP+:TKN_OFS_W] :
+      reg_rr_split[TKN_RRS_STEP_LSB+:TKN_OFS_W];
 
   // Hard re-reads valley search needs: P per level of the page type, and the final read
   assign rrs_level_n = level_count(rrs_levels_now);

@@ -231,6 +231,10 @@ module tkn_rrs_lad (
   // Context table, its fields per context and its read ports
   wire [TKN_RCTX*RC_W-1:0] rrs_ctx_ctrl_all;
   wire [TKN_RCTX*RD_W-1:0] rrs_ctx_data_all;
+  wire [TKN_RCTX*RS_W-1:0] rrs_ctx_set_all;
+  wire [TKN_PTYPE_W-1:0] rrs_rsp_ptype;
+  wire [RS_W-1:0] rrs_rsp_set;
+  wire [RS_W-1:0] rrs_set_s2;
   wire [TKN_RCTX-1:0] rrs_ctx_busy;
   wire [TKN_RCTX-1:0] rrs_ctx_open;
   wire [TKN_RCTX*TKN_DIE_W-1:0] rrs_ctx_die_all;
@@ -410,6 +414,17 @@ module tkn_rrs_lad (
     end
   end
 
+  // Settings at a response: the RR_SPLIT fields and the levels of the page type
+  assign rrs_rsp_ptype = rrs_ctx_data_all[rsp_ctx*RD_W+RD_PTYPE+:TKN_PTYPE_W];
+  assign rrs_rsp_set = {
+    reg_page_levels[rrs_rsp_ptype*8+:TKN_LEVELS],
+    reg_rr_split[TKN_RRS_TRACK_EN],
+    reg_rr_split[TKN_RRS_STEP_LSB+:TKN_OFS_W],
+    reg_rr_split[TKN_RRS_PROBES_LSB+:3] == 3'd4,
+    reg_rr_split[TKN_RRS_RETRY_MAX_LSB+:4]
+  };
+  assign rrs_set_s2 = rrs_ctx_set_all[rrs_ctx_s2*RS_W+:RS_W];
+
   // Context table
   tkn_rrs_ctx #(
       .TKN_SOFT(TKN_SOFT)
@@ -420,8 +435,12 @@ module tkn_rrs_lad (
       .wr_ctx      (rrs_wr_ctx),
       .wr_ctrl     (rrs_wr_ctrl),
       .wr_data     (rrs_wr_data),
+      .set_valid   (rsp_valid),
+      .set_ctx     (rsp_ctx),
+      .set_value   (rrs_rsp_set),
       .ctx_ctrl_all(rrs_ctx_ctrl_all),
-      .ctx_data_all(rrs_ctx_data_all)
+      .ctx_data_all(rrs_ctx_data_all),
+      .ctx_set_all (rrs_ctx_set_all)
   );
 
   // Recovery requests, one per context at most
@@ -786,6 +805,7 @@ module tkn_rrs_lad (
       .end_fail       (rrs_end_fail),
       .reg_rr_split   (reg_rr_split),
       .reg_page_levels(reg_page_levels),
+      .step_set       (rrs_set_s2),
       .ctrl_n         (rrs_ctrl_n),
       .data_n         (rrs_data_n),
       .req_push       (rrs_req_push),

@@ -37,6 +37,7 @@ module tkn_rrs_rule (
     end_fail,
     reg_rr_split,
     reg_page_levels,
+    step_set,
     ctrl_n,
     data_n,
     req_push,
@@ -98,6 +99,7 @@ module tkn_rrs_rule (
   input wire end_fail;
   input wire [31:0] reg_rr_split;
   input wire [31:0] reg_page_levels;
+  input wire [RS_W-1:0] step_set;
   output reg [RC_W-1:0] ctrl_n;
   output reg [RD_W-1:0] data_n;
   output reg req_push;
@@ -202,6 +204,8 @@ module tkn_rrs_rule (
   wire rrs_track_on;
   wire [TKN_LEVELS-1:0] rrs_levels_reg;
   wire rrs_p4_now;
+  wire [3:0] rrs_retry_max_now;
+  wire [TKN_OFS_W-1:0] rrs_vstep_now;
   wire rrs_room_any;
   wire [TKN_CW_W-1:0] rrs_fail_low;
   wire [TKN_MASK_W-1:0] rrs_mask_plain;
@@ -267,10 +271,13 @@ module tkn_rrs_rule (
       .end_fail               (end_fail),
       .reg_rr_split           (reg_rr_split),
       .reg_page_levels        (reg_page_levels),
+      .step_set               (step_set),
       .rrs_step_start         (rrs_step_start),
       .rrs_track_on           (rrs_track_on),
       .rrs_levels_reg         (rrs_levels_reg),
       .rrs_p4_now             (rrs_p4_now),
+      .rrs_retry_max_now      (rrs_retry_max_now),
+      .rrs_vstep_now          (rrs_vstep_now),
       .rrs_room_any           (rrs_room_any),
       .rrs_fail_low           (rrs_fail_low),
       .rrs_mask_plain         (rrs_mask_plain),
@@ -365,9 +372,9 @@ module tkn_rrs_rule (
     // Settings of a step that starts
     if (rrs_step_start) begin
       data_n[RD_LEVELS+:TKN_LEVELS] = rrs_levels_reg;
-      data_n[RD_RETRY_MAX+:4] = reg_rr_split[TKN_RRS_RETRY_MAX_LSB+:4];
+      data_n[RD_RETRY_MAX+:4] = rrs_retry_max_now;
       data_n[RD_P4] = rrs_p4_now;
-      data_n[RD_VSTEP+:TKN_OFS_W] = reg_rr_split[TKN_RRS_STEP_LSB+:TKN_OFS_W];
+      data_n[RD_VSTEP+:TKN_OFS_W] = rrs_vstep_now;
     end
 
     // Levels of the retry walk, with which a retry entry read as a best read is expanded again

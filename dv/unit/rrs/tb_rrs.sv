@@ -1163,6 +1163,18 @@ module tb_rrs #(
     end
   end
 
+  // Delayed RR_SPLIT write of a scripted step
+  always @(negedge clk) begin
+    if (split_armed) begin
+      if (split_wait == 0) begin
+        reg_rr_split = split_next;
+        split_armed = 1'b0;
+      end else begin
+        split_wait--;
+      end
+    end
+  end
+
   // Sequencing helpers, acting on falling edges so that they never race the step
   task automatic set_knobs(input int seed);
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h0101_0101 + 1);
@@ -1605,6 +1617,7 @@ module tb_rrs #(
     case_ladder_pilot_done();
     case_ladder_probe_learn();
     case_ladder_no_weight();
+    case_ladder_split_latch();
     case_ladder_random(1, 150, 1'b0);
     case_ladder_random(2, 150, 1'b0);
     case_ladder_random(3, 80, 1'b1);

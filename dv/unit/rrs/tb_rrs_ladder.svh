@@ -26,6 +26,9 @@
     bit used;
     bit any_code;
     bit commit;
+    int split_delay;
+    logic [31:0] split_value;
+    int out_wait;
   } step_t;
 
   // Decoder result of a soft sequence
@@ -154,6 +157,13 @@
   logic [TKN_OFFSETS_W-1:0] commit_values[$];
   int commits_done;
 
+  // RR_SPLIT write made a number of cycles after the response of a step marked for it,
+  // on a falling edge, so that delay 0 acts as a write whose access phase ends in the
+  // cycle in which the response is accepted
+  bit split_armed;
+  int split_wait;
+  logic [31:0] split_next;
+
   // Retry-table commit made a number of cycles after the retry walk's table unit starts
   // the scan from a given entry; the whole table is replaced
   int scan_commit_code;
@@ -263,6 +273,9 @@
     item.used = 1'b0;
     item.any_code = 1'b0;
     item.commit = 1'b0;
+    item.split_delay = -1;
+    item.split_value = '0;
+    item.out_wait = 0;
     for (int cw = 0; cw < TKN_CWS; cw++) item.out[cw] = dec_fail(100, 9000);
     steps.push_back(item);
     return steps.size() - 1;
@@ -383,6 +396,9 @@
     scan_commit_made = 1'b0;
     scan_commit_hits = 0;
     scan_commit_table = '0;
+    split_armed = 1'b0;
+    split_wait = 0;
+    split_next = '0;
   endfunction
 
   // Register values after reset
@@ -456,6 +472,9 @@
     item.any_code = 1'b1;
     item.used = 1'b0;
     item.commit = 1'b0;
+    item.split_delay = -1;
+    item.split_value = '0;
+    item.out_wait = 0;
     item.fail = chance(s_p_fail);
     item.deliver = '0;
     for (int cw = 0; cw < TKN_CWS; cw++) begin
@@ -712,6 +731,11 @@
       commits_done++;
     end
     scan_commit_step();
+    if (rsp_fire && tag_step[s_rsp_tag] >= 0 && steps[tag_step[s_rsp_tag]].split_delay >= 0) begin
+      split_armed = 1'b1;
+      split_wait = steps[tag_step[s_rsp_tag]].split_delay;
+      split_next = steps[tag_step[s_rsp_tag]].split_value;
+    end
     if (rsp_fire) begin
       if (chan.size() == 0 || chan[0].tag != int'(s_rsp_tag)) begin
         fail_check($sformatf("response for tag %0d accepted out of turn", s_rsp_tag));
@@ -839,7 +863,8 @@
             ing_rrs_dlv_cw <= TKN_CW_W'(cw);
             if (item.sense == TKN_SENSE_HARD) begin
               souts.push_back('{job: item.job, cw: cw, tag: head.tag, code: item.code,
-                                out: item.out[cw], is_soft: 1'b0, wait_cycles: pick(0, 4 * s_gap)});
+                                out: item.out[cw], is_soft: 1'b0,
+                                wait_cycles: pick(0, 4 * s_gap) + item.out_wait});
             end
             head.next_cw = cw + 1;
             marked = 1'b1;
@@ -1886,6 +1911,58 @@
                     TKN_CODE_NONE, '0);
     end
     script_finish(CASE_CYCLES);
+    script_end();
+  endtask
+
+  // RR_SPLIT written around the response that ends a step, while the outcomes of that
+  // read are held back, so that the next step starts long after the write. A write
+  // that lands in the cycle after the response is accepted is not seen by the next
+  // step, one in the cycle of the response is. Job 27 changes STEP after its retry
+  // read (probes stay at 4), job 28 makes the same write one cycle earlier (probes
+  // at 8), job 29 raises RETRY_MAX after its first read (the walk stays at one entry).
+  task automatic case_ladder_split_latch();
+    int index;
+    int job;
+    int step;
+    int write_delay;
+    logic [TKN_OFFSETS_W-1:0] base;
+    logic [TKN_OFFSETS_W-1:0] valley;
+    script_begin("ladder_split_latch", 39);
+    for (int variant = 0; variant < 3; variant++) begin
+      job = 27 + variant;
+      step = (variant == 1) ? 8 : 4;
+      write_delay = (variant == 1) ? 0 : 1;
+      reg_rr_split = 32'h00040201;
+      add_job(job, 4, 3, 8'h01, TKN_POL_AUTO, 0);
+      index = hard_read(job, 8'h01, '0, TKN_CODE_DEFAULT);
+      set_out(index, 0, dec_fail(400, 9000));
+      if (variant == 2) begin
+        steps[index].split_delay = write_delay;
+        steps[index].split_value = 32'h00040203;
+        steps[index].out_wait = 100;
+      end
+      index = hard_read(job, 8'h01, retry_set(0, 3), 8'd0);
+      set_out(index, 0, dec_fail(350, 9050));
+      if (variant != 2) begin
+        steps[index].split_delay = write_delay;
+        steps[index].split_value = 32'h00080201;
+        steps[index].out_wait = 100;
+      end
+
+      // Base retry entry 0 (ones 9050): 9060 below, 9000 above, so the valley is the lower interval
+      base = retry_set(0, 3);
+      index = hard_read(job, 8'h01, with_level(base, 4, -2 - step), TKN_CODE_LEARNED);
+      set_out(index, 0, dec_fail(360, 9060));
+      index = hard_read(job, 8'h01, with_level(base, 4, -2 + step), TKN_CODE_LEARNED);
+      set_out(index, 0, dec_fail(360, 9000));
+      valley = with_level(base, 4, -2 - step + step / 2);
+      index = hard_read(job, 8'h01, valley, TKN_CODE_LEARNED);
+      set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 3, 7, 120, 9020));
+      expect_record(job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 7, 3, 5, TKN_CODE_LEARNED, valley);
+      expect_update(job, 16);
+      script_finish(CASE_CYCLES);
+      if (split_armed) fail_check($sformatf("job %0d: RR_SPLIT write never made", job));
+    end
     script_end();
   endtask
 
