@@ -63,7 +63,8 @@ TB_TESTS_rlt0 += top_rlt0_apb_remote
 TB_RUN_FLAGS ?=
 
 # Seeds per test: three for the random tests, four for the commit offsets of
-# top_commit_scan, and two for the tables of top_commit_repeat, for each
+# top_commit_scan and for the mixed recovery with the completion ring
+# halted, and two for the tables of top_commit_repeat, for each
 # register and ring edge test, for each response port test and for the
 # commit storm, the pending shadow writes and the dropped tracking update
 TB_SEEDS_top_random := 11 12 13
@@ -79,7 +80,7 @@ TB_SEEDS_top_ring_min_size := 55 56
 TB_SEEDS_top_irq_rules := 57 58
 TB_SEEDS_top_clear_races := 59 60
 TB_SEEDS_top_recovery_mix_tables := 71 72
-TB_SEEDS_top_recovery_mix_ring := 81 82
+TB_SEEDS_top_recovery_mix_ring := 81 82 83 84
 TB_SEEDS_top_rsp_dropped_update := 51 52
 TB_SEEDS_top_rsp_hold_marks := 53 54 61 62
 TB_SEEDS_top_rsp_hold_bound := 55 56

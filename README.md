@@ -476,20 +476,6 @@ release is not 1.0: the layout line below says where the runs stand.
   `tkn_rrs`, +3.117 ns; hold -0.270 ns before repair, the worst of each
   group on an SRAM data or address pin). Inside each APP slice the read
   address passes one multiplexer after its flops before it reaches 4 macros.
-- `top_recovery_mix_ring` fails on seed 81 and is listed in `KNOWN_FAILING`
-  (seed 82 passes, and `top_recovery_mix_tables` passes on seeds 71 and 72
-  with eight pages in recovery at once). In the run of `.ci/run` on this
-  tree, job 8 (die 2, page type 2) sent a valley probe at -4 on one level in
-  cycle 124,061, 434 cycles after an `RR_SPLIT` write, where the recovery
-  model expected -3; job 15 shows the same in cycle 311,668, and the model
-  no longer predicts those pages after it, so their records and the soft
-  and bin counters differ at the end. The same seed passed on the tree
-  before the sequencer waited for ingest to end its soft reads, which moved
-  the timing of every later event. Whether the sequencer latched the probe
-  settings outside the window that the specification gives, or the model
-  judges that window wrongly, was not traced. No run exceeded a read cap,
-  published a record out of order or twice, wrote wrong data or hit a
-  watchdog.
 - `top_recovery_mix_tables` and `top_recovery_mix_ring` count an `auto` page
   as in recovery from its first failing codeword and a soft-policy page from
   the fetch of its descriptor. Neither test writes `PAGE_LEVELS` during
@@ -597,7 +583,9 @@ release is not 1.0: the layout line below says where the runs stand.
   two processes in `tkn_reg_tables`, and latches from a function called
   inside a decision in `tkn_rrs_table`), mutant row M33, whose line is gone
   (it leaves the table and the redraw of `tkn_rrs` adds M38, killed by
-  `test-unit_rrs`), `top_recovery_mix_ring` seed 81 (now known failing, above),
+  `test-unit_rrs`), `top_recovery_mix_ring` seed 81 (fixed since: the tracking, retry
+  and valley steps take `RR_SPLIT` and `PAGE_LEVELS` as they were at the
+  response to the page's latest read, and the test runs on seeds 81 to 84),
   the coverage report that waited on it, and mutant row M04, whose
   equivalence proof was undecided at its 900 s limit with 188 CPU seconds
   on the loaded machine. After the fixes, `make elab-default`,
