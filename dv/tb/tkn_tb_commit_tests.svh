@@ -831,13 +831,26 @@
     // Commit storm: the shadow table changed and committed every 32 to 64 cycles while eight
     // pages recover. A shadow write waits while a commit is pending, so the end of the first
     // write after a commit that is not polled bounds its take.
+    localparam int STORM_AIM = 20000;
     bit storm_run;
     bit storm_busy;
     int storm_table[16];
     int storm_commits;
     int storm_held;
     int storm_held_worst;
+    int storm_withheld;
     longint unsigned storm_cycles_all;
+
+    // Keep the first page's winning set out of the table until the storm has
+    // run STORM_AIM cycles with every page in recovery. Records publish in job
+    // order, so a first page that wins at its first retry read would end the
+    // count for all eight.
+    function int storm_draw(int pool[$]);
+      int value;
+      do value = pool[env.rng.below(pool.size())];
+      while (storm_cycles_all < longint'(STORM_AIM) && value == storm_withheld);
+      return value;
+    endfunction
 
     task storm_driver(int pool[$]);
       longint unsigned written = cycle;
@@ -853,7 +866,7 @@
           int value;
           bit [7:0] v;
           int waits;
-          do value = pool[env.rng.below(pool.size())]; while (value == storm_table[entry]);
+          do value = storm_draw(pool); while (value == storm_table[entry]);
           storm_table[entry] = value;
           v = 8'(value);
           waits = apb_wait_cycles;
@@ -909,7 +922,8 @@
       setup(5, 8);
       engine_defaults();
       set_split(rr_split(15, 2, 4, 0));
-      foreach (storm_table[e]) storm_table[e] = pool[env.rng.below(pool.size())];
+      storm_withheld = pool[env.rng.below(pool.size())];
+      foreach (storm_table[e]) storm_table[e] = storm_draw(pool);
       load_retry(storm_table);
       wait_cycles(tkn_rec_commit_bound() + 8);
 
@@ -917,7 +931,7 @@
       for (int d = 0; d < 8; d++) begin
         int ptype = env.rng.range(0, 2);
         int mask = env.rng.chance(400) ? 8'h03 : 8'h01;
-        int good = pool[env.rng.below(pool.size())];
+        int good = d == 0 ? storm_withheld : pool[env.rng.below(pool.size())];
         tb_job page = image_page(d, fresh_row(), ptype, mask, POL_AUTO, 1.4e-2);
         serve_at(page, 0, common_set(good, ptype), noisy_image(page, 0, 5e-4));
         tb_info($sformatf("job %0d: die %0d page type %0d mask 0x%02h, succeeds at common offset %0d", page.id, d,
@@ -980,7 +994,7 @@
         end
         if (!page_done(page)) tb_error($sformatf("job %0d did not complete", page.id));
       end
-      require(storm_cycles_all >= 20000, "at least 20,000 cycles of the storm with all eight pages in recovery");
+      require(storm_cycles_all >= longint'(STORM_AIM), "at least 20,000 cycles of the storm with all eight pages in recovery");
       require(polled_commits >= 20, "twenty commits polled to their take");
       require(polled_pending + storm_held > 0, "a commit seen pending");
       engine_defaults();
