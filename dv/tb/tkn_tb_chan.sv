@@ -41,6 +41,7 @@ module tkn_tb_chan (
   tb_xfer current;
   tb_rsp offered;
   longint unsigned offered_at;
+  bit offered_in_batch_state;
   longint unsigned rsp_last_at;
   int rsp_run;
   int rsp_last_die;
@@ -315,8 +316,11 @@ module tkn_tb_chan (
         rsp_last_die = rsp.die;
         rsp_last_fail = rsp.fail;
         env.rsp_taken++;
-        if (env.sb.open_reads.exists(rsp.tag))
+        if (env.sb.open_reads.exists(rsp.tag)) begin
           env.sb.open_reads[rsp.tag].job.rsp_waits.push_back(int'(cycle - offered_at));
+          env.sb.open_reads[rsp.tag].job.rsp_batch_state.push_back(offered_in_batch_state ||
+                                                                   env.sb.batch_wait_state());
+        end
         outstanding[rsp.tag] = 1'b0;
         if (rsp.fail) fail_responses++;
         env.sb.on_response(rsp.tag, rsp.fail);
@@ -484,6 +488,7 @@ module tkn_tb_chan (
           s_rsp_fail <= next.fail;
           offered = next;
           offered_at = cycle + 1;
+          offered_in_batch_state = env.sb.batch_wait_state();
         end else begin
           s_rsp_valid <= 1'b0;
         end

@@ -65,12 +65,19 @@
       if (env.rsp_held_tag == tag) waited = -1;
     endtask
 
-    // Responses of recovery reads of an auto page, each taken in the cycle it was offered
+    // Responses of recovery reads of an auto page, each taken in the cycle it was offered, or in
+    // the cycle after while the batch queue was full and a hard job's repeat waited for a codeword
     function void check_recovery_responses(tb_job job);
-      for (int i = 1; i < job.rsp_waits.size(); i++)
-        if (job.rsp_waits[i] != 0)
-          tb_error($sformatf("job %0d: response %0d of a page in recovery waited %0d cycles for s_rsp_ready",
-                             job.id, i, job.rsp_waits[i]));
+      for (int i = 1; i < job.rsp_waits.size(); i++) begin
+        bit batch_state = i < job.rsp_batch_state.size() && job.rsp_batch_state[i];
+        if (job.rsp_waits[i] == 1 && batch_state)
+          tb_info($sformatf("job %0d: response %0d of a page in recovery waited one cycle, offered with the batch queue full and a hard job's repeat waiting for a codeword",
+                            job.id, i));
+        else if (job.rsp_waits[i] != 0)
+          tb_error($sformatf("job %0d: response %0d of a page in recovery waited %0d cycles for s_rsp_ready%s", job.id,
+                             i, job.rsp_waits[i], batch_state ? ", more than the one cycle of the batch queue state" :
+                             ""));
+      end
     endfunction
 
     // The held response, and the masks of the hard jobs whose second response was taken before it
@@ -129,7 +136,8 @@
     //   read-failure flag and READS 2, and one whose repeat delivered it decodes as a first read;
     // - every request gets exactly one response, taken once, and no tag is reused while open;
     // - a response to a read of a page in recovery is taken in the cycle it is offered unless a
-    //   response of a hard job is held ahead of it.
+    //   response of a hard job is held ahead of it, or in the cycle after while the batch queue
+    //   is full and a repeat of a hard job's first read still waits for a codeword.
     // It bounds neither how long a response of a hard job may be held nor how fast held
     // completions drain. A user expects the hold to end once records are written again, so the
     // held response of each hold must be taken within 1,000 cycles of the release, and the

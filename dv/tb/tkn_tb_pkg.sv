@@ -482,8 +482,10 @@ package tkn_tb_pkg;
     int req_sense[$];
     int req_mask[$];
     bit [55:0] req_offsets[$];
-    // Cycles each response of the job waited for s_rsp_ready, in the order taken
+    // Cycles each response of the job waited for s_rsp_ready, in the order taken, and whether
+    // the batch queue state that allows a wait of one cycle held when it was offered or taken
     int rsp_waits[$];
+    bit rsp_batch_state[$];
   endclass
 
   class tb_read;
@@ -648,6 +650,26 @@ package tkn_tb_pkg;
 
     function int outstanding();
       return records_expected - records_done;
+    endfunction
+
+    // Batch queue full while a repeat of a hard job's first read still waits for a codeword, the
+    // state in which every response waits one cycle. A given-up record counts as waiting until
+    // it is published, so the count of given-up responses is an upper bound.
+    function bit batch_wait_state();
+      bit repeat_open = 0;
+      bit given_up[int];
+      foreach (open_reads[t]) begin
+        tb_read read = open_reads[t];
+        if (!read.is_program && read.job.policy == POL_HARD && read.job.req_cycle.size() >= 2 &&
+            (read.mask & ~read.delivered) != 0)
+          repeat_open = 1;
+      end
+      if (!repeat_open) return 0;
+      foreach (expect_q[i]) begin
+        tb_job job = expect_q[i].job;
+        if ((job.policy == POL_HARD && expect_q[i].step_failed) || job.unsupported) given_up[job.id] = 1;
+      end
+      return given_up.size() >= 8;
     endfunction
 
     function bit in_jq(bit [63:0] addr);
