@@ -1011,8 +1011,9 @@ Layout
 ``make pnr`` lays the design out block by block with the stock OpenROAD
 flow, from ``syn/config.mk`` and ``syn/tkn_top.sdc``. Every block is a whole
 unit at full size, except ``tkn_cnu``, which is split into groups of check
-lanes. None is reduced yet, and Block size below gives the sizes at which
-``tkn_reg`` and ``tkn_rrs`` are to be laid out.
+lanes, and ``tkn_reg``, which is laid out with 4 jobs in flight instead of
+32. Block size below gives the reasons and the size at which ``tkn_rrs`` is
+to be laid out.
 
 .. list-table::
    :header-rows: 1
@@ -1024,9 +1025,12 @@ lanes. None is reduced yet, and Block size below gives the sizes at which
      - ``tkn_ing`` and ``tkn_bfd``
      - Whole, one block, so that the 1,920-bit syndrome stays inside
    * - ``tkn_cbm``, ``tkn_out``, ``tkn_enc``, ``tkn_sfb``, ``tkn_rrs``,
-       ``tkn_rlt``, ``tkn_reg``
+       ``tkn_rlt``
      - The unit of the same name
      - Whole
+   * - ``tkn_reg``
+     - The unit of the same name
+     - Reduced to 4 jobs in flight
    * - ``tkn_cnu_lanes``
      - One group of 16 check lanes
      - Laid out first, once, and placed 8 times in ``tkn_cnu`` as an
@@ -1079,7 +1083,7 @@ layout flow's synthesis of each block alone.
    * - ``tkn_reg``
      - 56,766
      - 4 jobs in flight instead of 32
-     - 29,471
+     - 29,326
    * - ``tkn_rrs``
      - 65,271
      - 2 recovery contexts instead of 8, 8 jobs and 8 tags instead of 32
@@ -1099,27 +1103,37 @@ depend on the jobs in flight, so fewer than 4 jobs gain little. In
 retry-table unit and the ladder rules stay near 11,000 cells at any count,
 so 4 jobs and 4 tags instead of 8 would save only 1,400 cells more.
 
-These counts are local constants of ``rtl/include/tkn_defs.vh`` and
+The counts are local constants of ``rtl/include/tkn_defs.vh`` and
 ``rtl/include/tkn_rrs_ctx.vh``, which every unit includes, so
 ``syn/config.mk`` cannot set them for one block. A reduced layout needs
-them as parameters of the block's top module, passed to every module that
-uses them:
+them as parameters of the block's top module, passed by name to every
+module that uses them.
 
-- ``tkn_reg``: ``TKN_JOBS`` and ``TKN_JOB_W``, used by ``tkn_reg``,
-  ``tkn_reg_jt``, ``tkn_reg_cq``, ``tkn_reg_jq`` and ``tkn_reg_apb``.
-  ``tkn_reg_apb`` packs the job count into ``STATUS`` by position, so that
-  field must keep its 6 bits at any count.
-- ``tkn_rrs``: ``TKN_RCTX`` and ``RRS_CTX_W``, used by ``tkn_rrs``,
-  ``tkn_rrs_lad``, ``tkn_rrs_ctx``, ``tkn_rrs_eng``, ``tkn_rrs_track``,
-  ``tkn_rrs_softq``, ``tkn_rrs_reqq`` and ``tkn_rrs_table``. ``TKN_TAGS``
-  and ``TKN_TAG_W``, used by ``tkn_rrs``, ``tkn_rrs_req``, ``tkn_rrs_hard``
-  and ``tkn_rrs_wr``. ``TKN_JOBS`` and ``TKN_JOB_W``, used by ``tkn_rrs``
-  and ten of its modules. ``tkn_rrs_req`` declares its own context width of
-  3, and the data fields of a context (``RD_DIE`` and those after it) are
-  placed for a 5-bit job id, so both must follow the parameters.
+``tkn_reg`` has the parameter ``JOBS``, the jobs in flight, which defaults
+to ``TKN_JOBS`` (32) and must be a power of two from 2 to 32. ``tkn_reg``
+passes it to ``tkn_reg_jt``, ``tkn_reg_cq``, ``tkn_reg_jq`` and
+``tkn_reg_apb``, and each module derives the width of a job id from it. The
+ports keep the 5-bit job ids of ``TKN_JOB_W``, so the reduced block has the
+same pins as the full one. An outgoing id is zero-extended, and the upper
+bits of an incoming id are not used. Every register keeps its layout, and
+the job count in ``STATUS`` keeps its 6 bits. In the reduced block the job
+count of ``BUILD`` reads 4. ``syn/config.mk`` passes ``JOBS`` 4 to the
+``tkn_reg`` block while ``TKN_PNR_REDUCED`` is 1, which is the default, so
+``make pnr`` lays ``tkn_reg`` out at 4 jobs. Set ``TKN_PNR_REDUCED=0`` to
+lay it out at full size. ``make synth`` synthesizes ``tkn_top``, which
+leaves ``JOBS`` at its default, so it still synthesizes and times the full
+size.
 
-Until the RTL has these parameters, both blocks are laid out whole, and
-neither is expected to finish.
+``tkn_rrs`` needs ``TKN_RCTX`` and ``RRS_CTX_W``, used by ``tkn_rrs``,
+``tkn_rrs_lad``, ``tkn_rrs_ctx``, ``tkn_rrs_eng``, ``tkn_rrs_track``,
+``tkn_rrs_softq``, ``tkn_rrs_reqq`` and ``tkn_rrs_table``. It also needs
+``TKN_TAGS`` and ``TKN_TAG_W``, used by ``tkn_rrs``, ``tkn_rrs_req``,
+``tkn_rrs_hard`` and ``tkn_rrs_wr``, and ``TKN_JOBS`` and ``TKN_JOB_W``,
+used by ``tkn_rrs`` and ten of its modules. ``tkn_rrs_req`` declares its
+own context width of 3, and the data fields of a context (``RD_DIE`` and
+those after it) are placed for a 5-bit job id, so both must follow the
+parameters. Until its RTL has these parameters, ``tkn_rrs`` is laid out
+whole and is not expected to finish.
 
 ``tkn_hdp`` and ``tkn_lsd`` have no count to reduce, because their lanes
 are the 128 bits of the code's circulant. Passing the syndrome 128 bits a
@@ -1291,11 +1305,11 @@ perimeter that result.
      - Die edge (um)
      - Pins per um
    * - ``tkn_hdp``
-     - 1,021
+     - 919
      - 0.844
      -
      - 1,712 (30%)
-     - 0.15
+     - 0.13
    * - ``tkn_cbm``
      - 1,020
      - 0.099
@@ -1321,11 +1335,11 @@ perimeter that result.
      - 1,008 (40%), set to 1,280
      - 0.58, then 0.45
    * - ``tkn_rrs``
-     - 2,955
+     - 817
      - 1.068
      -
      - 1,669 (40%)
-     - 0.44
+     - 0.12
    * - ``tkn_rlt``
      - 122
      - 0.017
@@ -1334,10 +1348,10 @@ perimeter that result.
      - 0.04
    * - ``tkn_reg``
      - 1,583
-     - 0.883
+     - 0.883, and 0.566 at 4 jobs
      -
-     - 1,521 (40%), set to 2,040
-     - 0.26, then 0.19
+     - 1,521 (40%), and 1,225 (40%) at 4 jobs
+     - 0.26, and 0.32 at 4 jobs
    * - ``tkn_cnu_lanes``
      - 781
      - 0.131
@@ -1357,10 +1371,13 @@ perimeter that result.
      - 4,985 (55%, with the ``tkn_cnu`` abstract)
      - 0.10
 
-The die of ``tkn_sfb`` and of ``tkn_reg`` is sized from the pin count at
-2 um a pin instead. The 16 slot macros of ``tkn_cbm`` are placed by hand in
-four rows, and its pins can only sit on the left and right edges beside the
-two channels between the rows, so they take Metal5 as well as Metal3 there.
+The die of ``tkn_sfb`` is sized from the pin count at 2 um a pin instead.
+``tkn_reg`` is laid out at 4 jobs on the default 40% core, whose edge holds
+its pins at 3 tracks apart, and its cell area at that size is that of the
+layout flow's synthesis of the block. The 16 slot macros of ``tkn_cbm``
+are placed by hand in four rows, and its pins can only sit on the left and
+right edges beside the two channels between the rows, so they take Metal5
+as well as Metal3 there.
 The corridor between the two middle rows is 60 um wide, because wires cross
 it on Metal5 from one channel to the other, and at 20 um it overflowed the
 global router by one track.

@@ -126,16 +126,24 @@ export CORE_UTILIZATION ?= 25
 export PLACE_DENSITY ?= 0.40
 endif
 
-# The soft builder (2,545 pin bits) and the register block (4,045, most of
-# them the shadowed tables) have more pins than the edge of a 40% core
-# holds at 2 um a pin, so their die is sized from the pin count instead.
+# The soft builder (2,545 pin bits) has more pins than the edge of a 40%
+# core holds at 2 um a pin, so its die is sized from the pin count instead.
 ifeq ($(TKN_BLOCK),tkn_sfb)
 export DIE_AREA = 0 0 1280 1280
 export CORE_AREA = 20 20 1260 1260
 endif
+
+# The register block is laid out with 4 jobs in flight instead of 32, because
+# at full size (56,766 cells) one layout run would not end in four hours.
+# TKN_PNR_REDUCED=0 lays it out at full size. Its narrow table ports leave
+# 1,583 pin bits, which take about 2,140 um at 3 tracks apart, against a
+# perimeter of about 4,900 um on the default 40% core of the 4-job block, so
+# the die is no longer sized from the pins.
+TKN_PNR_REDUCED ?= 1
 ifeq ($(TKN_BLOCK),tkn_reg)
-export DIE_AREA = 0 0 2040 2040
-export CORE_AREA = 20 20 2020 2020
+ifneq ($(TKN_PNR_REDUCED),0)
+export VERILOG_TOP_PARAMS += JOBS 4
+endif
 endif
 
 # The check-node unit is split for layout. One group of 16 check lanes

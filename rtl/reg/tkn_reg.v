@@ -171,13 +171,19 @@ module tkn_reg (
 
   `include "tkn_defs.vh"
 
+  // Jobs in flight, a power of two from 2 to TKN_JOBS. A smaller count is
+  // used for layout only. Ports and register fields keep the widths of
+  // TKN_JOBS, and a job id is zero-extended to them.
+  parameter integer JOBS = TKN_JOBS;
+
+  localparam integer JOB_W = $clog2(JOBS);
   localparam integer AW = TKN_ADDR_W;
   localparam integer DW = TKN_AXI_DATA_W;
   localparam integer IDX_W = TKN_RING_IDX_W;
   localparam integer LENW = TKN_AXI_LEN_W;
-  localparam integer JOBS_W = TKN_JOB_W + 1;
+  localparam integer JOBS_W = JOB_W + 1;
   localparam integer RECORDS_W = 4;
-  localparam integer FIRST_W = TKN_JOB_W + TKN_CW_W;
+  localparam integer FIRST_W = JOB_W + TKN_CW_W;
   localparam integer CLIENTS = 3;
   localparam integer CLIENT_OWN = 0;
   localparam integer CLIENT_OUT = 1;
@@ -407,12 +413,12 @@ module tkn_reg (
   wire [TKN_POLICY_W-1:0] jt_admit_policy;
   wire [TKN_JOBTAG_W-1:0] jt_admit_tag;
   wire jt_release;
-  wire [TKN_JOB_W-1:0] jt_alloc_id;
-  wire [TKN_JOB_W-1:0] jt_head_id;
+  wire [JOB_W-1:0] jt_alloc_id;
+  wire [JOB_W-1:0] jt_head_id;
   wire [JOBS_W-1:0] jt_jobs;
   wire jt_full;
   wire [TKN_MASK_W-1:0] jt_head_mask;
-  wire [TKN_JOB_W-1:0] cq_jt_id;
+  wire [JOB_W-1:0] cq_jt_id;
   wire [FIRST_W-1:0] jt_cq_first;
   wire [TKN_MASK_W-1:0] jt_cq_mask;
   wire [TKN_JOBTAG_W-1:0] jt_cq_tag;
@@ -420,7 +426,7 @@ module tkn_reg (
   // Invalid-descriptor records
   wire reg_inv_valid;
   wire reg_inv_ready;
-  wire [TKN_JOB_W-1:0] reg_inv_job;
+  wire [JOB_W-1:0] reg_inv_job;
   wire [TKN_CW_W-1:0] reg_inv_cw;
 
   // Completion ring
@@ -469,7 +475,8 @@ module tkn_reg (
   tkn_reg_apb #(
       .TKN_SOFT  (TKN_SOFT),
       .TKN_RLT   (TKN_RLT),
-      .TKN_ADDR_W(TKN_ADDR_W)
+      .TKN_ADDR_W(TKN_ADDR_W),
+      .JOBS      (JOBS)
   ) u_apb (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -569,7 +576,8 @@ module tkn_reg (
 
   // Descriptor fetch and admission
   tkn_reg_jq #(
-      .TKN_ADDR_W(TKN_ADDR_W)
+      .TKN_ADDR_W(TKN_ADDR_W),
+      .JOBS      (JOBS)
   ) u_jq (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -616,7 +624,33 @@ module tkn_reg (
       .reg_inv_cw       (reg_inv_cw)
   );
 
-  assign reg_rrs_job_id = jt_alloc_id;
+  // Narrow the job ids of the other units to the table
+  wire [JOB_W-1:0] reg_rrs_jt_id;
+  wire [JOB_W-1:0] reg_ing_jt_id;
+  wire [JOB_W-1:0] reg_out_jt_id;
+  wire [JOB_W-1:0] reg_cpl_job;
+
+  assign reg_rrs_jt_id = rrs_jt_id[JOB_W-1:0];
+  assign reg_ing_jt_id = ing_jt_id[JOB_W-1:0];
+  assign reg_out_jt_id = out_jt_id[JOB_W-1:0];
+  assign reg_cpl_job   = rrs_reg_cpl_job[JOB_W-1:0];
+
+  generate
+    if (JOB_W < TKN_JOB_W) begin : g_job_narrow
+      wire job_high_unused;
+
+      assign reg_rrs_job_id = {{(TKN_JOB_W - JOB_W) {1'b0}}, jt_alloc_id};
+      assign job_high_unused = ^{
+        rrs_jt_id[TKN_JOB_W-1:JOB_W],
+        ing_jt_id[TKN_JOB_W-1:JOB_W],
+        out_jt_id[TKN_JOB_W-1:JOB_W],
+        rrs_reg_cpl_job[TKN_JOB_W-1:JOB_W]
+      };
+    end else begin : g_job_full
+      assign reg_rrs_job_id = jt_alloc_id;
+    end
+  endgenerate
+
   assign reg_rrs_job_die = jt_admit_die;
   assign reg_rrs_job_row = jt_admit_row;
   assign reg_rrs_job_ptype = jt_admit_ptype;
@@ -625,7 +659,8 @@ module tkn_reg (
 
   // Job table
   tkn_reg_jt #(
-      .TKN_ADDR_W(TKN_ADDR_W)
+      .TKN_ADDR_W(TKN_ADDR_W),
+      .JOBS      (JOBS)
   ) u_jt (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -643,15 +678,15 @@ module tkn_reg (
       .jt_jobs         (jt_jobs),
       .jt_full         (jt_full),
       .jt_head_mask    (jt_head_mask),
-      .rrs_jt_id       (rrs_jt_id),
+      .rrs_jt_id       (reg_rrs_jt_id),
       .jt_rrs_die      (jt_rrs_die),
       .jt_rrs_row      (jt_rrs_row),
       .jt_rrs_ptype    (jt_rrs_ptype),
       .jt_rrs_mask     (jt_rrs_mask),
       .jt_rrs_policy   (jt_rrs_policy),
-      .ing_jt_id       (ing_jt_id),
+      .ing_jt_id       (reg_ing_jt_id),
       .jt_ing_row      (jt_ing_row),
-      .out_jt_id       (out_jt_id),
+      .out_jt_id       (reg_out_jt_id),
       .jt_out_desc_addr(jt_out_desc_addr),
       .cq_jt_id        (cq_jt_id),
       .jt_cq_first     (jt_cq_first),
@@ -664,7 +699,8 @@ module tkn_reg (
 
   // Completion records
   tkn_reg_cq #(
-      .TKN_ADDR_W(TKN_ADDR_W)
+      .TKN_ADDR_W(TKN_ADDR_W),
+      .JOBS      (JOBS)
   ) u_cq (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -691,7 +727,7 @@ module tkn_reg (
       .jt_cq_tag          (jt_cq_tag),
       .rrs_reg_cpl_valid  (rrs_reg_cpl_valid),
       .reg_rrs_cpl_ready  (reg_rrs_cpl_ready),
-      .rrs_reg_cpl_job    (rrs_reg_cpl_job),
+      .rrs_reg_cpl_job    (reg_cpl_job),
       .rrs_reg_cpl_cw     (rrs_reg_cpl_cw),
       .rrs_reg_cpl_status (rrs_reg_cpl_status),
       .rrs_reg_cpl_flags  (rrs_reg_cpl_flags),

@@ -77,9 +77,13 @@ module tkn_reg_apb (
 
   `include "tkn_defs.vh"
 
+  parameter integer JOBS = TKN_JOBS;
+
+  localparam integer JOB_W = $clog2(JOBS);
   localparam integer AW = TKN_ADDR_W;
   localparam integer IDX_W = TKN_RING_IDX_W;
-  localparam integer JOBS_W = TKN_JOB_W + 1;
+  localparam integer JOBS_W = JOB_W + 1;
+  localparam integer JOBS_FIELD_W = TKN_JOB_W + 1;
   localparam integer SIZE_W = 4;
   localparam [SIZE_W-1:0] SIZE_MAX = 4'd12;
   localparam integer JQ_BASE_LSB = 5;
@@ -125,7 +129,7 @@ module tkn_reg_apb (
 
   // Build description
   localparam [5:0] BUILD_TAGS = TKN_TAGS[5:0];
-  localparam [5:0] BUILD_JOBS = TKN_JOBS[5:0];
+  localparam [5:0] BUILD_JOBS = JOBS[5:0];
   localparam [3:0] BUILD_DIES = TKN_DIES[3:0];
   localparam [0:0] BUILD_SOFT = (TKN_SOFT != 0);
   localparam [0:0] BUILD_RLT = (TKN_RLT != 0);
@@ -294,6 +298,7 @@ module tkn_reg_apb (
   wire [31:0] reg_page_levels_value;
   wire [31:0] reg_split_value;
   wire [31:0] reg_status_value;
+  wire [JOBS_FIELD_W-1:0] reg_jobs_field;
   wire reg_idle_now;
   wire reg_drain_idle;
   wire reg_drained_event;
@@ -421,8 +426,17 @@ module tkn_reg_apb (
     7'd0, reg_split_track_q, reg_split_step_q, 5'd0, reg_split_probes_q, 4'd0, reg_split_retry_q
   };
   assign reg_status_value = {
-    12'd0, rrs_reg_rctx_busy, 2'd0, jt_jobs, 5'd0, cq_halted, jq_halted, reg_idle_q
+    12'd0, rrs_reg_rctx_busy, 2'd0, reg_jobs_field, 5'd0, cq_halted, jq_halted, reg_idle_q
   };
+
+  // Widen the job count to its STATUS field
+  generate
+    if (JOBS_W < JOBS_FIELD_W) begin : g_jobs_narrow
+      assign reg_jobs_field = {{(JOBS_FIELD_W - JOBS_W) {1'b0}}, jt_jobs};
+    end else begin : g_jobs_full
+      assign reg_jobs_field = jt_jobs;
+    end
+  endgenerate
 
   // Show a sweep as busy from the cycle after the write that asks for it. A
   // retry commit asks for one from the write of TABLE_COMMIT on.

@@ -60,6 +60,9 @@ module tkn_reg_cq (
 
   `include "tkn_defs.vh"
 
+  parameter integer JOBS = TKN_JOBS;
+
+  localparam integer JOB_W = $clog2(JOBS);
   localparam integer AW = TKN_ADDR_W;
   localparam integer DW = TKN_AXI_DATA_W;
   localparam integer IDX_W = TKN_RING_IDX_W;
@@ -67,7 +70,7 @@ module tkn_reg_cq (
   localparam integer RECORDS_W = 4;
   localparam integer RANK_W = TKN_CW_W;
   localparam integer RECORD_SHIFT = 4;
-  localparam integer FIRST_W = TKN_JOB_W + TKN_CW_W;
+  localparam integer FIRST_W = JOB_W + TKN_CW_W;
   localparam [LENW-1:0] RECORD_LEN = 4'd1;
 
   // Record slots between acceptance and the write response
@@ -81,8 +84,8 @@ module tkn_reg_cq (
   localparam [SLOT_STATE_W-1:0] SLOT_FAILED = 2'd3;
 
   // Done bits, one per record of every job-table entry
-  localparam integer DONE_BITS = TKN_JOBS * TKN_CWS;
-  localparam integer DONE_W = TKN_JOB_W + RANK_W;
+  localparam integer DONE_BITS = JOBS * TKN_CWS;
+  localparam integer DONE_W = JOB_W + RANK_W;
 
   // Statistics of a reserved record: a successful decode keeps its
   // corrected-bit count, which never exceeds the 18,560 bits of a codeword,
@@ -112,17 +115,17 @@ module tkn_reg_cq (
 
   input wire jt_admit;
   input wire [RECORDS_W-1:0] jt_admit_records;
-  input wire [TKN_JOB_W-1:0] jt_head_id;
+  input wire [JOB_W-1:0] jt_head_id;
   input wire [TKN_MASK_W-1:0] jt_head_mask;
   output wire jt_release;
-  output wire [TKN_JOB_W-1:0] cq_jt_id;
+  output wire [JOB_W-1:0] cq_jt_id;
   input wire [FIRST_W-1:0] jt_cq_first;
   input wire [TKN_MASK_W-1:0] jt_cq_mask;
   input wire [TKN_JOBTAG_W-1:0] jt_cq_tag;
 
   input wire rrs_reg_cpl_valid;
   output wire reg_rrs_cpl_ready;
-  input wire [TKN_JOB_W-1:0] rrs_reg_cpl_job;
+  input wire [JOB_W-1:0] rrs_reg_cpl_job;
   input wire [TKN_CW_W-1:0] rrs_reg_cpl_cw;
   input wire [3:0] rrs_reg_cpl_status;
   input wire [TKN_FL_W-1:0] rrs_reg_cpl_flags;
@@ -135,7 +138,7 @@ module tkn_reg_cq (
 
   input wire reg_inv_valid;
   output wire reg_inv_ready;
-  input wire [TKN_JOB_W-1:0] reg_inv_job;
+  input wire [JOB_W-1:0] reg_inv_job;
   input wire [TKN_CW_W-1:0] reg_inv_cw;
 
   output wire cq_aw_valid;
@@ -235,7 +238,7 @@ module tkn_reg_cq (
   endfunction
 
   reg [SLOTS*SLOT_STATE_W-1:0] reg_slot_state;
-  reg [SLOTS*TKN_JOB_W-1:0] reg_slot_job;
+  reg [SLOTS*JOB_W-1:0] reg_slot_job;
   reg [SLOTS*RANK_W-1:0] reg_slot_rank;
   reg [SLOTS*IDX_W-1:0] reg_slot_entry;
   reg [SLOTS*DW-1:0] reg_slot_word0;
@@ -297,8 +300,9 @@ module tkn_reg_cq (
   assign reg_take_rank = rank_of(jt_cq_mask, reg_take_cw);
 
   // The job table keeps the low bits of the first entry. An unpublished
-  // record lies at most 255 entries past CQ_TAIL, so its distance from the
-  // tail is taken in those bits and added back to the tail.
+  // record lies less than 8 entries a job past CQ_TAIL (255 at 32 jobs), so
+  // its distance from the tail is taken in those bits and added back to the
+  // tail.
   assign reg_take_gap = jt_cq_first + {{(FIRST_W - RANK_W) {1'b0}}, reg_take_rank} -
       reg_tail_q[FIRST_W-1:0];
   assign reg_take_entry = (reg_tail_q + {{(IDX_W - FIRST_W) {1'b0}}, reg_take_gap}) & cq_mask;
@@ -424,14 +428,14 @@ module tkn_reg_cq (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           reg_slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] <= SLOT_FREE;
-          reg_slot_job[slot_index*TKN_JOB_W+:TKN_JOB_W] <= {TKN_JOB_W{1'b0}};
+          reg_slot_job[slot_index*JOB_W+:JOB_W] <= {JOB_W{1'b0}};
           reg_slot_rank[slot_index*RANK_W+:RANK_W] <= {RANK_W{1'b0}};
           reg_slot_entry[slot_index*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
           reg_slot_word0[slot_index*DW+:DW] <= {DW{1'b0}};
           reg_slot_word1[slot_index*DW+:DW] <= {DW{1'b0}};
         end else if (reg_take && (reg_free_slot == INDEX)) begin
           reg_slot_state[slot_index*SLOT_STATE_W+:SLOT_STATE_W] <= SLOT_PENDING;
-          reg_slot_job[slot_index*TKN_JOB_W+:TKN_JOB_W] <= cq_jt_id;
+          reg_slot_job[slot_index*JOB_W+:JOB_W] <= cq_jt_id;
           reg_slot_rank[slot_index*RANK_W+:RANK_W] <= reg_take_rank;
           reg_slot_entry[slot_index*IDX_W+:IDX_W] <= reg_take_entry;
           reg_slot_word0[slot_index*DW+:DW] <= reg_take_word0;
@@ -486,7 +490,7 @@ module tkn_reg_cq (
 
   assign reg_publish_index = {jt_head_id, reg_publish_rank_q};
   assign reg_resp_index = {
-    reg_slot_job[reg_resp_slot*TKN_JOB_W+:TKN_JOB_W], reg_slot_rank[reg_resp_slot*RANK_W+:RANK_W]
+    reg_slot_job[reg_resp_slot*JOB_W+:JOB_W], reg_slot_rank[reg_resp_slot*RANK_W+:RANK_W]
   };
   assign reg_head_records = (jt_head_mask == {TKN_MASK_W{1'b0}}) ?
       {{(RECORDS_W - 1) {1'b0}}, 1'b1} : count_ones(

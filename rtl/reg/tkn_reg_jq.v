@@ -50,6 +50,9 @@ module tkn_reg_jq (
 
   `include "tkn_defs.vh"
 
+  parameter integer JOBS = TKN_JOBS;
+
+  localparam integer JOB_W = $clog2(JOBS);
   localparam integer AW = TKN_ADDR_W;
   localparam integer DW = TKN_AXI_DATA_W;
   localparam integer IDX_W = TKN_RING_IDX_W;
@@ -93,7 +96,7 @@ module tkn_reg_jq (
   input wire jq_r_err;
   input wire jq_r_last;
 
-  input wire [TKN_JOB_W-1:0] jt_alloc_id;
+  input wire [JOB_W-1:0] jt_alloc_id;
   input wire jt_full;
   input wire jt_release;
   input wire [IDX_W-1:0] cq_free;
@@ -113,7 +116,7 @@ module tkn_reg_jq (
 
   output wire reg_inv_valid;
   input wire reg_inv_ready;
-  output wire [TKN_JOB_W-1:0] reg_inv_job;
+  output wire [JOB_W-1:0] reg_inv_job;
   output wire [TKN_CW_W-1:0] reg_inv_cw;
 
   // A buffer address is bad when misaligned or wider than the address bus
@@ -174,7 +177,7 @@ module tkn_reg_jq (
   // Invalid-descriptor record generator
   reg reg_gen_busy_q;
   reg [TKN_MASK_W-1:0] reg_gen_left_q;
-  reg [TKN_JOB_W-1:0] reg_gen_job_q;
+  reg [JOB_W-1:0] reg_gen_job_q;
 
   wire reg_ring_ok;
   wire reg_fetch_wanted;
@@ -344,7 +347,7 @@ module tkn_reg_jq (
     if (!rst_n) begin
       reg_gen_busy_q <= 1'b0;
       reg_gen_left_q <= {TKN_MASK_W{1'b0}};
-      reg_gen_job_q  <= {TKN_JOB_W{1'b0}};
+      reg_gen_job_q  <= {JOB_W{1'b0}};
     end else if (reg_admit_invalid) begin
       reg_gen_busy_q <= 1'b1;
       reg_gen_left_q <= (reg_desc_mask_q == {TKN_MASK_W{1'b0}}) ?

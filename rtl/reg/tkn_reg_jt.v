@@ -40,16 +40,20 @@ module tkn_reg_jt (
 
   `include "tkn_defs.vh"
 
+  parameter integer JOBS = TKN_JOBS;
+
+  localparam integer JOB_W = $clog2(JOBS);
   localparam integer AW = TKN_ADDR_W;
   localparam integer IDX_W = TKN_RING_IDX_W;
-  localparam integer JOBS_W = TKN_JOB_W + 1;
+  localparam integer JOBS_W = JOB_W + 1;
 
-  // The reserved records of the jobs in flight span at most 256 ring entries,
-  // so the low bits of an entry index place it against CQ_TAIL
-  localparam integer FIRST_W = TKN_JOB_W + TKN_CW_W;
+  // The reserved records of the jobs in flight span at most 8 ring entries a
+  // job (256 at 32 jobs), so the low bits of an entry index place it against
+  // CQ_TAIL
+  localparam integer FIRST_W = JOB_W + TKN_CW_W;
   localparam integer DESC_SHIFT = 5;
   localparam [DESC_SHIFT-1:0] DESC_WORD2 = 5'd16;
-  localparam [JOBS_W-1:0] JOBS_MAX = TKN_JOBS[JOBS_W-1:0];
+  localparam [JOBS_W-1:0] JOBS_MAX = JOBS[JOBS_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -63,23 +67,23 @@ module tkn_reg_jt (
   input wire [TKN_JOBTAG_W-1:0] jt_admit_tag;
   input wire [FIRST_W-1:0] jt_admit_first;
   input wire jt_release;
-  output wire [TKN_JOB_W-1:0] jt_alloc_id;
-  output wire [TKN_JOB_W-1:0] jt_head_id;
+  output wire [JOB_W-1:0] jt_alloc_id;
+  output wire [JOB_W-1:0] jt_head_id;
   output wire [JOBS_W-1:0] jt_jobs;
   output wire jt_full;
   output wire [TKN_MASK_W-1:0] jt_head_mask;
 
-  input wire [TKN_JOB_W-1:0] rrs_jt_id;
+  input wire [JOB_W-1:0] rrs_jt_id;
   output reg [TKN_DIE_W-1:0] jt_rrs_die;
   output reg [TKN_ROW_W-1:0] jt_rrs_row;
   output reg [TKN_PTYPE_W-1:0] jt_rrs_ptype;
   output reg [TKN_MASK_W-1:0] jt_rrs_mask;
   output reg [TKN_POLICY_W-1:0] jt_rrs_policy;
-  input wire [TKN_JOB_W-1:0] ing_jt_id;
+  input wire [JOB_W-1:0] ing_jt_id;
   output reg [TKN_ROW_W-1:0] jt_ing_row;
-  input wire [TKN_JOB_W-1:0] out_jt_id;
+  input wire [JOB_W-1:0] out_jt_id;
   output reg [AW-1:0] jt_out_desc_addr;
-  input wire [TKN_JOB_W-1:0] cq_jt_id;
+  input wire [JOB_W-1:0] cq_jt_id;
   output wire [FIRST_W-1:0] jt_cq_first;
   output wire [TKN_MASK_W-1:0] jt_cq_mask;
   output wire [TKN_JOBTAG_W-1:0] jt_cq_tag;
@@ -89,23 +93,23 @@ module tkn_reg_jt (
   input wire [IDX_W-1:0] jq_head;
 
   // Entries, one field per packed vector
-  reg [TKN_JOBS*TKN_DIE_W-1:0] reg_entry_die;
-  reg [TKN_JOBS*TKN_ROW_W-1:0] reg_entry_row;
-  reg [TKN_JOBS*TKN_PTYPE_W-1:0] reg_entry_ptype;
-  reg [TKN_JOBS*TKN_MASK_W-1:0] reg_entry_mask;
-  reg [TKN_JOBS*TKN_POLICY_W-1:0] reg_entry_policy;
-  reg [TKN_JOBS*TKN_JOBTAG_W-1:0] reg_entry_tag;
-  reg [TKN_JOBS*FIRST_W-1:0] reg_entry_first;
+  reg [JOBS*TKN_DIE_W-1:0] reg_entry_die;
+  reg [JOBS*TKN_ROW_W-1:0] reg_entry_row;
+  reg [JOBS*TKN_PTYPE_W-1:0] reg_entry_ptype;
+  reg [JOBS*TKN_MASK_W-1:0] reg_entry_mask;
+  reg [JOBS*TKN_POLICY_W-1:0] reg_entry_policy;
+  reg [JOBS*TKN_JOBTAG_W-1:0] reg_entry_tag;
+  reg [JOBS*FIRST_W-1:0] reg_entry_first;
 
   // Jobs enter and leave in ring order, so the table is a circular queue
-  reg [TKN_JOB_W-1:0] reg_alloc_id_q;
-  reg [TKN_JOB_W-1:0] reg_head_id_q;
+  reg [JOB_W-1:0] reg_alloc_id_q;
+  reg [JOB_W-1:0] reg_head_id_q;
   reg [JOBS_W-1:0] reg_jobs_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_alloc_id_q <= {TKN_JOB_W{1'b0}};
-      reg_head_id_q  <= {TKN_JOB_W{1'b0}};
+      reg_alloc_id_q <= {JOB_W{1'b0}};
+      reg_head_id_q  <= {JOB_W{1'b0}};
       reg_jobs_q     <= {JOBS_W{1'b0}};
     end else begin
       if (jt_admit) begin
@@ -130,13 +134,13 @@ module tkn_reg_jt (
   // Write the entry at admission
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_entry_die    <= {(TKN_JOBS * TKN_DIE_W) {1'b0}};
-      reg_entry_row    <= {(TKN_JOBS * TKN_ROW_W) {1'b0}};
-      reg_entry_ptype  <= {(TKN_JOBS * TKN_PTYPE_W) {1'b0}};
-      reg_entry_mask   <= {(TKN_JOBS * TKN_MASK_W) {1'b0}};
-      reg_entry_policy <= {(TKN_JOBS * TKN_POLICY_W) {1'b0}};
-      reg_entry_tag    <= {(TKN_JOBS * TKN_JOBTAG_W) {1'b0}};
-      reg_entry_first  <= {(TKN_JOBS * FIRST_W) {1'b0}};
+      reg_entry_die    <= {(JOBS * TKN_DIE_W) {1'b0}};
+      reg_entry_row    <= {(JOBS * TKN_ROW_W) {1'b0}};
+      reg_entry_ptype  <= {(JOBS * TKN_PTYPE_W) {1'b0}};
+      reg_entry_mask   <= {(JOBS * TKN_MASK_W) {1'b0}};
+      reg_entry_policy <= {(JOBS * TKN_POLICY_W) {1'b0}};
+      reg_entry_tag    <= {(JOBS * TKN_JOBTAG_W) {1'b0}};
+      reg_entry_first  <= {(JOBS * FIRST_W) {1'b0}};
     end else if (jt_admit) begin
       reg_entry_die[reg_alloc_id_q*TKN_DIE_W+:TKN_DIE_W]          <= jt_admit_die;
       reg_entry_row[reg_alloc_id_q*TKN_ROW_W+:TKN_ROW_W]          <= jt_admit_row;
@@ -163,22 +167,22 @@ module tkn_reg_jt (
     reg_ing_read  = {TKN_ROW_W{1'b0}};
     reg_cq_read   = {CQ_W{1'b0}};
     reg_head_read = {TKN_MASK_W{1'b0}};
-    for (job = 0; job < TKN_JOBS; job = job + 1) begin
-      reg_rrs_read = reg_rrs_read | ({RRS_W{rrs_jt_id == job[TKN_JOB_W-1:0]}} & {
+    for (job = 0; job < JOBS; job = job + 1) begin
+      reg_rrs_read = reg_rrs_read | ({RRS_W{rrs_jt_id == job[JOB_W-1:0]}} & {
           reg_entry_die[job*TKN_DIE_W+:TKN_DIE_W],
           reg_entry_row[job*TKN_ROW_W+:TKN_ROW_W],
           reg_entry_ptype[job*TKN_PTYPE_W+:TKN_PTYPE_W],
           reg_entry_mask[job*TKN_MASK_W+:TKN_MASK_W],
           reg_entry_policy[job*TKN_POLICY_W+:TKN_POLICY_W]
       });
-      reg_ing_read = reg_ing_read | ({TKN_ROW_W{ing_jt_id == job[TKN_JOB_W-1:0]}} &
+      reg_ing_read = reg_ing_read | ({TKN_ROW_W{ing_jt_id == job[JOB_W-1:0]}} &
           reg_entry_row[job*TKN_ROW_W+:TKN_ROW_W]);
-      reg_cq_read = reg_cq_read | ({CQ_W{cq_jt_id == job[TKN_JOB_W-1:0]}} & {
+      reg_cq_read = reg_cq_read | ({CQ_W{cq_jt_id == job[JOB_W-1:0]}} & {
           reg_entry_first[job*FIRST_W+:FIRST_W],
           reg_entry_mask[job*TKN_MASK_W+:TKN_MASK_W],
           reg_entry_tag[job*TKN_JOBTAG_W+:TKN_JOBTAG_W]
       });
-      reg_head_read = reg_head_read | ({TKN_MASK_W{reg_head_id_q == job[TKN_JOB_W-1:0]}} &
+      reg_head_read = reg_head_read | ({TKN_MASK_W{reg_head_id_q == job[JOB_W-1:0]}} &
           reg_entry_mask[job*TKN_MASK_W+:TKN_MASK_W]);
     end
   end
@@ -206,7 +210,7 @@ module tkn_reg_jt (
   localparam integer LOW_W = IDX_W + DESC_SHIFT;
   localparam integer HIGH_W = AW - LOW_W;
 
-  wire [TKN_JOB_W-1:0] reg_desc_age;
+  wire [JOB_W-1:0] reg_desc_age;
   wire [IDX_W-1:0] reg_desc_index;
   wire [IDX_W:0] reg_desc_low_sum;
   wire [HIGH_W-1:0] reg_base_high;
@@ -214,7 +218,7 @@ module tkn_reg_jt (
   wire [DESC_SHIFT-1:0] reg_base_low_unused;
 
   assign reg_desc_age = out_jt_id - reg_head_id_q;
-  assign reg_desc_index = (jq_head + {{(IDX_W - TKN_JOB_W) {1'b0}}, reg_desc_age}) & jq_mask;
+  assign reg_desc_index = (jq_head + {{(IDX_W - JOB_W) {1'b0}}, reg_desc_age}) & jq_mask;
 
   // Add the index to the base with a carry select on the upper bits to keep
   // the lookup short. The base is 32-byte aligned, so its low bits are zero.

@@ -353,8 +353,8 @@ block from an input to an output through logic, so only the ports between
 `tkn_cnu`, its lane groups and `tkn_lsd` have settle times of their own
 (`settle_budget` in the same file, `doc/architecture.rst`, Port timing).
 The constraints have no timing exception. Pins
-are spread along the die's edges at least 3 tracks apart, and the dies of
-`tkn_reg` and `tkn_sfb` are sized by their pin counts (`doc/architecture.rst`,
+are spread along the die's edges at least 3 tracks apart, and the die of
+`tkn_sfb` is sized by its pin count (`doc/architecture.rst`,
 Layout). The slot macros of `tkn_cbm` are placed by hand
 (`syn/cbm_macros.tcl`), the others by the macro placer. A block passes with
 every signal net routed, no violation left by the detailed router, no
@@ -365,7 +365,8 @@ minimum, mean and maximum at both corners. A block
 that was not run, or whose flow stopped, fails.
 
 Every block is laid out whole except `tkn_cnu`, which is split into 8
-placed abstracts of one lane group, and no block is reduced yet. A run
+placed abstracts of one lane group, and `tkn_reg`, which is reduced to 4
+jobs in flight. A run
 cannot be resumed, so it must end within four hours on 3 cores beside a
 second run. Blocks of 11,000 to 13,000 cells took 68 to 77 minutes and the
 denser lane group of 11,629 cells 122 minutes, while `tkn_cnu` laid out
@@ -375,16 +376,17 @@ laid out near 25,000 cells and at most about 32,000 (`doc/architecture.rst`,
 Block size). The table gives the four blocks past 40,000 cells in
 `make synth`, as the layout flow's own synthesis of each block alone counts
 them on this tree (the flow's `synth` step with `TKN_BLOCK` set, on one
-core, `tkn_lsd` with `tkn_cnu` as a black box). The smaller sizes were
-synthesized the same way from a copy of `rtl/include` with the constants
-changed, because the RTL has no parameter for them yet.
+core, `tkn_lsd` with `tkn_cnu` as a black box). The 4-job `tkn_reg` was
+synthesized the same way through its `JOBS` parameter. The other smaller
+sizes were synthesized from a copy of `rtl/include` with the constants
+changed, which also narrowed the job ids on the ports of `tkn_reg`.
 
 | Block | Size | Cells | Port bits | Use |
 |---|---|---|---|---|
-| `tkn_reg` | full, 32 jobs in flight | 56,766 (1.033 mm2) | 1,583 | `make synth`, and layout for now |
+| `tkn_reg` | full, 32 jobs in flight | 56,766 (1.033 mm2) | 1,583 | `make synth` |
 | `tkn_reg` | 16 jobs | 41,139 | 1,578 | |
 | `tkn_reg` | 8 jobs | 33,409 | 1,573 | |
-| `tkn_reg` | 4 jobs | 29,471 | 1,568 | layout, once the RTL has the parameter |
+| `tkn_reg` | 4 jobs, `JOBS` 4 | 29,326 | 1,583 | layout |
 | `tkn_rrs` | full, 8 recovery contexts, 32 jobs and 32 tags | 65,271 (1.467 mm2) | 817 | `make synth`, and layout for now |
 | `tkn_rrs` | 4 contexts | 47,784 | 817 | |
 | `tkn_rrs` | 2 contexts | 39,574 | 817 | |
@@ -395,11 +397,18 @@ changed, because the RTL has no parameter for them yet.
 | `tkn_hdp` | its `tkn_bfd` alone | 49,339 | 2,489 | |
 | `tkn_lsd` | full, `tkn_cnu` as a black box | 39,225 (0.823 mm2) and 56 SRAM macros | 1,960 | `make synth` and layout |
 
-The sizes that scale `tkn_reg` and `tkn_rrs` are local constants of
-`rtl/include/tkn_defs.vh` and `rtl/include/tkn_rrs_ctx.vh`, which every
-unit includes, so `syn/config.mk` cannot set them for one block. Until the
-RTL takes them as parameters, `make pnr` lays out both blocks whole, and
-neither is expected to finish within four hours. `tkn_hdp` and `tkn_lsd`
+The jobs in flight of `tkn_reg` are its parameter `JOBS` (32 by default),
+which it passes to each of its modules that holds a job. Its ports keep
+their 5-bit job ids and every register keeps its layout, so the reduced
+block has the same 1,583 pins. `syn/config.mk` sets `JOBS` to 4 for the
+`tkn_reg` block while `TKN_PNR_REDUCED` is 1, the default, so `make pnr`
+lays it out at 4 jobs, and `TKN_PNR_REDUCED=0` lays it out at full size.
+`make synth` leaves the parameter at its default. The sizes that scale
+`tkn_rrs` are still local constants of `rtl/include/tkn_defs.vh` and
+`rtl/include/tkn_rrs_ctx.vh`, which every unit includes, so `syn/config.mk`
+cannot set them for one block. Until its RTL takes them as parameters,
+`make pnr` lays `tkn_rrs` out whole, and it is not expected to finish
+within four hours. `tkn_hdp` and `tkn_lsd`
 have no count to reduce, because their lanes are the 128 bits of the code's
 circulant. `tkn_hdp` is laid out whole and is not expected to finish
 either. `tkn_lsd`, below 40,000 cells in this count, is laid out whole
