@@ -1269,6 +1269,13 @@ in which the requesting side drives the port from its own flop.
      - Each APB write of a threshold entry is passed on from a register of
        ``tkn_reg`` one cycle after its access phase, and ``tkn_bfd`` keeps
        its own copy of the table, reset to the same values.
+   * - ``ing_cbm_wr_en``, ``ing_cbm_wr_col``, ``ing_cbm_wr_data``,
+       ``ing_cbm_done_*``
+     - ``tkn_hdp`` to ``tkn_cbm``
+     - ``tkn_cbm`` registers each column write and the done before its slot
+       RAMs, so a column sent in cycle t is written at the end of cycle t+1
+       and the slot passes to the decoder or the output queue one cycle
+       after the done.
    * - AXI client channels of ``tkn_out`` and ``tkn_sfb``
      - both ways
      - Valid and ready follow AXI. The readies of ``tkn_reg`` come from

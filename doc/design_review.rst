@@ -24,8 +24,8 @@ that mix retry-table commits with every recovery step, row 62 from the
 top-level tests of the response port, rows 63 to 67 from the review of the
 registered block boundaries and narrow table ports, row 68 from the
 timing of ``tkn_reg``, row 69 from the top-level tests of the
-registered boundaries, and row 70 from the mixed recovery tests with
-``RR_SPLIT`` writes.
+registered boundaries, row 70 from the mixed recovery tests with
+``RR_SPLIT`` writes, and row 71 from the layout of ``tkn_cbm``.
 Each row names the test or run that
 covers it. A test that does not exist yet is marked as not yet written, and
 a row whose fix is partial says what remains.
@@ -962,3 +962,27 @@ costs time or correction power within it.
        response and one in its cycle, with the outcomes held back),
        ``top_recovery_mix_ring``, ``top_recovery_settings``,
        ``top_step_settings``
+   * - 71
+     - The routed layout of ``tkn_cbm`` failed setup by 0.046 ns at the slow
+       corner from input ``ing_cbm_wr_col[6]`` through the slot and port
+       selection and a long buffered wire to the write address of a slot
+       macro, and hold by 0.048 ns at the fast corner from input
+       ``ing_cbm_wr_data[27]`` to the data pins of a slot macro. The inputs
+       arrive at 5.0 ns with a hold of 0.1 ns, and the 16 slot macros are
+       spread over the 3,200 um die, so a path from an input pin straight
+       into them cannot close.
+     - serious
+     - Fixed. ``tkn_cbm`` registers the ingest write (enable, column, data
+       and the chosen slot) before the slot selection and the macros, and
+       registers the done with its slot and fields, so every macro write pin
+       is driven from a flop of ``tkn_cbm`` and a slot changes owner only
+       after its last column is written. Slot tracking and the grant still
+       follow the ports, and a finished slot stays with ingest for the one
+       cycle in between. A copy start now comes two cycles after the done,
+       within the 4 cycles that ingest holds the syndrome.
+     - ``unit_cbm``, ``make formal-cbm``, ``make elab-block-tkn_cbm``, the
+       registered-write and ownership assertions of the checker of
+       ``tkn_cbm``, ``top_clean_page``, ``top_corrected_page``,
+       ``top_throughput``, ``top_full_rate_backpressure``,
+       ``top_soft_hard_traffic``, ``top_soft_skid_slot_wait``,
+       ``top_random``. The layout has not been rerun.

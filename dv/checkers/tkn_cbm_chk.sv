@@ -42,6 +42,11 @@ module tkn_cbm_chk #(
     input logic                    ing_cbm_wr_en,
     input logic [       COL_W-1:0] ing_cbm_wr_col,
     input logic                    ing_cbm_done_valid,
+    input logic                    cbm_fill_en_s1,
+    input logic [      SLOT_W-1:0] cbm_fill_slot_s1,
+    input logic [       COL_W-1:0] cbm_fill_col_s1,
+    input logic                    cbm_done_s1,
+    input logic [      SLOT_W-1:0] cbm_done_slot_s1,
     input logic                    cbm_bfd_start,
     input logic                    cbm_bfd_copy,
     input logic                    bfd_cbm_rx_rd_en,
@@ -104,6 +109,8 @@ module tkn_cbm_chk #(
   logic [OWN_W-1:0] own_ing_head;
   logic [OWN_W-1:0] own_ing_tail;
   logic [OWN_W-1:0] own_ing_wr;
+  logic [OWN_W-1:0] own_fill;
+  logic [OWN_W-1:0] own_done;
   logic [OWN_W-1:0] own_wait_head;
   logic [OWN_W-1:0] own_rx;
   logic [OWN_W-1:0] own_dec;
@@ -115,6 +122,8 @@ module tkn_cbm_chk #(
   assign own_ing_head = cbm_owner_q[cbm_ing_head_q*OWN_W+:OWN_W];
   assign own_ing_tail = cbm_owner_q[cbm_ing_tail_q*OWN_W+:OWN_W];
   assign own_ing_wr = cbm_owner_q[cbm_ing_wr_slot*OWN_W+:OWN_W];
+  assign own_fill = cbm_owner_q[cbm_fill_slot_s1*OWN_W+:OWN_W];
+  assign own_done = cbm_owner_q[cbm_done_slot_s1*OWN_W+:OWN_W];
   assign own_wait_head = cbm_owner_q[cbm_wait_head*OWN_W+:OWN_W];
   assign own_rx = cbm_owner_q[cbm_rx_slot_q*OWN_W+:OWN_W];
   assign own_dec = cbm_owner_q[cbm_dec_slot_q*OWN_W+:OWN_W];
@@ -196,7 +205,7 @@ module tkn_cbm_chk #(
       wait_shadow_count <= wait_kept + COUNT_W'(cbm_wait_in_valid);
       for (int position = 0; position < SLOTS; position++) begin
         if (cbm_wait_in_valid && wait_kept == COUNT_W'(position)) begin
-          wait_shadow[position*SLOT_W+:SLOT_W] <= cbm_ing_head_q;
+          wait_shadow[position*SLOT_W+:SLOT_W] <= cbm_done_slot_s1;
         end
       end
     end
@@ -252,11 +261,19 @@ module tkn_cbm_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) count_free == int'(cbm_free_count))
   else $error("tkn_cbm_chk: free count %0d, owners say %0d", cbm_free_count, count_free);
 
+  // A finished slot stays with ingest for the cycle its registered done takes
   a_ing_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_ing == int'(cbm_ing_count_q) &&
+      count_ing == int'(cbm_ing_count_q) + int'(cbm_done_s1) &&
       (cbm_ing_count_q == '0 || (own_ing_head == OWN_ING && own_ing_tail == OWN_ING)))
   else $error("tkn_cbm_chk: ingest slots and owners disagree");
+
+  a_done_slot_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbm_done_s1 |-> own_done == OWN_ING &&
+          (cbm_ing_count_q == '0 || (cbm_done_slot_s1 != cbm_ing_head_q &&
+          cbm_done_slot_s1 != cbm_ing_tail_q)))
+  else $error("tkn_cbm_chk: finished slot not held by ingest until its done is taken");
 
   a_ing_two_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -295,6 +312,22 @@ module tkn_cbm_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_cbm_wr_en |-> cbm_ing_count_q != '0 && own_ing_wr == OWN_ING)
   else $error("tkn_cbm_chk: ingest wrote a slot it does not own");
+
+  // Ingest writes reach the slot RAMs one cycle late, from registers, while
+  // the slot is still ingest's
+  a_fill_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> cbm_fill_en_s1 == $past(ing_cbm_wr_en) &&
+          cbm_done_s1 == $past(ing_cbm_done_valid) &&
+          (!cbm_fill_en_s1 || (cbm_fill_col_s1 == $past(ing_cbm_wr_col) &&
+          cbm_fill_slot_s1 == $past(cbm_ing_wr_slot))) &&
+          (!cbm_done_s1 || cbm_done_slot_s1 == $past(cbm_ing_head_q)))
+  else $error("tkn_cbm_chk: slot write or done not the registered one of ingest");
+
+  a_fill_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbm_fill_en_s1 |-> own_fill == OWN_ING)
+  else $error("tkn_cbm_chk: registered ingest write to a slot ingest does not own");
 
   a_ing_col0_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -353,6 +386,10 @@ module tkn_cbm_chk #(
   a_done_held :
   assert property (@(posedge clk) disable iff (!rst_n) ing_cbm_done_valid |-> cbm_ing_count_q != '0)
   else $error("tkn_cbm_chk: ingest done without a slot");
+
+  a_done_routed :
+  assert property (@(posedge clk) disable iff (!rst_n) cbm_wait_in_valid |-> cbm_done_s1)
+  else $error("tkn_cbm_chk: slot handed on without a registered done");
 
   a_start_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -577,6 +614,11 @@ bind tkn_cbm tkn_cbm_chk #(
     .ing_cbm_wr_en(ing_cbm_wr_en),
     .ing_cbm_wr_col(ing_cbm_wr_col),
     .ing_cbm_done_valid(ing_cbm_done_valid),
+    .cbm_fill_en_s1(cbm_fill_en_s1),
+    .cbm_fill_slot_s1(cbm_fill_slot_s1),
+    .cbm_fill_col_s1(cbm_fill_col_s1),
+    .cbm_done_s1(cbm_done_s1),
+    .cbm_done_slot_s1(cbm_done_slot_s1),
     .cbm_bfd_start(cbm_bfd_start),
     .cbm_bfd_copy(cbm_bfd_copy),
     .bfd_cbm_rx_rd_en(bfd_cbm_rx_rd_en),

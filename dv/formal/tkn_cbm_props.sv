@@ -7,6 +7,8 @@ module tkn_cbm_props (
     cbm_ing_count_q,
     cbm_ing_head_q,
     cbm_ing_tail_q,
+    cbm_done_s1,
+    cbm_done_slot_s1,
     cbm_wait_in_valid,
     cbm_wait_in_ready,
     cbm_ing_head_push,
@@ -58,6 +60,8 @@ module tkn_cbm_props (
   input logic [1:0] cbm_ing_count_q;
   input logic [SLOT_W-1:0] cbm_ing_head_q;
   input logic [SLOT_W-1:0] cbm_ing_tail_q;
+  input logic cbm_done_s1;
+  input logic [SLOT_W-1:0] cbm_done_slot_s1;
   input logic cbm_wait_in_valid;
   input logic cbm_wait_in_ready;
   input logic [SLOT_W-1:0] cbm_ing_head_push;
@@ -160,6 +164,7 @@ module tkn_cbm_props (
   logic [COUNT_W-1:0] count_out;
   logic [OWN_W-1:0] own_ing_head;
   logic [OWN_W-1:0] own_ing_tail;
+  logic [OWN_W-1:0] own_done;
   logic [OWN_W-1:0] own_rx;
   logic [OWN_W-1:0] own_dec;
   logic [OWN_W-1:0] own_out;
@@ -178,15 +183,20 @@ module tkn_cbm_props (
   assign count_out = owners(OWN_OUT);
   assign own_ing_head = owner_of(cbm_ing_head_q);
   assign own_ing_tail = owner_of(cbm_ing_tail_q);
+  assign own_done = owner_of(cbm_done_slot_s1);
   assign own_rx = owner_of(cbm_rx_slot_q);
   assign own_dec = owner_of(cbm_dec_slot_q);
   assign own_out = owner_of(cbm_out_slot_q);
   assign own_free_high = owner_of(cbm_free_high);
   assign own_free_low = owner_of(cbm_free_low);
 
-  assign ing_ok = cbm_ing_count_q != 2'd3 && count_ing == COUNT_W'(cbm_ing_count_q) &&
+  // A finished slot stays with ingest for the cycle its registered done takes
+  assign ing_ok = cbm_ing_count_q != 2'd3 &&
+      count_ing == COUNT_W'(cbm_ing_count_q) + COUNT_W'(cbm_done_s1) &&
       (cbm_ing_count_q == 2'd0 || own_ing_head == OWN_ING) &&
-      (cbm_ing_count_q != 2'd2 || (own_ing_tail == OWN_ING && cbm_ing_tail_q != cbm_ing_head_q));
+      (cbm_ing_count_q != 2'd2 || (own_ing_tail == OWN_ING && cbm_ing_tail_q != cbm_ing_head_q)) &&
+      (!cbm_done_s1 || (own_done == OWN_ING && (cbm_ing_count_q == 2'd0 ||
+      (cbm_done_slot_s1 != cbm_ing_head_q && cbm_done_slot_s1 != cbm_ing_tail_q))));
   assign decoder_ok = count_rx == COUNT_W'(cbm_dec_busy_q) &&
       count_dec == COUNT_W'(cbm_dec_busy_q) &&
       (!cbm_dec_busy_q || (own_rx == OWN_BFD_RX && own_dec == OWN_BFD_DEC));
@@ -278,9 +288,11 @@ bind tkn_cbm tkn_cbm_props u_cbm_props (
     .cbm_ing_count_q  (cbm_ing_count_q),
     .cbm_ing_head_q   (cbm_ing_head_q),
     .cbm_ing_tail_q   (cbm_ing_tail_q),
+    .cbm_done_s1      (cbm_done_s1),
+    .cbm_done_slot_s1 (cbm_done_slot_s1),
     .cbm_wait_in_valid(cbm_wait_in_valid),
     .cbm_wait_in_ready(cbm_wait_in_ready),
-    .cbm_ing_head_push(cbm_ing_head_q),
+    .cbm_ing_head_push(cbm_done_slot_s1),
     .cbm_wait_valid   (cbm_wait_valid),
     .cbm_wait_head    (cbm_wait_head),
     .cbm_wait_count   (cbm_wait_count),

@@ -194,6 +194,15 @@ module tkn_cbm (
   reg  [          TKN_SLOT_W-1:0] cbm_ing_tail_q;
   reg  [          TKN_SLOT_W-1:0] cbm_ing_wr_q;
 
+  // Ingest writes and done, one cycle behind the ports
+  reg                             cbm_fill_en_s1;
+  reg  [          TKN_SLOT_W-1:0] cbm_fill_slot_s1;
+  reg  [           TKN_COL_W-1:0] cbm_fill_col_s1;
+  reg  [               TKN_Z-1:0] cbm_fill_data_s1;
+  reg                             cbm_done_s1;
+  reg  [          TKN_SLOT_W-1:0] cbm_done_slot_s1;
+  reg  [              META_W-1:0] cbm_done_meta_s1;
+
   // Decoder pair
   reg                             cbm_dec_busy_q;
   reg  [          TKN_SLOT_W-1:0] cbm_rx_slot_q;
@@ -319,8 +328,8 @@ module tkn_cbm (
   end
 
   // Route a finished codeword
-  assign cbm_done_wait = ing_cbm_done_valid && (ing_cbm_done_kind == TKN_KIND_DECODE);
-  assign cbm_done_out = ing_cbm_done_valid && (ing_cbm_done_kind != TKN_KIND_DECODE);
+  assign cbm_done_wait = cbm_done_s1 && (cbm_done_meta_s1[M_KIND+:TKN_KIND_W] == TKN_KIND_DECODE);
+  assign cbm_done_out = cbm_done_s1 && (cbm_done_meta_s1[M_KIND+:TKN_KIND_W] != TKN_KIND_DECODE);
   assign cbm_wait_in_valid = cbm_done_wait;
 
   tkn_fifo #(
@@ -331,7 +340,7 @@ module tkn_cbm (
       .rst_n    (rst_n),
       .in_valid (cbm_wait_in_valid),
       .in_ready (cbm_wait_in_ready),
-      .in_data  (cbm_ing_head_q),
+      .in_data  (cbm_done_slot_s1),
       .out_valid(cbm_wait_valid),
       .out_ready(cbm_start),
       .out_data (cbm_wait_head),
@@ -368,6 +377,39 @@ module tkn_cbm (
 
   assign cbm_ing_wr_slot = (ing_cbm_wr_col == FIRST_COL) ? cbm_ing_tail_q : cbm_ing_wr_q;
 
+  // Register the ingest writes and done before the slot RAMs. The input ports
+  // arrive late in the cycle and the RAMs are spread over the die, so a write
+  // reaches its RAM one cycle after the port. The done and its slot move by
+  // the same cycle, so the slot changes owner only after its last column is
+  // written. The slot tracking above stays on the ports.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cbm_fill_en_s1   <= 1'b0;
+      cbm_fill_slot_s1 <= {TKN_SLOT_W{1'b0}};
+      cbm_fill_col_s1  <= FIRST_COL;
+      cbm_done_s1      <= 1'b0;
+      cbm_done_slot_s1 <= {TKN_SLOT_W{1'b0}};
+      cbm_done_meta_s1 <= {META_W{1'b0}};
+    end else begin
+      cbm_fill_en_s1 <= ing_cbm_wr_en;
+      if (ing_cbm_wr_en) begin
+        cbm_fill_slot_s1 <= cbm_ing_wr_slot;
+        cbm_fill_col_s1  <= ing_cbm_wr_col;
+      end
+      cbm_done_s1 <= ing_cbm_done_valid;
+      if (ing_cbm_done_valid) begin
+        cbm_done_slot_s1 <= cbm_ing_head_q;
+        cbm_done_meta_s1 <= cbm_ing_meta;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ing_cbm_wr_en) begin
+      cbm_fill_data_s1 <= ing_cbm_wr_data;
+    end
+  end
+
   // Dispatch the oldest waiting codeword with a free decision slot. The
   // decoder is idle exactly while no dispatch is open, so the decoder's own
   // busy flag is not consulted and no path crosses the block from it.
@@ -394,7 +436,7 @@ module tkn_cbm (
         cbm_dec_busy_q <= 1'b0;
       end
       cbm_fresh_q      <= cbm_done_wait;
-      cbm_fresh_slot_q <= cbm_ing_head_q;
+      cbm_fresh_slot_q <= cbm_done_slot_s1;
     end
   end
 
@@ -443,7 +485,7 @@ module tkn_cbm (
     if (cbm_done_out) begin
       for (entry = 0; entry < TKN_SLOTS; entry = entry + 1) begin
         if (cbm_outq_count_next == entry[COUNT_W-1:0]) begin
-          cbm_outq_next[entry*TKN_SLOT_W+:TKN_SLOT_W] = cbm_ing_head_q;
+          cbm_outq_next[entry*TKN_SLOT_W+:TKN_SLOT_W] = cbm_done_slot_s1;
         end
       end
       cbm_outq_count_next = cbm_outq_count_next + 1'b1;
@@ -477,10 +519,10 @@ module tkn_cbm (
         cbm_owner_q[cbm_free_high*OWN_W+:OWN_W] <= OWN_ING;
       end
       if (cbm_done_wait) begin
-        cbm_owner_q[cbm_ing_head_q*OWN_W+:OWN_W] <= OWN_WAIT;
+        cbm_owner_q[cbm_done_slot_s1*OWN_W+:OWN_W] <= OWN_WAIT;
       end
       if (cbm_done_out) begin
-        cbm_owner_q[cbm_ing_head_q*OWN_W+:OWN_W] <= OWN_OUTQ;
+        cbm_owner_q[cbm_done_slot_s1*OWN_W+:OWN_W] <= OWN_OUTQ;
       end
       if (cbm_start) begin
         cbm_owner_q[cbm_wait_head*OWN_W+:OWN_W] <= OWN_BFD_RX;
@@ -532,8 +574,8 @@ module tkn_cbm (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cbm_meta_q[slot*META_W+:META_W] <= {META_W{1'b0}};
-        end else if (ing_cbm_done_valid && cbm_ing_head_q == SLOT_ID) begin
-          cbm_meta_q[slot*META_W+:META_W] <= cbm_ing_meta;
+        end else if (cbm_done_s1 && cbm_done_slot_s1 == SLOT_ID) begin
+          cbm_meta_q[slot*META_W+:META_W] <= cbm_done_meta_s1;
         end else if (cbm_dec_done && cbm_dec_slot_q == SLOT_ID) begin
           cbm_meta_q[slot*META_W+:META_W] <= cbm_dec_meta;
         end
@@ -581,10 +623,10 @@ module tkn_cbm (
   tkn_cbm_bank u_bank (
       .clk              (clk),
       .rst_n            (rst_n),
-      .cbm_fill_wr_en   (ing_cbm_wr_en),
-      .cbm_fill_wr_slot (cbm_ing_wr_slot),
-      .cbm_fill_wr_col  (ing_cbm_wr_col),
-      .cbm_fill_wr_data (ing_cbm_wr_data),
+      .cbm_fill_wr_en   (cbm_fill_en_s1),
+      .cbm_fill_wr_slot (cbm_fill_slot_s1),
+      .cbm_fill_wr_col  (cbm_fill_col_s1),
+      .cbm_fill_wr_data (cbm_fill_data_s1),
       .cbm_dec_wr_en    (bfd_cbm_dec_wr_en && cbm_dec_active),
       .cbm_dec_wr_slot  (cbm_dec_slot),
       .cbm_dec_wr_col   (bfd_cbm_dec_wr_col),

@@ -680,13 +680,14 @@ module tkn_cbm_tb;
         order_start_first = cbm_bfd_start;
       end
 
-      // Decoder start: oldest waiting codeword, copy only when fresh
+      // Decoder start: oldest waiting codeword, copy only when fresh. The done
+      // is registered in tkn_cbm, so the earliest start is two cycles after it.
       if (cbm_bfd_start) begin
         if (wait_exp.size() == 0) begin
           fail("decoder started with nothing waiting");
         end else begin
           bfd_next = wait_exp.pop_front();
-          if (cbm_bfd_copy != (mon_cycle - bfd_next.done_time <= 1)) begin
+          if (cbm_bfd_copy != (mon_cycle - bfd_next.done_time <= 2)) begin
             fail($sformatf(
                  "codeword %0d: copy %0d, done %0d cycles before the start",
                  bfd_next.id,
