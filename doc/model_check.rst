@@ -287,6 +287,11 @@ What the models leave out
   lets the soft side make one step per cycle.
 - The syndrome copy, the slot contents, the metadata and the column
   write pipeline of ingest.
+- The wait of the soft side before it converts or frees the set. The RTL
+  waits until ingest's soft busy flag is low and 4 more cycles have passed,
+  and the cycle model releases the set one cycle after the cut read's
+  response. ``top_soft_skid_slot_wait`` and the checkers of ``tkn_ing`` and
+  ``tkn_rrs`` cover that wait instead.
 - Policy ``hard``, invalid descriptors, write jobs and ring wrap. The ring is
   as large as the workload, so admission never waits for room.
 - AXI errors, the drain bit and reset.
