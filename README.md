@@ -114,7 +114,8 @@ ends, and from a flop while it may still hold a beat of one.
   once if the pilot succeeds), then soft decoding centred on the valley
   result or each codeword's best read; the offsets of every best read kept
   as its request carried them, so a soft sequence is centred on exactly the
-  set that was read; settings latched per step; soft policies `soft1` to
+  set that was read; `RR_SPLIT` and `PAGE_LEVELS` taken for each hard step
+  as they were at the response to the page's latest read; soft policies `soft1` to
   `soft3`; read caps of 1 + 16 + 7 per codeword; every event served within
   the specification's bound of 64 cycles. The sequencer reads one retry
   entry per cycle, of the active table or the one before the last commit,
@@ -554,8 +555,9 @@ release is not 1.0: the layout line below says where the runs stand.
 - The scoreboard's recovery model checks one outcome for every choice of the
   ladder, and leaves open only timing: a retry-table commit may be taken up
   to the specification's 80 cycles after its write unless a test has read
-  `TABLE_COMMIT` bit 0, a step's settings may be latched up to 256 cycles
-  after the event before it, a sweep may take up to 4,096 cycles, and the
+  `TABLE_COMMIT` bit 0, a hard step's settings may be taken within 2 cycles
+  of the response before it and a soft step's up to 256 cycles after the
+  event before it, a sweep may take up to 4,096 cycles, and the
   centre of a soft-policy sequence may be looked up at any time, although
   the specification fixes it at the cycle the page takes its context. A
   tracking lookup made between a success and its published record may
