@@ -233,7 +233,7 @@ parasitics, so it is optimistic.
 | Setup, default build, slow corner (1.08 V, 125 C), before placement, previous tree | worst +2.319 ns, on the top-level output `s_rsp_ready` (from the registered mask of the response, `u_rrs/u_req/rsp_mask_s1`), no failing endpoint; the worst internal path +3.117 ns (`tkn_rrs`, engine context select to a context entry); no input reaches an output through logic alone | no negative slack at 80 MHz, no input-to-output path | `make synth` |
 | Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, previous tree | worst -0.270 ns, in `tkn_cnu`, `tkn_lsd`, `tkn_cbm`, `tkn_rlt` and on the registered outputs of `tkn_reg`, `tkn_rrs`, `tkn_enc` and `tkn_ing`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
 | Standard-cell area, default and `TKN_SOFT=0`, previous tree | 5.914 mm2 (331,738 cells) and 3.484 mm2 (194,269 cells), a share of 58.9% | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
-| Layout, unit by unit | 2 of 11 blocks pass on this tree's RTL with the new port delays: `tkn_rlt` (setup +1.112 ns, hold +0.100 ns) and `tkn_cnu_lanes` (setup +0.350 ns, hold +0.105 ns), every net routed and no DRC; `tkn_enc` and `tkn_cnu` were stopped in their flows, the other seven did not run on this tree, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
+| Layout, unit by unit | 4 of 11 blocks pass on this tree's RTL: `tkn_rlt` (setup +1.112 ns, hold +0.100 ns), `tkn_cnu_lanes` (+0.350, +0.105), `tkn_out` (+0.255, +0.176) and `tkn_enc` (+1.862, +0.184), every net routed and no DRC; `tkn_cbm` failed by 0.046 ns of setup and 0.048 ns of hold on the RTL before its write port was registered, `tkn_cnu` was stopped in its flow, and the other five did not run on this tree, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
 | Declared on-chip RAM, previous tree, whose RAM wrappers and arrays this tree keeps | 343,808 bits in 84 macros holding 614,400 bits, itemized in the on-chip RAM table | at most 336 Kibit (344,064 bits), itemized | `make synth` |
 | Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of the previous tree | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus 13, cell models without timing, 79 s and 50 s of simulation) | every control output known after reset | `make gate-reset` |
 | Gate-level top-level test, default netlist of the previous tree | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 58,388 cycles in 130 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,503 cycles in 31 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values, testbench built in 29 minutes | passes one top-level test | `make gate-top` |
@@ -423,42 +423,52 @@ build folder. `make pnr-report` prints the table below from the reports of
 the runs in the build folder.
 
 The runs of this release used 3 cores each (`SYN_CORES=3`), two at a time,
-with simulations on the other cores. They ran on a tree whose RTL of
-`tkn_rlt`, `tkn_cnu`, `tkn_cnu_lanes` and `tkn_enc` equals this tree's and
-whose constraints differ only in settle times of ports that these blocks
-do not have. The lower rows are of the previous release's RTL and
-constraints.
+with simulations on the other cores. The RTL and constraints of `tkn_rlt`,
+`tkn_cnu_lanes`, `tkn_out` and `tkn_enc` in those runs equal this tree's.
+The `tkn_cbm` row of this release is of its RTL before the slot write port
+was registered (design review row 71), and the lower rows are of the
+previous release's RTL and constraints.
 
 | Block | Tree | Stage reached | Nets (unrouted) | DRC | Setup WNS / TNS slow (ns) | Hold WNS fast (ns) | Insertion slow min / mean / max, reference (ns) | Insertion fast min / mean / max, reference (ns) | Cells (mm2) | Macros | Steps / wall (min) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `tkn_rlt` | this tree | finish | 1,665 (0) | 0 | +1.112 / 0 | +0.100 | 0.429 / 0.475 / 0.497, 0.484 | 0.194 / 0.241 / 0.257, 0.249 | 1,532 (0.020) | 1 | 39 / 54 | PASS |
 | `tkn_cnu_lanes` | this tree | finish | 11,925 (0) | 0 | +0.350 / 0 | +0.105 | 0.435 / 0.574 / 0.590, 0.573 | 0.195 / 0.252 / 0.273, 0.246 | 11,629 (0.170) | 0 | 109 / 122 | PASS |
-| `tkn_enc` | this tree | detailed route, second pass 80% through with 11,947 violations (18,085 after the first) | | | +1.78 after global route | | | | 0.355 mm2 placed, 43% of the core | 0 | 108 | stopped |
+| `tkn_out` | this tree | finish | 11,031 (0) | 0 | +0.255 / 0 | +0.176 | 0.455 / 0.609 / 0.640, 0.623 | 0.218 / 0.287 / 0.320, 0.303 | 10,778 (0.186) | 0 | 44 / 53 | PASS |
+| `tkn_enc` | this tree | finish | 23,220 (0) | 0 | +1.862 / 0 | +0.184 | 0.720 / 0.750 / 0.779, 0.736 | 0.328 / 0.347 / 0.371, 0.340 | 23,279 (0.355) | 0 | 132 / 140 | PASS |
+| `tkn_cbm` | this release, before row 71 | finish | 14,404 (0) | 0 | -0.046 / -0.062 (`ing_cbm_wr_col[6]` to `B_ADDR[6]` of a slot macro) | -0.048 (`ing_cbm_wr_data[27]` to a slot macro) | 1.119 / 1.189 / 1.388, 1.141 | 0.535 / 0.594 / 0.741, 0.567 | 13,616 (0.190) | 16 | 85 / 95 | FAIL |
 | `tkn_cnu` | this tree | global placement, 37.8% of the tiles overflowed in the routability loop | | | +0.084 in timing-driven placement | | | | | 11 and 8 lane groups | 39 | stopped |
-| `tkn_rlt` | previous | finish | 1,667 (0) | 0 | +0.577 / 0 | +0.079 | 0.421 / 0.487 / 0.543, 0.540 | 0.177 / 0.245 / 0.299, 0.297 | 1,534 (0.020) | 1 | 15 / 24 | PASS |
-| `tkn_out` | previous | finish | 11,344 (0) | 0 | +0.082 / 0 | +0.149 | 0.574 / 0.610 / 0.643, 0.615 | 0.245 / 0.281 / 0.321, 0.288 | 11,093 (0.190) | 0 | 58 / 68 | PASS on the previous RTL |
 | `tkn_reg` | previous | detailed route, first pass 90% through with 48,198 violations | | | -0.008 after global route and repair | +0.200 after global route (6,025 hold buffers at the clock tree) | | | 1.215 mm2 placed, 30% of the die | 0 | 142 | stopped |
-| `tkn_cbm` | previous | finish | 13,750 (0) | 0 | -0.184 / -0.558 (`lsd_cbm_rd_sign[21]` to `cbm_out_rd_data[21]`, a path from an input to an output that this tree registers) | +0.008 | 0.931 / 1.103 / 1.411, 0.995 | 0.433 / 0.568 / 0.789, 0.497 | 13,078 (0.179) | 16 | 69 / 77 | FAIL |
 
-`tkn_rlt` passed again with inputs assumed at 5.0 ns and holding 0.1 ns.
+`tkn_out` passed on its registered counter port with +0.255 ns of setup.
+`tkn_enc` passed at its second attempt. Its first, on a 40% core at
+density 0.60, met setup after global routing but left 18,085 violations
+after the first detailed-route pass, nearly all Metal2 spacing and shorts
+in the parity generator's XOR network, and was stopped after 108 minutes.
+On a 25% core at density 0.40 (`syn/config.mk`) the router still began
+with 16,114 violations after its first pass, but had 360 after the
+fourth and none after the sixth, and the repair after antenna fixing
+routed clean in three more.
+
+`tkn_cbm` routed clean but missed setup and hold on paths from the ingest
+write port straight into the slot macros, which are spread over a die
+3,200 um wide. No input can reach a macro pin in time once inputs arrive
+at 5.0 ns and hold only 0.1 ns, so `tkn_cbm` now registers the write port
+and the codeword's done before the macros (design review row 71). That is
+the block's second attempt (the first, on the previous release's RTL,
+failed on a path that this release registers), so its best figures stand
+in the known issues until it runs on this tree.
+
 The lane group of `tkn_cnu` passed on the retimed RTL, whose groups
 register their own copies of the s2 tags and signs, with its pins on the
-left and right edges; its abstract is in the build folder for `tkn_cnu`.
-`tkn_cnu`, on the macro plan of 2,600 x 3,300 um with the groups in two
-columns beside one column of memories, reached global placement with
-+0.084 ns in the timing-driven step, against -1.95 ns and 49.8% overflowed
-tiles on the earlier plan, and was stopped after 39 minutes so that CI
-could run on the whole machine. `tkn_enc` met setup after global routing
-by +1.78 ns, but its detailed router left 18,085 violations after the
-first pass and 11,947 at 80% of the second when it was stopped after 108
-minutes, so its routing congestion, not its timing, is the next step.
-
-`tkn_out`, `tkn_cbm` and `tkn_reg` changed in this release (the counter and
-combined read ports of `tkn_out` and `tkn_cbm` are registered, and `tkn_reg`
-lost its flat tables and its paths from inputs to outputs), so their rows
-above stand only for the previous RTL. The failing path of `tkn_cbm` and
-the 20 paths of `tkn_reg` that missed their budgets no longer exist. The
-hold buffers of `tkn_reg` are design review row 68.
+left and right edges. `tkn_cnu`, on the macro plan of 2,600 x 3,300 um with
+the groups in two columns beside one column of memories, reached global
+placement with +0.084 ns in the timing-driven step, against -1.95 ns and
+49.8% overflowed tiles on the earlier plan, and was stopped after 39
+minutes so that CI could run on the whole machine. Its run needs the lane
+group's abstract in the same build folder, so the two take about four
+hours together. The hold buffers of `tkn_reg` are design review row 68;
+the row of `tkn_reg` stands for its previous RTL, which had 4,045 port bits
+and paths from inputs to outputs.
 
 ## Known issues
 
@@ -467,23 +477,24 @@ reason, or a weakness that a review, a probe or a test found. Release 1.0
 needs every layout block to pass `make pnr` on the release's RTL, so this
 release is not 1.0: the layout line below says where the runs stand.
 
-- `make pnr` passes for 2 of the 11 layout blocks on this release's RTL,
-  `tkn_rlt` and the lane group `tkn_cnu_lanes` of the split `tkn_cnu`, both
-  with the new port delays. `tkn_enc` met setup after global routing but was
-  stopped in its second detailed-route pass with 11,947 violations (18,085
-  after the first), and `tkn_cnu` was stopped in global placement, both
-  after their first attempt of this release so that CI could run on the
-  whole machine. `tkn_lsd` takes the abstract of `tkn_cnu`.
-  `tkn_out` and `tkn_cbm` passed and missed setup by 0.184 ns on a path
-  from an input to an output, on the previous release's RTL and
-  constraints; both changed since (the registered read port and counter
-  port, and the new port delays), and neither has run again. `tkn_reg`,
-  `tkn_hdp`, `tkn_sfb` and `tkn_rrs` did not run in this release.
-  `tkn_reg` (56,766 cells), `tkn_rrs` (65,271) and `tkn_hdp` (64,560) are
-  not expected to finish within four hours on 3 cores at full size. The
-  first two need their jobs, recovery contexts and tags as RTL parameters
-  before they can be laid out reduced, and `tkn_hdp` has no size to reduce
-  (Place and route, above).
+- `make pnr` passes for 4 of the 11 layout blocks on this release's RTL:
+  `tkn_rlt`, the lane group `tkn_cnu_lanes` of the split `tkn_cnu`,
+  `tkn_out` and `tkn_enc`. These seven keep the release from 1.0:
+  - `tkn_cbm` failed its second attempt with setup -0.046 ns and hold
+    -0.048 ns on the ingest write port into the slot macros, on the RTL
+    before that port was registered (design review row 71). This tree's
+    `tkn_cbm` has not been laid out. Its decoder ports
+    (`bfd_cbm_dec_wr_*`, `bfd_cbm_rx_rd_*`, `bfd_cbm_dec_rd_*`) still run
+    from input pins through the slot selection into the macros and may
+    fail the same way.
+  - `tkn_cnu` was stopped in global placement after its first attempt, and
+    `tkn_lsd` takes its abstract.
+  - `tkn_reg`, `tkn_rrs`, `tkn_hdp` and `tkn_sfb` did not run in this
+    release. `tkn_reg` can now be laid out at 4 jobs in flight (29,326
+    cells). `tkn_rrs` (65,271 cells) still needs its recovery contexts,
+    jobs and tags as RTL parameters before it can be laid out reduced, and
+    `tkn_hdp` (64,560) has no size to reduce (Place and route, above); at
+    full size neither is expected to finish within four hours on 3 cores.
 - `make synth` and `make synth-soft0` did not run on this release's RTL,
   because the layouts and CI took the machine. The figures of the measured
   results and the area miss below are of the previous release's tree, so
