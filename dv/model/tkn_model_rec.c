@@ -940,13 +940,13 @@ static int tried_find(const rec_page_t *page, const rec_state_t *s, long long ge
  * Compare a retry entry with the tried sets in a scan of generation gen: 1
  * when tried, 0 when untried. Where the answer rests on the open parity of
  * some tried set, the state is split and each part keeps the parities that
- * give its answer; the other part goes to *other with its answer returned in
- * *other_answer (-1 when there is none).
+ * give its answer. This part is tried, and the other part goes to *other with
+ * *split set, to be compared again, since another open parity may decide it.
  */
 static int tried_split(const rec_page_t *page, rec_state_t *s, long long gen, uint64_t offsets,
-                       rec_state_t *other, int *other_answer)
+                       rec_state_t *other, int *split)
 {
-    *other_answer = -1;
+    *split = 0;
     for (int t = 0; t < s->ntried; t++) {
         rec_tried_t *tried = &s->tried[t];
         int match = tried_match(page->ptype, tried, gen, offsets);
@@ -960,13 +960,7 @@ static int tried_split(const rec_page_t *page, rec_state_t *s, long long gen, ui
         memcpy(other, s, sizeof *s);
         other->tried[t].par_mask = all & ~match;
         tried->par_mask = match;
-        {
-            static rec_state_t deeper;
-            int deeper_answer;
-            *other_answer = tried_split(page, other, gen, offsets, &deeper, &deeper_answer);
-            if (deeper_answer >= 0)
-                rec_msg("retry scan split on more than one open parity; ");
-        }
+        *split = 1;
         return 1;
     }
     return 0;
@@ -1281,15 +1275,15 @@ static void retry_scan(const rec_page_t *page, rec_state_t *s, int retry_max)
 
     for (entry = s->retry_next; entry < retry_max && entry < 16; entry++) {
         rec_state_t *other = (rec_state_t *)malloc(sizeof *other);
-        int other_answer;
+        int split;
         int tried;
         if (!other)
             abort();
         tried = tried_split(page, s, s->gen_now,
                             off_mask(table_entry(s->gen_now, entry), s->levels, page->ptype),
-                            other, &other_answer);
-        if (other_answer >= 0) {
-            other->retry_next = other_answer ? entry + 1 : entry;
+                            other, &split);
+        if (split) {
+            other->retry_next = entry;
             retry_scan(page, other, retry_max);
         }
         free(other);
@@ -1719,36 +1713,30 @@ static void settle(rec_page_t *page)
 }
 
 /*
- * Join states that differ only in the open parities of their tried sets, so
- * that a walk whose scans could each have read one of two generations keeps
- * one state per outcome rather than one per combination
+ * Add a state, joined with one that differs only in the open parities of its
+ * tried sets, so that a walk whose scans could each have read one of several
+ * generations keeps one state per outcome rather than one per combination.
+ * Joining before the state limit is checked keeps a request with many
+ * generations from crowding out the states of other outcomes.
  */
-static int states_join(rec_state_t *set, int n)
+static int state_join_add(rec_state_t *set, int n, rec_state_t *s)
 {
     static rec_state_t probe;
 
-    if (n <= 0)
-        return 0;
-
-    for (int i = 0; i < n; i++)
-        set[i].gen_now = 0;
+    s->gen_now = 0;
     for (int i = 0; i < n; i++) {
-        for (int j = i + 1; j < n; j++) {
-            if (set[j].ntried != set[i].ntried)
-                continue;
-            memcpy(&probe, &set[j], sizeof probe);
-            for (int t = 0; t < probe.ntried; t++)
-                probe.tried[t].par_mask = set[i].tried[t].par_mask;
-            if (memcmp(&probe, &set[i], sizeof probe) != 0)
-                continue;
-            for (int t = 0; t < probe.ntried; t++)
-                set[i].tried[t].par_mask |= set[j].tried[t].par_mask;
-            memmove(&set[j], &set[j + 1], sizeof(rec_state_t) * (size_t)(n - j - 1));
-            n--;
-            j--;
-        }
+        if (set[i].ntried != s->ntried)
+            continue;
+        memcpy(&probe, s, sizeof probe);
+        for (int t = 0; t < probe.ntried; t++)
+            probe.tried[t].par_mask = set[i].tried[t].par_mask;
+        if (memcmp(&probe, &set[i], sizeof probe) != 0)
+            continue;
+        for (int t = 0; t < probe.ntried; t++)
+            set[i].tried[t].par_mask |= s->tried[t].par_mask;
+        return n;
     }
-    return n;
+    return state_add(set, n, s);
 }
 
 static void describe_alt(const rec_alt_t *alt)
@@ -1798,7 +1786,7 @@ int tkn_rec_request(int job, int tag, int sense, int mask, long long offsets,
         }
         if (alt->st.kind != K_FIRST && alt->st.kind != K_REPEAT1)
             page->in_recovery = 1;
-        n = state_add(next, n, &alt->st);
+        n = state_join_add(next, n, &alt->st);
     }
     rec.since = rec.now;
     if (n == 0) {
@@ -1811,9 +1799,6 @@ int tkn_rec_request(int job, int tag, int sense, int mask, long long offsets,
         page->desync = 1;
         return 1;
     }
-    n = states_join(next, n);
-    if (n > REC_MAX_STATES)
-        n = REC_MAX_STATES;
     memcpy(page->states, next, sizeof(rec_state_t) * (size_t)n);
     page->nstates = n;
     if (getenv("TKN_REC_TRACE")) {
