@@ -578,7 +578,25 @@ release is not 1.0: the layout line below says where the runs stand.
   conversions are about 3,500 cycles apart, because the next codeword waits
   for the soft working set, and no mutant has been drawn on the faults of
   design review rows 63 and 67, so the boundary tests are not shown to
-  catch them. Most of the boundary tests ran on one seed.
+  catch them. CI runs most of the boundary tests on one seed. Outside CI,
+  new seeds of `top_apb_remote` (7, and 3 in each of the other builds),
+  `top_commit_storm` (15), `top_commit_pending_write`,
+  `top_commit_soft_centre`, `top_commit_dropped_track`, `top_rsp_all_tags`,
+  `top_rsp_hold_marks` (15), `top_soft_llr_switch`,
+  `top_soft_llr_commit_sweep`, `top_full_rate_backpressure`,
+  `top_throughput` and `top_recovery_mix_tables` (3) found no fault at the
+  ports. They found three faults of the testbench, all fixed: the storm's
+  first page could recover before the storm began, the hold check of
+  `top_rsp_hold_marks` refused the one-cycle wait that the specification
+  allows, and the recovery model dropped a reading of a retry scan
+  (`top_commit_storm` seed 112). That last fix landed after this tree's
+  `.ci/run`; `top_commit_storm` (15 seeds), `top_commit_scan`,
+  `top_commit_parity`, `top_recovery_commit`, `top_recovery_mix_tables`
+  seed 71 and the model's self-test passed on it.
+- The recovery model keeps at most 64 readings of a page's open commit
+  parities, and a request that would need more drops the rest without
+  failing the test. No run is known to reach the limit since readings are
+  merged as they are added, but the tests do not show that none does.
 - Counter saturation is driven by the statistics case of the unit test of
   `tkn_out`; from the ports only `CNT_CORR_BITS` saturates from zero.
 - The short accuracy run in `make test` sits exactly at its limit (9
