@@ -579,7 +579,7 @@ release is not 1.0: the layout line below says where the runs stand.
   for the soft working set, and no mutant has been drawn on the faults of
   design review rows 63 and 67, so the boundary tests are not shown to
   catch them. CI runs most of the boundary tests on one seed. Outside CI,
-  new seeds of `top_apb_remote` (7, and 3 in each of the other builds),
+  on trees of this release before its last merges, new seeds of `top_apb_remote` (7, and 3 in each of the other builds),
   `top_commit_storm` (15), `top_commit_pending_write`,
   `top_commit_soft_centre`, `top_commit_dropped_track`, `top_rsp_all_tags`,
   `top_rsp_hold_marks` (15), `top_soft_llr_switch`,
