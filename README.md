@@ -216,9 +216,9 @@ parasitics, so it is optimistic.
 | Result | Value | Target | Make target |
 |---|---|---|---|
 | Throughput, 64 pages (512 codewords) from the cell model, output always ready | cell model target 1.077e-3, realized RBER 1.026e-3; `s_rd_tready` never dropped; 512 of 512 (100%) finished in `tkn_bfd` | never drops at RBER 1e-3; at least 99.5% | `make test-top_throughput`, this tree |
-| Bit-flipping success within 8 iterations, model, BSC RBER 1e-3 | 1,996 of 2,000 (99.80%), no wrong codeword | at least 99.5% | `make bf-rate`, on a tree whose bit-flipping model sources equal this tree's |
-| Soft decoding accuracy, model | at RBER 1.117e-2 (target 1.1174e-2, TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with the table computed from the channel (0xFBA97321) fails 342 (1.710%), with the reset table 1,909 (9.545%); float sum-product fails 98; no wrong codeword | fixed point at most 2% | `make accuracy`, on an earlier tree whose decoder, soft-builder and cell-model sources equal this tree's (only the recovery model changed); it did not run on this tree |
-| Cycles per soft iteration | worst 603 (11 stall cycles), as the unit test of `tkn_lsd` and `top_soft_luts` report it | at most 700 | `make test-unit_lsd` and `make test-top_soft_luts`, this tree; `make soft-latency` did not run on this tree |
+| Bit-flipping success within 8 iterations, model, BSC RBER 1e-3 | 1,996 of 2,000 (99.80%), no wrong codeword | at least 99.5% | `make bf-rate`, this tree |
+| Soft decoding accuracy, model | at RBER 1.117e-2 (target 1.1174e-2, TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with the table computed from the channel (0xFBA97321) fails 342 (1.710%), with the reset table 1,909 (9.545%); float sum-product fails 98; no wrong codeword | fixed point at most 2% | `make accuracy`, this tree (3 jobs, beside synthesis and CI) |
+| Cycles per soft iteration | worst 603 (11 stall cycles), as the unit test of `tkn_lsd` and `top_soft_luts` report it | at most 700 | `make soft-latency`, this tree, over `top_soft_luts`, `top_soft_last_iteration`, `top_soft_hard_traffic` and `top_recovery_soft` |
 | RTL against the model | final bits, iterations and corrected bits equal on every codeword of the unit and top-level tests | every codeword | `make test` |
 | Read and iteration caps | no read request past 1 + 16 + 7 reads of a codeword and no decode past 8 (bit flipping) or 20 (layered) iterations, asserted by the checkers of `tkn_rrs`, `tkn_bfd` and `tkn_lsd` in every top-level test, which all passed in this tree's `.ci/run`; the most reads one codeword used is not printed, so no worst case is measured | every recovery within the read and iteration caps | `make test`, `make test-top_recovery_caps` |
 | Invariants | one record per accepted codeword, published in job order, and every status equal to the model's, which reports success only with a zero syndrome and a matching CRC, checked by the scoreboard and the checkers of `tkn_reg`, `tkn_reg_cq` and `tkn_rrs` in every top-level test, which all passed in this tree's `.ci/run`; in-order `CQ_TAIL` publication is also proved (formal row below) | exactly one completion per accepted codeword, in job order; success only with a zero syndrome and a matching CRC | `make test`, `make formal-reg_cq` |
@@ -229,12 +229,12 @@ parasitics, so it is optimistic.
 | Continuous integration, previous tree | 195 passed, 0 failed on the final tree: lint 8, elab 3 and the input-to-output listing with budgets of 11 layout blocks, 3 simulator builds, 115 top-level tests, 11 unit tests, 4 model and code checks, 13 proofs, 29 mutant rows and the coverage report; 3 top-level tests are known failing (`top_recovery_mix_tables`, `top_recovery_mix_ring`, `top_rsp_hold_marks`) and mutant row M25 is waived. 2,369 s (39.5 minutes) on 5 cores (`taskset -c 0-4`, `RUN_JOBS=5`, a cold build folder and compiler cache, package installation included) beside `make gate-top` on the other three, 10,044 CPU seconds in the targets; the 2-core figure (46.4 minutes) is of an earlier release with 5,096 CPU seconds; commits after the CI tree change only this README, the design review and the include path of `make gate-top`, which CI does not run | all pass, about half an hour on 2 cores | `make ci`, by `.ci/run` |
 | Mutants (30 rows) | in this tree's `.ci/run` and after it: 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M04 by a property of `tkn_ing` that a done is valid only after a codeword end has loaded the job (`make mutant-M04`, 70 s with its unit test, 2 s of proof); M37 replaces M19 and M38 replaces M33, whose lines are gone; 15 rows in control logic and 15 in data paths, as the class column of `dv/mutants/mutants.tsv` gives | 30 one-line faults, half in control logic; every row killed or proved, at most two waived | `make mutants` |
 | Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority with the registered slot grant, completion arbiter, request port with the response hold, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-cbm` and `formal-rrs_req`, took 409 s and 372 s in this tree's `.ci/run` on 8 cores | every proof finishes | `make formal`, in `.ci/run` |
-| Murphi models | every run as expected: the message models pass and each variant without one design rule stops on its error; the cycle model with the registered slot request and grant 154,304 states in 143 s on a loaded machine | every model passes in under 5 minutes | `make model`, on a tree with the same Murphi models as this tree |
-| Setup, default build, slow corner (1.08 V, 125 C), before placement, previous tree | worst +2.319 ns, on the top-level output `s_rsp_ready` (from the registered mask of the response, `u_rrs/u_req/rsp_mask_s1`), no failing endpoint; the worst internal path +3.117 ns (`tkn_rrs`, engine context select to a context entry); no input reaches an output through logic alone | no negative slack at 80 MHz, no input-to-output path | `make synth` |
-| Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, previous tree | worst -0.270 ns, in `tkn_cnu`, `tkn_lsd`, `tkn_cbm`, `tkn_rlt` and on the registered outputs of `tkn_reg`, `tkn_rrs`, `tkn_enc` and `tkn_ing`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
-| Standard-cell area, default and `TKN_SOFT=0`, previous tree | 5.914 mm2 (331,738 cells) and 3.484 mm2 (194,269 cells), a share of 58.9% | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
+| Murphi models | every run as expected: the message models pass and each variant without one design rule stops on its error; the cycle model with the registered slot request and grant 154,304 states in 131 s, the longest run; the soft-fault model 754,283 states in 107 s | every model passes in under 5 minutes | `make model`, this tree |
+| Setup, default build, slow corner (1.08 V, 125 C), before placement, this tree | worst +2.190 ns, on the top-level output `s_rsp_ready` (from the registered mask of the response, `u_rrs/u_req/rsp_mask_s1`), no failing endpoint; the worst path into a unit +2.738 ns (`s_rsp_tag` to the repeat marks of `tkn_rrs`); no input reaches an output through logic alone | no negative slack at 80 MHz, no input-to-output path | `make synth` |
+| Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, this tree | worst -0.270 ns, in `tkn_cnu`, `tkn_lsd`, `tkn_cbm`, `tkn_rlt` and on the registered outputs of `tkn_reg`, `tkn_rrs`, `tkn_enc` and `tkn_ing`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
+| Standard-cell area, default and `TKN_SOFT=0`, this tree | 6.370 mm2 (349,500 cells) and 3.718 mm2 (208,710 cells), a share of 58.4% | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
 | Layout, unit by unit | 4 of 11 blocks pass on this tree's RTL: `tkn_rlt` (setup +1.112 ns, hold +0.100 ns), `tkn_cnu_lanes` (+0.350, +0.105), `tkn_out` (+0.255, +0.176) and `tkn_enc` (+1.862, +0.184), every net routed and no DRC; `tkn_cbm` failed by 0.046 ns of setup and 0.048 ns of hold on the RTL before its write port was registered, `tkn_cnu` was stopped in its flow, and the other five did not run on this tree, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
-| Declared on-chip RAM, previous tree, whose RAM wrappers and arrays this tree keeps | 343,808 bits in 84 macros holding 614,400 bits, itemized in the on-chip RAM table | at most 336 Kibit (344,064 bits), itemized | `make synth` |
+| Declared on-chip RAM, this tree | 343,808 bits in 84 macros holding 614,400 bits, itemized in the on-chip RAM table | at most 336 Kibit (344,064 bits), itemized | `make synth` |
 | Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of the previous tree | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 3, 24 register reset values and a write and read-back correct (Icarus 13, cell models without timing, 79 s and 50 s of simulation) | every control output known after reset | `make gate-reset` |
 | Gate-level top-level test, default netlist of the previous tree | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 58,388 cycles in 130 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,503 cycles in 31 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values, testbench built in 29 minutes | passes one top-level test | `make gate-top` |
 
@@ -258,41 +258,52 @@ counts the lines of procedural blocks and the branches of `if`, `case` and
 | `sfb` | 414 of 415 | 137 of 138 |
 | `top` | 5 of 5 | 2 of 2 |
 
-`make synth` ran on the previous tree (23 minutes of Yosys, peak 1.8 GB, on
-3 cores beside a layout and then CI), and `make synth-soft0` after it; neither
-ran on this tree. The slack of a unit is that of the worst path ending
-at one of its flops or macro pins, so the hold figure of `tkn_cbm` is from
-the decoder's flops to the slot macros.
+`make synth` and `make synth-soft0` ran on this tree side by side, on 6
+cores beside `.ci/run` on the other 2 (35 minutes of Yosys for the default
+build, peak 2.5 GB, and 16 minutes for `TKN_SOFT=0`). The slack of a unit
+is that of the worst path ending at one of its flops or macro pins, so the
+hold figure of `tkn_cbm` is from the decoder's flops to the slot macros.
 
-| Unit | Cells (mm2) | Macros (mm2) | Setup, slow (ns) | Hold, fast, before repair (ns) |
-|---|---|---|---|---|
-| `tkn_rrs` | 1.143 | | +3.117 | +0.146 |
-| `tkn_cnu` | 1.137 | 1.731 (11) | +4.890 | -0.270 |
-| `tkn_reg` | 0.946 | | +4.757 | +0.164 |
-| `tkn_lsd` without `tkn_cnu` | 0.822 | 4.169 (56) | +6.903 | -0.263 |
-| `tkn_bfd` | 0.584 | | +7.273 | +0.123 |
-| `tkn_sfb` | 0.386 | | +5.952 | +0.129 |
-| `tkn_enc` | 0.343 | | +6.689 | +0.123 |
-| `tkn_ing` | 0.270 | | +6.908 | +0.128 |
-| `tkn_out` | 0.166 | | +6.164 | +0.123 |
-| `tkn_cbm` | 0.102 | 1.540 (16) | +6.619 | -0.186 |
-| `tkn_rlt` | 0.016 | 0.049 (1) | +6.408 | -0.142 |
-| Output ports | | | +2.319 | -0.170 |
-| Total | 5.914 | 7.489 (84) | +2.319 | -0.270 |
+| Unit | Cells | Cells (mm2) | Macros (mm2) | Setup, slow (ns) | Hold, fast, before repair (ns) |
+|---|---|---|---|---|---|
+| `tkn_rrs` | 65,910 | 1.491 | | +2.738 | +0.123 |
+| `tkn_cnu` | 70,027 | 1.118 | 1.731 (11) | +4.890 | -0.270 |
+| `tkn_reg` | 57,674 | 1.039 | | +4.356 | +0.129 |
+| `tkn_lsd` without `tkn_cnu` | 39,507 | 0.824 | 4.169 (56) | +6.905 | -0.263 |
+| `tkn_bfd` | 39,991 | 0.581 | | +7.318 | +0.123 |
+| `tkn_sfb` | 21,950 | 0.379 | | +7.343 | +0.128 |
+| `tkn_enc` | 22,844 | 0.349 | | +5.741 | +0.123 |
+| `tkn_ing` | 14,818 | 0.273 | | +6.115 | +0.128 |
+| `tkn_out` | 9,220 | 0.168 | | +8.424 | +0.123 |
+| `tkn_cbm` | 5,982 | 0.121 | 1.540 (16) | +6.617 | -0.186 |
+| `tkn_rlt` | 1,193 | 0.017 | 0.049 (1) | +6.414 | -0.142 |
+| Top level | 384 | 0.009 | | +11.072 | +0.177 |
+| Output ports | | | | +2.190 | -0.170 |
+| Total | 349,500 | 6.370 | 7.489 (84) | +2.190 | -0.270 |
+
+The worst setup path is the registered mask of the response port to
+`s_rsp_ready`; no input reaches an output through logic alone, and the
+bit-flipping decoder's syndrome loop has +7.793 ns over 22 cells. The
+registered boundaries moved area into `tkn_rrs` (1.143 to 1.491 mm2, most
+of it the best-read offsets and the per-context settings) and `tkn_reg`
+(0.946 to 1.039 mm2, the skid buffers and registered read ports), against
+the previous tree. The hold failures before repair are on SRAM data and
+address pins and on flop-driven outputs, which the layout's hold repair
+covers.
 
 The `TKN_SOFT=0` build, by `make synth-soft0`, in mm2 of standard cells:
 
 | Unit | Cells (mm2) | Share of the build |
 |---|---|---|
-| `tkn_rrs` | 0.968 | 29.2% |
-| `tkn_reg` | 0.882 | 26.6% |
-| `tkn_bfd` | 0.587 | 17.7% |
-| `tkn_enc` | 0.349 | 10.5% |
-| `tkn_ing` | 0.263 | 7.9% |
-| `tkn_out` | 0.156 | 4.7% |
-| `tkn_cbm` | 0.095 | 2.9% |
-| `tkn_rlt` | 0.017 | 0.5% |
-| Total | 3.318 | 57.7% of the default's 5.746 |
+| `tkn_rrs` | 1.166 | 31.4% |
+| `tkn_reg` | 1.034 | 27.8% |
+| `tkn_bfd` | 0.593 | 15.9% |
+| `tkn_enc` | 0.347 | 9.3% |
+| `tkn_ing` | 0.277 | 7.4% |
+| `tkn_out` | 0.159 | 4.3% |
+| `tkn_cbm` | 0.117 | 3.2% |
+| `tkn_rlt` | 0.017 | 0.4% |
+| Total | 3.718 (208,710 cells) | 58.4% of the default's 6.370 |
 
 The gate-level tests take the netlists of `make synth` and
 `make synth-soft0`. The reset test runs in Icarus with the kit's cell models
