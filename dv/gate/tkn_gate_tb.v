@@ -288,6 +288,19 @@ module tkn_gate_tb #(
     end
   endtask
 
+  // Wait states of a read, by address range
+  function integer apb_waits;
+    input [11:0] addr;
+    begin
+      if ((addr >= 12'h2C0 && addr <= 12'h2FC) || (addr >= 12'h300 && addr <= 12'h334) ||
+          (addr >= 12'h380 && addr <= 12'h3BC)) begin
+        apb_waits = 2;
+      end else begin
+        apb_waits = 0;
+      end
+    end
+  endfunction
+
   // APB read with its setup phase in the current cycle, checked just before each edge
   task apb_read;
     input [11:0] addr;
@@ -308,9 +321,10 @@ module tkn_gate_tb #(
         before_edge;
         waited = waited + 1;
       end
-      if (waited != 0) begin
+      if (waited != apb_waits(addr)) begin
         errors = errors + 1;
-        $display("[%0t] ERROR read of 0x%03h took %0d wait states", $time, addr, waited);
+        $display("[%0t] ERROR read of 0x%03h took %0d wait states, not %0d", $time, addr, waited,
+                 apb_waits(addr));
       end
       data = prdata;
       if (pslverr !== 1'b0) begin
@@ -421,9 +435,9 @@ module tkn_gate_tb #(
       before_edge;
       edge_count = edge_count + 1;
     end
-    if (edge_count != 3) begin
+    if (edge_count != 4) begin
       errors = errors + 1;
-      $display("[%0t] ERROR first APB access after reset completed on edge %0d, not on edge 3", $time, edge_count);
+      $display("[%0t] ERROR first APB access after reset completed on edge %0d, not on edge 4", $time, edge_count);
     end
     checks = checks + 1;
     if (prdata !== 32'h0104_0208) begin
@@ -431,7 +445,7 @@ module tkn_gate_tb #(
       $display("[%0t] ERROR RR_SPLIT read 0x%08h in the first access after reset, reset value 0x01040208", $time,
                prdata);
     end else begin
-      $display("[%0t] first access after reset completed on edge 3: RR_SPLIT 0x%08h", $time, prdata);
+      $display("[%0t] first access after reset completed on edge 4: RR_SPLIT 0x%08h", $time, prdata);
     end
     @(negedge clk);
     psel = 1'b0;
