@@ -506,28 +506,19 @@ release is not 1.0: the layout line below says where the runs stand.
     jobs and tags as RTL parameters before it can be laid out reduced, and
     `tkn_hdp` (64,560) has no size to reduce (Place and route, above); at
     full size neither is expected to finish within four hours on 3 cores.
-- `make synth` and `make synth-soft0` did not run on this release's RTL,
-  because the layouts and CI took the machine. The figures of the measured
-  results and the area miss below are of the previous release's tree, so
-  the effect of the registered boundaries (skid buffers, registered reads,
-  the threshold copy in `tkn_hdp`, the 3,584 flops of best-read offsets in
-  the default build's `tkn_rrs`, and the flat tables removed from
-  `tkn_reg`'s ports) on area and timing before placement is not measured.
-  `make gate-reset`, `make gate-top`, `make accuracy`, `make bf-rate` and
-  `make soft-latency` did not run on this tree either; the unit test of
-  `tkn_lsd` in CI reports the worst soft iteration.
-- The `TKN_SOFT=0` build misses its area target: `make synth-soft0` of the
-  previous release's tree gave 3.484 of 5.914 mm2, a share of 58.9% against
-  at most 40%, after three attempts. The largest contributors of that build
-  were `tkn_rrs` 1.063 mm2 (30.5%), `tkn_reg` 0.945 (27.1%), `tkn_bfd` 0.586
-  (16.8%), `tkn_enc` 0.347 and `tkn_ing` 0.271 mm2. The largest store left
-  in flops is the per-record statistics of `tkn_reg_cq` (256 records of 16
-  bits, up to 0.32 mm2), read once when `CQ_TAIL` publishes a record, and
-  moving it to memory needs a read-back of the completion ring, which the
-  specification does not allow. The on-chip RAM budget has 256 bits left,
-  so no table can move into RAM. The share reaches 40% only when the logic
-  that both builds share shrinks from about 3.48 mm2 to about 1.62 mm2.
-  Clock-gate wrappers for held flop groups were not tried.
+- The `TKN_SOFT=0` build misses its area target: `make synth-soft0` of this
+  tree gave 3.718 of 6.370 mm2, a share of 58.4% against at most 40%
+  (58.9% on the previous tree, after three attempts). The largest
+  contributors of that build are `tkn_rrs` 1.166 mm2 (31.4%), `tkn_reg`
+  1.034 (27.8%), `tkn_bfd` 0.593 (15.9%), `tkn_enc` 0.347 and `tkn_ing`
+  0.277 mm2. The largest store left in flops is the per-record statistics
+  of `tkn_reg_cq` (256 records of 16 bits, up to 0.32 mm2), read once when
+  `CQ_TAIL` publishes a record, and moving it to memory needs a read-back
+  of the completion ring, which the specification does not allow. The
+  on-chip RAM budget has 256 bits left, so no table can move into RAM. The
+  share reaches 40% only when the logic that both builds share shrinks
+  from about 3.7 mm2 to about 1.7 mm2. Clock-gate wrappers for held flop
+  groups were not tried.
 - The hold buffers that the clock tree step of `tkn_reg` inserted (6,025
   for 6,342 endpoints) have a known cause (design review row 68): OpenSTA
   on its previous synthesized netlist finds 2,842 outputs launched straight
@@ -544,10 +535,10 @@ release is not 1.0: the layout line below says where the runs stand.
   lane group met them with +0.350 ns of setup, and `tkn_cnu` has not
   finished a layout.
 - Timing of the whole design is known only before placement, without wire
-  parasitics, and only for the previous release's tree (closest unit
-  `tkn_rrs`, +3.117 ns; hold -0.270 ns before repair, the worst of each
-  group on an SRAM data or address pin). Inside each APP slice the read
-  address passes one multiplexer after its flops before it reaches 4 macros.
+  parasitics (`make synth` of this tree: closest path into a unit +2.738 ns
+  in `tkn_rrs`; hold -0.270 ns before repair, the worst of each group on an
+  SRAM data or address pin). Inside each APP slice the read address passes
+  one multiplexer after its flops before it reaches 4 macros.
 - `top_recovery_mix_tables` and `top_recovery_mix_ring` count an `auto` page
   as in recovery from its first failing codeword and a soft-policy page from
   the fetch of its descriptor. Neither test writes `PAGE_LEVELS` during
