@@ -224,9 +224,8 @@ parasitics, so it is optimistic.
 | Invariants | one record per accepted codeword, published in job order, and every status equal to the model's, which reports success only with a zero syndrome and a matching CRC, checked by the scoreboard and the checkers of `tkn_reg`, `tkn_reg_cq` and `tkn_rrs` in every top-level test, which all passed in this tree's `.ci/run`; in-order `CQ_TAIL` publication is also proved (formal row below) | exactly one completion per accepted codeword, in job order; success only with a zero syndrome and a matching CRC | `make test`, `make formal-reg_cq` |
 | Reset, RTL | no transfer offered or taken in reset or on the first two edges after it, asserted by the top-level checker in every top-level test; an APB access completes from the fourth edge, `PREADY` being a register of `tkn_reg`; reset in mid-traffic on every port, a transfer in the first cycle after reset and a remote register read across a reset in each build (`top_reset_traffic`, `top_reset_ports`, `top_reset_first_cycle`, `top_reset_apb`, `top_apb_remote` and the `TKN_SOFT=0` and `TKN_RLT=0` versions), which all passed in this tree's `.ci/run` | no port takes a transfer in reset; each reset alone, in mid-traffic, and an access in the first cycle after it | `make test` |
 | Code structure | 15 x 145 circulants of 128, column weights, dual-diagonal parity and a girth of at least 6 checked on `rtl/include/tkn_code.vh`, passed in this tree's `.ci/run`; girth not measured here, because no run's printed girth is recorded | information columns of weight 4, dual-diagonal parity, no 4-cycles | `make code-selftest` |
-| Coverage of the RTL, unit and top-level tests of the three builds | lines 99.7% (4,546 of 4,558), branches 99.1% (1,560 of 1,574), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 121 test-plan cover points, every one hit, `c_all_tags` among the checker points hit; the known failing test is left out of the merge | at least 90% of lines and of branches, every cover point hit | `make coverage-report` on the data of this tree's `.ci/run`, with the test plan's commit row naming `cov_take_after_scan` |
-| Continuous integration, this tree | 202 passed, 7 failed in 1,898 s on 8 cores (`RUN_JOBS=8`), 10,137 CPU seconds in the targets; the failures and the targets run again after their fixes are in the known issues | all pass, about half an hour on 2 cores | `make ci`, by `.ci/run` |
-| Continuous integration, previous tree | 195 passed, 0 failed on the final tree: lint 8, elab 3 and the input-to-output listing with budgets of 11 layout blocks, 3 simulator builds, 115 top-level tests, 11 unit tests, 4 model and code checks, 13 proofs, 29 mutant rows and the coverage report; 3 top-level tests are known failing (`top_recovery_mix_tables`, `top_recovery_mix_ring`, `top_rsp_hold_marks`) and mutant row M25 is waived. 2,369 s (39.5 minutes) on 5 cores (`taskset -c 0-4`, `RUN_JOBS=5`, a cold build folder and compiler cache, package installation included) beside `make gate-top` on the other three, 10,044 CPU seconds in the targets; the 2-core figure (46.4 minutes) is of an earlier release with 5,096 CPU seconds; commits after the CI tree change only this README, the design review and the include path of `make gate-top`, which CI does not run | all pass, about half an hour on 2 cores | `make ci`, by `.ci/run` |
+| Coverage of the RTL, unit and top-level tests of the three builds | lines 99.7% (4,583 of 4,595), branches 99.1% (1,580 of 1,594), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 121 test-plan cover points, every one hit, `c_all_tags` among the checker points hit | at least 90% of lines and of branches, every cover point hit | `make coverage-report` in this tree's `.ci/run` |
+| Continuous integration, this tree | 209 passed, 1 failed in 5,419 s (90.3 minutes) with `taskset -c 0,1` and `RUN_JOBS=2`, a cold build folder and compiler cache, the packages already installed, 9,908 CPU seconds in the targets: lint 8, elaboration and input-to-output listings 14, 3 simulator builds, 126 top-level tests, 11 unit tests, 13 proofs, 28 mutant rows and the coverage report among them; mutant row M25 is waived and no test is known failing. The machine was not idle: synthesis, `make accuracy` and the gate-level runs used the other 6 cores. The failure was mutant row M11, whose line had moved under the job-count parameter of `tkn_reg`; the table's line numbers were then brought up to date and `make mutant-M11` proved it equivalent again. Later commits change only the recovery model of the testbench, the mutant table, the gate-level reset test and the documents | all pass, about half an hour on 2 cores; under 100 minutes with `taskset -c 0,1` and `RUN_JOBS=2` on an idle machine | `make ci`, by `.ci/run` |
 | Mutants (30 rows) | in this tree's `.ci/run` and after it: 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M04 by a property of `tkn_ing` that a done is valid only after a codeword end has loaded the job (`make mutant-M04`, 70 s with its unit test, 2 s of proof); M37 replaces M19 and M38 replaces M33, whose lines are gone; 15 rows in control logic and 15 in data paths, as the class column of `dv/mutants/mutants.tsv` gives | 30 one-line faults, half in control logic; every row killed or proved, at most two waived | `make mutants` |
 | Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority with the registered slot grant, completion arbiter, request port with the response hold, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-cbm` and `formal-rrs_req`, took 409 s and 372 s in this tree's `.ci/run` on 8 cores | every proof finishes | `make formal`, in `.ci/run` |
 | Murphi models | every run as expected: the message models pass and each variant without one design rule stops on its error; the cycle model with the registered slot request and grant 154,304 states in 131 s, the longest run; the soft-fault model 754,283 states in 107 s | every model passes in under 5 minutes | `make model`, this tree |
@@ -245,16 +244,16 @@ counts the lines of procedural blocks and the branches of `if`, `case` and
 | Unit | Lines | Branches |
 |---|---|---|
 | `bfd` | 302 of 305 | 52 of 52 |
-| `cbm` | 237 of 237 | 130 of 130 |
+| `cbm` | 257 of 257 | 138 of 138 |
 | `cnu` | 95 of 95 | 54 of 54 |
 | `common` | 88 of 88 | 46 of 46 |
 | `enc` | 223 of 223 | 96 of 96 |
-| `ing` | 273 of 273 | 110 of 110 |
+| `ing` | 278 of 278 | 112 of 112 |
 | `lsd` | 335 of 335 | 94 of 96 |
 | `out` | 278 of 278 | 88 of 88 |
 | `reg` | 744 of 744 | 241 of 242 |
 | `rlt` | 157 of 157 | 36 of 36 |
-| `rrs` | 1,395 of 1,403 | 474 of 484 |
+| `rrs` | 1,407 of 1,415 | 484 of 494 |
 | `sfb` | 414 of 415 | 137 of 138 |
 | `top` | 5 of 5 | 2 of 2 |
 
@@ -643,29 +642,18 @@ release is not 1.0: the layout line below says where the runs stand.
   values, not from X, and without the bound checkers; only the reset test
   starts from X, in Icarus. `make gate-top` needs about 9 GB and about 40
   minutes, so it stays outside CI.
-- `.ci/run` on this tree took 1,898 s (31.6 minutes) on 8 cores
-  (`RUN_JOBS=8`, a cold build folder, package installation included, with
-  no layout beside it) and 10,137 CPU seconds in its targets, so 2 cores need
-  at least 84 minutes. It was not run with `taskset -c 0,1` and
-  `RUN_JOBS=2`, so the aim of half an hour on 2 cores is missed and the
-  bound of 100 minutes on 2 cores that the layout work asks for is not
-  measured. That run gave 202 passed and 7 failed, and the tree was then
-  mended: the elaboration of the three builds (a loop variable shared by
-  two processes in `tkn_reg_tables`, and latches from a function called
-  inside a decision in `tkn_rrs_table`), mutant row M33, whose line is gone
-  (it leaves the table and the redraw of `tkn_rrs` adds M38, killed by
-  `test-unit_rrs`), `top_recovery_mix_ring` seed 81 (fixed since: the tracking, retry
-  and valley steps take `RR_SPLIT` and `PAGE_LEVELS` as they were at the
-  response to the page's latest read, and the test runs on seeds 81 to 84),
-  the coverage report that waited on it, and mutant row M04, whose
-  equivalence proof was undecided at its 900 s limit with 188 CPU seconds
-  on the loaded machine. After the fixes, `make elab-default`,
-  `elab-soft0`, `elab-rlt0`, the lint views, `test-unit_rrs`,
-  `mutant-M38`, `mutant-M04` (undecided again, then waived) and the coverage report on the data of that run
-  were run again; the full `.ci/run` was not repeated. The largest targets
-  were the three top-level builds (574, 534 and 399 CPU seconds), the two
-  mixed recovery tests (583 and 486) and the unit test of `tkn_lsd` (497).
+- `.ci/run` on this tree took 5,419 s (90.3 minutes) with `taskset -c 0,1`
+  and `RUN_JOBS=2`, 9,908 CPU seconds in its targets, so the aim of half an
+  hour on 2 cores is missed. The bound of 100 minutes on 2 cores was met,
+  but not on an idle machine as the layout work asks: synthesis, `make
+  accuracy` and the gate-level runs used the other 6 cores, so the figure
+  includes their contention for memory and caches, and no idle run was
+  made. The largest targets were `test-top_recovery_mix_ring` (845 CPU
+  seconds over its 4 seeds), the three top-level builds, the unit test of
+  `tkn_lsd` and the proofs of `tkn_cbm` and `tkn_rrs_req` (492 and 459).
   One simulator build per unit testbench is not possible without dropping a
   view, because the `TKN_SOFT`, `TKN_RLT`, synthesis and reversed-code views
   each elaborate other RTL, and coverage, which every simulator build
-  carries, about doubles the run time of a top-level test.
+  carries, about doubles the run time of a top-level test. In a profile of
+  `top_random`, 15% of the time went to Verilator's runtime asking in every
+  assertion and cycle whether assertions are on.
