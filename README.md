@@ -90,7 +90,9 @@ ends, and from a flop while it may still hold a beat of one.
   soft-information builder and output. Later codewords pass one that is in
   recovery. Output takes a decoded working set ahead of queued hard
   codewords and keeps only a hard offer already made, so hard traffic never
-  starves recovery.
+  starves recovery. Ingest's column writes and codeword done pass one flop
+  stage inside `tkn_cbm` before the slot macros, so a slot changes owner
+  only after its last column is written.
 - Column-serial gradient bit-flipping decoder, 128 bits per cycle, at most
   8 iterations of 145 cycles with no bubble between them, the decoder start
   registered inside the unit. The unit test bounds every decode at 145
