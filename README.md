@@ -237,7 +237,7 @@ parasitics, so it is optimistic.
 | Layout, unit by unit | 4 of 11 blocks pass on this tree's RTL: `tkn_rlt` (setup +1.112 ns, hold +0.100 ns), `tkn_cnu_lanes` (+0.350, +0.105), `tkn_out` (+0.255, +0.176) and `tkn_enc` (+1.862, +0.184), every net routed and no DRC; `tkn_cbm` failed by 0.046 ns of setup and 0.048 ns of hold on the RTL before its write port was registered, `tkn_cnu` was stopped in its flow, and the other five did not run on this tree, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
 | Declared on-chip RAM, this tree | 343,808 bits in 84 macros holding 614,400 bits, itemized in the on-chip RAM table | at most 336 Kibit (344,064 bits), itemized | `make synth` |
 | Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of this tree | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 4, 24 register reset values, the two wait states of the remote ranges, and a write and read-back correct (Icarus 13, cell models without timing, 58 s and 41 s of simulation) | every control output known after reset | `make gate-reset` |
-| Gate-level top-level test, default netlist of the previous tree | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 58,388 cycles in 130 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,503 cycles in 31 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values, testbench built in 29 minutes | passes one top-level test | `make gate-top` |
+| Gate-level top-level test, default netlist of this tree | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 58,500 cycles in 34 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,701 cycles in 12 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values, testbench built in 20 minutes on 3 jobs | passes one top-level test | `make gate-top` |
 
 Coverage per unit folder of `rtl/`, as `make coverage-report` reports it on the data of this tree's `.ci/run`. Verilator
 counts the lines of procedural blocks and the branches of `if`, `case` and
@@ -316,8 +316,9 @@ from their Liberty functions (typical corner) and flattens the netlist
 around the macros, and a wrapper named `tkn_top` stands in for the RTL.
 Verilator starts every flop at a random value, not X, and the bound
 checkers of `dv/checkers` are left out, because they name RTL signals. The
-build took 6 minutes of Yosys (peak 8.8 GB) and 32 minutes of Verilator and
-the C++ compiler on 2 jobs (peak 5.2 GB) on a shared machine.
+build of this tree's netlist took 20 minutes of Verilator and the C++
+compiler on 3 jobs beside CI; the previous tree's took 6 minutes of Yosys
+(peak 8.8 GB) and 32 minutes on 2 jobs (peak 5.2 GB).
 
 ## On-chip RAM
 
