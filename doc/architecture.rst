@@ -1071,7 +1071,7 @@ its LEF view and picks the layer above.
 Block size
 ~~~~~~~~~~
 
-A layout run cannot be resumed in a later session, so every block must
+A stopped layout run cannot be resumed, so every block must
 finish within four hours on 3 cores with a second run beside it. Blocks of
 11,000 to 13,000 cells took 68 to 77 minutes and the denser lane group of
 11,629 cells 122 minutes, while ``tkn_cnu`` laid out whole (71,361 cells)
