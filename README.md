@@ -594,9 +594,9 @@ release is not 1.0: the layout line below says where the runs stand.
   `top_rsp_hold_marks` refused the one-cycle wait that the specification
   allows, and the recovery model dropped a reading of a retry scan
   (`top_commit_storm` seed 112). That last fix landed after this tree's
-  `.ci/run`; `top_commit_storm` (15 seeds), `top_commit_scan`,
-  `top_commit_parity`, `top_recovery_commit`, `top_recovery_mix_tables`
-  seed 71 and the model's self-test passed on it.
+  `.ci/run`. On it, `top_commit_storm` passed on 15 seeds and the model's
+  self-test passed. The 50 recovery, commit, engine and response tests of
+  the default build also passed on their CI seeds.
 - The recovery model keeps at most 64 readings of a page's open commit
   parities, and a request that would need more drops the rest without
   failing the test. No run is known to reach the limit since readings are
