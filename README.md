@@ -564,6 +564,9 @@ release is not 1.0: the layout line below says where the runs stand.
   set, neither converting nor freeing it, until that beat has left ingest
   (design review row 69, `top_soft_skid_slot_wait`). The wait lasts as long
   as every hard slot is held, for example by held AXI writes.
+- The checker of `tkn_reg_cq` binds the job-id width of the default build,
+  so a simulation of `tkn_reg` with fewer than 32 jobs (`JOBS`) needs it
+  bound to the block's own width; only synthesis and lint have run below 32.
 - `STATUS[19:16]` counts pages still in their first step too, because a job
   with policy `auto` takes a recovery context at its first read, and at most
   4 write jobs can be in flight.
