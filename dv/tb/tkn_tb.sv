@@ -270,7 +270,7 @@ module tkn_tb #(
   initial begin
     automatic int unsigned seed = 1;
     automatic string code_path = "rtl/include/tkn_code.vh";
-    tb_boundary_tests test;
+    tb_admit_tests test;
     // Start high so that the first reset is a real falling edge for every flop
     u_bus.rst_n = 1'b1;
     u_bus.psel = 1'b0;

@@ -1670,5 +1670,7 @@ package tkn_tb_pkg;
 `include "tkn_tb_rec_mix_tests.svh"
 `include "tkn_tb_rsp_tests.svh"
 `include "tkn_tb_boundary_tests.svh"
+`include "tkn_tb_level_tests.svh"
+`include "tkn_tb_admit_tests.svh"
 
 endpackage
