@@ -1452,7 +1452,8 @@ of the shadow and writes elsewhere do not wait.
    * - 0x020, 0x024
      - ``JQ_BASE_LO``, ``JQ_BASE_HI``
      - RW
-     - Job ring base, bits 4:0 read 0
+     - Job ring base, bits 4:0 read 0. ``JQ_BASE_HI`` keeps and reads back all
+       32 bits, and only the bits below ``TKN_ADDR_W`` address memory
    * - 0x028
      - ``JQ_SIZE``
      - RW
@@ -1472,7 +1473,8 @@ of the shadow and writes elsewhere do not wait.
    * - 0x040, 0x044
      - ``CQ_BASE_LO``, ``CQ_BASE_HI``
      - RW
-     - Completion ring base, bits 3:0 read 0
+     - Completion ring base, bits 3:0 read 0. ``CQ_BASE_HI`` keeps and reads
+       back all 32 bits, and only the bits below ``TKN_ADDR_W`` address memory
    * - 0x048
      - ``CQ_SIZE``
      - RW
@@ -1492,7 +1494,9 @@ of the shadow and writes elsewhere do not wait.
    * - 0x060, 0x064
      - ``SCRATCH_LO``, ``SCRATCH_HI``
      - RW
-     - Bin spill area (6,960 bytes), bits 2:0 read 0
+     - Bin spill area (6,960 bytes), bits 2:0 read 0. ``SCRATCH_HI`` keeps and
+       reads back all 32 bits, and only the bits below ``TKN_ADDR_W`` address
+       memory
    * - 0x070
      - ``ERASE_THR``
      - RW
@@ -1504,7 +1508,9 @@ of the shadow and writes elsewhere do not wait.
    * - 0x078
      - ``RLT_FLUSH``
      - RW
-     - Write: [2:0] die to flush. Read: [31] sweep busy
+     - Every write, whatever its strobes, flushes the die in bits 2:0 of the
+       merged write value (die 0 when ``pstrb[0]`` is low). Read: [31] sweep
+       busy
    * - 0x07C
      - ``RLT_AGE``
      - RW
@@ -1512,7 +1518,7 @@ of the shadow and writes elsewhere do not wait.
    * - 0x080
      - ``RLT_AGE_NOW``
      - WO
-     - Any write is an aging tick
+     - Every write is an aging tick, whatever its strobes
    * - 0x084
      - ``SOFT_DELTA``
      - RW
@@ -1610,7 +1616,7 @@ of the shadow and writes elsewhere do not wait.
    * - 0x32C
      - ``CNT_READ_FAIL``
      - RO
-     - FAIL responses
+     - FAIL responses of reads and programs
    * - 0x330
      - ``CNT_SOFT_DECODES``
      - RO
@@ -1633,8 +1639,11 @@ of the shadow and writes elsewhere do not wait.
      - Of those, bits whose decision differs from ``h``
 
 Counters are 32 bits and saturate. The completion counters at 0x300 to
-0x334 count a record when ``CQ_TAIL`` publishes it, not when its write is
-answered, so they never count a record that you cannot yet read. The retry
+0x318 count a record when ``CQ_TAIL`` publishes it, not when its write is
+answered, so they never count a record that you cannot yet read. The
+counters at 0x31C to 0x334 count their events as they happen: a decode when
+it ends, a read request when it is accepted, a discarded codeword when it is
+discarded and a FAIL response when it is accepted. The retry
 table resets to entry ``e``
 having every offset equal to ``-2*(e/2 + 1)`` for even ``e`` and
 ``+2*(e/2 + 1)`` for odd ``e`` (-2, +2, -4, +4 and so on to +16), in both
