@@ -536,7 +536,8 @@ A completion record is 16 bytes, two little-endian 64-bit words.
    * - 0
      - 30:29
      - ``DECODER``
-     - 0 none, 1 bit-flipping, 2 layered min-sum
+     - Decoder of the winning or erased read: 0 none when it needed no
+       decode, 1 bit-flipping, 2 layered min-sum
    * - 0
      - 31
      - reserved
@@ -552,7 +553,7 @@ A completion record is 16 bytes, two little-endian 64-bit words.
    * - 0
      - 52:48
      - ``ITERS``
-     - Iterations of the last decode of the codeword
+     - Iterations of that decode, 0 when ``DECODER`` is 0
    * - 0
      - 55:53
      - reserved
@@ -568,11 +569,12 @@ A completion record is 16 bytes, two little-endian 64-bit words.
    * - 1
      - 7:0
      - ``LEVEL_CODE``
-     - Offset code of the winning read, 8'hFF when none won
+     - Offset code of the winning read (for ``ERASED``, of the read found
+       erased), 8'hFF when none won
    * - 1
      - 63:8
      - ``LEVEL_OFFSETS``
-     - The seven offsets of the winning read, level 1 in bits 15:8; levels
+     - The seven offsets of that read, level 1 in bits 15:8; levels
        the page type does not use, and all levels when none won, are 0
 
 .. list-table:: Status values
@@ -616,8 +618,10 @@ of it (after a FAIL or a stream error). ``READS`` counts every request whose
 mask included the codeword, failed ones too. ``CORR_BITS`` is the number of
 the 18,560 bits where the decoded word differs from the hard decision of the
 winning read (0 for ``CLEAN``). For ``UNCORRECTABLE`` and ``CRC_MISMATCH``
-records, ``CORR_BITS`` is 0 and ``ITERS`` is the iteration count of the last
-decode. For a write job, each codeword's status is ``CLEAN`` on a program OK
+records, ``CORR_BITS`` is 0, and ``DECODER`` and ``ITERS`` are those of the
+codeword's soft decode or, without one, of its last read that was delivered
+intact (0 when that read had a zero syndrome or no read was delivered).
+For a write job, each codeword's status is ``CLEAN`` on a program OK
 and ``UNCORRECTABLE`` with the read-failure flag on a program FAIL, with
 ``READS`` 1 and ``LEVEL_CODE`` 8'hFF.
 
