@@ -1217,8 +1217,11 @@ The bin of bit ``128*j + k`` is in bits ``3*k + 2`` to ``3*k`` of the
 384-bit value of the column, whose bits ``64*b + 63`` to ``64*b`` form beat
 ``6*j + b``. The read-back reads the same beats after every spill write has
 been answered. An error response on a spill write makes the bins in memory
-unusable, so the read-back is skipped. An error response on a read-back
-repeats the whole read-back once. In both cases, if no clean read-back
+unusable, so the read-back is skipped, and the spill still writes every beat.
+An error response on a read-back repeats the whole read-back once. A pass
+offers no new read burst after the cycle of its first error response, and
+the repeat starts once every burst already offered has returned its last
+beat. In both cases, if no clean read-back
 remains, the bin counters are not changed, and the completion carries the
 statistics-missing flag with ``CORR_BITS`` 0.
 
@@ -1259,7 +1262,10 @@ earlier update). A sweep requested while one runs starts when it ends;
 requests of the same kind are merged.
 
 A sweep starts in the cycle after its request, or in the cycle after the last
-cycle of the sweep that runs. When sweeps of several kinds wait, the commit
+cycle of the sweep that runs. A write to ``RLT_FLUSH`` or ``RLT_AGE_NOW``
+makes its request in the cycle after its ``pready``, and a retry commit in
+the cycle after it takes effect, so such a sweep starts two cycles after the
+write or commit at the earliest. When sweeps of several kinds wait, the commit
 sweep starts first, then the flush, then aging. Flushes that wait together
 become one sweep of their dies. Every sweep has a fixed length:
 
