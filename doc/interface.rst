@@ -729,6 +729,14 @@ The block drives ``s_rd_tready`` from a register. It is low in reset, rises
 at the first clock edge after reset and stays high at one beat per cycle.
 It drops only while a hard codeword waits for a hard slot, one cycle after
 the wait starts, and the block holds the beats it has taken by then.
+A hard codeword takes one of the four hard slots within its first column
+block and waits at that block's last beat (beat 7) until it has one. It
+holds the slot until output has read its last data beat, or until output
+finds that nothing is to be written. A bit-flipping decode holds a second
+slot for its decision word and frees the received word's slot when it ends.
+While the decoder is idle and a codeword waits for it, the last free slot is
+kept for that decode. A slot taken by a codeword that is then discarded
+stays with ingest for the next hard codeword.
 
 The block accepts a tag again only after it has sent a new request with it.
 A tag is free from the moment its response is accepted. The block never has
@@ -1329,10 +1337,10 @@ request (op 1, sense 2, mask 8'hFF, offsets 0) with a new tag, then takes
 eight sectors of 260 beats from the host write stream, inserts the CRC into
 metadata bytes 28 to 31, encodes and sends each codeword as 1,160 scrambled
 words on the channel write stream with ``m_wr_tid`` set to the tag. The
-program response follows the last beat. Write jobs consume the host stream
+channel controller must send the program response only after it has accepted
+the last beat of codeword 7. Write jobs consume the host stream
 in job order, eight sectors each. The job's codewords complete when the
-program response has arrived and the last beat of codeword 7 has been sent,
-in either order. While the host write stream and the channel
+program response has arrived. While the host write stream and the channel
 write stream are always ready, ``m_wr_tvalid`` has no idle cycle between two
 codewords of a page (the largest gap is 0 cycles).
 
@@ -1687,7 +1695,8 @@ status bit is set by its event and cleared by writing 1.
    * - ``STREAM_ERR``
      - A codeword was discarded for a stream error
    * - ``DRAINED``
-     - ``CTRL.DRAIN`` is set and the block became idle
+     - ``CTRL.DRAIN`` is set and the block became idle, or ``CTRL.DRAIN`` was
+       set while the block was already idle
    * - ``HOST_ERR``
      - A host sector was misframed
 
