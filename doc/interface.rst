@@ -697,6 +697,7 @@ For each admitted read job with policy ``auto`` or ``hard``, the block sends
 one hard read request (sense 0) with all selected codewords in the mask, at
 the default levels (offset code 17, all offsets 0). Requests of recovery
 take priority over first reads at the request port.
+First reads and program requests are sent in job order.
 
 For policy ``soft1`` to ``soft3`` the block sends no hard read. It recovers
 each selected codeword directly with a soft sequence of 1 to 3 delta pairs
@@ -965,7 +966,9 @@ the learned set again, and a tracking entry with code 16 then names the new
 set. Writes of different pages to one die's learned set take effect one
 after the other, each on the levels of its own page type, in the order in
 which the sequencer makes them: a probe success when its outcome is served,
-and a valley result before the final read is sent.
+and a valley result at a free moment between the response to the search's
+last probe and the request of its final read. Two valley results of one die
+whose windows overlap therefore take effect in a free order.
 
 The 16 hard re-reads are split by ``RR_SPLIT``: 1 tracking read, at most
 ``RETRY_MAX`` retry reads, ``P`` probes per level and 1 final valley read.
@@ -1088,6 +1091,16 @@ further records of read and write jobs have been written to the completion
 ring, besides any records of invalid descriptors, so the wait depends only on
 the completion ring's writes. A halted completion ring holds it until the
 ring is resumed.
+No valid descriptor is admitted while the 8 places of the batch queue are
+taken. With ``TKN_SOFT=0`` a soft-policy job takes its place when it is
+admitted, at the earliest three cycles after the last beat of its descriptor
+is accepted.
+Records go to the completion ring through two write places and one waiting
+place. A write place holds a record until its write gets an OKAY response (a
+failed record until ``CTRL.CQ_RESUME`` has written it again). The waiting
+place holds a record of a read or write job until a write place is free and
+no record of an invalid descriptor waits for one. A record is taken when the
+waiting place is empty, or in the cycle in which the record there moves on.
 
 The block sets ``s_rsp_ready`` one cycle ahead, before it sees the tag of the
 response it takes. While the batch queue is full and a repeat of a ``hard``
