@@ -1745,9 +1745,13 @@ Errors
        record write is issued after the failing response, and writes issued
        before it complete. ``CTRL.CQ_RESUME`` writes the failed record again
        and continues
-   * - Error response on a bin spill or read-back
-     - The read-back is repeated once, then the bin counters are skipped and
-       the completion carries the statistics-missing flag
+   * - Error response on a bin spill write
+     - The read-back is skipped, the bin counters are not changed and the
+       completion carries the statistics-missing flag
+   * - Error response on a bin read-back
+     - The read-back is repeated once; if the repeat also gets one, the bin
+       counters are not changed and the completion carries the
+       statistics-missing flag
    * - Invalid descriptor
      - One completion per selected codeword (or one when the mask is empty)
        with status uncorrectable and the invalid flag
