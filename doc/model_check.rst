@@ -491,8 +491,8 @@ one lower, each proof fails with a trace.
        ``out_data`` is the oldest entry of the reference queue (data order)
    * - ``rst_sync``
      - ``tkn_rst_sync``
-     - Reset out is asserted with reset in, is released at the second clock
-       edge after reset in is released, and ``rst_ready_out`` equals it
+     - Reset out is asserted with reset in and is released at the second
+       clock edge after reset in is released
    * - ``cbm``
      - ``tkn_cbm``, 4 slots, with its waiting FIFO
      - Every slot's owner code is legal and agrees with the ingest count,

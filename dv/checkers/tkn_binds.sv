@@ -39,10 +39,9 @@ bind tkn_ram_1p tkn_ram_chk #(
 );
 
 bind tkn_rst_sync tkn_rst_sync_chk u_rst_sync_chk (
-    .clk          (clk),
-    .rst_n_in     (rst_n_in),
-    .rst_n_out    (rst_n_out),
-    .rst_ready_out(rst_ready_out)
+    .clk      (clk),
+    .rst_n_in (rst_n_in),
+    .rst_n_out(rst_n_out)
 );
 
 bind tkn_rrs_req tkn_rrs_req_chk #(

@@ -3,8 +3,7 @@
 module tkn_rst_sync_chk (
     input logic clk,
     input logic rst_n_in,
-    input logic rst_n_out,
-    input logic rst_ready_out
+    input logic rst_n_out
 );
 
   // Clock edges since the input was released, up to two
@@ -25,18 +24,13 @@ module tkn_rst_sync_chk (
 
   // Assert at once
   a_assert_at_once :
-  assert property (@(posedge clk) started && !rst_n_in |-> !rst_n_out && !rst_ready_out)
+  assert property (@(posedge clk) started && !rst_n_in |-> !rst_n_out)
   else $error("tkn_rst_sync_chk: output released while the input is in reset");
 
   // Release on the second clock edge after the input
   a_release_second_edge :
   assert property (@(posedge clk) started |-> rst_n_out == (edges_high == 2'd2))
   else $error("tkn_rst_sync_chk: release not on the second edge (%0d edges)", edges_high);
-
-  // The ready copy follows the release stage
-  a_ready_copy :
-  assert property (@(posedge clk) started |-> rst_ready_out == rst_n_out)
-  else $error("tkn_rst_sync_chk: ready copy differs from the release stage");
 
   c_release :
   cover property (@(posedge clk) started && rst_n_out && !$past(rst_n_out));

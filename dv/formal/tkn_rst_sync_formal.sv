@@ -6,14 +6,12 @@ module tkn_rst_sync_formal (
 );
 
   logic       rst_n_out;
-  logic       rst_ready_out;
   logic [1:0] edges_high;
 
   tkn_rst_sync u_sync (
-      .clk          (clk),
-      .rst_n_in     (rst_n_in),
-      .rst_n_out    (rst_n_out),
-      .rst_ready_out(rst_ready_out)
+      .clk      (clk),
+      .rst_n_in (rst_n_in),
+      .rst_n_out(rst_n_out)
   );
 
   // Start in reset
@@ -35,7 +33,6 @@ module tkn_rst_sync_formal (
     if (started) begin
       a_assert_at_once : assert (rst_n_in || !rst_n_out);
       a_release_second_edge : assert (rst_n_out == (edges_high == 2'd2));
-      a_ready_copy : assert (rst_ready_out == rst_n_out);
     end
   end
 

@@ -181,7 +181,6 @@ module tkn_top (
   output wire [TKN_TAG_W-1:0] m_wr_tid;
 
   wire rst_sync_n;
-  wire rst_ready;
 
   // Admission from the register unit to the recovery sequencer
   wire reg_rrs_job_valid;
@@ -469,10 +468,9 @@ module tkn_top (
 
   // Reset release
   tkn_rst_sync u_rst_sync (
-      .clk          (clk),
-      .rst_n_in     (rst_n),
-      .rst_n_out    (rst_sync_n),
-      .rst_ready_out(rst_ready)
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_sync_n)
   );
 
   // Registers, rings and AXI
@@ -644,12 +642,6 @@ module tkn_top (
       .reg_rrs_learned_idx(reg_rrs_learned_idx),
       .rrs_reg_learned_data(rrs_reg_learned_data)
   );
-
-  // PREADY comes from a register of tkn_reg, so the synchronizer's ready copy
-  // is left without a load
-  wire unused_rst_ready;
-
-  assign unused_rst_ready = rst_ready;
 
   // Request port, tags, recovery ladder and completion decisions
   tkn_rrs #(

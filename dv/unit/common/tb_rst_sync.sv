@@ -7,21 +7,16 @@ module tb_rst_sync;
   logic clk = 1'b0;
   logic rst_n_in;
   logic rst_n_out;
-  logic rst_ready_out;
   int   passed = 0;
   int   failed = 0;
 
   always #5 clk = ~clk;
 
   tkn_rst_sync u_dut (
-      .clk          (clk),
-      .rst_n_in     (rst_n_in),
-      .rst_n_out    (rst_n_out),
-      .rst_ready_out(rst_ready_out)
+      .clk      (clk),
+      .rst_n_in (rst_n_in),
+      .rst_n_out(rst_n_out)
   );
-
-  // The ready copy must follow the released reset exactly
-  always @(negedge clk) check(rst_ready_out === rst_n_out, "ready copy differs from the reset");
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
