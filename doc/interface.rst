@@ -656,14 +656,27 @@ You post jobs by writing descriptors at ``JQ_TAIL`` onwards and then writing
 the new ``JQ_TAIL``. While ``CTRL.ENABLE`` is set and ``CTRL.DRAIN`` and
 ``STATUS.JQ_HALTED`` are clear, the block fetches the descriptor at its fetch
 index (``JQ_FETCH``) whenever the fetch index differs from ``JQ_TAIL`` and a
-job-table entry is free. It reads each descriptor exactly once for admission.
-A fetched descriptor is admitted when the completion ring has room for all
-its records: the number of free completion entries,
+job-table entry is free. It reads each descriptor once for admission, and
+again only after the job ring has halted at it (see Errors). A fetched
+descriptor is admitted when the completion ring has room for all its
+records: the number of free completion entries,
 ``N - 1 - ((CQ_RESV - CQ_HEAD) mod N)``, must be at least the number of
 records the descriptor produces. ``CQ_RESV`` is the index after the last
 reserved entry. Admission reserves that many consecutive entries in codeword
-order and advances ``CQ_RESV``. Until then the block holds the descriptor and
-fetches nothing else, so jobs are admitted in ring order.
+order and advances ``CQ_RESV``. Until then the block holds the descriptor,
+keeps ``STATUS.IDLE`` clear and fetches nothing else, so jobs are admitted
+in ring order.
+
+The record count is checked against ``N - 1`` before the wait for room. A
+descriptor that produces more records than that could never be admitted, so
+it is not held. The job ring halts at it as on a fetch error
+(``STATUS.JQ_HALTED``, ``JQ_ERR``), the descriptor gets no completion and
+``JQ_FETCH`` stays at it. Nothing of it is kept in the block, and
+``STATUS.IDLE`` is set as soon as the jobs before it have finished and no
+transfer is open. To run it, clear ``CTRL.ENABLE``, enlarge the completion
+ring (``CQ_SIZE``, and ``CQ_BASE`` if needed), set ``CTRL.ENABLE`` and write
+``CTRL.JQ_RESUME``, which fetches the descriptor again. A write job, for
+example, produces eight records and needs ``CQ_SIZE`` 4 or more.
 
 A descriptor entry belongs to the block from the fetch until every record of
 its job is published, because the output unit reads ``DATA_ADDR`` and
@@ -1437,9 +1450,10 @@ of the shadow and writes elsewhere do not wait.
    * - 0x00C
      - ``STATUS``
      - RO
-     - [0] ``IDLE`` (no job in flight, no AXI or channel transfer open and
-       no stray codeword being discarded), [1] ``JQ_HALTED``, [2]
-       ``CQ_HALTED``, [13:8] jobs in flight, [19:16] recovery contexts busy
+     - [0] ``IDLE`` (no job in flight, no fetched descriptor waiting for
+       admission, no AXI or channel transfer open and no stray codeword
+       being discarded), [1] ``JQ_HALTED``, [2] ``CQ_HALTED``, [13:8] jobs
+       in flight, [19:16] recovery contexts busy
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -1661,7 +1675,8 @@ status bit is set by its event and cleared by writing 1.
    * - ``CQ_POST``
      - ``CQ_TAIL`` advanced
    * - ``JQ_ERR``
-     - A descriptor fetch got an error response; the job ring halted
+     - The job ring halted at a descriptor, because its fetch got an error
+       response or it produces more records than the completion ring holds
    * - ``CQ_ERR``
      - A completion record write got an error response; the completion ring
        halted
@@ -1693,6 +1708,10 @@ Errors
      - The job ring halts at that descriptor (``STATUS.JQ_HALTED``,
        ``JQ_ERR``); it gets no completion. ``CTRL.JQ_RESUME`` fetches it
        again
+   * - Descriptor that produces more records than the completion ring
+       holds (more than ``N - 1``)
+     - As for an error response on its fetch. Enlarge the completion ring
+       before ``CTRL.JQ_RESUME`` (see Rings)
    * - Error response on the descriptor re-read before a codeword's data
        write
      - No data is written, the buffer is freed, and the codeword completes

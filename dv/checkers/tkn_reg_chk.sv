@@ -142,6 +142,12 @@ module tkn_reg_chk #(
     input logic [11:0] cq_mask,
     input logic cq_clear,
     input logic cq_post_event,
+    input logic [2:0] jq_state,
+    input logic jq_halted,
+    input logic jq_busy,
+    input logic jq_fetch_end,
+    input logic [11:0] jq_fetch,
+    input logic jq_err_event,
     input logic record_ok,
     input logic [7:0] record_index,
     input logic [255:0] record_done
@@ -149,6 +155,8 @@ module tkn_reg_chk #(
 
   localparam int JOBS = 32;
   localparam int MAX_BEATS = 16;
+  localparam logic [2:0] JQ_IDLE = 3'd0;
+  localparam logic [2:0] JQ_HOLD = 3'd3;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -435,6 +443,21 @@ module tkn_reg_chk #(
     end
   end
 
+  // Halt the job ring at a descriptor with more records than the completion
+  // ring holds, as on a fetch error, and keep nothing for it while halted
+  a_jq_halt_idle :
+  assert property (jq_halted |-> jq_state == JQ_IDLE);
+  a_jq_halt_quiet :
+  assert property (jq_halted && jt_jobs == '0 |-> !jq_busy);
+  a_jq_hold_fits :
+  assert property (jq_state == JQ_HOLD |-> 12'(jt_admit_records) <= cq_mask);
+  a_jq_oversize_halt :
+  assert property (jq_fetch_end && 12'(jt_admit_records) > cq_mask |->
+                   jq_err_event ##1 (jq_halted && jq_fetch == $past(jq_fetch)));
+
+  c_jq_oversize :
+  cover property (jq_fetch_end && 12'(jt_admit_records) > cq_mask);
+
   // Admit only free job-table entries and release only held ones
   logic [JOBS-1:0] held;
   logic [JOBS-1:0][7:0] expected;
@@ -637,6 +660,12 @@ bind tkn_reg tkn_reg_chk #(
     .cq_mask            (cq_mask),
     .cq_clear           (cq_clear),
     .cq_post_event      (cq_post_event),
+    .jq_state           (u_jq.reg_state_q),
+    .jq_halted          (jq_halted),
+    .jq_busy            (jq_busy),
+    .jq_fetch_end       (u_jq.reg_fetch_end),
+    .jq_fetch           (jq_fetch),
+    .jq_err_event       (jq_err_event),
     .record_ok          (u_cq.reg_resp_ok),
     .record_index       (u_cq.reg_resp_index),
     .record_done        (u_cq.reg_done_q)

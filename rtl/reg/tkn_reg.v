@@ -605,6 +605,7 @@ module tkn_reg (
       .jt_alloc_id      (jt_alloc_id),
       .jt_full          (jt_full),
       .jt_release       (jt_release),
+      .cq_mask          (cq_mask),
       .cq_free          (cq_free),
       .jt_admit         (jt_admit),
       .jt_admit_records (jt_admit_records),

@@ -27,6 +27,7 @@ module tkn_reg_jq (
     jt_alloc_id,
     jt_full,
     jt_release,
+    cq_mask,
     cq_free,
     jt_admit,
     jt_admit_records,
@@ -99,6 +100,7 @@ module tkn_reg_jq (
   input wire [JOB_W-1:0] jt_alloc_id;
   input wire jt_full;
   input wire jt_release;
+  input wire [IDX_W-1:0] cq_mask;
   input wire [IDX_W-1:0] cq_free;
   output wire jt_admit;
   output wire [RECORDS_W-1:0] jt_admit_records;
@@ -186,10 +188,12 @@ module tkn_reg_jq (
   wire reg_beat_take;
   wire reg_beat_err;
   wire reg_fetch_end;
+  wire reg_fetch_halt;
   wire reg_desc_read;
   wire reg_desc_write;
   wire reg_desc_valid;
   wire [RECORDS_W-1:0] reg_desc_records;
+  wire reg_desc_oversize;
   wire reg_room_ok;
   wire reg_admit_invalid;
   wire reg_admit_valid;
@@ -220,6 +224,12 @@ module tkn_reg_jq (
       reg_desc_mask_q
   );
   assign reg_room_ok = (cq_free >= {{(IDX_W - RECORDS_W) {1'b0}}, reg_desc_records});
+
+  // Halt at a descriptor that needs more records than the completion ring
+  // can ever hold, as on a fetch error, since room for it would never come.
+  // Its mask arrives in the first beat, so the count is ready at the last.
+  assign reg_desc_oversize = ({{(IDX_W - RECORDS_W) {1'b0}}, reg_desc_records} > cq_mask);
+  assign reg_fetch_halt = reg_fetch_end && (reg_beat_err || reg_desc_oversize);
 
   // Admit when the completion ring has room for every record
   assign reg_admit_invalid = (reg_state_q == ST_HOLD) && !reg_desc_valid && reg_room_ok &&
@@ -257,7 +267,7 @@ module tkn_reg_jq (
             reg_beat_q <= reg_beat_q + 1'b1;
             reg_fetch_err_q <= reg_beat_err;
             if (jq_r_last) begin
-              reg_state_q <= reg_beat_err ? ST_IDLE : ST_HOLD;
+              reg_state_q <= (reg_beat_err || reg_desc_oversize) ? ST_IDLE : ST_HOLD;
             end
           end
         end
@@ -314,7 +324,7 @@ module tkn_reg_jq (
     end
   end
 
-  // Advance the ring indices and halt on a fetch error
+  // Advance the ring indices and halt on a fetch error or an oversized descriptor
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_fetch_q  <= {IDX_W{1'b0}};
@@ -323,7 +333,7 @@ module tkn_reg_jq (
     end else begin
       if (jq_clear) begin
         reg_fetch_q <= {IDX_W{1'b0}};
-      end else if (reg_fetch_end && !reg_beat_err) begin
+      end else if (reg_fetch_end && !reg_fetch_halt) begin
         reg_fetch_q <= (reg_fetch_q + 1'b1) & jq_mask;
       end
       if (jq_clear) begin
@@ -331,7 +341,7 @@ module tkn_reg_jq (
       end else if (jt_release) begin
         reg_head_q <= (reg_head_q + 1'b1) & jq_mask;
       end
-      if (reg_fetch_end && reg_beat_err) begin
+      if (reg_fetch_halt) begin
         reg_halted_q <= 1'b1;
       end else if (jq_resume) begin
         reg_halted_q <= 1'b0;
@@ -370,7 +380,7 @@ module tkn_reg_jq (
   assign jq_fetch = reg_fetch_q;
   assign jq_head = reg_head_q;
   assign jq_halted = reg_halted_q;
-  assign jq_err_event = reg_fetch_end && reg_beat_err;
+  assign jq_err_event = reg_fetch_halt;
   assign jq_busy = (reg_state_q != ST_IDLE) || reg_gen_busy_q || reg_fetch_wanted;
 
   assign jq_ar_valid = reg_ar_valid_q;
