@@ -1721,8 +1721,10 @@ Errors
    * - Error response on a completion record write
      - The completion ring halts (``STATUS.CQ_HALTED``, ``CQ_ERR``); no
        record write is issued after the failing response, and writes issued
-       before it complete. ``CTRL.CQ_RESUME`` writes the failed record again
-       and continues
+       before it complete. A record address whose ``AWVALID`` was not
+       already high at the clock edge that takes the response waits for
+       ``CTRL.CQ_RESUME``, which writes the failed record again and
+       continues
    * - Error response on a bin spill or read-back
      - The read-back is repeated once, then the bin counters are skipped and
        the completion carries the statistics-missing flag

@@ -20,6 +20,9 @@ module tkn_reg_chk #(
     input logic m_axi_wlast,
     input logic m_axi_wvalid,
     input logic m_axi_wready,
+    input logic [3:0] m_axi_bid,
+    input logic [1:0] m_axi_bresp,
+    input logic m_axi_bvalid,
     input logic m_axi_bready,
     input logic [3:0] m_axi_arid,
     input logic [TKN_ADDR_W-1:0] m_axi_araddr,
@@ -142,6 +145,10 @@ module tkn_reg_chk #(
     input logic [11:0] cq_mask,
     input logic cq_clear,
     input logic cq_post_event,
+    input logic cq_resume,
+    input logic cq_halted,
+    input logic record_loaded,
+    input logic record_fail,
     input logic [2:0] jq_state,
     input logic jq_halted,
     input logic jq_busy,
@@ -155,6 +162,7 @@ module tkn_reg_chk #(
 
   localparam int JOBS = 32;
   localparam int MAX_BEATS = 16;
+  localparam logic [3:0] RECORD_ID = 4'd4;
   localparam logic [2:0] JQ_IDLE = 3'd0;
   localparam logic [2:0] JQ_HOLD = 3'd3;
 
@@ -443,6 +451,42 @@ module tkn_reg_chk #(
     end
   end
 
+  // Issue no completion record address after an error response to a record
+  // write is taken at the port, until CTRL.CQ_RESUME. A record offered in
+  // the cycle of that response, or while the ring is halted, is held back.
+  logic record_b_fail;
+  logic record_fail_q;
+  logic aw_waiting_q;
+  logic aw_new;
+
+  assign record_b_fail = m_axi_bvalid && m_axi_bready && m_axi_bresp[1] && m_axi_bid == RECORD_ID;
+  assign aw_new = m_axi_awvalid && !aw_waiting_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_fail_q <= 1'b0;
+      aw_waiting_q  <= 1'b0;
+    end else begin
+      aw_waiting_q <= m_axi_awvalid && !m_axi_awready;
+      if (record_b_fail) begin
+        record_fail_q <= 1'b1;
+      end else if (cq_resume) begin
+        record_fail_q <= 1'b0;
+      end
+    end
+  end
+
+  a_record_after_fail :
+  assert property (aw_new && m_axi_awid == RECORD_ID |-> !record_fail_q)
+  else $error("completion record address 0x%0h issued after a failed record write", m_axi_awaddr);
+  a_record_fail_next :
+  assert property (record_b_fail |=> record_fail);
+  a_record_offer_held :
+  assert property (arb_aw_valid[0] |-> !cq_halted && !record_fail && !record_b_fail);
+
+  c_record_held_at_port :
+  cover property (record_b_fail && record_loaded);
+
   // Halt the job ring at a descriptor with more records than the completion
   // ring holds, as on a fetch error, and keep nothing for it while halted
   a_jq_halt_idle :
@@ -552,6 +596,9 @@ bind tkn_reg tkn_reg_chk #(
     .m_axi_wlast        (m_axi_wlast),
     .m_axi_wvalid       (m_axi_wvalid),
     .m_axi_wready       (m_axi_wready),
+    .m_axi_bid          (m_axi_bid),
+    .m_axi_bresp        (m_axi_bresp),
+    .m_axi_bvalid       (m_axi_bvalid),
     .m_axi_bready       (m_axi_bready),
     .m_axi_arid         (m_axi_arid),
     .m_axi_araddr       (m_axi_araddr),
@@ -660,6 +707,10 @@ bind tkn_reg tkn_reg_chk #(
     .cq_mask            (cq_mask),
     .cq_clear           (cq_clear),
     .cq_post_event      (cq_post_event),
+    .cq_resume          (cq_resume),
+    .cq_halted          (cq_halted),
+    .record_loaded      (u_cq.reg_aw_valid_q),
+    .record_fail        (u_cq.reg_resp_fail),
     .jq_state           (u_jq.reg_state_q),
     .jq_halted          (jq_halted),
     .jq_busy            (jq_busy),

@@ -13,6 +13,8 @@ module tkn_reg_cq_chk #(
     input logic [     AW-1:0] cq_base,
     input logic [  IDX_W-1:0] cq_mask,
     input logic               cq_clear,
+    input logic               cq_resume,
+    input logic               cq_halted,
     input logic [  IDX_W-1:0] cq_tail,
     input logic [  IDX_W-1:0] cq_resv,
     input logic               cq_post_event,
@@ -29,6 +31,7 @@ module tkn_reg_cq_chk #(
     input logic               reg_inv_valid,
     input logic               reg_inv_ready,
     input logic [   CW_W-1:0] reg_inv_cw,
+    input logic               record_loaded,
     input logic               cq_aw_valid,
     input logic               cq_aw_ready,
     input logic [     AW-1:0] cq_aw_addr,
@@ -171,6 +174,32 @@ module tkn_reg_cq_chk #(
       jt_release == (publish && job_left[jt_head_id] == 4'd1))
   else $error("tkn_reg_cq_chk: job %0d released before or after its last record", jt_head_id);
 
+  // Halt on a failing record write until resumed, and offer no record to
+  // the arbiter while halted or while the failing response is taken
+  logic fail_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_seen <= 1'b0;
+    end else if (cq_b_valid && cq_b_err) begin
+      fail_seen <= 1'b1;
+    end else if (cq_resume) begin
+      fail_seen <= 1'b0;
+    end
+  end
+
+  a_halt_on_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_halted == fail_seen)
+  else $error("tkn_reg_cq_chk: CQ_HALTED %0d, shadow %0d", cq_halted, fail_seen);
+
+  a_no_offer_halted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cq_aw_valid |-> !fail_seen && !(cq_b_valid && cq_b_err))
+  else $error("tkn_reg_cq_chk: record offered while the ring is halted");
+
+  c_offer_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n) record_loaded && !cq_aw_valid);
+
   c_publish_behind :
   cover property (@(posedge clk) disable iff (!rst_n)
       cq_b_valid && !cq_b_err && resp_entry != ref_tail);
@@ -193,6 +222,8 @@ bind tkn_reg_cq tkn_reg_cq_chk #(
     .cq_base          (cq_base),
     .cq_mask          (cq_mask),
     .cq_clear         (cq_clear),
+    .cq_resume        (cq_resume),
+    .cq_halted        (cq_halted),
     .cq_tail          (cq_tail),
     .cq_resv          (cq_resv),
     .cq_post_event    (cq_post_event),
@@ -209,6 +240,7 @@ bind tkn_reg_cq tkn_reg_cq_chk #(
     .reg_inv_valid    (reg_inv_valid),
     .reg_inv_ready    (reg_inv_ready),
     .reg_inv_cw       (reg_inv_cw),
+    .record_loaded    (reg_aw_valid_q),
     .cq_aw_valid      (cq_aw_valid),
     .cq_aw_ready      (cq_aw_ready),
     .cq_aw_addr       (cq_aw_addr),

@@ -332,6 +332,19 @@ module tkn_reg_cq_formal (
     end
   end
 
+  // The ring halts on a failing response until resumed
+  logic ref_halted;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_halted <= 1'b0;
+    end else if (b_fail) begin
+      ref_halted <= 1'b1;
+    end else if (cq_resume) begin
+      ref_halted <= 1'b0;
+    end
+  end
+
   // Job ids start anywhere, as the job table's ids wrap
   always @(posedge clk) begin
     if (rst_n && jt_release) ref_head_id <= ref_head_id + 1'b1;
@@ -383,6 +396,10 @@ module tkn_reg_cq_formal (
                                                    ref_entry[issued[0]] == ENTRY_ISSUED));
       a_issued_bound : assert (!aw_fire || issued_count != 2'd2 || cq_b_valid);
       a_burst_issued : assert (!cq_w_valid || issued_count > bursts_sent);
+
+      // No record is offered while halted or while a failing response is taken
+      a_halted : assert (cq_halted == ref_halted);
+      a_no_offer_halted : assert (!cq_aw_valid || (!ref_halted && !b_fail));
     end
   end
 

@@ -79,6 +79,7 @@ module tkn_reg_axi (
   // Read IDs are 0 to 2 and write IDs 4 to 6
   localparam [1:0] ID_READ_GROUP = 2'b00;
   localparam [1:0] ID_WRITE_GROUP = 2'b01;
+  localparam [IDW-1:0] ID_OWN_WRITE = {ID_WRITE_GROUP, 2'd0};
 
   localparam integer R_FIFO_W = IDW + DW + 2;
   localparam integer B_FIFO_W = IDW + 1;
@@ -225,6 +226,8 @@ module tkn_reg_axi (
   wire [CLIENTS*DW-1:0] reg_arb_w_data;
   wire [CLIENTS-1:0] reg_arb_w_last;
 
+  wire reg_own_b_fail;
+
   genvar client;
   generate
     for (client = 0; client < CLIENTS; client = client + 1) begin : g_skid
@@ -233,7 +236,7 @@ module tkn_reg_axi (
         assign reg_client_ar_ready[client] = reg_arb_ar_ready[client];
         assign reg_arb_ar_addr[client*AW+:AW] = reg_client_ar_addr[client*AW+:AW];
         assign reg_arb_ar_len[client*LENW+:LENW] = reg_client_ar_len[client*LENW+:LENW];
-        assign reg_arb_aw_valid[client] = reg_client_aw_valid[client];
+        assign reg_arb_aw_valid[client] = reg_client_aw_valid[client] && !reg_own_b_fail;
         assign reg_client_aw_ready[client] = reg_arb_aw_ready[client];
         assign reg_arb_aw_addr[client*AW+:AW] = reg_client_aw_addr[client*AW+:AW];
         assign reg_arb_aw_len[client*LENW+:LENW] = reg_client_aw_len[client*LENW+:LENW];
@@ -533,6 +536,13 @@ module tkn_reg_axi (
   assign m_axi_bready = reg_b_in_ready;
   assign reg_b_head_id = reg_b_out_data[B_FIFO_W-1-:IDW];
   assign reg_client_b_err = reg_b_out_data[0];
+
+  // Hold back a completion record in the cycle in which an error response to
+  // an earlier one is taken at the port. The completion ring sees the
+  // response only from the buffer, one cycle later, and no record address
+  // may go out after it.
+  assign reg_own_b_fail = m_axi_bvalid && reg_b_in_ready && m_axi_bresp[1] &&
+      (m_axi_bid == ID_OWN_WRITE);
 
   // Route write responses by ID. A response with an unknown ID is dropped.
   generate

@@ -346,14 +346,19 @@ module tkn_reg_cq (
   // Issue the lowest pending slot unless the ring is halted
   wire [SLOT_W:0] reg_pending_find;
   wire reg_aw_load;
+  wire reg_aw_offer;
   wire reg_aw_done;
   wire reg_resp_fail;
 
-  // A failing response halts the ring in the same cycle, so no later record is issued
+  // A failing response reaches this unit one cycle after the port. The offer
+  // is withdrawn while it is taken and while the ring is halted, so a record
+  // loaded before the halt waits here for CTRL.CQ_RESUME instead of going out.
+  // The arbiter holds the offer back in the cycle of the port itself.
   assign reg_pending_find = find_slot(reg_slot_state, SLOT_PENDING);
   assign reg_aw_load = !reg_aw_valid_q && !reg_halted_q && !reg_resp_fail &&
       reg_pending_find[SLOT_W];
-  assign reg_aw_done = reg_aw_valid_q && cq_aw_ready;
+  assign reg_aw_offer = reg_aw_valid_q && !reg_halted_q && !reg_resp_fail;
+  assign reg_aw_done = reg_aw_offer && cq_aw_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,7 +375,7 @@ module tkn_reg_cq (
     end
   end
 
-  assign cq_aw_valid = reg_aw_valid_q;
+  assign cq_aw_valid = reg_aw_offer;
   assign cq_aw_addr  = reg_aw_addr_q;
   assign cq_aw_len   = RECORD_LEN;
 
