@@ -1736,23 +1736,26 @@ module tb_reg;
   endfunction
 
   // Queue descriptors for posting. The ring index is filled in at posting time.
+  function automatic void add_desc(int kind, logic [7:0] mask);
+    int seq = descs.size();
+    desc_t desc = make_desc(seq, kind, mask);
+    descs.push_back(desc);
+    if (desc.valid) rrs_expect.push_back(seq);
+    for (int cw = 0; cw < 8; cw++) begin
+      if (desc.cws[cw]) begin
+        exp_seq.push_back(seq);
+        exp_cw.push_back(cw);
+        expected_records++;
+      end
+    end
+  endfunction
+
   function automatic void add_descs(int count, int invalid_pct, int write_pct, int max_ones);
     for (int number = 0; number < count; number++) begin
-      int seq = descs.size();
       int kind = 0;
-      desc_t desc;
       if ($urandom_range(99) < invalid_pct) kind = $urandom_range(9, 2);
       else if ($urandom_range(99) < write_pct && max_ones == 8) kind = 1;
-      desc = make_desc(seq, kind, random_mask(max_ones));
-      descs.push_back(desc);
-      if (desc.valid) rrs_expect.push_back(seq);
-      for (int cw = 0; cw < 8; cw++) begin
-        if (desc.cws[cw]) begin
-          exp_seq.push_back(seq);
-          exp_cw.push_back(cw);
-          expected_records++;
-        end
-      end
+      add_desc(kind, random_mask(max_ones));
     end
   endfunction
 
@@ -2353,6 +2356,67 @@ module tb_reg;
         run_steps();
       end
     join
+    finish_traffic();
+    rd(R_STATUS, data);
+    expect_eq("JQ_HALTED after resume", data[1], 0);
+  endtask
+
+  // Consume records as firmware does until a count is reached
+  task automatic consume_until(int count, int limit);
+    logic [31:0] data;
+    longint deadline = cycle + limit;
+    while (consumed < count && cycle < deadline) begin
+      rd(R_CQ_TAIL, data);
+      host_consume(int'(data));
+      wr(R_CQ_HEAD, 32'(cq_head_index));
+      wait_cycles(8);
+    end
+    if (consumed < count) fail($sformatf("%0d of %0d records consumed", consumed, count));
+  endtask
+
+  // A write job needs eight records, which a completion ring of two entries
+  // never holds: the job ring halts at it, the block goes idle, and after the
+  // ring is enlarged JQ_RESUME fetches it again
+  task automatic test_oversize();
+    logic [31:0] data;
+    start_traffic(4, 1);
+    wr(R_IRQ_ENABLE, 32'h1 << IRQ_JQ_ERR);
+    add_desc(0, 8'h04);
+    add_desc(1, 8'hFF);
+    add_desc(0, 8'h81);
+    void'(host_post(0));
+    wr(R_JQ_TAIL, 32'(jq_tail_index));
+
+    // Halt at the write job once the read job before it has finished
+    wait_status(1, 20000);
+    rd(R_IRQ_STATUS, data);
+    expect_eq("JQ_ERR", data[IRQ_JQ_ERR], 1);
+    expect_eq("irq on JQ_ERR", irq, 1);
+    consume_until(1, 20000);
+    step_rd(R_JQ_FETCH, 1);
+    step_rd(R_JQ_HEAD, 1);
+    run_steps();
+    wait_cycles(2000);
+    expect_eq("jobs admitted before the halted descriptor", jobs_accepted, 1);
+
+    // Stop and find the block idle with the ring registers open
+    wr(R_CTRL, 32'd0);
+    wait_status(0, 2000);
+    rd(R_STATUS, data);
+    expect_eq("STATUS.IDLE while halted", data[0], 1);
+    expect_eq("STATUS.JQ_HALTED while halted", data[1], 1);
+    expect_eq("jobs in flight while halted", data[13:8], 0);
+    wr(R_CQ_SIZE, 32'd4);
+    rd(R_CQ_SIZE, data);
+    expect_eq("CQ_SIZE after the resize", data, 4);
+    cq_size = 4;
+    cq_head_index = 0;
+    cq_resv_last = 0;
+
+    // Resume and run the rest
+    wr(R_IRQ_STATUS, 32'h1 << IRQ_JQ_ERR);
+    wr(R_CTRL, CTRL_ENABLE | CTRL_JQ_RESUME);
+    consume_until(expected_records, 50000);
     finish_traffic();
     rd(R_STATUS, data);
     expect_eq("JQ_HALTED after resume", data[1], 0);
@@ -3317,6 +3381,7 @@ module tb_reg;
       "jobs32": test_jobs32();
       "invalid": test_invalid();
       "fetch_err": test_fetch_err();
+      "oversize": test_oversize();
       "cq_err": test_cq_err();
       "drain": test_drain();
       "reset": test_reset();
