@@ -452,12 +452,13 @@ module tkn_reg_chk #(
   end
 
   // Issue no completion record address after an error response to a record
-  // write is taken at the port, until CTRL.CQ_RESUME. A record offered in
-  // the cycle of that response, or while the ring is halted, is held back.
+  // write is taken at the port, until CTRL.CQ_RESUME. No record is offered
+  // to the arbiter from that response until the ring has halted on it.
   logic record_b_fail;
   logic record_fail_q;
   logic aw_waiting_q;
   logic aw_new;
+  int unsigned fails_buffered;
 
   assign record_b_fail = m_axi_bvalid && m_axi_bready && m_axi_bresp[1] && m_axi_bid == RECORD_ID;
   assign aw_new = m_axi_awvalid && !aw_waiting_q;
@@ -466,8 +467,10 @@ module tkn_reg_chk #(
     if (!rst_n) begin
       record_fail_q <= 1'b0;
       aw_waiting_q  <= 1'b0;
+      fails_buffered <= 0;
     end else begin
       aw_waiting_q <= m_axi_awvalid && !m_axi_awready;
+      fails_buffered <= fails_buffered + int'(record_b_fail) - int'(record_fail);
       if (record_b_fail) begin
         record_fail_q <= 1'b1;
       end else if (cq_resume) begin
@@ -479,10 +482,12 @@ module tkn_reg_chk #(
   a_record_after_fail :
   assert property (aw_new && m_axi_awid == RECORD_ID |-> !record_fail_q)
   else $error("completion record address 0x%0h issued after a failed record write", m_axi_awaddr);
-  a_record_fail_next :
-  assert property (record_b_fail |=> record_fail);
+  a_record_fail_buffered :
+  assert property (fails_buffered <= 2);
+  a_record_fail_taken :
+  assert property (record_fail |-> fails_buffered != 0);
   a_record_offer_held :
-  assert property (arb_aw_valid[0] |-> !cq_halted && !record_fail && !record_b_fail);
+  assert property (arb_aw_valid[0] |-> !cq_halted && !record_b_fail && fails_buffered == 0);
 
   c_record_held_at_port :
   cover property (record_b_fail && record_loaded);

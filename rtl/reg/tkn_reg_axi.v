@@ -226,7 +226,7 @@ module tkn_reg_axi (
   wire [CLIENTS*DW-1:0] reg_arb_w_data;
   wire [CLIENTS-1:0] reg_arb_w_last;
 
-  wire reg_own_b_fail;
+  wire reg_own_b_hold;
 
   genvar client;
   generate
@@ -236,7 +236,7 @@ module tkn_reg_axi (
         assign reg_client_ar_ready[client] = reg_arb_ar_ready[client];
         assign reg_arb_ar_addr[client*AW+:AW] = reg_client_ar_addr[client*AW+:AW];
         assign reg_arb_ar_len[client*LENW+:LENW] = reg_client_ar_len[client*LENW+:LENW];
-        assign reg_arb_aw_valid[client] = reg_client_aw_valid[client] && !reg_own_b_fail;
+        assign reg_arb_aw_valid[client] = reg_client_aw_valid[client] && !reg_own_b_hold;
         assign reg_client_aw_ready[client] = reg_arb_aw_ready[client];
         assign reg_arb_aw_addr[client*AW+:AW] = reg_client_aw_addr[client*AW+:AW];
         assign reg_arb_aw_len[client*LENW+:LENW] = reg_client_aw_len[client*LENW+:LENW];
@@ -537,13 +537,6 @@ module tkn_reg_axi (
   assign reg_b_head_id = reg_b_out_data[B_FIFO_W-1-:IDW];
   assign reg_client_b_err = reg_b_out_data[0];
 
-  // Hold back a completion record in the cycle in which an error response to
-  // an earlier one is taken at the port. The completion ring sees the
-  // response only from the buffer, one cycle later, and no record address
-  // may go out after it.
-  assign reg_own_b_fail = m_axi_bvalid && reg_b_in_ready && m_axi_bresp[1] &&
-      (m_axi_bid == ID_OWN_WRITE);
-
   // Route write responses by ID. A response with an unknown ID is dropped.
   generate
     for (client = 0; client < CLIENTS; client = client + 1) begin : g_b_route
@@ -557,6 +550,30 @@ module tkn_reg_axi (
   assign reg_b_out_ready = (|(reg_b_match & reg_client_b_ready)) ||
       (reg_b_match == {CLIENTS{1'b0}});
   assign reg_b_take = reg_b_out_valid && reg_b_out_ready;
+
+  // Hold back completion records from the cycle in which an error response
+  // to a record write is taken at the port until the completion ring takes
+  // it from the buffer and halts, so that no record address goes out after
+  // that response. The response can wait in the buffer behind another
+  // client's.
+  reg  [SLICE_COUNT_W-1:0] reg_own_fail_count_q;
+  wire                     reg_own_fail_in;
+  wire                     reg_own_fail_out;
+
+  assign reg_own_fail_in = m_axi_bvalid && reg_b_in_ready && m_axi_bresp[1] &&
+      (m_axi_bid == ID_OWN_WRITE);
+  assign reg_own_fail_out = reg_b_take && reg_b_match[CLIENT_OWN] && reg_client_b_err;
+  assign reg_own_b_hold = reg_own_fail_in || (reg_own_fail_count_q != {SLICE_COUNT_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_own_fail_count_q <= {SLICE_COUNT_W{1'b0}};
+    end else if (reg_own_fail_in && !reg_own_fail_out) begin
+      reg_own_fail_count_q <= reg_own_fail_count_q + 1'b1;
+    end else if (reg_own_fail_out && !reg_own_fail_in) begin
+      reg_own_fail_count_q <= reg_own_fail_count_q - 1'b1;
+    end
+  end
 
   // Count bursts in flight
   reg  [OUTSTANDING_W-1:0] reg_rd_outstanding;

@@ -350,10 +350,11 @@ module tkn_reg_cq (
   wire reg_aw_done;
   wire reg_resp_fail;
 
-  // A failing response reaches this unit one cycle after the port. The offer
-  // is withdrawn while it is taken and while the ring is halted, so a record
-  // loaded before the halt waits here for CTRL.CQ_RESUME instead of going out.
-  // The arbiter holds the offer back in the cycle of the port itself.
+  // A failing response reaches this unit from the response buffer, a cycle
+  // or more after the port. The offer is withdrawn while it is taken and
+  // while the ring is halted, so a record loaded before the halt waits here
+  // for CTRL.CQ_RESUME instead of going out. The arbiter holds it back from
+  // the cycle of the response at the port.
   assign reg_pending_find = find_slot(reg_slot_state, SLOT_PENDING);
   assign reg_aw_load = !reg_aw_valid_q && !reg_halted_q && !reg_resp_fail &&
       reg_pending_find[SLOT_W];

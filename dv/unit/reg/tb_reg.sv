@@ -2453,6 +2453,45 @@ module tb_reg;
     expect_eq("CQ_HALTED after resume", data[2], 0);
   endtask
 
+  // Fail record writes a few entries ahead of the tail while write jobs put
+  // out eight records at a time, with the address and data readies at random
+  // and short response delays, and resume after each halt
+  task automatic test_cq_err_burst(int seed);
+    logic [31:0] data;
+    int halts = 0;
+    aw_ready_pct = $urandom_range(100, 30);
+    w_ready_pct = $urandom_range(100, 30);
+    b_delay_max = $urandom_range(3);
+    cpl_valid_pct = 100;
+    $display("[%0t] seed %0d: AWREADY %0d%%, WREADY %0d%%, response delay up to %0d", $time, seed,
+             aw_ready_pct, w_ready_pct, b_delay_max);
+    start_traffic(4, 6);
+    fork
+      host_run(3000000, 40, 0, 50, 8);
+      begin
+        wait_cycles(10);
+        while (host_running) begin
+          rd(R_CQ_TAIL, data);
+          wr_err_addr  = CQ_BASE_ADDR + AW'(16 * ((int'(data) + $urandom_range(6, 1)) % 64));
+          wr_err_count = 1;
+          do begin
+            wait_cycles(8);
+            rd(R_STATUS, data);
+          end while (!data[2] && host_running);
+          if (data[2]) begin
+            halts++;
+            wait_cycles($urandom_range(200));
+            wr(R_CTRL, CTRL_ENABLE | CTRL_CQ_RESUME);
+          end
+        end
+      end
+    join
+    wr_err_count = 0;
+    finish_traffic();
+    $display("[%0t] %0d halts resumed", $time, halts);
+    if (halts == 0) fail("no record write failed");
+  endtask
+
   task automatic test_drain();
     logic [31:0] data;
     logic [31:0] fetch;
@@ -3389,6 +3428,7 @@ module tb_reg;
       "soft_regs": test_soft_regs();
       "sfb": test_sfb();
       "cq_halt": test_cq_halt();
+      "cq_err_burst": test_cq_err_burst(seed);
       "apb_phases": test_apb_phases();
       "table_ports": test_table_ports();
       "remote": test_remote();

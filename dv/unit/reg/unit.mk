@@ -13,8 +13,9 @@ REG_UNIT_SOURCES := -Irtl/include -f rtl/common.f -f rtl/reg/reg.f dv/checkers/t
 	dv/unit/reg/tb_reg.sv
 REG_UNIT_DEPS := $(wildcard rtl/common/*.v rtl/reg/*.v rtl/include/*.vh dv/checkers/*.sv) \
 	rtl/common.f rtl/reg/reg.f dv/unit/reg/tb_reg.sv dv/unit/reg/unit.mk
-REG_UNIT_CASES := regs soft_regs basic ring_wrap cq_full jobs32 invalid fetch_err oversize cq_err cq_halt \
-	drain reset sfb apb_phases table_ports table_ports:2 remote skid skid:2 random:1 random:2 random:3 random:4
+REG_UNIT_CASES := regs soft_regs basic ring_wrap cq_full jobs32 invalid fetch_err oversize cq_err \
+	cq_err_burst:1 cq_err_burst:2 cq_halt drain reset sfb apb_phases table_ports table_ports:2 remote \
+	skid skid:2 random:1 random:2 random:3 random:4
 
 .PHONY: test-unit_reg
 
