@@ -263,6 +263,14 @@ module tkn_tb #(
                   m_req_tag, m_req_op, m_req_sense, m_axi_awvalid, m_axi_awready, 64'(m_axi_awaddr));
   end
 
+  // Record write monitor of the admission tests
+  always @(posedge clk) begin
+    if (env != null)
+      record_halt_monitor(u_bus.rst_n, m_axi_awvalid, m_axi_awready, 64'(m_axi_awaddr), m_axi_bvalid, m_axi_bready,
+                          m_axi_bresp, u_bus.psel && u_bus.penable && u_bus.pready && u_bus.pwrite, u_bus.paddr,
+                          u_bus.pwdata, u_bus.pstrb);
+  end
+
   always @(negedge clk) begin
     if (env != null && record_gate) env.axi.aw_ready_pm = record_gate_pm(m_axi_awvalid, m_axi_awready, 64'(m_axi_awaddr));
   end

@@ -158,7 +158,10 @@ module tkn_tb_axi #(
       // Count read beats
       if (m_axi_rvalid && m_axi_rready) begin
         read_burst.beat++;
-        if (read_burst.beat == read_burst.beats) read_burst = null;
+        if (read_burst.beat == read_burst.beats) begin
+          env.sb.on_read_end(read_burst.addr, 8 * read_burst.beats);
+          read_burst = null;
+        end
         last_progress = cycle;
       end
 
@@ -213,7 +216,7 @@ module tkn_tb_axi #(
       // Drive write responses
       if (!(m_axi_bvalid && !m_axi_bready)) begin
         if (write_response == null) write_response = take_ready(b_q, env.axi.reorder);
-        if (write_response != null) begin
+        if (write_response != null && !rng.chance(env.axi.b_gap_pm)) begin
           m_axi_bvalid <= 1'b1;
           m_axi_bid <= 4'(write_response.id);
           m_axi_bresp <= write_response.err ? RESP_SLVERR : RESP_OKAY;

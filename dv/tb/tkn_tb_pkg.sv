@@ -318,6 +318,7 @@ package tkn_tb_pkg;
     int aw_ready_pm = 1000;
     int w_ready_pm = 1000;
     int r_gap_pm = 0;
+    int b_gap_pm = 0;
     int rd_latency_min = 1;
     int rd_latency_max = 8;
     int b_latency_min = 0;
@@ -477,6 +478,7 @@ package tkn_tb_pkg;
     bit first_sent;
     int repeat_mask;
     bit fetch_ok;
+    longint unsigned fetch_end;
     int fetch_errs;
     int rereads;
     int reread_errs;
@@ -771,6 +773,14 @@ package tkn_tb_pkg;
         if (err) job.reread_errs++;
         else job.rereads++;
       end
+    endfunction
+
+    // Last beat of a read burst taken by the block; a fetch ends with its descriptor's last word
+    function void on_read_end(bit [63:0] addr, int bytes);
+      int entry;
+      if (!in_jq(addr) || (addr - jq_base) % 32 != 0) return;
+      entry = int'((addr - jq_base) >> 5);
+      if (by_ring.exists(entry) && !by_ring[entry].done) by_ring[entry].fetch_end = cycle;
     endfunction
 
     // AXI write beat committed to memory
