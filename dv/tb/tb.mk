@@ -53,10 +53,16 @@ TB_TESTS_default += top_rsp_dropped_update top_rsp_hold_marks top_rsp_hold_bound
 TB_TESTS_default += top_apb_remote top_full_rate_backpressure top_soft_llr_switch top_soft_llr_commit_sweep
 TB_TESTS_default += top_commit_soft_centre top_commit_storm top_commit_pending_write top_commit_dropped_track \
   top_rsp_all_tags
+TB_TESTS_default += top_admit_oversized
+TB_TESTS_default += top_admit_auto_first_read
+TB_TESTS_default += top_admit_record_halt
 TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs
 TB_TESTS_soft0 += top_soft0_reset_first_cycle top_soft0_reset_ports
 TB_TESTS_soft0 += top_soft0_engine_queues_full
 TB_TESTS_soft0 += top_soft0_apb_remote
+TB_TESTS_soft0 += top_soft0_admit_oversized
+TB_TESTS_soft0 += top_soft0_admit_auto_first_read
+TB_TESTS_soft0 += top_soft0_admit_record_halt
 TB_TESTS_rlt0 := top_rlt0_smoke top_rlt0_ladder top_rlt0_regs top_rlt0_reset_first_cycle \
   top_rlt0_reset_ports
 TB_TESTS_rlt0 += top_rlt0_engine_queues_full top_rlt0_engine_reset_queued
@@ -69,7 +75,9 @@ TB_RUN_FLAGS ?=
 # top_commit_scan and for the mixed recovery with the completion ring
 # halted, and two for the tables of top_commit_repeat, for each
 # register and ring edge test, for each response port test and for the
-# commit storm, the pending shadow writes and the dropped tracking update
+# commit storm, the pending shadow writes and the dropped tracking update.
+# The record write errors of the admission tests take four, so that the error
+# meets the write port in different states.
 TB_SEEDS_top_random := 11 12 13
 TB_SEEDS_top_recovery_random := 21 22 23
 TB_SEEDS_top_commit_scan := 31 32 33 34
@@ -92,6 +100,8 @@ TB_SEEDS_top_apb_remote := 61 62
 TB_SEEDS_top_commit_storm := 61 62
 TB_SEEDS_top_commit_pending_write := 63 64
 TB_SEEDS_top_commit_dropped_track := 65 66
+TB_SEEDS_top_admit_record_halt := 91 92 93 94
+TB_SEEDS_top_soft0_admit_record_halt := 91 92 93 94
 tb_seeds = $(or $(TB_SEEDS_$(1)),1)
 
 TOP_TESTS += $(foreach config,$(TB_CONFIGS),$(addprefix test-,$(TB_TESTS_$(config))))
