@@ -21,6 +21,12 @@
  * generation taken by the time its request is offered and not before the
  * event that started it. A repeat after a FAIL sends the set of the read it
  * repeats.
+ *
+ * Every read keeps its offset code and its full set, the seven offsets that
+ * its table operation read. A later step that uses the set of an earlier
+ * read (a tried set, the valley base or a soft centre) takes that full set
+ * and applies its own levels, so no commit or learned-set write after the
+ * read changes it.
  */
 
 #define REC_MAX_STATES  64
@@ -84,11 +90,8 @@ typedef struct {
     uint64_t full;
     int code;
     int probe;
-    int retry;
-    int par_mask;
     long long scan_lo;
     long long scan_hi;
-    uint32_t read_levels;
     int have[REC_CWS];
     int weight[REC_CWS];
     int ones[REC_CWS];
@@ -168,6 +171,7 @@ typedef struct {
     int lut;
     int pairs;
     int desync;
+    int overflow;
     int in_recovery;
     int failing_seen;
     int published;
@@ -253,6 +257,8 @@ static struct {
 } rec;
 
 static rec_alt_t alt_buf[REC_MAX_ALTS];
+/* Set when a page needs more states or reads than the model keeps, which fails the check */
+static int state_overflow;
 static long long take_latest(void);
 static int alt_count;
 
@@ -436,46 +442,6 @@ static int entry_values(int entry, long long from, long long to, uint64_t *out, 
         }
     }
     return n;
-}
-
-/*
- * A tried set of a retry read stands, for a scan of generation gen, for its
- * entry in that generation's table after an even number of later commits,
- * and in the table before it after an odd number. Over none or one commit that
- * is the set it read, and only the parity of its own generation matters. Where
- * that parity is open, par_mask holds bit 0 for even and bit 1 for odd.
- */
-static uint64_t tried_full_par(const rec_tried_t *t, long long gen, int par)
-{
-    long long use = gen;
-
-    if (!t->retry)
-        return t->full;
-    if (((gen ^ par) & 1) && gen > 0)
-        use = gen - 1;
-    return table_entry(use, t->code);
-}
-
-static uint64_t tried_offsets_par(int ptype, const rec_tried_t *t, long long gen, int par)
-{
-    if (!t->retry)
-        return t->offsets;
-    return off_mask(tried_full_par(t, gen, par), t->read_levels, ptype);
-}
-
-/* Parities of a tried set under which a scan of generation gen sees the given offsets */
-static int tried_match(int ptype, const rec_tried_t *t, long long gen, uint64_t offsets)
-{
-    int mask = 0;
-
-    if (t->probe)
-        return 0;
-    if (!t->retry)
-        return t->offsets == offsets ? 3 : 0;
-    for (int par = 0; par < 2; par++)
-        if (((t->par_mask >> par) & 1) && tried_offsets_par(ptype, t, gen, par) == offsets)
-            mask |= 1 << par;
-    return mask;
 }
 
 /* Note changes of the settings that a step or a soft sequence latches */
@@ -925,44 +891,14 @@ static int hard_room(const rec_state_t *s, int mask)
     return out;
 }
 
-/* Tried set that surely equals the given offsets in a scan of generation gen */
-static int tried_find(const rec_page_t *page, const rec_state_t *s, long long gen, uint64_t offsets)
+/* A retry entry equals a tried set when the two agree on every level of the walk */
+static int tried_has(const rec_page_t *page, const rec_state_t *s, uint64_t entry)
 {
-    for (int t = 0; t < s->ntried; t++) {
-        int match = tried_match(page->ptype, &s->tried[t], gen, offsets);
-        if (match && match == (s->tried[t].retry ? s->tried[t].par_mask : 3))
-            return t;
-    }
-    return -1;
-}
+    uint64_t want = off_mask(entry, s->levels, page->ptype);
 
-/*
- * Compare a retry entry with the tried sets in a scan of generation gen: 1
- * when tried, 0 when untried. Where the answer rests on the open parity of
- * some tried set, the state is split and each part keeps the parities that
- * give its answer. This part is tried, and the other part goes to *other with
- * *split set, to be compared again, since another open parity may decide it.
- */
-static int tried_split(const rec_page_t *page, rec_state_t *s, long long gen, uint64_t offsets,
-                       rec_state_t *other, int *split)
-{
-    *split = 0;
-    for (int t = 0; t < s->ntried; t++) {
-        rec_tried_t *tried = &s->tried[t];
-        int match = tried_match(page->ptype, tried, gen, offsets);
-        int all = tried->retry ? tried->par_mask : 3;
-        if (!match)
-            continue;
-        if (match == all)
+    for (int t = 0; t < s->ntried; t++)
+        if (!s->tried[t].probe && off_mask(s->tried[t].full, s->levels, page->ptype) == want)
             return 1;
-
-        /* Split: this part takes the parities that match, the other the rest */
-        memcpy(other, s, sizeof *s);
-        other->tried[t].par_mask = all & ~match;
-        tried->par_mask = match;
-        *split = 1;
-        return 1;
-    }
     return 0;
 }
 
@@ -970,8 +906,11 @@ static void push_alt(const rec_state_t *s, int end, int sense, int mask, uint64_
 {
     rec_alt_t *alt;
 
-    if (alt_count >= REC_MAX_ALTS)
+    if (alt_count >= REC_MAX_ALTS) {
+        rec_msg("more than %d next reads of one page; ", REC_MAX_ALTS);
+        state_overflow = 1;
         return;
+    }
     alt = &alt_buf[alt_count++];
     alt->end = end;
     alt->sense = sense;
@@ -1015,21 +954,21 @@ static int emit_hard(const rec_page_t *page, const rec_state_t *s, int kind, int
         if (kind == K_FIRST || kind == K_REPEAT1)
             t.cw[c].first_reads++;
     }
-    /* Probes are kept apart from the tried sets, so that no walk or base uses them */
+    /* Keep each read with its code and full set; probes are marked so that no walk or base uses them */
     if (!s->repeat && (kind == K_FIRST || kind == K_TRACK || kind == K_RETRY || kind == K_PROBE)) {
-        int index = kind == K_PROBE ? -1 : tried_find(page, &t, t.gen_now, t.offsets);
-        if (index < 0 && t.ntried < REC_MAX_TRIED) {
+        int index = -1;
+        if (t.ntried < REC_MAX_TRIED) {
             index = t.ntried++;
             memset(&t.tried[index], 0, sizeof t.tried[index]);
             t.tried[index].offsets = t.offsets;
             t.tried[index].full = offsets & 0x00FFFFFFFFFFFFFFull;
             t.tried[index].code = code;
             t.tried[index].probe = kind == K_PROBE;
-            t.tried[index].retry = kind == K_RETRY;
-            t.tried[index].par_mask = 1 << (t.gen_now & 1);
             t.tried[index].scan_lo = t.scan_lo;
             t.tried[index].scan_hi = t.req_since;
-            t.tried[index].read_levels = s->levels;
+        } else {
+            rec_msg("more than %d reads of one page; ", REC_MAX_TRIED);
+            state_overflow = 1;
         }
         t.cur_tried = index;
     } else if (kind == K_FINAL) {
@@ -1268,28 +1207,14 @@ static void soft_at(const rec_page_t *page, const rec_state_t *s, int c, uint64_
     emit_soft(page, &t, c);
 }
 
-/* Scan the walk's entries on one generation and emit the read it picks, splitting on open parities */
+/* Scan the walk's entries on one generation and emit the read it picks */
 static void retry_scan(const rec_page_t *page, rec_state_t *s, int retry_max)
 {
     int entry;
 
-    for (entry = s->retry_next; entry < retry_max && entry < 16; entry++) {
-        rec_state_t *other = (rec_state_t *)malloc(sizeof *other);
-        int split;
-        int tried;
-        if (!other)
-            abort();
-        tried = tried_split(page, s, s->gen_now,
-                            off_mask(table_entry(s->gen_now, entry), s->levels, page->ptype),
-                            other, &split);
-        if (split) {
-            other->retry_next = entry;
-            retry_scan(page, other, retry_max);
-        }
-        free(other);
-        if (!tried)
+    for (entry = s->retry_next; entry < retry_max && entry < 16; entry++)
+        if (!tried_has(page, s, table_entry(s->gen_now, entry)))
             break;
-    }
     if (entry >= retry_max || entry >= 16) {
         s->retry_next = entry;
         s->step = S_VALLEY;
@@ -1440,41 +1365,19 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                 if ((levels >> l) & 1)
                     s->levels_of_page[s->nlev++] = l;
             s->lev_i = 0;
-            /*
-             * Take the earliest read that reached the pilot's lowest weight as the
-             * base, expanded on the table generation of valley start
-             */
+            /* Take the earliest read that reached the pilot's lowest weight as the base, on the step's levels */
             for (int t = 0; t < s->ntried; t++) {
-                long long lo;
-                long long hi;
                 if (!s->tried[t].have[s->pilot] || s->tried[t].probe || s->tried[t].weight[s->pilot] != best)
                     continue;
-                gen_range(s->event_at, rec.since, &lo, &hi);
-                if (!s->tried[t].retry)
-                    hi = lo;
-                for (long long g = hi; g >= lo; g--) {
-                    for (int par = 0; par < 2; par++) {
-                        static rec_state_t v;
-                        if (s->tried[t].retry && !((s->tried[t].par_mask >> par) & 1))
-                            continue;
-                        if (!s->tried[t].retry && par)
-                            continue;
-                        memcpy(&v, s, sizeof v);
-                        v.gen_now = (int)g;
-                        if (v.tried[t].retry)
-                            v.tried[t].par_mask = 1 << par;
-                        v.base_tried = t;
-                        v.base = tried_offsets_par(page->ptype, &s->tried[t], g, par);
-                        v.work = v.base;
-                        v.base_full = tried_full_par(&s->tried[t], g, par);
-                        v.work_full = v.base_full;
-                        v.step = S_PROBE;
-                        if (v.nlev > 0)
-                            start_level(&v);
-                        gen(page, &v);
-                    }
-                }
-                goto out;
+                s->base_tried = t;
+                s->base_full = s->tried[t].full;
+                s->base = off_mask(s->base_full, s->levels, page->ptype);
+                s->work = s->base;
+                s->work_full = s->base_full;
+                s->step = S_PROBE;
+                if (s->nlev > 0)
+                    start_level(s);
+                break;
             }
             continue;
         }
@@ -1509,7 +1412,7 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                 t.probe_m = i;
                 t.probe_done |= 1 << i;
                 t.probes_issued++;
-                offsets = off_set(s->base, level, probe_offset(s, level, i));
+                offsets = off_set(s->base_full, level, probe_offset(s, level, i));
                 if (!emit_hard(page, &t, K_PROBE, REC_CODE_PROBE, offsets,
                                phase_mask(s, CW_FAILING) | (1 << s->pilot))) {
                     t.probes_issued--;
@@ -1536,7 +1439,7 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
             }
             s->valley_ran = 1;
             s->learned_pending = 1;
-            if (!emit_hard(page, s, K_FINAL, REC_CODE_LEARNED, s->work, phase_mask(s, CW_FAILING))) {
+            if (!emit_hard(page, s, K_FINAL, REC_CODE_LEARNED, s->work_full, phase_mask(s, CW_FAILING))) {
                 s->step = S_SOFT_START;
                 continue;
             }
@@ -1596,17 +1499,17 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                             soft_at(page, s, c, values[v], use, s->event_at, rec.since);
                     }
                 } else if (s->valley_ran) {
-                    soft_at(page, s, c, s->work, REC_CODE_LEARNED, 0, 0);
+                    soft_at(page, s, c, s->work_full, REC_CODE_LEARNED, 0, 0);
                 } else {
                     int centre = own_centre(s, c);
                     /* Without a best read of its own, take the pilot's, else the default levels */
                     if (centre < 0 && s->pilot >= 0)
                         centre = own_centre(s, s->pilot);
-                    /* The centre is the best read's set as it was read, whatever commits followed */
+                    /* The centre is the best read's full set as it was read, on the sequence's levels */
                     if (centre < 0)
                         soft_at(page, s, c, 0, REC_CODE_DEFAULT, 0, 0);
                     else
-                        soft_at(page, s, c, s->tried[centre].offsets, s->tried[centre].code,
+                        soft_at(page, s, c, s->tried[centre].full, s->tried[centre].code,
                                 s->tried[centre].scan_lo, s->tried[centre].scan_hi);
                 }
                 break;
@@ -1676,6 +1579,7 @@ static int state_add(rec_state_t *set, int n, const rec_state_t *s)
             return n;
     if (n >= REC_MAX_STATES) {
         rec_msg("more than %d open interpretations of one page; ", REC_MAX_STATES);
+        state_overflow = 1;
         return n;
     }
     memcpy(&set[n], s, sizeof *s);
@@ -1712,30 +1616,10 @@ static void settle(rec_page_t *page)
     page->nstates = n;
 }
 
-/*
- * Add a state, joined with one that differs only in the open parities of its
- * tried sets, so that a walk whose scans could each have read one of several
- * generations keeps one state per outcome rather than one per combination.
- * Joining before the state limit is checked keeps a request with many
- * generations from crowding out the states of other outcomes.
- */
+/* Add a state; the generation of its last scan no longer matters */
 static int state_join_add(rec_state_t *set, int n, rec_state_t *s)
 {
-    static rec_state_t probe;
-
     s->gen_now = 0;
-    for (int i = 0; i < n; i++) {
-        if (set[i].ntried != s->ntried)
-            continue;
-        memcpy(&probe, s, sizeof probe);
-        for (int t = 0; t < probe.ntried; t++)
-            probe.tried[t].par_mask = set[i].tried[t].par_mask;
-        if (memcmp(&probe, &set[i], sizeof probe) != 0)
-            continue;
-        for (int t = 0; t < probe.ntried; t++)
-            set[i].tried[t].par_mask |= s->tried[t].par_mask;
-        return n;
-    }
     return state_add(set, n, s);
 }
 
@@ -1768,6 +1652,7 @@ int tkn_rec_request(int job, int tag, int sense, int mask, long long offsets,
     }
     if (page->desync)
         return 0;
+    state_overflow = page->overflow;
     for (int i = 0; i < page->nstates; i++)
         looked |= page->states[i].step == S_TRACK;
     rec.since = valid_since < rec.now ? valid_since : rec.now;
@@ -1801,6 +1686,11 @@ int tkn_rec_request(int job, int tag, int sense, int mask, long long offsets,
     }
     memcpy(page->states, next, sizeof(rec_state_t) * (size_t)n);
     page->nstates = n;
+    if (state_overflow) {
+        rec_msg("the recovery model cannot follow the page");
+        page->desync = 1;
+        return 1;
+    }
     if (getenv("TKN_REC_TRACE")) {
         const char *kinds[] = {"first", "repeat", "tracking", "retry", "probe", "valley", "soft"};
         printf("rec: cycle %lld job %d tag %d offsets 0x%014llx:", rec.now, job, tag, (unsigned long long)got);
@@ -2063,6 +1953,7 @@ int tkn_rec_response(int job, int tag, int fail)
     }
     if (page->desync)
         return 0;
+    state_overflow = page->overflow;
     for (int i = 0; i < page->nstates; i++) {
         rec_state_t *s = &page->states[i];
         int count;
@@ -2088,6 +1979,11 @@ int tkn_rec_response(int job, int tag, int fail)
     page->nstates = n;
     settle(page);
     note_failing(page);
+    if (state_overflow) {
+        rec_msg("the recovery model cannot follow the page");
+        page->desync = 1;
+        return -1;
+    }
     if (page->released)
         return late_response(job, page);
     return result;
@@ -2134,7 +2030,9 @@ void tkn_rec_soft_result(int job, int cw, int ok, int crc_ok, int iters, int cor
             finalize_fail(s, cw);
         }
     }
+    state_overflow = 0;
     settle(page);
+    page->overflow |= state_overflow;
 }
 
 static int record_equal(const rec_record_t *a, const rec_record_t *b)

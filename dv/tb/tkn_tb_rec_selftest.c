@@ -514,17 +514,17 @@ static void test_commit_window(void)
 }
 
 /*
- * A walk over two commits, each taken while a retry read is in flight: with
- * the parity rule, entry 0 read before both stands for its entry in the active
- * table, and entry 2 read before one for the set it read
+ * A walk over two commits, each taken while a retry read is in flight: every
+ * tried set is the set its read used, so entry 0 read before both commits
+ * stands for that set and not for what entry 0 holds later
  */
-static void test_commit_parity(void)
+static void test_commit_tried_sets(void)
 {
     int a = -4, b = 10, c = 8, d = -12, e = 14;
     int tables[3][16];
     long long t;
 
-    printf("parity rule of a walk over two commits\n");
+    printf("tried sets of a walk over two commits\n");
     for (int k = 0; k < 3; k++)
         for (int i = 0; i < 16; i++)
             tables[k][i] = 40 + 2 * i;
@@ -547,7 +547,7 @@ static void test_commit_parity(void)
     tkn_rec_job(620, 4, 0x7E0000, 1, 0x01, (int)TKN_POLICY_AUTO, 0);
     tkn_rec_job(621, 4, 0x7E0001, 1, 0x01, (int)TKN_POLICY_AUTO, 0);
     for (int job = 620; job < 622; job++) {
-        check(hand_read(job, t + 1000, 0, 300, 0), "first read of the parity walk");
+        check(hand_read(job, t + 1000, 0, 300, 0), "first read of the two-commit walk");
         at(t + 3000);
         check(offer(job, 0, common_set(a, 1)), "entry 0 before the commits");
     }
@@ -565,11 +565,229 @@ static void test_commit_parity(void)
     for (int job = 620; job < 622; job++)
         check(answer(job, 280, 0, t + 7000), "entry 2 answered");
     at(t + 7100);
-    check(!offer(621, 0, common_set(d, 1)), "entry 3 skipped: entry 0 after two commits stands for its active set");
-    check(offer(620, 0, common_set(a, 1)), "entry 4 skipped as the set read at entry 2, entry 5 read");
-    check(answer(620, 270, 0, t + 8000), "entry 5 answered");
+    check(!offer(621, 0, common_set(b, 1)), "entry 3 not skipped: entry 0 stands for the set it read");
+    check(offer(620, 0, common_set(d, 1)), "entry 3 read, its set never tried");
+    check(answer(620, 270, 0, t + 8000), "entry 3 answered");
     at(t + 8100);
-    check(offer(620, 0, common_set(b, 1)), "entry 6 read after entry 5");
+    check(offer(620, 0, common_set(b, 1)), "entries 4 and 5 skipped as read at entries 2 and 0, entry 6 read");
+    tkn_model_set_reg((int)TKN_RR_SPLIT, (int)TKN_RR_SPLIT_RESET);
+}
+
+/* Offsets at the given values, level 1 first */
+static long long set_of(const int *values)
+{
+    long long set = 0;
+
+    for (int l = 0; l < 7; l++)
+        set |= (long long)(unsigned char)values[l] << (8 * l);
+    return set;
+}
+
+/* One value on the levels of a level mask, 0 elsewhere */
+static long long set_on(int value, unsigned int levels)
+{
+    long long set = 0;
+
+    for (int l = 0; l < 7; l++)
+        if ((levels >> l) & 1)
+            set |= (long long)(unsigned char)value << (8 * l);
+    return set;
+}
+
+/* Reset retry table: -2, +2, -4, +4 and so on, on every level */
+static void reset_table(int *table)
+{
+    for (int e = 0; e < 16; e++)
+        table[e] = (e % 2 ? 2 : -2) * (e / 2 + 1);
+}
+
+/*
+ * First read and retry entries 0 to 7 of a lower page on levels 1 and 5,
+ * answered with the lowest syndrome weight at entry 4. PAGE_LEVELS is
+ * written to the value given after the request of entry 0, if not 0.
+ */
+static void walk_to_valley(const int *jobs, int count, long long t, unsigned int new_levels,
+                           unsigned int walk_levels)
+{
+    int table[16];
+
+    reset_table(table);
+    for (int j = 0; j < count; j++)
+        check(hand_read(jobs[j], t + 1000, 0, 300, 0), "first read");
+    for (int e = 0; e < 8; e++) {
+        at(t + 3000 + 2000 * e);
+        for (int j = 0; j < count; j++)
+            check(offer(jobs[j], 0, set_on(table[e], walk_levels)), "retry entry of the walk");
+        if (e == 0 && new_levels) {
+            tkn_model_set_reg((int)TKN_PAGE_LEVELS, (int)new_levels);
+            at(clock_now + 100);
+        }
+        for (int j = 0; j < count; j++)
+            check(answer(jobs[j], e == 4 ? 100 : 200 + e, 0, t + 4000 + 2000 * e), "retry entry answered");
+    }
+    at(clock_now + 100);
+}
+
+/*
+ * PAGE_LEVELS moves a lower page from levels 1 and 5 to 2 and 6 during the
+ * walk: the valley base is entry 4's full set on levels 2 and 6, and the
+ * probes, the final read and the learned set follow it
+ */
+static void test_valley_base_levels(void)
+{
+    int table[16];
+    int jobs[2] = {650, 651};
+    int probes[4][7] = {{0, -10, 0, 0, 0, -6, 0}, {0, -2, 0, 0, 0, -6, 0},
+                        {0, -6, 0, 0, 0, -10, 0}, {0, -6, 0, 0, 0, -2, 0}};
+    int sent_base[7] = {-6, -4, 0, 0, -6, 0, 0};
+    int final[7] = {0, -8, 0, 0, 0, -8, 0};
+    long long learned;
+    long long t;
+    int ok = 1;
+
+    printf("valley base on the levels of the valley step\n");
+    tkn_model_set_reg((int)TKN_RR_SPLIT, 0x00040208);
+    tkn_model_set_reg((int)TKN_PAGE_LEVELS, (int)TKN_PAGE_LEVELS_RESET);
+    reset_table(table);
+    t = clock_now + 10000;
+    at(t);
+    commit_table(table);
+    tkn_rec_retry_taken(t + 1, t + 2);
+    for (int j = 0; j < 2; j++)
+        tkn_rec_job(jobs[j], 4, 0x430000 + j, 0, 0x01, (int)TKN_POLICY_AUTO, 0);
+    walk_to_valley(jobs, 2, t, 0x08442A22u, 0x11u);
+    check(!offer(651, 0, set_of(sent_base)), "no first probe on the best read as it was sent");
+    for (int i = 0; i < 4 && ok; i++) {
+        ok = offer(650, 0, set_of(probes[i])) && answer(650, 150, 0, clock_now + 1000);
+        at(clock_now + 100);
+    }
+    check(ok, "probes of levels 2 and 6 around entry 4 taken on those levels");
+    check(offer(650, 0, set_of(final)), "final valley read on levels 2 and 6");
+    learned = tkn_rec_learned(4);
+    check(((learned >> 8) & 0xFF) == 0xF8 && ((learned >> 40) & 0xFF) == 0xF8,
+          "valley result written to levels 2 and 6 of the learned set");
+    tkn_model_set_reg((int)TKN_PAGE_LEVELS, (int)TKN_PAGE_LEVELS_RESET);
+    tkn_model_set_reg((int)TKN_RR_SPLIT, (int)TKN_RR_SPLIT_RESET);
+}
+
+/* One soft read of codeword 0, delivered and answered; returns the response */
+static int soft_read(int job, long long offsets)
+{
+    int response;
+
+    if (!offer(job, 1, offsets))
+        return -1;
+    tkn_rec_soft_delivered(job, job & 31, 0);
+    at(clock_now + 1000);
+    response = tkn_rec_response(job, job & 31, 0);
+    at(clock_now + 100);
+    return response;
+}
+
+/*
+ * Valley search on levels 1, 3 and 5, whose final read fails, and a soft
+ * sequence that latches levels 1 and 5: the centre and the record carry the
+ * valley set on levels 1 and 5 only
+ */
+static void test_soft_record_levels(void)
+{
+    int table[16];
+    int jobs[2] = {652, 653};
+    int valley[7] = {-8, 0, -8, 0, -8, 0, 0};
+    int centre[7] = {-8, 0, 0, 0, -8, 0, 0};
+    int fields[TKN_REC_FIELDS];
+    int sense;
+    int mask;
+    long long offsets;
+    long long last = 0;
+    int response = 0;
+    int reads = 0;
+    long long t;
+    long long got;
+
+    printf("soft centre and record on the levels of the soft sequence\n");
+    tkn_model_set_reg((int)TKN_RR_SPLIT, 0x00040208);
+    tkn_model_set_reg((int)TKN_PAGE_LEVELS, 0x08442A15);
+    reset_table(table);
+    t = clock_now + 10000;
+    at(t);
+    commit_table(table);
+    tkn_rec_retry_taken(t + 1, t + 2);
+    for (int j = 0; j < 2; j++)
+        tkn_rec_job(jobs[j], 4, 0x440000 + j, 0, 0x01, (int)TKN_POLICY_AUTO, 0);
+    walk_to_valley(jobs, 2, t, 0, 0x15u);
+
+    /* Probes and the final read, PAGE_LEVELS written back once the first probe is sent */
+    while (tkn_rec_next(652, &sense, &mask, &offsets) && sense == 0 && reads < 8) {
+        for (int j = 0; j < 2; j++)
+            check(offer(jobs[j], 0, offsets), "valley read");
+        if (reads == 0) {
+            tkn_model_set_reg((int)TKN_PAGE_LEVELS, (int)TKN_PAGE_LEVELS_RESET);
+            at(clock_now + 10);
+        }
+        for (int j = 0; j < 2; j++)
+            check(answer(jobs[j], 150, 0, clock_now + 1000), "valley read answered");
+        at(clock_now + 100);
+        last = offsets;
+        reads++;
+    }
+    check(reads == 7 && last == set_of(valley), "six probes, then the final read on levels 1, 3 and 5");
+    check(!offer(653, 1, set_of(valley)), "no soft centre on levels the sequence does not use");
+    response = soft_read(652, set_of(centre));
+    check(response >= 0, "soft centre read on levels 1 and 5");
+    while (response >= 0 && !(response & TKN_REC_RSP_DECODE) &&
+           tkn_rec_next(652, &sense, &mask, &offsets) && sense == 1)
+        response = soft_read(652, offsets);
+    check(response >= 0 && (response & TKN_REC_RSP_DECODE), "soft decode due after the offset reads");
+    tkn_rec_soft_result(652, 0, 1, 1, 5, 3);
+    fields[0] = 0;
+    check(tkn_rec_record(652, 0, fields) > 0, "record after the soft success");
+    got = (long long)(((unsigned long long)(unsigned int)fields[TKN_REC_F_OFF_HI] << 32) |
+                      (unsigned int)fields[TKN_REC_F_OFF_LO]);
+    if (fields[TKN_REC_F_CODE] != 16 || got != set_of(centre))
+        printf("  record code %d offsets 0x%014llx\n", fields[TKN_REC_F_CODE], (unsigned long long)got);
+    check(fields[TKN_REC_F_STATUS] == TKN_ST_RECOVERED && fields[TKN_REC_F_CODE] == 16 &&
+          got == set_of(centre), "RECOVERED with code 16 and the centre set as it was sent");
+    tkn_model_set_reg((int)TKN_PAGE_LEVELS, (int)TKN_PAGE_LEVELS_RESET);
+    tkn_model_set_reg((int)TKN_RR_SPLIT, (int)TKN_RR_SPLIT_RESET);
+}
+
+/*
+ * Entry 0 read at -2, then two commits while it is in flight that put -9 in
+ * entry 0 and -2 in entry 1: entry 1 is skipped, since its set was read
+ */
+static void test_two_commits(void)
+{
+    int table[16];
+    long long t;
+
+    printf("two commits while entry 0 is in flight\n");
+    tkn_model_set_reg((int)TKN_RR_SPLIT, 0x00040208);
+    tkn_model_set_reg((int)TKN_PAGE_LEVELS, (int)TKN_PAGE_LEVELS_RESET);
+    reset_table(table);
+    t = clock_now + 10000;
+    at(t);
+    commit_table(table);
+    tkn_rec_retry_taken(t + 1, t + 2);
+    for (int job = 654; job < 656; job++) {
+        tkn_rec_job(job, 6, 0x560000 + job, 0, 0x01, (int)TKN_POLICY_AUTO, 0);
+        check(hand_read(job, t + 1000, 0, 300, 0), "first read");
+        at(t + 3000);
+        check(offer(job, 0, set_on(-2, 0x11)), "entry 0");
+    }
+    table[0] = -9;
+    table[1] = -2;
+    at(t + 3500);
+    commit_table(table);
+    tkn_rec_retry_taken(t + 3501, t + 3503);
+    at(t + 3623);
+    commit_table(table);
+    tkn_rec_retry_taken(t + 3624, t + 3626);
+    for (int job = 654; job < 656; job++)
+        check(answer(job, 290, 0, t + 7000), "entry 0 answered 4,000 cycles after its request");
+    at(t + 7100);
+    check(!offer(655, 0, set_on(-2, 0x11)), "entry 1 not read: its offsets equal the set read at entry 0");
+    check(offer(654, 0, set_on(-4, 0x11)), "entry 2 read after entry 1 is skipped");
     tkn_model_set_reg((int)TKN_RR_SPLIT, (int)TKN_RR_SPLIT_RESET);
 }
 
@@ -701,9 +919,12 @@ int main(int argc, char **argv)
     test_latch();
     test_outcomes();
     test_commit_window();
-    test_commit_parity();
+    test_commit_tried_sets();
     test_commit_soft_centre();
     test_commit_no_repeat();
+    test_valley_base_levels();
+    test_soft_record_levels();
+    test_two_commits();
     printf("%d passed, %d failed\n", checks - failures, failures);
     return failures != 0;
 }
