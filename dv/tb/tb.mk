@@ -53,10 +53,12 @@ TB_TESTS_default += top_rsp_dropped_update top_rsp_hold_marks top_rsp_hold_bound
 TB_TESTS_default += top_apb_remote top_full_rate_backpressure top_soft_llr_switch top_soft_llr_commit_sweep
 TB_TESTS_default += top_commit_soft_centre top_commit_storm top_commit_pending_write top_commit_dropped_track \
   top_rsp_all_tags
+TB_TESTS_default += top_level_valley_base top_level_soft_record top_level_two_commits
 TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs
 TB_TESTS_soft0 += top_soft0_reset_first_cycle top_soft0_reset_ports
 TB_TESTS_soft0 += top_soft0_engine_queues_full
 TB_TESTS_soft0 += top_soft0_apb_remote
+TB_TESTS_soft0 += top_soft0_level_valley_base top_soft0_level_two_commits
 TB_TESTS_rlt0 := top_rlt0_smoke top_rlt0_ladder top_rlt0_regs top_rlt0_reset_first_cycle \
   top_rlt0_reset_ports
 TB_TESTS_rlt0 += top_rlt0_engine_queues_full top_rlt0_engine_reset_queued

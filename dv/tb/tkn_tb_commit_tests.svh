@@ -290,11 +290,11 @@
 
     // One page whose walk spans two or three commits, each landing while a read is in flight, so
     // that no scan of the page runs and each is taken at once. With A to G the common offsets
-    // below, the parity rule gives the walk the reads 0, A, C, A, B (two commits) and 0, A, C, A,
-    // C, E (three commits); the page recovers at the last one. With scan_late set, the second
-    // commit is written just after the response of the read at entry 2 instead, while the next
-    // scan may be running: that scan then reads either table, and only on the table before does
-    // it read entry 3 (offset 46) ahead of 0, A, C, A, B.
+    // below, every tried set stays the set its read used, so the walk reads 0, A, C, D, B (two
+    // commits) and 0, A, C, D, G, E (three commits); the page recovers at the last one. With
+    // scan_late set, the second commit is written just after the response of the read at entry 2
+    // instead, while the next scan may be running: that scan then reads either table, and only on
+    // the table before does it read entry 3 (offset 46) instead of D.
     task parity_page(int commits, int die, int ptype, bit scan_late = 0);
       int a = -4;
       int b = 10;
@@ -318,7 +318,7 @@
       tables[1][1] = a;
       tables[1][2] = c;
 
-      // Two commits after entry 0 and one after entry 2: entry 0 stands for d, entry 2 for c
+      // Entry 3 holds d, never read, and entries 4 to 6 hold c, a and b
       tables[2] = tables[1];
       tables[2][0] = d;
       tables[2][2] = e;
@@ -327,7 +327,7 @@
       tables[2][5] = a;
       tables[2][6] = b;
 
-      // Three after entry 0 (d), two after entry 2 (g) and one after entry 5 (a)
+      // Entries 4 to 6 hold sets already read, entry 7 an untried g, and 8 to 10 a, c and e
       tables[3] = tables[2];
       tables[3][0] = f;
       tables[3][2] = g;
@@ -336,9 +336,9 @@
       tables[3][8] = a;
       tables[3][9] = c;
       tables[3][10] = e;
-      if (commits == 2) expected = '{0, a, c, a, b};
-      else expected = '{0, a, c, a, c, e};
-      other = '{0, a, c, 46, a, b};
+      if (commits == 2) expected = '{0, a, c, d, b};
+      else expected = '{0, a, c, d, g, e};
+      other = '{0, a, c, 46, b};
 
       tb_info($sformatf("a walk over %0d commits on die %0d, page type %0d%s", commits, die, ptype,
                         scan_late ? ", the second just after a response" : ""));
@@ -382,6 +382,7 @@
                              i < expected.size() ? expected[i] : 0));
       if (scan_late) tb_info($sformatf("job %0d: the scan after the response read the %s table", page.id,
                                        match_other ? "earlier" : "committed"));
+      if (repeated_sets(page) != 0) tb_error($sformatf("job %0d: the walk read a tried set again", page.id));
       require(page.cw[0].last_status == ST_RECOVERED, "the page recovered at the last read");
     endtask
 

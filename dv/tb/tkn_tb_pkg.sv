@@ -430,6 +430,9 @@ package tkn_tb_pkg;
     int writes;
     int recovery_reads;
     int last_status;
+    // LEVEL_CODE and LEVEL_OFFSETS of the record
+    int last_code;
+    bit [55:0] last_offsets;
 
     // Soft decode of the codeword, with its spill and read-back
     bit soft_decoded;
@@ -1433,6 +1436,8 @@ package tkn_tb_pkg;
         tb_error($sformatf("%s: reserved record bits set, word 0 0x%016h", where, w0));
       if (fields[4] < 4) records_by_decoder[fields[4]]++;
       if (fields[2] == ST_RECOVERED) recovered_by_code[fields[8] & 255]++;
+      expected.last_code = fields[8];
+      expected.last_offsets = w1[63:8];
       if ((job.op == OP_WRITE && !job.invalid) || job.rec) begin
         if (job.op == OP_WRITE) write_record(expected, fields, w0, w1, where);
         else rec_record(expected, fields, w0, w1, where);
