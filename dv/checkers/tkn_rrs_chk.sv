@@ -952,7 +952,7 @@ module tkn_rrs_table_chk (
     probe_set,
     learned,
     rd_en,
-    rd_kept,
+    rd_store,
     rd_idx,
     rd_data,
     commit_pending,
@@ -960,8 +960,9 @@ module tkn_rrs_table_chk (
     op_valid,
     op_start,
     op_kind,
+    op_ctx,
     op_code,
-    op_tried,
+    op_tried_count,
     op_retry_max,
     op_trk,
     op_set,
@@ -992,7 +993,7 @@ module tkn_rrs_table_chk (
   input logic [TKN_OFFSETS_W-1:0] probe_set;
   input logic [TKN_LEARNED_ALL_W-1:0] learned;
   input logic rd_en;
-  input logic rd_kept;
+  input logic rd_store;
   input logic [3:0] rd_idx;
   input logic [TKN_OFFSETS_W-1:0] rd_data;
   input logic commit_pending;
@@ -1000,8 +1001,9 @@ module tkn_rrs_table_chk (
   input logic op_valid;
   input logic op_start;
   input logic [1:0] op_kind;
+  input logic [RRS_CTX_W-1:0] op_ctx;
   input logic [4:0] op_code;
-  input logic [TKN_RETRY_ENTRIES-1:0] op_tried;
+  input logic [3:0] op_tried_count;
   input logic [3:0] op_retry_max;
   input logic op_trk;
   input logic [TKN_OFFSETS_W-1:0] op_set;
@@ -1121,21 +1123,22 @@ module tkn_rrs_table_chk (
   cov_take_after_scan :
   cover property (@(posedge clk) disable iff (!rst_n) commit_take && (pending_cycles > 8));
 
-  // Walk scan: the entries it read, and the result the rule gives on them
+  // Walk scan: the entries it read from the table, the tried sets of the context as
+  // earlier scans chose them, and the result the rule gives on them
   logic scan_open;
+  logic [RRS_CTX_W-1:0] scan_ctx;
   logic [4:0] scan_code;
   logic [3:0] scan_max;
-  logic [TKN_RETRY_ENTRIES-1:0] scan_tried;
+  logic [3:0] scan_count;
   logic scan_trk;
   logic [TKN_OFFSETS_W-1:0] scan_set;
   logic [TKN_OFFSETS_W-1:0] scan_mask;
   logic rd_q;
-  logic rd_kept_q;
+  logic rd_store_q;
   logic [3:0] rd_idx_q;
   logic [TKN_RETRY_ENTRIES-1:0] have_act;
-  logic [TKN_RETRY_ENTRIES-1:0] have_kept;
   logic [TKN_OFFSETS_W-1:0] image_act[TKN_RETRY_ENTRIES];
-  logic [TKN_OFFSETS_W-1:0] image_kept[TKN_RETRY_ENTRIES];
+  logic [TKN_OFFSETS_W-1:0] tried_sets[TKN_RCTX][RRS_TRIED_DEPTH];
   logic exp_found;
   logic [3:0] exp_index;
   logic [TKN_OFFSETS_W-1:0] exp_offsets;
@@ -1146,67 +1149,47 @@ module tkn_rrs_table_chk (
       scan_open <= 1'b0;
       rd_q <= 1'b0;
       have_act <= '0;
-      have_kept <= '0;
     end else begin
       rd_q <= rd_en && scan_open;
       if (op_start) begin
         scan_open <= (op_kind == OP_SCAN);
         have_act <= '0;
-        have_kept <= '0;
       end else if (done) begin
         scan_open <= 1'b0;
       end
-      if (rd_q && scan_open && !op_start) begin
-        if (rd_kept_q) have_kept[rd_idx_q] <= 1'b1;
-        else have_act[rd_idx_q] <= 1'b1;
-      end
+      if (rd_q && !rd_store_q && scan_open && !op_start) have_act[rd_idx_q] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    rd_kept_q <= rd_kept;
+    rd_store_q <= rd_store;
     rd_idx_q <= rd_idx;
-    if (rd_q) begin
-      if (rd_kept_q) image_kept[rd_idx_q] <= rd_data & scan_mask;
-      else image_act[rd_idx_q] <= rd_data & scan_mask;
-    end
+    if (rd_q && !rd_store_q) image_act[rd_idx_q] <= rd_data;
     if (op_start) begin
+      scan_ctx <= op_ctx;
       scan_code <= op_code;
       scan_max <= op_retry_max;
-      scan_tried <= op_tried;
+      scan_count <= op_tried_count;
       scan_trk <= op_trk;
       scan_set <= op_set;
       scan_mask <= op_mask;
     end
   end
 
-  // The result needs every entry up to the chosen one, and each tried entry below a
-  // candidate up to the first equal one, in the order the rule compares them. The
+  // The result needs every entry up to the chosen one, compared on the walk's levels
+  // with the default set, the tracking set and every tried set of the context. The
   // data of the result's cycle is counted as read.
   always_comb begin
     logic [TKN_RETRY_ENTRIES-1:0] have_a;
-    logic [TKN_RETRY_ENTRIES-1:0] have_k;
     logic [TKN_OFFSETS_W-1:0] value_a[TKN_RETRY_ENTRIES];
-    logic [TKN_OFFSETS_W-1:0] value_k[TKN_RETRY_ENTRIES];
     logic skip;
     logic stop;
-    logic [TKN_OFFSETS_W-1:0] tried_value;
     have_a = have_act;
-    have_k = have_kept;
     skip = 1'b0;
-    tried_value = '0;
-    for (int entry = 0; entry < TKN_RETRY_ENTRIES; entry++) begin
-      value_a[entry] = image_act[entry];
-      value_k[entry] = image_kept[entry];
-    end
-    if (rd_q) begin
-      if (rd_kept_q) begin
-        have_k[rd_idx_q] = 1'b1;
-        value_k[rd_idx_q] = rd_data & scan_mask;
-      end else begin
-        have_a[rd_idx_q] = 1'b1;
-        value_a[rd_idx_q] = rd_data & scan_mask;
-      end
+    for (int entry = 0; entry < TKN_RETRY_ENTRIES; entry++) value_a[entry] = image_act[entry];
+    if (rd_q && !rd_store_q) begin
+      have_a[rd_idx_q] = 1'b1;
+      value_a[rd_idx_q] = rd_data;
     end
     exp_found = 1'b0;
     exp_index = 4'd0;
@@ -1219,14 +1202,11 @@ module tkn_rrs_table_chk (
           exp_missing = 1'b1;
           stop = 1'b1;
         end else begin
-          skip = (value_a[cand] == '0) || (scan_trk && value_a[cand] == scan_set);
-          for (int prior = 0; prior < cand; prior++) begin
-            if (!skip && scan_tried[prior]) begin
-              // A tried entry may be read from either copy; the unit chose one by its generation
-              if (have_k[prior]) tried_value = value_k[prior];
-              else tried_value = value_a[prior];
-              if (!have_k[prior] && !have_a[prior]) exp_missing = 1'b1;
-              else if (tried_value == value_a[cand]) skip = 1'b1;
+          skip = ((value_a[cand] & scan_mask) == '0) ||
+              (scan_trk && ((value_a[cand] & scan_mask) == (scan_set & scan_mask)));
+          for (int slot = 0; slot < RRS_TRIED_DEPTH; slot++) begin
+            if (slot < int'(scan_count) && ((tried_sets[scan_ctx][slot] & scan_mask) == (value_a[cand] & scan_mask))) begin
+              skip = 1'b1;
             end
           end
           if (!skip) begin
@@ -1259,6 +1239,7 @@ module tkn_rrs_table_chk (
     exp_index_q <= exp_index;
     exp_offsets_q <= exp_offsets;
     exp_missing_q <= exp_missing;
+    if (check_q && tbl_found && (int'(scan_count) < RRS_TRIED_DEPTH)) tried_sets[scan_ctx][scan_count] <= tbl_offsets;
   end
 
   a_scan_result :
@@ -1269,22 +1250,11 @@ module tkn_rrs_table_chk (
               scan_code, tbl_found, tbl_index, exp_found_q, exp_index_q,
               exp_missing_q ? " (an entry it needed was not read)" : "");
 
-  // A walk scan starts at the entry after the walk's previous retry read, the highest
-  // tried entry, or at entry 0 when none was tried
-  logic [4:0] walk_start;
-
-  always_comb begin
-    walk_start = 5'd0;
-    for (int entry = 0; entry < TKN_RETRY_ENTRIES; entry++) begin
-      if (op_tried[entry]) walk_start = 5'(entry + 1);
-    end
-  end
-
-  a_scan_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      op_start && (op_kind == OP_SCAN) |-> op_code == walk_start)
-  else $error("tkn_rrs_table_chk: scan from entry %0d, expected entry %0d after the walk's previous read",
-              op_code, walk_start);
+  // Every retry read of a walk has a tried-set slot
+  a_tried_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) check_q && tbl_found |-> int'(scan_count) < RRS_TRIED_DEPTH)
+  else $error("tkn_rrs_table_chk: scan chose an entry with %0d tried sets kept, %0d slots", scan_count,
+              RRS_TRIED_DEPTH);
 
 endmodule
 
@@ -1300,17 +1270,18 @@ bind tkn_rrs_table tkn_rrs_table_chk u_rrs_table_chk (
     .probe_mask    (rrs_learn_mask),
     .probe_set     (learn_set),
     .learned       (rrs_reg_learned),
-    .rd_en         (rrs_retry_rd_en),
-    .rd_kept       (rrs_retry_rd_kept),
-    .rd_idx        (rrs_retry_rd_idx),
+    .rd_en         (rrs_rd_en),
+    .rd_store      (rrs_rd_store),
+    .rd_idx        (rrs_rd_idx),
     .rd_data       (reg_retry_rd_data),
     .commit_pending(reg_retry_commit_pending),
     .commit_take   (rrs_retry_commit_take),
     .op_valid      (op_valid),
     .op_start      (rrs_start),
     .op_kind       (op_kind),
+    .op_ctx        (op_ctx),
     .op_code       (op_code),
-    .op_tried      (op_tried),
+    .op_tried_count(op_tried_count),
     .op_retry_max  (op_retry_max),
     .op_trk        (op_trk),
     .op_set        (op_set),
@@ -1323,14 +1294,17 @@ bind tkn_rrs_table tkn_rrs_table_chk u_rrs_table_chk (
     .tbl_offsets   (tbl_offsets)
 );
 
-// Soft centre: a codeword centred on a best read gets the offsets that the best
-// read's request carried, whatever commits came since
+// Soft centre: a codeword centred on a best read gets the full set of the best read,
+// whatever commits came since
 module tkn_rrs_centre_chk (
     clk,
     rst_n,
     rec_grant,
     rec_ctx,
     rec_offsets,
+    tbl_take,
+    tbl_ctx,
+    tbl_offsets,
     best_push,
     best_ctx,
     best_cw,
@@ -1350,6 +1324,9 @@ module tkn_rrs_centre_chk (
   input logic rec_grant;
   input logic [RRS_CTX_W-1:0] rec_ctx;
   input logic [TKN_OFFSETS_W-1:0] rec_offsets;
+  input logic tbl_take;
+  input logic [RRS_CTX_W-1:0] tbl_ctx;
+  input logic [TKN_OFFSETS_W-1:0] tbl_offsets;
   input logic best_push;
   input logic [RRS_CTX_W-1:0] best_ctx;
   input logic [TKN_CW_W-1:0] best_cw;
@@ -1361,16 +1338,20 @@ module tkn_rrs_centre_chk (
   input logic [TKN_RCTX*RD_W-1:0] ctx_data_all;
 
   logic [TKN_OFFSETS_W-1:0] sent[TKN_RCTX];
+  logic [TKN_OFFSETS_W-1:0] full[TKN_RCTX];
   logic [TKN_OFFSETS_W-1:0] best[TKN_RCTX][TKN_CWS];
 
-  // Offsets of each context's last recovery request, which its repeat sends again, and
-  // of each best read as its request carried them
+  // Offsets of each context's last recovery request and last table result, and the
+  // full set of each best read. A context takes table results only between reads, so
+  // the last one of a tracking or retry read is its own.
   always_ff @(posedge clk) begin
     if (rec_grant) sent[rec_ctx] <= rec_offsets;
+    if (tbl_take) full[tbl_ctx] <= tbl_offsets;
     if (best_push) begin
-      // The first read goes out from the first queue, at the default levels
-      best[best_ctx][best_cw] <= (ctx_ctrl_all[best_ctx*RC_W+RC_KIND+:RRS_KIND_W] == RRS_KIND_FIRST) ? '0 :
-          sent[best_ctx];
+      // The first read, and a tracking read sent at the default levels, count as the
+      // default set
+      best[best_ctx][best_cw] <= ((ctx_ctrl_all[best_ctx*RC_W+RC_KIND+:RRS_KIND_W] == RRS_KIND_FIRST) ||
+          (sent[best_ctx] == '0)) ? '0 : full[best_ctx];
     end
   end
 
@@ -1401,6 +1382,9 @@ bind tkn_rrs_lad tkn_rrs_centre_chk u_rrs_centre_chk (
     .rec_grant   (rec_grant),
     .rec_ctx     (rec_ctx),
     .rec_offsets (rec_offsets),
+    .tbl_take    (rrs_ev_take[RRS_REQ_TBL]),
+    .tbl_ctx     (rrs_tbl_ctx),
+    .tbl_offsets (rrs_tbl_offsets),
     .best_push   (rrs_wr_valid && rrs_best_push),
     .best_ctx    (rrs_ctx_s2),
     .best_cw     (rrs_res_cw),
@@ -1412,7 +1396,7 @@ bind tkn_rrs_lad tkn_rrs_centre_chk u_rrs_centre_chk (
     .ctx_data_all(rrs_ctx_data_all)
 );
 
-// Retry reads offered on the table of their choice
+// Retry reads offered with the set their scan chose
 module tkn_rrs_offer_chk (
     clk,
     rst_n,
@@ -1442,12 +1426,16 @@ module tkn_rrs_offer_chk (
 
   logic first_retry;
   logic [3:0] entry;
+  logic [TKN_OFFSETS_W-1:0] step_mask;
   logic [TKN_OFFSETS_W-1:0] chosen[TKN_RCTX];
 
   always_comb begin
     first_retry = (ctx_ctrl_all[rec_ctx*RC_W+RC_KIND+:RRS_KIND_W] == RRS_KIND_RETRY) &&
         !ctx_ctrl_all[rec_ctx*RC_W+RC_ATT];
     entry = ctx_data_all[rec_ctx*RD_W+RD_RETRY_E+:4];
+    for (int level = 0; level < TKN_LEVELS; level++) begin
+      step_mask[level*TKN_OFS_W+:TKN_OFS_W] = {TKN_OFS_W{ctx_data_all[rec_ctx*RD_W+RD_LEVELS+level]}};
+    end
   end
 
   // Offsets of each context's last table result, as the table unit compared them
@@ -1455,11 +1443,11 @@ module tkn_rrs_offer_chk (
     if (tbl_take) chosen[tbl_ctx] <= tbl_offsets;
   end
 
-  // A walk read carries the offsets that its scan compared, whatever commits were taken
-  // after the scan
+  // A walk read sends the set that its scan read, on the walk's levels, whatever commits
+  // were taken after the scan
   a_offer_scan_offsets :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_grant && first_retry |-> rec_offsets == chosen[rec_ctx])
+      rec_grant && first_retry |-> rec_offsets == (chosen[rec_ctx] & step_mask))
   else $error("tkn_rrs_offer_chk: retry read of context %0d at entry %0d offered with 0x%014h, its scan gave 0x%014h",
               rec_ctx, entry, rec_offsets, chosen[rec_ctx]);
 

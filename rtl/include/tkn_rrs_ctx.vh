@@ -43,6 +43,7 @@ localparam integer RRS_TBL_OP_W = 2;
 localparam [1:0] RRS_TBL_EXPAND = 2'd0;
 localparam [1:0] RRS_TBL_SCAN = 2'd1;
 localparam [1:0] RRS_TBL_WRITE = 2'd2;
+localparam [1:0] RRS_TBL_KEPT = 2'd3;
 localparam integer RRS_PUR_W = 3;
 localparam [2:0] RRS_PUR_TRACK = 3'd0;
 localparam [2:0] RRS_PUR_SCAN = 3'd1;
@@ -121,16 +122,10 @@ localparam integer RD_BASE_ONES = 444;
 localparam integer RD_PROBE_ONES = 459;
 localparam integer RD_WORK = 474;
 localparam integer RD_ALT = 530;
-localparam integer RD_WALK_LEVELS = 586;
-localparam integer RD_BEST_GEN = 593;
-localparam integer RD_TRK_GEN = 601;
-localparam integer RD_WALK_GEN = 602;
-localparam integer RD_TRIED = 603;
-localparam integer RD_TRIED_GEN = 619;
-localparam integer RD_TBL_HELD = 635;
-localparam integer RD_TBL_GEN = 636;
-localparam integer RD_BEST_OFS = 637;
-localparam integer RD_W = 1085;
+localparam integer RD_TRIED_CNT = 586;
+localparam integer RD_BEST_SLOT = 590;
+localparam integer RD_BEST_OFS = 622;
+localparam integer RD_W = 1070;
 
 // Settings of an entry sampled at its latest response, which the next
 // tracking, retry or valley step takes
@@ -156,6 +151,12 @@ localparam [3:0] RRS_EV_ALLOC = 4'd15;
 localparam integer RB_CODE = 0;
 localparam integer RB_WEIGHT = 5;
 localparam integer RB_ONES = 16;
+
+// Tried-set slots per context. A walk makes at most 13 retry reads: every retry
+// read leaves room for valley search, at least 3 of the 16 hard re-reads (2 probes
+// of one level and the final read), and the first read is counted too. A page type
+// without levels skips every entry, as each equals the default set.
+localparam integer RRS_TRIED_DEPTH = 13;
 
 // Completion record: {job, cw, status, flags, decoder, corr, iters, reads, code, offsets}
 localparam integer RRS_CPL_W = 108;

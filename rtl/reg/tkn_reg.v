@@ -142,7 +142,6 @@ module tkn_reg (
     reg_retry_commit_pending,
     rrs_retry_commit_take,
     rrs_retry_rd_en,
-    rrs_retry_rd_kept,
     rrs_retry_rd_idx,
     reg_retry_rd_data,
     reg_rr_split,
@@ -350,7 +349,6 @@ module tkn_reg (
   output wire reg_retry_commit_pending;
   input wire rrs_retry_commit_take;
   input wire rrs_retry_rd_en;
-  input wire rrs_retry_rd_kept;
   input wire [TKN_RETRY_IDX_W-1:0] rrs_retry_rd_idx;
   output wire [TKN_OFFSETS_W-1:0] reg_retry_rd_data;
   output wire [31:0] reg_rr_split;
@@ -566,7 +564,6 @@ module tkn_reg (
       .rrs_retry_commit_take   (rrs_retry_commit_take),
       .reg_retry_commit        (reg_retry_commit),
       .rrs_retry_rd_en         (rrs_retry_rd_en),
-      .rrs_retry_rd_kept       (rrs_retry_rd_kept),
       .rrs_retry_rd_idx        (rrs_retry_rd_idx),
       .reg_retry_rd_data       (reg_retry_rd_data),
       .sfb_llr_rd_en           (sfb_llr_rd_en),

@@ -17,7 +17,6 @@ module tkn_reg_tables (
     rrs_retry_commit_take,
     reg_retry_commit,
     rrs_retry_rd_en,
-    rrs_retry_rd_kept,
     rrs_retry_rd_idx,
     reg_retry_rd_data,
     sfb_llr_rd_en,
@@ -66,7 +65,6 @@ module tkn_reg_tables (
   input wire rrs_retry_commit_take;
   output wire reg_retry_commit;
   input wire rrs_retry_rd_en;
-  input wire rrs_retry_rd_kept;
   input wire [TKN_RETRY_IDX_W-1:0] rrs_retry_rd_idx;
   output reg [ENTRY_W-1:0] reg_retry_rd_data;
 
@@ -135,7 +133,6 @@ module tkn_reg_tables (
   reg [TKN_THR_ENTRIES-1:0] reg_bf_sweep_q;
   reg [TKN_RETRY_ALL_W-1:0] reg_retry_q;
   reg [TKN_RETRY_ALL_W-1:0] reg_retry_act_q;
-  reg [TKN_RETRY_ALL_W-1:0] reg_retry_kept_q;
   reg [TKN_LLR_ALL_W-1:0] reg_llr_q;
   reg [TKN_LLR_ALL_W-1:0] reg_llr_act_q;
 
@@ -319,16 +316,14 @@ module tkn_reg_tables (
   assign reg_retry_commit_pending = reg_retry_pending_q;
   assign reg_retry_commit = reg_retry_commit_q;
 
-  // Copy the shadow into the active table and keep the table it replaces
+  // Copy the shadow into the active table
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_retry_act_q  <= reg_retry_reset;
-      reg_retry_kept_q <= reg_retry_reset;
-      reg_llr_act_q    <= {LLR_TABLES{TKN_LLR_RESET}};
+      reg_retry_act_q <= reg_retry_reset;
+      reg_llr_act_q   <= {LLR_TABLES{TKN_LLR_RESET}};
     end else begin
       if (reg_retry_take) begin
-        reg_retry_act_q  <= reg_retry_q;
-        reg_retry_kept_q <= reg_retry_act_q;
+        reg_retry_act_q <= reg_retry_q;
       end
       if (reg_llr_commit_req) begin
         reg_llr_act_q <= reg_llr_q;
@@ -336,7 +331,7 @@ module tkn_reg_tables (
     end
   end
 
-  // Serve one retry entry of either copy a cycle after its index
+  // Serve one active retry entry a cycle after its index
   reg [ENTRY_W-1:0] reg_retry_port_entry;
 
   always @(*) begin
@@ -344,8 +339,7 @@ module tkn_reg_tables (
     for (retry_port_slot = 0; retry_port_slot < RETRY_ENTRIES; retry_port_slot = retry_port_slot + 1) begin
       reg_retry_port_entry = reg_retry_port_entry |
           ({ENTRY_W{rrs_retry_rd_idx == retry_port_slot[TKN_RETRY_IDX_W-1:0]}} &
-          (rrs_retry_rd_kept ? reg_retry_kept_q[retry_port_slot*ENTRY_W+:ENTRY_W] :
-          reg_retry_act_q[retry_port_slot*ENTRY_W+:ENTRY_W]));
+          reg_retry_act_q[retry_port_slot*ENTRY_W+:ENTRY_W]);
     end
   end
 

@@ -70,7 +70,6 @@ module tkn_rrs (
     rrs_reg_cpl_code,
     rrs_reg_cpl_offsets,
     rrs_retry_rd_en,
-    rrs_retry_rd_kept,
     rrs_retry_rd_idx,
     reg_retry_rd_data,
     reg_retry_commit_pending,
@@ -232,7 +231,6 @@ module tkn_rrs (
   output wire [TKN_OFFSETS_W-1:0] rrs_reg_cpl_offsets;
 
   output wire rrs_retry_rd_en;
-  output wire rrs_retry_rd_kept;
   output wire [3:0] rrs_retry_rd_idx;
   input wire [TKN_OFFSETS_W-1:0] reg_retry_rd_data;
   input wire reg_retry_commit_pending;
@@ -657,7 +655,6 @@ module tkn_rrs (
       .ing_sfb_end        (ing_sfb_end),
       .ing_rrs_soft_busy  (ing_rrs_soft_busy),
       .rrs_retry_rd_en         (rrs_retry_rd_en),
-      .rrs_retry_rd_kept       (rrs_retry_rd_kept),
       .rrs_retry_rd_idx        (rrs_retry_rd_idx),
       .reg_retry_rd_data       (reg_retry_rd_data),
       .reg_retry_commit_pending(reg_retry_commit_pending),

@@ -18,6 +18,7 @@ module tkn_rrs_cond (
     end_bus_err,
     end_reads,
     end_fail,
+    end_levels,
     reg_rr_split,
     reg_page_levels,
     step_set,
@@ -41,7 +42,7 @@ module tkn_rrs_cond (
     rrs_level_first,
     rrs_level_next,
     rrs_cur_code,
-    rrs_cur_offsets,
+    rrs_cur_full,
     rrs_probe_set,
     rrs_read_set,
     rrs_rd_complete,
@@ -96,6 +97,7 @@ module tkn_rrs_cond (
   input wire end_bus_err;
   input wire [TKN_READS_W-1:0] end_reads;
   input wire end_fail;
+  input wire [TKN_LEVELS-1:0] end_levels;
   input wire [31:0] reg_rr_split;
   input wire [31:0] reg_page_levels;
   input wire [RS_W-1:0] step_set;
@@ -119,7 +121,7 @@ module tkn_rrs_cond (
   output wire [RRS_LVL_W-1:0] rrs_level_first;
   output wire [RRS_LVL_W-1:0] rrs_level_next;
   output reg [TKN_CODE_W-1:0] rrs_cur_code;
-  output reg [TKN_OFFSETS_W-1:0] rrs_cur_offsets;
+  output reg [TKN_OFFSETS_W-1:0] rrs_cur_full;
   output reg [TKN_OFFSETS_W-1:0] rrs_probe_set;
   output wire [RRS_SET_W-1:0] rrs_read_set;
   output wire rrs_rd_complete;
@@ -336,41 +338,55 @@ module tkn_rrs_cond (
   assign rrs_level_first = lowest_level(rrs_levels);
   assign rrs_level_next = lowest_level(rrs_levels_above);
 
-  // Offsets and code of the read in flight
+  // Offsets and code of the read in flight: its whole set as kept, and the set its
+  // request sent on the step's levels
+  reg [TKN_OFFSETS_W-1:0] rrs_step_mask;
+  wire [TKN_OFFSETS_W-1:0] rrs_cur_offsets;
+  reg [TKN_OFFSETS_W-1:0] rrs_end_mask;
+  integer level_index;
+
+  always @(*) begin
+    for (level_index = 0; level_index < TKN_LEVELS; level_index = level_index + 1) begin
+      rrs_step_mask[level_index*TKN_OFS_W+:TKN_OFS_W] = {TKN_OFS_W{rrs_levels[level_index]}};
+      rrs_end_mask[level_index*TKN_OFS_W+:TKN_OFS_W] = {TKN_OFS_W{end_levels[level_index]}};
+    end
+  end
 
   always @(*) begin
     rrs_probe_set = rrs_work;
     rrs_probe_set[rrs_level*TKN_OFS_W+:TKN_OFS_W] = rrs_voffset;
     case (rrs_kind)
       RRS_KIND_TRACK: begin
-        rrs_cur_offsets = rrs_work;
+        rrs_cur_full = rrs_work;
         rrs_cur_code = {{(TKN_CODE_W - RRS_SET_W) {1'b0}}, rrs_trk_code};
       end
       RRS_KIND_RETRY: begin
-        rrs_cur_offsets = rrs_alt;
+        rrs_cur_full = rrs_alt;
         rrs_cur_code = {{(TKN_CODE_W - RRS_SET_W) {1'b0}}, rrs_retry_e};
       end
       RRS_KIND_PROBE: begin
-        rrs_cur_offsets = rrs_probe_set;
+        rrs_cur_full = rrs_probe_set;
         rrs_cur_code = TKN_CODE_LEARNED;
       end
       RRS_KIND_FINAL: begin
-        rrs_cur_offsets = rrs_alt;
+        rrs_cur_full = rrs_alt;
         rrs_cur_code = TKN_CODE_LEARNED;
       end
       default: begin
-        rrs_cur_offsets = {TKN_OFFSETS_W{1'b0}};
+        rrs_cur_full = {TKN_OFFSETS_W{1'b0}};
         rrs_cur_code = TKN_CODE_DEFAULT;
       end
     endcase
   end
 
-  // Tried set of the read in flight. A tracking read at the default offsets joins the
-  // first read's set; any other tracking read is named by the tracking set itself,
+  assign rrs_cur_offsets = rrs_cur_full & rrs_step_mask;
+
+  // Tried set of the read in flight. A tracking read sent at the default offsets joins
+  // the first read's set; any other tracking read is named by the tracking set itself,
   // which the context keeps, because the code it came with may change meaning.
   assign rrs_read_set = (rrs_kind == RRS_KIND_FIRST) ? RRS_SET_DEFAULT :
-      (rrs_kind == RRS_KIND_TRACK) ? ((rrs_work == {TKN_OFFSETS_W{1'b0}}) ? RRS_SET_DEFAULT : RRS_SET_TRACK) :
-      rrs_retry_e;
+      (rrs_kind == RRS_KIND_TRACK) ? ((rrs_cur_offsets == {TKN_OFFSETS_W{1'b0}}) ? RRS_SET_DEFAULT :
+      RRS_SET_TRACK) : rrs_retry_e;
 
   // End of a read attempt: response in and every delivered codeword's outcome in
 
@@ -433,7 +449,7 @@ module tkn_rrs_cond (
       .val_result         (rrs_val_result)
   );
 
-  // Soft record fields
+  // Soft record fields; the centre as the centre read sent it
   reg [3:0] rrs_end_status;
   reg [TKN_FL_W-1:0] rrs_end_flags;
   reg [1:0] rrs_end_decoder;
@@ -484,7 +500,7 @@ module tkn_rrs_cond (
     rrs_end_iters,
     rrs_reads[end_cw*TKN_READS_W+:TKN_READS_W] + end_reads,
     rrs_end_ok ? {{(TKN_CODE_W - RRS_SET_W) {1'b0}}, rrs_centre_code} : TKN_CODE_NONE,
-    rrs_end_ok ? rrs_work : {TKN_OFFSETS_W{1'b0}}
+    rrs_end_ok ? (rrs_work & rrs_end_mask) : {TKN_OFFSETS_W{1'b0}}
   };
   assign rrs_fin_record = {
     rrs_job,

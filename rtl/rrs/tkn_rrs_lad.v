@@ -43,7 +43,6 @@ module tkn_rrs_lad (
     ing_sfb_end,
     ing_rrs_soft_busy,
     rrs_retry_rd_en,
-    rrs_retry_rd_kept,
     rrs_retry_rd_idx,
     reg_retry_rd_data,
     reg_retry_commit_pending,
@@ -163,7 +162,6 @@ module tkn_rrs_lad (
   input wire ing_sfb_end;
   input wire ing_rrs_soft_busy;
   output wire rrs_retry_rd_en;
-  output wire rrs_retry_rd_kept;
   output wire [3:0] rrs_retry_rd_idx;
   input wire [TKN_OFFSETS_W-1:0] reg_retry_rd_data;
   input wire reg_retry_commit_pending;
@@ -260,6 +258,9 @@ module tkn_rrs_lad (
 
   // Recovery requests, waiting in context order
   wire rrs_reqq_busy;
+  wire [TKN_OFFSETS_W-1:0] rrs_rec_full;
+  reg [TKN_OFFSETS_W-1:0] rrs_rec_mask;
+  integer level_index;
 
   // Responses waiting for the engine
   wire rrs_rspq_ready;
@@ -297,14 +298,12 @@ module tkn_rrs_lad (
   wire [QUEUE_CNT_W-1:0] rrs_tblq_count;
   wire [RRS_TBL_OP_W-1:0] rrs_tblq_op;
   wire [TKN_OFFSETS_W-1:0] rrs_tblq_set;
-  wire [RRS_PUR_W-1:0] rrs_tblq_pur;
   wire [TKN_LEVELS-1:0] rrs_tblq_levels;
   wire rrs_tbl_valid;
   wire [CTX_W-1:0] rrs_tbl_ctx;
   wire rrs_tbl_found;
   wire [3:0] rrs_tbl_index;
   wire [TKN_OFFSETS_W-1:0] rrs_tbl_offsets;
-  wire rrs_tbl_gen;
   wire rrs_tbl_done;
   wire rrs_tbl_busy;
 
@@ -329,6 +328,7 @@ module tkn_rrs_lad (
   wire rrs_end_bus_err;
   wire [TKN_READS_W-1:0] rrs_end_reads;
   wire rrs_end_fail;
+  wire [TKN_LEVELS-1:0] rrs_end_levels;
   wire rrs_softq_busy;
   wire soft_res_valid;
 
@@ -461,13 +461,23 @@ module tkn_rrs_lad (
       .rec_grant   (rec_grant),
       .rec_ctx     (rec_ctx),
       .rec_mask    (rec_mask),
-      .rec_offsets (rec_offsets),
+      .rec_offsets (rrs_rec_full),
       .rec_die     (rec_die),
       .rec_row     (rec_row),
       .rec_ptype   (rec_ptype),
       .rec_job     (rec_job),
       .reqq_busy   (rrs_reqq_busy)
   );
+
+  // Send a read's kept set on the levels of its step, and 0 on the others
+  always @(*) begin
+    for (level_index = 0; level_index < TKN_LEVELS; level_index = level_index + 1) begin
+      rrs_rec_mask[level_index*TKN_OFS_W+:TKN_OFS_W] =
+          {TKN_OFS_W{rrs_ctx_data_all[rec_ctx*RD_W+RD_LEVELS+level_index]}};
+    end
+  end
+
+  assign rec_offsets = rrs_rec_full & rrs_rec_mask;
 
   // Responses of the contexts' reads, at most one per context, so the response port
   // never waits for the engine
@@ -565,11 +575,8 @@ module tkn_rrs_lad (
       .count    (rrs_tblq_count)
   );
 
-  // A best read is expanded with the levels it was read with
-  assign rrs_tblq_pur = rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TBL_PUR+:RRS_PUR_W];
-  assign rrs_tblq_levels = (rrs_tblq_pur == RRS_PUR_BASE) ?
-      rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_WALK_LEVELS+:TKN_LEVELS] :
-      rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_LEVELS+:TKN_LEVELS];
+  // Levels of the head context's step
+  assign rrs_tblq_levels = rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_LEVELS+:TKN_LEVELS];
 
   // Operands of the head context; a learned-set write takes its valley set
   assign rrs_tblq_op = rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TBL_OP+:RRS_TBL_OP_W];
@@ -580,7 +587,6 @@ module tkn_rrs_lad (
       .clk             (clk),
       .rst_n           (rst_n),
       .rrs_retry_rd_en         (rrs_retry_rd_en),
-      .rrs_retry_rd_kept       (rrs_retry_rd_kept),
       .rrs_retry_rd_idx        (rrs_retry_rd_idx),
       .reg_retry_rd_data       (reg_retry_rd_data),
       .reg_retry_commit_pending(reg_retry_commit_pending),
@@ -590,10 +596,7 @@ module tkn_rrs_lad (
       .op_ctx          (rrs_tblq_head),
       .op_kind         (rrs_tblq_op),
       .op_code         (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TBL_CODE+:RRS_SET_W]),
-      .op_held         (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TBL_HELD]),
-      .op_gen          (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TBL_GEN]),
-      .op_tried        (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TRIED+:TKN_RETRY_ENTRIES]),
-      .op_tried_gen    (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TRIED_GEN+:TKN_RETRY_ENTRIES]),
+      .op_tried_count  (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_TRIED_CNT+:4]),
       .op_retry_max    (rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_RETRY_MAX+:4]),
       .op_trk          (rrs_ctx_ctrl_all[rrs_tblq_head*RC_W+RC_TRK_MADE]),
       .op_set          (rrs_tblq_set),
@@ -610,7 +613,6 @@ module tkn_rrs_lad (
       .tbl_found       (rrs_tbl_found),
       .tbl_index       (rrs_tbl_index),
       .tbl_offsets     (rrs_tbl_offsets),
-      .tbl_gen         (rrs_tbl_gen),
       .tbl_busy        (rrs_tbl_busy),
       .rrs_reg_learned (rrs_reg_learned)
   );
@@ -690,6 +692,7 @@ module tkn_rrs_lad (
       .end_bus_err        (rrs_end_bus_err),
       .end_reads          (rrs_end_reads),
       .end_fail           (rrs_end_fail),
+      .end_levels         (rrs_end_levels),
       .soft_tag_code      (soft_tag_code),
       .soft_req_valid     (soft_req_valid),
       .soft_req_ready     (soft_req_ready),
@@ -797,7 +800,6 @@ module tkn_rrs_lad (
       .tbl_found      (rrs_tbl_found),
       .tbl_index      (rrs_tbl_index),
       .tbl_offsets    (rrs_tbl_offsets),
-      .tbl_gen        (rrs_tbl_gen),
       .end_cw         (rrs_end_cw),
       .end_kind       (rrs_end_kind),
       .end_iters      (rrs_end_iters),
@@ -806,6 +808,7 @@ module tkn_rrs_lad (
       .end_bus_err    (rrs_end_bus_err),
       .end_reads      (rrs_end_reads),
       .end_fail       (rrs_end_fail),
+      .end_levels     (rrs_end_levels),
       .reg_rr_split   (reg_rr_split),
       .reg_page_levels(reg_page_levels),
       .step_set       (rrs_set_s2),

@@ -26,7 +26,6 @@ module tkn_rrs_rule (
     tbl_found,
     tbl_index,
     tbl_offsets,
-    tbl_gen,
     end_cw,
     end_kind,
     end_iters,
@@ -35,6 +34,7 @@ module tkn_rrs_rule (
     end_bus_err,
     end_reads,
     end_fail,
+    end_levels,
     reg_rr_split,
     reg_page_levels,
     step_set,
@@ -88,7 +88,6 @@ module tkn_rrs_rule (
   input wire tbl_found;
   input wire [3:0] tbl_index;
   input wire [TKN_OFFSETS_W-1:0] tbl_offsets;
-  input wire tbl_gen;
   input wire [TKN_CW_W-1:0] end_cw;
   input wire [TKN_SOFT_RES_W-1:0] end_kind;
   input wire [TKN_ITER_W-1:0] end_iters;
@@ -97,6 +96,7 @@ module tkn_rrs_rule (
   input wire end_bus_err;
   input wire [TKN_READS_W-1:0] end_reads;
   input wire end_fail;
+  input wire [TKN_LEVELS-1:0] end_levels;
   input wire [31:0] reg_rr_split;
   input wire [31:0] reg_page_levels;
   input wire [RS_W-1:0] step_set;
@@ -143,12 +143,8 @@ module tkn_rrs_rule (
   wire [RRS_PUR_W-1:0] rrs_tbl_pur;
   wire [TKN_OFFSETS_W-1:0] rrs_work;
   wire [TKN_OFFSETS_W-1:0] rrs_alt;
-  wire [TKN_MASK_W-1:0] rrs_best_gen;
-  wire rrs_trk_gen;
-  wire rrs_walk_gen;
-  wire [TKN_RETRY_ENTRIES-1:0] rrs_tried;
-  wire [TKN_RETRY_ENTRIES-1:0] rrs_tried_gen;
-  wire [TKN_RETRY_ENTRIES-1:0] rrs_retry_bit;
+  wire [3:0] rrs_tried_cnt;
+  wire [TKN_CWS*4-1:0] rrs_best_slot;
 
   assign rrs_state = ctrl_s2[RC_STATE+:RRS_STATE_W];
   assign rrs_step = ctrl_s2[RC_STEP+:RRS_STEP_W];
@@ -175,12 +171,8 @@ module tkn_rrs_rule (
   assign rrs_tbl_pur = data_s2[RD_TBL_PUR+:RRS_PUR_W];
   assign rrs_work = data_s2[RD_WORK+:TKN_OFFSETS_W];
   assign rrs_alt = data_s2[RD_ALT+:TKN_OFFSETS_W];
-  assign rrs_best_gen = data_s2[RD_BEST_GEN+:TKN_MASK_W];
-  assign rrs_trk_gen = data_s2[RD_TRK_GEN];
-  assign rrs_walk_gen = data_s2[RD_WALK_GEN];
-  assign rrs_tried = data_s2[RD_TRIED+:TKN_RETRY_ENTRIES];
-  assign rrs_tried_gen = data_s2[RD_TRIED_GEN+:TKN_RETRY_ENTRIES];
-  assign rrs_retry_bit = {{(TKN_RETRY_ENTRIES - 1) {1'b0}}, 1'b1} << rrs_retry_e[3:0];
+  assign rrs_tried_cnt = data_s2[RD_TRIED_CNT+:4];
+  assign rrs_best_slot = data_s2[RD_BEST_SLOT+:TKN_CWS*4];
 
   // Event kinds
   wire rrs_ev_alloc;
@@ -220,7 +212,7 @@ module tkn_rrs_rule (
   wire [RRS_LVL_W-1:0] rrs_level_first;
   wire [RRS_LVL_W-1:0] rrs_level_next;
   wire [TKN_CODE_W-1:0] rrs_cur_code;
-  wire [TKN_OFFSETS_W-1:0] rrs_cur_offsets;
+  wire [TKN_OFFSETS_W-1:0] rrs_cur_full;
   wire [TKN_OFFSETS_W-1:0] rrs_probe_set;
   wire [RRS_SET_W-1:0] rrs_read_set;
   wire rrs_rd_complete;
@@ -269,6 +261,7 @@ module tkn_rrs_rule (
       .end_bus_err            (end_bus_err),
       .end_reads              (end_reads),
       .end_fail               (end_fail),
+      .end_levels             (end_levels),
       .reg_rr_split           (reg_rr_split),
       .reg_page_levels        (reg_page_levels),
       .step_set               (step_set),
@@ -292,7 +285,7 @@ module tkn_rrs_rule (
       .rrs_level_first        (rrs_level_first),
       .rrs_level_next         (rrs_level_next),
       .rrs_cur_code           (rrs_cur_code),
-      .rrs_cur_offsets        (rrs_cur_offsets),
+      .rrs_cur_full           (rrs_cur_full),
       .rrs_probe_set          (rrs_probe_set),
       .rrs_read_set           (rrs_read_set),
       .rrs_rd_complete        (rrs_rd_complete),
@@ -331,8 +324,6 @@ module tkn_rrs_rule (
   reg [1:0] rrs_go_op;
   reg [RRS_SET_W-1:0] rrs_go_code;
   reg [RRS_PUR_W-1:0] rrs_go_pur;
-  reg rrs_go_held;
-  reg rrs_go_gen;
   wire [TKN_CW_W-1:0] rrs_centre_cw;
   wire [TKN_CW_W-1:0] rrs_end_centre_cw;
   reg rrs_go_idle;
@@ -363,8 +354,6 @@ module tkn_rrs_rule (
     rrs_go_op = RRS_TBL_EXPAND;
     rrs_go_code = rrs_retry_e;
     rrs_go_pur = RRS_PUR_SCAN;
-    rrs_go_held = 1'b0;
-    rrs_go_gen = 1'b0;
     rrs_go_idle = 1'b0;
     rrs_val_apply = 1'b0;
     cw_slot = 0;
@@ -375,11 +364,6 @@ module tkn_rrs_rule (
       data_n[RD_RETRY_MAX+:4] = rrs_retry_max_now;
       data_n[RD_P4] = rrs_p4_now;
       data_n[RD_VSTEP+:TKN_OFS_W] = rrs_vstep_now;
-    end
-
-    // Levels of the retry walk, with which a retry entry read as a best read is expanded again
-    if (rrs_step_start && (rrs_step == RRS_STEP_RETRY)) begin
-      data_n[RD_WALK_LEVELS+:TKN_LEVELS] = rrs_levels_reg;
     end
 
     if (rrs_ev_alloc) begin
@@ -443,10 +427,13 @@ module tkn_rrs_rule (
       if (rrs_best_take) begin
         ctrl_n[RC_BEST_KNOWN+:TKN_MASK_W] = rrs_best_known | rrs_res_bit;
         data_n[RD_BEST+res_cw*RRS_BEST_W+:RRS_BEST_W] = {res_ones, res_weight, rrs_read_set};
-        data_n[RD_BEST_OFS+res_cw*TKN_OFFSETS_W+:TKN_OFFSETS_W] = rrs_cur_offsets;
+        data_n[RD_BEST_OFS+res_cw*TKN_OFFSETS_W+:TKN_OFFSETS_W] = (rrs_read_set == RRS_SET_DEFAULT) ?
+            {TKN_OFFSETS_W{1'b0}} : rrs_cur_full;
+        // A retry read's set stays in the tried-set slot its scan wrote
+        if (rrs_kind == RRS_KIND_RETRY) begin
+          data_n[RD_BEST_SLOT+res_cw*4+:4] = rrs_tried_cnt - 1'b1;
+        end
         best_push = 1'b1;
-        data_n[RD_BEST_GEN+:TKN_MASK_W] = (rrs_best_gen & ~rrs_res_bit) |
-            ({TKN_MASK_W{(rrs_kind == RRS_KIND_RETRY) ? rrs_walk_gen : rrs_trk_gen}} & rrs_res_bit);
       end
       if ((rrs_kind == RRS_KIND_PROBE) && (res_cw == rrs_pilot)) begin
         ctrl_n[RC_PROBE_KNOWN] = 1'b1;
@@ -477,8 +464,7 @@ module tkn_rrs_rule (
         ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY;
         ctrl_n[RC_RUN] = 1'b1;
         data_n[RD_RETRY_E+:RRS_SET_W] = {RRS_SET_W{1'b0}};
-        data_n[RD_TRIED+:TKN_RETRY_ENTRIES] = {TKN_RETRY_ENTRIES{1'b0}};
-        data_n[RD_TRIED_GEN+:TKN_RETRY_ENTRIES] = {TKN_RETRY_ENTRIES{1'b0}};
+        data_n[RD_TRIED_CNT+:4] = 4'd0;
       end
     end
 
@@ -492,13 +478,12 @@ module tkn_rrs_rule (
           ctrl_n[RC_TRK_KEPT] = 1'b1;
           ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_TRACK_READ;
           data_n[RD_WORK+:TKN_OFFSETS_W] = tbl_offsets;
-          data_n[RD_TRK_GEN] = tbl_gen;
         end
         RRS_PUR_SCAN: begin
           if (tbl_found) begin
             data_n[RD_RETRY_E+:RRS_SET_W] = {1'b0, tbl_index};
             data_n[RD_ALT+:TKN_OFFSETS_W] = tbl_offsets;
-            data_n[RD_WALK_GEN] = tbl_gen;
+            data_n[RD_TRIED_CNT+:4] = rrs_tried_cnt + 1'b1;
             ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY_READ;
           end else begin
             ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_VALLEY;
@@ -540,12 +525,6 @@ module tkn_rrs_rule (
           // Attempt over: note the missing codewords, repeat once or move on
           if (rrs_rd_complete) begin
             ctrl_n[RC_RFAIL+:TKN_MASK_W] = rrs_rfail | rrs_rd_missing;
-            // Note the retry entry as tried, with the generation its read used
-            if (rrs_kind == RRS_KIND_RETRY) begin
-              data_n[RD_TRIED+:TKN_RETRY_ENTRIES] = rrs_tried | rrs_retry_bit;
-              data_n[RD_TRIED_GEN+:TKN_RETRY_ENTRIES] = (rrs_tried_gen & ~rrs_retry_bit) |
-                  ({TKN_RETRY_ENTRIES{rrs_walk_gen}} & rrs_retry_bit);
-            end
             if (rrs_rd_again) begin
               rrs_start_read = 1'b1;
               rrs_start_kind = rrs_kind;
@@ -559,8 +538,7 @@ module tkn_rrs_rule (
                 RRS_KIND_TRACK: begin
                   ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY;
                   data_n[RD_RETRY_E+:RRS_SET_W] = {RRS_SET_W{1'b0}};
-                  data_n[RD_TRIED+:TKN_RETRY_ENTRIES] = {TKN_RETRY_ENTRIES{1'b0}};
-                  data_n[RD_TRIED_GEN+:TKN_RETRY_ENTRIES] = {TKN_RETRY_ENTRIES{1'b0}};
+                  data_n[RD_TRIED_CNT+:4] = 4'd0;
                 end
                 RRS_KIND_RETRY: begin
                   if (rrs_rsp_fail) begin
@@ -594,8 +572,7 @@ module tkn_rrs_rule (
                 end else begin
                   ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_RETRY;
                   data_n[RD_RETRY_E+:RRS_SET_W] = {RRS_SET_W{1'b0}};
-                  data_n[RD_TRIED+:TKN_RETRY_ENTRIES] = {TKN_RETRY_ENTRIES{1'b0}};
-                  data_n[RD_TRIED_GEN+:TKN_RETRY_ENTRIES] = {TKN_RETRY_ENTRIES{1'b0}};
+                  data_n[RD_TRIED_CNT+:4] = 4'd0;
                 end
               end
               RRS_STEP_RETRY: begin
@@ -613,15 +590,16 @@ module tkn_rrs_rule (
                 data_n[RD_PILOT+:TKN_CW_W] = rrs_fail_low;
                 if (rrs_valley_go) begin
                   data_n[RD_BASE_ONES+:TKN_ONES_W] = rrs_low_ones;
+                  // The base is the kept set of the best read: the tracking set, which
+                  // the walk leaves in place, or a retry read's tried-set slot
                   if ((rrs_low_code == RRS_SET_TRACK) && rrs_trk_kept) begin
                     ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_VALLEY_INIT;
                   end else begin
                     rrs_go_table = 1'b1;
-                    rrs_go_op = RRS_TBL_EXPAND;
-                    rrs_go_code = (rrs_low_code == RRS_SET_TRACK) ? rrs_trk_code : rrs_low_code;
+                    rrs_go_op = RRS_TBL_KEPT;
+                    rrs_go_code = rrs_low_code[RRS_SET_W-1] ? RRS_SET_DEFAULT :
+                        {1'b0, rrs_best_slot[rrs_fail_low*4+:4]};
                     rrs_go_pur = RRS_PUR_BASE;
-                    rrs_go_held = 1'b1;
-                    rrs_go_gen = (rrs_low_code == RRS_SET_TRACK) ? rrs_trk_gen : rrs_best_gen[rrs_fail_low];
                   end
                 end else begin
                   ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_OVER;
@@ -781,8 +759,6 @@ module tkn_rrs_rule (
       data_n[RD_TBL_OP+:RRS_TBL_OP_W] = rrs_go_op;
       data_n[RD_TBL_CODE+:RRS_SET_W] = rrs_go_code;
       data_n[RD_TBL_PUR+:RRS_PUR_W] = rrs_go_pur;
-      data_n[RD_TBL_HELD] = rrs_go_held;
-      data_n[RD_TBL_GEN] = rrs_go_gen;
       tbl_push = 1'b1;
     end
 

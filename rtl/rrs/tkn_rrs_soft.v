@@ -57,7 +57,8 @@ module tkn_rrs_soft (
     soft_lad_done_missing,
     soft_lad_done_bus_err,
     soft_lad_done_reads,
-    soft_lad_done_fail
+    soft_lad_done_fail,
+    soft_lad_done_levels
 );
 
   `include "tkn_defs.vh"
@@ -158,6 +159,7 @@ module tkn_rrs_soft (
   output reg soft_lad_done_bus_err;
   output wire [TKN_READS_W-1:0] soft_lad_done_reads;
   output reg soft_lad_done_fail;
+  output wire [TKN_LEVELS-1:0] soft_lad_done_levels;
 
   reg [STATE_W-1:0] rrs_soft_state;
 
@@ -455,6 +457,7 @@ module tkn_rrs_soft (
   // End of the sequence
   assign soft_lad_done_ctx = rrs_soft_ctx;
   assign soft_lad_done_cw = rrs_soft_cw;
+  assign soft_lad_done_levels = rrs_soft_levels;
   assign soft_lad_done_reads = {{(TKN_READS_W - INDEX_W) {1'b0}}, rrs_soft_reads};
 
   // Unused part of the delta register

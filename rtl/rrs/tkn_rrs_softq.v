@@ -19,6 +19,7 @@ module tkn_rrs_softq (
     end_bus_err,
     end_reads,
     end_fail,
+    end_levels,
     soft_tag_code,
     soft_req_valid,
     soft_req_ready,
@@ -80,6 +81,7 @@ module tkn_rrs_softq (
   output reg end_bus_err;
   output reg [TKN_READS_W-1:0] end_reads;
   output reg end_fail;
+  output reg [TKN_LEVELS-1:0] end_levels;
   output reg [TKN_CODE_W-1:0] soft_tag_code;
   output wire soft_req_valid;
   input wire soft_req_ready;
@@ -137,6 +139,7 @@ module tkn_rrs_softq (
   wire soft_lad_done_bus_err;
   wire [TKN_READS_W-1:0] soft_lad_done_reads;
   wire soft_lad_done_fail;
+  wire [TKN_LEVELS-1:0] soft_lad_done_levels;
 
   // Contexts queue in the order they reach the soft step
   tkn_fifo #(
@@ -184,6 +187,7 @@ module tkn_rrs_softq (
       end_bus_err   <= 1'b0;
       end_reads     <= {TKN_READS_W{1'b0}};
       end_fail      <= 1'b0;
+      end_levels    <= {TKN_LEVELS{1'b0}};
     end else begin
       if (soft_start) begin
         rrs_running   <= 1'b1;
@@ -201,6 +205,7 @@ module tkn_rrs_softq (
         end_bus_err <= soft_lad_done_bus_err;
         end_reads   <= soft_lad_done_reads;
         end_fail    <= soft_lad_done_fail;
+        end_levels  <= soft_lad_done_levels;
       end else if (end_take) begin
         end_valid <= 1'b0;
       end
@@ -270,7 +275,8 @@ module tkn_rrs_softq (
           .soft_lad_done_missing(soft_lad_done_missing),
           .soft_lad_done_bus_err(soft_lad_done_bus_err),
           .soft_lad_done_reads(soft_lad_done_reads),
-          .soft_lad_done_fail(soft_lad_done_fail)
+          .soft_lad_done_fail(soft_lad_done_fail),
+          .soft_lad_done_levels(soft_lad_done_levels)
       );
     end else begin : g_no_soft
       assign soft_lad_ready        = 1'b0;
@@ -299,6 +305,7 @@ module tkn_rrs_softq (
       assign soft_lad_done_bus_err = 1'b0;
       assign soft_lad_done_reads   = {TKN_READS_W{1'b0}};
       assign soft_lad_done_fail    = 1'b0;
+      assign soft_lad_done_levels  = {TKN_LEVELS{1'b0}};
 
       wire rrs_unused_soft_inputs;
       assign rrs_unused_soft_inputs = ^{cbm_rrs_sws_ready, sfb_rrs_conv_ready, sfb_rrs_rb_valid,

@@ -1,9 +1,8 @@
-// Retry table expansion, retry walk, commits and learned sets
+// Retry table expansion, retry walk, tried sets, commits and learned sets
 module tkn_rrs_table (
     clk,
     rst_n,
     rrs_retry_rd_en,
-    rrs_retry_rd_kept,
     rrs_retry_rd_idx,
     reg_retry_rd_data,
     reg_retry_commit_pending,
@@ -13,10 +12,7 @@ module tkn_rrs_table (
     op_ctx,
     op_kind,
     op_code,
-    op_held,
-    op_gen,
-    op_tried,
-    op_tried_gen,
+    op_tried_count,
     op_retry_max,
     op_trk,
     op_set,
@@ -33,7 +29,6 @@ module tkn_rrs_table (
     tbl_found,
     tbl_index,
     tbl_offsets,
-    tbl_gen,
     tbl_busy,
     rrs_reg_learned
 );
@@ -49,7 +44,6 @@ module tkn_rrs_table (
   input wire clk;
   input wire rst_n;
   output reg rrs_retry_rd_en;
-  output reg rrs_retry_rd_kept;
   output reg [3:0] rrs_retry_rd_idx;
   input wire [TKN_OFFSETS_W-1:0] reg_retry_rd_data;
   input wire reg_retry_commit_pending;
@@ -59,10 +53,7 @@ module tkn_rrs_table (
   input wire [RRS_CTX_W-1:0] op_ctx;
   input wire [RRS_TBL_OP_W-1:0] op_kind;
   input wire [RRS_SET_W-1:0] op_code;
-  input wire op_held;
-  input wire op_gen;
-  input wire [TKN_RETRY_ENTRIES-1:0] op_tried;
-  input wire [TKN_RETRY_ENTRIES-1:0] op_tried_gen;
+  input wire [3:0] op_tried_count;
   input wire [3:0] op_retry_max;
   input wire op_trk;
   input wire [TKN_OFFSETS_W-1:0] op_set;
@@ -79,7 +70,6 @@ module tkn_rrs_table (
   output reg tbl_found;
   output reg [3:0] tbl_index;
   output reg [TKN_OFFSETS_W-1:0] tbl_offsets;
-  output reg tbl_gen;
   output wire tbl_busy;
   output reg [TKN_LEARNED_ALL_W-1:0] rrs_reg_learned;
 
@@ -92,21 +82,24 @@ module tkn_rrs_table (
   reg [TKN_DIE_W-1:0] rrs_die;
   reg [TKN_OFFSETS_W-1:0] rrs_level_mask;
   reg [TKN_OFFSETS_W-1:0] rrs_op_set;
-  reg [TKN_RETRY_ENTRIES-1:0] rrs_tried;
-  reg [TKN_RETRY_ENTRIES-1:0] rrs_tried_gen;
+  reg [3:0] rrs_tried_count;
   reg [TKN_OFFSETS_W-1:0] rrs_op_mask;
   reg [TKN_OFFSETS_W-1:0] rrs_learn_mask;
 
-  // Table generation, one bit that toggles at every commit taken
-  reg rrs_gen;
+  // Commit arbitration
   reg rrs_after_take;
   wire rrs_op_can_start;
   wire rrs_start;
   wire rrs_take_next;
 
-  // Reads in flight: the role of the read in the port and of the data coming back
+  // Reads in flight: the role of the read in the port and of the data coming back.
+  // A read of the table or of the tried-set store takes the same two cycles.
+  reg rrs_rd_en;
+  reg rrs_rd_store;
+  reg [3:0] rrs_rd_idx;
   reg rrs_rd_cand;
   reg rrs_chk_valid;
+  reg rrs_chk_store;
   reg rrs_chk_cand;
   reg [3:0] rrs_chk_idx;
   reg rrs_chk_last;
@@ -120,6 +113,7 @@ module tkn_rrs_table (
   reg [3:0] rrs_chk_cand_idx;
   reg [TKN_OFFSETS_W-1:0] rrs_cand_value;
 
+  wire [TKN_OFFSETS_W-1:0] rrs_chk_data;
   wire [TKN_OFFSETS_W-1:0] rrs_data_masked;
   wire rrs_cand_end;
   wire rrs_chk_dup;
@@ -135,7 +129,6 @@ module tkn_rrs_table (
   wire rrs_run_finish;
   wire rrs_finish;
 
-  wire [TKN_OFFSETS_W-1:0] rrs_learned_masked;
   wire [TKN_OFFSETS_W-1:0] rrs_learned_kept;
   wire rrs_valley_write;
   wire [TKN_OFFSETS_W-1:0] rrs_valley_value;
@@ -145,19 +138,17 @@ module tkn_rrs_table (
 
   integer level_index;
 
-  // Lowest tried entry at or above a start and below a candidate
-  function [4:0] tried_from;
-    input [TKN_RETRY_ENTRIES-1:0] tried;
-    input [4:0] from;
-    input [4:0] below;
-    integer entry;
-    begin
-      tried_from = 5'd16;
-      for (entry = TKN_RETRY_ENTRIES - 1; entry >= 0; entry = entry - 1) begin
-        if (tried[entry] && (entry >= from) && (entry < below)) tried_from = entry[4:0];
-      end
-    end
-  endfunction
+  // Tried sets of every context, one per retry read of its walk in read order.
+  // Flops, not a RAM, because the table is small and read by one mux.
+  localparam integer STORE_N = TKN_RCTX * RRS_TRIED_DEPTH;
+
+  reg [STORE_N*TKN_OFFSETS_W-1:0] rrs_store;
+  reg [TKN_OFFSETS_W-1:0] rrs_store_entry;
+  reg [TKN_OFFSETS_W-1:0] rrs_store_q;
+  wire rrs_store_write;
+  wire [TKN_OFFSETS_W-1:0] rrs_found_value;
+  integer store_ctx;
+  integer store_slot;
 
   // Byte masks of the levels the page types use
   always @(*) begin
@@ -178,13 +169,9 @@ module tkn_rrs_table (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rrs_retry_commit_take <= 1'b0;
-      rrs_gen               <= 1'b0;
       rrs_after_take        <= 1'b0;
     end else begin
       rrs_retry_commit_take <= rrs_take_next;
-      if (rrs_retry_commit_take) begin
-        rrs_gen <= !rrs_gen;
-      end
       if (rrs_retry_commit_take) begin
         rrs_after_take <= 1'b1;
       end else if (rrs_start) begin
@@ -193,16 +180,17 @@ module tkn_rrs_table (
     end
   end
 
-  // Comparisons on the returned entry, on the page type's levels only
-  assign rrs_data_masked = reg_retry_rd_data & rrs_level_mask;
+  // Comparisons on the returned set, on the walk's levels only
+  assign rrs_chk_data = rrs_chk_store ? rrs_store_q : reg_retry_rd_data;
+  assign rrs_data_masked = rrs_chk_data & rrs_level_mask;
   assign rrs_code_retry = !op_code[RRS_SET_W-1];
 
   // Walk: a candidate is skipped when it equals the default set, the tracking set or a
-  // tried entry below it; the last comparison that finds no equal set chooses it
+  // tried set; the last comparison that finds no equal set chooses it
   assign rrs_cand_end = op_code[RRS_SET_W-1] || (op_code[3:0] >= op_retry_max);
   assign rrs_chk_dup = rrs_chk_cand && ((rrs_data_masked == {TKN_OFFSETS_W{1'b0}}) ||
-      (rrs_trk && (rrs_data_masked == rrs_op_set)));
-  assign rrs_chk_hit = !rrs_chk_cand && (rrs_data_masked == rrs_cand_value);
+      (rrs_trk && (rrs_data_masked == (rrs_op_set & rrs_level_mask))));
+  assign rrs_chk_hit = !rrs_chk_cand && (rrs_data_masked == (rrs_cand_value & rrs_level_mask));
   assign rrs_chk_found = rrs_chk_valid && (rrs_eng == ENG_SCAN) && !rrs_chk_dup && !rrs_chk_hit && rrs_chk_last;
   assign rrs_redirect = rrs_chk_valid && (rrs_eng == ENG_SCAN) && (rrs_chk_dup || rrs_chk_hit);
   assign rrs_cur_cand = rrs_chk_cand ? rrs_chk_idx : rrs_chk_cand_idx;
@@ -211,18 +199,18 @@ module tkn_rrs_table (
 
   // A redirect to the next candidate keeps the read in flight when that read already
   // is the next candidate's own
-  assign rrs_keep_flight = rrs_retry_rd_en && rrs_rd_cand && (rrs_retry_rd_idx == rrs_next_cand[3:0]);
+  assign rrs_keep_flight = rrs_rd_en && rrs_rd_cand && (rrs_rd_idx == rrs_next_cand[3:0]);
 
   assign rrs_scan_finish = rrs_chk_found || (rrs_redirect && rrs_next_end);
   assign rrs_exp_finish = (rrs_eng == ENG_EXP) && rrs_chk_valid;
   assign rrs_run_finish = (rrs_eng == ENG_RUN);
   assign rrs_finish = rrs_scan_finish || rrs_exp_finish || rrs_run_finish;
 
-  // Read issue: an expansion reads its entry once, a scan reads each candidate and
-  // then the tried entries below it, one per cycle
+  // Read issue: an expansion reads its entry once, a kept-set read its slot once, and a
+  // scan reads each candidate and then the walk's tried sets, one per cycle
   reg rrs_issue;
   reg rrs_issue_cand;
-  reg rrs_issue_kept;
+  reg rrs_issue_store;
   reg [3:0] rrs_issue_idx;
   reg rrs_issue_last;
   reg [4:0] rrs_issue_first_tried;
@@ -232,22 +220,23 @@ module tkn_rrs_table (
   reg [3:0] rrs_after_tried;
   reg rrs_after_open;
 
-  // Search the tried entries outside the issue decision, so that the
-  // function's arguments are assigned in every cycle and infer no latch
+  // Tried slots of a candidate: every retry read of the walk came before the scan, so
+  // each candidate compares with slots 0 to count - 1; 16 marks none
   wire [4:0] rrs_op_first_tried;
   wire [4:0] rrs_next_first_tried;
   wire [4:0] rrs_gen_first_tried;
   wire [4:0] rrs_gen_next_tried;
 
-  assign rrs_op_first_tried = tried_from(op_tried, 5'd0, op_code);
-  assign rrs_next_first_tried = tried_from(rrs_tried, 5'd0, rrs_next_cand);
-  assign rrs_gen_first_tried = tried_from(rrs_tried, 5'd0, rrs_gen_cand);
-  assign rrs_gen_next_tried = tried_from(rrs_tried, {1'b0, rrs_gen_tried} + 1'b1, rrs_gen_cand - 1'b1);
+  assign rrs_op_first_tried = (op_tried_count == 4'd0) ? 5'd16 : 5'd0;
+  assign rrs_next_first_tried = (rrs_tried_count == 4'd0) ? 5'd16 : 5'd0;
+  assign rrs_gen_first_tried = rrs_next_first_tried;
+  assign rrs_gen_next_tried = (({1'b0, rrs_gen_tried} + 1'b1) >= {1'b0, rrs_tried_count}) ? 5'd16 :
+      ({1'b0, rrs_gen_tried} + 1'b1);
 
   always @(*) begin
     rrs_issue = 1'b0;
     rrs_issue_cand = 1'b0;
-    rrs_issue_kept = 1'b0;
+    rrs_issue_store = 1'b0;
     rrs_issue_idx = 4'd0;
     rrs_issue_last = 1'b0;
     rrs_after_cand = rrs_gen_cand;
@@ -258,10 +247,10 @@ module tkn_rrs_table (
     rrs_issue_next_tried = 5'd16;
     if (rrs_start) begin
       // First read of the operation
-      if ((op_kind == RRS_TBL_EXPAND) && rrs_code_retry) begin
+      if (((op_kind == RRS_TBL_EXPAND) || (op_kind == RRS_TBL_KEPT)) && rrs_code_retry) begin
         rrs_issue = 1'b1;
         rrs_issue_idx = op_code[3:0];
-        rrs_issue_kept = op_held && (op_gen != rrs_gen);
+        rrs_issue_store = (op_kind == RRS_TBL_KEPT);
       end else if ((op_kind == RRS_TBL_SCAN) && !rrs_cand_end) begin
         rrs_issue = 1'b1;
         rrs_issue_cand = 1'b1;
@@ -300,10 +289,10 @@ module tkn_rrs_table (
           rrs_after_tried = rrs_issue_first_tried[3:0];
         end
       end else if (rrs_gen_open) begin
-        // Tried entry below the candidate, from the table its generation names
+        // Tried set of the walk, from the store
         rrs_issue = 1'b1;
         rrs_issue_idx = rrs_gen_tried;
-        rrs_issue_kept = (rrs_tried_gen[rrs_gen_tried] != rrs_gen);
+        rrs_issue_store = 1'b1;
         rrs_issue_next_tried = rrs_gen_next_tried;
         rrs_issue_last = rrs_issue_next_tried[4];
         rrs_after_is_cand = rrs_issue_last;
@@ -312,15 +301,18 @@ module tkn_rrs_table (
     end
   end
 
-  // Read port and the roles of the reads in flight
+  // Read ports and the roles of the reads in flight
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rrs_retry_rd_en   <= 1'b0;
-      rrs_retry_rd_kept <= 1'b0;
       rrs_retry_rd_idx  <= 4'd0;
+      rrs_rd_en         <= 1'b0;
+      rrs_rd_store      <= 1'b0;
+      rrs_rd_idx        <= 4'd0;
       rrs_rd_cand       <= 1'b0;
       rrs_rd_last       <= 1'b0;
       rrs_chk_valid     <= 1'b0;
+      rrs_chk_store     <= 1'b0;
       rrs_chk_cand      <= 1'b0;
       rrs_chk_idx       <= 4'd0;
       rrs_chk_last      <= 1'b0;
@@ -329,15 +321,18 @@ module tkn_rrs_table (
       rrs_gen_tried     <= 4'd0;
       rrs_gen_open      <= 1'b0;
     end else begin
-      rrs_retry_rd_en   <= rrs_issue;
-      rrs_retry_rd_kept <= rrs_issue_kept;
+      rrs_retry_rd_en   <= rrs_issue && !rrs_issue_store;
       rrs_retry_rd_idx  <= rrs_issue_idx;
+      rrs_rd_en         <= rrs_issue;
+      rrs_rd_store      <= rrs_issue_store;
+      rrs_rd_idx        <= rrs_issue_idx;
       rrs_rd_cand       <= rrs_issue_cand;
       rrs_rd_last       <= rrs_issue_last;
       // A read in flight behind a skip is dropped, unless it is the next candidate's
-      rrs_chk_valid     <= rrs_retry_rd_en && !rrs_finish && !(rrs_redirect && !rrs_keep_flight);
+      rrs_chk_valid     <= rrs_rd_en && !rrs_finish && !(rrs_redirect && !rrs_keep_flight);
+      rrs_chk_store     <= rrs_rd_store;
       rrs_chk_cand      <= rrs_rd_cand;
-      rrs_chk_idx       <= rrs_retry_rd_idx;
+      rrs_chk_idx       <= rrs_rd_idx;
       rrs_chk_last      <= rrs_rd_last;
       if (rrs_finish) begin
         rrs_gen_open <= 1'b0;
@@ -350,18 +345,54 @@ module tkn_rrs_table (
     end
   end
 
-  // Candidate under comparison: its value stays while its tried entries come back
+  // Candidate under comparison: its whole set stays while the tried sets come back
   always @(posedge clk) begin
     if (rrs_chk_valid && rrs_chk_cand && !rrs_chk_dup) begin
-      rrs_cand_value <= rrs_data_masked;
+      rrs_cand_value <= rrs_chk_data;
     end
     if (rrs_chk_valid && rrs_chk_cand) begin
       rrs_chk_cand_idx <= rrs_chk_idx;
     end
   end
 
+  // Tried-set store: a scan writes its chosen entry as it read it into the context's
+  // next slot, and reads the slots back one per cycle, like table entries
+  assign rrs_found_value = rrs_chk_cand ? rrs_chk_data : rrs_cand_value;
+  assign rrs_store_write = rrs_chk_found && (rrs_tried_count < RRS_TRIED_DEPTH[3:0]);
+
+  always @(*) begin
+    rrs_store_entry = {TKN_OFFSETS_W{1'b0}};
+    for (store_ctx = 0; store_ctx < TKN_RCTX; store_ctx = store_ctx + 1) begin
+      for (store_slot = 0; store_slot < RRS_TRIED_DEPTH; store_slot = store_slot + 1) begin
+        rrs_store_entry = rrs_store_entry |
+            ({TKN_OFFSETS_W{(tbl_ctx == store_ctx[RRS_CTX_W-1:0]) && (rrs_rd_idx == store_slot[3:0])}} &
+            rrs_store[(store_ctx*RRS_TRIED_DEPTH+store_slot)*TKN_OFFSETS_W+:TKN_OFFSETS_W]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rrs_rd_en && rrs_rd_store) begin
+      rrs_store_q <= rrs_store_entry;
+    end
+  end
+
+  genvar ctx_index;
+  genvar slot_index;
+  generate
+    for (ctx_index = 0; ctx_index < TKN_RCTX; ctx_index = ctx_index + 1) begin : g_store_ctx
+      for (slot_index = 0; slot_index < RRS_TRIED_DEPTH; slot_index = slot_index + 1) begin : g_store
+        always @(posedge clk) begin
+          if (rrs_store_write && (tbl_ctx == ctx_index[RRS_CTX_W-1:0]) &&
+              (rrs_tried_count == slot_index[3:0])) begin
+            rrs_store[(ctx_index*RRS_TRIED_DEPTH+slot_index)*TKN_OFFSETS_W+:TKN_OFFSETS_W] <= rrs_found_value;
+          end
+        end
+      end
+    end
+  endgenerate
+
   // Learned sets
-  assign rrs_learned_masked = rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] & rrs_level_mask;
   assign rrs_learned_kept = rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W] & ~rrs_level_mask;
 
   // Learned-set writes, only the levels of each page type: the valley result of a
@@ -382,9 +413,7 @@ module tkn_rrs_table (
       rrs_retry_max   <= 4'd0;
       rrs_trk         <= 1'b0;
       rrs_die         <= {TKN_DIE_W{1'b0}};
-      rrs_tried       <= {TKN_RETRY_ENTRIES{1'b0}};
-      rrs_tried_gen   <= {TKN_RETRY_ENTRIES{1'b0}};
-      tbl_gen         <= 1'b0;
+      rrs_tried_count <= 4'd0;
       tbl_valid       <= 1'b0;
       tbl_ctx         <= {RRS_CTX_W{1'b0}};
       tbl_found       <= 1'b0;
@@ -400,17 +429,15 @@ module tkn_rrs_table (
       end
       if (rrs_start) begin
         tbl_ctx       <= op_ctx;
-        tbl_gen       <= rrs_gen;
         rrs_op        <= op_kind;
         rrs_code_default <= op_code[0];
         rrs_retry_max <= op_retry_max;
         rrs_trk       <= op_trk;
         rrs_die       <= op_die;
-        rrs_tried     <= op_tried;
-        rrs_tried_gen <= op_tried_gen;
+        rrs_tried_count <= op_tried_count;
         if ((op_kind == RRS_TBL_SCAN) && !rrs_cand_end) begin
           rrs_eng <= ENG_SCAN;
-        end else if ((op_kind == RRS_TBL_EXPAND) && rrs_code_retry) begin
+        end else if (((op_kind == RRS_TBL_EXPAND) || (op_kind == RRS_TBL_KEPT)) && rrs_code_retry) begin
           rrs_eng <= ENG_EXP;
         end else begin
           rrs_eng <= ENG_RUN;
@@ -431,25 +458,27 @@ module tkn_rrs_table (
     end
   end
 
-  // Operands and results; a scan's result carries the offsets it compared
+  // Operands and results. A result carries all seven offsets as the operation read
+  // them; the sender of each read applies its step's levels.
   always @(posedge clk) begin
     if (rrs_start) begin
       rrs_level_mask <= rrs_op_mask;
       rrs_op_set <= op_set;
     end
     if (rrs_run_finish) begin
-      tbl_offsets <= rrs_code_default ? {TKN_OFFSETS_W{1'b0}} : rrs_learned_masked;
+      tbl_offsets <= rrs_code_default ? {TKN_OFFSETS_W{1'b0}} :
+          rrs_reg_learned[rrs_die*TKN_OFFSETS_W+:TKN_OFFSETS_W];
     end
     if (rrs_exp_finish) begin
-      tbl_offsets <= rrs_data_masked;
+      tbl_offsets <= rrs_chk_data;
     end
     if (rrs_chk_found) begin
-      tbl_offsets <= rrs_chk_cand ? rrs_data_masked : rrs_cand_value;
+      tbl_offsets <= rrs_found_value;
     end
   end
 
   // Result made in this cycle, for the stale-read marks of its context
   assign tbl_done = rrs_finish;
-  assign tbl_busy = (rrs_eng != ENG_IDLE) || tbl_valid || rrs_retry_commit_take || rrs_retry_rd_en;
+  assign tbl_busy = (rrs_eng != ENG_IDLE) || tbl_valid || rrs_retry_commit_take || rrs_rd_en;
 
 endmodule

@@ -284,7 +284,6 @@ module tkn_top (
   wire reg_retry_commit_pending;
   wire rrs_retry_commit_take;
   wire rrs_retry_rd_en;
-  wire rrs_retry_rd_kept;
   wire [TKN_RETRY_IDX_W-1:0] rrs_retry_rd_idx;
   wire [TKN_OFFSETS_W-1:0] reg_retry_rd_data;
   wire [31:0] reg_rr_split;
@@ -622,7 +621,6 @@ module tkn_top (
       .reg_retry_commit_pending(reg_retry_commit_pending),
       .rrs_retry_commit_take(rrs_retry_commit_take),
       .rrs_retry_rd_en    (rrs_retry_rd_en),
-      .rrs_retry_rd_kept  (rrs_retry_rd_kept),
       .rrs_retry_rd_idx   (rrs_retry_rd_idx),
       .reg_retry_rd_data  (reg_retry_rd_data),
       .reg_rr_split       (reg_rr_split),
@@ -726,7 +724,6 @@ module tkn_top (
       .rrs_reg_cpl_code   (rrs_reg_cpl_code),
       .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
       .rrs_retry_rd_en         (rrs_retry_rd_en),
-      .rrs_retry_rd_kept       (rrs_retry_rd_kept),
       .rrs_retry_rd_idx        (rrs_retry_rd_idx),
       .reg_retry_rd_data       (reg_retry_rd_data),
       .reg_retry_commit_pending(reg_retry_commit_pending),

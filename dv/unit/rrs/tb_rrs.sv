@@ -153,12 +153,10 @@ module tb_rrs #(
   // registered port.
   logic [TKN_RETRY_ALL_W-1:0] reg_retry_act;
   logic reg_retry_commit;
-  logic [TKN_RETRY_ALL_W-1:0] reg_retry_kept;
   logic [TKN_RETRY_ALL_W-1:0] retry_shadow;
   logic reg_retry_commit_pending;
   logic [TKN_OFFSETS_W-1:0] reg_retry_rd_data;
   wire rrs_retry_rd_en;
-  wire rrs_retry_rd_kept;
   wire [3:0] rrs_retry_rd_idx;
   wire rrs_retry_commit_take;
   bit commit_request;
@@ -292,7 +290,6 @@ module tb_rrs #(
       .rrs_reg_cpl_code   (rrs_reg_cpl_code),
       .rrs_reg_cpl_offsets(rrs_reg_cpl_offsets),
       .rrs_retry_rd_en         (rrs_retry_rd_en),
-      .rrs_retry_rd_kept       (rrs_retry_rd_kept),
       .rrs_retry_rd_idx        (rrs_retry_rd_idx),
       .reg_retry_rd_data       (reg_retry_rd_data),
       .reg_retry_commit_pending(reg_retry_commit_pending),
@@ -1107,17 +1104,15 @@ module tb_rrs #(
 `include "tb_rrs_ladder.svh"
 
   // Retry table of tkn_reg: the read of a cycle comes back in the next, and a taken
-  // commit makes the shadow active and the active table the kept copy. The entry read
-  // in the cycle of the take is still the old one.
+  // commit makes the shadow active. The entry read in the cycle of the take is still
+  // the old one.
   always @(posedge clk) begin
     reg_retry_commit <= rst_n && rrs_retry_commit_take;
     if (rrs_retry_rd_en) begin
-      reg_retry_rd_data <= rrs_retry_rd_kept ? reg_retry_kept[TKN_OFFSETS_W*rrs_retry_rd_idx+:TKN_OFFSETS_W] :
-          reg_retry_act[TKN_OFFSETS_W*rrs_retry_rd_idx+:TKN_OFFSETS_W];
+      reg_retry_rd_data <= reg_retry_act[TKN_OFFSETS_W*rrs_retry_rd_idx+:TKN_OFFSETS_W];
     end
     if (rst_n && rrs_retry_commit_take) begin
       if (!reg_retry_commit_pending) fail_check("commit taken while none was pending");
-      reg_retry_kept <= reg_retry_act;
       reg_retry_act <= retry_shadow;
       commits_taken++;
       if (int'(cycle - commit_pending_since) > commit_wait_max) commit_wait_max = int'(cycle - commit_pending_since);
@@ -1620,6 +1615,9 @@ module tb_rrs #(
     case_ladder_probe_learn();
     case_ladder_no_weight();
     case_ladder_split_latch();
+    case_ladder_base_levels();
+    case_ladder_soft_levels();
+    case_ladder_commit_twice();
     case_ladder_random(1, 150, 1'b0);
     case_ladder_random(2, 150, 1'b0);
     case_ladder_random(3, 80, 1'b1);

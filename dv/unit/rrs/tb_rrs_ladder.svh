@@ -29,6 +29,9 @@
     int split_delay;
     logic [31:0] split_value;
     int out_wait;
+    int commit_gap;
+    bit levels_write;
+    logic [31:0] levels_value;
   } step_t;
 
   // Decoder result of a soft sequence
@@ -162,6 +165,7 @@
   // on a falling edge, so that delay 0 acts as a write whose access phase ends in the
   // cycle in which the response is accepted
   bit split_armed;
+  int commit_again_wait;
   int split_wait;
   logic [31:0] split_next;
 
@@ -277,6 +281,9 @@
     item.split_delay = -1;
     item.split_value = '0;
     item.out_wait = 0;
+    item.commit_gap = 0;
+    item.levels_write = 1'b0;
+    item.levels_value = '0;
     for (int cw = 0; cw < TKN_CWS; cw++) item.out[cw] = dec_fail(100, 9000);
     steps.push_back(item);
     return steps.size() - 1;
@@ -398,8 +405,19 @@
     scan_commit_hits = 0;
     scan_commit_table = '0;
     split_armed = 1'b0;
+    commit_again_wait = -1;
     split_wait = 0;
     split_next = '0;
+  endfunction
+
+  // Write the next value of the commit entry to the shadow and commit it
+  function automatic void s_commit_entry();
+    logic [TKN_RETRY_ALL_W-1:0] table_value;
+    table_value = reg_retry_commit_pending ? retry_shadow : reg_retry_act;
+    if (commit_values.size() != 0) commit_value = commit_values.pop_front();
+    table_value[TKN_OFFSETS_W*commit_entry+:TKN_OFFSETS_W] = commit_value;
+    write_commit(table_value);
+    commits_done++;
   endfunction
 
   // Register values after reset
@@ -408,7 +426,6 @@
       reg_retry_act[TKN_OFFSETS_W*entry+:TKN_OFFSETS_W] = reset_retry(entry);
     end
     reg_retry_commit = 1'b0;
-    reg_retry_kept = reg_retry_act;
     retry_shadow = reg_retry_act;
     reg_retry_commit_pending = 1'b0;
     reg_retry_rd_data = '0;
@@ -478,6 +495,9 @@
     item.split_delay = -1;
     item.split_value = '0;
     item.out_wait = 0;
+    item.commit_gap = 0;
+    item.levels_write = 1'b0;
+    item.levels_value = '0;
     item.fail = chance(s_p_fail);
     item.deliver = '0;
     for (int cw = 0; cw < TKN_CWS; cw++) begin
@@ -726,12 +746,16 @@
     // Handshakes of this cycle
     if (ing_rrs_dlv_valid) s_tag_dlv[ing_rrs_dlv_tag][ing_rrs_dlv_cw] = 1'b1;
     if (rsp_fire && tag_step[s_rsp_tag] >= 0 && steps[tag_step[s_rsp_tag]].commit) begin
-      logic [TKN_RETRY_ALL_W-1:0] table_value;
-      table_value = reg_retry_commit_pending ? retry_shadow : reg_retry_act;
-      if (commit_values.size() != 0) commit_value = commit_values.pop_front();
-      table_value[TKN_OFFSETS_W*commit_entry+:TKN_OFFSETS_W] = commit_value;
-      write_commit(table_value);
-      commits_done++;
+      s_commit_entry();
+      if (steps[tag_step[s_rsp_tag]].commit_gap > 0) commit_again_wait = steps[tag_step[s_rsp_tag]].commit_gap;
+    end else if (commit_again_wait == 0) begin
+      s_commit_entry();
+      commit_again_wait = -1;
+    end else if (commit_again_wait > 0) begin
+      commit_again_wait--;
+    end
+    if (rsp_fire && tag_step[s_rsp_tag] >= 0 && steps[tag_step[s_rsp_tag]].levels_write) begin
+      reg_page_levels = steps[tag_step[s_rsp_tag]].levels_value;
     end
     scan_commit_step();
     if (rsp_fire && tag_step[s_rsp_tag] >= 0 && steps[tag_step[s_rsp_tag]].split_delay >= 0) begin
@@ -1587,7 +1611,6 @@
       reg_retry_act[TKN_OFFSETS_W*entry+:TKN_OFFSETS_W] =
           uniform_set((entry < 3) ? 10 * (entry + 1) : (entry < 13) ? 40 : (entry == 13) ? 50 : 70);
     end
-    reg_retry_kept = reg_retry_act;
     retry_shadow = reg_retry_act;
     scan_commit_table = reg_retry_act;
     scan_commit_table[TKN_OFFSETS_W*13+:TKN_OFFSETS_W] = uniform_set(10);
@@ -1705,7 +1728,6 @@
     end
     script_begin($sformatf("ladder_commit_track_repeat_%0d", repeat_wins), 80 + int'(repeat_wins));
     reg_retry_act[TKN_OFFSETS_W*1+:TKN_OFFSETS_W] = reg_retry_act[0+:TKN_OFFSETS_W];
-    reg_retry_kept = reg_retry_act;
     failed_set = retry_set(0, 0);
     moved_set = used_only(uniform_set(10), 0);
     add_job(24, 2, 0, 8'h01, TKN_POL_AUTO, 0);
@@ -1972,6 +1994,129 @@
       expect_update(job, 16);
       script_finish(CASE_CYCLES);
       if (split_armed) fail_check($sformatf("job %0d: RR_SPLIT write never made", job));
+    end
+    script_end();
+  endtask
+
+  // Valley base on other levels than the walk's. The walk reads entries 0 and 1 on
+  // levels 1 and 5; at the response of entry 0 PAGE_LEVELS moves the lower page to
+  // levels 2 and 6, which valley search takes. The base is entry 0 as it was read
+  // (-2 on every level) on levels 2 and 6, and levels 1 and 5 are sent as 0.
+  task automatic case_ladder_base_levels();
+    int index;
+    logic [TKN_OFFSETS_W-1:0] valley;
+    script_begin("ladder_base_levels", 150);
+    reg_rr_split = 32'h00040202;
+    add_job(30, 4, 0, 8'h01, TKN_POL_AUTO, 0);
+    exp_lookups[30] = 0;
+    index = hard_read(30, 8'h01, '0, TKN_CODE_DEFAULT);
+    set_out(index, 0, dec_fail(300, 9000));
+    index = hard_read(30, 8'h01, retry_set(0, 0), 8'd0);
+    set_out(index, 0, dec_fail(200, 9100));
+    steps[index].levels_write = 1'b1;
+    steps[index].levels_value = 32'h08442A22;
+    index = hard_read(30, 8'h01, retry_set(1, 0), 8'd1);
+    set_out(index, 0, dec_fail(250, 9000));
+
+    // Level 2 from -2: 9110 at -6 and 9300 at +2, so the valley is -4; level 6 alike
+    index = hard_read(30, 8'h01, with_level(with_level('0, 2, -6), 6, -2), TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(260, 9110));
+    index = hard_read(30, 8'h01, with_level(with_level('0, 2, 2), 6, -2), TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(260, 9300));
+    index = hard_read(30, 8'h01, with_level(with_level('0, 2, -2), 6, -6), TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(260, 9110));
+    index = hard_read(30, 8'h01, with_level(with_level('0, 2, -2), 6, 2), TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(260, 9300));
+    valley = with_level(with_level('0, 2, -4), 6, -4);
+    index = hard_read(30, 8'h01, valley, TKN_CODE_LEARNED);
+    set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 3, 7, 60, 9000));
+    expect_record(30, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 7, 3, 8, TKN_CODE_LEARNED, valley);
+    expect_update(30, 16);
+    script_finish(CASE_CYCLES);
+    script_end();
+  endtask
+
+  // Soft record after a change of levels. Valley search runs on levels 1, 3 and 5 from
+  // entry 0 (-2 on every level) and its final read fails; PAGE_LEVELS then moves the
+  // lower page to levels 1 and 5, which the soft sequence latches. Its centre is the
+  // valley set on levels 1 and 5, and the record reports it so.
+  task automatic case_ladder_soft_levels();
+    int index;
+    logic [TKN_OFFSETS_W-1:0] base;
+    logic [TKN_OFFSETS_W-1:0] valley;
+    logic [TKN_OFFSETS_W-1:0] centre;
+    script_begin("ladder_soft_levels", 151);
+    reg_rr_split = 32'h00040201;
+    reg_page_levels = 32'h08442A15;
+    add_job(31, 4, 0, 8'h01, TKN_POL_AUTO, 0);
+    exp_lookups[31] = 0;
+    index = hard_read(31, 8'h01, '0, TKN_CODE_DEFAULT);
+    set_out(index, 0, dec_fail(300, 9000));
+    index = hard_read(31, 8'h01, retry_set(0, 0), 8'd0);
+    set_out(index, 0, dec_fail(200, 9100));
+
+    // Each level from -2, the others at the base: 9110 at -6 and 9300 at +2, so every
+    // valley is -4
+    base = with_level(with_level(with_level('0, 1, -2), 3, -2), 5, -2);
+    valley = base;
+    for (int level = 1; level <= 5; level += 2) begin
+      index = hard_read(31, 8'h01, with_level(base, level, -6), TKN_CODE_LEARNED);
+      set_out(index, 0, dec_fail(260, 9110));
+      if (level == 1) begin
+        steps[index].levels_write = 1'b1;
+        steps[index].levels_value = 32'h08442A11;
+      end
+      index = hard_read(31, 8'h01, with_level(base, level, 2), TKN_CODE_LEARNED);
+      set_out(index, 0, dec_fail(260, 9300));
+      valley = with_level(valley, level, -4);
+    end
+    index = hard_read(31, 8'h01, valley, TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(150, 9050));
+    if (TB_SOFT != 0) begin
+      // The soft reads are built on the levels that the sequence latches
+      reg_page_levels = 32'h08442A11;
+      centre = with_level(with_level(uniform_set(-2), 1, -4), 5, -4);
+      soft_reads(31, 0, 0, centre, TKN_CODE_LEARNED, 7, -1);
+      reg_page_levels = 32'h08442A15;
+      soft_results[31][0] = '{kind: TKN_RES_WRITTEN, iters: 5, corr: 30, missing: 0, bus_err: 0};
+      expect_record(31, 0, TKN_ST_RECOVERED, '0, TKN_DEC_LSD, 30, 5, 16, TKN_CODE_LEARNED,
+                    with_level(with_level('0, 1, -4), 5, -4));
+      expect_update(31, 16);
+    end else begin
+      expect_record(31, 0, TKN_ST_UNCORR, '0, TKN_DEC_BF, 0, 8, 9, TKN_CODE_NONE, '0);
+    end
+    script_finish(CASE_CYCLES);
+    script_end();
+  endtask
+
+  // Walk after two commits. Entries 0 and 1 both hold -2. Entry 0 is read, and two
+  // commits, 60 cycles apart, put -9 and then -7 into entry 0 before the read's outcome.
+  // Entry 1 still equals the set that was read, so the walk skips it and reads entry 2.
+  task automatic case_ladder_commit_twice();
+    int index;
+    script_begin("ladder_commit_twice", 152);
+    reg_rr_split = 32'h00040204;
+    reg_retry_act[TKN_OFFSETS_W*1+:TKN_OFFSETS_W] = reg_retry_act[0+:TKN_OFFSETS_W];
+    retry_shadow = reg_retry_act;
+    commit_entry = 0;
+    commit_values.push_back(uniform_set(-9));
+    commit_values.push_back(uniform_set(-7));
+    add_job(30, 6, 0, 8'h01, TKN_POL_AUTO, 0);
+    exp_lookups[30] = 0;
+    index = hard_read(30, 8'h01, '0, TKN_CODE_DEFAULT);
+    set_out(index, 0, dec_fail(300, 9000));
+    index = hard_read(30, 8'h01, retry_set(0, 0), 8'd0);
+    set_out(index, 0, dec_fail(280, 9000));
+    steps[index].commit = 1'b1;
+    steps[index].commit_gap = 60;
+    steps[index].out_wait = 300;
+    index = hard_read(30, 8'h01, retry_set(2, 0), 8'd2);
+    set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 2, 6, 40, 9000));
+    expect_record(30, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 6, 2, 3, 8'd2, retry_set(2, 0));
+    expect_update(30, 2);
+    script_finish(CASE_CYCLES);
+    if (commits_done != 2 || commits_taken != 2) begin
+      fail_check($sformatf("%0d commits written and %0d taken, expected 2", commits_done, commits_taken));
     end
     script_end();
   endtask
