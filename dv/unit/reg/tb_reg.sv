@@ -216,7 +216,6 @@ module tb_reg;
   wire reg_retry_commit_pending;
   logic rrs_retry_commit_take = 1'b0;
   logic rrs_retry_rd_en = 1'b0;
-  logic rrs_retry_rd_kept = 1'b0;
   logic [3:0] rrs_retry_rd_idx = '0;
   wire [55:0] reg_retry_rd_data;
   logic sfb_llr_rd_en = 1'b0;
@@ -411,7 +410,6 @@ module tb_reg;
       .reg_retry_commit_pending(reg_retry_commit_pending),
       .rrs_retry_commit_take(rrs_retry_commit_take),
       .rrs_retry_rd_en    (rrs_retry_rd_en),
-      .rrs_retry_rd_kept  (rrs_retry_rd_kept),
       .rrs_retry_rd_idx   (rrs_retry_rd_idx),
       .reg_retry_rd_data  (reg_retry_rd_data),
       .reg_rr_split       (reg_rr_split),
@@ -514,7 +512,6 @@ module tb_reg;
       .enc_reg_host_err    (1'b0),
       .rrs_retry_commit_take(1'b0),
       .rrs_retry_rd_en     (1'b0),
-      .rrs_retry_rd_kept   (1'b0),
       .rrs_retry_rd_idx    (4'd0),
       .sfb_llr_rd_en       (1'b0),
       .sfb_llr_rd_idx      (3'd0),
@@ -1505,7 +1502,6 @@ module tb_reg;
   logic [31:0] bf_model[8];
   logic [55:0] model_retry[16];
   logic [55:0] model_retry_act[16];
-  logic [55:0] model_retry_kept[16];
   logic [31:0] model_llr[8];
   logic [31:0] model_llr_act[8];
   bit model_pending = 1'b0;
@@ -1536,7 +1532,6 @@ module tb_reg;
       logic [7:0] offset = retry_reset_offset(entry);
       model_retry[entry] = {7{offset}};
       model_retry_act[entry] = {7{offset}};
-      model_retry_kept[entry] = {7{offset}};
     end
     for (int index = 0; index < 8; index++) begin
       model_llr[index] = 32'hFDB97531;
@@ -1584,8 +1579,7 @@ module tb_reg;
       // Reads of this cycle see the tables before this edge
       retry_read_due = rrs_retry_rd_en;
       if (rrs_retry_rd_en) begin
-        retry_read_wanted = rrs_retry_rd_kept ? model_retry_kept[rrs_retry_rd_idx] :
-            model_retry_act[rrs_retry_rd_idx];
+        retry_read_wanted = model_retry_act[rrs_retry_rd_idx];
       end
       llr_read_due = sfb_llr_rd_en;
       if (sfb_llr_rd_en) llr_read_wanted = model_llr_act[sfb_llr_rd_idx];
@@ -1593,7 +1587,6 @@ module tb_reg;
       // Take a pending commit, then apply the write that ends here
       commit_due = take;
       if (take) begin
-        model_retry_kept = model_retry_act;
         model_retry_act = model_retry;
         model_pending = 1'b0;
         takes_seen++;
@@ -2941,10 +2934,9 @@ module tb_reg;
   // Table read ports, the pending retry commit and the threshold forward
 
   task automatic port_read_all();
-    for (int entry = 0; entry < 32; entry++) begin
+    for (int entry = 0; entry < 16; entry++) begin
       @(posedge clk);
       rrs_retry_rd_en <= 1'b1;
-      rrs_retry_rd_kept <= entry[4];
       rrs_retry_rd_idx <= 4'(entry);
       sfb_llr_rd_en <= 1'b1;
       sfb_llr_rd_idx <= 3'(entry);
@@ -2968,7 +2960,6 @@ module tb_reg;
   always @(posedge clk) begin
     if (port_traffic_on) begin
       rrs_retry_rd_en <= ($urandom_range(99) < 70);
-      rrs_retry_rd_kept <= 1'($urandom);
       rrs_retry_rd_idx <= 4'($urandom);
       sfb_llr_rd_en <= ($urandom_range(99) < 70);
       sfb_llr_rd_idx <= 3'($urandom);
