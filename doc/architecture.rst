@@ -282,14 +282,13 @@ Recovery, tracking and tables
      - Signals
      - Rule
    * - Retry table to the sequencer
-     - ``rrs_retry_rd_en``, ``rrs_retry_rd_kept``, ``rrs_retry_rd_idx``,
+     - ``rrs_retry_rd_en``, ``rrs_retry_rd_idx``,
        ``reg_retry_rd_data`` (56), ``reg_retry_commit_pending``,
        ``rrs_retry_commit_take``, ``reg_retry_commit``
-     - One entry per cycle, of the active table or with ``kept`` of the table
-       of before the latest commit, back in the next cycle. ``tkn_rrs`` takes
-       a pending commit with a one-cycle pulse only while its table unit runs
-       no operation; ``reg_retry_commit`` pulses in the next cycle, when both
-       copies have changed
+     - One entry of the active table per cycle, back in the next cycle.
+       ``tkn_rrs`` takes a pending commit with a one-cycle pulse only while
+       its table unit runs no operation; ``reg_retry_commit`` pulses in the
+       next cycle, when the active table has changed
    * - Settings to the sequencer
      - ``reg_rr_split``, ``reg_page_levels``, ``reg_soft_delta``
      - Register values as the register map gives them
@@ -583,8 +582,9 @@ so ``STATUS[19:16]`` also counts pages still in their first step.
 The other units of ``tkn_rrs`` serve the engine. ``tkn_rrs_reqq`` queues the
 contexts' read requests and ``tkn_rrs_req`` arbitrates the request port with
 recovery ahead of first reads and keeps each tag's owner. ``tkn_rrs_table``
-expands offset codes, walks the retry table, takes retry commits between its
-operations and holds the learned sets. ``tkn_rrs_track`` makes the tracking lookups, keeps
+expands offset codes, walks the retry table, keeps the walks' tried sets,
+takes retry commits between its operations and holds the learned sets.
+``tkn_rrs_track`` makes the tracking lookups, keeps
 one pending tracking update per context and notes commits and flushes that
 make an update stale. ``tkn_rrs_softq`` orders the contexts that reach the
 soft step and starts one soft sequence at a time in ``tkn_rrs_soft``.
@@ -633,11 +633,10 @@ it valid (``best_known`` for the best reads).
      - 39
      - no
      - Page, written at allocation
-   * - ``levels``, ``retry_max``, ``probes4``, ``vstep``, ``walk_levels``
-     - 27
+   * - ``levels``, ``retry_max``, ``probes4``, ``vstep``
+     - 20
      - no
-     - ``PAGE_LEVELS`` and ``RR_SPLIT`` fields latched when a step starts,
-       and the levels of the retry walk
+     - ``PAGE_LEVELS`` and ``RR_SPLIT`` fields latched when a step starts
    * - Settings at the latest response
      - 21
      - yes
@@ -663,17 +662,16 @@ it valid (``best_known`` for the best reads).
      - 8 x 31
      - no
      - Per codeword: offset code (5), syndrome weight (11), raw ones (15)
+   * - Tried count and best slots
+     - 4 + 8 x 4
+     - no
+     - Retry reads of the walk so far, and per codeword the tried-set slot
+       of a best read at a retry entry
    * - Best offsets
      - 8 x 56
      - no
-     - Per codeword: the offsets that the best read's request carried, in
-       the default and ``TKN_RLT=0`` builds only
-   * - Generations
-     - 44
-     - no
-     - Generation bits of the best reads (8), the tracking code and the
-       walk, the walk's tried entries and the generation of each (2 x 16),
-       and the held flag and generation of the table operation
+     - Per codeword: the full set of the best read, in the default and
+       ``TKN_RLT=0`` builds only
    * - Valley point
      - 77
      - no
@@ -684,9 +682,9 @@ it valid (``best_known`` for the best reads).
      - no
      - Working set and alternate set
    * - Total
-     - 1,195
+     - 1,180
      -
-     - 9,560 flops for 8 contexts, 110 of each entry reset; 747 and 5,976
+     - 9,440 flops for 8 contexts, 110 of each entry reset; 732 and 5,856
        with ``TKN_SOFT=0``
 
 A context is in use from its allocation until a pass finds all its codewords
@@ -703,47 +701,55 @@ Best reads
 A codeword's best read is kept as the code of its set, with its syndrome
 weight and ones count. The first read is code 17. A retry read is its entry,
 and a tracking read is kept as the tracking set itself (an internal code 18,
-or 17 when its offsets are all 0), because the code it came with can change
+or 17 when it was sent at all-zero offsets), because the code it came with can change
 meaning when another page of the die writes the learned set. Probes and the
 final valley read are never tried sets.
 
-The soft centres take the offsets of the best reads exactly as their
-requests carried them, so the context keeps those offsets beside each code
-(``best offsets``), written in the pass that takes the best read. A centre is
-then copied into ``work`` without a table operation, however many commits
-were taken while the codeword waited for the soft decoder. The 3,584 flops
-exist only in builds with the soft path. The walk's skip rule and the valley
-base still look a retry entry up again by its code: ``tkn_reg`` keeps the
-retry table of before the latest commit, and ``tkn_rrs_table`` counts commits
-in a generation bit. Every kept retry code carries the generation of the table
-its read used, and a code whose bit differs from the current one is read from
-the kept copy. The walk marks each entry whose read it made, with that read's
-generation. A recovery in which at most one commit follows each read is
-exact, and after two or more a code follows the parity rule of the
-specification.
+Every set that a context keeps is a full set of seven offsets, as its table
+operation read it, and every consumer applies its own levels: the request
+port masks a hard read's set with the step's latched ``levels`` in
+``tkn_rrs_lad``, the soft sequence masks its centre with the levels it
+latched, and the completion record of a success masks the same way, so a
+record reports what the request sent.
 
-The table unit reads one entry per cycle through the registered port of
-``tkn_reg`` and serves one operation at a time. An expansion of a retry code
-reads its entry once and gives its result 3 cycles after it starts. A scan
-reads its candidate and then, for a candidate that is not a repeat of the
-default or tracking set, the tried entries below it, in increasing order. It
-issues the next read of the sequence every cycle without waiting for the
-comparison of the one before, so a skip costs one read that is dropped,
-unless that read is already the next candidate's. With ``s`` the scan's first
-entry and at most ``s`` tried entries below it, a scan issues at most
-``(15 - s)(s + 1)`` reads, 64 at most, and gives its result within 67 cycles of
-its start. A commit is taken only while the unit runs no operation, before
-the next operation starts, and an operation that is ready right after a take
-goes ahead of the next commit. A pending commit is therefore taken within 67
-cycles plus the two of the take, which the specification rounds to 80 cycles
-from the write. A result carries the offsets that its operation compared,
-and the request of the read takes them from the context unchanged.
+The soft centres take the full sets of the best reads, so the context keeps
+them beside each code (``best offsets``), written in the pass that takes the
+best read. A centre is then copied into ``work`` without a table operation,
+however many commits were taken while the codeword waited for the soft
+decoder. The 3,584 flops exist only in builds with the soft path.
+
+The tried sets of the retry walks are kept in ``tkn_rrs_table``, 13 slots of
+56 bits per context (5,824 flops in every build). A scan writes the full set
+of the entry it chooses into the context's next slot, and the walk counts
+its retry reads in ``tried count``. A walk makes at most 13 retry reads,
+because every retry read leaves the lowest failing codeword room for valley
+search (at least 3 of its 16 hard re-reads) and its first read counts too.
+The valley base of a best read at a retry entry is read back from its slot
+(``best slots``) by a table operation, and a tracking best read is still in
+``work``, so no set is looked up again by its code.
+
+The table unit reads one entry per cycle, of the retry table through the
+registered port of ``tkn_reg`` or of the tried-set store through its own
+register, and serves one operation at a time. An expansion of a retry code
+or a read of a kept set reads once and gives its result 3 cycles after it
+starts. A scan reads its candidate and then, for a candidate that is not a
+repeat of the default or tracking set, the walk's tried sets, slot by slot,
+comparing on the walk's levels. It issues the next read of the sequence every
+cycle without waiting for the comparison of the one before, so a skip costs
+one read that is dropped, unless that read is already the next candidate's.
+With ``s`` the scan's first entry and at most ``s`` tried sets, a scan issues
+at most ``(15 - s)(s + 1)`` reads, 64 at most, and gives its result within 67
+cycles of its start. A commit is taken only while the unit runs no
+operation, before the next operation starts, and an operation that is ready
+right after a take goes ahead of the next commit. A pending commit is
+therefore taken within 67 cycles plus the two of the take, which the
+specification rounds to 80 cycles from the write.
 
 Full offsets of the working steps exist twice per context. ``work`` holds the
 tracking set from the tracking step until valley search replaces it with the
 base, and then the soft centre. ``alt`` holds the retry entry being read, then
-the valley result being built, so that probes keep the other levels at the
-base. The completion record of a success takes its offsets from these sets.
+the valley set being built, so that probes keep the other levels at the
+base.
 
 Learned sets
 ~~~~~~~~~~~~
@@ -1257,11 +1263,10 @@ in which the requesting side drives the port from its own flop.
      - ``tkn_reg`` to ``tkn_rrs`` and back
      - The word of the learned set (``LEARNED_LO`` or ``LEARNED_HI`` of the
        die) selected in cycle t is in a register of ``tkn_rrs`` in cycle t+1.
-   * - ``rrs_retry_rd_en``, ``rrs_retry_rd_kept``, ``rrs_retry_rd_idx``,
-       ``reg_retry_rd_data`` (56 bits)
+   * - ``rrs_retry_rd_en``, ``rrs_retry_rd_idx``, ``reg_retry_rd_data``
+       (56 bits)
      - ``tkn_rrs`` to ``tkn_reg`` and back
-     - One retry entry per cycle, of the active table or, with ``kept`` set,
-       of the table as it was before the last commit. The entry read in
+     - One entry of the active retry table per cycle. The entry read in
        cycle t is in a register of ``tkn_reg`` in cycle t+1.
    * - ``reg_retry_commit_pending``, ``rrs_retry_commit_take``,
        ``reg_retry_commit``
@@ -1269,9 +1274,8 @@ in which the requesting side drives the port from its own flop.
        ``tkn_rlt``
      - A written retry commit is held pending. ``tkn_rrs`` takes it with a
        one-cycle pulse between two operations of its table unit. In the
-       cycle after the take, the active table holds the new entries, the
-       kept copy holds the old ones, ``reg_retry_commit`` pulses and pending
-       is low again.
+       cycle after the take, the active table holds the new entries,
+       ``reg_retry_commit`` pulses and pending is low again.
    * - ``sfb_llr_rd_en``, ``sfb_llr_rd_idx``, ``reg_llr_rd_data`` (32 bits)
      - ``tkn_sfb`` to ``tkn_reg`` and back
      - The active LLR table selected in cycle t is in a register of

@@ -849,42 +849,41 @@ first read and can succeed at any step.
 4. Soft decode of each codeword still failing, one at a time in increasing
    codeword index. Not with ``TKN_SOFT=0``.
 
-Each context keeps its own copy of the seven working offsets. It copies them
-when valley search starts and uses only that copy for the reads of that step
-and for its completion record. A change to the retry table or the die's
-learned set during the step does not change the step's reads.
+Every hard re-read of a page has an offset code and a full set: the seven
+offsets that its table operation read for the code, on all seven levels.
+For a retry entry that is the entry as the scan or expansion read it from the
+active table, for code 16 the die's learned set as read, and for code 17 all
+zero. A read sends its full set on the levels that its step uses
+(``PAGE_LEVELS`` of the page type, as the step took it) and 0 on every other
+level. Whenever a step uses the set of an earlier read (as a tried set, the
+valley base, the soft centre or the set of a repeat), it takes that read's
+full set as it was kept when the read was made and applies its own levels.
+The retry table and the learned set are never read again for it, so no
+number of retry-table commits or learned-set writes changes it.
 
 The sequencer looks up the retry table in a table unit, one operation at a
 time (see retry-table commits): the expansion of an offset code into its
-offsets, for a tracking read or a valley base, or a scan of the retry walk for
-its next entry. A read carries the offsets that its operation read, and they
-are not read again, whatever commits take effect before its request is
-offered. A scan starts at the entry after the walk's previous retry read
-(entry 0 at the start of the walk) and chooses the first entry below
-``RETRY_MAX`` whose offsets on the page type's levels differ from every tried
-set of the page, all compared on the one table that the scan reads. If no
-such entry is left, the walk ends without that read, which is not counted.
+full set, for a tracking read or the centre of a job with a soft policy, or
+a scan of the retry walk for its next entry. A scan starts at the entry after
+the walk's previous retry read (entry 0 at the start of the walk) and
+chooses the first entry below ``RETRY_MAX`` whose offsets on the walk's
+levels differ from those of every tried set of the page. If no such entry is
+left, the walk ends without that read, which is not counted.
 
-A tried set is the set its read used. The default levels and the tracking
-set are compared as they were read. A tried retry entry is taken from the
-table by its entry number, and so is the best read of a pilot at a retry
-entry when it becomes the valley base. For this the sequencer keeps one copy
-of the retry table as it was before the latest commit (the kept copy). The
-entry is taken from the active table when no commit, or an even number of
-commits, followed its read, and from the kept copy when the number is odd. A
-recovery in which at most one commit follows each read is therefore exact.
-After two or more, the walk can compare with, and valley search can start
-from, a set that the entry holds now and that was not read.
+The tried sets of a page are the default levels (all offsets 0), the full set
+of the tracking read when one was made, and the full set of every retry read
+already made. The scan compares each candidate entry with each of them on the
+walk's levels, never with an entry of the table read again by its number.
 
-The repeat of a hard re-read (see read failures during recovery), that of
-the tracking read included, is neither chosen nor expanded again. It sends
+The repeat of a hard re-read (see read failures during recovery), that of the
+tracking read included, is neither chosen nor expanded again. It sends exactly
 the offsets and the offset code of the read it repeats, whatever commits take
 effect between the two, and the set of a repeated tracking or retry read stays
 a tried set. For example, a page's tracking entry names retry entry 0, which
 holds set F, and the tracking read at F gets a FAIL. A commit then puts an
 untried set M into entry 0 and F into entry 1, before the repeat is sent. The
-page reads the default levels, F, F (the repeat, code 0), M (entry 0) and
-then entry 2, because entry 1 holds F, which was already tried.
+page reads the default levels, F, F (the repeat, code 0), M (entry 0) and then
+entry 2, because entry 1 holds F, which was already tried.
 
 Every failing codeword keeps one best read: the offset set, code,
 syndrome weight and raw ones count of its read with the lowest syndrome
@@ -893,15 +892,15 @@ become the best read, and a later read replaces it only with a strictly
 lower weight, so of two reads with equal weight the earlier one is kept.
 Probes and the final valley read never become a best read. A read in which
 the codeword got a FAIL or was not delivered intact leaves its best read
-unchanged. The offset set of a best read is the one that its request
-carried.
+unchanged. A best read keeps the code and the full set of its read.
 
-The soft sequence of a codeword is centred on the valley set (offset code
-16) when valley search made its final read. Otherwise it is centred on the
-codeword's own best read, with that read's code and exactly the offsets that
-its request carried, or, if the codeword has none, on the best read of the
-pilot (see valley search). If the pilot has none either, the centre is the
-default levels (offset code 17). A retry-table commit or a learned-set write
+The soft sequence of a codeword is centred on the full set of the valley
+read (offset code 16) when valley search made its final read. Otherwise it is
+centred on the codeword's own best read, with that read's code and full set,
+or, if the codeword has none, on the best read of the pilot (see valley
+search). If the pilot has none either, the centre is the default levels
+(offset code 17). The soft sequence sends the centre on the levels that it
+latched (see soft decoding). A retry-table commit or a learned-set write
 after the best read never moves the centre, however many of them take effect
 while the codeword waits for the soft decoder.
 
@@ -912,29 +911,32 @@ An offset code names a read-level set: 0 to 15 is that retry table entry, 16
 is the die's learned set, 17 the default levels (all offsets 0), and 8'hFF
 none. The request carries the expanded offsets. The page-level table
 ``PAGE_LEVELS`` says which of the 7 levels each page type uses. Offsets of
-levels that the page type does not use are sent as 0.
+levels that the page type does not use, as the read's step took
+``PAGE_LEVELS``, are sent as 0. A completion record reports the code and the
+offsets of its winning read as that read's request sent them.
 
 Valley search
 ~~~~~~~~~~~~~
 
-The base is the best read of the page's pilot codeword, the lowest-index
-codeword failing when valley search starts. Valley search treats the page
-type's levels one at a time, in increasing level order, with the other
-levels at the base. For level ``L`` it makes ``P = RR_SPLIT.PROBES`` probe
-reads (2 or 4) at ``base_L + m * STEP``, one at a time in increasing offset
-order, for ``m`` = -P/2 to -1 and then 1 to P/2 (with 4 probes, ``m`` = -2,
--1, 1, 2). Together with the base read, that gives ``P + 1`` points in
-offset order and ``P`` differences of the pilot's raw ones counts between
-neighbours. The interval with the smallest absolute difference (the first in
-offset order on a tie) holds the valley, and the level's new offset is the
-interval's lower end plus ``STEP / 2`` (rounded down). A probe in which the
-pilot was not delivered intact, or got a FAIL, gives both its intervals the
-largest difference, and a probe is never repeated. A level whose intervals
-all carry the largest difference keeps its base offset. Probe offsets and
-valley results saturate to -128 and +127. Each probe requests the failing
-codewords and the pilot. After all levels, one final read is made at the
-valley set, and the offsets of the page type's levels (and only those) are
-written to the die's learned set.
+The base is the full set of the best read of the page's pilot codeword, the
+lowest-index codeword failing when valley search starts, whatever levels the
+steps before it used. Valley search treats the page type's levels one at a
+time, in increasing level order, with the other levels at the base. For level
+``L`` it makes ``P = RR_SPLIT.PROBES`` probe reads (2 or 4) at
+``base_L + m * STEP``, one at a time in increasing offset order, for
+``m`` = -P/2 to -1 and then 1 to P/2 (with 4 probes, ``m`` = -2, -1, 1, 2).
+Together with the base read, that gives ``P + 1`` points in offset order and ``P``
+differences of the pilot's raw ones counts between neighbours. The interval
+with the smallest absolute difference (the first in offset order on a tie)
+holds the valley, and the level's new offset is the interval's lower end plus
+``STEP / 2`` (rounded down). A probe in which the pilot was not delivered
+intact, or got a FAIL, gives both its intervals the largest difference, and a
+probe is never repeated. A level whose intervals all carry the largest
+difference keeps its base offset. Probe offsets and valley results saturate
+to -128 and +127. Each probe requests the failing codewords and the pilot.
+After all levels, one final read is made at the valley set (the base with
+each level of the page type at its new offset), and the offsets of the page
+type's levels (and only those) are written to the die's learned set.
 
 The base read's point is the pilot's raw ones count of its best read. The
 pilot is fixed when valley search starts. If the pilot succeeds during
@@ -1023,11 +1025,11 @@ Retry-table commits
 Writing 1 to bit 0 of ``TABLE_COMMIT`` makes a retry commit pending. It takes
 effect only between two operations of the sequencer's table unit, which
 serves the retry-table lookups of every page in recovery one at a time: the
-expansion of an offset code, the scan of a retry walk for its next entry, and
-the write of a valley result to a learned set. No operation reads two tables,
-so no scan straddles a commit and no scan is started again. When the commit
-takes effect, the shadow table becomes the active table, the active table
-becomes the kept copy, and the tracking cache starts its commit sweep.
+expansion of an offset code, the scan of a retry walk for its next entry, the
+read of a kept set for a valley base, and the write of a valley result to a
+learned set. No scan straddles a commit and no scan is started again. When
+the commit takes effect, the shadow table becomes the active table and the
+tracking cache starts its commit sweep.
 
 A pending commit takes effect before the table unit starts its next
 operation, and an operation that waits when a commit takes effect starts
@@ -1121,7 +1123,8 @@ A soft read that is not delivered intact counts as a FAIL at its position
 and is not repeated. After the reads, the decoder runs on the LLRs of the
 merged bins, and on success the codeword completes as ``RECOVERED`` with
 ``DECODER`` 2, the decoder's iteration count, the corrected-bit count from
-the read-back of the bins, and the centre set as the winning read-level set.
+the read-back of the bins, and the centre set as the centre read sent it, on
+the sequence's latched levels, as the winning read-level set.
 
 Bins
 ~~~~
@@ -1404,8 +1407,7 @@ An LLR commit (bit 1) copies the eight shadow LLR tables into the active
 ones at the end of its write. A retry commit (bit 0) is held pending, and
 ``TABLE_COMMIT`` bit 0 reads 1, until the recovery sequencer takes it
 between two operations of its table unit, within the bound given under
-retry-table commits. At the take the active retry table becomes the
-shadow and the table it replaces is kept for the reads that still use it.
+retry-table commits. At the take the active retry table becomes the shadow.
 From the next cycle bit 0 reads 0 and ``RETRY_ACT`` shows the new table. A
 retry commit written while one is pending merges with it, so the sequencer
 sees one commit. A write to the retry shadow while a retry commit is pending
@@ -1747,10 +1749,10 @@ Concurrent requests
        fetch starts
    * - Retry-table commit while pages are in recovery
      - Takes effect between two operations of the sequencer's table unit, at
-       most 80 cycles after its write; every read keeps the offsets that its
-       table operation gave it, a repeat those of the read it repeats, and a
-       soft centre those of its best read; tracking entries naming a retry
-       entry are invalidated by a sweep
+       most 80 cycles after its write; every read keeps the full set that its
+       table operation gave it, and a tried set, a valley base, a soft centre
+       or a repeat takes the full set of its earlier read; tracking entries
+       naming a retry entry are invalidated by a sweep
    * - ``RETRY_LO`` or ``RETRY_HI`` write while a retry commit is pending
      - Waits with ``PREADY`` low until the commit has taken effect and goes
        into the next commit
