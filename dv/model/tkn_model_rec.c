@@ -88,7 +88,8 @@ typedef struct {
 typedef struct {
     uint64_t offsets;
     uint64_t full;
-    int code;
+    /* Offset codes the read may have had, one bit per code, when scans of several tables chose the same set */
+    uint32_t codes;
     int probe;
     long long scan_lo;
     long long scan_hi;
@@ -962,7 +963,7 @@ static int emit_hard(const rec_page_t *page, const rec_state_t *s, int kind, int
             memset(&t.tried[index], 0, sizeof t.tried[index]);
             t.tried[index].offsets = t.offsets;
             t.tried[index].full = offsets & 0x00FFFFFFFFFFFFFFull;
-            t.tried[index].code = code;
+            t.tried[index].codes = 1u << code;
             t.tried[index].probe = kind == K_PROBE;
             t.tried[index].scan_lo = t.scan_lo;
             t.tried[index].scan_hi = t.req_since;
@@ -1509,8 +1510,10 @@ static void gen(const rec_page_t *page, const rec_state_t *in)
                     if (centre < 0)
                         soft_at(page, s, c, 0, REC_CODE_DEFAULT, 0, 0);
                     else
-                        soft_at(page, s, c, s->tried[centre].full, s->tried[centre].code,
-                                s->tried[centre].scan_lo, s->tried[centre].scan_hi);
+                        for (int code = 0; code < REC_CODE_DEFAULT + 1; code++)
+                            if ((s->tried[centre].codes >> code) & 1)
+                                soft_at(page, s, c, s->tried[centre].full, code, s->tried[centre].scan_lo,
+                                        s->tried[centre].scan_hi);
                 }
                 break;
             }
@@ -1616,10 +1619,31 @@ static void settle(rec_page_t *page)
     page->nstates = n;
 }
 
-/* Add a state; the generation of its last scan no longer matters */
+/*
+ * Add a state, joined with one that differs only in the codes of earlier
+ * reads, so that a walk whose scans could each have chosen one of several
+ * entries with the same set keeps one state per set read rather than one
+ * per combination of entries. The codes matter only to a soft centre, which
+ * then takes each of them.
+ */
 static int state_join_add(rec_state_t *set, int n, rec_state_t *s)
 {
+    static rec_state_t probe;
+
     s->gen_now = 0;
+    for (int i = 0; i < n; i++) {
+        if (set[i].ntried != s->ntried)
+            continue;
+        memcpy(&probe, s, sizeof probe);
+        for (int t = 0; t < probe.ntried; t++)
+            if (t != probe.cur_tried)
+                probe.tried[t].codes = set[i].tried[t].codes;
+        if (memcmp(&probe, &set[i], sizeof probe) != 0)
+            continue;
+        for (int t = 0; t < probe.ntried; t++)
+            set[i].tried[t].codes |= s->tried[t].codes;
+        return n;
+    }
     return state_add(set, n, s);
 }
 
