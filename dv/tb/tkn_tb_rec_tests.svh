@@ -1065,6 +1065,8 @@
       tb_job job;
       bit [31:0] levels_reset = tb_const("TKN_PAGE_LEVELS_RESET");
       bit [55:0] e1 = lv(5, 7, lv(1, 7));
+      // Entry 1's full set on the levels that valley search latched (1, 2 and 5)
+      bit [55:0] base = lv(2, 7, e1);
       int offsets[16];
       int soft_first[$];
       int probes_six = 0;
@@ -1096,9 +1098,9 @@
           tb_error($sformatf("retry read %0d uses level 2, which the walk did not latch", r));
       for (int r = 5; r <= 10 && r < job.req_offsets.size(); r++)
         for (int l = 1; l <= 7; l++)
-          if (level_of(job.req_offsets[r], l) != level_of(e1, l) &&
-              (level_of(job.req_offsets[r], l) - level_of(e1, l) == 6 ||
-               level_of(job.req_offsets[r], l) - level_of(e1, l) == -6)) probes_six++;
+          if (level_of(job.req_offsets[r], l) != level_of(base, l) &&
+              (level_of(job.req_offsets[r], l) - level_of(base, l) == 6 ||
+               level_of(job.req_offsets[r], l) - level_of(base, l) == -6)) probes_six++;
       require(hard_reads_of(job) == 12, "first read, four retry reads, six probes of three levels and the final read");
       require(probes_six == 6, "every probe one STEP of 6 from the base");
       foreach (job.req_sense[r]) if (job.req_sense[r] == 1 && (r == 0 || job.req_sense[r-1] == 0 ||
