@@ -348,7 +348,7 @@ module tkn_rrs_cond (
   always @(*) begin
     for (level_index = 0; level_index < TKN_LEVELS; level_index = level_index + 1) begin
       rrs_step_mask[level_index*TKN_OFS_W+:TKN_OFS_W] = {TKN_OFS_W{rrs_levels[level_index]}};
-      rrs_end_mask[level_index*TKN_OFS_W+:TKN_OFS_W] = {TKN_OFS_W{end_levels[level_index]}};
+      rrs_end_mask[level_index*TKN_OFS_W+:TKN_OFS_W]  = {TKN_OFS_W{end_levels[level_index]}};
     end
   end
 

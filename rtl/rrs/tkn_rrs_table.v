@@ -145,7 +145,7 @@ module tkn_rrs_table (
   reg [STORE_N*TKN_OFFSETS_W-1:0] rrs_store;
   reg [TKN_OFFSETS_W-1:0] rrs_store_entry;
   reg [TKN_OFFSETS_W-1:0] rrs_store_q;
-  wire rrs_store_write;
+  reg rrs_store_write;
   wire [TKN_OFFSETS_W-1:0] rrs_found_value;
   integer store_ctx;
   integer store_slot;
@@ -304,36 +304,36 @@ module tkn_rrs_table (
   // Read ports and the roles of the reads in flight
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rrs_retry_rd_en   <= 1'b0;
-      rrs_retry_rd_idx  <= 4'd0;
-      rrs_rd_en         <= 1'b0;
-      rrs_rd_store      <= 1'b0;
-      rrs_rd_idx        <= 4'd0;
-      rrs_rd_cand       <= 1'b0;
-      rrs_rd_last       <= 1'b0;
-      rrs_chk_valid     <= 1'b0;
-      rrs_chk_store     <= 1'b0;
-      rrs_chk_cand      <= 1'b0;
-      rrs_chk_idx       <= 4'd0;
-      rrs_chk_last      <= 1'b0;
-      rrs_gen_cand      <= {RRS_SET_W{1'b0}};
-      rrs_gen_is_cand   <= 1'b0;
-      rrs_gen_tried     <= 4'd0;
-      rrs_gen_open      <= 1'b0;
+      rrs_retry_rd_en  <= 1'b0;
+      rrs_retry_rd_idx <= 4'd0;
+      rrs_rd_en        <= 1'b0;
+      rrs_rd_store     <= 1'b0;
+      rrs_rd_idx       <= 4'd0;
+      rrs_rd_cand      <= 1'b0;
+      rrs_rd_last      <= 1'b0;
+      rrs_chk_valid    <= 1'b0;
+      rrs_chk_store    <= 1'b0;
+      rrs_chk_cand     <= 1'b0;
+      rrs_chk_idx      <= 4'd0;
+      rrs_chk_last     <= 1'b0;
+      rrs_gen_cand     <= {RRS_SET_W{1'b0}};
+      rrs_gen_is_cand  <= 1'b0;
+      rrs_gen_tried    <= 4'd0;
+      rrs_gen_open     <= 1'b0;
     end else begin
-      rrs_retry_rd_en   <= rrs_issue && !rrs_issue_store;
-      rrs_retry_rd_idx  <= rrs_issue_idx;
-      rrs_rd_en         <= rrs_issue;
-      rrs_rd_store      <= rrs_issue_store;
-      rrs_rd_idx        <= rrs_issue_idx;
-      rrs_rd_cand       <= rrs_issue_cand;
-      rrs_rd_last       <= rrs_issue_last;
+      rrs_retry_rd_en  <= rrs_issue && !rrs_issue_store;
+      rrs_retry_rd_idx <= rrs_issue_idx;
+      rrs_rd_en        <= rrs_issue;
+      rrs_rd_store     <= rrs_issue_store;
+      rrs_rd_idx       <= rrs_issue_idx;
+      rrs_rd_cand      <= rrs_issue_cand;
+      rrs_rd_last      <= rrs_issue_last;
       // A read in flight behind a skip is dropped, unless it is the next candidate's
-      rrs_chk_valid     <= rrs_rd_en && !rrs_finish && !(rrs_redirect && !rrs_keep_flight);
-      rrs_chk_store     <= rrs_rd_store;
-      rrs_chk_cand      <= rrs_rd_cand;
-      rrs_chk_idx       <= rrs_rd_idx;
-      rrs_chk_last      <= rrs_rd_last;
+      rrs_chk_valid    <= rrs_rd_en && !rrs_finish && !(rrs_redirect && !rrs_keep_flight);
+      rrs_chk_store    <= rrs_rd_store;
+      rrs_chk_cand     <= rrs_rd_cand;
+      rrs_chk_idx      <= rrs_rd_idx;
+      rrs_chk_last     <= rrs_rd_last;
       if (rrs_finish) begin
         rrs_gen_open <= 1'b0;
       end else begin
@@ -356,9 +356,18 @@ module tkn_rrs_table (
   end
 
   // Tried-set store: a scan writes its chosen entry as it read it into the context's
-  // next slot, and reads the slots back one per cycle, like table entries
+  // next slot, and reads the slots back one per cycle, like table entries. The write
+  // takes the result register a cycle after the choice, to keep the comparison off
+  // the store's write enables; no operation starts before the result is taken.
   assign rrs_found_value = rrs_chk_cand ? rrs_chk_data : rrs_cand_value;
-  assign rrs_store_write = rrs_chk_found && (rrs_tried_count < RRS_TRIED_DEPTH[3:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_store_write <= 1'b0;
+    end else begin
+      rrs_store_write <= rrs_chk_found && (rrs_tried_count < RRS_TRIED_DEPTH[3:0]);
+    end
+  end
 
   always @(*) begin
     rrs_store_entry = {TKN_OFFSETS_W{1'b0}};
@@ -381,11 +390,13 @@ module tkn_rrs_table (
   genvar slot_index;
   generate
     for (ctx_index = 0; ctx_index < TKN_RCTX; ctx_index = ctx_index + 1) begin : g_store_ctx
-      for (slot_index = 0; slot_index < RRS_TRIED_DEPTH; slot_index = slot_index + 1) begin : g_store
+      for (
+          slot_index = 0; slot_index < RRS_TRIED_DEPTH; slot_index = slot_index + 1
+      ) begin : g_store
         always @(posedge clk) begin
           if (rrs_store_write && (tbl_ctx == ctx_index[RRS_CTX_W-1:0]) &&
               (rrs_tried_count == slot_index[3:0])) begin
-            rrs_store[(ctx_index*RRS_TRIED_DEPTH+slot_index)*TKN_OFFSETS_W+:TKN_OFFSETS_W] <= rrs_found_value;
+            rrs_store[(ctx_index*RRS_TRIED_DEPTH+slot_index)*TKN_OFFSETS_W+:TKN_OFFSETS_W] <= tbl_offsets;
           end
         end
       end
@@ -407,18 +418,18 @@ module tkn_rrs_table (
   // Operation state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rrs_eng         <= ENG_IDLE;
-      rrs_op          <= RRS_TBL_EXPAND;
+      rrs_eng          <= ENG_IDLE;
+      rrs_op           <= RRS_TBL_EXPAND;
       rrs_code_default <= 1'b0;
-      rrs_retry_max   <= 4'd0;
-      rrs_trk         <= 1'b0;
-      rrs_die         <= {TKN_DIE_W{1'b0}};
-      rrs_tried_count <= 4'd0;
-      tbl_valid       <= 1'b0;
-      tbl_ctx         <= {RRS_CTX_W{1'b0}};
-      tbl_found       <= 1'b0;
-      tbl_index       <= 4'd0;
-      rrs_reg_learned <= {TKN_LEARNED_ALL_W{1'b0}};
+      rrs_retry_max    <= 4'd0;
+      rrs_trk          <= 1'b0;
+      rrs_die          <= {TKN_DIE_W{1'b0}};
+      rrs_tried_count  <= 4'd0;
+      tbl_valid        <= 1'b0;
+      tbl_ctx          <= {RRS_CTX_W{1'b0}};
+      tbl_found        <= 1'b0;
+      tbl_index        <= 4'd0;
+      rrs_reg_learned  <= {TKN_LEARNED_ALL_W{1'b0}};
     end else begin
       if (tbl_take) begin
         tbl_valid <= 1'b0;
@@ -428,13 +439,13 @@ module tkn_rrs_table (
         rrs_eng   <= ENG_IDLE;
       end
       if (rrs_start) begin
-        tbl_ctx       <= op_ctx;
-        rrs_op        <= op_kind;
+        tbl_ctx          <= op_ctx;
+        rrs_op           <= op_kind;
         rrs_code_default <= op_code[0];
-        rrs_retry_max <= op_retry_max;
-        rrs_trk       <= op_trk;
-        rrs_die       <= op_die;
-        rrs_tried_count <= op_tried_count;
+        rrs_retry_max    <= op_retry_max;
+        rrs_trk          <= op_trk;
+        rrs_die          <= op_die;
+        rrs_tried_count  <= op_tried_count;
         if ((op_kind == RRS_TBL_SCAN) && !rrs_cand_end) begin
           rrs_eng <= ENG_SCAN;
         end else if (((op_kind == RRS_TBL_EXPAND) || (op_kind == RRS_TBL_KEPT)) && rrs_code_retry) begin
