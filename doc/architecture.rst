@@ -700,10 +700,10 @@ Best reads
 
 A codeword's best read is kept as the code of its set, with its syndrome
 weight and ones count. The first read is code 17. A retry read is its entry,
-and a tracking read is kept as the tracking set itself (an internal code 18,
-or 17 when it was sent at all-zero offsets), because the code it came with can change
-meaning when another page of the die writes the learned set. Probes and the
-final valley read are never tried sets.
+and a tracking read is kept as the tracking set itself (an internal code 18)
+with its code and full set, whatever offsets it sent, because the code it came
+with can change meaning when another page of the die writes the learned set.
+Probes and the final valley read are never tried sets.
 
 Every set that a context keeps is a full set of seven offsets, as its table
 operation read it, and every consumer applies its own levels: the request

@@ -1299,9 +1299,6 @@ bind tkn_rrs_table tkn_rrs_table_chk u_rrs_table_chk (
 module tkn_rrs_centre_chk (
     clk,
     rst_n,
-    rec_grant,
-    rec_ctx,
-    rec_offsets,
     tbl_take,
     tbl_ctx,
     tbl_offsets,
@@ -1321,9 +1318,6 @@ module tkn_rrs_centre_chk (
 
   input logic clk;
   input logic rst_n;
-  input logic rec_grant;
-  input logic [RRS_CTX_W-1:0] rec_ctx;
-  input logic [TKN_OFFSETS_W-1:0] rec_offsets;
   input logic tbl_take;
   input logic [RRS_CTX_W-1:0] tbl_ctx;
   input logic [TKN_OFFSETS_W-1:0] tbl_offsets;
@@ -1337,21 +1331,18 @@ module tkn_rrs_centre_chk (
   input logic [TKN_RCTX*RC_W-1:0] ctx_ctrl_all;
   input logic [TKN_RCTX*RD_W-1:0] ctx_data_all;
 
-  logic [TKN_OFFSETS_W-1:0] sent[TKN_RCTX];
   logic [TKN_OFFSETS_W-1:0] full[TKN_RCTX];
   logic [TKN_OFFSETS_W-1:0] best[TKN_RCTX][TKN_CWS];
 
-  // Offsets of each context's last recovery request and last table result, and the
-  // full set of each best read. A context takes table results only between reads, so
-  // the last one of a tracking or retry read is its own.
+  // Last table result of each context, and the full set of each best read. A context
+  // takes table results only between reads, so the last one of a tracking or retry read
+  // is its own.
   always_ff @(posedge clk) begin
-    if (rec_grant) sent[rec_ctx] <= rec_offsets;
     if (tbl_take) full[tbl_ctx] <= tbl_offsets;
     if (best_push) begin
-      // The first read, and a tracking read sent at the default levels, count as the
-      // default set
-      best[best_ctx][best_cw] <= ((ctx_ctrl_all[best_ctx*RC_W+RC_KIND+:RRS_KIND_W] == RRS_KIND_FIRST) ||
-          (sent[best_ctx] == '0)) ? '0 : full[best_ctx];
+      // Only the first read counts as the default set, whatever the others sent
+      best[best_ctx][best_cw] <= (ctx_ctrl_all[best_ctx*RC_W+RC_KIND+:RRS_KIND_W] == RRS_KIND_FIRST) ?
+          '0 : full[best_ctx];
     end
   end
 
@@ -1379,9 +1370,6 @@ endmodule
 bind tkn_rrs_lad tkn_rrs_centre_chk u_rrs_centre_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .rec_grant   (rec_grant),
-    .rec_ctx     (rec_ctx),
-    .rec_offsets (rec_offsets),
     .tbl_take    (rrs_ev_take[RRS_REQ_TBL]),
     .tbl_ctx     (rrs_tbl_ctx),
     .tbl_offsets (rrs_tbl_offsets),

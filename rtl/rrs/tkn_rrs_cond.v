@@ -381,12 +381,11 @@ module tkn_rrs_cond (
 
   assign rrs_cur_offsets = rrs_cur_full & rrs_step_mask;
 
-  // Tried set of the read in flight. A tracking read sent at the default offsets joins
-  // the first read's set; any other tracking read is named by the tracking set itself,
-  // which the context keeps, because the code it came with may change meaning.
+  // Tried set of the read in flight. A tracking read is named by the tracking set itself,
+  // whatever offsets it sent, because the context keeps that set and the code it came
+  // with may change meaning.
   assign rrs_read_set = (rrs_kind == RRS_KIND_FIRST) ? RRS_SET_DEFAULT :
-      (rrs_kind == RRS_KIND_TRACK) ? ((rrs_cur_offsets == {TKN_OFFSETS_W{1'b0}}) ? RRS_SET_DEFAULT :
-      RRS_SET_TRACK) : rrs_retry_e;
+      (rrs_kind == RRS_KIND_TRACK) ? RRS_SET_TRACK : rrs_retry_e;
 
   // End of a read attempt: response in and every delivered codeword's outcome in
 

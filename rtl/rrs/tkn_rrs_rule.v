@@ -427,8 +427,7 @@ module tkn_rrs_rule (
       if (rrs_best_take) begin
         ctrl_n[RC_BEST_KNOWN+:TKN_MASK_W] = rrs_best_known | rrs_res_bit;
         data_n[RD_BEST+res_cw*RRS_BEST_W+:RRS_BEST_W] = {res_ones, res_weight, rrs_read_set};
-        data_n[RD_BEST_OFS+res_cw*TKN_OFFSETS_W+:TKN_OFFSETS_W] = (rrs_read_set == RRS_SET_DEFAULT) ?
-            {TKN_OFFSETS_W{1'b0}} : rrs_cur_full;
+        data_n[RD_BEST_OFS+res_cw*TKN_OFFSETS_W+:TKN_OFFSETS_W] = rrs_cur_full;
         // A retry read's set stays in the tried-set slot its scan wrote
         if (rrs_kind == RRS_KIND_RETRY) begin
           data_n[RD_BEST_SLOT+res_cw*4+:4] = rrs_tried_cnt - 1'b1;

@@ -1618,6 +1618,7 @@ module tb_rrs #(
     case_ladder_base_levels();
     case_ladder_soft_levels();
     case_ladder_commit_twice();
+    case_ladder_track_zero();
     case_ladder_random(1, 150, 1'b0);
     case_ladder_random(2, 150, 1'b0);
     case_ladder_random(3, 80, 1'b1);

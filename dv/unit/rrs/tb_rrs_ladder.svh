@@ -2121,6 +2121,107 @@
     script_end();
   endtask
 
+  // Tracking read sent at all-zero offsets. A middle page of die 2 learns -6 on levels 2,
+  // 4 and 6 through valley search at STEP 12. Two lower pages of the die then hit code 16
+  // in the tracking cache, so their tracking reads send 0 on levels 1 and 5 and still keep
+  // the learned set and code 16. In the first, PAGE_LEVELS moves the lower page to levels
+  // 2 and 6 at the tracking read's response; the tracking read is the best read, so the
+  // valley base is -6 on levels 2 and 6 and the first probe is at -10. In the second, the
+  // pilot succeeds on its first probe and codeword 1, whose best read is the tracking
+  // read, is soft-centred on it and reports code 16, with no second tracking update.
+  task automatic case_ladder_track_zero();
+    int index;
+    logic [TKN_OFFSETS_W-1:0] learned;
+    logic [TKN_OFFSETS_W-1:0] base;
+    logic [TKN_OFFSETS_W-1:0] valley;
+    logic [TKN_OFFSETS_W-1:0] probe;
+    if (TB_RLT == 0) begin
+      $display("[unit_rrs] case ladder_track_zero: skipped, no tracking cache in this build");
+      return;
+    end
+    script_begin("ladder_track_zero", 153);
+
+    // Learn -6 on levels 2, 4 and 6 of die 2
+    reg_rr_split = 32'h000C0200;
+    add_job(24, 2, 1, 8'h01, TKN_POL_AUTO, 0);
+    exp_lookups[24] = 0;
+    index = hard_read(24, 8'h01, '0, TKN_CODE_DEFAULT);
+    set_out(index, 0, dec_fail(300, 9100));
+    learned = '0;
+    for (int level = 2; level <= 6; level += 2) begin
+      index = hard_read(24, 8'h01, with_level('0, level, -12), TKN_CODE_LEARNED);
+      set_out(index, 0, dec_fail(260, 9110));
+      index = hard_read(24, 8'h01, with_level('0, level, 12), TKN_CODE_LEARNED);
+      set_out(index, 0, dec_fail(260, 9300));
+      learned = with_level(learned, level, -6);
+    end
+    index = hard_read(24, 8'h01, learned, TKN_CODE_LEARNED);
+    set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 3, 7, 60, 9000));
+    expect_record(24, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 7, 3, 8, TKN_CODE_LEARNED, learned);
+    expect_update(24, 16);
+    script_finish(CASE_CYCLES);
+    if (rrs_reg_learned[2*TKN_OFFSETS_W+:TKN_OFFSETS_W] != learned) begin
+      fail_check($sformatf("learned set of die 2 is %h, expected %h",
+                           rrs_reg_learned[2*TKN_OFFSETS_W+:TKN_OFFSETS_W], learned));
+    end
+
+    // Valley base from the tracking read on levels 2 and 6
+    reg_rr_split = 32'h01040200;
+    add_job(25, 2, 0, 8'h01, TKN_POL_AUTO, 0);
+    rlt_hit[25] = 1'b1;
+    rlt_code[25] = 16;
+    exp_lookups[25] = 1;
+    index = hard_read(25, 8'h01, '0, TKN_CODE_DEFAULT);
+    set_out(index, 0, dec_fail(300, 9000));
+    index = hard_read(25, 8'h01, '0, TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(200, 9100));
+    steps[index].levels_write = 1'b1;
+    steps[index].levels_value = 32'h08442A22;
+    base = with_level(with_level('0, 2, -6), 6, -6);
+    index = hard_read(25, 8'h01, with_level(base, 2, -10), TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(260, 9110));
+    index = hard_read(25, 8'h01, with_level(base, 2, -2), TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(260, 9300));
+    index = hard_read(25, 8'h01, with_level(base, 6, -10), TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(260, 9110));
+    index = hard_read(25, 8'h01, with_level(base, 6, -2), TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(260, 9300));
+    valley = with_level(with_level('0, 2, -8), 6, -8);
+    index = hard_read(25, 8'h01, valley, TKN_CODE_LEARNED);
+    set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 3, 7, 60, 9000));
+    expect_record(25, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 7, 3, 7, TKN_CODE_LEARNED, valley);
+    expect_update(25, 16);
+    script_finish(CASE_CYCLES);
+    reg_page_levels = TKN_PAGE_LEVELS_RESET;
+
+    // Soft centre on the tracking read after the pilot succeeds on a probe
+    add_job(26, 2, 0, 8'h03, TKN_POL_AUTO, 0);
+    rlt_hit[26] = 1'b1;
+    rlt_code[26] = 16;
+    exp_lookups[26] = 1;
+    index = hard_read(26, 8'h03, '0, TKN_CODE_DEFAULT);
+    set_out(index, 0, dec_fail(100, 9000));
+    set_out(index, 1, dec_fail(300, 8000));
+    index = hard_read(26, 8'h03, '0, TKN_CODE_LEARNED);
+    set_out(index, 0, dec_fail(150, 9000));
+    set_out(index, 1, dec_fail(200, 8100));
+    probe = with_level('0, 1, -4);
+    index = hard_read(26, 8'h03, probe, TKN_CODE_LEARNED);
+    set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 4, 20, 90, 9500));
+    set_out(index, 1, dec_fail(250, 8000));
+    expect_record(26, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 20, 4, 3, TKN_CODE_LEARNED, probe);
+    expect_update(26, 16);
+    if (TB_SOFT != 0) begin
+      soft_reads(26, 1, 0, '0, TKN_CODE_LEARNED, 7, -1);
+      soft_results[26][1] = '{kind: TKN_RES_WRITTEN, iters: 5, corr: 30, missing: 0, bus_err: 0};
+      expect_record(26, 1, TKN_ST_RECOVERED, '0, TKN_DEC_LSD, 30, 5, 10, TKN_CODE_LEARNED, '0);
+    end else begin
+      expect_record(26, 1, TKN_ST_UNCORR, '0, TKN_DEC_BF, 0, 8, 3, TKN_CODE_NONE, '0);
+    end
+    script_finish(CASE_CYCLES);
+    script_end();
+  endtask
+
   // Random mix of policies, FAILs and missing codewords, checked by invariants
   task automatic case_ladder_random(input int seed, input int count, input bit reset_midway);
     int job;
