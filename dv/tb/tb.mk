@@ -56,6 +56,8 @@ TB_TESTS_default += top_commit_soft_centre top_commit_storm top_commit_pending_w
 TB_TESTS_default += top_admit_oversized
 TB_TESTS_default += top_admit_auto_first_read
 TB_TESTS_default += top_admit_record_halt
+TB_TESTS_default += top_admit_many_failing
+TB_TESTS_default += top_admit_soft_head
 TB_TESTS_soft0 := top_soft0_smoke top_soft0_ladder top_soft0_policies top_soft0_regs
 TB_TESTS_soft0 += top_soft0_reset_first_cycle top_soft0_reset_ports
 TB_TESTS_soft0 += top_soft0_engine_queues_full
@@ -63,6 +65,7 @@ TB_TESTS_soft0 += top_soft0_apb_remote
 TB_TESTS_soft0 += top_soft0_admit_oversized
 TB_TESTS_soft0 += top_soft0_admit_auto_first_read
 TB_TESTS_soft0 += top_soft0_admit_record_halt
+TB_TESTS_soft0 += top_soft0_admit_many_failing
 TB_TESTS_rlt0 := top_rlt0_smoke top_rlt0_ladder top_rlt0_regs top_rlt0_reset_first_cycle \
   top_rlt0_reset_ports
 TB_TESTS_rlt0 += top_rlt0_engine_queues_full top_rlt0_engine_reset_queued

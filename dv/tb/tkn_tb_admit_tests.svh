@@ -272,10 +272,12 @@
       finish_checks();
     endtask
 
-    // A job's first read must be sent within 1,000 cycles of the end of its descriptor fetch
+    // A job's first read or program request must be sent within 1,000 cycles of the end of its
+    // descriptor fetch
     task expect_first_read(tb_job job, string what);
       int waited = 0;
       bit [31:0] status;
+      string kind = job.op == OP_WRITE ? "program request" : "read";
       while (job.fetch_end == 0 && waited < 20000) begin
         @(posedge vif.clk);
         waited++;
@@ -285,42 +287,47 @@
         return;
       end
       while (job.req_cycle.size() == 0 && cycle <= job.fetch_end + 1000) @(posedge vif.clk);
-      if (job.req_cycle.size() == 0) begin
+      if (job.req_cycle.size() == 0 || job.req_cycle[0] > job.fetch_end + 1000) begin
         reg_read("TKN_STATUS", status);
-        tb_error($sformatf("%s: job %0d admitted at cycle %0d (end of its descriptor fetch), expected its first read within 1,000 cycles, none sent by cycle %0d; STATUS 0x%08h, %0d pages failing in the model",
-                           what, job.id, job.fetch_end, cycle, status, pages_in_recovery()));
+        tb_error($sformatf("%s: job %0d admitted at cycle %0d (end of its descriptor fetch), expected its first %s within 1,000 cycles, %s; STATUS 0x%08h, %0d pages failing in the model",
+                           what, job.id, job.fetch_end, kind,
+                           job.req_cycle.size() == 0 ? $sformatf("none sent by cycle %0d", cycle) :
+                           $sformatf("sent at cycle %0d", job.req_cycle[0]), status, pages_in_recovery()));
         late_first.push_back(job);
       end else begin
-        tb_info($sformatf("%s: job %0d first read sent %0d cycles after its admission at cycle %0d", what, job.id,
+        tb_info($sformatf("%s: job %0d first %s sent %0d cycles after its admission at cycle %0d", what, job.id, kind,
                           job.req_cycle[0] - job.fetch_end, job.fetch_end));
       end
     endtask
 
-    // Eight auto pages in recovery on every die, and clean jobs admitted behind them
-    task test_admit_auto_first_read();
-      tb_job pages[8];
-      tb_job clean;
-      tb_job later;
-      tb_job hard;
-      int waited = 0;
-      bit [31:0] status;
-      setup(5, 6);
+    // Report the jobs whose first request came late
+    function void report_late();
+      foreach (late_first[i])
+        tb_info($sformatf("job %0d: first request sent %0d cycles after its admission at cycle %0d", late_first[i].id,
+                          late_first[i].req_cycle.size() > 0 ? longint'(late_first[i].req_cycle[0] - late_first[i].fetch_end) : -1,
+                          late_first[i].fetch_end));
+    endfunction
+
+    // Every read channel answered 1,500 cycles after the request
+    function void slow_reads();
       env.chan.latency_min = 1500;
       env.chan.latency_max = 1500;
       env.chan.rsp_latency_min = 0;
       env.chan.rsp_latency_max = 0;
+    endfunction
 
-      tb_info("eight auto pages whose codeword fails every hard read, then a clean auto page, in one JQ_TAIL write");
+    // Eight auto pages on dies 0 to 7 whose codeword fails every read
+    function void ladder_pages(output tb_job pages[8]);
       for (int d = 0; d < 8; d++) begin
         pages[d] = image_page(d, 32'h59_0000 + d, 3, 8'h01, POL_AUTO, 2e-2);
         post(pages[d]);
       end
-      clean = new_read(0, 32'h59_1000, 3, 8'h01, POL_AUTO);
-      page_noisy(clean, 0.0);
-      post(clean);
-      expect_first_read(clean, "ninth job, auto, die 0, row 0x591000, clean");
+    endfunction
 
-      // Clean jobs admitted once all eight pages hold a recovery context
+    // Wait until the eight pages hold every recovery context
+    task wait_contexts_full();
+      int waited = 0;
+      bit [31:0] status;
       do begin
         wait_cycles(100);
         waited += 100;
@@ -329,6 +336,34 @@
       tb_info($sformatf("%0d pages failing in the model, STATUS 0x%08h (%0d recovery contexts busy)", pages_in_recovery(),
                         status, status[19:16]));
       require(pages_in_recovery() == 8 && status[19:16] == 4'd8, "eight pages in recovery before the later jobs");
+    endtask
+
+    // Keep the failing image for reads at the default levels and serve the codeword with a few
+    // flipped bits at any other offset set, so that the page recovers at its first re-read
+    function void pass_later_reads(tb_job job);
+      tb_page page = env.pages[page_key(job.die, job.row, job.ptype)];
+      page.at_offsets[{3'(0), 56'h0}] = page.image[0];
+      page.image[0] = noisy_image(job, 0, 1e-3);
+    endfunction
+
+    // Eight auto pages in recovery on every die, and clean jobs admitted behind them
+    task test_admit_auto_first_read();
+      tb_job pages[8];
+      tb_job clean;
+      tb_job later;
+      tb_job hard;
+      setup(5, 6);
+      slow_reads();
+
+      tb_info("eight auto pages whose codeword fails every hard read, then a clean auto page, in one JQ_TAIL write");
+      ladder_pages(pages);
+      clean = new_read(0, 32'h59_1000, 3, 8'h01, POL_AUTO);
+      page_noisy(clean, 0.0);
+      post(clean);
+      expect_first_read(clean, "ninth job, auto, die 0, row 0x591000, clean");
+
+      // Clean jobs admitted once all eight pages hold a recovery context
+      wait_contexts_full();
       later = new_read(1, 32'h59_1001, 3, 8'h01, POL_AUTO);
       page_noisy(later, 0.0);
       post(later);
@@ -340,11 +375,117 @@
 
       finish_checks();
       report_recovery();
-      foreach (late_first[i])
-        tb_info($sformatf("job %0d: first read sent %0d cycles after its admission at cycle %0d", late_first[i].id,
-                          late_first[i].req_cycle.size() > 0 ? longint'(late_first[i].req_cycle[0] - late_first[i].fetch_end) : -1,
-                          late_first[i].fetch_end));
+      report_late();
       foreach (pages[d]) require(pages[d].cw[0].reads >= 10, "each of the eight codewords read through the ladder");
+    endtask
+
+    // Eight pages in the ladder and sixteen more whose first read fails, all waiting for a context,
+    // with a clean auto job and a clean hard job in the same JQ_TAIL write and two more once the
+    // sixteen have failed
+    task test_admit_many_failing();
+      tb_job pages[8];
+      tb_job waiting[16];
+      tb_job clean;
+      tb_job hard;
+      tb_job clean_late;
+      tb_job hard_late;
+      int sent = 0;
+      int answered;
+      int failing;
+      int waited = 0;
+      bit [31:0] status;
+      setup(5, 6);
+      slow_reads();
+
+      tb_info("eight auto pages failing every read, sixteen auto pages failing their first read, a clean auto job and a clean hard job, in one JQ_TAIL write");
+      ladder_pages(pages);
+      foreach (waiting[i]) begin
+        waiting[i] = image_page(i % 8, 32'h59_0100 + i, 3, 8'h01, POL_AUTO, 2e-2);
+        post(waiting[i]);
+      end
+      clean = new_read(0, 32'h59_1000, 3, 8'h01, POL_AUTO);
+      page_noisy(clean, 0.0);
+      post(clean);
+      hard = new_read(1, 32'h59_1001, 3, 8'h01, POL_HARD);
+      page_noisy(hard, 0.0);
+      post(hard);
+      expect_first_read(clean, "twenty-fifth job, auto, die 0, row 0x591000, clean, behind 24 failing pages");
+      expect_first_read(hard, "twenty-sixth job, hard, die 1, row 0x591001, clean, behind 24 failing pages");
+
+      // Shorten the recoveries of the sixteen pages once the check is made
+      foreach (waiting[i]) sent += waiting[i].req_cycle.size() != 0;
+      reg_read("TKN_STATUS", status);
+      tb_info($sformatf("at cycle %0d: %0d of the sixteen later failing pages have sent their first read, STATUS 0x%08h (%0d recovery contexts busy); their reads at other offsets now succeed",
+                        cycle, sent, status, status[19:16]));
+      foreach (waiting[i]) pass_later_reads(waiting[i]);
+
+      // Wait until the sixteen first reads have been answered, so that every one of those pages
+      // waits for a context, and post two more clean jobs
+      do begin
+        answered = 0;
+        failing = 0;
+        foreach (waiting[i]) begin
+          answered += waiting[i].rsp_waits.size() != 0;
+          failing += tkn_rec_in_context(waiting[i].id) != 0 && !waiting[i].cw[0].completed;
+        end
+        if (answered < 16) wait_cycles(100);
+        waited += 100;
+      end while (answered < 16 && waited < 100000);
+      wait_cycles(200);
+      reg_read("TKN_STATUS", status);
+      tb_info($sformatf("at cycle %0d: %0d of the sixteen later pages answered, %0d failing and waiting for a context in the model, STATUS 0x%08h",
+                        cycle, answered, failing, status));
+      if (answered < 16)
+        tb_error($sformatf("%0d of the sixteen first reads of the later failing pages answered by cycle %0d, expected all",
+                           answered, cycle));
+      clean_late = new_read(2, 32'h59_1002, 3, 8'h01, POL_AUTO);
+      page_noisy(clean_late, 0.0);
+      post(clean_late);
+      hard_late = new_read(3, 32'h59_1003, 3, 8'h01, POL_HARD);
+      page_noisy(hard_late, 0.0);
+      post(hard_late);
+      expect_first_read(clean_late, "auto job, die 2, clean, posted while 24 failing pages wait for or hold a context");
+      expect_first_read(hard_late, "hard job, die 3, clean, posted while 24 failing pages wait for or hold a context");
+
+      finish_checks();
+      report_recovery();
+      report_late();
+      foreach (pages[d]) require(pages[d].cw[0].reads >= 10, "each of the first eight codewords read through the ladder");
+      foreach (waiting[i])
+        require(waiting[i].cw[0].last_status == ST_RECOVERED && waiting[i].cw[0].reads >= 2,
+                "each of the sixteen later pages recovered after its first read failed");
+    endtask
+
+    // Eight pages in recovery, then a soft job at the head of the first reads with a clean auto
+    // job and a write job behind it
+    task test_admit_soft_head();
+      tb_job pages[8];
+      tb_job soft_job;
+      tb_job clean;
+      tb_job writer;
+      setup(5, 6);
+      slow_reads();
+
+      tb_info("eight auto pages whose codeword fails every read, in one JQ_TAIL write");
+      ladder_pages(pages);
+      wait_contexts_full();
+
+      tb_info("a soft3 job, a clean auto job and a write job, in a second JQ_TAIL write");
+      soft_job = image_page(0, 32'h59_2000, 3, 8'h01, POL_SOFT3, 1.4e-2);
+      post(soft_job);
+      clean = new_read(1, 32'h59_2001, 3, 8'h01, POL_AUTO);
+      page_noisy(clean, 0.0);
+      post(clean);
+      writer = new_write(2, 32'h59_2002, 1);
+      post(writer);
+      expect_first_read(clean, "tenth job, auto, die 1, clean, behind a soft3 job waiting for a context");
+      expect_first_read(writer, "eleventh job, write, die 2, behind a soft3 job waiting for a context");
+
+      finish_checks();
+      report_recovery();
+      report_late();
+      foreach (pages[d]) require(pages[d].cw[0].reads >= 10, "each of the eight codewords read through the ladder");
+      require(soft_job.cw[0].completed, "the soft3 job completed");
     endtask
 
     // One round: a write job and a read job, with an error on one record write
@@ -459,6 +600,9 @@
         "top_soft0_admit_oversized": test_admit_oversized();
         "top_admit_auto_first_read": test_admit_auto_first_read();
         "top_soft0_admit_auto_first_read": test_admit_auto_first_read();
+        "top_admit_many_failing": test_admit_many_failing();
+        "top_soft0_admit_many_failing": test_admit_many_failing();
+        "top_admit_soft_head": test_admit_soft_head();
         "top_admit_record_halt": test_admit_record_halt();
         "top_soft0_admit_record_halt": test_admit_record_halt();
         default: super.run(name);
