@@ -193,6 +193,7 @@
       tb_job quick[8];
       int offsets[16];
       int taken;
+      bit [31:0] status;
       setup(5, 8);
       table_with(offsets, 20);
       offsets[1] = -10;
@@ -214,7 +215,14 @@
         env.chan.add_fault(i, pages[i].row, i % 3, 2, -1, F_FAIL);
         post(pages[i]);
       end
-      tb_info("a soft3 job and two auto jobs admitted while every context is busy");
+
+      // First reads, the FAIL round and the repeats go out eight at a time
+      wait_taken(24, 400000);
+      env.chan.rsp_bunch = 0;
+
+      // Post the other jobs only now, while the eight pages still hold every context. An auto
+      // job's first read waits for no context, so its response would otherwise join the bunches.
+      tb_info("a soft3 job, two auto jobs and a write job admitted while every context is busy");
       extra[0] = image_page(3, fresh_row(), 1, 8'h01, POL_SOFT3, 1.4e-2);
       extra[1] = image_page(5, fresh_row(), 0, 8'h01, POL_AUTO, 1.4e-2);
       extra[2] = image_page(6, fresh_row(), 2, 8'h01, POL_AUTO, 1.4e-2);
@@ -222,10 +230,9 @@
       serve_at(extra[2], 0, common_set(-10, 2), noisy_image(extra[2], 0, 1e-3));
       foreach (extra[i]) post(extra[i]);
       post(new_write(7, fresh_row(), 1));
-
-      // First reads, the FAIL round and the repeats go out eight at a time
-      wait_taken(24, 400000);
-      env.chan.rsp_bunch = 0;
+      wait_posted();
+      reg_read("TKN_STATUS", status);
+      tb_info($sformatf("STATUS 0x%08h after JQ_TAIL (%0d recovery contexts busy)", status, status[19:16]));
       wait_done();
       report_responses();
       require(env.rsp_run_max >= 8, "eight responses taken in eight consecutive cycles");
