@@ -114,14 +114,17 @@ ends, and from a flop while it may still hold a beat of one.
   engine: tracking read, retry walk that keeps room for valley search,
   valley search one level at a time from the pilot's best read (ended at
   once if the pilot succeeds), then soft decoding centred on the valley
-  result or each codeword's best read; the offsets of every best read kept
-  as its request carried them, so a soft sequence is centred on exactly the
-  set that was read; `RR_SPLIT` and `PAGE_LEVELS` taken for each hard step
-  as they were at the response to the page's latest read; soft policies `soft1` to
-  `soft3`; read caps of 1 + 16 + 7 per codeword; every event served within
-  the specification's bound of 64 cycles. The sequencer reads one retry
-  entry per cycle, of the active table or the one before the last commit,
-  through a registered port of `tkn_reg`. A retry-table commit is held
+  result or each codeword's best read; every read keeps the full
+  seven-level set that its table operation read, and each step sends a set
+  it takes from an earlier read on its own page type's levels only, so no
+  commit or learned-set write changes a tried set, a valley base or a soft
+  centre; the full set of every retry read of a walk kept, 13 per context,
+  so the walk never reads a tried set again; `RR_SPLIT` and `PAGE_LEVELS`
+  taken for each hard step as they were at the response to the page's
+  latest read; soft policies `soft1` to `soft3`; read caps of 1 + 16 + 7
+  per codeword; every event served within the specification's bound of 64
+  cycles. The sequencer reads one retry entry of the active table per
+  cycle through a registered port of `tkn_reg`. A retry-table commit is held
   pending (`TABLE_COMMIT` bit 0) and taken only between two operations of
   the table unit, at most 80 cycles after its write, so no scan straddles
   or restarts, and a request carries the offsets its scan compared. The unit
@@ -546,11 +549,9 @@ release is not 1.0: the layout line below says where the runs stand.
   the fetch of its descriptor. Neither test writes `PAGE_LEVELS` during
   traffic, and the completion ring is held back only by a record write
   error.
-- The specification's parity rule for retry entries read before two or
-  more retry-table commits of one page's recovery keeps two copies of the
-  table, so after two commits the walk can read a tried set again or skip
-  one never tried. Two commits written back to back before a take merge
-  into one, which the ports show only through the take bound.
+- Two retry-table commits written back to back before the sequencer takes
+  the first merge into one, which the ports show only through the take
+  bound.
 - While the batch queue of `hard` jobs is full and a read that repeats a
   `hard` job's first read still has an undelivered codeword, every response
   waits one cycle at the port, and a response that would give a codeword up
@@ -600,10 +601,9 @@ release is not 1.0: the layout line below says where the runs stand.
   `.ci/run`. On it, `top_commit_storm` passed on 15 seeds and the model's
   self-test passed. The 50 recovery, commit, engine and response tests of
   the default build also passed on their CI seeds.
-- The recovery model keeps at most 64 readings of a page's open commit
-  parities, and a request that would need more drops the rest without
-  failing the test. No run is known to reach the limit since readings are
-  merged as they are added, but the tests do not show that none does.
+- The recovery model follows at most 64 open states of a page, 1,024 next
+  reads and 40 reads, and fails the test beyond them; `top_commit_storm`
+  peaks at 7 states.
 - Counter saturation is driven by the statistics case of the unit test of
   `tkn_out`; from the ports only `CNT_CORR_BITS` saturates from zero.
 - The short accuracy run in `make test` sits exactly at its limit (9
