@@ -577,8 +577,11 @@ and read multiplexers, and no logic per entry beyond write enables and the
 reset of its control fields. Every change
 of an entry is one pass of the engine: it takes one event, reads the entry of
 that event's context, applies the ladder rule of the specification and writes
-the entry back. A job with policy ``auto`` takes a context at its first read,
-so ``STATUS[19:16]`` also counts pages still in their first step.
+the entry back. A page of an ``auto`` job takes a context only after its
+first step has ended with a failing codeword. Until then ``tkn_rrs_hard``
+runs its first step and keeps the first-step results of its failing
+codewords in one of 8 first-step entries, which the allocation copies into
+the context.
 
 The other units of ``tkn_rrs`` serve the engine. ``tkn_rrs_reqq`` queues the
 contexts' read requests and ``tkn_rrs_req`` arbitrates the request port with
@@ -589,7 +592,7 @@ one pending tracking update per context and notes commits and flushes that
 make an update stale. ``tkn_rrs_softq`` orders the contexts that reach the
 soft step and starts one soft sequence at a time in ``tkn_rrs_soft``.
 ``tkn_rrs_valley`` is the valley arithmetic (comparators only) inside the
-rule. ``tkn_rrs_hard`` runs the first step of ``hard`` jobs, ``tkn_rrs_wr``
+rule. ``tkn_rrs_hard`` runs the first step of ``hard`` and ``auto`` jobs, ``tkn_rrs_wr``
 the write jobs and ``tkn_rrs_cpl`` the completion port.
 
 Context table

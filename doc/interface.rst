@@ -691,8 +691,22 @@ First reads
 
 For each admitted read job with policy ``auto`` or ``hard``, the block sends
 one hard read request (sense 0) with all selected codewords in the mask, at
-the default levels (offset code 17, all offsets 0). Requests of recovery
-take priority over first reads at the request port.
+the default levels (offset code 17, all offsets 0). First reads and program
+requests are sent in job order. Requests of recovery take priority over them
+at the request port.
+
+The first step of an ``auto`` page (its first read and the repeat, see
+repeats and caps) runs without a recovery context, like that of a ``hard``
+page. A codeword that succeeds in it completes at its outcome. The page
+holds one of 8 first-step entries from its first read until its first step
+has ended, and longer while it waits for a context. The entry keeps the
+first-step results of each failing codeword: the best read (code 17, the
+syndrome weight and raw ones count), the iteration count, whether it decoded
+and whether its CRC failed, its read count and whether a read failed. A
+first read of an ``auto`` job therefore waits only while all 8 entries are
+held, and the first reads and program requests behind it wait with it. The
+entry is freed when the first step ends with no failing codeword, or when
+the page takes its context.
 
 For policy ``soft1`` to ``soft3`` the block sends no hard read. It recovers
 each selected codeword directly with a soft sequence of 1 to 3 delta pairs
@@ -834,7 +848,14 @@ Recovery
 --------
 
 The recovery sequencer takes pages with failing codewords in job order, up
-to 8 at once, one context per page. Each context tracks the page's failing
+to 8 at once, one context per page. An ``auto`` page takes its context once
+its first step has ended with a failing codeword, that is once the responses
+to its first read and to the repeat, if any, have been accepted and each of
+its codewords has had its outcome or has been given up. Such pages take
+contexts in the order of their first reads, so a page also waits while an
+earlier ``auto`` page is still in its first step. A job with a soft policy
+takes a context when it is the next job to start and no such page is
+waiting for one. Each context tracks the page's failing
 codewords, and every re-read asks only for those, except the probes of
 valley search (below). Policy ``auto`` walks the steps below and stops for
 each codeword at its first success. Every hard re-read is decoded like a
@@ -1055,7 +1076,9 @@ Service bound
 
 The sequencer serves the events of the pages in recovery one at a time: the
 responses and decoder outcomes of their reads, tracking lookup and
-retry-table results, and the end of each soft sequence. An event that cannot
+retry-table results, and the end of each soft sequence. The responses and
+outcomes of a first step never wait for a context, because the page's
+first-step entry takes them. An event that cannot
 complete a codeword is served within 64 cycles after it arrives. An event
 that can (an outcome that is written or erased, or the end of a soft
 sequence) is served within 64 cycles, not counting cycles in which the
@@ -1439,7 +1462,9 @@ of the shadow and writes elsewhere do not wait.
      - RO
      - [0] ``IDLE`` (no job in flight, no AXI or channel transfer open and
        no stray codeword being discarded), [1] ``JQ_HALTED``, [2]
-       ``CQ_HALTED``, [13:8] jobs in flight, [19:16] recovery contexts busy
+       ``CQ_HALTED``, [13:8] jobs in flight, [19:16] recovery contexts in use
+       (pages in recovery and jobs with a soft policy, not pages in their
+       first step)
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
