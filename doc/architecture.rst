@@ -580,7 +580,7 @@ that event's context, applies the ladder rule of the specification and writes
 the entry back. A page of an ``auto`` job takes a context only after its
 first step has ended with a failing codeword. Until then ``tkn_rrs_hard``
 runs its first step and keeps the first-step results of its failing
-codewords in one of 8 first-step entries, which the allocation copies into
+codewords in one of 16 first-step entries, which the allocation copies into
 the context.
 
 The other units of ``tkn_rrs`` serve the engine. ``tkn_rrs_reqq`` queues the

@@ -697,16 +697,15 @@ at the request port.
 
 The first step of an ``auto`` page (its first read and the repeat, see
 repeats and caps) runs without a recovery context, like that of a ``hard``
-page. A codeword that succeeds in it completes at its outcome. The page
-holds one of 8 first-step entries from its first read until its first step
-has ended, and longer while it waits for a context. The entry keeps the
+page. A codeword that succeeds in it completes at its outcome. From its
+first read the page holds one of 16 first-step entries, which keeps the
 first-step results of each failing codeword: the best read (code 17, the
 syndrome weight and raw ones count), the iteration count, whether it decoded
-and whether its CRC failed, its read count and whether a read failed. A
-first read of an ``auto`` job therefore waits only while all 8 entries are
-held, and the first reads and program requests behind it wait with it. The
-entry is freed when the first step ends with no failing codeword, or when
-the page takes its context.
+and whether its CRC failed, its read count and whether a read failed. The
+entry is freed once every codeword of the page has completed, or when the
+page takes its context (see recovery). A first read of an ``auto`` job
+therefore waits only while all 16 entries are held, and the first reads and
+program requests behind it wait with it.
 
 For policy ``soft1`` to ``soft3`` the block sends no hard read. It recovers
 each selected codeword directly with a soft sequence of 1 to 3 delta pairs
