@@ -1334,6 +1334,8 @@ module tkn_rrs_centre_chk (
     best_push,
     best_ctx,
     best_cw,
+    first_alloc,
+    first_ctx,
     soft_start,
     soft_ctx,
     soft_cw,
@@ -1353,6 +1355,8 @@ module tkn_rrs_centre_chk (
   input logic best_push;
   input logic [RRS_CTX_W-1:0] best_ctx;
   input logic [TKN_CW_W-1:0] best_cw;
+  input logic first_alloc;
+  input logic [RRS_CTX_W-1:0] first_ctx;
   input logic soft_start;
   input logic [RRS_CTX_W-1:0] soft_ctx;
   input logic [TKN_CW_W-1:0] soft_cw;
@@ -1367,6 +1371,10 @@ module tkn_rrs_centre_chk (
   // of each best read as its request carried them
   always_ff @(posedge clk) begin
     if (rec_grant) sent[rec_ctx] <= rec_offsets;
+    // A page that leaves its first step brings its first reads as its best reads
+    if (first_alloc) begin
+      for (int cw = 0; cw < TKN_CWS; cw++) best[first_ctx][cw] <= '0;
+    end
     if (best_push) begin
       // The first read goes out from the first queue, at the default levels
       best[best_ctx][best_cw] <= (ctx_ctrl_all[best_ctx*RC_W+RC_KIND+:RRS_KIND_W] == RRS_KIND_FIRST) ? '0 :
@@ -1404,6 +1412,8 @@ bind tkn_rrs_lad tkn_rrs_centre_chk u_rrs_centre_chk (
     .best_push   (rrs_wr_valid && rrs_best_push),
     .best_ctx    (rrs_ctx_s2),
     .best_cw     (rrs_res_cw),
+    .first_alloc (rrs_wr_valid && (rrs_ev_s2 == RRS_EV_ALLOC) && rrs_alloc_first),
+    .first_ctx   (rrs_ctx_s2),
     .soft_start  (rrs_soft_start),
     .soft_ctx    (rrs_softq_head),
     .soft_cw     (u_softq.rrs_head_cw),

@@ -141,6 +141,19 @@ localparam integer RS_TRACK = 13;
 localparam integer RS_LEVELS = 14;
 localparam integer RS_W = 21;
 
+// First-step results of an auto page, copied into its context at allocation
+localparam integer RRS_FIRST_PAGES = 16;
+localparam integer RF_FAIL = 0;
+localparam integer RF_RFAIL = 8;
+localparam integer RF_CRCMIS = 16;
+localparam integer RF_LAST_BF = 24;
+localparam integer RF_BEST_KNOWN = 32;
+localparam integer RF_REPEAT = 40;
+localparam integer RF_ITERS = 48;
+localparam integer RF_WEIGHT = 88;
+localparam integer RF_ONES = 176;
+localparam integer RF_W = 296;
+
 // Engine requesters in rotating order, and the allocation ahead of them
 localparam integer RRS_REQ_N = 13;
 localparam integer RRS_REQ_W = 4;

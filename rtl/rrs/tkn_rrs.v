@@ -308,6 +308,19 @@ module tkn_rrs (
   wire rrs_head_soft;
   wire rrs_head_ok;
 
+  // First-step entries of auto pages, and a page moving from its entry to a context
+  wire rrs_first_room;
+  wire rrs_first_push;
+  wire rrs_mv_valid;
+  wire rrs_mv_want;
+  wire rrs_mv_push;
+  wire [TKN_JOB_W-1:0] rrs_mv_job;
+  wire [TKN_LUT_W-1:0] rrs_mv_lut;
+  wire [RF_W-1:0] rrs_mv_results;
+  wire [RS_W-1:0] rrs_mv_set;
+  wire rrs_alloc_take;
+  wire rrs_alloc_first_q;
+
   // Job-table read: the id goes out from a flop and its fields come back a cycle later
   wire rrs_jt_want_valid;
   wire [TKN_JOB_W-1:0] rrs_jt_want;
@@ -321,6 +334,7 @@ module tkn_rrs (
   wire rrs_rep_ready;
   wire [TKN_JOB_W-1:0] rrs_rep_job;
   wire [TKN_MASK_W-1:0] rrs_rep_mask;
+  wire rrs_rep_hard;
   wire rrs_base_valid;
   wire rrs_base_grant;
   wire rrs_base_program;
@@ -353,7 +367,6 @@ module tkn_rrs (
 
   // Recovery ladder
   wire rrs_ctx_free_found;
-  wire [CTX_W-1:0] rrs_ctx_free;
   wire rrs_alloc_push;
   wire rrs_rec_valid;
   wire rrs_rec_grant;
@@ -377,6 +390,10 @@ module tkn_rrs (
   wire rrs_res_decoded;
   wire rrs_res_bus_err;
   wire [RRS_CPL_W-1:0] rrs_res_hard_record;
+  wire rrs_res_cpl_valid;
+  wire rrs_res_done;
+  wire [TKN_WEIGHT_W-1:0] rrs_res_weight;
+  wire [TKN_ONES_W-1:0] rrs_res_ones;
   wire soft_req_valid;
   wire soft_req_ready;
   wire [TKN_DIE_W-1:0] soft_req_die;
@@ -446,8 +463,19 @@ module tkn_rrs (
       .adm_job        (reg_rrs_job_id),
       .adm_mask       (reg_rrs_job_mask),
       .adm_unsupported(rrs_adm_unsupported),
+      .adm_auto       (!reg_rrs_job_write && (reg_rrs_job_policy == TKN_POL_AUTO)),
+      .first_push     (rrs_first_push),
+      .first_room     (rrs_first_room),
+      .first_job      (rrs_head_job),
+      .first_tag      (rrs_issue_tag),
+      .first_mask     (jt_rrs_mask),
+      .first_ptype    (jt_rrs_ptype),
+      .first_lut      (rrs_head_lut),
+      .reg_page_levels(reg_page_levels),
+      .reg_rr_split   (reg_rr_split),
       .rsp_valid_s1   (rrs_rsp_valid_s1),
       .rsp_hard_s1    (rrs_rsp_owner_s1 == OWN_HARD),
+      .rsp_tag_s1     (rrs_rsp_tag_s1),
       .rsp_job_s1     (rrs_rsp_job_s1),
       .rsp_mask_s1    (rrs_rsp_mask_s1),
       .rsp_dlv_s1     (rrs_rsp_dlv_s1),
@@ -459,6 +487,8 @@ module tkn_rrs (
       .rep_ready      (rrs_rep_ready),
       .rep_job        (rrs_rep_job),
       .rep_mask       (rrs_rep_mask),
+      .rep_hard       (rrs_rep_hard),
+      .rep_tag        (rrs_issue_tag),
       .res_valid      (rrs_res_hard_valid),
       .res_kind       (rrs_res_kind),
       .res_job        (rrs_res_job),
@@ -468,7 +498,18 @@ module tkn_rrs (
       .res_corr       (rrs_res_corr),
       .res_decoded    (rrs_res_decoded),
       .res_bus_err    (rrs_res_bus_err),
+      .res_weight     (rrs_res_weight),
+      .res_ones       (rrs_res_ones),
       .res_record     (rrs_res_hard_record),
+      .res_cpl_valid  (rrs_res_cpl_valid),
+      .res_take       (rrs_src_take[SRC_RES]),
+      .res_done       (rrs_res_done),
+      .mv_valid       (rrs_mv_valid),
+      .mv_take        (rrs_alloc_take && rrs_alloc_first_q),
+      .mv_job         (rrs_mv_job),
+      .mv_lut         (rrs_mv_lut),
+      .mv_results     (rrs_mv_results),
+      .mv_set         (rrs_mv_set),
       .bat_valid      (rrs_bat_valid),
       .bat_take       (rrs_src_take[SRC_BAT]),
       .bat_record     (rrs_bat_record),
@@ -479,8 +520,9 @@ module tkn_rrs (
   assign rrs_head_write = rrs_first_out_data[FIRST_W-1];
   assign rrs_head_lut = rrs_first_out_data[TKN_JOB_W+:TKN_LUT_W];
   assign rrs_head_job = rrs_first_out_data[TKN_JOB_W-1:0];
-  assign rrs_jt_want_valid = rrs_rep_valid || rrs_first_out_valid;
-  assign rrs_jt_want = rrs_rep_valid ? rrs_rep_job : rrs_head_job;
+  assign rrs_mv_want = rrs_mv_valid && rrs_ctx_free_found;
+  assign rrs_jt_want_valid = rrs_mv_want || rrs_rep_valid || rrs_first_out_valid;
+  assign rrs_jt_want = rrs_mv_want ? rrs_mv_job : rrs_rep_valid ? rrs_rep_job : rrs_head_job;
 
   // The fields on jt_rrs_* belong to the id sent two cycles ago. They are used only
   // when that id was already waiting then, so its entry was written before the read.
@@ -502,23 +544,27 @@ module tkn_rrs (
   assign rrs_head_hard = !rrs_head_write && (jt_rrs_policy == TKN_POL_HARD);
   assign rrs_head_auto = !rrs_head_write && (jt_rrs_policy == TKN_POL_AUTO);
   assign rrs_head_soft = !rrs_head_write && !rrs_head_hard && !rrs_head_auto;
-  assign rrs_head_ok = rrs_jt_match && (rrs_head_hard || (rrs_head_auto && rrs_ctx_free_found) ||
+  assign rrs_head_ok = rrs_jt_match && (rrs_head_hard || (rrs_head_auto && rrs_first_room) ||
       (rrs_head_write && rrs_wr_free));
 
-  assign rrs_base_valid = rrs_jt_match && (rrs_rep_valid || (rrs_first_out_valid && rrs_head_ok));
+  // A page moving to a context has the job-table port first. Its settings go into the
+  // context table's settings port, so it waits for a cycle without a context's response.
+  assign rrs_mv_push = rrs_mv_want && rrs_jt_match && !rrs_rsp_ctx_s1;
+
+  assign rrs_base_valid = !rrs_mv_want && rrs_jt_match && (rrs_rep_valid || (rrs_first_out_valid && rrs_head_ok));
   assign rrs_base_program = !rrs_rep_valid && rrs_head_write;
-  assign rrs_base_owner = rrs_rep_valid ? OWN_HARD : rrs_head_write ? OWN_WRITE : rrs_head_auto ? OWN_CTX :
-      OWN_HARD;
-  assign rrs_base_owner_idx = rrs_head_write ? rrs_wr_slot : rrs_ctx_free;
+  assign rrs_base_owner = (!rrs_rep_valid && rrs_head_write) ? OWN_WRITE : OWN_HARD;
+  assign rrs_base_owner_idx = rrs_head_write ? rrs_wr_slot : {CTX_W{1'b0}};
   assign rrs_base_job = rrs_rep_valid ? rrs_rep_job : rrs_head_job;
   assign rrs_base_mask = rrs_rep_valid ? rrs_rep_mask : jt_rrs_mask;
   assign rrs_rep_ready = rrs_base_grant && rrs_rep_valid;
   assign rrs_first_grant = rrs_base_grant && !rrs_rep_valid;
-  assign rrs_soft_pop = rrs_jt_match && !rrs_rep_valid && rrs_first_out_valid && rrs_head_soft &&
+  assign rrs_first_push = rrs_first_grant && rrs_head_auto;
+  assign rrs_soft_pop = !rrs_mv_want && rrs_jt_match && !rrs_rep_valid && rrs_first_out_valid && rrs_head_soft &&
       rrs_ctx_free_found;
   assign rrs_first_out_ready = rrs_first_grant || rrs_soft_pop;
   assign rrs_wr_alloc_valid = rrs_first_grant && rrs_head_write;
-  assign rrs_alloc_push = (rrs_first_grant && rrs_head_auto) || rrs_soft_pop;
+  assign rrs_alloc_push = rrs_mv_push || rrs_soft_pop;
 
   // Request port and tags
   tkn_rrs_req u_req (
@@ -550,7 +596,7 @@ module tkn_rrs (
       .base_program     (rrs_base_program),
       .base_owner       (rrs_base_owner),
       .base_owner_idx   (rrs_base_owner_idx),
-      .base_repeat      (rrs_rep_valid),
+      .base_repeat      (rrs_rep_valid && rrs_rep_hard),
       .base_job         (rrs_base_job),
       .base_mask        (rrs_base_mask),
       .base_die         (jt_rrs_die),
@@ -617,14 +663,18 @@ module tkn_rrs (
       .clk                (clk),
       .rst_n              (rst_n),
       .alloc_push         (rrs_alloc_push),
-      .alloc_first        (rrs_head_auto),
-      .alloc_job          (rrs_head_job),
+      .alloc_first        (rrs_mv_push),
+      .alloc_job          (rrs_mv_push ? rrs_mv_job : rrs_head_job),
       .alloc_die          (jt_rrs_die),
       .alloc_row          (jt_rrs_row),
       .alloc_ptype        (jt_rrs_ptype),
       .alloc_mask         (jt_rrs_mask),
-      .alloc_lut          (rrs_head_lut),
-      .alloc_pairs        (rrs_head_auto ? PAIRS_AUTO : jt_rrs_policy[1:0] + 2'd3),
+      .alloc_lut          (rrs_mv_push ? rrs_mv_lut : rrs_head_lut),
+      .alloc_pairs        (rrs_mv_push ? PAIRS_AUTO : jt_rrs_policy[1:0] + 2'd3),
+      .alloc_results      (rrs_mv_results),
+      .alloc_set          (rrs_mv_set),
+      .alloc_take         (rrs_alloc_take),
+      .alloc_first_q      (rrs_alloc_first_q),
       .rec_grant          (rrs_rec_grant),
       .look_ctx           (rrs_look_ctx),
       .rsp_valid          (rrs_rsp_ctx_s1),
@@ -643,7 +693,7 @@ module tkn_rrs (
       .out_rrs_res_weight (out_rrs_res_weight),
       .out_rrs_res_ones   (out_rrs_res_ones),
       .out_rrs_res_soft   (out_rrs_res_soft),
-      .res_hard_take      (rrs_src_take[SRC_RES]),
+      .res_hard_take      (rrs_res_done),
       .soft_req_ready     (soft_req_ready),
       .soft_rsp_valid     (soft_rsp_valid),
       .soft_rsp_fail      (soft_rsp_fail),
@@ -675,7 +725,6 @@ module tkn_rrs (
       .rlt_rrs_up_ready   (rlt_rrs_up_ready),
       .cpl_take           (rrs_src_take[SRC_ENG]),
       .ctx_free_found     (rrs_ctx_free_found),
-      .ctx_free           (rrs_ctx_free),
       .rec_valid          (rrs_rec_valid),
       .rec_ctx            (rrs_rec_ctx),
       .rec_mask           (rrs_rec_mask),
@@ -695,6 +744,8 @@ module tkn_rrs (
       .res_corr           (rrs_res_corr),
       .res_decoded        (rrs_res_decoded),
       .res_bus_err        (rrs_res_bus_err),
+      .res_weight         (rrs_res_weight),
+      .res_ones           (rrs_res_ones),
       .soft_req_valid     (soft_req_valid),
       .soft_req_die       (soft_req_die),
       .soft_req_row       (soft_req_row),
@@ -726,7 +777,7 @@ module tkn_rrs (
   );
 
   // Completion requests
-  assign rrs_src_valid = {rrs_bat_valid, rrs_wr_cpl_valid, rrs_eng_cpl_valid, rrs_res_hard_valid};
+  assign rrs_src_valid = {rrs_bat_valid, rrs_wr_cpl_valid, rrs_eng_cpl_valid, rrs_res_cpl_valid};
   assign rrs_src_record = {
     rrs_bat_record, rrs_wr_cpl_record, rrs_eng_cpl_record, rrs_res_hard_record
   };
@@ -797,6 +848,6 @@ module tkn_rrs (
   // Inputs that only the top-level units use, and queue levels
   wire rrs_unused_inputs;
   assign rrs_unused_inputs = ^{reg_rrs_job_die, reg_rrs_job_row, reg_rrs_job_ptype, out_rrs_res_tag,
-                           rrs_first_count, rrs_rsp_tag_s1, rrs_req_job};
+                           rrs_first_count, rrs_req_job};
 
 endmodule

@@ -1,4 +1,4 @@
-// First step of hard jobs and codewords completed without a read
+// First step of hard and auto jobs and codewords completed without a read
 module tkn_rrs_hard (
     clk,
     rst_n,
@@ -7,8 +7,19 @@ module tkn_rrs_hard (
     adm_job,
     adm_mask,
     adm_unsupported,
+    adm_auto,
+    first_push,
+    first_room,
+    first_job,
+    first_tag,
+    first_mask,
+    first_ptype,
+    first_lut,
+    reg_page_levels,
+    reg_rr_split,
     rsp_valid_s1,
     rsp_hard_s1,
+    rsp_tag_s1,
     rsp_job_s1,
     rsp_mask_s1,
     rsp_dlv_s1,
@@ -20,6 +31,8 @@ module tkn_rrs_hard (
     rep_ready,
     rep_job,
     rep_mask,
+    rep_hard,
+    rep_tag,
     res_valid,
     res_kind,
     res_job,
@@ -29,7 +42,18 @@ module tkn_rrs_hard (
     res_corr,
     res_decoded,
     res_bus_err,
+    res_weight,
+    res_ones,
     res_record,
+    res_cpl_valid,
+    res_take,
+    res_done,
+    mv_valid,
+    mv_take,
+    mv_job,
+    mv_lut,
+    mv_results,
+    mv_set,
     bat_valid,
     bat_take,
     bat_record,
@@ -37,6 +61,7 @@ module tkn_rrs_hard (
 );
 
   `include "tkn_defs.vh"
+  `include "tkn_rrs_ctx.vh"
 
   // Completion record: {job, cw, status, flags, decoder, corr, iters, reads, code, offsets}
   localparam integer CPL_W = TKN_JOB_W + TKN_CW_W + 4 + TKN_FL_W + 2 + TKN_CORR_W + TKN_ITER_W +
@@ -52,6 +77,8 @@ module tkn_rrs_hard (
   localparam [TKN_READS_W-1:0] READS_NONE = 5'd0;
   localparam [TKN_READS_W-1:0] READS_FIRST = 5'd1;
   localparam [TKN_READS_W-1:0] READS_REPEAT = 5'd2;
+  localparam integer PAGES = RRS_FIRST_PAGES;
+  localparam integer PAGE_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -61,9 +88,21 @@ module tkn_rrs_hard (
   input wire [TKN_JOB_W-1:0] adm_job;
   input wire [TKN_MASK_W-1:0] adm_mask;
   input wire adm_unsupported;
+  input wire adm_auto;
+
+  input wire first_push;
+  output wire first_room;
+  input wire [TKN_JOB_W-1:0] first_job;
+  input wire [TKN_TAG_W-1:0] first_tag;
+  input wire [TKN_MASK_W-1:0] first_mask;
+  input wire [TKN_PTYPE_W-1:0] first_ptype;
+  input wire [TKN_LUT_W-1:0] first_lut;
+  input wire [31:0] reg_page_levels;
+  input wire [31:0] reg_rr_split;
 
   input wire rsp_valid_s1;
   input wire rsp_hard_s1;
+  input wire [TKN_TAG_W-1:0] rsp_tag_s1;
   input wire [TKN_JOB_W-1:0] rsp_job_s1;
   input wire [TKN_MASK_W-1:0] rsp_mask_s1;
   input wire [TKN_MASK_W-1:0] rsp_dlv_s1;
@@ -76,6 +115,8 @@ module tkn_rrs_hard (
   input wire rep_ready;
   output wire [TKN_JOB_W-1:0] rep_job;
   output wire [TKN_MASK_W-1:0] rep_mask;
+  output wire rep_hard;
+  input wire [TKN_TAG_W-1:0] rep_tag;
 
   input wire res_valid;
   input wire [TKN_RES_W-1:0] res_kind;
@@ -86,7 +127,19 @@ module tkn_rrs_hard (
   input wire [TKN_CORR_W-1:0] res_corr;
   input wire res_decoded;
   input wire res_bus_err;
+  input wire [TKN_WEIGHT_W-1:0] res_weight;
+  input wire [TKN_ONES_W-1:0] res_ones;
   output wire [CPL_W-1:0] res_record;
+  output wire res_cpl_valid;
+  input wire res_take;
+  output wire res_done;
+
+  output wire mv_valid;
+  input wire mv_take;
+  output wire [TKN_JOB_W-1:0] mv_job;
+  output wire [TKN_LUT_W-1:0] mv_lut;
+  output wire [RF_W-1:0] mv_results;
+  output wire [RS_W-1:0] mv_set;
 
   output wire bat_valid;
   input wire bat_take;
@@ -145,9 +198,60 @@ module tkn_rrs_hard (
   wire [TKN_CORR_W-1:0] rrs_res_corr_out;
   wire [TKN_CODE_W-1:0] rrs_res_code_out;
 
+  // Jobs with policy auto, and the first-step entries of their pages
+  reg [TKN_JOBS-1:0] rrs_job_auto;
+  reg rrs_rsp_auto;
+  wire rrs_rsp_auto_next;
+  reg [PAGES-1:0] rrs_page_valid;
+  reg [PAGES-1:0] rrs_page_wait;
+  reg [PAGES-1:0] rrs_page_sent;
+  reg [PAGES*PAGES-1:0] rrs_page_older;
+  reg [TKN_JOB_W-1:0] rrs_page_job[0:PAGES-1];
+  reg [TKN_TAG_W-1:0] rrs_page_tag[0:PAGES-1];
+  reg [TKN_PTYPE_W-1:0] rrs_page_ptype[0:PAGES-1];
+  reg [TKN_LUT_W-1:0] rrs_page_lut[0:PAGES-1];
+  reg [TKN_MASK_W-1:0] rrs_page_pend[0:PAGES-1];
+  reg [TKN_MASK_W-1:0] rrs_page_fail[0:PAGES-1];
+  reg [TKN_MASK_W-1:0] rrs_page_crcmis[0:PAGES-1];
+  reg [TKN_MASK_W-1:0] rrs_page_bf[0:PAGES-1];
+  reg [TKN_MASK_W-1:0] rrs_page_known[0:PAGES-1];
+  reg [TKN_CWS*TKN_ITER_W-1:0] rrs_page_iters[0:PAGES-1];
+  reg [TKN_CWS*TKN_WEIGHT_W-1:0] rrs_page_weight[0:PAGES-1];
+  reg [TKN_CWS*TKN_ONES_W-1:0] rrs_page_ones[0:PAGES-1];
+  reg [RS_W-1:0] rrs_page_set[0:PAGES-1];
+
+  reg [PAGES-1:0] rrs_page_over;
+  reg [PAGES-1:0] rrs_page_clean;
+  reg [PAGES-1:0] rrs_page_oldest;
+  reg rrs_page_free_found;
+  reg [PAGE_W-1:0] rrs_page_free;
+  reg rrs_rsp_page_hit;
+  reg [PAGE_W-1:0] rrs_rsp_page;
+  reg rrs_res_page_hit;
+  reg [PAGE_W-1:0] rrs_res_page;
+  reg rrs_rep_page_hit;
+  reg [PAGE_W-1:0] rrs_rep_page;
+  reg rrs_mv_found;
+  reg [PAGE_W-1:0] rrs_mv_page;
+  wire rrs_rsp_page_go;
+  wire rrs_res_auto;
+  wire rrs_res_keep;
+  wire rrs_res_page_go;
+  wire rrs_rep_page_go;
+  wire [TKN_MASK_W-1:0] rrs_res_cw_bit;
+  wire [TKN_PTYPE_W-1:0] rrs_rsp_ptype;
+  wire [RS_W-1:0] rrs_rsp_set;
+  wire [TKN_MASK_W-1:0] rrs_mv_known;
+  reg [TKN_CWS*TKN_ITER_W-1:0] rrs_mv_iters;
+
   integer index;
   integer batch_index;
   integer step_index;
+  integer page_index;
+  integer older_index;
+  integer state_index;
+  integer find_index;
+  integer iter_index;
 
   // Codewords of the read that must be read again or given up
   assign rrs_rsp_here = rsp_valid_s1 && rsp_hard_s1;
@@ -166,11 +270,15 @@ module tkn_rrs_hard (
     end
   end
 
+  assign rrs_rsp_auto_next = (rrs_adm_take && (adm_job == rsp_job_next)) ? adm_auto : rrs_job_auto[rsp_job_next];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rrs_rsp_repeat_used <= {TKN_MASK_W{1'b0}};
+      rrs_rsp_auto <= 1'b0;
     end else begin
       rrs_rsp_repeat_used <= rrs_rsp_repeat_next;
+      rrs_rsp_auto <= rrs_rsp_auto_next;
     end
   end
 
@@ -182,7 +290,7 @@ module tkn_rrs_hard (
   // s_rsp_ready. The request port keeps a response that may give a codeword
   // up off the port while the queue is full, so this stall only guards it.
   assign rrs_rsp_unmarked = rsp_mask_s1 & ~rsp_marked_s1;
-  assign rrs_rsp_may_give_up = |(rrs_rsp_unmarked & rrs_rsp_repeat_used);
+  assign rrs_rsp_may_give_up = !rrs_rsp_auto && (|(rrs_rsp_unmarked & rrs_rsp_repeat_used));
   assign rrs_rsp_may_repeat = |(rrs_rsp_unmarked & ~rrs_rsp_repeat_used);
   assign rsp_stall = rrs_rsp_here &&
       ((rrs_rsp_may_give_up && !rrs_batch_in_ready) || (rrs_rsp_may_repeat && !rrs_repeat_in_ready));
@@ -209,7 +317,7 @@ module tkn_rrs_hard (
           end
         end
       end
-      if (adm_valid && adm_ready) begin
+      if (rrs_adm_take) begin
         for (step_index = 0; step_index < TKN_CWS; step_index = step_index + 1) begin
           rrs_step_repeat[{adm_job, step_index[TKN_CW_W-1:0]}] <= 1'b0;
           rrs_step_failed[{adm_job, step_index[TKN_CW_W-1:0]}] <= 1'b0;
@@ -239,10 +347,11 @@ module tkn_rrs_hard (
 
   assign rep_job = rrs_repeat_out_data[REPEAT_W-1:TKN_MASK_W];
   assign rep_mask = rrs_repeat_out_data[TKN_MASK_W-1:0];
+  assign rep_hard = !rrs_job_auto[rep_job];
 
   // Codewords completed without a decode: unsupported jobs and given-up reads
   assign rrs_batch_in_valid = (adm_valid && adm_ready && adm_unsupported) ||
-      (rrs_rsp_go && (|rrs_rsp_given_up));
+      (rrs_rsp_go && !rrs_rsp_auto && (|rrs_rsp_given_up));
   assign rrs_batch_in_data = (adm_valid && adm_ready && adm_unsupported) ?
       {1'b0, adm_job, adm_mask} : {1'b1, rsp_job_s1, rrs_rsp_given_up};
 
@@ -347,9 +456,205 @@ module tkn_rrs_hard (
     {TKN_OFFSETS_W{1'b0}}
   };
 
-  wire rrs_unused_counts;
-  assign rrs_unused_counts = ^{rrs_repeat_count, rrs_batch_count, res_valid};
+  // Failing outcomes of an auto page's first step are kept, not completed
+  assign rrs_res_auto = rrs_job_auto[res_job];
+  assign rrs_res_keep = res_valid && rrs_res_auto && !rrs_res_success;
+  assign res_cpl_valid = res_valid && !rrs_res_keep;
+  assign res_done = res_take || rrs_res_keep;
 
-  assign hard_busy = rep_valid || rrs_batch_out_valid;
+  // Policy of every admitted job
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_job_auto <= {TKN_JOBS{1'b0}};
+    end else if (rrs_adm_take) begin
+      rrs_job_auto[adm_job] <= adm_auto;
+    end
+  end
+
+  // Entry states: first step over, clean, and the oldest entry in use
+  always @(*) begin
+    for (state_index = 0; state_index < PAGES; state_index = state_index + 1) begin
+      rrs_page_over[state_index] = rrs_page_valid[state_index] && !rrs_page_wait[state_index] &&
+          (rrs_page_pend[state_index] == {TKN_MASK_W{1'b0}});
+      rrs_page_clean[state_index] = rrs_page_valid[state_index] &&
+          (rrs_page_pend[state_index] == {TKN_MASK_W{1'b0}}) && (rrs_page_fail[state_index] == {TKN_MASK_W{1'b0}});
+      rrs_page_oldest[state_index] = rrs_page_valid[state_index] &&
+          !(|(rrs_page_older[state_index*PAGES+:PAGES] & rrs_page_valid));
+    end
+  end
+
+  // Entry of a response by its tag, of an outcome by its job and pending codeword, of a
+  // repeat by its job. A tag is compared only while the entry's read is out, because
+  // the tag is free again once its response is taken.
+  always @(*) begin
+    rrs_page_free_found = 1'b0;
+    rrs_page_free = {PAGE_W{1'b0}};
+    rrs_rsp_page_hit = 1'b0;
+    rrs_rsp_page = {PAGE_W{1'b0}};
+    rrs_res_page_hit = 1'b0;
+    rrs_res_page = {PAGE_W{1'b0}};
+    rrs_rep_page_hit = 1'b0;
+    rrs_rep_page = {PAGE_W{1'b0}};
+    rrs_mv_found = 1'b0;
+    rrs_mv_page = {PAGE_W{1'b0}};
+    for (find_index = PAGES - 1; find_index >= 0; find_index = find_index - 1) begin
+      if (!rrs_page_valid[find_index]) begin
+        rrs_page_free_found = 1'b1;
+        rrs_page_free = find_index[PAGE_W-1:0];
+      end
+      if (rrs_page_valid[find_index] && rrs_page_sent[find_index] && (rrs_page_tag[find_index] == rsp_tag_s1)) begin
+        rrs_rsp_page_hit = 1'b1;
+        rrs_rsp_page = find_index[PAGE_W-1:0];
+      end
+      if (rrs_page_valid[find_index] && (rrs_page_job[find_index] == res_job) && rrs_page_pend[find_index][res_cw]) begin
+        rrs_res_page_hit = 1'b1;
+        rrs_res_page = find_index[PAGE_W-1:0];
+      end
+      if (rrs_page_valid[find_index] && rrs_page_wait[find_index] && !rrs_page_sent[find_index] &&
+          (rrs_page_job[find_index] == rep_job)) begin
+        rrs_rep_page_hit = 1'b1;
+        rrs_rep_page = find_index[PAGE_W-1:0];
+      end
+      if (rrs_page_oldest[find_index]) begin
+        rrs_mv_found = 1'b1;
+        rrs_mv_page  = find_index[PAGE_W-1:0];
+      end
+    end
+  end
+
+  assign first_room = rrs_page_free_found;
+  assign rrs_rsp_page_go = rrs_rsp_go && rrs_rsp_auto && rrs_rsp_page_hit;
+  assign rrs_res_page_go = res_valid && rrs_res_auto && res_done && rrs_res_page_hit;
+  assign rrs_rep_page_go = rep_valid && rep_ready && rrs_rep_page_hit;
+  assign rrs_res_cw_bit = 8'd1 << res_cw;
+
+  // Settings at the response, which the page's tracking step takes
+  assign rrs_rsp_ptype = rrs_page_ptype[rrs_rsp_page];
+  assign rrs_rsp_set = {
+    reg_page_levels[rrs_rsp_ptype*8+:TKN_LEVELS],
+    reg_rr_split[TKN_RRS_TRACK_EN],
+    reg_rr_split[TKN_RRS_STEP_LSB+:TKN_OFS_W],
+    reg_rr_split[TKN_RRS_PROBES_LSB+:3] == 3'd4,
+    reg_rr_split[TKN_RRS_RETRY_MAX_LSB+:4]
+  };
+
+  // Entry control: taken at the first read, freed clean or at the context's allocation
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_page_valid <= {PAGES{1'b0}};
+      rrs_page_wait  <= {PAGES{1'b0}};
+      rrs_page_sent  <= {PAGES{1'b0}};
+      rrs_page_older <= {(PAGES * PAGES) {1'b0}};
+      for (page_index = 0; page_index < PAGES; page_index = page_index + 1) begin
+        rrs_page_job[page_index]    <= {TKN_JOB_W{1'b0}};
+        rrs_page_tag[page_index]    <= {TKN_TAG_W{1'b0}};
+        rrs_page_pend[page_index]   <= {TKN_MASK_W{1'b0}};
+        rrs_page_fail[page_index]   <= {TKN_MASK_W{1'b0}};
+        rrs_page_crcmis[page_index] <= {TKN_MASK_W{1'b0}};
+        rrs_page_bf[page_index]     <= {TKN_MASK_W{1'b0}};
+        rrs_page_known[page_index]  <= {TKN_MASK_W{1'b0}};
+      end
+    end else begin
+      for (page_index = 0; page_index < PAGES; page_index = page_index + 1) begin
+        if (rrs_page_clean[page_index]) begin
+          rrs_page_valid[page_index] <= 1'b0;
+        end
+      end
+      if (mv_take) begin
+        rrs_page_valid[rrs_mv_page] <= 1'b0;
+      end
+      if (rrs_rsp_page_go) begin
+        rrs_page_wait[rrs_rsp_page] <= |rrs_rsp_again;
+        rrs_page_sent[rrs_rsp_page] <= 1'b0;
+        rrs_page_pend[rrs_rsp_page] <= rrs_page_pend[rrs_rsp_page] & ~rrs_rsp_given_up &
+            ~((rrs_res_page_go && (rrs_res_page == rrs_rsp_page)) ? rrs_res_cw_bit : {TKN_MASK_W{1'b0}});
+        rrs_page_fail[rrs_rsp_page] <= rrs_page_fail[rrs_rsp_page] | rrs_rsp_given_up |
+            ((rrs_res_keep && rrs_res_page_go && (rrs_res_page == rrs_rsp_page)) ? rrs_res_cw_bit :
+             {TKN_MASK_W{1'b0}});
+      end
+      if (rrs_res_page_go && !(rrs_rsp_page_go && (rrs_res_page == rrs_rsp_page))) begin
+        rrs_page_pend[rrs_res_page] <= rrs_page_pend[rrs_res_page] & ~rrs_res_cw_bit;
+        if (rrs_res_keep) begin
+          rrs_page_fail[rrs_res_page] <= rrs_page_fail[rrs_res_page] | rrs_res_cw_bit;
+        end
+      end
+      if (rrs_res_page_go && rrs_res_keep) begin
+        rrs_page_known[rrs_res_page] <= rrs_page_known[rrs_res_page] | rrs_res_cw_bit;
+        rrs_page_crcmis[rrs_res_page] <= (res_kind == TKN_RES_CRC_FAIL) ?
+            (rrs_page_crcmis[rrs_res_page] | rrs_res_cw_bit) : rrs_page_crcmis[rrs_res_page];
+        rrs_page_bf[rrs_res_page] <= res_decoded ? (rrs_page_bf[rrs_res_page] | rrs_res_cw_bit) :
+            (rrs_page_bf[rrs_res_page] & ~rrs_res_cw_bit);
+      end
+      if (rrs_rep_page_go) begin
+        rrs_page_tag[rrs_rep_page]  <= rep_tag;
+        rrs_page_sent[rrs_rep_page] <= 1'b1;
+      end
+      if (first_push) begin
+        rrs_page_valid[rrs_page_free]  <= 1'b1;
+        rrs_page_wait[rrs_page_free]   <= 1'b1;
+        rrs_page_sent[rrs_page_free]   <= 1'b1;
+        rrs_page_job[rrs_page_free]    <= first_job;
+        rrs_page_tag[rrs_page_free]    <= first_tag;
+        rrs_page_pend[rrs_page_free]   <= first_mask;
+        rrs_page_fail[rrs_page_free]   <= {TKN_MASK_W{1'b0}};
+        rrs_page_crcmis[rrs_page_free] <= {TKN_MASK_W{1'b0}};
+        rrs_page_bf[rrs_page_free]     <= {TKN_MASK_W{1'b0}};
+        rrs_page_known[rrs_page_free]  <= {TKN_MASK_W{1'b0}};
+        for (older_index = 0; older_index < PAGES; older_index = older_index + 1) begin
+          rrs_page_older[rrs_page_free*PAGES+older_index] <= rrs_page_valid[older_index];
+          rrs_page_older[older_index*PAGES+{{(32-PAGE_W) {1'b0}}, rrs_page_free}] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Entry data, written before the mask bit that makes it valid
+  always @(posedge clk) begin
+    if (first_push) begin
+      rrs_page_ptype[rrs_page_free] <= first_ptype;
+      rrs_page_lut[rrs_page_free]   <= first_lut;
+    end
+    if (rrs_rsp_page_go) begin
+      rrs_page_set[rrs_rsp_page] <= rrs_rsp_set;
+    end
+    if (rrs_res_page_go && rrs_res_keep) begin
+      rrs_page_iters[rrs_res_page][res_cw*TKN_ITER_W+:TKN_ITER_W] <= res_iters;
+      rrs_page_weight[rrs_res_page][res_cw*TKN_WEIGHT_W+:TKN_WEIGHT_W] <= res_weight;
+      rrs_page_ones[rrs_res_page][res_cw*TKN_ONES_W+:TKN_ONES_W] <= res_ones;
+    end
+  end
+
+  // Oldest entry, once its first step has ended with a failing codeword, goes to a context
+  assign mv_valid = rrs_mv_found && rrs_page_over[rrs_mv_page] &&
+      (rrs_page_fail[rrs_mv_page] != {TKN_MASK_W{1'b0}});
+  assign mv_job = rrs_page_job[rrs_mv_page];
+  assign mv_lut = rrs_page_lut[rrs_mv_page];
+  assign mv_set = rrs_page_set[rrs_mv_page];
+  assign rrs_mv_known = rrs_page_known[rrs_mv_page];
+
+  // A codeword given up without a decode has no iteration count
+  always @(*) begin
+    for (iter_index = 0; iter_index < TKN_CWS; iter_index = iter_index + 1) begin
+      rrs_mv_iters[iter_index*TKN_ITER_W+:TKN_ITER_W] = rrs_mv_known[iter_index] ?
+          rrs_page_iters[rrs_mv_page][iter_index*TKN_ITER_W+:TKN_ITER_W] : {TKN_ITER_W{1'b0}};
+    end
+  end
+
+  assign mv_results = {
+    rrs_page_ones[rrs_mv_page],
+    rrs_page_weight[rrs_mv_page],
+    rrs_mv_iters,
+    rrs_step_repeat[mv_job*TKN_CWS+:TKN_CWS],
+    rrs_mv_known,
+    rrs_page_bf[rrs_mv_page],
+    rrs_page_crcmis[rrs_mv_page],
+    rrs_step_failed[mv_job*TKN_CWS+:TKN_CWS],
+    rrs_page_fail[rrs_mv_page]
+  };
+
+  wire rrs_unused_counts;
+  assign rrs_unused_counts = ^{rrs_repeat_count, rrs_batch_count};
+
+  assign hard_busy = rep_valid || rrs_batch_out_valid || (|rrs_page_valid);
 
 endmodule

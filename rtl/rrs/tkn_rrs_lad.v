@@ -11,6 +11,10 @@ module tkn_rrs_lad (
     alloc_mask,
     alloc_lut,
     alloc_pairs,
+    alloc_results,
+    alloc_set,
+    alloc_take,
+    alloc_first_q,
     rec_grant,
     look_ctx,
     rsp_valid,
@@ -61,7 +65,6 @@ module tkn_rrs_lad (
     rlt_rrs_up_ready,
     cpl_take,
     ctx_free_found,
-    ctx_free,
     rec_valid,
     rec_ctx,
     rec_mask,
@@ -81,6 +84,8 @@ module tkn_rrs_lad (
     res_corr,
     res_decoded,
     res_bus_err,
+    res_weight,
+    res_ones,
     soft_req_valid,
     soft_req_die,
     soft_req_row,
@@ -131,6 +136,10 @@ module tkn_rrs_lad (
   input wire [TKN_MASK_W-1:0] alloc_mask;
   input wire [TKN_LUT_W-1:0] alloc_lut;
   input wire [1:0] alloc_pairs;
+  input wire [RF_W-1:0] alloc_results;
+  input wire [RS_W-1:0] alloc_set;
+  output wire alloc_take;
+  output wire alloc_first_q;
   input wire rec_grant;
   input wire [RRS_CTX_W-1:0] look_ctx;
   input wire rsp_valid;
@@ -181,7 +190,6 @@ module tkn_rrs_lad (
   input wire rlt_rrs_up_ready;
   input wire cpl_take;
   output wire ctx_free_found;
-  output wire [RRS_CTX_W-1:0] ctx_free;
   output wire rec_valid;
   output wire [RRS_CTX_W-1:0] rec_ctx;
   output wire [TKN_MASK_W-1:0] rec_mask;
@@ -201,6 +209,8 @@ module tkn_rrs_lad (
   output wire [TKN_CORR_W-1:0] res_corr;
   output wire res_decoded;
   output wire res_bus_err;
+  output wire [TKN_WEIGHT_W-1:0] res_weight;
+  output wire [TKN_ONES_W-1:0] res_ones;
   output wire soft_req_valid;
   output wire [TKN_DIE_W-1:0] soft_req_die;
   output wire [TKN_ROW_W-1:0] soft_req_row;
@@ -437,9 +447,9 @@ module tkn_rrs_lad (
       .wr_ctx      (rrs_wr_ctx),
       .wr_ctrl     (rrs_wr_ctrl),
       .wr_data     (rrs_wr_data),
-      .set_valid   (rsp_valid),
-      .set_ctx     (rsp_ctx),
-      .set_value   (rrs_rsp_set),
+      .set_valid   (rsp_valid || (alloc_push && alloc_first)),
+      .set_ctx     (rsp_valid ? rsp_ctx : rrs_ctx_free),
+      .set_value   (rsp_valid ? rrs_rsp_set : alloc_set),
       .ctx_ctrl_all(rrs_ctx_ctrl_all),
       .ctx_data_all(rrs_ctx_data_all),
       .ctx_set_all (rrs_ctx_set_all)
@@ -500,10 +510,9 @@ module tkn_rrs_lad (
     end
   end
 
-  // No outcome is taken while an allocation waits, so the new context is matched.
   // The register takes an outcome only when empty, not in the cycle it
   // retires one, because a retirement can hang on the completion port's ready.
-  assign rrs_out_res_ready = !rrs_res_v && !rrs_alloc_valid;
+  assign rrs_out_res_ready = !rrs_res_v;
   assign rrs_res_take_in   = out_rrs_res_valid && rrs_out_res_ready;
 
   always @(posedge clk or negedge rst_n) begin
@@ -782,6 +791,7 @@ module tkn_rrs_lad (
       .alloc_mask     (rrs_alloc_mask),
       .alloc_lut      (rrs_alloc_lut),
       .alloc_pairs    (rrs_alloc_pairs),
+      .alloc_results  (alloc_results),
       .rsp_fail       (rrs_rspq_fail),
       .rsp_dlv        (rrs_rspq_dlv),
       .res_kind       (rrs_res_kind),
@@ -846,8 +856,11 @@ module tkn_rrs_lad (
   assign res_corr = rrs_res_corr;
   assign res_decoded = rrs_res_decoded;
   assign res_bus_err = rrs_res_bus_err;
+  assign res_weight = rrs_res_weight;
+  assign res_ones = rrs_res_ones;
+  assign alloc_take = rrs_alloc_take;
+  assign alloc_first_q = rrs_alloc_first;
   assign ctx_free_found = rrs_ctx_free_found;
-  assign ctx_free = rrs_ctx_free;
 
   assign lad_busy = (|rrs_ctx_busy) || rrs_alloc_valid || rrs_res_v || rrs_eng_busy || rrs_softq_busy ||
       rrs_track_busy || rrs_tbl_busy || rrs_reqq_busy || rrs_tblq_valid || rrs_rspq_valid;

@@ -11,6 +11,7 @@ module tkn_rrs_rule (
     alloc_mask,
     alloc_lut,
     alloc_pairs,
+    alloc_results,
     rsp_fail,
     rsp_dlv,
     res_kind,
@@ -73,6 +74,7 @@ module tkn_rrs_rule (
   input wire [TKN_MASK_W-1:0] alloc_mask;
   input wire [TKN_LUT_W-1:0] alloc_lut;
   input wire [1:0] alloc_pairs;
+  input wire [RF_W-1:0] alloc_results;
   input wire rsp_fail;
   input wire [TKN_MASK_W-1:0] rsp_dlv;
   input wire [TKN_RES_W-1:0] res_kind;
@@ -383,22 +385,36 @@ module tkn_rrs_rule (
     end
 
     if (rrs_ev_alloc) begin
-      // Allocation: the page's first read is already on its way, or a soft job starts
+      // Allocation: an auto page whose first step has ended, or a soft job that starts
       ctrl_n = {RC_W{1'b0}};
       ctrl_n[RC_BUSY] = 1'b1;
       ctrl_n[RC_FAIL+:TKN_MASK_W] = alloc_mask;
       ctrl_n[RC_CENTRE_FIXED] = 1'b1;
       ctrl_n[RC_KIND+:RRS_KIND_W] = RRS_KIND_FIRST;
-      for (cw_slot = 0; cw_slot < TKN_CWS; cw_slot = cw_slot + 1) begin
-        ctrl_n[RC_READS+cw_slot*TKN_READS_W+:TKN_READS_W] = (alloc_first && alloc_mask[cw_slot]) ? 5'd1 : 5'd0;
-      end
+      ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_DECIDE;
+      ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_SOFT_LOOKUP;
+      ctrl_n[RC_RUN] = 1'b1;
+      data_n[RD_LAST_ITERS+:TKN_CWS*TKN_ITER_W] = {(TKN_CWS * TKN_ITER_W) {1'b0}};
       if (alloc_first) begin
-        ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_READ;
-        ctrl_n[RC_STEP+:RRS_STEP_W]   = RRS_STEP_FIRST;
-      end else begin
-        ctrl_n[RC_STATE+:RRS_STATE_W] = RRS_ST_DECIDE;
-        ctrl_n[RC_STEP+:RRS_STEP_W]   = RRS_STEP_SOFT_LOOKUP;
-        ctrl_n[RC_RUN]                = 1'b1;
+        // Take over the first step's results; its reads were the best reads so far
+        ctrl_n[RC_STEP+:RRS_STEP_W] = RRS_STEP_TRACK;
+        ctrl_n[RC_RSP_DONE] = 1'b1;
+        ctrl_n[RC_FAIL+:TKN_MASK_W] = alloc_results[RF_FAIL+:TKN_MASK_W];
+        ctrl_n[RC_RFAIL+:TKN_MASK_W] = alloc_results[RF_RFAIL+:TKN_MASK_W];
+        ctrl_n[RC_CRCMIS+:TKN_MASK_W] = alloc_results[RF_CRCMIS+:TKN_MASK_W];
+        ctrl_n[RC_LAST_BF+:TKN_MASK_W] = alloc_results[RF_LAST_BF+:TKN_MASK_W];
+        ctrl_n[RC_BEST_KNOWN+:TKN_MASK_W] = alloc_results[RF_BEST_KNOWN+:TKN_MASK_W];
+        data_n[RD_LAST_ITERS+:TKN_CWS*TKN_ITER_W] = alloc_results[RF_ITERS+:TKN_CWS*TKN_ITER_W];
+        for (cw_slot = 0; cw_slot < TKN_CWS; cw_slot = cw_slot + 1) begin
+          ctrl_n[RC_READS+cw_slot*TKN_READS_W+:TKN_READS_W] = !alloc_results[RF_FAIL+cw_slot] ? 5'd0 :
+              alloc_results[RF_REPEAT+cw_slot] ? 5'd2 : 5'd1;
+          data_n[RD_BEST+cw_slot*RRS_BEST_W+:RRS_BEST_W] = {
+            alloc_results[RF_ONES+cw_slot*TKN_ONES_W+:TKN_ONES_W],
+            alloc_results[RF_WEIGHT+cw_slot*TKN_WEIGHT_W+:TKN_WEIGHT_W],
+            RRS_SET_DEFAULT
+          };
+          data_n[RD_BEST_OFS+cw_slot*TKN_OFFSETS_W+:TKN_OFFSETS_W] = {TKN_OFFSETS_W{1'b0}};
+        end
       end
       data_n[RD_JOB+:TKN_JOB_W] = alloc_job;
       data_n[RD_DIE+:TKN_DIE_W] = alloc_die;
@@ -407,10 +423,9 @@ module tkn_rrs_rule (
       data_n[RD_LUT+:TKN_LUT_W] = alloc_lut;
       data_n[RD_PAIRS+:2] = alloc_pairs;
       data_n[RD_LEVELS+:TKN_LEVELS] = reg_page_levels[alloc_ptype*8+:TKN_LEVELS];
-      data_n[RD_RD_MASK+:TKN_MASK_W] = alloc_mask;
+      data_n[RD_RD_MASK+:TKN_MASK_W] = ctrl_n[RC_FAIL+:TKN_MASK_W];
       data_n[RD_CENTRE_CODE+:RRS_SET_W] = RRS_SET_DEFAULT;
       data_n[RD_TRK_CODE+:RRS_SET_W] = RRS_SET_DEFAULT;
-      data_n[RD_LAST_ITERS+:TKN_CWS*TKN_ITER_W] = {(TKN_CWS * TKN_ITER_W) {1'b0}};
     end
 
     if (rrs_ev_rsp) begin

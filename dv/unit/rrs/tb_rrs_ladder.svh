@@ -1471,7 +1471,7 @@
     script_end();
   endtask
 
-  // Ladder: all 8 contexts busy; the ninth failing page waits for one
+  // Ladder: nine failing pages read first without a context; the ninth waits for one
   task automatic case_ladder_all_busy();
     int index;
     int waited;
@@ -1497,11 +1497,12 @@
       waited++;
     end
     repeat (200) @(negedge clk);
-    if (rrs_reg_rctx_busy != 4'd8) fail_check($sformatf("%0d contexts busy, expected 8", rrs_reg_rctx_busy));
-    if (job_requests[8] != 0) fail_check("the ninth page was read without a free context");
+    if (rrs_reg_rctx_busy != 4'd0) fail_check($sformatf("%0d contexts busy before any outcome, expected 0", rrs_reg_rctx_busy));
+    if (job_requests[8] != 1) fail_check("the ninth page's first read was not sent");
     if (job_requests[0] != 1) fail_check("the first page's first read was not sent");
     hold_channel = 1'b0;
     script_finish(CASE_CYCLES);
+    if (max_ctx_busy != 8) fail_check($sformatf("at most %0d contexts busy, expected 8", max_ctx_busy));
     script_end();
   endtask
 
