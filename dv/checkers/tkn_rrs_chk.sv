@@ -1591,6 +1591,80 @@ bind tkn_rrs_hard tkn_rrs_hard_chk u_rrs_hard_chk (
     .step_repeat    (rrs_step_repeat)
 );
 
+// First steps of auto pages, which hold a first-step entry and no context
+module tkn_rrs_first_chk (
+    clk,
+    rst_n,
+    first_push,
+    first_room,
+    mv_valid,
+    mv_push,
+    ctx_free_found,
+    rctx_busy,
+    res_keep,
+    res_page_hit,
+    rsp_give_up,
+    rsp_page_hit
+);
+
+`include "tkn_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic first_push;
+  input logic first_room;
+  input logic mv_valid;
+  input logic mv_push;
+  input logic ctx_free_found;
+  input logic [3:0] rctx_busy;
+  input logic res_keep;
+  input logic res_page_hit;
+  input logic rsp_give_up;
+  input logic rsp_page_hit;
+
+  // A first read of an auto job takes an entry, never a context
+  a_first_room :
+  assert property (@(posedge clk) disable iff (!rst_n) first_push |-> first_room)
+  else $error("tkn_rrs_first_chk: first read sent with every first-step entry held");
+
+  // A page takes a context only once its first step has ended with a failing codeword
+  a_move_ended :
+  assert property (@(posedge clk) disable iff (!rst_n) mv_push |-> mv_valid)
+  else $error("tkn_rrs_first_chk: context allocated to a page still in its first step");
+
+  // Every failing outcome and every codeword given up in a first step has its entry
+  a_keep_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) res_keep |-> res_page_hit)
+  else $error("tkn_rrs_first_chk: failing first-step outcome without an entry");
+
+  a_give_up_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_give_up |-> rsp_page_hit)
+  else $error("tkn_rrs_first_chk: codeword given up in a first step without an entry");
+
+  // A first read sent while every context is in use, and a page waiting for a context
+  cov_first_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) first_push && (int'(rctx_busy) == TKN_RCTX));
+
+  cov_page_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) mv_valid && !ctx_free_found);
+
+endmodule
+
+bind tkn_rrs tkn_rrs_first_chk u_rrs_first_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .first_push    (rrs_first_push),
+    .first_room    (rrs_first_room),
+    .mv_valid      (rrs_mv_valid),
+    .mv_push       (rrs_mv_push),
+    .ctx_free_found(rrs_ctx_free_found),
+    .rctx_busy     (rrs_reg_rctx_busy),
+    .res_keep      (u_hard.rrs_res_keep),
+    .res_page_hit  (u_hard.rrs_res_page_hit),
+    .rsp_give_up   (u_hard.rrs_rsp_go && u_hard.rrs_rsp_auto && (|u_hard.rrs_rsp_given_up)),
+    .rsp_page_hit  (u_hard.rrs_rsp_page_hit)
+);
+
 // Entry of the response's tag, registered with the tag
 module tkn_rrs_rsp_chk (
     clk,
