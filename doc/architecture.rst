@@ -579,8 +579,12 @@ that event's context, applies the ladder rule of the specification and writes
 the entry back. A page of an ``auto`` job takes a context only after its
 first step has ended with a failing codeword. Until then ``tkn_rrs_hard``
 runs its first step and keeps the first-step results of its failing
-codewords in one of 16 first-step entries, which the allocation copies into
-the context.
+codewords in one of 24 first-step entries (``TKN_JOBS - TKN_RCTX``), which
+the allocation copies into the context. An age matrix among the entries,
+written at each first read, picks the oldest page whose first step has
+failed, and the entry chosen is held until the allocation takes it. Jobs
+with a soft policy wait for a context in their own queue of job ids in
+``tkn_rrs``, which is served only while no page waits.
 
 The other units of ``tkn_rrs`` serve the engine. ``tkn_rrs_reqq`` queues the
 contexts' read requests and ``tkn_rrs_req`` arbitrates the request port with

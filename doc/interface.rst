@@ -698,14 +698,25 @@ at the request port.
 The first step of an ``auto`` page (its first read and the repeat, see
 repeats and caps) runs without a recovery context, like that of a ``hard``
 page. A codeword that succeeds in it completes at its outcome. From its
-first read the page holds one of 16 first-step entries, which keeps the
+first read the page holds one of 24 first-step entries, which keeps the
 first-step results of each failing codeword: the best read (code 17, the
 syndrome weight and raw ones count), the iteration count, whether it decoded
 and whether its CRC failed, its read count and whether a read failed. The
 entry is freed once every codeword of the page has completed, or when the
-page takes its context (see recovery). A first read of an ``auto`` job
-therefore waits only while all 16 entries are held, and the first reads and
-program requests behind it wait with it.
+page takes its context (see recovery).
+
+There is one entry for every job in flight beyond the 8 recovery contexts
+(32 - 8). A job holds an entry or a context, not both, so while all 24
+entries are held at least one context is free, and each held entry belongs
+to a page in its first step or to a page that moves into a free context and
+frees its entry. A first read of an ``auto`` job therefore waits for an
+entry at most until a first step ends, never for a recovery to end. The
+first reads and program requests behind it wait with it.
+
+A job with a soft policy leaves the order of first reads when it reaches
+its head and waits for its context in a queue of soft jobs (see recovery).
+A soft job waiting for a context holds back no first read or program
+request.
 
 For policy ``soft1`` to ``soft3`` the block sends no hard read. It recovers
 each selected codeword directly with a soft sequence of 1 to 3 delta pairs
@@ -846,15 +857,15 @@ failed.
 Recovery
 --------
 
-The recovery sequencer takes pages with failing codewords in job order, up
-to 8 at once, one context per page. An ``auto`` page takes its context once
-its first step has ended with a failing codeword, that is once the responses
-to its first read and to the repeat, if any, have been accepted and each of
-its codewords has had its outcome or has been given up. Such pages take
-contexts in the order of their first reads, so a page also waits while an
-earlier ``auto`` page is still in its first step. A job with a soft policy
-takes a context when it is the next job to start and no such page is
-waiting for one. Each context tracks the page's failing
+The recovery sequencer takes pages with failing codewords, up to 8 at once,
+one context per page. An ``auto`` page waits for its context once its first
+step has ended with a failing codeword, that is once the responses to its
+first read and to the repeat, if any, have been accepted and each of its
+codewords has had its outcome or has been given up. Waiting pages take free
+contexts in the order of their first reads, and a page still in its first
+step holds back no later page. A job with a soft policy takes a context only
+when no page is waiting for one, and soft jobs take contexts in job order
+among themselves. Each context tracks the page's failing
 codewords, and every re-read asks only for those, except the probes of
 valley search (below). Policy ``auto`` walks the steps below and stops for
 each codeword at its first success. Every hard re-read is decoded like a
@@ -1464,8 +1475,8 @@ of the shadow and writes elsewhere do not wait.
      - [0] ``IDLE`` (no job in flight, no AXI or channel transfer open and
        no stray codeword being discarded), [1] ``JQ_HALTED``, [2]
        ``CQ_HALTED``, [13:8] jobs in flight, [19:16] recovery contexts in use
-       (pages in recovery and jobs with a soft policy, not pages in their
-       first step)
+       (pages in recovery and jobs with a soft policy that hold one, not
+       pages in their first step or jobs waiting for a context)
    * - 0x010
      - ``IRQ_STATUS``
      - W1C

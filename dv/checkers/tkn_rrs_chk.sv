@@ -1592,10 +1592,19 @@ module tkn_rrs_first_chk (
     res_keep,
     res_page_hit,
     rsp_give_up,
-    rsp_page_hit
+    rsp_page_hit,
+    head_waits,
+    soft_push,
+    soft_room,
+    soft_alloc,
+    page_push,
+    page_free,
+    page_ready,
+    mv_page
 );
 
 `include "tkn_defs.vh"
+`include "tkn_rrs_ctx.vh"
 
   input logic clk;
   input logic rst_n;
@@ -1609,6 +1618,57 @@ module tkn_rrs_first_chk (
   input logic res_page_hit;
   input logic rsp_give_up;
   input logic rsp_page_hit;
+  input logic head_waits;
+  input logic soft_push;
+  input logic soft_room;
+  input logic soft_alloc;
+  input logic page_push;
+  input logic [RRS_FIRST_PAGE_W-1:0] page_free;
+  input logic [RRS_FIRST_PAGES-1:0] page_ready;
+  input logic [RRS_FIRST_PAGE_W-1:0] mv_page;
+
+  // Order of each entry's first read
+  int unsigned order[RRS_FIRST_PAGES];
+  int unsigned next_order;
+  logic move_oldest;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_order <= 0;
+    end else if (page_push) begin
+      order[page_free] <= next_order;
+      next_order <= next_order + 1;
+    end
+  end
+
+  always_comb begin
+    move_oldest = page_ready[mv_page];
+    for (int page = 0; page < RRS_FIRST_PAGES; page++) begin
+      if (page_ready[page] && (order[page] < order[mv_page])) move_oldest = 1'b0;
+    end
+  end
+
+  // An auto first read waits for an entry only while a context is free, so it never
+  // waits for a recovery to end. A page moving to a context still holds its entry
+  // and counts as busy, so that cycle is left out.
+  a_entry_no_recovery :
+  assert property (@(posedge clk) disable iff (!rst_n) head_waits |-> (int'(rctx_busy) < TKN_RCTX))
+  else $error("tkn_rrs_first_chk: first read waits for an entry while every context is busy");
+
+  // Pages whose first step has failed take contexts in the order of their first reads
+  a_move_order :
+  assert property (@(posedge clk) disable iff (!rst_n) mv_push |-> move_oldest)
+  else $error("tkn_rrs_first_chk: context given to a page ahead of an older waiting page");
+
+  // A soft job takes a context only while no page waits for one
+  a_soft_after_pages :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_alloc |-> !mv_valid)
+  else $error("tkn_rrs_first_chk: soft job took a context while a page waits for one");
+
+  // The soft queue holds every job in flight
+  a_soft_room :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_push |-> soft_room)
+  else $error("tkn_rrs_first_chk: soft job pushed into a full queue");
 
   // A first read of an auto job takes an entry, never a context
   a_first_room :
@@ -1636,6 +1696,13 @@ module tkn_rrs_first_chk (
   cov_page_waits :
   cover property (@(posedge clk) disable iff (!rst_n) mv_valid && !ctx_free_found);
 
+  // A soft job queued while every context is busy, and an entry wait
+  cov_soft_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) soft_push && (int'(rctx_busy) == TKN_RCTX));
+
+  cov_entry_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) head_waits);
+
 endmodule
 
 bind tkn_rrs tkn_rrs_first_chk u_rrs_first_chk (
@@ -1650,7 +1717,16 @@ bind tkn_rrs tkn_rrs_first_chk u_rrs_first_chk (
     .res_keep      (u_hard.rrs_res_keep),
     .res_page_hit  (u_hard.rrs_res_page_hit),
     .rsp_give_up   (u_hard.rrs_rsp_go && u_hard.rrs_rsp_auto && (|u_hard.rrs_rsp_given_up)),
-    .rsp_page_hit  (u_hard.rrs_rsp_page_hit)
+    .rsp_page_hit  (u_hard.rrs_rsp_page_hit),
+    .head_waits    (rrs_first_out_valid && rrs_jt_match && rrs_head_auto && !rrs_first_room &&
+                    !u_lad.rrs_alloc_valid),
+    .soft_push     (rrs_soft_push),
+    .soft_room     (rrs_soft_in_ready),
+    .soft_alloc    (rrs_soft_alloc),
+    .page_push     (rrs_first_push),
+    .page_free     (u_hard.rrs_page_free),
+    .page_ready    (u_hard.rrs_page_ready),
+    .mv_page       (u_hard.rrs_mv_page)
 );
 
 // Entry of the response's tag, registered with the tag

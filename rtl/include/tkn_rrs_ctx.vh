@@ -136,8 +136,12 @@ localparam integer RS_TRACK = 13;
 localparam integer RS_LEVELS = 14;
 localparam integer RS_W = 21;
 
+// First-step entries of auto pages. Every job in flight that holds no context can
+// hold one, so a first read never waits for a recovery to end.
+localparam integer RRS_FIRST_PAGES = TKN_JOBS - TKN_RCTX;
+localparam integer RRS_FIRST_PAGE_W = 5;
+
 // First-step results of an auto page, copied into its context at allocation
-localparam integer RRS_FIRST_PAGES = 16;
 localparam integer RF_FAIL = 0;
 localparam integer RF_RFAIL = 8;
 localparam integer RF_CRCMIS = 16;

@@ -148,6 +148,7 @@ module tkn_rrs (
   localparam integer FIRST_DEPTH = TKN_JOBS;
   localparam integer FIRST_W = 1 + TKN_LUT_W + TKN_JOB_W;
   localparam integer FIRST_CNT_W = 6;
+  localparam integer SOFT_W = TKN_LUT_W + TKN_JOB_W;
   localparam [1:0] PAIRS_AUTO = 2'd3;
 
   // Learned-set word index: die in the upper bits, LEARNED_HI in bit 0
@@ -343,7 +344,17 @@ module tkn_rrs (
   wire [TKN_TAG_W-1:0] rrs_issue_tag;
   wire [TKN_JOB_W-1:0] rrs_req_job;
   wire rrs_first_grant;
-  wire rrs_soft_pop;
+  wire rrs_soft_push;
+
+  // Soft-policy jobs waiting for a context, in job order
+  wire rrs_soft_in_ready;
+  wire rrs_soft_valid;
+  wire [SOFT_W-1:0] rrs_soft_data;
+  wire [FIRST_CNT_W-1:0] rrs_soft_count;
+  wire [TKN_JOB_W-1:0] rrs_soft_job;
+  wire [TKN_LUT_W-1:0] rrs_soft_lut;
+  wire rrs_soft_want;
+  wire rrs_soft_alloc;
 
   // Responses
   wire rrs_rsp_valid_s1;
@@ -503,6 +514,7 @@ module tkn_rrs (
       .res_take       (rrs_src_take[SRC_RES]),
       .res_done       (rrs_res_done),
       .mv_valid       (rrs_mv_valid),
+      .mv_push        (rrs_mv_push),
       .mv_take        (rrs_alloc_take && rrs_alloc_first_q),
       .mv_job         (rrs_mv_job),
       .mv_lut         (rrs_mv_lut),
@@ -518,9 +530,16 @@ module tkn_rrs (
   assign rrs_head_write = rrs_first_out_data[FIRST_W-1];
   assign rrs_head_lut = rrs_first_out_data[TKN_JOB_W+:TKN_LUT_W];
   assign rrs_head_job = rrs_first_out_data[TKN_JOB_W-1:0];
+  assign rrs_soft_job = rrs_soft_data[TKN_JOB_W-1:0];
+  assign rrs_soft_lut = rrs_soft_data[TKN_JOB_W+:TKN_LUT_W];
+
+  // A free context goes to the oldest page whose first step has ended failing, and to
+  // the next soft job only while no such page waits
   assign rrs_mv_want = rrs_mv_valid && rrs_ctx_free_found;
-  assign rrs_jt_want_valid = rrs_mv_want || rrs_rep_valid || rrs_first_out_valid;
-  assign rrs_jt_want = rrs_mv_want ? rrs_mv_job : rrs_rep_valid ? rrs_rep_job : rrs_head_job;
+  assign rrs_soft_want = rrs_soft_valid && rrs_ctx_free_found && !rrs_mv_valid;
+  assign rrs_jt_want_valid = rrs_mv_want || rrs_soft_want || rrs_rep_valid || rrs_first_out_valid;
+  assign rrs_jt_want = rrs_mv_want ? rrs_mv_job : rrs_soft_want ? rrs_soft_job : rrs_rep_valid ? rrs_rep_job :
+      rrs_head_job;
 
   // The fields on jt_rrs_* belong to the id sent two cycles ago. They are used only
   // when that id was already waiting then, so its entry was written before the read.
@@ -549,7 +568,10 @@ module tkn_rrs (
   // context table's settings port, so it waits for a cycle without a context's response.
   assign rrs_mv_push = rrs_mv_want && rrs_jt_match && !rrs_rsp_ctx_s1;
 
-  assign rrs_base_valid = !rrs_mv_want && rrs_jt_match && (rrs_rep_valid || (rrs_first_out_valid && rrs_head_ok));
+  assign rrs_soft_alloc = rrs_soft_want && rrs_jt_match;
+
+  assign rrs_base_valid = !rrs_mv_want && !rrs_soft_want && rrs_jt_match &&
+      (rrs_rep_valid || (rrs_first_out_valid && rrs_head_ok));
   assign rrs_base_program = !rrs_rep_valid && rrs_head_write;
   assign rrs_base_owner = (!rrs_rep_valid && rrs_head_write) ? OWN_WRITE : OWN_HARD;
   assign rrs_base_owner_idx = rrs_head_write ? rrs_wr_slot : {CTX_W{1'b0}};
@@ -558,11 +580,29 @@ module tkn_rrs (
   assign rrs_rep_ready = rrs_base_grant && rrs_rep_valid;
   assign rrs_first_grant = rrs_base_grant && !rrs_rep_valid;
   assign rrs_first_push = rrs_first_grant && rrs_head_auto;
-  assign rrs_soft_pop = !rrs_mv_want && rrs_jt_match && !rrs_rep_valid && rrs_first_out_valid && rrs_head_soft &&
-      rrs_ctx_free_found;
-  assign rrs_first_out_ready = rrs_first_grant || rrs_soft_pop;
+  assign rrs_soft_push = !rrs_mv_want && !rrs_soft_want && rrs_jt_match && !rrs_rep_valid && rrs_first_out_valid &&
+      rrs_head_soft;
+  assign rrs_first_out_ready = rrs_first_grant || rrs_soft_push;
   assign rrs_wr_alloc_valid = rrs_first_grant && rrs_head_write;
-  assign rrs_alloc_push = rrs_mv_push || rrs_soft_pop;
+  assign rrs_alloc_push = rrs_mv_push || rrs_soft_alloc;
+
+  // Move a soft job from the head of the first queue into its own queue, where it
+  // waits for a context without holding back later first reads and programs. Every
+  // job in flight fits, so the push never waits.
+  tkn_fifo #(
+      .WIDTH(SOFT_W),
+      .DEPTH(TKN_JOBS)
+  ) u_soft_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rrs_soft_push),
+      .in_ready (rrs_soft_in_ready),
+      .in_data  ({rrs_head_lut, rrs_head_job}),
+      .out_valid(rrs_soft_valid),
+      .out_ready(rrs_soft_alloc),
+      .out_data (rrs_soft_data),
+      .count    (rrs_soft_count)
+  );
 
   // Request port and tags
   tkn_rrs_req u_req (
@@ -662,12 +702,12 @@ module tkn_rrs (
       .rst_n              (rst_n),
       .alloc_push         (rrs_alloc_push),
       .alloc_first        (rrs_mv_push),
-      .alloc_job          (rrs_mv_push ? rrs_mv_job : rrs_head_job),
+      .alloc_job          (rrs_mv_push ? rrs_mv_job : rrs_soft_job),
       .alloc_die          (jt_rrs_die),
       .alloc_row          (jt_rrs_row),
       .alloc_ptype        (jt_rrs_ptype),
       .alloc_mask         (jt_rrs_mask),
-      .alloc_lut          (rrs_mv_push ? rrs_mv_lut : rrs_head_lut),
+      .alloc_lut          (rrs_mv_push ? rrs_mv_lut : rrs_soft_lut),
       .alloc_pairs        (rrs_mv_push ? PAIRS_AUTO : jt_rrs_policy[1:0] + 2'd3),
       .alloc_results      (rrs_mv_results),
       .alloc_set          (rrs_mv_set),
@@ -839,12 +879,12 @@ module tkn_rrs (
     end
   end
 
-  assign rrs_reg_busy = rrs_req_busy || rrs_hard_busy || rrs_first_out_valid || rrs_lad_busy || rrs_wr_busy ||
-      rrs_reg_cpl_valid;
+  assign rrs_reg_busy = rrs_req_busy || rrs_hard_busy || rrs_first_out_valid || rrs_soft_valid || rrs_lad_busy ||
+      rrs_wr_busy || rrs_reg_cpl_valid;
 
   // Inputs that only the top-level units use, and queue levels
   wire rrs_unused_inputs;
   assign rrs_unused_inputs = ^{reg_rrs_job_die, reg_rrs_job_row, reg_rrs_job_ptype, out_rrs_res_tag,
-                           rrs_first_count, rrs_req_job};
+                           rrs_first_count, rrs_soft_count, rrs_soft_in_ready, rrs_req_job};
 
 endmodule

@@ -49,6 +49,7 @@ module tkn_rrs_hard (
     res_take,
     res_done,
     mv_valid,
+    mv_push,
     mv_take,
     mv_job,
     mv_lut,
@@ -78,7 +79,7 @@ module tkn_rrs_hard (
   localparam [TKN_READS_W-1:0] READS_FIRST = 5'd1;
   localparam [TKN_READS_W-1:0] READS_REPEAT = 5'd2;
   localparam integer PAGES = RRS_FIRST_PAGES;
-  localparam integer PAGE_W = 4;
+  localparam integer PAGE_W = RRS_FIRST_PAGE_W;
 
   input wire clk;
   input wire rst_n;
@@ -135,6 +136,7 @@ module tkn_rrs_hard (
   output wire res_done;
 
   output wire mv_valid;
+  input wire mv_push;
   input wire mv_take;
   output wire [TKN_JOB_W-1:0] mv_job;
   output wire [TKN_LUT_W-1:0] mv_lut;
@@ -222,7 +224,11 @@ module tkn_rrs_hard (
 
   reg [PAGES-1:0] rrs_page_over;
   reg [PAGES-1:0] rrs_page_clean;
-  reg [PAGES-1:0] rrs_page_oldest;
+  reg [PAGES-1:0] rrs_page_ready;
+  reg [PAGES-1:0] rrs_page_first;
+  reg rrs_mv_held;
+  reg [PAGE_W-1:0] rrs_mv_held_page;
+  reg [PAGE_W-1:0] rrs_mv_pick;
   reg rrs_page_free_found;
   reg [PAGE_W-1:0] rrs_page_free;
   reg rrs_rsp_page_hit;
@@ -471,15 +477,21 @@ module tkn_rrs_hard (
     end
   end
 
-  // Entry states: first step over, clean, and the oldest entry in use
+  // Entry states: first step over, clean, ready for a context, and the ready entry
+  // whose first read is the oldest. Entries still in their first step are left out,
+  // so they hold back no later page.
   always @(*) begin
     for (state_index = 0; state_index < PAGES; state_index = state_index + 1) begin
       rrs_page_over[state_index] = rrs_page_valid[state_index] && !rrs_page_wait[state_index] &&
           (rrs_page_pend[state_index] == {TKN_MASK_W{1'b0}});
       rrs_page_clean[state_index] = rrs_page_valid[state_index] &&
           (rrs_page_pend[state_index] == {TKN_MASK_W{1'b0}}) && (rrs_page_fail[state_index] == {TKN_MASK_W{1'b0}});
-      rrs_page_oldest[state_index] = rrs_page_valid[state_index] &&
-          !(|(rrs_page_older[state_index*PAGES+:PAGES] & rrs_page_valid));
+      rrs_page_ready[state_index] = rrs_page_over[state_index] &&
+          (rrs_page_fail[state_index] != {TKN_MASK_W{1'b0}});
+    end
+    for (state_index = 0; state_index < PAGES; state_index = state_index + 1) begin
+      rrs_page_first[state_index] = rrs_page_ready[state_index] &&
+          !(|(rrs_page_older[state_index*PAGES+:PAGES] & rrs_page_ready));
     end
   end
 
@@ -496,7 +508,7 @@ module tkn_rrs_hard (
     rrs_rep_page_hit = 1'b0;
     rrs_rep_page = {PAGE_W{1'b0}};
     rrs_mv_found = 1'b0;
-    rrs_mv_page = {PAGE_W{1'b0}};
+    rrs_mv_pick = {PAGE_W{1'b0}};
     for (find_index = PAGES - 1; find_index >= 0; find_index = find_index - 1) begin
       if (!rrs_page_valid[find_index]) begin
         rrs_page_free_found = 1'b1;
@@ -515,9 +527,9 @@ module tkn_rrs_hard (
         rrs_rep_page_hit = 1'b1;
         rrs_rep_page = find_index[PAGE_W-1:0];
       end
-      if (rrs_page_oldest[find_index]) begin
+      if (rrs_page_first[find_index]) begin
         rrs_mv_found = 1'b1;
-        rrs_mv_page  = find_index[PAGE_W-1:0];
+        rrs_mv_pick  = find_index[PAGE_W-1:0];
       end
     end
   end
@@ -624,9 +636,26 @@ module tkn_rrs_hard (
     end
   end
 
-  // Oldest entry, once its first step has ended with a failing codeword, goes to a context
-  assign mv_valid = rrs_mv_found && rrs_page_over[rrs_mv_page] &&
-      (rrs_page_fail[rrs_mv_page] != {TKN_MASK_W{1'b0}});
+  // Hold the entry chosen at allocation until the context takes it, because an older
+  // entry can become ready in between and its results are read at the take
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_mv_held <= 1'b0;
+      rrs_mv_held_page <= {PAGE_W{1'b0}};
+    end else if (mv_push) begin
+      rrs_mv_held <= 1'b1;
+      rrs_mv_held_page <= rrs_mv_pick;
+    end else if (mv_take) begin
+      rrs_mv_held <= 1'b0;
+    end
+  end
+
+  always @(*) begin
+    rrs_mv_page = rrs_mv_held ? rrs_mv_held_page : rrs_mv_pick;
+  end
+
+  // Oldest ready entry goes to a context
+  assign mv_valid = rrs_mv_found || rrs_mv_held;
   assign mv_job = rrs_page_job[rrs_mv_page];
   assign mv_lut = rrs_page_lut[rrs_mv_page];
   assign mv_set = rrs_page_set[rrs_mv_page];

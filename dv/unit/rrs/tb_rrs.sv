@@ -1601,6 +1601,9 @@ module tb_rrs #(
     case_ladder_write();
     case_ladder_undelivered();
     case_ladder_all_busy();
+    case_ladder_first_entries();
+    case_ladder_soft_waits();
+    case_ladder_first_order();
     case_ladder_commit();
     case_ladder_commit_soft();
     case_ladder_commit_scan();

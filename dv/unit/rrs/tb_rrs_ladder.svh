@@ -1530,6 +1530,130 @@
     script_end();
   endtask
 
+  // Ladder: a failing page whose recovery read ends late; its second read recovers
+  function automatic void recovered_page(input int job, input int die, input int out_wait);
+    int index;
+    add_job(job, die, 3, 8'h01, TKN_POL_AUTO, 0);
+    index = hard_read(job, 8'h01, '0, TKN_CODE_DEFAULT);
+    set_out(index, 0, dec_fail(100, 9000));
+    if (TB_RLT != 0) begin
+      rlt_hit[job] = 1'b1;
+      rlt_code[job] = 0;
+      exp_lookups[job] = 1;
+    end
+    index = hard_read(job, 8'h01, retry_set(0, 3), 8'd0);
+    set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 2, 6, 50, 9000));
+    steps[index].out_wait = out_wait;
+    expect_record(job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 6, 2, 2, 8'd0, retry_set(0, 3));
+    expect_update(job, 0);
+  endfunction
+
+  // Ladder: with every context busy, the 24 other jobs in flight all send their first reads
+  task automatic case_ladder_first_entries();
+    int waited;
+    script_begin("ladder_first_entries", 153);
+    for (int job = 0; job < TKN_JOBS; job++) recovered_page(job, job % TKN_DIES, (job < 8) ? 4000 : 0);
+    waited = 0;
+    while (s_admitted < TKN_JOBS && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (1500) @(negedge clk);
+    for (int job = 0; job < TKN_JOBS; job++) begin
+      if (job_requests[job] == 0) fail_check($sformatf("first read of job %0d not sent while contexts are busy", job));
+    end
+    if (rrs_reg_rctx_busy != 4'd8) fail_check($sformatf("%0d contexts busy, expected 8", rrs_reg_rctx_busy));
+    script_finish(CASE_CYCLES);
+    script_end();
+  endtask
+
+  // Ladder: a soft-policy job waiting for a context holds back no later first read
+  task automatic case_ladder_soft_waits();
+    int index;
+    int waited;
+    logic [TKN_OFFSETS_W-1:0] centre;
+    logic [TKN_CODE_W-1:0] code;
+    script_begin("ladder_soft_waits", 154);
+    for (int job = 0; job < 8; job++) recovered_page(job, job, 3000);
+    index = hard_read(9, 8'h01, '0, TKN_CODE_DEFAULT);
+    set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b0, 0, 0, 0, 9000));
+    expect_record(9, 0, TKN_ST_CLEAN, '0, TKN_DEC_NONE, 0, 0, 1, TKN_CODE_DEFAULT, '0);
+    if (TB_SOFT == 0) begin
+      expect_record(8, 0, TKN_ST_UNCORR, flag(TKN_FL_UNSUPPORTED), TKN_DEC_NONE, 0, 0, 0,
+                    TKN_CODE_NONE, '0);
+    end else begin
+      if (TB_RLT != 0) begin
+        rlt_hit[8] = 1'b1;
+        rlt_code[8] = 4;
+        exp_lookups[8] = 1;
+        centre = retry_set(4, 1);
+        code = 8'd4;
+        expect_update(8, 4);
+      end else begin
+        centre = '0;
+        code = TKN_CODE_DEFAULT;
+      end
+      soft_reads(8, 0, 1, centre, code, 7, -1);
+      soft_results[8][0] = '{kind: TKN_RES_WRITTEN, iters: 5, corr: 17, missing: 1, bus_err: 0};
+      expect_record(8, 0, TKN_ST_RECOVERED, flag(TKN_FL_STATS_MISSING), TKN_DEC_LSD, 0, 5, 7, code,
+                    centre);
+    end
+    waited = 0;
+    while (rrs_reg_rctx_busy != 4'd8 && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (rrs_reg_rctx_busy != 4'd8) fail_check("the eight pages never held every context");
+    add_job(8, 0, 1, 8'h01, TKN_POL_SOFT3, 2);
+    add_job(9, 1, 3, 8'h01, TKN_POL_AUTO, 0);
+    repeat (400) @(negedge clk);
+    if (job_requests[9] != 1) fail_check("the first read behind a waiting soft job was not sent");
+    if (rrs_reg_rctx_busy != 4'd8) fail_check("a context was freed before the check");
+    script_finish(CASE_CYCLES);
+    script_end();
+  endtask
+
+  // Ladder: a page still in its first step holds back no later page whose first step failed
+  task automatic case_ladder_first_order();
+    int index;
+    int repeat_read;
+    int second;
+    int waited;
+    script_begin("ladder_first_order", 155);
+    add_job(0, 0, 3, 8'h01, TKN_POL_AUTO, 0);
+    void'(add_step(0, TKN_SENSE_HARD, 8'h01, '0, TKN_CODE_DEFAULT, 1'b1, 8'h00));
+    repeat_read = hard_read(0, 8'h01, '0, TKN_CODE_DEFAULT);
+    set_out(repeat_read, 0, outcome(TKN_RES_WRITTEN, 1'b0, 0, 0, 0, 9000));
+    expect_record(0, 0, TKN_ST_CLEAN, '0, TKN_DEC_NONE, 0, 0, 2, TKN_CODE_DEFAULT, '0);
+    add_job(1, 1, 3, 8'h01, TKN_POL_AUTO, 0);
+    index = hard_read(1, 8'h01, '0, TKN_CODE_DEFAULT);
+    set_out(index, 0, dec_fail(100, 9000));
+    if (TB_RLT != 0) begin
+      rlt_hit[1] = 1'b1;
+      rlt_code[1] = 0;
+      exp_lookups[1] = 1;
+    end
+    second = hard_read(1, 8'h01, retry_set(0, 3), 8'd0);
+    set_out(second, 0, outcome(TKN_RES_WRITTEN, 1'b1, 2, 6, 50, 9000));
+    expect_record(1, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 6, 2, 2, 8'd0, retry_set(0, 3));
+    expect_update(1, 0);
+
+    // Keep the older page's repeat unanswered while the later page ends its first step
+    waited = 0;
+    while (!steps[repeat_read].used && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    foreach (chan[slot]) begin
+      if (chan[slot].step == repeat_read) chan[slot].wait_cycles = 1000;
+    end
+    repeat (500) @(negedge clk);
+    if (!steps[second].used) fail_check("the failing page waited for an older page in its first step");
+    if (rrs_reg_rctx_busy != 4'd1) fail_check($sformatf("%0d contexts busy, expected 1", rrs_reg_rctx_busy));
+    script_finish(CASE_CYCLES);
+    script_end();
+  endtask
+
   // Retry-table commit in the middle of the walk: the next retry read uses the new table
   task automatic case_ladder_commit();
     int index;
