@@ -536,7 +536,8 @@ A completion record is 16 bytes, two little-endian 64-bit words.
    * - 0
      - 30:29
      - ``DECODER``
-     - 0 none, 1 bit-flipping, 2 layered min-sum
+     - Decoder of the winning or erased read: 0 none when it needed no
+       decode, 1 bit-flipping, 2 layered min-sum
    * - 0
      - 31
      - reserved
@@ -552,7 +553,7 @@ A completion record is 16 bytes, two little-endian 64-bit words.
    * - 0
      - 52:48
      - ``ITERS``
-     - Iterations of the last decode of the codeword
+     - Iterations of that decode, 0 when ``DECODER`` is 0
    * - 0
      - 55:53
      - reserved
@@ -568,11 +569,12 @@ A completion record is 16 bytes, two little-endian 64-bit words.
    * - 1
      - 7:0
      - ``LEVEL_CODE``
-     - Offset code of the winning read, 8'hFF when none won
+     - Offset code of the winning read (for ``ERASED``, of the read found
+       erased), 8'hFF when none won
    * - 1
      - 63:8
      - ``LEVEL_OFFSETS``
-     - The seven offsets of the winning read, level 1 in bits 15:8; levels
+     - The seven offsets of that read, level 1 in bits 15:8; levels
        the page type does not use, and all levels when none won, are 0
 
 .. list-table:: Status values
@@ -616,8 +618,10 @@ of it (after a FAIL or a stream error). ``READS`` counts every request whose
 mask included the codeword, failed ones too. ``CORR_BITS`` is the number of
 the 18,560 bits where the decoded word differs from the hard decision of the
 winning read (0 for ``CLEAN``). For ``UNCORRECTABLE`` and ``CRC_MISMATCH``
-records, ``CORR_BITS`` is 0 and ``ITERS`` is the iteration count of the last
-decode. For a write job, each codeword's status is ``CLEAN`` on a program OK
+records, ``CORR_BITS`` is 0, and ``DECODER`` and ``ITERS`` are those of the
+codeword's soft decode or, without one, of its last read that was delivered
+intact (0 when that read had a zero syndrome or no read was delivered).
+For a write job, each codeword's status is ``CLEAN`` on a program OK
 and ``UNCORRECTABLE`` with the read-failure flag on a program FAIL, with
 ``READS`` 1 and ``LEVEL_CODE`` 8'hFF.
 
@@ -656,14 +660,27 @@ You post jobs by writing descriptors at ``JQ_TAIL`` onwards and then writing
 the new ``JQ_TAIL``. While ``CTRL.ENABLE`` is set and ``CTRL.DRAIN`` and
 ``STATUS.JQ_HALTED`` are clear, the block fetches the descriptor at its fetch
 index (``JQ_FETCH``) whenever the fetch index differs from ``JQ_TAIL`` and a
-job-table entry is free. It reads each descriptor exactly once for admission.
-A fetched descriptor is admitted when the completion ring has room for all
-its records: the number of free completion entries,
+job-table entry is free. It reads each descriptor once for admission, and
+again only after the job ring has halted at it (see Errors). A fetched
+descriptor is admitted when the completion ring has room for all its
+records: the number of free completion entries,
 ``N - 1 - ((CQ_RESV - CQ_HEAD) mod N)``, must be at least the number of
 records the descriptor produces. ``CQ_RESV`` is the index after the last
 reserved entry. Admission reserves that many consecutive entries in codeword
-order and advances ``CQ_RESV``. Until then the block holds the descriptor and
-fetches nothing else, so jobs are admitted in ring order.
+order and advances ``CQ_RESV``. Until then the block holds the descriptor,
+keeps ``STATUS.IDLE`` clear and fetches nothing else, so jobs are admitted
+in ring order.
+
+The record count is checked against ``N - 1`` before the wait for room. A
+descriptor that produces more records than that could never be admitted, so
+it is not held. The job ring halts at it as on a fetch error
+(``STATUS.JQ_HALTED``, ``JQ_ERR``), the descriptor gets no completion and
+``JQ_FETCH`` stays at it. Nothing of it is kept in the block, and
+``STATUS.IDLE`` is set as soon as the jobs before it have finished and no
+transfer is open. To run it, clear ``CTRL.ENABLE``, enlarge the completion
+ring (``CQ_SIZE``, and ``CQ_BASE`` if needed), set ``CTRL.ENABLE`` and write
+``CTRL.JQ_RESUME``, which fetches the descriptor again. A write job, for
+example, produces eight records and needs ``CQ_SIZE`` 4 or more.
 
 A descriptor entry belongs to the block from the fetch until every record of
 its job is published, because the output unit reads ``DATA_ADDR`` and
@@ -749,6 +766,14 @@ The block drives ``s_rd_tready`` from a register. It is low in reset, rises
 at the first clock edge after reset and stays high at one beat per cycle.
 It drops only while a hard codeword waits for a hard slot, one cycle after
 the wait starts, and the block holds the beats it has taken by then.
+A hard codeword takes one of the four hard slots within its first column
+block and waits at that block's last beat (beat 7) until it has one. It
+holds the slot until output has read its last data beat, or until output
+finds that nothing is to be written. A bit-flipping decode holds a second
+slot for its decision word and frees the received word's slot when it ends.
+While the decoder is idle and a codeword waits for it, the last free slot is
+kept for that decode. A slot taken by a codeword that is then discarded
+stays with ingest for the next hard codeword.
 
 The block accepts a tag again only after it has sent a new request with it.
 A tag is free from the moment its response is accepted. The block never has
@@ -986,7 +1011,9 @@ the learned set again, and a tracking entry with code 16 then names the new
 set. Writes of different pages to one die's learned set take effect one
 after the other, each on the levels of its own page type, in the order in
 which the sequencer makes them: a probe success when its outcome is served,
-and a valley result before the final read is sent.
+and a valley result at a free moment between the response to the search's
+last probe and the request of its final read. Two valley results of one die
+whose windows overlap therefore take effect in a free order.
 
 The 16 hard re-reads are split by ``RR_SPLIT``: 1 tracking read, at most
 ``RETRY_MAX`` retry reads, ``P`` probes per level and 1 final valley read.
@@ -1111,6 +1138,16 @@ further records of read and write jobs have been written to the completion
 ring, besides any records of invalid descriptors, so the wait depends only on
 the completion ring's writes. A halted completion ring holds it until the
 ring is resumed.
+No valid descriptor is admitted while the 8 places of the batch queue are
+taken. With ``TKN_SOFT=0`` a soft-policy job takes its place when it is
+admitted, at the earliest three cycles after the last beat of its descriptor
+is accepted.
+Records go to the completion ring through two write places and one waiting
+place. A write place holds a record until its write gets an OKAY response (a
+failed record until ``CTRL.CQ_RESUME`` has written it again). The waiting
+place holds a record of a read or write job until a write place is free and
+no record of an invalid descriptor waits for one. A record is taken when the
+waiting place is empty, or in the cycle in which the record there moves on.
 
 The block sets ``s_rsp_ready`` one cycle ahead, before it sees the tag of the
 response it takes. While the batch queue is full and a repeat of a ``hard``
@@ -1249,8 +1286,11 @@ The bin of bit ``128*j + k`` is in bits ``3*k + 2`` to ``3*k`` of the
 384-bit value of the column, whose bits ``64*b + 63`` to ``64*b`` form beat
 ``6*j + b``. The read-back reads the same beats after every spill write has
 been answered. An error response on a spill write makes the bins in memory
-unusable, so the read-back is skipped. An error response on a read-back
-repeats the whole read-back once. In both cases, if no clean read-back
+unusable, so the read-back is skipped, and the spill still writes every beat.
+An error response on a read-back repeats the whole read-back once. A pass
+offers no new read burst after the cycle of its first error response, and
+the repeat starts once every burst already offered has returned its last
+beat. In both cases, if no clean read-back
 remains, the bin counters are not changed, and the completion carries the
 statistics-missing flag with ``CORR_BITS`` 0.
 
@@ -1291,7 +1331,10 @@ earlier update). A sweep requested while one runs starts when it ends;
 requests of the same kind are merged.
 
 A sweep starts in the cycle after its request, or in the cycle after the last
-cycle of the sweep that runs. When sweeps of several kinds wait, the commit
+cycle of the sweep that runs. A write to ``RLT_FLUSH`` or ``RLT_AGE_NOW``
+makes its request in the cycle after its ``pready``, and a retry commit in
+the cycle after it takes effect, so such a sweep starts two cycles after the
+write or commit at the earliest. When sweeps of several kinds wait, the commit
 sweep starts first, then the flush, then aging. Flushes that wait together
 become one sweep of their dies. Every sweep has a fixed length:
 
@@ -1355,10 +1398,10 @@ request (op 1, sense 2, mask 8'hFF, offsets 0) with a new tag, then takes
 eight sectors of 260 beats from the host write stream, inserts the CRC into
 metadata bytes 28 to 31, encodes and sends each codeword as 1,160 scrambled
 words on the channel write stream with ``m_wr_tid`` set to the tag. The
-program response follows the last beat. Write jobs consume the host stream
+channel controller must send the program response only after it has accepted
+the last beat of codeword 7. Write jobs consume the host stream
 in job order, eight sectors each. The job's codewords complete when the
-program response has arrived and the last beat of codeword 7 has been sent,
-in either order. While the host write stream and the channel
+program response has arrived. While the host write stream and the channel
 write stream are always ready, ``m_wr_tvalid`` has no idle cycle between two
 codewords of a page (the largest gap is 0 cycles).
 
@@ -1472,11 +1515,12 @@ of the shadow and writes elsewhere do not wait.
    * - 0x00C
      - ``STATUS``
      - RO
-     - [0] ``IDLE`` (no job in flight, no AXI or channel transfer open and
-       no stray codeword being discarded), [1] ``JQ_HALTED``, [2]
-       ``CQ_HALTED``, [13:8] jobs in flight, [19:16] recovery contexts in use
-       (pages in recovery and jobs with a soft policy that hold one, not
-       pages in their first step or jobs waiting for a context)
+     - [0] ``IDLE`` (no job in flight, no fetched descriptor waiting for
+       admission, no AXI or channel transfer open and no stray codeword
+       being discarded), [1] ``JQ_HALTED``, [2] ``CQ_HALTED``, [13:8] jobs
+       in flight, [19:16] recovery contexts in use (pages in recovery and
+       jobs with a soft policy that hold one, not pages in their first step
+       or jobs waiting for a context)
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -1489,7 +1533,8 @@ of the shadow and writes elsewhere do not wait.
    * - 0x020, 0x024
      - ``JQ_BASE_LO``, ``JQ_BASE_HI``
      - RW
-     - Job ring base, bits 4:0 read 0
+     - Job ring base, bits 4:0 read 0. ``JQ_BASE_HI`` keeps and reads back all
+       32 bits, and only the bits below ``TKN_ADDR_W`` address memory
    * - 0x028
      - ``JQ_SIZE``
      - RW
@@ -1509,7 +1554,8 @@ of the shadow and writes elsewhere do not wait.
    * - 0x040, 0x044
      - ``CQ_BASE_LO``, ``CQ_BASE_HI``
      - RW
-     - Completion ring base, bits 3:0 read 0
+     - Completion ring base, bits 3:0 read 0. ``CQ_BASE_HI`` keeps and reads
+       back all 32 bits, and only the bits below ``TKN_ADDR_W`` address memory
    * - 0x048
      - ``CQ_SIZE``
      - RW
@@ -1529,7 +1575,9 @@ of the shadow and writes elsewhere do not wait.
    * - 0x060, 0x064
      - ``SCRATCH_LO``, ``SCRATCH_HI``
      - RW
-     - Bin spill area (6,960 bytes), bits 2:0 read 0
+     - Bin spill area (6,960 bytes), bits 2:0 read 0. ``SCRATCH_HI`` keeps and
+       reads back all 32 bits, and only the bits below ``TKN_ADDR_W`` address
+       memory
    * - 0x070
      - ``ERASE_THR``
      - RW
@@ -1541,7 +1589,9 @@ of the shadow and writes elsewhere do not wait.
    * - 0x078
      - ``RLT_FLUSH``
      - RW
-     - Write: [2:0] die to flush. Read: [31] sweep busy
+     - Every write, whatever its strobes, flushes the die in bits 2:0 of the
+       merged write value (die 0 when ``pstrb[0]`` is low). Read: [31] sweep
+       busy
    * - 0x07C
      - ``RLT_AGE``
      - RW
@@ -1549,7 +1599,7 @@ of the shadow and writes elsewhere do not wait.
    * - 0x080
      - ``RLT_AGE_NOW``
      - WO
-     - Any write is an aging tick
+     - Every write is an aging tick, whatever its strobes
    * - 0x084
      - ``SOFT_DELTA``
      - RW
@@ -1647,7 +1697,7 @@ of the shadow and writes elsewhere do not wait.
    * - 0x32C
      - ``CNT_READ_FAIL``
      - RO
-     - FAIL responses
+     - FAIL responses of reads and programs
    * - 0x330
      - ``CNT_SOFT_DECODES``
      - RO
@@ -1670,8 +1720,11 @@ of the shadow and writes elsewhere do not wait.
      - Of those, bits whose decision differs from ``h``
 
 Counters are 32 bits and saturate. The completion counters at 0x300 to
-0x334 count a record when ``CQ_TAIL`` publishes it, not when its write is
-answered, so they never count a record that you cannot yet read. The retry
+0x318 count a record when ``CQ_TAIL`` publishes it, not when its write is
+answered, so they never count a record that you cannot yet read. The
+counters at 0x31C to 0x334 count their events as they happen: a decode when
+it ends, a read request when it is accepted, a discarded codeword when it is
+discarded and a FAIL response when it is accepted. The retry
 table resets to entry ``e``
 having every offset equal to ``-2*(e/2 + 1)`` for even ``e`` and
 ``+2*(e/2 + 1)`` for odd ``e`` (-2, +2, -4, +4 and so on to +16), in both
@@ -1698,14 +1751,16 @@ status bit is set by its event and cleared by writing 1.
    * - ``CQ_POST``
      - ``CQ_TAIL`` advanced
    * - ``JQ_ERR``
-     - A descriptor fetch got an error response; the job ring halted
+     - The job ring halted at a descriptor, because its fetch got an error
+       response or it produces more records than the completion ring holds
    * - ``CQ_ERR``
      - A completion record write got an error response; the completion ring
        halted
    * - ``STREAM_ERR``
      - A codeword was discarded for a stream error
    * - ``DRAINED``
-     - ``CTRL.DRAIN`` is set and the block became idle
+     - ``CTRL.DRAIN`` is set and the block became idle, or ``CTRL.DRAIN`` was
+       set while the block was already idle
    * - ``HOST_ERR``
      - A host sector was misframed
 
@@ -1730,6 +1785,10 @@ Errors
      - The job ring halts at that descriptor (``STATUS.JQ_HALTED``,
        ``JQ_ERR``); it gets no completion. ``CTRL.JQ_RESUME`` fetches it
        again
+   * - Descriptor that produces more records than the completion ring
+       holds (more than ``N - 1``)
+     - As for an error response on its fetch. Enlarge the completion ring
+       before ``CTRL.JQ_RESUME`` (see Rings)
    * - Error response on the descriptor re-read before a codeword's data
        write
      - No data is written, the buffer is freed, and the codeword completes
@@ -1739,11 +1798,17 @@ Errors
    * - Error response on a completion record write
      - The completion ring halts (``STATUS.CQ_HALTED``, ``CQ_ERR``); no
        record write is issued after the failing response, and writes issued
-       before it complete. ``CTRL.CQ_RESUME`` writes the failed record again
-       and continues
-   * - Error response on a bin spill or read-back
-     - The read-back is repeated once, then the bin counters are skipped and
-       the completion carries the statistics-missing flag
+       before it complete. A record address whose ``AWVALID`` was not
+       already high at the clock edge that takes the response waits for
+       ``CTRL.CQ_RESUME``, which writes the failed record again and
+       continues
+   * - Error response on a bin spill write
+     - The read-back is skipped, the bin counters are not changed and the
+       completion carries the statistics-missing flag
+   * - Error response on a bin read-back
+     - The read-back is repeated once; if the repeat also gets one, the bin
+       counters are not changed and the completion carries the
+       statistics-missing flag
    * - Invalid descriptor
      - One completion per selected codeword (or one when the mask is empty)
        with status uncorrectable and the invalid flag
@@ -1780,8 +1845,10 @@ Concurrent requests
      - The admission uses the old head; the new one is used from the next
        cycle
    * - ``CTRL.DRAIN`` set while a descriptor fetch is in flight
-     - The fetch completes and its job is admitted and run; no further
-       fetch starts
+     - The fetch completes and its job is admitted and run, unless the fetch
+       gets an error response or the descriptor needs more records than the
+       completion ring holds, when the job ring halts at it (see errors); no
+       further fetch starts
    * - Retry-table commit while pages are in recovery
      - Takes effect between two operations of the sequencer's table unit, at
        most 80 cycles after its write; every read keeps the full set that its

@@ -318,6 +318,7 @@ package tkn_tb_pkg;
     int aw_ready_pm = 1000;
     int w_ready_pm = 1000;
     int r_gap_pm = 0;
+    int b_gap_pm = 0;
     int rd_latency_min = 1;
     int rd_latency_max = 8;
     int b_latency_min = 0;
@@ -430,6 +431,9 @@ package tkn_tb_pkg;
     int writes;
     int recovery_reads;
     int last_status;
+    // LEVEL_CODE and LEVEL_OFFSETS of the record
+    int last_code;
+    bit [55:0] last_offsets;
 
     // Soft decode of the codeword, with its spill and read-back
     bit soft_decoded;
@@ -477,6 +481,7 @@ package tkn_tb_pkg;
     bit first_sent;
     int repeat_mask;
     bit fetch_ok;
+    longint unsigned fetch_end;
     int fetch_errs;
     int rereads;
     int reread_errs;
@@ -771,6 +776,14 @@ package tkn_tb_pkg;
         if (err) job.reread_errs++;
         else job.rereads++;
       end
+    endfunction
+
+    // Last beat of a read burst taken by the block; a fetch ends with its descriptor's last word
+    function void on_read_end(bit [63:0] addr, int bytes);
+      int entry;
+      if (!in_jq(addr) || (addr - jq_base) % 32 != 0) return;
+      entry = int'((addr - jq_base) >> 5);
+      if (by_ring.exists(entry) && !by_ring[entry].done) by_ring[entry].fetch_end = cycle;
     endfunction
 
     // AXI write beat committed to memory
@@ -1433,6 +1446,8 @@ package tkn_tb_pkg;
         tb_error($sformatf("%s: reserved record bits set, word 0 0x%016h", where, w0));
       if (fields[4] < 4) records_by_decoder[fields[4]]++;
       if (fields[2] == ST_RECOVERED) recovered_by_code[fields[8] & 255]++;
+      expected.last_code = fields[8];
+      expected.last_offsets = w1[63:8];
       if ((job.op == OP_WRITE && !job.invalid) || job.rec) begin
         if (job.op == OP_WRITE) write_record(expected, fields, w0, w1, where);
         else rec_record(expected, fields, w0, w1, where);
