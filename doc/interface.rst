@@ -708,9 +708,32 @@ First reads
 
 For each admitted read job with policy ``auto`` or ``hard``, the block sends
 one hard read request (sense 0) with all selected codewords in the mask, at
-the default levels (offset code 17, all offsets 0). Requests of recovery
-take priority over first reads at the request port.
-First reads and program requests are sent in job order.
+the default levels (offset code 17, all offsets 0). First reads and program
+requests are sent in job order. Requests of recovery take priority over them
+at the request port.
+
+The first step of an ``auto`` page (its first read and the repeat, see
+repeats and caps) runs without a recovery context, like that of a ``hard``
+page. A codeword that succeeds in it completes at its outcome. From its
+first read the page holds one of 24 first-step entries, which keeps the
+first-step results of each failing codeword: the best read (code 17, the
+syndrome weight and raw ones count), the iteration count, whether it decoded
+and whether its CRC failed, its read count and whether a read failed. The
+entry is freed once every codeword of the page has completed, or when the
+page takes its context (see recovery).
+
+There is one entry for every job in flight beyond the 8 recovery contexts
+(32 - 8). A job holds an entry or a context, not both, so while all 24
+entries are held at least one context is free, and each held entry belongs
+to a page in its first step or to a page that moves into a free context and
+frees its entry. A first read of an ``auto`` job therefore waits for an
+entry at most until a first step ends, never for a recovery to end. The
+first reads and program requests behind it wait with it.
+
+A job with a soft policy leaves the order of first reads when it reaches
+its head and waits for its context in a queue of soft jobs (see recovery).
+A soft job waiting for a context holds back no first read or program
+request.
 
 For policy ``soft1`` to ``soft3`` the block sends no hard read. It recovers
 each selected codeword directly with a soft sequence of 1 to 3 delta pairs
@@ -859,8 +882,15 @@ failed.
 Recovery
 --------
 
-The recovery sequencer takes pages with failing codewords in job order, up
-to 8 at once, one context per page. Each context tracks the page's failing
+The recovery sequencer takes pages with failing codewords, up to 8 at once,
+one context per page. An ``auto`` page waits for its context once its first
+step has ended with a failing codeword, that is once the responses to its
+first read and to the repeat, if any, have been accepted and each of its
+codewords has had its outcome or has been given up. Waiting pages take free
+contexts in the order of their first reads, and a page still in its first
+step holds back no later page. A job with a soft policy takes a context only
+when no page is waiting for one, and soft jobs take contexts in job order
+among themselves. Each context tracks the page's failing
 codewords, and every re-read asks only for those, except the probes of
 valley search (below). Policy ``auto`` walks the steps below and stops for
 each codeword at its first success. Every hard re-read is decoded like a
@@ -1085,7 +1115,9 @@ Service bound
 
 The sequencer serves the events of the pages in recovery one at a time: the
 responses and decoder outcomes of their reads, tracking lookup and
-retry-table results, and the end of each soft sequence. An event that cannot
+retry-table results, and the end of each soft sequence. The responses and
+outcomes of a first step never wait for a context, because the page's
+first-step entry takes them. An event that cannot
 complete a codeword is served within 64 cycles after it arrives. An event
 that can (an outcome that is written or erased, or the end of a soft
 sequence) is served within 64 cycles, not counting cycles in which the
@@ -1486,7 +1518,9 @@ of the shadow and writes elsewhere do not wait.
      - [0] ``IDLE`` (no job in flight, no fetched descriptor waiting for
        admission, no AXI or channel transfer open and no stray codeword
        being discarded), [1] ``JQ_HALTED``, [2] ``CQ_HALTED``, [13:8] jobs
-       in flight, [19:16] recovery contexts busy
+       in flight, [19:16] recovery contexts in use (pages in recovery and
+       jobs with a soft policy that hold one, not pages in their first step
+       or jobs waiting for a context)
    * - 0x010
      - ``IRQ_STATUS``
      - W1C

@@ -1305,6 +1305,8 @@ module tkn_rrs_centre_chk (
     best_push,
     best_ctx,
     best_cw,
+    first_alloc,
+    first_ctx,
     soft_start,
     soft_ctx,
     soft_cw,
@@ -1324,6 +1326,8 @@ module tkn_rrs_centre_chk (
   input logic best_push;
   input logic [RRS_CTX_W-1:0] best_ctx;
   input logic [TKN_CW_W-1:0] best_cw;
+  input logic first_alloc;
+  input logic [RRS_CTX_W-1:0] first_ctx;
   input logic soft_start;
   input logic [RRS_CTX_W-1:0] soft_ctx;
   input logic [TKN_CW_W-1:0] soft_cw;
@@ -1339,6 +1343,10 @@ module tkn_rrs_centre_chk (
   // is its own.
   always_ff @(posedge clk) begin
     if (tbl_take) full[tbl_ctx] <= tbl_offsets;
+    // A page that leaves its first step brings its first reads as its best reads
+    if (first_alloc) begin
+      for (int cw = 0; cw < TKN_CWS; cw++) best[first_ctx][cw] <= '0;
+    end
     if (best_push) begin
       // Only the first read counts as the default set, whatever the others sent
       best[best_ctx][best_cw] <= (ctx_ctrl_all[best_ctx*RC_W+RC_KIND+:RRS_KIND_W] == RRS_KIND_FIRST) ?
@@ -1376,6 +1384,8 @@ bind tkn_rrs_lad tkn_rrs_centre_chk u_rrs_centre_chk (
     .best_push   (rrs_wr_valid && rrs_best_push),
     .best_ctx    (rrs_ctx_s2),
     .best_cw     (rrs_res_cw),
+    .first_alloc (rrs_wr_valid && (rrs_ev_s2 == RRS_EV_ALLOC) && rrs_alloc_first),
+    .first_ctx   (rrs_ctx_s2),
     .soft_start  (rrs_soft_start),
     .soft_ctx    (rrs_softq_head),
     .soft_cw     (u_softq.rrs_head_cw),
@@ -1555,6 +1565,156 @@ bind tkn_rrs_hard tkn_rrs_hard_chk u_rrs_hard_chk (
     .batch_in_ready (rrs_batch_in_ready),
     .rsp_job        (rsp_job_s1),
     .step_repeat    (rrs_step_repeat)
+);
+
+// First steps of auto pages, which hold a first-step entry and no context
+module tkn_rrs_first_chk (
+    clk,
+    rst_n,
+    first_push,
+    first_room,
+    mv_valid,
+    mv_push,
+    ctx_free_found,
+    rctx_busy,
+    res_keep,
+    res_page_hit,
+    rsp_give_up,
+    rsp_page_hit,
+    head_waits,
+    soft_push,
+    soft_room,
+    soft_alloc,
+    page_push,
+    page_free,
+    page_ready,
+    mv_page
+);
+
+`include "tkn_defs.vh"
+`include "tkn_rrs_ctx.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic first_push;
+  input logic first_room;
+  input logic mv_valid;
+  input logic mv_push;
+  input logic ctx_free_found;
+  input logic [3:0] rctx_busy;
+  input logic res_keep;
+  input logic res_page_hit;
+  input logic rsp_give_up;
+  input logic rsp_page_hit;
+  input logic head_waits;
+  input logic soft_push;
+  input logic soft_room;
+  input logic soft_alloc;
+  input logic page_push;
+  input logic [RRS_FIRST_PAGE_W-1:0] page_free;
+  input logic [RRS_FIRST_PAGES-1:0] page_ready;
+  input logic [RRS_FIRST_PAGE_W-1:0] mv_page;
+
+  // Order of each entry's first read
+  int unsigned order[RRS_FIRST_PAGES];
+  int unsigned next_order;
+  logic move_oldest;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_order <= 0;
+    end else if (page_push) begin
+      order[page_free] <= next_order;
+      next_order <= next_order + 1;
+    end
+  end
+
+  always_comb begin
+    move_oldest = page_ready[mv_page];
+    for (int page = 0; page < RRS_FIRST_PAGES; page++) begin
+      if (page_ready[page] && (order[page] < order[mv_page])) move_oldest = 1'b0;
+    end
+  end
+
+  // An auto first read waits for an entry only while a context is free, so it never
+  // waits for a recovery to end. A page moving to a context still holds its entry
+  // and counts as busy, so that cycle is left out.
+  a_entry_no_recovery :
+  assert property (@(posedge clk) disable iff (!rst_n) head_waits |-> (int'(rctx_busy) < TKN_RCTX))
+  else $error("tkn_rrs_first_chk: first read waits for an entry while every context is busy");
+
+  // Pages whose first step has failed take contexts in the order of their first reads
+  a_move_order :
+  assert property (@(posedge clk) disable iff (!rst_n) mv_push |-> move_oldest)
+  else $error("tkn_rrs_first_chk: context given to a page ahead of an older waiting page");
+
+  // A soft job takes a context only while no page waits for one
+  a_soft_after_pages :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_alloc |-> !mv_valid)
+  else $error("tkn_rrs_first_chk: soft job took a context while a page waits for one");
+
+  // The soft queue holds every job in flight
+  a_soft_room :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_push |-> soft_room)
+  else $error("tkn_rrs_first_chk: soft job pushed into a full queue");
+
+  // A first read of an auto job takes an entry, never a context
+  a_first_room :
+  assert property (@(posedge clk) disable iff (!rst_n) first_push |-> first_room)
+  else $error("tkn_rrs_first_chk: first read sent with every first-step entry held");
+
+  // A page takes a context only once its first step has ended with a failing codeword
+  a_move_ended :
+  assert property (@(posedge clk) disable iff (!rst_n) mv_push |-> mv_valid)
+  else $error("tkn_rrs_first_chk: context allocated to a page still in its first step");
+
+  // Every failing outcome and every codeword given up in a first step has its entry
+  a_keep_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) res_keep |-> res_page_hit)
+  else $error("tkn_rrs_first_chk: failing first-step outcome without an entry");
+
+  a_give_up_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_give_up |-> rsp_page_hit)
+  else $error("tkn_rrs_first_chk: codeword given up in a first step without an entry");
+
+  // A first read sent while every context is in use, and a page waiting for a context
+  cov_first_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) first_push && (int'(rctx_busy) == TKN_RCTX));
+
+  cov_page_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) mv_valid && !ctx_free_found);
+
+  // A soft job queued while every context is busy, and an entry wait
+  cov_soft_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) soft_push && (int'(rctx_busy) == TKN_RCTX));
+
+  cov_entry_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) head_waits);
+
+endmodule
+
+bind tkn_rrs tkn_rrs_first_chk u_rrs_first_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .first_push    (rrs_first_push),
+    .first_room    (rrs_first_room),
+    .mv_valid      (rrs_mv_valid),
+    .mv_push       (rrs_mv_push),
+    .ctx_free_found(rrs_ctx_free_found),
+    .rctx_busy     (rrs_reg_rctx_busy),
+    .res_keep      (u_hard.rrs_res_keep),
+    .res_page_hit  (u_hard.rrs_res_page_hit),
+    .rsp_give_up   (u_hard.rrs_rsp_go && u_hard.rrs_rsp_auto && (|u_hard.rrs_rsp_given_up)),
+    .rsp_page_hit  (u_hard.rrs_rsp_page_hit),
+    .head_waits    (rrs_first_out_valid && rrs_jt_match && rrs_head_auto && !rrs_first_room &&
+                    !u_lad.rrs_alloc_valid),
+    .soft_push     (rrs_soft_push),
+    .soft_room     (rrs_soft_in_ready),
+    .soft_alloc    (rrs_soft_alloc),
+    .page_push     (rrs_first_push),
+    .page_free     (u_hard.rrs_page_free),
+    .page_ready    (u_hard.rrs_page_ready),
+    .mv_page       (u_hard.rrs_mv_page)
 );
 
 // Entry of the response's tag, registered with the tag

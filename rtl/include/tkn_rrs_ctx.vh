@@ -136,6 +136,23 @@ localparam integer RS_TRACK = 13;
 localparam integer RS_LEVELS = 14;
 localparam integer RS_W = 21;
 
+// First-step entries of auto pages. Every job in flight that holds no context can
+// hold one, so a first read never waits for a recovery to end.
+localparam integer RRS_FIRST_PAGES = TKN_JOBS - TKN_RCTX;
+localparam integer RRS_FIRST_PAGE_W = 5;
+
+// First-step results of an auto page, copied into its context at allocation
+localparam integer RF_FAIL = 0;
+localparam integer RF_RFAIL = 8;
+localparam integer RF_CRCMIS = 16;
+localparam integer RF_LAST_BF = 24;
+localparam integer RF_BEST_KNOWN = 32;
+localparam integer RF_REPEAT = 40;
+localparam integer RF_ITERS = 48;
+localparam integer RF_WEIGHT = 88;
+localparam integer RF_ONES = 176;
+localparam integer RF_W = 296;
+
 // Engine requesters in rotating order, and the allocation ahead of them
 localparam integer RRS_REQ_N = 13;
 localparam integer RRS_REQ_W = 4;
