@@ -25,7 +25,8 @@ top-level tests of the response port, rows 63 to 67 from the review of the
 registered block boundaries and narrow table ports, row 68 from the
 timing of ``tkn_reg``, row 69 from the top-level tests of the
 registered boundaries, row 70 from the mixed recovery tests with
-``RR_SPLIT`` writes, and row 71 from the layout of ``tkn_cbm``.
+``RR_SPLIT`` writes, row 71 from the layout of ``tkn_cbm``, and rows 72
+to 78 from top-level tests at the ports and the review of their fixes.
 Each row names the test or run that
 covers it. A test that does not exist yet is marked as not yet written, and
 a row whose fix is partial says what remains.
@@ -985,4 +986,129 @@ costs time or correction power within it.
        ``tkn_cbm``, ``top_clean_page``, ``top_corrected_page``,
        ``top_throughput``, ``top_full_rate_backpressure``,
        ``top_soft_hard_traffic``, ``top_soft_skid_slot_wait``,
-       ``top_random``. The layout has not been rerun.
+       ``top_random``, and ``make pnr`` of ``tkn_cbm``, which passed.
+   * - 72
+     - A set carried into a later recovery step keeps the levels of the step
+       that made it. A walk on levels 1 and 5 has its best read at retry
+       entry 4 (-6 on every level), and ``PAGE_LEVELS`` moves the lower page
+       to levels 2 and 6 before the response to the walk's last read; the
+       first probe is ``[-6 -4 0 0 -6 0 0]`` instead of
+       ``[0 -10 0 0 0 -6 0]``. After a failing valley search on levels 1, 3
+       and 5, a soft sequence that latched levels 1 and 5 reports
+       ``[-8 0 -8 0 -8 0 0]`` instead of its centre read's
+       ``[-8 0 0 0 -8 0 0]``.
+     - serious
+     - Fixed. Every read keeps the full seven-level set that its table
+       operation read, and its code. A hard read is sent on its step's
+       latched levels, a soft sequence sends its centre on its own, and a
+       record reports the set as sent. The valley base is the full set of
+       the pilot's best read. A tracking read keeps its code and full set
+       whatever offsets it sent.
+     - ``unit_rrs`` (``ladder_base_levels``, ``ladder_soft_levels``,
+       ``ladder_track_zero``), the offer and centre assertions of the checker of ``tkn_rrs``,
+       ``top_level_valley_base``, ``top_soft0_level_valley_base``,
+       ``top_level_soft_record``, ``top_recovery_valley_base``,
+       ``top_recovery_soft_centre``, ``top_recovery_settings``
+   * - 73
+     - After two retry-table commits the retry walk reads a set it has
+       already tried. Entry 0 is read at ``[-2 0 0 0 -2 0 0]``, then two
+       commits put -9 into entry 0 and -2 into entry 1. The walk takes
+       entry 0 from the active table by the parity of the commits, compares
+       entry 1 with -9 and reads ``[-2 0 0 0 -2 0 0]`` again. With more
+       commits it can skip a set never read, and a valley base at a retry
+       entry can be a set never read.
+     - serious
+     - Fixed. ``tkn_rrs_table`` keeps the full set of every retry read of a
+       walk, 13 per context, the most a walk can make while it leaves room
+       for valley search. The scan that chooses an entry writes its slot,
+       and later scans read the slots one per cycle and compare on the
+       walk's levels. A best read at a retry entry names its slot for the
+       valley base. The kept copy of the retry table is removed. The scan
+       and commit bounds are unchanged.
+     - ``unit_rrs`` (``ladder_commit_twice``, ``ladder_commit_scan``), the
+       scan and slot-depth assertions of the checker of ``tkn_rrs_table``,
+       ``top_level_two_commits``, ``top_soft0_level_two_commits``,
+       ``top_commit_parity``, ``top_commit_scan``, ``top_commit_storm``
+   * - 74
+     - ``CQ_SIZE`` 1 (room for one record) and a ``hard`` read with
+       ``CW_MASK`` 0x03. ``tkn_reg_jq`` waits for room that the ring never
+       gives, and its busy flag keeps ``STATUS.IDLE`` clear with no job
+       counted. After ``CTRL`` is written 0, ``STATUS`` reads 0 and
+       ``CQ_SIZE`` writes are ignored until reset. The same happens with
+       ``CQ_SIZE`` 3 or less and any write job or eight-codeword read.
+     - serious
+     - Fixed. A descriptor that needs more than ``N - 1`` records halts the
+       job ring at its last fetch beat, as a fetch error does
+       (``JQ_HALTED``, ``JQ_ERR``, no completion, ``JQ_FETCH`` stays).
+       Nothing of it is kept, so ``IDLE`` follows jobs in flight and open
+       transfers. You enlarge the ring and write ``CTRL.JQ_RESUME``. A
+       descriptor that fits waits for room as before.
+     - ``unit_reg`` (``oversize``), the job-ring assertions of the checker
+       of ``tkn_reg``, ``top_admit_oversized``,
+       ``top_soft0_admit_oversized``, ``top_ring_min_size``,
+       ``top_ring_config``, ``top_irq_rules``
+   * - 75
+     - Eight ``auto`` jobs on dies 0 to 7 each fail every hard read and go
+       through the whole ladder, with reads answered 1,500 cycles after
+       their requests, and a ninth ``auto`` job with a clean page is posted
+       with them. Every ``auto`` job took a recovery context at its first
+       read, and first reads and program requests leave one queue in job
+       order, so the ninth first read went out about 40,000 cycles after
+       admission, and every later job waited with it.
+     - serious
+     - Fixed. An ``auto`` page's first step runs without a context, like a
+       ``hard`` page's, in one of 24 first-step entries (jobs in flight
+       less contexts) that keep its first-step results until it takes a
+       context. A job holds an entry or a context, never both, so while
+       every entry is held a context is free, and a first read waits at
+       most for a first step to end. Pages whose first step ended failing
+       take contexts in the order of their first reads (an age matrix), and
+       a page still in its first step holds back none. A first design with
+       16 entries brought the wait for a recovery back once 24 pages failed.
+     - ``unit_rrs`` (``ladder_all_busy``, ``ladder_first_entries``,
+       ``ladder_first_order``), the first-step assertions of the checker of
+       ``tkn_rrs``, ``top_admit_auto_first_read``,
+       ``top_soft0_admit_auto_first_read``, ``top_admit_many_failing``,
+       ``top_soft0_admit_many_failing``, ``top_recovery_contexts_full``,
+       ``top_recovery_order``, ``top_engine_queues_full``
+   * - 76
+     - A write job and a read job with ``AWREADY``, ``WREADY`` and
+       ``BVALID`` each high in 30% to 100% of cycles, and SLVERR on the
+       write of record 148 at edge E. ``tkn_reg_cq`` halts only when the
+       response leaves the response buffer of ``tkn_reg_axi``, a cycle
+       later, so the record it had already offered is loaded and
+       ``AWVALID`` rises for record 149 at E + 2.
+     - serious
+     - Fixed. ``tkn_reg_cq`` stops offering a record while the ring is
+       halted and while the failing response reaches it, and the waiting
+       record goes out after ``CTRL.CQ_RESUME``. ``tkn_reg_axi`` holds back
+       record addresses from the cycle in which the error is taken at the
+       port until the ring has it, also while it waits behind another
+       client's response. Stopping the offer in ``tkn_reg_cq`` alone still
+       loaded a record at edge E.
+     - ``unit_reg`` (``cq_err_burst``), the record-write assertions of the
+       checkers of ``tkn_reg`` and ``tkn_reg_cq``, ``make formal-reg_cq``,
+       ``top_admit_record_halt``, ``top_soft0_admit_record_halt``,
+       ``top_axi_errors``
+   * - 77
+     - ``tkn_rst_sync`` keeps a second synchronized copy and says that it
+       drives the APB ready, but ``tkn_top`` leaves that output unconnected
+       (``PREADY`` is a flop of ``tkn_reg``, row 22), and the checker
+       asserts on it.
+     - minor
+     - Fixed. The flop, the port and the checker's assertion are removed.
+     - ``unit_common`` (``rst_sync``), ``make formal-rst_sync``, lint and
+       elab of every build, ``top_reset_apb``, ``top_reset_first_cycle``
+   * - 78
+     - Eight ``auto`` pages in long recoveries hold every context, then a
+       ``soft3`` job and a clean ``auto`` job are posted. The soft job waits
+       at the head of the queue of first reads for a context, and holds back
+       the ``auto`` job's first read and every later first read and program
+       request until a recovery ends, about 40,000 cycles.
+     - serious
+     - Fixed. A soft-policy job leaves the head of the queue of first reads
+       for its own in-order queue of job ids, one place per job in flight,
+       and takes a context from there only while no page waits for one.
+     - ``unit_rrs`` (``ladder_soft_waits``), the soft-queue assertions of the
+       checker of ``tkn_rrs``, ``top_admit_soft_head``, ``top_soft_order``,
+       ``top_soft0_policies``

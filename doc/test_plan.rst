@@ -168,6 +168,13 @@ Rings
        Rings)
      - ``top_ring_config``
      - none
+   * - A descriptor that needs more records than the completion ring can
+       hold halts the job ring at it, with ``STATUS.IDLE`` set and the ring
+       resizable, for a two-record read, a write job and an eight-record
+       read, and runs after ``CTRL.JQ_RESUME`` (Rings, Errors)
+     - ``top_admit_oversized``, ``top_soft0_admit_oversized``,
+       ``unit_reg`` (``oversize``)
+     - ``cov_job_ring_halted``
 
 Read jobs
 ---------
@@ -183,6 +190,17 @@ Read jobs
        (First reads)
      - ``top_clean_page``, ``top_recovery_two_pages``
      - ``cov_ladder_first_read``
+   * - An ``auto`` page's first step without a context: a clean ``auto``
+       job's first read within 1,000 cycles of admission while eight pages
+       hold every context, within one first step while 24 pages hold every
+       first-step entry, and ``hard``, ``auto`` and write jobs behind a soft
+       job that waits for a context (First reads, Recovery)
+     - ``top_admit_auto_first_read``, ``top_soft0_admit_auto_first_read``,
+       ``top_admit_many_failing``, ``top_soft0_admit_many_failing``,
+       ``top_admit_soft_head``, ``unit_rrs`` (``ladder_all_busy``,
+       ``ladder_first_entries``, ``ladder_soft_waits``,
+       ``ladder_first_order``)
+     - none
    * - Every stream error discards its codeword alone (Stream errors)
      - ``top_stream_errors``, ``top_soft_stream_error``,
        ``top_reset_first_cycle``, ``unit_ing``
@@ -291,10 +309,21 @@ Recovery
        ``top_engine_commit_queued``, ``unit_rrs`` (``ladder_commit_scan``,
        ``ladder_commit_waiting``)
      - ``cov_take_after_scan``
-   * - Tried sets over two and three commits in one recovery, the parity
-       rule, and a commit written just after a response, which the next
-       scan reads on one table or the other (Recovery, Retry-table commits)
-     - ``top_commit_parity``
+   * - Tried sets over two and three commits in one recovery compared as
+       they were read, never read again, and a commit written just after a
+       response (Recovery, Retry-table commits)
+     - ``top_commit_parity``, ``top_level_two_commits``,
+       ``top_soft0_level_two_commits``, ``unit_rrs``
+       (``ladder_commit_twice``)
+     - none
+   * - A set taken from an earlier read sent on the levels of the step that
+       takes it: a valley base after a ``PAGE_LEVELS`` write during the
+       walk, a tracking read sent at all-zero offsets, and the soft record
+       of a centre on fewer levels than the valley search (Recovery, Offset
+       codes, Valley search, Soft decoding)
+     - ``top_level_valley_base``, ``top_soft0_level_valley_base``,
+       ``top_level_soft_record``, ``unit_rrs`` (``ladder_base_levels``,
+       ``ladder_soft_levels``, ``ladder_track_zero``)
      - none
    * - A commit written before, during and after a walk's scan takes effect
        between table operations within 80 cycles, as ``TABLE_COMMIT`` bit 0
@@ -593,6 +622,12 @@ Errors, registers and interrupts
    * - Job ring and completion ring halt and resume (Errors)
      - ``top_axi_errors``, ``unit_reg`` (``fetch_err``, ``cq_err``,
        ``cq_halt``)
+     - ``cov_job_ring_halted``, ``cov_cpl_ring_halted``
+   * - No record write address raised after the edge that takes a failing
+       record response, with every AXI ready and response at random, and
+       every record written once after ``CTRL.CQ_RESUME`` (Errors)
+     - ``top_admit_record_halt``, ``top_soft0_admit_record_halt``,
+       ``unit_reg`` (``cq_err_burst``)
      - ``cov_job_ring_halted``, ``cov_cpl_ring_halted``
    * - Unmapped APB access (Errors)
      - ``top_clean_page``, ``unit_reg`` (``regs``)

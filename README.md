@@ -65,9 +65,11 @@ ends, and from a flop while it may still hold a beat of one.
 
 - APB4 registers with the full register map, interrupt, drain and halt/resume
   of both rings; descriptor fetch and admission with completion-entry
-  reservation; 32 jobs in flight; record writes in any order with `CQ_TAIL`
-  published in job order; statistics counted when `CQ_TAIL` publishes a
-  record. `PREADY`, `PRDATA` and `PSLVERR` come from registers of `tkn_reg`
+  reservation; a descriptor that needs more records than the completion
+  ring can hold halts the job ring as a fetch error does; 32 jobs in
+  flight; record writes in any order with `CQ_TAIL` published in job order,
+  and no record write issued after a failing record response; the
+  completion counters counted when `CQ_TAIL` publishes a record. `PREADY`, `PRDATA` and `PSLVERR` come from registers of `tkn_reg`
   that reset clears. Registers inside `tkn_reg` answer with no wait state,
   the counters of `tkn_out`, the bin counters of `tkn_sfb` and the learned
   sets with two, and an access that spans a reset of the block completes
@@ -111,7 +113,11 @@ ends, and from a flop while it may still hold a beat of one.
   compressed in sign-magnitude, one sign per edge.
 - Recovery ladder for policy `auto` with 8 pages in flight, kept as entries
   of one context table of flops and served by one pipelined sequencing
-  engine: tracking read, retry walk that keeps room for valley search,
+  engine. An `auto` page runs its first step without a context, in one of
+  24 first-step entries, and takes a context only when a codeword has
+  failed it, so a first read never waits for a recovery to end; a
+  soft-policy job waits for its context in its own queue. The ladder:
+  tracking read, retry walk that keeps room for valley search,
   valley search one level at a time from the pilot's best read (ended at
   once if the pilot succeeds), then soft decoding centred on the valley
   result or each codeword's best read; every read keeps the full
@@ -568,9 +574,12 @@ release is not 1.0: the layout line below says where the runs stand.
 - The checker of `tkn_reg_cq` binds the job-id width of the default build,
   so a simulation of `tkn_reg` with fewer than 32 jobs (`JOBS`) needs it
   bound to the block's own width; only synthesis and lint have run below 32.
-- `STATUS[19:16]` counts pages still in their first step too, because a job
-  with policy `auto` takes a recovery context at its first read, and at most
-  4 write jobs can be in flight.
+- At most 4 write jobs can be in flight.
+- While all 24 first-step entries are held, a first read waits until the
+  earliest first step ends (3,515 cycles after admission seen in
+  `top_admit_many_failing`, where 24 pages read at once); the specification
+  allows this wait, which one entry per job in flight (about 2,700 more
+  flops) would remove.
 - The scoreboard's recovery model checks one outcome for every choice of the
   ladder, and leaves open only timing: a retry-table commit may be taken up
   to the specification's 80 cycles after its write unless a test has read
