@@ -379,6 +379,45 @@
       foreach (pages[d]) require(pages[d].cw[0].reads >= 10, "each of the eight codewords read through the ladder");
     endtask
 
+    // While every first-step entry is held, a first read waits at most until a first step ends: the
+    // earliest response to a held page's first read, then the decode of its codeword (at most a
+    // recompute pass and 8 iterations of 145 cycles, with the outcome served within 64 cycles).
+    // The first read is then due within 1,000 cycles, as when an entry is free at admission.
+    localparam int FIRST_STEP_DECODE = 9 * 145 + 64;
+
+    // Cycle of the first response taken for a page that holds a first-step entry
+    longint unsigned held_first_rsp;
+
+    task expect_first_read_after_step(tb_job job, tb_job holders[$], string what);
+      longint unsigned deadline;
+      bit [31:0] status;
+      string kind = job.op == OP_WRITE ? "program request" : "read";
+      while (job.fetch_end == 0 && cycle < 200000) @(posedge vif.clk);
+      forever begin
+        if (held_first_rsp == 0)
+          foreach (holders[i])
+            if (holders[i].rsp_waits.size() != 0 && held_first_rsp == 0) held_first_rsp = cycle;
+        deadline = job.fetch_end + 1000;
+        if (held_first_rsp != 0 && held_first_rsp + FIRST_STEP_DECODE + 1000 > deadline)
+          deadline = held_first_rsp + FIRST_STEP_DECODE + 1000;
+        if (job.req_cycle.size() != 0 || (held_first_rsp != 0 && cycle > deadline) ||
+            cycle > job.fetch_end + 200000)
+          break;
+        @(posedge vif.clk);
+      end
+      if (job.req_cycle.size() == 0 || job.req_cycle[0] > deadline) begin
+        reg_read("TKN_STATUS", status);
+        tb_error($sformatf("%s: job %0d admitted at cycle %0d, first response to a held page at cycle %0d, expected its first %s by cycle %0d, %s; STATUS 0x%08h",
+                           what, job.id, job.fetch_end, held_first_rsp, kind, deadline,
+                           job.req_cycle.size() == 0 ? $sformatf("none sent by cycle %0d", cycle) :
+                           $sformatf("sent at cycle %0d", job.req_cycle[0]), status));
+        late_first.push_back(job);
+      end else begin
+        tb_info($sformatf("%s: job %0d first %s sent %0d cycles after its admission at cycle %0d (first response to a held page at cycle %0d)",
+                          what, job.id, kind, job.req_cycle[0] - job.fetch_end, job.fetch_end, held_first_rsp));
+      end
+    endtask
+
     // Eight pages in the ladder and sixteen more whose first read fails, all waiting for a context,
     // with a clean auto job and a clean hard job in the same JQ_TAIL write and two more once the
     // sixteen have failed
@@ -389,6 +428,7 @@
       tb_job hard;
       tb_job clean_late;
       tb_job hard_late;
+      tb_job holders[$];
       int sent = 0;
       int answered;
       int failing;
@@ -409,8 +449,11 @@
       hard = new_read(1, 32'h59_1001, 3, 8'h01, POL_HARD);
       page_noisy(hard, 0.0);
       post(hard);
-      expect_first_read(clean, "twenty-fifth job, auto, die 0, row 0x591000, clean, behind 24 failing pages");
-      expect_first_read(hard, "twenty-sixth job, hard, die 1, row 0x591001, clean, behind 24 failing pages");
+      held_first_rsp = 0;
+      foreach (pages[i]) holders.push_back(pages[i]);
+      foreach (waiting[i]) holders.push_back(waiting[i]);
+      expect_first_read_after_step(clean, holders, "twenty-fifth job, auto, die 0, row 0x591000, clean, behind 24 failing pages");
+      expect_first_read_after_step(hard, holders, "twenty-sixth job, hard, die 1, row 0x591001, clean, behind 24 failing pages");
 
       // Shorten the recoveries of the sixteen pages once the check is made
       foreach (waiting[i]) sent += waiting[i].req_cycle.size() != 0;
