@@ -1586,7 +1586,7 @@ module tkn_rrs_first_chk (
     soft_room,
     soft_alloc,
     page_push,
-    page_free,
+    page_free_hot,
     page_ready,
     mv_page
 );
@@ -1611,7 +1611,7 @@ module tkn_rrs_first_chk (
   input logic soft_room;
   input logic soft_alloc;
   input logic page_push;
-  input logic [RRS_FIRST_PAGE_W-1:0] page_free;
+  input logic [RRS_FIRST_PAGES-1:0] page_free_hot;
   input logic [RRS_FIRST_PAGES-1:0] page_ready;
   input logic [RRS_FIRST_PAGE_W-1:0] mv_page;
 
@@ -1624,7 +1624,8 @@ module tkn_rrs_first_chk (
     if (!rst_n) begin
       next_order <= 0;
     end else if (page_push) begin
-      order[page_free] <= next_order;
+      for (int page = 0; page < RRS_FIRST_PAGES; page++)
+        if (page_free_hot[page]) order[page] <= next_order;
       next_order <= next_order + 1;
     end
   end
@@ -1712,8 +1713,8 @@ bind tkn_rrs tkn_rrs_first_chk u_rrs_first_chk (
     .soft_room     (rrs_soft_in_ready),
     .soft_alloc    (rrs_soft_alloc),
     .page_push     (rrs_first_push),
-    .page_free     (u_hard.rrs_page_free),
-    .page_ready    (u_hard.rrs_page_ready),
+    .page_free_hot (u_hard.rrs_page_free_hot),
+    .page_ready    (u_hard.rrs_ready_q),
     .mv_page       (u_hard.rrs_mv_page)
 );
 

@@ -225,12 +225,16 @@ module tkn_rrs_hard (
   reg [PAGES-1:0] rrs_page_over;
   reg [PAGES-1:0] rrs_page_clean;
   reg [PAGES-1:0] rrs_page_ready;
+  reg [PAGES-1:0] rrs_ready_q;
   reg [PAGES-1:0] rrs_page_first;
+  reg [PAGES-1:0] rrs_page_free_hot;
+  reg [PAGES-1:0] rrs_rsp_hot;
+  reg [PAGES-1:0] rrs_res_hot;
+  reg [PAGES-1:0] rrs_rep_hot;
   reg rrs_mv_held;
   reg [PAGE_W-1:0] rrs_mv_held_page;
   reg [PAGE_W-1:0] rrs_mv_pick;
   reg rrs_page_free_found;
-  reg [PAGE_W-1:0] rrs_page_free;
   reg rrs_rsp_page_hit;
   reg [PAGE_W-1:0] rrs_rsp_page;
   reg rrs_res_page_hit;
@@ -490,47 +494,54 @@ module tkn_rrs_hard (
           (rrs_page_fail[state_index] != {TKN_MASK_W{1'b0}});
     end
     for (state_index = 0; state_index < PAGES; state_index = state_index + 1) begin
-      rrs_page_first[state_index] = rrs_page_ready[state_index] &&
-          !(|(rrs_page_older[state_index*PAGES+:PAGES] & rrs_page_ready));
+      rrs_page_first[state_index] = rrs_ready_q[state_index] && rrs_page_valid[state_index] &&
+          !(|(rrs_page_older[state_index*PAGES+:PAGES] & rrs_ready_q));
+    end
+  end
+
+  // Register readiness, so that the choice of a page for a context starts from flops.
+  // An entry stays ready until its context takes it, so the choice comes one cycle
+  // later in the same order.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rrs_ready_q <= {PAGES{1'b0}};
+    end else begin
+      for (state_index = 0; state_index < PAGES; state_index = state_index + 1) begin
+        rrs_ready_q[state_index] <= rrs_page_ready[state_index] &&
+            !(mv_take && (rrs_mv_page == state_index[PAGE_W-1:0]));
+      end
     end
   end
 
   // Entry of a response by its tag, of an outcome by its job and pending codeword, of a
   // repeat by its job. A tag is compared only while the entry's read is out, because
-  // the tag is free again once its response is taken.
+  // the tag is free again once its response is taken. Each match hits one entry at
+  // most, and so does the oldest ready entry, so their indices are ORed, not searched
+  // in order. The free entry is the lowest one, from the valid flops alone.
   always @(*) begin
-    rrs_page_free_found = 1'b0;
-    rrs_page_free = {PAGE_W{1'b0}};
-    rrs_rsp_page_hit = 1'b0;
+    for (find_index = 0; find_index < PAGES; find_index = find_index + 1) begin
+      rrs_rsp_hot[find_index] = rrs_page_valid[find_index] && rrs_page_sent[find_index] &&
+          (rrs_page_tag[find_index] == rsp_tag_s1);
+      rrs_res_hot[find_index] = rrs_page_valid[find_index] && (rrs_page_job[find_index] == res_job) &&
+          rrs_page_pend[find_index][res_cw];
+      rrs_rep_hot[find_index] = rrs_page_valid[find_index] && rrs_page_wait[find_index] &&
+          !rrs_page_sent[find_index] && (rrs_page_job[find_index] == rep_job);
+    end
+    rrs_page_free_hot = ~rrs_page_valid & (rrs_page_valid + 1'b1);
+    rrs_page_free_found = |rrs_page_free_hot;
+    rrs_rsp_page_hit = |rrs_rsp_hot;
+    rrs_res_page_hit = |rrs_res_hot;
+    rrs_rep_page_hit = |rrs_rep_hot;
+    rrs_mv_found = |rrs_page_first;
     rrs_rsp_page = {PAGE_W{1'b0}};
-    rrs_res_page_hit = 1'b0;
     rrs_res_page = {PAGE_W{1'b0}};
-    rrs_rep_page_hit = 1'b0;
     rrs_rep_page = {PAGE_W{1'b0}};
-    rrs_mv_found = 1'b0;
     rrs_mv_pick = {PAGE_W{1'b0}};
-    for (find_index = PAGES - 1; find_index >= 0; find_index = find_index - 1) begin
-      if (!rrs_page_valid[find_index]) begin
-        rrs_page_free_found = 1'b1;
-        rrs_page_free = find_index[PAGE_W-1:0];
-      end
-      if (rrs_page_valid[find_index] && rrs_page_sent[find_index] && (rrs_page_tag[find_index] == rsp_tag_s1)) begin
-        rrs_rsp_page_hit = 1'b1;
-        rrs_rsp_page = find_index[PAGE_W-1:0];
-      end
-      if (rrs_page_valid[find_index] && (rrs_page_job[find_index] == res_job) && rrs_page_pend[find_index][res_cw]) begin
-        rrs_res_page_hit = 1'b1;
-        rrs_res_page = find_index[PAGE_W-1:0];
-      end
-      if (rrs_page_valid[find_index] && rrs_page_wait[find_index] && !rrs_page_sent[find_index] &&
-          (rrs_page_job[find_index] == rep_job)) begin
-        rrs_rep_page_hit = 1'b1;
-        rrs_rep_page = find_index[PAGE_W-1:0];
-      end
-      if (rrs_page_first[find_index]) begin
-        rrs_mv_found = 1'b1;
-        rrs_mv_pick  = find_index[PAGE_W-1:0];
-      end
+    for (find_index = 0; find_index < PAGES; find_index = find_index + 1) begin
+      rrs_rsp_page = rrs_rsp_page | ({PAGE_W{rrs_rsp_hot[find_index]}} & find_index[PAGE_W-1:0]);
+      rrs_res_page = rrs_res_page | ({PAGE_W{rrs_res_hot[find_index]}} & find_index[PAGE_W-1:0]);
+      rrs_rep_page = rrs_rep_page | ({PAGE_W{rrs_rep_hot[find_index]}} & find_index[PAGE_W-1:0]);
+      rrs_mv_pick = rrs_mv_pick | ({PAGE_W{rrs_page_first[find_index]}} & find_index[PAGE_W-1:0]);
     end
   end
 
@@ -601,20 +612,24 @@ module tkn_rrs_hard (
         rrs_page_tag[rrs_rep_page]  <= rep_tag;
         rrs_page_sent[rrs_rep_page] <= 1'b1;
       end
-      if (first_push) begin
-        rrs_page_valid[rrs_page_free]  <= 1'b1;
-        rrs_page_wait[rrs_page_free]   <= 1'b1;
-        rrs_page_sent[rrs_page_free]   <= 1'b1;
-        rrs_page_job[rrs_page_free]    <= first_job;
-        rrs_page_tag[rrs_page_free]    <= first_tag;
-        rrs_page_pend[rrs_page_free]   <= first_mask;
-        rrs_page_fail[rrs_page_free]   <= {TKN_MASK_W{1'b0}};
-        rrs_page_crcmis[rrs_page_free] <= {TKN_MASK_W{1'b0}};
-        rrs_page_bf[rrs_page_free]     <= {TKN_MASK_W{1'b0}};
-        rrs_page_known[rrs_page_free]  <= {TKN_MASK_W{1'b0}};
-        for (older_index = 0; older_index < PAGES; older_index = older_index + 1) begin
-          rrs_page_older[rrs_page_free*PAGES+older_index] <= rrs_page_valid[older_index];
-          rrs_page_older[older_index*PAGES+{{(32-PAGE_W) {1'b0}}, rrs_page_free}] <= 1'b0;
+      // Take the free entry with an enable of its own, so that the push fans out to one
+      // gate per entry rather than to every bit of the table
+      for (page_index = 0; page_index < PAGES; page_index = page_index + 1) begin
+        if (first_push && rrs_page_free_hot[page_index]) begin
+          rrs_page_valid[page_index]  <= 1'b1;
+          rrs_page_wait[page_index]   <= 1'b1;
+          rrs_page_sent[page_index]   <= 1'b1;
+          rrs_page_job[page_index]    <= first_job;
+          rrs_page_tag[page_index]    <= first_tag;
+          rrs_page_pend[page_index]   <= first_mask;
+          rrs_page_fail[page_index]   <= {TKN_MASK_W{1'b0}};
+          rrs_page_crcmis[page_index] <= {TKN_MASK_W{1'b0}};
+          rrs_page_bf[page_index]     <= {TKN_MASK_W{1'b0}};
+          rrs_page_known[page_index]  <= {TKN_MASK_W{1'b0}};
+          for (older_index = 0; older_index < PAGES; older_index = older_index + 1) begin
+            rrs_page_older[page_index*PAGES+older_index] <= rrs_page_valid[older_index];
+            rrs_page_older[older_index*PAGES+page_index] <= 1'b0;
+          end
         end
       end
     end
@@ -622,9 +637,11 @@ module tkn_rrs_hard (
 
   // Entry data, written before the mask bit that makes it valid
   always @(posedge clk) begin
-    if (first_push) begin
-      rrs_page_ptype[rrs_page_free] <= first_ptype;
-      rrs_page_lut[rrs_page_free]   <= first_lut;
+    for (page_index = 0; page_index < PAGES; page_index = page_index + 1) begin
+      if (first_push && rrs_page_free_hot[page_index]) begin
+        rrs_page_ptype[page_index] <= first_ptype;
+        rrs_page_lut[page_index]   <= first_lut;
+      end
     end
     if (rrs_rsp_page_go) begin
       rrs_page_set[rrs_rsp_page] <= rrs_rsp_set;
