@@ -243,7 +243,7 @@ parasitics, so it is optimistic.
 | Setup, default build, slow corner (1.08 V, 125 C), before placement, this tree | worst +2.190 ns, on the top-level output `s_rsp_ready` (from the registered mask of the response, `u_rrs/u_req/rsp_mask_s1`), no failing endpoint; the worst path into a unit +2.738 ns (`s_rsp_tag` to the repeat marks of `tkn_rrs`); no input reaches an output through logic alone | no negative slack at 80 MHz, no input-to-output path | `make synth` |
 | Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, this tree | worst -0.270 ns, in `tkn_cnu`, `tkn_lsd`, `tkn_cbm`, `tkn_rlt` and on the registered outputs of `tkn_reg`, `tkn_rrs`, `tkn_enc` and `tkn_ing`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
 | Standard-cell area, default and `TKN_SOFT=0`, this tree | 6.370 mm2 (349,500 cells) and 3.718 mm2 (208,710 cells), a share of 58.4% | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
-| Layout, unit by unit | 6 of 11 blocks pass on this tree's RTL: `tkn_rlt` (setup +1.112 ns, hold +0.100 ns), `tkn_cnu_lanes` (+0.350, +0.105), `tkn_out` (+0.255, +0.176), `tkn_enc` (+1.862, +0.184), `tkn_cbm` (+0.279, +0.111) and `tkn_sfb` (+0.236, +0.013), every net routed and no DRC; `tkn_cnu` failed in global placement at its second attempt, and the other four did not run on this tree, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
+| Layout, unit by unit | 7 of 11 blocks pass on this tree's RTL: `tkn_rlt` (setup +1.112 ns, hold +0.100 ns), `tkn_cnu_lanes` (+0.350, +0.105), `tkn_out` (+0.255, +0.176), `tkn_enc` (+1.862, +0.184), `tkn_cbm` (+0.279, +0.111), `tkn_sfb` (+0.236, +0.013) and `tkn_reg` at 4 jobs in flight (+0.254, +0.162), every net routed and no DRC; `tkn_cnu` failed in global placement at its second attempt, and the other three did not run on this tree, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
 | Declared on-chip RAM, this tree | 343,808 bits in 84 macros holding 614,400 bits, itemized in the on-chip RAM table | at most 336 Kibit (344,064 bits), itemized | `make synth` |
 | Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of this tree | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 4, 24 register reset values, the two wait states of the remote ranges, and a write and read-back correct (Icarus 13, cell models without timing, 58 s and 41 s of simulation) | every control output known after reset | `make gate-reset` |
 | Gate-level top-level test, default netlist of this tree | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 58,500 cycles in 34 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,701 cycles in 12 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values, testbench built in 20 minutes on 3 jobs | passes one top-level test | `make gate-top` |
@@ -446,8 +446,8 @@ the runs in the build folder.
 
 The runs of this release used 3 cores each (`SYN_CORES=3`), two at a time,
 with simulations on the other cores. The RTL and constraints of `tkn_rlt`,
-`tkn_cnu_lanes`, `tkn_out`, `tkn_enc`, `tkn_cbm` and `tkn_sfb` in those
-runs equal this tree's, and the lower rows are of the previous release's RTL and
+`tkn_cnu_lanes`, `tkn_out`, `tkn_enc`, `tkn_cbm`, `tkn_sfb` and `tkn_reg`
+in those runs equal this tree's, and the lower rows are of the previous release's RTL and
 constraints.
 
 | Block | Tree | Stage reached | Nets (unrouted) | DRC | Setup WNS / TNS slow (ns) | Hold WNS fast (ns) | Insertion slow min / mean / max, reference (ns) | Insertion fast min / mean / max, reference (ns) | Cells (mm2) | Macros | Steps / wall (min) | Result |
@@ -460,6 +460,7 @@ constraints.
 | `tkn_sfb` | this tree | finish | 27,029 (0) | 0 | +0.236 / 0 | +0.013 | 0.717 / 0.759 / 0.799, 0.734 | 0.325 / 0.359 / 0.388, 0.337 | 26,338 (0.426) | 0 | 76 / 81 | PASS |
 | `tkn_cnu` | this tree | global placement diverged (GPL-0305) with 54.4% of the tiles overflowed | | | | | | | | 11 and 8 lane groups | 20 | FAIL |
 | `tkn_cnu` | this tree, first attempt | global placement, 37.8% of the tiles overflowed in the routability loop | | | +0.084 in timing-driven placement | | | | | 11 and 8 lane groups | 39 | stopped |
+| `tkn_reg`, 4 jobs | this tree | finish | 32,118 (0) | 0 | +0.254 / 0 | +0.162 | 0.812 / 0.881 / 0.977, 0.905 | 0.366 / 0.434 / 0.528, 0.453 | 31,781 (0.562) | 0 | 67 / 72 | PASS |
 | `tkn_reg` | previous | detailed route, first pass 90% through with 48,198 violations | | | -0.008 after global route and repair | +0.200 after global route (6,025 hold buffers at the clock tree) | | | 1.215 mm2 placed, 30% of the die | 0 | 142 | stopped |
 
 `tkn_out` passed on its registered counter port with +0.255 ns of setup.
@@ -491,9 +492,11 @@ the same plan after the lane group was laid out again in 27 minutes (PASS,
 +0.350 ns), stopped after 20 minutes when global placement diverged
 (GPL-0305) with 54.4% of its tiles overflowed, so the plan of 2,600 x
 3,300 um is too dense for the stock placer and needs a larger die or fewer
-lane groups per block. The hold buffers of `tkn_reg` are design review row 68;
-the row of `tkn_reg` stands for its previous RTL, which had 4,045 port bits
-and paths from inputs to outputs.
+lane groups per block. `tkn_reg` passed at 4 jobs in flight, on its
+narrow table ports and without the retry table's kept copy, in 72 minutes;
+the lower row of `tkn_reg` stands for its previous RTL, which had 4,045
+port bits and paths from inputs to outputs, and whose hold buffers are
+design review row 68.
 
 ## Known issues
 
@@ -502,18 +505,17 @@ reason, or a weakness that a review, a probe or a test found. Release 1.0
 needs every layout block to pass `make pnr` on the release's RTL, so this
 release is not 1.0: the layout line below says where the runs stand.
 
-- `make pnr` passes for 6 of the 11 layout blocks on this release's RTL:
+- `make pnr` passes for 7 of the 11 layout blocks on this release's RTL:
   `tkn_rlt`, the lane group `tkn_cnu_lanes` of the split `tkn_cnu`,
-  `tkn_out`, `tkn_enc`, `tkn_cbm` and `tkn_sfb`. These five keep the
-  release from 1.0:
+  `tkn_out`, `tkn_enc`, `tkn_cbm`, `tkn_sfb` and `tkn_reg` at 4 jobs in
+  flight. These four keep the release from 1.0:
   - `tkn_cnu` failed its second attempt: global placement diverged
     (GPL-0305) with 54.4% of the tiles overflowed. Its best figure stands
     from the first attempt, +0.084 ns of setup in timing-driven placement
     with 37.8% of the tiles overflowed, stopped after 39 minutes. `tkn_lsd`
     takes its abstract, so it has not run either.
-  - `tkn_reg`, `tkn_rrs` and `tkn_hdp` did not run in this
-    release. `tkn_reg` can now be laid out at 4 jobs in flight (29,326
-    cells). `tkn_rrs` (65,271 cells) still needs its recovery contexts,
+  - `tkn_rrs` and `tkn_hdp` did not run in this release. `tkn_rrs`
+    (about 160,000 cells in `make synth` of this tree) still needs its recovery contexts,
     jobs and tags as RTL parameters before it can be laid out reduced, and
     `tkn_hdp` (64,560) has no size to reduce (Place and route, above); at
     full size neither is expected to finish within four hours on 3 cores.
@@ -530,12 +532,8 @@ release is not 1.0: the layout line below says where the runs stand.
   share reaches 40% only when the logic that both builds share shrinks
   from about 3.7 mm2 to about 1.7 mm2. Clock-gate wrappers for held flop
   groups were not tried.
-- The hold buffers that the clock tree step of `tkn_reg` inserted (6,025
-  for 6,342 endpoints) have a known cause (design review row 68): OpenSTA
-  on its previous synthesized netlist finds 2,842 outputs launched straight
-  from flops that must hold 0.3 ns and 8,449 flop-to-flop transfers under
-  the flow's 0.2 ns hold margin. The narrow table ports remove most of
-  those outputs, and the margin stays. No layout of `tkn_reg` has run since.
+- `tkn_reg` is laid out at 4 jobs in flight, not at its full 32; the full
+  size is synthesized and timed by `make synth` only.
 - The stock flow spends most of a small block's time in pin access, before
   global routing and again before detailed routing.
 - The port delays refer to one flop of each block, the first standard-cell
