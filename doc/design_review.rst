@@ -1064,7 +1064,10 @@ costs time or correction power within it.
        most for a first step to end. Pages whose first step ended failing
        take contexts in the order of their first reads (an age matrix), and
        a page still in its first step holds back none. A first design with
-       16 entries brought the wait for a recovery back once 24 pages failed.
+       16 entries brought the wait for a recovery back once 24 pages failed,
+       and one that chose a page from its pending masks in the same cycle
+       missed setup by 36 ns in ``make synth``, so readiness is registered
+       and each match is one-hot.
      - ``unit_rrs`` (``ladder_all_busy``, ``ladder_first_entries``,
        ``ladder_first_order``), the first-step assertions of the checker of
        ``tkn_rrs``, ``top_admit_auto_first_read``,

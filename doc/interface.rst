@@ -883,10 +883,11 @@ Recovery
 --------
 
 The recovery sequencer takes pages with failing codewords, up to 8 at once,
-one context per page. An ``auto`` page waits for its context once its first
-step has ended with a failing codeword, that is once the responses to its
-first read and to the repeat, if any, have been accepted and each of its
-codewords has had its outcome or has been given up. Waiting pages take free
+one context per page. An ``auto`` page waits for its context from the cycle
+after its first step has ended with a failing codeword, that is after the
+responses to its first read and to the repeat, if any, have been accepted
+and each of its codewords has had its outcome or has been given up. Waiting
+pages take free
 contexts in the order of their first reads, and a page still in its first
 step holds back no later page. A job with a soft policy takes a context only
 when no page is waiting for one, and soft jobs take contexts in job order
