@@ -442,11 +442,23 @@
       host_procs--;
     endtask
 
+    // Watch the interrupt line in every cycle, because a consume that the consumer starts on
+    // its own can clear CQ_POST before the consumer samples the line again
+    task irq_watch();
+      host_procs++;
+      while (host_run) begin
+        @(posedge vif.clk);
+        if (vif.irq) irq_seen = 1;
+      end
+      host_procs--;
+    endtask
+
     task start_host();
       host_run = 1;
       fork
         host_producer();
         host_consumer();
+        irq_watch();
       join_none
       @(posedge vif.clk);
     endtask

@@ -260,6 +260,8 @@ module tkn_rrs_hard (
   integer page_index;
   integer older_index;
   integer state_index;
+  integer ready_index;
+  integer data_index;
   integer find_index;
   integer iter_index;
 
@@ -506,9 +508,9 @@ module tkn_rrs_hard (
     if (!rst_n) begin
       rrs_ready_q <= {PAGES{1'b0}};
     end else begin
-      for (state_index = 0; state_index < PAGES; state_index = state_index + 1) begin
-        rrs_ready_q[state_index] <= rrs_page_ready[state_index] &&
-            !(mv_take && (rrs_mv_page == state_index[PAGE_W-1:0]));
+      for (ready_index = 0; ready_index < PAGES; ready_index = ready_index + 1) begin
+        rrs_ready_q[ready_index] <= rrs_page_ready[ready_index] &&
+            !(mv_take && (rrs_mv_page == ready_index[PAGE_W-1:0]));
       end
     end
   end
@@ -637,10 +639,10 @@ module tkn_rrs_hard (
 
   // Entry data, written before the mask bit that makes it valid
   always @(posedge clk) begin
-    for (page_index = 0; page_index < PAGES; page_index = page_index + 1) begin
-      if (first_push && rrs_page_free_hot[page_index]) begin
-        rrs_page_ptype[page_index] <= first_ptype;
-        rrs_page_lut[page_index]   <= first_lut;
+    for (data_index = 0; data_index < PAGES; data_index = data_index + 1) begin
+      if (first_push && rrs_page_free_hot[data_index]) begin
+        rrs_page_ptype[data_index] <= first_ptype;
+        rrs_page_lut[data_index]   <= first_lut;
       end
     end
     if (rrs_rsp_page_go) begin
