@@ -240,9 +240,9 @@ parasitics, so it is optimistic.
 | Mutants (30 rows) | in this tree's `.ci/run` and after it: 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M04 by a property of `tkn_ing` that a done is valid only after a codeword end has loaded the job (`make mutant-M04`, 70 s with its unit test, 2 s of proof); M37 replaces M19 and M38 replaces M33, whose lines are gone; 15 rows in control logic and 15 in data paths, as the class column of `dv/mutants/mutants.tsv` gives | 30 one-line faults, half in control logic; every row killed or proved, at most two waived | `make mutants` |
 | Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority with the registered slot grant, completion arbiter, request port with the response hold, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-cbm` and `formal-rrs_req`, took 409 s and 372 s in this tree's `.ci/run` on 8 cores | every proof finishes | `make formal`, in `.ci/run` |
 | Murphi models | every run as expected: the message models pass and each variant without one design rule stops on its error; the cycle model with the registered slot request and grant 154,304 states in 131 s, the longest run; the soft-fault model 754,283 states in 107 s | every model passes in under 5 minutes | `make model`, this tree |
-| Setup, default build, slow corner (1.08 V, 125 C), before placement, this tree | worst +2.190 ns, on the top-level output `s_rsp_ready` (from the registered mask of the response, `u_rrs/u_req/rsp_mask_s1`), no failing endpoint; the worst path into a unit +2.738 ns (`s_rsp_tag` to the repeat marks of `tkn_rrs`); no input reaches an output through logic alone | no negative slack at 80 MHz, no input-to-output path | `make synth` |
+| Setup, default build, slow corner (1.08 V, 125 C), before placement, this tree | worst +1.921 ns, on the top-level output `s_rsp_ready` (from the registered mask of the response, `u_rrs/u_req/rsp_mask_s1`), no failing endpoint; the worst path into a unit +2.830 ns (`s_rsp_tag` to the repeat marks of the first step in `tkn_rrs`); no input reaches an output through logic alone | no negative slack at 80 MHz, no input-to-output path | `make synth` |
 | Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, this tree | worst -0.270 ns, in `tkn_cnu`, `tkn_lsd`, `tkn_cbm`, `tkn_rlt` and on the registered outputs of `tkn_reg`, `tkn_rrs`, `tkn_enc` and `tkn_ing`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
-| Standard-cell area, default and `TKN_SOFT=0`, this tree | 6.370 mm2 (349,500 cells) and 3.718 mm2 (208,710 cells), a share of 58.4% | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
+| Standard-cell area, default and `TKN_SOFT=0`, this tree | 7.682 mm2 (417,234 cells) and 5.015 mm2 (275,260 cells), a share of 65.3% | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
 | Layout, unit by unit | 7 of 11 blocks pass on this tree's RTL: `tkn_rlt` (setup +1.112 ns, hold +0.100 ns), `tkn_cnu_lanes` (+0.350, +0.105), `tkn_out` (+0.255, +0.176), `tkn_enc` (+1.862, +0.184), `tkn_cbm` (+0.279, +0.111), `tkn_sfb` (+0.236, +0.013) and `tkn_reg` at 4 jobs in flight (+0.254, +0.162), every net routed and no DRC; `tkn_cnu` failed in global placement at its second attempt, and the other three did not run on this tree, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
 | Declared on-chip RAM, this tree | 343,808 bits in 84 macros holding 614,400 bits, itemized in the on-chip RAM table | at most 336 Kibit (344,064 bits), itemized | `make synth` |
 | Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of this tree | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 4, 24 register reset values, the two wait states of the remote ranges, and a write and read-back correct (Icarus 13, cell models without timing, 58 s and 41 s of simulation) | every control output known after reset | `make gate-reset` |
@@ -268,36 +268,38 @@ counts the lines of procedural blocks and the branches of `if`, `case` and
 | `sfb` | 414 of 415 | 137 of 138 |
 | `top` | 5 of 5 | 2 of 2 |
 
-`make synth` and `make synth-soft0` ran on this tree side by side, on 6
-cores beside `.ci/run` on the other 2 (35 minutes of Yosys for the default
-build, peak 2.5 GB, and 16 minutes for `TKN_SOFT=0`). The slack of a unit
+`make synth` and `make synth-soft0` ran side by side (29 minutes in all)
+beside a layout run, on this tree before its last commit to the RTL, which
+gives two loops of `tkn_rrs_hard` loop variables of their own and changes no
+logic (`make elab` of the final tree finds no multiply driven net). The slack of a unit
 is that of the worst path ending at one of its flops or macro pins, so the
 hold figure of `tkn_cbm` is from the decoder's flops to the slot macros.
 
 | Unit | Cells | Cells (mm2) | Macros (mm2) | Setup, slow (ns) | Hold, fast, before repair (ns) |
 |---|---|---|---|---|---|
-| `tkn_rrs` | 65,910 | 1.491 | | +2.738 | +0.123 |
-| `tkn_cnu` | 70,027 | 1.118 | 1.731 (11) | +4.890 | -0.270 |
-| `tkn_reg` | 57,674 | 1.039 | | +4.356 | +0.129 |
-| `tkn_lsd` without `tkn_cnu` | 39,507 | 0.824 | 4.169 (56) | +6.905 | -0.263 |
-| `tkn_bfd` | 39,991 | 0.581 | | +7.318 | +0.123 |
-| `tkn_sfb` | 21,950 | 0.379 | | +7.343 | +0.128 |
-| `tkn_enc` | 22,844 | 0.349 | | +5.741 | +0.123 |
-| `tkn_ing` | 14,818 | 0.273 | | +6.115 | +0.128 |
-| `tkn_out` | 9,220 | 0.168 | | +8.424 | +0.123 |
-| `tkn_cbm` | 5,982 | 0.121 | 1.540 (16) | +6.617 | -0.186 |
-| `tkn_rlt` | 1,193 | 0.017 | 0.049 (1) | +6.414 | -0.142 |
-| Top level | 384 | 0.009 | | +11.072 | +0.177 |
-| Output ports | | | | +2.190 | -0.170 |
-| Total | 349,500 | 6.370 | 7.489 (84) | +2.190 | -0.270 |
+| `tkn_rrs` | 137,257 | 2.857 | | +2.830 | +0.123 |
+| `tkn_cnu` | 71,590 | 1.138 | 1.731 (11) | +4.890 | -0.270 |
+| `tkn_reg` | 52,573 | 0.949 | | +4.243 | +0.129 |
+| `tkn_lsd` without `tkn_cnu` | 39,520 | 0.827 | 4.169 (56) | +6.905 | -0.263 |
+| `tkn_bfd` | 40,578 | 0.594 | | +7.475 | +0.123 |
+| `tkn_sfb` | 21,669 | 0.378 | | +7.356 | +0.128 |
+| `tkn_enc` | 23,294 | 0.352 | | +5.637 | +0.123 |
+| `tkn_ing` | 14,646 | 0.275 | | +6.115 | +0.128 |
+| `tkn_out` | 9,124 | 0.167 | | +8.201 | +0.123 |
+| `tkn_cbm` | 5,466 | 0.120 | 1.540 (16) | +6.619 | -0.186 |
+| `tkn_rlt` | 1,135 | 0.016 | 0.049 (1) | +6.414 | -0.142 |
+| Top level | 382 | 0.009 | | +11.072 | +0.177 |
+| Output ports | | | | +1.921 | -0.170 |
+| Total | 417,234 | 7.682 | 7.489 (84) | +1.921 | -0.270 |
 
 The worst setup path is the registered mask of the response port to
 `s_rsp_ready`; no input reaches an output through logic alone, and the
-bit-flipping decoder's syndrome loop has +7.793 ns over 22 cells. The
-registered boundaries moved area into `tkn_rrs` (1.143 to 1.491 mm2, most
-of it the best-read offsets and the per-context settings) and `tkn_reg`
-(0.946 to 1.039 mm2, the skid buffers and registered read ports), against
-the previous tree. The hold failures before repair are on SRAM data and
+bit-flipping decoder's syndrome loop has +7.879 ns over 22 cells.
+`tkn_rrs` grew from 1.491 to 2.857 mm2 against the previous tree: the 24
+first-step entries of `auto` pages with their age matrix and one-hot
+matches, and the 13 kept retry sets of each of the 8 contexts (5,824 flops).
+`tkn_reg` shrank from 1.039 to 0.949 mm2 without the retry table's kept
+copy. The hold failures before repair are on SRAM data and
 address pins and on flop-driven outputs, which the layout's hold repair
 covers.
 
@@ -305,15 +307,15 @@ The `TKN_SOFT=0` build, by `make synth-soft0`, in mm2 of standard cells:
 
 | Unit | Cells (mm2) | Share of the build |
 |---|---|---|
-| `tkn_rrs` | 1.166 | 31.4% |
-| `tkn_reg` | 1.034 | 27.8% |
-| `tkn_bfd` | 0.593 | 15.9% |
-| `tkn_enc` | 0.347 | 9.3% |
-| `tkn_ing` | 0.277 | 7.4% |
-| `tkn_out` | 0.159 | 4.3% |
-| `tkn_cbm` | 0.117 | 3.2% |
-| `tkn_rlt` | 0.017 | 0.4% |
-| Total | 3.718 (208,710 cells) | 58.4% of the default's 6.370 |
+| `tkn_rrs` | 2.530 | 50.5% |
+| `tkn_reg` | 0.953 | 19.0% |
+| `tkn_bfd` | 0.601 | 12.0% |
+| `tkn_enc` | 0.351 | 7.0% |
+| `tkn_ing` | 0.275 | 5.5% |
+| `tkn_out` | 0.161 | 3.2% |
+| `tkn_cbm` | 0.118 | 2.3% |
+| `tkn_rlt` | 0.017 | 0.3% |
+| Total | 5.015 (275,260 cells) | 65.3% of the default's 7.682 |
 
 The gate-level tests take the netlists of `make synth` and
 `make synth-soft0`. The reset test runs in Icarus with the kit's cell models
@@ -420,6 +422,11 @@ changed, which also narrowed the job ids on the ports of `tkn_reg`.
 | `tkn_hdp` | its `tkn_bfd` alone | 49,339 | 2,489 | |
 | `tkn_lsd` | full, `tkn_cnu` as a black box | 39,225 (0.823 mm2) and 56 SRAM macros | 1,960 | `make synth` and layout |
 
+The sizes of `tkn_reg` and `tkn_rrs` in this table were counted on the
+previous tree. On this tree `make synth` counts 52,573 cells for `tkn_reg`
+and 137,257 for `tkn_rrs`, whose first-step entries and kept retry sets
+put it further from a layout within four hours.
+
 The jobs in flight of `tkn_reg` are its parameter `JOBS` (32 by default),
 which it passes to each of its modules that holds a job. Its ports keep
 their 5-bit job ids and every register keeps its layout, so the reduced
@@ -520,18 +527,21 @@ release is not 1.0: the layout line below says where the runs stand.
     `tkn_hdp` (64,560) has no size to reduce (Place and route, above); at
     full size neither is expected to finish within four hours on 3 cores.
 - The `TKN_SOFT=0` build misses its area target: `make synth-soft0` of this
-  tree gave 3.718 of 6.370 mm2, a share of 58.4% against at most 40%
-  (58.9% on the previous tree, after three attempts). The largest
-  contributors of that build are `tkn_rrs` 1.166 mm2 (31.4%), `tkn_reg`
-  1.034 (27.8%), `tkn_bfd` 0.593 (15.9%), `tkn_enc` 0.347 and `tkn_ing`
-  0.277 mm2. The largest store left in flops is the per-record statistics
-  of `tkn_reg_cq` (256 records of 16 bits, up to 0.32 mm2), read once when
-  `CQ_TAIL` publishes a record, and moving it to memory needs a read-back
-  of the completion ring, which the specification does not allow. The
-  on-chip RAM budget has 256 bits left, so no table can move into RAM. The
-  share reaches 40% only when the logic that both builds share shrinks
-  from about 3.7 mm2 to about 1.7 mm2. Clock-gate wrappers for held flop
-  groups were not tried.
+  tree gave 5.015 of 7.682 mm2, a share of 65.3% against at most 40%
+  (58.4% on the previous tree). The largest contributors of that build are
+  `tkn_rrs` 2.530 mm2 (50.5%), `tkn_reg` 0.953 (19.0%), `tkn_bfd` 0.601
+  (12.0%), `tkn_enc` 0.351 and `tkn_ing` 0.275 mm2. The first-step entries
+  of `auto` pages and the kept retry sets of the contexts added about
+  1.4 mm2 of flops and matching logic to `tkn_rrs` in both builds; they
+  are the storage that the rules of the first step and of tried sets need,
+  and the on-chip RAM budget has 256 bits left, so neither can move into
+  RAM. The next largest store in flops is the per-record statistics of
+  `tkn_reg_cq` (256 records of 16 bits, up to 0.32 mm2), read once when
+  `CQ_TAIL` publishes a record; moving it to memory needs a read-back of the
+  completion ring, which the specification does not allow. The share
+  reaches 40% only when the logic that both builds share shrinks from about
+  4.7 mm2 to about 1.8 mm2. Clock-gate wrappers for held flop groups were
+  not tried.
 - `tkn_reg` is laid out at 4 jobs in flight, not at its full 32; the full
   size is synthesized and timed by `make synth` only.
 - The stock flow spends most of a small block's time in pin access, before
