@@ -245,7 +245,7 @@ parasitics, so it is optimistic.
 | Standard-cell area, default and `TKN_SOFT=0`, this tree | 7.682 mm2 (417,234 cells) and 5.015 mm2 (275,260 cells), a share of 65.3% | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
 | Layout, unit by unit | 7 of 11 blocks pass on this tree's RTL: `tkn_rlt` (setup +1.112 ns, hold +0.100 ns), `tkn_cnu_lanes` (+0.350, +0.105), `tkn_out` (+0.255, +0.176), `tkn_enc` (+1.862, +0.184), `tkn_cbm` (+0.279, +0.111), `tkn_sfb` (+0.236, +0.013) and `tkn_reg` at 4 jobs in flight (+0.254, +0.162), every net routed and no DRC; `tkn_cnu` failed in global placement at its second attempt, and the other three did not run on this tree, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
 | Declared on-chip RAM, this tree | 343,808 bits in 84 macros holding 614,400 bits, itemized in the on-chip RAM table | at most 336 Kibit (344,064 bits), itemized | `make synth` |
-| Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of this tree | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 4, 24 register reset values, the two wait states of the remote ranges, and a write and read-back correct (Icarus 13, cell models without timing, 58 s and 41 s of simulation) | every control output known after reset | `make gate-reset` |
+| Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of this tree | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 4, 24 register reset values, the two wait states of the remote ranges, and a write and read-back correct (Icarus 13, cell models without timing, 61 s and 38 s of simulation), on the netlists of the synthesis above | every control output known after reset | `make gate-reset` |
 | Gate-level top-level test, default netlist of this tree | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 58,500 cycles in 34 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,701 cycles in 12 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values, testbench built in 20 minutes on 3 jobs | passes one top-level test | `make gate-top` |
 
 Coverage per unit folder of `rtl/`, as `make coverage-report` reports it on the data of this tree's `.ci/run`. Verilator
