@@ -270,8 +270,11 @@
     // it and a clean job
     task test_engine_reset_queued();
       tb_job job;
+      tb_job pages[$];
       int offsets[16];
       int taken;
+      int ready;
+      int waited;
       for (int round = 0; round < 2; round++) begin
         setup(5, 8);
         table_with(offsets, 20);
@@ -280,12 +283,23 @@
         env.chan.latency_min = 1;
         env.chan.latency_max = 4;
         env.axi.w_ready_pm = 200;
-        env.chan.rsp_hold = 1;
         for (int i = 0; i < 6; i++) begin
           job = image_page(i, fresh_row(), i % 3, 8'h03, POL_AUTO, 1.4e-2);
           cw_noisy(job, 1, 0.0);
           post(job);
+          pages.push_back(job);
         end
+        // Hold responses only once every page has left its first step and sent a re-read,
+        // because a first step runs without a context and its events never reach the engine
+        waited = 0;
+        do begin
+          ready = 0;
+          foreach (pages[i]) ready += pages[i].req_cycle.size() >= 2;
+          if (ready < 6) @(posedge vif.clk);
+          waited++;
+        end while (ready < 6 && waited < 200000);
+        pages.delete();
+        env.chan.rsp_hold = 1;
         wait_pending(6, 200000);
         stop_host();
         taken = env.rsp_taken;
