@@ -226,10 +226,10 @@ parasitics, so it is optimistic.
 
 | Result | Value | Target | Make target |
 |---|---|---|---|
-| Throughput, 64 pages (512 codewords) from the cell model, output always ready | cell model target 1.077e-3, realized RBER 1.026e-3; `s_rd_tready` never dropped; 512 of 512 (100%) finished in `tkn_bfd` | never drops at RBER 1e-3; at least 99.5% | `make test-top_throughput`, this tree |
-| Bit-flipping success within 8 iterations, model, BSC RBER 1e-3 | 1,996 of 2,000 (99.80%), no wrong codeword | at least 99.5% | `make bf-rate`, this tree |
-| Soft decoding accuracy, model | at RBER 1.117e-2 (target 1.1174e-2, TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with the table computed from the channel (0xFBA97321) fails 342 (1.710%), with the reset table 1,909 (9.545%); float sum-product fails 98; no wrong codeword | fixed point at most 2% | `make accuracy`, this tree (3 jobs, beside synthesis and CI) |
-| Cycles per soft iteration | worst 603 (11 stall cycles), as the unit test of `tkn_lsd` and `top_soft_luts` report it | at most 700 | `make soft-latency`, this tree, over `top_soft_luts`, `top_soft_last_iteration`, `top_soft_hard_traffic` and `top_recovery_soft` |
+| Throughput, 64 pages (512 codewords) from the cell model, output always ready | cell model target 1.077e-3, realized RBER 1.026e-3; `s_rd_tready` never dropped; 512 of 512 (100%) finished in `tkn_bfd` | never drops at RBER 1e-3; at least 99.5% | `make test-top_throughput`, the previous tree (ingest, `tkn_cbm`, `tkn_bfd` and `tkn_out` unchanged since; the test passed in this tree's `.ci/run`) |
+| Bit-flipping success within 8 iterations, model, BSC RBER 1e-3 | 1,996 of 2,000 (99.80%), no wrong codeword | at least 99.5% | `make bf-rate`, the previous tree (the decoder model is unchanged) |
+| Soft decoding accuracy, model | at RBER 1.117e-2 (target 1.1174e-2, TLC cell model, centre at the valley, pairs at 2, 4 and 8 steps) float scaled min-sum fails 200 of 20,000 (1.000%), fixed point with the table computed from the channel (0xFBA97321) fails 342 (1.710%), with the reset table 1,909 (9.545%); float sum-product fails 98; no wrong codeword | fixed point at most 2% | `make accuracy`, the previous tree (3 jobs, beside synthesis and CI; the decoder model is unchanged) |
+| Cycles per soft iteration | worst 603 (11 stall cycles), as the unit test of `tkn_lsd` and `top_soft_luts` report it | at most 700 | `make soft-latency`, the previous tree (`tkn_lsd` and `tkn_cnu` unchanged; `top_level_valley_base` of this tree also reports 603), over `top_soft_luts`, `top_soft_last_iteration`, `top_soft_hard_traffic` and `top_recovery_soft` |
 | RTL against the model | final bits, iterations and corrected bits equal on every codeword of the unit and top-level tests | every codeword | `make test` |
 | Read and iteration caps | no read request past 1 + 16 + 7 reads of a codeword and no decode past 8 (bit flipping) or 20 (layered) iterations, asserted by the checkers of `tkn_rrs`, `tkn_bfd` and `tkn_lsd` in every top-level test, which all passed in this tree's `.ci/run`; the most reads one codeword used is not printed, so no worst case is measured | every recovery within the read and iteration caps | `make test`, `make test-top_recovery_caps` |
 | Invariants | one record per accepted codeword, published in job order, and every status equal to the model's, which reports success only with a zero syndrome and a matching CRC, checked by the scoreboard and the checkers of `tkn_reg`, `tkn_reg_cq` and `tkn_rrs` in every top-level test, which all passed in this tree's `.ci/run`; in-order `CQ_TAIL` publication is also proved (formal row below) | exactly one completion per accepted codeword, in job order; success only with a zero syndrome and a matching CRC | `make test`, `make formal-reg_cq` |
@@ -239,14 +239,14 @@ parasitics, so it is optimistic.
 | Continuous integration, this tree | 209 passed, 1 failed in 5,419 s (90.3 minutes) with `taskset -c 0,1` and `RUN_JOBS=2`, a cold build folder and compiler cache, the packages already installed, 9,908 CPU seconds in the targets: lint 8, elaboration and input-to-output listings 14, 3 simulator builds, 126 top-level tests, 11 unit tests, 13 proofs, 28 mutant rows and the coverage report among them; mutant row M25 is waived and no test is known failing. The machine was not idle: synthesis, `make accuracy` and the gate-level runs used the other 6 cores. The failure was mutant row M11, whose line had moved under the job-count parameter of `tkn_reg`; the table's line numbers were then brought up to date and `make mutant-M11` proved it equivalent again. Later commits change only the recovery model of the testbench, the mutant table, the gate-level reset test and the documents | all pass, about half an hour on 2 cores; under 100 minutes with `taskset -c 0,1` and `RUN_JOBS=2` on an idle machine | `make ci`, by `.ci/run` |
 | Mutants (30 rows) | in this tree's `.ci/run` and after it: 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M04 by a property of `tkn_ing` that a done is valid only after a codeword end has loaded the job (`make mutant-M04`, 70 s with its unit test, 2 s of proof); M37 replaces M19 and M38 replaces M33, whose lines are gone; 15 rows in control logic and 15 in data paths, as the class column of `dv/mutants/mutants.tsv` gives | 30 one-line faults, half in control logic; every row killed or proved, at most two waived | `make mutants` |
 | Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority with the registered slot grant, completion arbiter, request port with the response hold, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-cbm` and `formal-rrs_req`, took 409 s and 372 s in this tree's `.ci/run` on 8 cores | every proof finishes | `make formal`, in `.ci/run` |
-| Murphi models | every run as expected: the message models pass and each variant without one design rule stops on its error; the cycle model with the registered slot request and grant 154,304 states in 131 s, the longest run; the soft-fault model 754,283 states in 107 s | every model passes in under 5 minutes | `make model`, this tree |
+| Murphi models | every run as expected: the message models pass and each variant without one design rule stops on its error; the cycle model with the registered slot request and grant 154,304 states in 131 s, the longest run; the soft-fault model 754,283 states in 107 s | every model passes in under 5 minutes | `make model`, the previous tree (the Murphi models are unchanged) |
 | Setup, default build, slow corner (1.08 V, 125 C), before placement, this tree | worst +1.921 ns, on the top-level output `s_rsp_ready` (from the registered mask of the response, `u_rrs/u_req/rsp_mask_s1`), no failing endpoint; the worst path into a unit +2.830 ns (`s_rsp_tag` to the repeat marks of the first step in `tkn_rrs`); no input reaches an output through logic alone | no negative slack at 80 MHz, no input-to-output path | `make synth` |
 | Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, this tree | worst -0.270 ns, in `tkn_cnu`, `tkn_lsd`, `tkn_cbm`, `tkn_rlt` and on the registered outputs of `tkn_reg`, `tkn_rrs`, `tkn_enc` and `tkn_ing`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
 | Standard-cell area, default and `TKN_SOFT=0`, this tree | 7.682 mm2 (417,234 cells) and 5.015 mm2 (275,260 cells), a share of 65.3% | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
 | Layout, unit by unit | 7 of 11 blocks pass on this tree's RTL: `tkn_rlt` (setup +1.112 ns, hold +0.100 ns), `tkn_cnu_lanes` (+0.350, +0.105), `tkn_out` (+0.255, +0.176), `tkn_enc` (+1.862, +0.184), `tkn_cbm` (+0.279, +0.111), `tkn_sfb` (+0.236, +0.013) and `tkn_reg` at 4 jobs in flight (+0.254, +0.162), every net routed and no DRC; `tkn_cnu` failed in global placement at its second attempt, and the other three did not run on this tree, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
 | Declared on-chip RAM, this tree | 343,808 bits in 84 macros holding 614,400 bits, itemized in the on-chip RAM table | at most 336 Kibit (344,064 bits), itemized | `make synth` |
 | Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of this tree | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 4, 24 register reset values, the two wait states of the remote ranges, and a write and read-back correct (Icarus 13, cell models without timing, 61 s and 38 s of simulation), on the netlists of the synthesis above | every control output known after reset | `make gate-reset` |
-| Gate-level top-level test, default netlist of this tree | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 58,500 cycles in 34 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,701 cycles in 12 s); Verilator 5.052 on the netlist flattened to Liberty functions, from random initial values, testbench built in 20 minutes on 3 jobs | passes one top-level test | `make gate-top` |
+| Gate-level top-level test, default netlist of this tree | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 58,500 cycles in 18 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,698 cycles in 8 s); Verilator 5.052 on the netlist of the synthesis above flattened to Liberty functions, from random initial values, with this tree's testbench, 28 minutes in all on 2 jobs beside CI | passes one top-level test | `make gate-top` |
 
 Coverage per unit folder of `rtl/`, as `make coverage-report` reports it on the data of this tree's `.ci/run`. Verilator
 counts the lines of procedural blocks and the branches of `if`, `case` and
