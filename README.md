@@ -235,10 +235,10 @@ parasitics, so it is optimistic.
 | Invariants | one record per accepted codeword, published in job order, and every status equal to the model's, which reports success only with a zero syndrome and a matching CRC, checked by the scoreboard and the checkers of `tkn_reg`, `tkn_reg_cq` and `tkn_rrs` in every top-level test, which all passed in this tree's `.ci/run`; in-order `CQ_TAIL` publication is also proved (formal row below) | exactly one completion per accepted codeword, in job order; success only with a zero syndrome and a matching CRC | `make test`, `make formal-reg_cq` |
 | Reset, RTL | no transfer offered or taken in reset or on the first two edges after it, asserted by the top-level checker in every top-level test; an APB access completes from the fourth edge, `PREADY` being a register of `tkn_reg`; reset in mid-traffic on every port, a transfer in the first cycle after reset and a remote register read across a reset in each build (`top_reset_traffic`, `top_reset_ports`, `top_reset_first_cycle`, `top_reset_apb`, `top_apb_remote` and the `TKN_SOFT=0` and `TKN_RLT=0` versions), which all passed in this tree's `.ci/run` | no port takes a transfer in reset; each reset alone, in mid-traffic, and an access in the first cycle after it | `make test` |
 | Code structure | 15 x 145 circulants of 128, column weights, dual-diagonal parity and a girth of at least 6 checked on `rtl/include/tkn_code.vh`, passed in this tree's `.ci/run`; girth not measured here, because no run's printed girth is recorded | information columns of weight 4, dual-diagonal parity, no 4-cycles | `make code-selftest` |
-| Coverage of the RTL, unit and top-level tests of the three builds | lines 99.7% (4,583 of 4,595), branches 99.1% (1,580 of 1,594), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 121 test-plan cover points, every one hit, `c_all_tags` among the checker points hit | at least 90% of lines and of branches, every cover point hit | `make coverage-report` in this tree's `.ci/run` |
-| Continuous integration, this tree | 209 passed, 1 failed in 5,419 s (90.3 minutes) with `taskset -c 0,1` and `RUN_JOBS=2`, a cold build folder and compiler cache, the packages already installed, 9,908 CPU seconds in the targets: lint 8, elaboration and input-to-output listings 14, 3 simulator builds, 126 top-level tests, 11 unit tests, 13 proofs, 28 mutant rows and the coverage report among them; mutant row M25 is waived and no test is known failing. The machine was not idle: synthesis, `make accuracy` and the gate-level runs used the other 6 cores. The failure was mutant row M11, whose line had moved under the job-count parameter of `tkn_reg`; the table's line numbers were then brought up to date and `make mutant-M11` proved it equivalent again. Later commits change only the recovery model of the testbench, the mutant table, the gate-level reset test and the documents | all pass, about half an hour on 2 cores; under 100 minutes with `taskset -c 0,1` and `RUN_JOBS=2` on an idle machine | `make ci`, by `.ci/run` |
-| Mutants (30 rows) | in this tree's `.ci/run` and after it: 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M04 by a property of `tkn_ing` that a done is valid only after a codeword end has loaded the job (`make mutant-M04`, 70 s with its unit test, 2 s of proof); M37 replaces M19 and M38 replaces M33, whose lines are gone; 15 rows in control logic and 15 in data paths, as the class column of `dv/mutants/mutants.tsv` gives | 30 one-line faults, half in control logic; every row killed or proved, at most two waived | `make mutants` |
-| Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority with the registered slot grant, completion arbiter, request port with the response hold, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-cbm` and `formal-rrs_req`, took 409 s and 372 s in this tree's `.ci/run` on 8 cores | every proof finishes | `make formal`, in `.ci/run` |
+| Coverage of the RTL, unit and top-level tests of the three builds | lines 99.7% (4,728 of 4,741), branches 99.4% (1,630 of 1,640), 251 lines of constant functions and unreachable state defaults excluded in `dv/coverage/exclusions.txt`; 125 test-plan cover points, every one hit | at least 90% of lines and of branches, every cover point hit | `make coverage-report` in this tree's `.ci/run` |
+| Continuous integration, this tree | 224 passed, 0 failed in 1,069 s (17.8 minutes) with `RUN_JOBS=7` on 8 cores, 6,198 CPU seconds in the targets: lint 8, elaboration and input-to-output listings 14, 3 simulator builds, 140 top-level test targets, 11 unit tests, 13 proofs, 29 mutant rows and the coverage report among them; mutant row M25 is waived and no test is known failing. The gate-level top-level test ran beside it for its first minutes. No run on 2 cores was made on this tree; the previous tree took 90.3 minutes with `taskset -c 0,1` and `RUN_JOBS=2` | all pass, about half an hour on 2 cores; under 100 minutes with `taskset -c 0,1` and `RUN_JOBS=2` on an idle machine | `make ci`, by `.ci/run` |
+| Mutants (30 rows) | in this tree's `.ci/run`: 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M04 by a property of `tkn_ing` that a done is valid only after a codeword end has loaded the job (`make mutant-M04`, 70 s with its unit test, 2 s of proof); M37 replaces M19 and M38 replaces M33, whose lines are gone; 15 rows in control logic and 15 in data paths, as the class column of `dv/mutants/mutants.tsv` gives | 30 one-line faults, half in control logic; every row killed or proved, at most two waived | `make mutants` |
+| Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority with the registered slot grant, completion arbiter, request port with the response hold, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-cbm`, took 125 s in this tree's `.ci/run` on 8 cores | every proof finishes | `make formal`, in `.ci/run` |
 | Murphi models | every run as expected: the message models pass and each variant without one design rule stops on its error; the cycle model with the registered slot request and grant 154,304 states in 131 s, the longest run; the soft-fault model 754,283 states in 107 s | every model passes in under 5 minutes | `make model`, the previous tree (the Murphi models are unchanged) |
 | Setup, default build, slow corner (1.08 V, 125 C), before placement, this tree | worst +1.921 ns, on the top-level output `s_rsp_ready` (from the registered mask of the response, `u_rrs/u_req/rsp_mask_s1`), no failing endpoint; the worst path into a unit +2.830 ns (`s_rsp_tag` to the repeat marks of the first step in `tkn_rrs`); no input reaches an output through logic alone | no negative slack at 80 MHz, no input-to-output path | `make synth` |
 | Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, this tree | worst -0.270 ns, in `tkn_cnu`, `tkn_lsd`, `tkn_cbm`, `tkn_rlt` and on the registered outputs of `tkn_reg`, `tkn_rrs`, `tkn_enc` and `tkn_ing`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
@@ -257,14 +257,14 @@ counts the lines of procedural blocks and the branches of `if`, `case` and
 | `bfd` | 302 of 305 | 52 of 52 |
 | `cbm` | 257 of 257 | 138 of 138 |
 | `cnu` | 95 of 95 | 54 of 54 |
-| `common` | 88 of 88 | 46 of 46 |
+| `common` | 86 of 86 | 46 of 46 |
 | `enc` | 223 of 223 | 96 of 96 |
 | `ing` | 278 of 278 | 112 of 112 |
 | `lsd` | 335 of 335 | 94 of 96 |
 | `out` | 278 of 278 | 88 of 88 |
-| `reg` | 744 of 744 | 241 of 242 |
+| `reg` | 749 of 749 | 243 of 244 |
 | `rlt` | 157 of 157 | 36 of 36 |
-| `rrs` | 1,407 of 1,415 | 484 of 494 |
+| `rrs` | 1,549 of 1,558 | 532 of 538 |
 | `sfb` | 414 of 415 | 137 of 138 |
 | `top` | 5 of 5 | 2 of 2 |
 
@@ -665,13 +665,12 @@ release is not 1.0: the layout line below says where the runs stand.
   values, not from X, and without the bound checkers; only the reset test
   starts from X, in Icarus. `make gate-top` needs about 9 GB and about 40
   minutes, so it stays outside CI.
-- `.ci/run` on this tree took 5,419 s (90.3 minutes) with `taskset -c 0,1`
-  and `RUN_JOBS=2`, 9,908 CPU seconds in its targets, so the aim of half an
-  hour on 2 cores is missed. The bound of 100 minutes on 2 cores was met,
-  but not on an idle machine as the layout work asks: synthesis, `make
-  accuracy` and the gate-level runs used the other 6 cores, so the figure
-  includes their contention for memory and caches, and no idle run was
-  made. The largest targets were `test-top_recovery_mix_ring` (845 CPU
+- `.ci/run` on this tree took 1,069 s with `RUN_JOBS=7` on 8 cores and
+  6,198 CPU seconds in its targets, about 52 minutes of work for 2 cores,
+  so the aim of half an hour on 2 cores is missed; the previous tree took
+  90.3 minutes with `taskset -c 0,1` and `RUN_JOBS=2` beside synthesis, and
+  no 2-core or idle-machine run was made on this tree. On the previous tree
+  the largest targets were `test-top_recovery_mix_ring` (845 CPU
   seconds over its 4 seeds), the three top-level builds, the unit test of
   `tkn_lsd` and the proofs of `tkn_cbm` and `tkn_rrs_req` (492 and 459).
   One simulator build per unit testbench is not possible without dropping a
