@@ -224,12 +224,10 @@ module tkn_rrs_table (
   // each candidate compares with slots 0 to count - 1; 16 marks none
   wire [4:0] rrs_op_first_tried;
   wire [4:0] rrs_next_first_tried;
-  wire [4:0] rrs_gen_first_tried;
   wire [4:0] rrs_gen_next_tried;
 
   assign rrs_op_first_tried = (op_tried_count == 4'd0) ? 5'd16 : 5'd0;
   assign rrs_next_first_tried = (rrs_tried_count == 4'd0) ? 5'd16 : 5'd0;
-  assign rrs_gen_first_tried = rrs_next_first_tried;
   assign rrs_gen_next_tried = (({1'b0, rrs_gen_tried} + 1'b1) >= {1'b0, rrs_tried_count}) ? 5'd16 :
       ({1'b0, rrs_gen_tried} + 1'b1);
 
@@ -282,7 +280,7 @@ module tkn_rrs_table (
           rrs_issue = 1'b1;
           rrs_issue_cand = 1'b1;
           rrs_issue_idx = rrs_gen_cand[3:0];
-          rrs_issue_first_tried = rrs_gen_first_tried;
+          rrs_issue_first_tried = rrs_next_first_tried;
           rrs_issue_last = rrs_issue_first_tried[4];
           rrs_after_cand = rrs_gen_cand + 1'b1;
           rrs_after_is_cand = rrs_issue_last;
