@@ -17,18 +17,36 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # the layout checks print its arrival beside the block's mean at both
 # corners. The minimum input delay then holds against the block's propagated
 # clock, and hold repair leaves the inputs alone.
+#
+# The floorplan step deletes logic whose output reaches nothing, after these
+# constraints are read, and a reference pin on a deleted flop crashes the
+# timer. A flop whose only endpoint is its own input is skipped for that
+# reason (the status flop of the bit-flipping decoder is one in tkn_hdp).
 set ref_names {}
 foreach ref_cell [all_registers -edge_triggered -cells] {
   if {[string match sg13g2_* [get_property $ref_cell ref_name]]} {
     lappend ref_names [get_full_name $ref_cell]
   }
 }
-if {[llength $ref_names] == 0} {
-  error "no standard-cell flop to refer the port delays to"
+set ref_name ""
+foreach name [lsort $ref_names] {
+  foreach path_end [find_timing_paths -from [get_cells $name] -unconstrained \
+      -group_path_count 2 -endpoint_path_count 1] {
+    if {[string first "$name/" [get_full_name [get_property $path_end endpoint]]] != 0} {
+      set ref_name $name
+      break
+    }
+  }
+  if {$ref_name ne ""} {
+    break
+  }
 }
-set ref_pin [get_pins -of_objects [get_cells [lindex [lsort $ref_names] 0]] -filter "direction == input && is_clock"]
+if {$ref_name eq ""} {
+  error "no standard-cell flop that drives other logic to refer the port delays to"
+}
+set ref_pin [get_pins -of_objects [get_cells $ref_name] -filter "direction == input && is_clock"]
 if {[llength $ref_pin] != 1} {
-  error "the reference flop [lindex [lsort $ref_names] 0] has no single clock pin"
+  error "the reference flop $ref_name has no single clock pin"
 }
 
 # Every output settles within 30% of the period and holds for 0.3 ns after
