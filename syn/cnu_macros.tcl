@@ -8,7 +8,7 @@
 # of the upper four at the top, and the row-data macros in the middle. Each
 # group is then one side channel away from its memories.
 set channel 250.0
-set pair_channel 100.0
+set pair_channel 150.0
 set back_gap 20.0
 set margin 20.0
 

@@ -173,10 +173,12 @@ endif
 # (syn/cnu_macros.tcl), and the die is the size of that plan: two columns of
 # four groups along the left and right edges and the memories in a column
 # between them. The pins to the layered decoder are on the left and right
-# edges beside the groups.
+# edges beside the groups. On a die of 2,600 x 3,300 um the channels were
+# 290 um at the sides and 100 um between facing memories, and global
+# placement diverged on their congestion, so the channels are twice as wide.
 ifeq ($(TKN_BLOCK),tkn_cnu)
-export DIE_AREA = 0 0 2600 3300
-export CORE_AREA = 20 20 2580 3280
+export DIE_AREA = 0 0 3200 3800
+export CORE_AREA = 20 20 3180 3780
 export MACRO_PLACEMENT_TCL = $(TKN_ROOT)/syn/cnu_macros.tcl
 export IO_PLACER_H = Metal3 Metal5
 export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks -exclude top:* -exclude bottom:*
