@@ -146,6 +146,16 @@ export VERILOG_TOP_PARAMS += JOBS 4
 endif
 endif
 
+# The recovery sequencer is laid out with 2 recovery contexts, 4 jobs in flight
+# and 4 request tags instead of 8, 32 and 32, because its full size (about
+# 150,000 cells) took almost six hours to lay out. TKN_PNR_REDUCED=0 lays it
+# out at full size.
+ifeq ($(TKN_BLOCK),tkn_rrs)
+ifneq ($(TKN_PNR_REDUCED),0)
+export VERILOG_TOP_PARAMS += CONTEXTS 2 JOBS 4 TAGS 4
+endif
+endif
+
 # The check-node unit is split for layout. One group of 16 check lanes
 # (tkn_cnu_lanes) is laid out once and enters tkn_cnu 8 times as an abstract,
 # and tkn_cnu with its memories enters the layered decoder as an abstract in

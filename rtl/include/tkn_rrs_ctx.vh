@@ -56,7 +56,6 @@ localparam integer RRS_SET_W = 5;
 localparam [4:0] RRS_SET_LEARNED = 5'd16;
 localparam [4:0] RRS_SET_DEFAULT = 5'd17;
 localparam [4:0] RRS_SET_TRACK = 5'd18;
-localparam integer RRS_CTX_W = 3;
 localparam integer RRS_LVL_W = 3;
 localparam integer RRS_POINT_W = 3;
 localparam integer RRS_DIFF_W = 16;
@@ -136,11 +135,6 @@ localparam integer RS_TRACK = 13;
 localparam integer RS_LEVELS = 14;
 localparam integer RS_W = 21;
 
-// First-step entries of auto pages. Every job in flight that holds no context can
-// hold one, so a first read never waits for a recovery to end.
-localparam integer RRS_FIRST_PAGES = TKN_JOBS - TKN_RCTX;
-localparam integer RRS_FIRST_PAGE_W = 5;
-
 // First-step results of an auto page, copied into its context at allocation
 localparam integer RF_FAIL = 0;
 localparam integer RF_RFAIL = 8;
@@ -153,8 +147,8 @@ localparam integer RF_WEIGHT = 88;
 localparam integer RF_ONES = 176;
 localparam integer RF_W = 296;
 
-// Engine requesters in rotating order, and the allocation ahead of them
-localparam integer RRS_REQ_N = 13;
+// Engine requesters in rotating order, one run bit per context after
+// RRS_REQ_RUN, and the allocation ahead of them
 localparam integer RRS_REQ_W = 4;
 localparam integer RRS_REQ_RSP = 0;
 localparam integer RRS_REQ_RES = 1;

@@ -129,6 +129,18 @@ module tkn_rrs (
   `include "tkn_defs.vh"
   `include "tkn_rrs_ctx.vh"
 
+  // Recovery contexts (at least 2), jobs in flight (a power of two above the
+  // contexts) and request tags (a power of two), at most the TKN_ counts. Smaller
+  // counts are used for layout only. The ports keep the widths of TKN_JOB_W and
+  // TKN_TAG_W, and job ids and tags are zero-extended to them.
+  parameter integer CONTEXTS = TKN_RCTX;
+  parameter integer JOBS = TKN_JOBS;
+  parameter integer TAGS = TKN_TAGS;
+
+  localparam integer CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  localparam integer JOB_W = (JOBS > 1) ? $clog2(JOBS) : 1;
+  localparam integer TAG_W = (TAGS > 1) ? $clog2(TAGS) : 1;
+
   // Completion sources
   localparam integer SRC_N = 4;
   localparam integer SRC_RES = 0;
@@ -143,11 +155,13 @@ module tkn_rrs (
   localparam [1:0] OWN_SOFT = 2'd2;
   localparam [1:0] OWN_WRITE = 2'd3;
 
+  // Owner index of a tag: a context or a write slot
+  localparam integer IDX_W = 3;
+
   // Jobs waiting for their first read, a context or a program request
-  localparam integer CTX_W = RRS_CTX_W;
-  localparam integer FIRST_DEPTH = TKN_JOBS;
+  localparam integer FIRST_DEPTH = JOBS;
   localparam integer FIRST_W = 1 + TKN_LUT_W + TKN_JOB_W;
-  localparam integer FIRST_CNT_W = 6;
+  localparam integer FIRST_CNT_W = $clog2(JOBS + 1);
   localparam integer SOFT_W = TKN_LUT_W + TKN_JOB_W;
   localparam [1:0] PAIRS_AUTO = 2'd3;
 
@@ -288,6 +302,16 @@ module tkn_rrs (
   output wire rrs_read_sent;
   output wire rrs_read_fail;
 
+  // Job ids and tags of the ports at the counts held here
+  wire [TKN_JOB_W-1:0] rrs_adm_job;
+  wire [TKN_JOB_W-1:0] rrs_out_job;
+  wire [TKN_JOB_W-1:0] rrs_done_job;
+  wire [TAG_W-1:0] rrs_rsp_tag;
+  wire [TAG_W-1:0] rrs_look_tag;
+  wire [TAG_W-1:0] rrs_dlv_tag;
+  wire [TAG_W-1:0] rrs_req_tag;
+  wire [TAG_W-1:0] rrs_wr_enc_tag;
+
   // Admission and the first queue
   wire rrs_adm_fire;
   wire rrs_adm_soft;
@@ -338,10 +362,10 @@ module tkn_rrs (
   wire rrs_base_grant;
   wire rrs_base_program;
   wire [OWN_W-1:0] rrs_base_owner;
-  wire [CTX_W-1:0] rrs_base_owner_idx;
+  wire [IDX_W-1:0] rrs_base_owner_idx;
   wire [TKN_JOB_W-1:0] rrs_base_job;
   wire [TKN_MASK_W-1:0] rrs_base_mask;
-  wire [TKN_TAG_W-1:0] rrs_issue_tag;
+  wire [TAG_W-1:0] rrs_issue_tag;
   wire [TKN_JOB_W-1:0] rrs_req_job;
   wire rrs_first_grant;
   wire rrs_soft_push;
@@ -361,9 +385,9 @@ module tkn_rrs (
   wire rrs_rsp_stall;
   wire rrs_hard_stall;
   wire rrs_rsp_go;
-  wire [TKN_TAG_W-1:0] rrs_rsp_tag_s1;
+  wire [TAG_W-1:0] rrs_rsp_tag_s1;
   wire [OWN_W-1:0] rrs_rsp_owner_s1;
-  wire [CTX_W-1:0] rrs_rsp_owner_idx_s1;
+  wire [IDX_W-1:0] rrs_rsp_owner_idx_s1;
   wire [TKN_JOB_W-1:0] rrs_rsp_job_s1;
   wire [TKN_MASK_W-1:0] rrs_rsp_mask_s1;
   wire rrs_rsp_fail_s1;
@@ -434,10 +458,50 @@ module tkn_rrs (
 
   // Write jobs
   wire rrs_wr_free;
-  wire [CTX_W-1:0] rrs_wr_slot;
+  wire [IDX_W-1:0] rrs_wr_slot;
   wire rrs_wr_alloc_valid;
   wire rrs_wr_busy;
 
+
+  // Narrow the job ids and tags of the ports. Inside, a job id keeps TKN_JOB_W
+  // bits with its upper bits zero, and a tag has TAG_W bits.
+  assign rrs_rsp_tag = s_rsp_tag[TAG_W-1:0];
+  assign rrs_look_tag = ing_rrs_tag[TAG_W-1:0];
+  assign rrs_dlv_tag = ing_rrs_dlv_tag[TAG_W-1:0];
+
+  generate
+    if (JOB_W < TKN_JOB_W) begin : g_job_narrow
+      wire job_high_unused;
+
+      assign rrs_adm_job = {{(TKN_JOB_W - JOB_W) {1'b0}}, reg_rrs_job_id[JOB_W-1:0]};
+      assign rrs_out_job = {{(TKN_JOB_W - JOB_W) {1'b0}}, out_rrs_res_job[JOB_W-1:0]};
+      assign rrs_done_job = {{(TKN_JOB_W - JOB_W) {1'b0}}, enc_rrs_done_job[JOB_W-1:0]};
+      assign job_high_unused = ^{
+        reg_rrs_job_id[TKN_JOB_W-1:JOB_W],
+        out_rrs_res_job[TKN_JOB_W-1:JOB_W],
+        enc_rrs_done_job[TKN_JOB_W-1:JOB_W]
+      };
+    end else begin : g_job_full
+      assign rrs_adm_job = reg_rrs_job_id;
+      assign rrs_out_job = out_rrs_res_job;
+      assign rrs_done_job = enc_rrs_done_job;
+    end
+
+    if (TAG_W < TKN_TAG_W) begin : g_tag_narrow
+      wire tag_high_unused;
+
+      assign m_req_tag = {{(TKN_TAG_W - TAG_W) {1'b0}}, rrs_req_tag};
+      assign rrs_enc_tag = {{(TKN_TAG_W - TAG_W) {1'b0}}, rrs_wr_enc_tag};
+      assign tag_high_unused = ^{
+        s_rsp_tag[TKN_TAG_W-1:TAG_W],
+        ing_rrs_tag[TKN_TAG_W-1:TAG_W],
+        ing_rrs_dlv_tag[TKN_TAG_W-1:TAG_W]
+      };
+    end else begin : g_tag_full
+      assign m_req_tag = rrs_req_tag;
+      assign rrs_enc_tag = rrs_wr_enc_tag;
+    end
+  endgenerate
 
   // Admission: hard, auto, write and soft jobs wait in order for their first action
   assign rrs_adm_soft = !reg_rrs_job_write && (TKN_SOFT != 0) &&
@@ -457,19 +521,23 @@ module tkn_rrs (
       .rst_n    (rst_n),
       .in_valid (rrs_adm_fire && rrs_adm_queued),
       .in_ready (rrs_first_in_ready),
-      .in_data  ({reg_rrs_job_write, reg_rrs_job_lut, reg_rrs_job_id}),
+      .in_data  ({reg_rrs_job_write, reg_rrs_job_lut, rrs_adm_job}),
       .out_valid(rrs_first_out_valid),
       .out_ready(rrs_first_out_ready),
       .out_data (rrs_first_out_data),
       .count    (rrs_first_count)
   );
 
-  tkn_rrs_hard u_hard (
+  tkn_rrs_hard #(
+      .CONTEXTS(CONTEXTS),
+      .JOBS    (JOBS),
+      .TAGS    (TAGS)
+  ) u_hard (
       .clk            (clk),
       .rst_n          (rst_n),
       .adm_valid      (reg_rrs_job_valid && rrs_first_in_ready),
       .adm_ready      (rrs_hard_adm_ready),
-      .adm_job        (reg_rrs_job_id),
+      .adm_job        (rrs_adm_job),
       .adm_mask       (reg_rrs_job_mask),
       .adm_unsupported(rrs_adm_unsupported),
       .adm_auto       (!reg_rrs_job_write && (reg_rrs_job_policy == TKN_POL_AUTO)),
@@ -574,7 +642,7 @@ module tkn_rrs (
       (rrs_rep_valid || (rrs_first_out_valid && rrs_head_ok));
   assign rrs_base_program = !rrs_rep_valid && rrs_head_write;
   assign rrs_base_owner = (!rrs_rep_valid && rrs_head_write) ? OWN_WRITE : OWN_HARD;
-  assign rrs_base_owner_idx = rrs_head_write ? rrs_wr_slot : {CTX_W{1'b0}};
+  assign rrs_base_owner_idx = rrs_head_write ? rrs_wr_slot : {IDX_W{1'b0}};
   assign rrs_base_job = rrs_rep_valid ? rrs_rep_job : rrs_head_job;
   assign rrs_base_mask = rrs_rep_valid ? rrs_rep_mask : jt_rrs_mask;
   assign rrs_rep_ready = rrs_base_grant && rrs_rep_valid;
@@ -591,7 +659,7 @@ module tkn_rrs (
   // job in flight fits, so the push never waits.
   tkn_fifo #(
       .WIDTH(SOFT_W),
-      .DEPTH(TKN_JOBS)
+      .DEPTH(JOBS)
   ) u_soft_q (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -605,7 +673,10 @@ module tkn_rrs (
   );
 
   // Request port and tags
-  tkn_rrs_req u_req (
+  tkn_rrs_req #(
+      .CONTEXTS(CONTEXTS),
+      .TAGS    (TAGS)
+  ) u_req (
       .clk              (clk),
       .rst_n            (rst_n),
       .rec_valid        (rrs_rec_valid),
@@ -643,7 +714,7 @@ module tkn_rrs (
       .issue_tag        (rrs_issue_tag),
       .m_req_valid      (m_req_valid),
       .m_req_ready      (m_req_ready),
-      .m_req_tag        (m_req_tag),
+      .m_req_tag        (rrs_req_tag),
       .m_req_op         (m_req_op),
       .m_req_die        (m_req_die),
       .m_req_row        (m_req_row),
@@ -654,7 +725,7 @@ module tkn_rrs (
       .req_job          (rrs_req_job),
       .s_rsp_valid      (s_rsp_valid),
       .s_rsp_ready      (s_rsp_ready),
-      .s_rsp_tag        (s_rsp_tag),
+      .s_rsp_tag        (rrs_rsp_tag),
       .s_rsp_fail       (s_rsp_fail),
       .rsp_valid_s1     (rrs_rsp_valid_s1),
       .rsp_stall        (rrs_rsp_stall),
@@ -668,7 +739,7 @@ module tkn_rrs (
       .rsp_dlv_s1       (rrs_rsp_dlv_s1),
       .rsp_marked_s1    (rrs_rsp_marked_s1),
       .rsp_job_next     (rrs_rsp_job_next),
-      .ing_rrs_tag      (ing_rrs_tag),
+      .ing_rrs_tag      (rrs_look_tag),
       .rrs_ing_tag_valid(rrs_ing_tag_valid),
       .rrs_ing_tag_job  (rrs_ing_tag_job),
       .rrs_ing_tag_mask (rrs_ing_tag_mask),
@@ -677,7 +748,7 @@ module tkn_rrs (
       .rrs_ing_tag_sense(rrs_ing_tag_sense),
       .rrs_ing_tag_pair (rrs_ing_tag_pair),
       .ing_rrs_dlv_valid(ing_rrs_dlv_valid),
-      .ing_rrs_dlv_tag  (ing_rrs_dlv_tag),
+      .ing_rrs_dlv_tag  (rrs_dlv_tag),
       .ing_rrs_dlv_cw   (ing_rrs_dlv_cw),
       .rrs_read_sent    (rrs_read_sent),
       .rrs_read_fail    (rrs_read_fail),
@@ -696,7 +767,8 @@ module tkn_rrs (
   // Recovery ladder
   tkn_rrs_lad #(
       .TKN_SOFT(TKN_SOFT),
-      .TKN_RLT (TKN_RLT)
+      .TKN_RLT (TKN_RLT),
+      .CONTEXTS(CONTEXTS)
   ) u_lad (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -716,12 +788,12 @@ module tkn_rrs (
       .rec_grant          (rrs_rec_grant),
       .look_ctx           (rrs_look_ctx),
       .rsp_valid          (rrs_rsp_ctx_s1),
-      .rsp_ctx            (rrs_rsp_owner_idx_s1),
+      .rsp_ctx            (rrs_rsp_owner_idx_s1[CTX_W-1:0]),
       .rsp_fail           (rrs_rsp_fail_s1),
       .rsp_dlv            (rrs_rsp_dlv_s1),
       .out_rrs_res_valid  (out_rrs_res_valid),
       .out_rrs_res_kind   (out_rrs_res_kind),
-      .out_rrs_res_job    (out_rrs_res_job),
+      .out_rrs_res_job    (rrs_out_job),
       .out_rrs_res_cw     (out_rrs_res_cw),
       .out_rrs_res_code   (out_rrs_res_code),
       .out_rrs_res_iters  (out_rrs_res_iters),
@@ -840,7 +912,9 @@ module tkn_rrs (
   );
 
   // Write jobs
-  tkn_rrs_wr u_wr (
+  tkn_rrs_wr #(
+      .TAGS(TAGS)
+  ) u_wr (
       .clk               (clk),
       .rst_n             (rst_n),
       .wr_free           (rrs_wr_free),
@@ -850,14 +924,14 @@ module tkn_rrs (
       .wr_alloc_tag      (rrs_issue_tag),
       .wr_alloc_row      (jt_rrs_row),
       .wr_sent_valid     (m_req_valid && m_req_ready && (m_req_op == TKN_REQ_OP_PROGRAM)),
-      .wr_sent_tag       (m_req_tag),
+      .wr_sent_tag       (rrs_req_tag),
       .rrs_enc_valid     (rrs_enc_valid),
       .enc_rrs_ready     (enc_rrs_ready),
       .rrs_enc_job       (rrs_enc_job),
-      .rrs_enc_tag       (rrs_enc_tag),
+      .rrs_enc_tag       (rrs_wr_enc_tag),
       .rrs_enc_row       (rrs_enc_row),
       .enc_rrs_done_valid(enc_rrs_done_valid),
-      .enc_rrs_done_job  (enc_rrs_done_job),
+      .enc_rrs_done_job  (rrs_done_job),
       .enc_rrs_done_bad  (enc_rrs_done_bad),
       .wr_rsp_valid      (rrs_rsp_go && (rrs_rsp_owner_s1 == OWN_WRITE)),
       .wr_rsp_idx        (rrs_rsp_owner_idx_s1),

@@ -19,35 +19,40 @@ module tkn_rrs_ctx (
   `include "tkn_defs.vh"
   `include "tkn_rrs_ctx.vh"
 
+  // Recovery contexts, set by tkn_rrs
+  parameter integer CONTEXTS = TKN_RCTX;
+
+  localparam integer CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+
   // Offsets of the best reads serve only the soft centres
   localparam integer KEEP_W = (TKN_SOFT != 0) ? RD_W : RD_BEST_OFS;
 
   input wire clk;
   input wire rst_n;
   input wire wr_valid;
-  input wire [RRS_CTX_W-1:0] wr_ctx;
+  input wire [CTX_W-1:0] wr_ctx;
   input wire [RC_W-1:0] wr_ctrl;
   input wire [RD_W-1:0] wr_data;
   input wire set_valid;
-  input wire [RRS_CTX_W-1:0] set_ctx;
+  input wire [CTX_W-1:0] set_ctx;
   input wire [RS_W-1:0] set_value;
-  output wire [TKN_RCTX*RC_W-1:0] ctx_ctrl_all;
-  output wire [TKN_RCTX*RD_W-1:0] ctx_data_all;
-  output wire [TKN_RCTX*RS_W-1:0] ctx_set_all;
+  output wire [CONTEXTS*RC_W-1:0] ctx_ctrl_all;
+  output wire [CONTEXTS*RD_W-1:0] ctx_data_all;
+  output wire [CONTEXTS*RS_W-1:0] ctx_set_all;
 
   // One flop entry per context. Every unit reads its fields in parallel, so the
   // table is no RAM.
   genvar entry;
   generate
-    for (entry = 0; entry < TKN_RCTX; entry = entry + 1) begin : g_entry
+    for (entry = 0; entry < CONTEXTS; entry = entry + 1) begin : g_entry
       reg [RC_W-1:0] rrs_ctrl;
       reg [KEEP_W-1:0] rrs_data;
       reg [RS_W-1:0] rrs_set;
       wire rrs_write;
       wire rrs_set_write;
 
-      assign rrs_write = wr_valid && (wr_ctx == entry[RRS_CTX_W-1:0]);
-      assign rrs_set_write = set_valid && (set_ctx == entry[RRS_CTX_W-1:0]);
+      assign rrs_write = wr_valid && (wr_ctx == entry[CTX_W-1:0]);
+      assign rrs_set_write = set_valid && (set_ctx == entry[CTX_W-1:0]);
 
       // Control fields
       always @(posedge clk or negedge rst_n) begin

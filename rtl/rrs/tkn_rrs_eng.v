@@ -40,31 +40,38 @@ module tkn_rrs_eng (
   `include "tkn_defs.vh"
   `include "tkn_rrs_ctx.vh"
 
+  // Recovery contexts, set by tkn_rrs
+  parameter integer CONTEXTS = TKN_RCTX;
+
+  localparam integer CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  localparam integer REQ_N = RRS_REQ_RUN + CONTEXTS;
+  localparam integer REQ_IDX_W = $clog2(REQ_N);
+
   input wire clk;
   input wire rst_n;
   input wire alloc_valid;
-  input wire [RRS_CTX_W-1:0] alloc_ctx;
+  input wire [CTX_W-1:0] alloc_ctx;
   input wire rsp_valid;
-  input wire [RRS_CTX_W-1:0] rsp_ctx;
+  input wire [CTX_W-1:0] rsp_ctx;
   input wire res_valid;
-  input wire [RRS_CTX_W-1:0] res_ctx;
+  input wire [CTX_W-1:0] res_ctx;
   input wire res_cpl;
   input wire lu_valid;
-  input wire [RRS_CTX_W-1:0] lu_ctx;
+  input wire [CTX_W-1:0] lu_ctx;
   input wire tbl_valid;
-  input wire [RRS_CTX_W-1:0] tbl_ctx;
+  input wire [CTX_W-1:0] tbl_ctx;
   input wire end_valid;
-  input wire [RRS_CTX_W-1:0] end_ctx;
-  input wire [TKN_RCTX*RC_W-1:0] ctx_ctrl_all;
-  input wire [TKN_RCTX*RD_W-1:0] ctx_data_all;
+  input wire [CTX_W-1:0] end_ctx;
+  input wire [CONTEXTS*RC_W-1:0] ctx_ctrl_all;
+  input wire [CONTEXTS*RD_W-1:0] ctx_data_all;
   output wire [RRS_REQ_END:0] ev_take;
   output wire alloc_take;
   output wire wr_valid;
-  output wire [RRS_CTX_W-1:0] wr_ctx;
+  output wire [CTX_W-1:0] wr_ctx;
   output wire [RC_W-1:0] wr_ctrl;
   output wire [RD_W-1:0] wr_data;
   output wire [3:0] ev_s2;
-  output wire [RRS_CTX_W-1:0] ctx_s2;
+  output wire [CTX_W-1:0] ctx_s2;
   output wire [RC_W-1:0] ctrl_s2;
   output wire [RD_W-1:0] data_s2;
   input wire [RC_W-1:0] ctrl_n;
@@ -77,15 +84,15 @@ module tkn_rrs_eng (
   output wire eng_busy;
 
   // Requesters in rotating order: five event sources, then one run bit per context
-  reg [RRS_REQ_N-1:0] rrs_rq_valid;
-  reg [RRS_REQ_N*RRS_CTX_W-1:0] rrs_rq_ctx;
-  reg [RRS_REQ_N-1:0] rrs_rq_cpl;
-  wire [RRS_REQ_N-1:0] rrs_rr_cand;
-  wire [RRS_REQ_N-1:0] rrs_rsv_cand;
+  reg [REQ_N-1:0] rrs_rq_valid;
+  reg [REQ_N*CTX_W-1:0] rrs_rq_ctx;
+  reg [REQ_N-1:0] rrs_rq_cpl;
+  wire [REQ_N-1:0] rrs_rr_cand;
+  wire [REQ_N-1:0] rrs_rsv_cand;
   reg [RRS_REQ_W-1:0] rrs_rr_last;
   reg rrs_pick_found;
   reg [RRS_REQ_W-1:0] rrs_pick;
-  wire [RRS_CTX_W-1:0] rrs_pick_ctx;
+  wire [CTX_W-1:0] rrs_pick_ctx;
   reg rrs_next_found;
   reg [RRS_REQ_W-1:0] rrs_next;
   wire rrs_cpl_busy;
@@ -96,37 +103,37 @@ module tkn_rrs_eng (
   // Reservation of the completion register for the next completing event
   reg rrs_rsv_valid;
   reg [RRS_REQ_W-1:0] rrs_rsv;
-  wire [RRS_CTX_W-1:0] rrs_rsv_ctx;
+  wire [CTX_W-1:0] rrs_rsv_ctx;
   wire rrs_rsv_live;
 
   // Stage s2: source and context of the event in its read-modify-write
   reg rrs_valid_s2;
   reg [3:0] rrs_src_s2;
-  reg [RRS_CTX_W-1:0] rrs_ctx_s2;
+  reg [CTX_W-1:0] rrs_ctx_s2;
   reg rrs_cpl_s2;
 
   integer index;
   integer pick_index;
 
   always @(*) begin
-    rrs_rq_valid = {RRS_REQ_N{1'b0}};
-    rrs_rq_ctx = {(RRS_REQ_N * RRS_CTX_W) {1'b0}};
-    rrs_rq_cpl = {RRS_REQ_N{1'b0}};
+    rrs_rq_valid = {REQ_N{1'b0}};
+    rrs_rq_ctx = {(REQ_N * CTX_W) {1'b0}};
+    rrs_rq_cpl = {REQ_N{1'b0}};
     rrs_rq_valid[RRS_REQ_RSP] = rsp_valid;
-    rrs_rq_ctx[RRS_REQ_RSP*RRS_CTX_W+:RRS_CTX_W] = rsp_ctx;
+    rrs_rq_ctx[RRS_REQ_RSP*CTX_W+:CTX_W] = rsp_ctx;
     rrs_rq_valid[RRS_REQ_RES] = res_valid;
-    rrs_rq_ctx[RRS_REQ_RES*RRS_CTX_W+:RRS_CTX_W] = res_ctx;
+    rrs_rq_ctx[RRS_REQ_RES*CTX_W+:CTX_W] = res_ctx;
     rrs_rq_cpl[RRS_REQ_RES] = res_cpl;
     rrs_rq_valid[RRS_REQ_LU] = lu_valid;
-    rrs_rq_ctx[RRS_REQ_LU*RRS_CTX_W+:RRS_CTX_W] = lu_ctx;
+    rrs_rq_ctx[RRS_REQ_LU*CTX_W+:CTX_W] = lu_ctx;
     rrs_rq_valid[RRS_REQ_TBL] = tbl_valid;
-    rrs_rq_ctx[RRS_REQ_TBL*RRS_CTX_W+:RRS_CTX_W] = tbl_ctx;
+    rrs_rq_ctx[RRS_REQ_TBL*CTX_W+:CTX_W] = tbl_ctx;
     rrs_rq_valid[RRS_REQ_END] = end_valid;
-    rrs_rq_ctx[RRS_REQ_END*RRS_CTX_W+:RRS_CTX_W] = end_ctx;
+    rrs_rq_ctx[RRS_REQ_END*CTX_W+:CTX_W] = end_ctx;
     rrs_rq_cpl[RRS_REQ_END] = 1'b1;
-    for (index = 0; index < TKN_RCTX; index = index + 1) begin
+    for (index = 0; index < CONTEXTS; index = index + 1) begin
       rrs_rq_valid[RRS_REQ_RUN+index] = ctx_ctrl_all[index*RC_W+RC_RUN] && ctx_ctrl_all[index*RC_W+RC_BUSY];
-      rrs_rq_ctx[(RRS_REQ_RUN+index)*RRS_CTX_W+:RRS_CTX_W] = index[RRS_CTX_W-1:0];
+      rrs_rq_ctx[(RRS_REQ_RUN+index)*CTX_W+:CTX_W] = index[CTX_W-1:0];
       rrs_rq_cpl[RRS_REQ_RUN+index] = (ctx_ctrl_all[index*RC_W+RC_STATE+:RRS_STATE_W] == RRS_ST_FINAL);
     end
   end
@@ -142,7 +149,7 @@ module tkn_rrs_eng (
     rrs_pick = {RRS_REQ_W{1'b0}};
     rrs_next_found = 1'b0;
     rrs_next = {RRS_REQ_W{1'b0}};
-    for (pick_index = RRS_REQ_N - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+    for (pick_index = REQ_N - 1; pick_index >= 0; pick_index = pick_index - 1) begin
       if (rrs_rr_cand[pick_index]) begin
         rrs_pick_found = 1'b1;
         rrs_pick = pick_index[RRS_REQ_W-1:0];
@@ -152,7 +159,7 @@ module tkn_rrs_eng (
         rrs_next = pick_index[RRS_REQ_W-1:0];
       end
     end
-    for (pick_index = RRS_REQ_N - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+    for (pick_index = REQ_N - 1; pick_index >= 0; pick_index = pick_index - 1) begin
       if (rrs_rr_cand[pick_index] && (pick_index[RRS_REQ_W-1:0] > rrs_rr_last)) begin
         rrs_pick = pick_index[RRS_REQ_W-1:0];
       end
@@ -164,9 +171,9 @@ module tkn_rrs_eng (
 
   // A context in s2 blocks its next event for one cycle, so no pass reads a stale
   // entry. The allocation goes first, then the reserved completing event, then the rotation.
-  assign rrs_pick_ctx = rrs_rq_ctx[rrs_pick*RRS_CTX_W+:RRS_CTX_W];
-  assign rrs_rsv_ctx = rrs_rq_ctx[rrs_rsv*RRS_CTX_W+:RRS_CTX_W];
-  assign rrs_rsv_live = rrs_rsv_valid && rrs_rsv_cand[rrs_rsv];
+  assign rrs_pick_ctx = rrs_rq_ctx[rrs_pick*CTX_W+:CTX_W];
+  assign rrs_rsv_ctx = rrs_rq_ctx[rrs_rsv*CTX_W+:CTX_W];
+  assign rrs_rsv_live = rrs_rsv_valid && rrs_rsv_cand[rrs_rsv[REQ_IDX_W-1:0]];
   assign rrs_cpl_busy = cpl_valid || (rrs_valid_s2 && rrs_cpl_s2);
   assign rrs_alloc_go = alloc_valid && !(rrs_valid_s2 && (rrs_ctx_s2 == alloc_ctx));
   assign rrs_rsv_go = !alloc_valid && rrs_rsv_live && !rrs_cpl_busy && !(rrs_valid_s2 && (rrs_ctx_s2 == rrs_rsv_ctx));
@@ -176,7 +183,7 @@ module tkn_rrs_eng (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rrs_rsv_valid <= 1'b0;
-      rrs_rsv       <= RRS_REQ_N[RRS_REQ_W-1:0] - 1'b1;
+      rrs_rsv       <= REQ_N[RRS_REQ_W-1:0] - 1'b1;
     end else if (rrs_rsv_go || !rrs_rsv_live) begin
       rrs_rsv_valid <= !rrs_rsv_go && rrs_next_found;
       if (!rrs_rsv_go && rrs_next_found) begin
@@ -189,9 +196,9 @@ module tkn_rrs_eng (
     if (!rst_n) begin
       rrs_valid_s2 <= 1'b0;
       rrs_src_s2   <= 4'd0;
-      rrs_ctx_s2   <= {RRS_CTX_W{1'b0}};
+      rrs_ctx_s2   <= {CTX_W{1'b0}};
       rrs_cpl_s2   <= 1'b0;
-      rrs_rr_last  <= RRS_REQ_N[RRS_REQ_W-1:0] - 1'b1;
+      rrs_rr_last  <= REQ_N[RRS_REQ_W-1:0] - 1'b1;
     end else begin
       rrs_valid_s2 <= rrs_alloc_go || rrs_rsv_go || rrs_pick_go;
       rrs_cpl_s2   <= rrs_rsv_go;

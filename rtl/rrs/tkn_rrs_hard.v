@@ -64,22 +64,33 @@ module tkn_rrs_hard (
   `include "tkn_defs.vh"
   `include "tkn_rrs_ctx.vh"
 
+  // Recovery contexts, jobs in flight and request tags, set by tkn_rrs. Job ids
+  // keep the width of the ports, and their upper bits are zero.
+  parameter integer CONTEXTS = TKN_RCTX;
+  parameter integer JOBS = TKN_JOBS;
+  parameter integer TAGS = TKN_TAGS;
+
   // Completion record: {job, cw, status, flags, decoder, corr, iters, reads, code, offsets}
   localparam integer CPL_W = TKN_JOB_W + TKN_CW_W + 4 + TKN_FL_W + 2 + TKN_CORR_W + TKN_ITER_W +
       TKN_READS_W + TKN_CODE_W + TKN_OFFSETS_W;
-  localparam integer REPEAT_DEPTH = TKN_TAGS;
+  localparam integer REPEAT_DEPTH = TAGS;
   localparam integer REPEAT_W = TKN_JOB_W + TKN_MASK_W;
   localparam integer BATCH_DEPTH = TKN_BATCH_HOLD + 1;
   localparam integer BATCH_W = TKN_JOB_W + TKN_MASK_W + 1;
-  localparam integer REPEAT_CNT_W = 6;
+  localparam integer REPEAT_CNT_W = $clog2(TAGS + 1);
   localparam integer BATCH_CNT_W = TKN_BATCH_FILL_W;
   localparam [BATCH_CNT_W-1:0] BATCH_HOLD_FILL = TKN_BATCH_HOLD[BATCH_CNT_W-1:0];
-  localparam integer STEP_BITS = TKN_JOBS * TKN_CWS;
+  localparam integer JOB_W = (JOBS > 1) ? $clog2(JOBS) : 1;
+  localparam integer TAG_W = (TAGS > 1) ? $clog2(TAGS) : 1;
+  localparam integer STEP_BITS = JOBS * TKN_CWS;
   localparam [TKN_READS_W-1:0] READS_NONE = 5'd0;
   localparam [TKN_READS_W-1:0] READS_FIRST = 5'd1;
   localparam [TKN_READS_W-1:0] READS_REPEAT = 5'd2;
-  localparam integer PAGES = RRS_FIRST_PAGES;
-  localparam integer PAGE_W = RRS_FIRST_PAGE_W;
+
+  // First-step entries of auto pages. Every job in flight that holds no context can
+  // hold one, so a first read never waits for a recovery to end.
+  localparam integer PAGES = JOBS - CONTEXTS;
+  localparam integer PAGE_W = (PAGES > 1) ? $clog2(PAGES) : 1;
 
   input wire clk;
   input wire rst_n;
@@ -94,7 +105,7 @@ module tkn_rrs_hard (
   input wire first_push;
   output wire first_room;
   input wire [TKN_JOB_W-1:0] first_job;
-  input wire [TKN_TAG_W-1:0] first_tag;
+  input wire [TAG_W-1:0] first_tag;
   input wire [TKN_MASK_W-1:0] first_mask;
   input wire [TKN_PTYPE_W-1:0] first_ptype;
   input wire [TKN_LUT_W-1:0] first_lut;
@@ -103,7 +114,7 @@ module tkn_rrs_hard (
 
   input wire rsp_valid_s1;
   input wire rsp_hard_s1;
-  input wire [TKN_TAG_W-1:0] rsp_tag_s1;
+  input wire [TAG_W-1:0] rsp_tag_s1;
   input wire [TKN_JOB_W-1:0] rsp_job_s1;
   input wire [TKN_MASK_W-1:0] rsp_mask_s1;
   input wire [TKN_MASK_W-1:0] rsp_dlv_s1;
@@ -117,7 +128,7 @@ module tkn_rrs_hard (
   output wire [TKN_JOB_W-1:0] rep_job;
   output wire [TKN_MASK_W-1:0] rep_mask;
   output wire rep_hard;
-  input wire [TKN_TAG_W-1:0] rep_tag;
+  input wire [TAG_W-1:0] rep_tag;
 
   input wire res_valid;
   input wire [TKN_RES_W-1:0] res_kind;
@@ -149,6 +160,13 @@ module tkn_rrs_hard (
   output wire hard_busy;
 
   // First-step state per job and codeword
+  wire [JOB_W-1:0] rrs_adm_idx;
+  wire [JOB_W-1:0] rrs_rsp_idx;
+  wire [JOB_W-1:0] rrs_next_idx;
+  wire [JOB_W-1:0] rrs_rep_idx;
+  wire [JOB_W-1:0] rrs_res_idx;
+  wire [JOB_W-1:0] rrs_mv_idx;
+  wire [JOB_W-1:0] rrs_bat_idx;
   reg [STEP_BITS-1:0] rrs_step_repeat;
   reg [STEP_BITS-1:0] rrs_step_failed;
 
@@ -201,7 +219,7 @@ module tkn_rrs_hard (
   wire [TKN_CODE_W-1:0] rrs_res_code_out;
 
   // Jobs with policy auto, and the first-step entries of their pages
-  reg [TKN_JOBS-1:0] rrs_job_auto;
+  reg [JOBS-1:0] rrs_job_auto;
   reg rrs_rsp_auto;
   wire rrs_rsp_auto_next;
   reg [PAGES-1:0] rrs_page_valid;
@@ -209,7 +227,7 @@ module tkn_rrs_hard (
   reg [PAGES-1:0] rrs_page_sent;
   reg [PAGES*PAGES-1:0] rrs_page_older;
   reg [TKN_JOB_W-1:0] rrs_page_job[0:PAGES-1];
-  reg [TKN_TAG_W-1:0] rrs_page_tag[0:PAGES-1];
+  reg [TAG_W-1:0] rrs_page_tag[0:PAGES-1];
   reg [TKN_PTYPE_W-1:0] rrs_page_ptype[0:PAGES-1];
   reg [TKN_LUT_W-1:0] rrs_page_lut[0:PAGES-1];
   reg [TKN_MASK_W-1:0] rrs_page_pend[0:PAGES-1];
@@ -265,6 +283,15 @@ module tkn_rrs_hard (
   integer find_index;
   integer iter_index;
 
+  // Index the per-job state with the low bits of each job id
+  assign rrs_adm_idx = adm_job[JOB_W-1:0];
+  assign rrs_rsp_idx = rsp_job_s1[JOB_W-1:0];
+  assign rrs_next_idx = rsp_job_next[JOB_W-1:0];
+  assign rrs_rep_idx = rep_job[JOB_W-1:0];
+  assign rrs_res_idx = res_job[JOB_W-1:0];
+  assign rrs_mv_idx = mv_job[JOB_W-1:0];
+  assign rrs_bat_idx = rrs_batch_job[JOB_W-1:0];
+
   // Codewords of the read that must be read again or given up
   assign rrs_rsp_here = rsp_valid_s1 && rsp_hard_s1;
   assign rrs_rsp_missing = rsp_mask_s1 & ~rsp_dlv_s1;
@@ -276,13 +303,13 @@ module tkn_rrs_hard (
   always @(*) begin
     for (index = 0; index < TKN_CWS; index = index + 1) begin
       rrs_rsp_repeat_next[index] =
-          (rrs_step_repeat[{rsp_job_next, index[TKN_CW_W-1:0]}] ||
+          (rrs_step_repeat[{rrs_next_idx, index[TKN_CW_W-1:0]}] ||
            (rrs_rsp_go && (rsp_job_s1 == rsp_job_next) && rrs_rsp_again[index])) &&
           !(rrs_adm_take && (adm_job == rsp_job_next));
     end
   end
 
-  assign rrs_rsp_auto_next = (rrs_adm_take && (adm_job == rsp_job_next)) ? adm_auto : rrs_job_auto[rsp_job_next];
+  assign rrs_rsp_auto_next = (rrs_adm_take && (adm_job == rsp_job_next)) ? adm_auto : rrs_job_auto[rrs_next_idx];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -322,17 +349,17 @@ module tkn_rrs_hard (
       if (rrs_rsp_go) begin
         for (step_index = 0; step_index < TKN_CWS; step_index = step_index + 1) begin
           if (rrs_rsp_again[step_index]) begin
-            rrs_step_repeat[{rsp_job_s1, step_index[TKN_CW_W-1:0]}] <= 1'b1;
+            rrs_step_repeat[{rrs_rsp_idx, step_index[TKN_CW_W-1:0]}] <= 1'b1;
           end
           if (rrs_rsp_missing[step_index]) begin
-            rrs_step_failed[{rsp_job_s1, step_index[TKN_CW_W-1:0]}] <= 1'b1;
+            rrs_step_failed[{rrs_rsp_idx, step_index[TKN_CW_W-1:0]}] <= 1'b1;
           end
         end
       end
       if (rrs_adm_take) begin
         for (step_index = 0; step_index < TKN_CWS; step_index = step_index + 1) begin
-          rrs_step_repeat[{adm_job, step_index[TKN_CW_W-1:0]}] <= 1'b0;
-          rrs_step_failed[{adm_job, step_index[TKN_CW_W-1:0]}] <= 1'b0;
+          rrs_step_repeat[{rrs_adm_idx, step_index[TKN_CW_W-1:0]}] <= 1'b0;
+          rrs_step_failed[{rrs_adm_idx, step_index[TKN_CW_W-1:0]}] <= 1'b0;
         end
       end
     end
@@ -359,7 +386,7 @@ module tkn_rrs_hard (
 
   assign rep_job = rrs_repeat_out_data[REPEAT_W-1:TKN_MASK_W];
   assign rep_mask = rrs_repeat_out_data[TKN_MASK_W-1:0];
-  assign rep_hard = !rrs_job_auto[rep_job];
+  assign rep_hard = !rrs_job_auto[rrs_rep_idx];
 
   // Codewords completed without a decode: unsupported jobs and given-up reads
   assign rrs_batch_in_valid = (adm_valid && adm_ready && adm_unsupported) ||
@@ -419,7 +446,7 @@ module tkn_rrs_hard (
   end
 
   assign bat_valid = rrs_batch_out_valid;
-  assign rrs_bat_repeat = rrs_step_repeat[{rrs_batch_job, rrs_batch_cw}];
+  assign rrs_bat_repeat = rrs_step_repeat[{rrs_bat_idx, rrs_batch_cw}];
   assign rrs_bat_flags = rrs_batch_given_up ? (5'd1 << TKN_FL_READ_FAIL) : (5'd1 << TKN_FL_UNSUPPORTED);
   assign rrs_bat_reads = !rrs_batch_given_up ? READS_NONE : (rrs_bat_repeat ? READS_REPEAT : READS_FIRST);
   assign bat_record = {
@@ -437,8 +464,8 @@ module tkn_rrs_hard (
 
   // Status of a decoded or erased codeword
   assign rrs_res_success = (res_kind == TKN_RES_WRITTEN) || (res_kind == TKN_RES_ERASED);
-  assign rrs_res_repeat = rrs_step_repeat[{res_job, res_cw}];
-  assign rrs_res_failed = rrs_step_failed[{res_job, res_cw}];
+  assign rrs_res_repeat = rrs_step_repeat[{rrs_res_idx, res_cw}];
+  assign rrs_res_failed = rrs_step_failed[{rrs_res_idx, res_cw}];
 
   always @(*) begin
     case (res_kind)
@@ -469,7 +496,7 @@ module tkn_rrs_hard (
   };
 
   // Failing outcomes of an auto page's first step are kept, not completed
-  assign rrs_res_auto = rrs_job_auto[res_job];
+  assign rrs_res_auto = rrs_job_auto[rrs_res_idx];
   assign rrs_res_keep = res_valid && rrs_res_auto && !rrs_res_success;
   assign res_cpl_valid = res_valid && !rrs_res_keep;
   assign res_done = res_take || rrs_res_keep;
@@ -477,9 +504,9 @@ module tkn_rrs_hard (
   // Policy of every admitted job
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rrs_job_auto <= {TKN_JOBS{1'b0}};
+      rrs_job_auto <= {JOBS{1'b0}};
     end else if (rrs_adm_take) begin
-      rrs_job_auto[adm_job] <= adm_auto;
+      rrs_job_auto[rrs_adm_idx] <= adm_auto;
     end
   end
 
@@ -572,7 +599,7 @@ module tkn_rrs_hard (
       rrs_page_older <= {(PAGES * PAGES) {1'b0}};
       for (page_index = 0; page_index < PAGES; page_index = page_index + 1) begin
         rrs_page_job[page_index]    <= {TKN_JOB_W{1'b0}};
-        rrs_page_tag[page_index]    <= {TKN_TAG_W{1'b0}};
+        rrs_page_tag[page_index]    <= {TAG_W{1'b0}};
         rrs_page_pend[page_index]   <= {TKN_MASK_W{1'b0}};
         rrs_page_fail[page_index]   <= {TKN_MASK_W{1'b0}};
         rrs_page_crcmis[page_index] <= {TKN_MASK_W{1'b0}};
@@ -692,11 +719,11 @@ module tkn_rrs_hard (
     rrs_page_ones[rrs_mv_page],
     rrs_page_weight[rrs_mv_page],
     rrs_mv_iters,
-    rrs_step_repeat[mv_job*TKN_CWS+:TKN_CWS],
+    rrs_step_repeat[rrs_mv_idx*TKN_CWS+:TKN_CWS],
     rrs_mv_known,
     rrs_page_bf[rrs_mv_page],
     rrs_page_crcmis[rrs_mv_page],
-    rrs_step_failed[mv_job*TKN_CWS+:TKN_CWS],
+    rrs_step_failed[rrs_mv_idx*TKN_CWS+:TKN_CWS],
     rrs_page_fail[rrs_mv_page]
   };
 

@@ -121,8 +121,12 @@ module tkn_rrs_lad (
   `include "tkn_defs.vh"
   `include "tkn_rrs_ctx.vh"
 
-  localparam integer CTX_W = RRS_CTX_W;
-  localparam integer QUEUE_CNT_W = 4;
+  // Recovery contexts, set by tkn_rrs
+  parameter integer CONTEXTS = TKN_RCTX;
+
+  localparam integer CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+
+  localparam integer QUEUE_CNT_W = $clog2(CONTEXTS + 1);
 
   input wire clk;
   input wire rst_n;
@@ -140,9 +144,9 @@ module tkn_rrs_lad (
   output wire alloc_take;
   output wire alloc_first_q;
   input wire rec_grant;
-  input wire [RRS_CTX_W-1:0] look_ctx;
+  input wire [CTX_W-1:0] look_ctx;
   input wire rsp_valid;
-  input wire [RRS_CTX_W-1:0] rsp_ctx;
+  input wire [CTX_W-1:0] rsp_ctx;
   input wire rsp_fail;
   input wire [TKN_MASK_W-1:0] rsp_dlv;
   input wire out_rrs_res_valid;
@@ -189,7 +193,7 @@ module tkn_rrs_lad (
   input wire cpl_take;
   output wire ctx_free_found;
   output wire rec_valid;
-  output wire [RRS_CTX_W-1:0] rec_ctx;
+  output wire [CTX_W-1:0] rec_ctx;
   output wire [TKN_MASK_W-1:0] rec_mask;
   output wire [TKN_OFFSETS_W-1:0] rec_offsets;
   output wire [TKN_DIE_W-1:0] rec_die;
@@ -239,17 +243,17 @@ module tkn_rrs_lad (
   output wire lad_busy;
 
   // Context table, its fields per context and its read ports
-  wire [TKN_RCTX*RC_W-1:0] rrs_ctx_ctrl_all;
-  wire [TKN_RCTX*RD_W-1:0] rrs_ctx_data_all;
-  wire [TKN_RCTX*RS_W-1:0] rrs_ctx_set_all;
+  wire [CONTEXTS*RC_W-1:0] rrs_ctx_ctrl_all;
+  wire [CONTEXTS*RD_W-1:0] rrs_ctx_data_all;
+  wire [CONTEXTS*RS_W-1:0] rrs_ctx_set_all;
   wire [TKN_PTYPE_W-1:0] rrs_rsp_ptype;
   wire [RS_W-1:0] rrs_rsp_set;
   wire [RS_W-1:0] rrs_set_s2;
-  wire [TKN_RCTX-1:0] rrs_ctx_busy;
-  wire [TKN_RCTX-1:0] rrs_ctx_open;
-  wire [TKN_RCTX*TKN_DIE_W-1:0] rrs_ctx_die_all;
-  wire [TKN_RCTX*TKN_ROW_W-1:0] rrs_ctx_row_all;
-  wire [TKN_RCTX*TKN_JOB_W-1:0] rrs_ctx_job_all;
+  wire [CONTEXTS-1:0] rrs_ctx_busy;
+  wire [CONTEXTS-1:0] rrs_ctx_open;
+  wire [CONTEXTS*TKN_DIE_W-1:0] rrs_ctx_die_all;
+  wire [CONTEXTS*TKN_ROW_W-1:0] rrs_ctx_row_all;
+  wire [CONTEXTS*TKN_JOB_W-1:0] rrs_ctx_job_all;
   reg rrs_ctx_free_found;
   reg [CTX_W-1:0] rrs_ctx_free;
 
@@ -322,7 +326,7 @@ module tkn_rrs_lad (
   wire [CTX_W-1:0] rrs_lu_ctx;
   wire rrs_lu_hit;
   wire [TKN_RLT_CODE_W-1:0] rrs_lu_code;
-  wire [TKN_RCTX-1:0] rrs_upd_pending;
+  wire [CONTEXTS-1:0] rrs_upd_pending;
   wire rrs_track_busy;
 
   // Soft step
@@ -379,7 +383,7 @@ module tkn_rrs_lad (
   // Fields of every context that other units compare or select
   genvar ctx_index;
   generate
-    for (ctx_index = 0; ctx_index < TKN_RCTX; ctx_index = ctx_index + 1) begin : g_ctx
+    for (ctx_index = 0; ctx_index < CONTEXTS; ctx_index = ctx_index + 1) begin : g_ctx
       assign rrs_ctx_busy[ctx_index] = rrs_ctx_ctrl_all[ctx_index*RC_W+RC_BUSY];
       assign rrs_ctx_open[ctx_index] = rrs_ctx_busy[ctx_index] &&
           (rrs_ctx_ctrl_all[ctx_index*RC_W+RC_FAIL+:TKN_MASK_W] != 8'd0);
@@ -393,7 +397,7 @@ module tkn_rrs_lad (
   always @(*) begin
     rrs_ctx_free_found = 1'b0;
     rrs_ctx_free = {CTX_W{1'b0}};
-    for (index = TKN_RCTX - 1; index >= 0; index = index - 1) begin
+    for (index = CONTEXTS - 1; index >= 0; index = index - 1) begin
       if (!rrs_ctx_busy[index] && !rrs_upd_pending[index]) begin
         rrs_ctx_free_found = !rrs_alloc_valid;
         rrs_ctx_free = index[CTX_W-1:0];
@@ -439,7 +443,8 @@ module tkn_rrs_lad (
 
   // Context table
   tkn_rrs_ctx #(
-      .TKN_SOFT(TKN_SOFT)
+      .TKN_SOFT(TKN_SOFT),
+      .CONTEXTS(CONTEXTS)
   ) u_ctx (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -456,7 +461,9 @@ module tkn_rrs_lad (
   );
 
   // Recovery requests, one per context at most
-  tkn_rrs_reqq u_reqq (
+  tkn_rrs_reqq #(
+      .CONTEXTS(CONTEXTS)
+  ) u_reqq (
       .clk         (clk),
       .rst_n       (rst_n),
       .ctx_ctrl_all(rrs_ctx_ctrl_all),
@@ -492,8 +499,8 @@ module tkn_rrs_lad (
   // Responses of the contexts' reads, at most one per context, so the response port
   // never waits for the engine
   tkn_fifo #(
-      .WIDTH(RRS_CTX_W + 1 + TKN_MASK_W),
-      .DEPTH(TKN_RCTX)
+      .WIDTH(CTX_W + 1 + TKN_MASK_W),
+      .DEPTH(CONTEXTS)
   ) u_rsp_q (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -512,7 +519,7 @@ module tkn_rrs_lad (
   always @(*) begin
     rrs_match_found = 1'b0;
     rrs_match_idx   = {CTX_W{1'b0}};
-    for (match_index = TKN_RCTX - 1; match_index >= 0; match_index = match_index - 1) begin
+    for (match_index = CONTEXTS - 1; match_index >= 0; match_index = match_index - 1) begin
       if (rrs_ctx_open[match_index] && (rrs_ctx_job_all[match_index*TKN_JOB_W+:TKN_JOB_W] == out_rrs_res_job)) begin
         rrs_match_found = 1'b1;
         rrs_match_idx   = match_index[CTX_W-1:0];
@@ -571,7 +578,7 @@ module tkn_rrs_lad (
   // Table operations
   tkn_fifo #(
       .WIDTH(CTX_W),
-      .DEPTH(TKN_RCTX)
+      .DEPTH(CONTEXTS)
   ) u_table_q (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -592,7 +599,9 @@ module tkn_rrs_lad (
   assign rrs_tblq_set = (rrs_tblq_op == RRS_TBL_WRITE) ? rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_ALT+:TKN_OFFSETS_W] :
       rrs_ctx_data_all[rrs_tblq_head*RD_W+RD_WORK+:TKN_OFFSETS_W];
 
-  tkn_rrs_table u_table (
+  tkn_rrs_table #(
+      .CONTEXTS(CONTEXTS)
+  ) u_table (
       .clk             (clk),
       .rst_n           (rst_n),
       .rrs_retry_rd_en         (rrs_retry_rd_en),
@@ -628,7 +637,8 @@ module tkn_rrs_lad (
 
   // Tracking lookups, pending updates and stale reads
   tkn_rrs_track #(
-      .TKN_RLT(TKN_RLT)
+      .TKN_RLT (TKN_RLT),
+      .CONTEXTS(CONTEXTS)
   ) u_track (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -680,7 +690,8 @@ module tkn_rrs_lad (
 
   // Soft step
   tkn_rrs_softq #(
-      .TKN_SOFT(TKN_SOFT)
+      .TKN_SOFT(TKN_SOFT),
+      .CONTEXTS(CONTEXTS)
   ) u_softq (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -741,7 +752,9 @@ module tkn_rrs_lad (
 
 
   // Engine: one event per cycle in s1, read-modify-write of its context in s2
-  tkn_rrs_eng u_eng (
+  tkn_rrs_eng #(
+      .CONTEXTS(CONTEXTS)
+  ) u_eng (
       .clk         (clk),
       .rst_n       (rst_n),
       .alloc_valid (rrs_alloc_valid),
@@ -843,7 +856,7 @@ module tkn_rrs_lad (
   // Activity; a waiting allocation counts as a context in use
   always @(*) begin
     rctx_busy = {3'd0, rrs_alloc_valid};
-    for (busy_index = 0; busy_index < TKN_RCTX; busy_index = busy_index + 1) begin
+    for (busy_index = 0; busy_index < CONTEXTS; busy_index = busy_index + 1) begin
       rctx_busy = rctx_busy + {3'd0, rrs_ctx_busy[busy_index]};
     end
   end

@@ -80,15 +80,22 @@ module tkn_rrs_req (
 
   `include "tkn_defs.vh"
 
+  // Recovery contexts and request tags, set by tkn_rrs
+  parameter integer CONTEXTS = TKN_RCTX;
+  parameter integer TAGS = TKN_TAGS;
+
+  // An owner index names a context or a write slot
+  localparam integer CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  localparam integer TAG_W = (TAGS > 1) ? $clog2(TAGS) : 1;
   localparam integer OWN_W = 2;
-  localparam integer CTX_W = 3;
+  localparam integer IDX_W = 3;
   localparam [1:0] OWN_HARD = 2'd0;
   localparam [1:0] OWN_CTX = 2'd1;
   localparam [1:0] OWN_SOFT = 2'd2;
   localparam [1:0] OWN_WRITE = 2'd3;
   localparam integer HOLD_W = TKN_BATCH_FILL_W + 1;
   localparam [HOLD_W-1:0] HOLD_FILL = TKN_BATCH_HOLD[HOLD_W-1:0];
-  localparam [TKN_TAGS-1:0] TAG_ONE = {{(TKN_TAGS - 1) {1'b0}}, 1'b1};
+  localparam [TAGS-1:0] TAG_ONE = {{(TAGS - 1) {1'b0}}, 1'b1};
 
   input wire clk;
   input wire rst_n;
@@ -120,18 +127,18 @@ module tkn_rrs_req (
   output wire base_grant;
   input wire base_program;
   input wire [OWN_W-1:0] base_owner;
-  input wire [CTX_W-1:0] base_owner_idx;
+  input wire [IDX_W-1:0] base_owner_idx;
   input wire base_repeat;
   input wire [TKN_JOB_W-1:0] base_job;
   input wire [TKN_MASK_W-1:0] base_mask;
   input wire [TKN_DIE_W-1:0] base_die;
   input wire [TKN_ROW_W-1:0] base_row;
   input wire [TKN_PTYPE_W-1:0] base_ptype;
-  output wire [TKN_TAG_W-1:0] issue_tag;
+  output wire [TAG_W-1:0] issue_tag;
 
   output reg m_req_valid;
   input wire m_req_ready;
-  output reg [TKN_TAG_W-1:0] m_req_tag;
+  output reg [TAG_W-1:0] m_req_tag;
   output reg [1:0] m_req_op;
   output reg [TKN_DIE_W-1:0] m_req_die;
   output reg [TKN_ROW_W-1:0] m_req_row;
@@ -143,15 +150,15 @@ module tkn_rrs_req (
 
   input wire s_rsp_valid;
   output wire s_rsp_ready;
-  input wire [TKN_TAG_W-1:0] s_rsp_tag;
+  input wire [TAG_W-1:0] s_rsp_tag;
   input wire s_rsp_fail;
 
   output reg rsp_valid_s1;
   input wire rsp_stall;
   input wire [TKN_BATCH_FILL_W-1:0] bat_fill_next;
-  output reg [TKN_TAG_W-1:0] rsp_tag_s1;
+  output reg [TAG_W-1:0] rsp_tag_s1;
   output reg [OWN_W-1:0] rsp_owner_s1;
-  output reg [CTX_W-1:0] rsp_owner_idx_s1;
+  output reg [IDX_W-1:0] rsp_owner_idx_s1;
   output reg [TKN_JOB_W-1:0] rsp_job_s1;
   output reg [TKN_MASK_W-1:0] rsp_mask_s1;
   output reg rsp_fail_s1;
@@ -159,7 +166,7 @@ module tkn_rrs_req (
   output reg [TKN_MASK_W-1:0] rsp_marked_s1;
   output wire [TKN_JOB_W-1:0] rsp_job_next;
 
-  input wire [TKN_TAG_W-1:0] ing_rrs_tag;
+  input wire [TAG_W-1:0] ing_rrs_tag;
   output reg rrs_ing_tag_valid;
   output reg [TKN_JOB_W-1:0] rrs_ing_tag_job;
   output reg [TKN_MASK_W-1:0] rrs_ing_tag_mask;
@@ -168,7 +175,7 @@ module tkn_rrs_req (
   output reg [1:0] rrs_ing_tag_sense;
   output reg [TKN_PAIR_W-1:0] rrs_ing_tag_pair;
   input wire ing_rrs_dlv_valid;
-  input wire [TKN_TAG_W-1:0] ing_rrs_dlv_tag;
+  input wire [TAG_W-1:0] ing_rrs_dlv_tag;
   input wire [TKN_CW_W-1:0] ing_rrs_dlv_cw;
 
   output reg rrs_read_sent;
@@ -176,18 +183,18 @@ module tkn_rrs_req (
   output wire req_busy;
 
   // Tag table
-  reg [TKN_TAGS-1:0] rrs_tag_valid;
-  reg [OWN_W-1:0] rrs_tag_owner[0:TKN_TAGS-1];
-  reg [CTX_W-1:0] rrs_tag_owner_idx[0:TKN_TAGS-1];
-  reg [TKN_JOB_W-1:0] rrs_tag_job[0:TKN_TAGS-1];
-  reg [TKN_MASK_W-1:0] rrs_tag_mask[0:TKN_TAGS-1];
-  reg [TKN_MASK_W-1:0] rrs_tag_dlv[0:TKN_TAGS-1];
-  reg [TKN_TAGS-1:0] rrs_tag_repeat;
+  reg [TAGS-1:0] rrs_tag_valid;
+  reg [OWN_W-1:0] rrs_tag_owner[0:TAGS-1];
+  reg [IDX_W-1:0] rrs_tag_owner_idx[0:TAGS-1];
+  reg [TKN_JOB_W-1:0] rrs_tag_job[0:TAGS-1];
+  reg [TKN_MASK_W-1:0] rrs_tag_mask[0:TAGS-1];
+  reg [TKN_MASK_W-1:0] rrs_tag_dlv[0:TAGS-1];
+  reg [TAGS-1:0] rrs_tag_repeat;
   reg [TKN_PAIR_W-1:0] rrs_soft_pair_q;
 
   // Arbitration
   reg rrs_tag_free_found;
-  reg [TKN_TAG_W-1:0] rrs_tag_free;
+  reg [TAG_W-1:0] rrs_tag_free;
   wire rrs_req_slot_open;
   reg rrs_last_soft;
   wire rrs_rec_found;
@@ -202,7 +209,7 @@ module tkn_rrs_req (
   reg [TKN_OFFSETS_W-1:0] rrs_issue_offsets;
   reg [TKN_JOB_W-1:0] rrs_issue_job;
   reg [OWN_W-1:0] rrs_issue_owner;
-  reg [CTX_W-1:0] rrs_issue_owner_idx;
+  reg [IDX_W-1:0] rrs_issue_owner_idx;
   reg [1:0] rrs_issue_sense;
   reg [1:0] rrs_issue_op;
   reg rrs_issue_repeat;
@@ -214,26 +221,26 @@ module tkn_rrs_req (
   wire rrs_take_issue;
   wire rrs_take_mark;
   wire [OWN_W-1:0] rrs_take_owner;
-  wire [CTX_W-1:0] rrs_take_owner_idx;
+  wire [IDX_W-1:0] rrs_take_owner_idx;
   wire [TKN_JOB_W-1:0] rrs_take_job;
   wire [TKN_MASK_W-1:0] rrs_take_mask;
   wire [TKN_MASK_W-1:0] rrs_take_dlv;
   wire [TKN_MASK_W-1:0] rrs_take_marked;
   wire rrs_hold_issue;
   wire [OWN_W-1:0] rrs_hold_owner;
-  wire [CTX_W-1:0] rrs_hold_owner_idx;
+  wire [IDX_W-1:0] rrs_hold_owner_idx;
   wire [TKN_JOB_W-1:0] rrs_hold_job;
   wire [TKN_MASK_W-1:0] rrs_hold_mask;
   wire [TKN_MASK_W-1:0] rrs_hold_marked;
   wire [OWN_W-1:0] rrs_look_owner;
-  wire [CTX_W-1:0] rrs_look_idx;
+  wire [IDX_W-1:0] rrs_look_idx;
 
   // Port hold
   reg rrs_rsp_ready_q;
-  reg [TKN_TAGS-1:0] rrs_tag_risk;
+  reg [TAGS-1:0] rrs_tag_risk;
   wire rrs_take_repeat;
   wire rrs_take_risk;
-  wire [TKN_TAGS-1:0] rrs_rsp_taken;
+  wire [TAGS-1:0] rrs_rsp_taken;
   wire rrs_risk_open;
   wire rrs_rsp_pending;
   wire [HOLD_W-1:0] rrs_hold_fill;
@@ -254,11 +261,11 @@ module tkn_rrs_req (
   // Lowest free tag
   always @(*) begin
     rrs_tag_free_found = 1'b0;
-    rrs_tag_free = {TKN_TAG_W{1'b0}};
-    for (free_index = TKN_TAGS - 1; free_index >= 0; free_index = free_index - 1) begin
+    rrs_tag_free = {TAG_W{1'b0}};
+    for (free_index = TAGS - 1; free_index >= 0; free_index = free_index - 1) begin
       if (!rrs_tag_valid[free_index]) begin
         rrs_tag_free_found = 1'b1;
-        rrs_tag_free = free_index[TKN_TAG_W-1:0];
+        rrs_tag_free = free_index[TAG_W-1:0];
       end
     end
   end
@@ -287,7 +294,7 @@ module tkn_rrs_req (
       rrs_issue_offsets   = soft_req_offsets;
       rrs_issue_job       = soft_req_job;
       rrs_issue_owner     = OWN_SOFT;
-      rrs_issue_owner_idx = {CTX_W{1'b0}};
+      rrs_issue_owner_idx = {IDX_W{1'b0}};
       rrs_issue_sense     = TKN_SENSE_SOFT;
       rrs_issue_op        = TKN_REQ_OP_READ;
       rrs_issue_repeat    = 1'b0;
@@ -299,7 +306,8 @@ module tkn_rrs_req (
       rrs_issue_offsets   = rec_offsets;
       rrs_issue_job       = rec_job;
       rrs_issue_owner     = OWN_CTX;
-      rrs_issue_owner_idx = rec_ctx;
+      rrs_issue_owner_idx = {IDX_W{1'b0}};
+      rrs_issue_owner_idx[CTX_W-1:0] = rec_ctx;
       rrs_issue_sense     = TKN_SENSE_HARD;
       rrs_issue_op        = TKN_REQ_OP_READ;
       rrs_issue_repeat    = 1'b0;
@@ -322,7 +330,7 @@ module tkn_rrs_req (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_req_valid     <= 1'b0;
-      m_req_tag       <= {TKN_TAG_W{1'b0}};
+      m_req_tag       <= {TAG_W{1'b0}};
       m_req_op        <= TKN_REQ_OP_READ;
       m_req_die       <= {TKN_DIE_W{1'b0}};
       m_req_row       <= {TKN_ROW_W{1'b0}};
@@ -378,7 +386,7 @@ module tkn_rrs_req (
   // A repeat of a hard job's first read with a codeword not yet delivered
   // intact may give a codeword up, so its response needs a batch queue entry
   always @(*) begin
-    for (risk_index = 0; risk_index < TKN_TAGS; risk_index = risk_index + 1) begin
+    for (risk_index = 0; risk_index < TAGS; risk_index = risk_index + 1) begin
       rrs_tag_risk[risk_index] = rrs_tag_valid[risk_index] && rrs_tag_repeat[risk_index] &&
           (|(rrs_tag_mask[risk_index] & ~rrs_tag_dlv[risk_index]));
     end
@@ -390,8 +398,8 @@ module tkn_rrs_req (
   // it can come. s_rsp_ready comes from a flop, so it falls before the tag is
   // seen. A response offered then is taken in its second cycle unless it may
   // need the queue itself.
-  assign rrs_rsp_taken = (rrs_rsp_accept ? (TAG_ONE << s_rsp_tag) : {TKN_TAGS{1'b0}}) |
-      (rsp_valid_s1 ? (TAG_ONE << rsp_tag_s1) : {TKN_TAGS{1'b0}});
+  assign rrs_rsp_taken = (rrs_rsp_accept ? (TAG_ONE << s_rsp_tag) : {TAGS{1'b0}}) |
+      (rsp_valid_s1 ? (TAG_ONE << rsp_tag_s1) : {TAGS{1'b0}});
   assign rrs_risk_open = |(rrs_tag_risk & ~rrs_rsp_taken);
   assign rrs_rsp_pending = (rrs_rsp_accept && rrs_take_risk) || (rsp_valid_s1 && rsp_stall);
   assign rrs_hold_fill = {1'b0, bat_fill_next} + {{TKN_BATCH_FILL_W{1'b0}}, rrs_rsp_pending};
@@ -422,10 +430,10 @@ module tkn_rrs_req (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid_s1     <= 1'b0;
-      rsp_tag_s1       <= {TKN_TAG_W{1'b0}};
+      rsp_tag_s1       <= {TAG_W{1'b0}};
       rsp_fail_s1      <= 1'b0;
       rsp_owner_s1     <= OWN_HARD;
-      rsp_owner_idx_s1 <= {CTX_W{1'b0}};
+      rsp_owner_idx_s1 <= {IDX_W{1'b0}};
       rsp_job_s1       <= {TKN_JOB_W{1'b0}};
       rsp_mask_s1      <= {TKN_MASK_W{1'b0}};
       rsp_marked_s1    <= {TKN_MASK_W{1'b0}};
@@ -458,11 +466,11 @@ module tkn_rrs_req (
   // Tag table
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rrs_tag_valid  <= {TKN_TAGS{1'b0}};
-      rrs_tag_repeat <= {TKN_TAGS{1'b0}};
-      for (table_index = 0; table_index < TKN_TAGS; table_index = table_index + 1) begin
+      rrs_tag_valid  <= {TAGS{1'b0}};
+      rrs_tag_repeat <= {TAGS{1'b0}};
+      for (table_index = 0; table_index < TAGS; table_index = table_index + 1) begin
         rrs_tag_owner[table_index]     <= OWN_HARD;
-        rrs_tag_owner_idx[table_index] <= {CTX_W{1'b0}};
+        rrs_tag_owner_idx[table_index] <= {IDX_W{1'b0}};
         rrs_tag_job[table_index]       <= {TKN_JOB_W{1'b0}};
         rrs_tag_mask[table_index]      <= {TKN_MASK_W{1'b0}};
         rrs_tag_dlv[table_index]       <= {TKN_MASK_W{1'b0}};
@@ -490,7 +498,7 @@ module tkn_rrs_req (
   // response is accepted
   assign rrs_look_owner = rrs_tag_owner[ing_rrs_tag];
   assign rrs_look_idx = rrs_tag_owner_idx[ing_rrs_tag];
-  assign look_ctx = rrs_look_idx;
+  assign look_ctx = rrs_look_idx[CTX_W-1:0];
   assign rrs_look_valid = rrs_tag_valid[ing_rrs_tag] && (rrs_look_owner != OWN_WRITE) &&
       !(m_req_valid && (m_req_tag == ing_rrs_tag)) &&
       !(rsp_valid_s1 && (rsp_tag_s1 == ing_rrs_tag));

@@ -25,19 +25,25 @@ module tkn_rrs_reqq (
   `include "tkn_defs.vh"
   `include "tkn_rrs_ctx.vh"
 
+  // Recovery contexts, set by tkn_rrs
+  parameter integer CONTEXTS = TKN_RCTX;
+
+  localparam integer CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  localparam integer QUEUE_CNT_W = $clog2(CONTEXTS + 1);
+
   input wire clk;
   input wire rst_n;
-  input wire [TKN_RCTX*RC_W-1:0] ctx_ctrl_all;
-  input wire [TKN_RCTX*RD_W-1:0] ctx_data_all;
+  input wire [CONTEXTS*RC_W-1:0] ctx_ctrl_all;
+  input wire [CONTEXTS*RD_W-1:0] ctx_data_all;
   input wire push_valid;
-  input wire [RRS_CTX_W-1:0] push_ctx;
+  input wire [CTX_W-1:0] push_ctx;
   input wire alloc_valid;
-  input wire [RRS_CTX_W-1:0] alloc_ctx;
-  input wire [RRS_CTX_W-1:0] look_ctx;
+  input wire [CTX_W-1:0] alloc_ctx;
+  input wire [CTX_W-1:0] look_ctx;
   output wire [TKN_CODE_W-1:0] look_code;
   output wire rec_valid;
   input wire rec_grant;
-  output wire [RRS_CTX_W-1:0] rec_ctx;
+  output wire [CTX_W-1:0] rec_ctx;
   output wire [TKN_MASK_W-1:0] rec_mask;
   output wire [TKN_OFFSETS_W-1:0] rec_offsets;
   output wire [TKN_DIE_W-1:0] rec_die;
@@ -46,12 +52,11 @@ module tkn_rrs_reqq (
   output wire [TKN_JOB_W-1:0] rec_job;
   output wire reqq_busy;
 
-  localparam integer CTX_W = RRS_CTX_W;
 
   wire rrs_in_ready;
   wire rrs_reqq_valid;
   wire [CTX_W-1:0] rrs_reqq_head;
-  wire [3:0] rrs_reqq_count;
+  wire [QUEUE_CNT_W-1:0] rrs_reqq_count;
   wire [RRS_KIND_W-1:0] rrs_reqq_kind;
 
   // Offsets and code of a context's read in flight
@@ -90,7 +95,7 @@ module tkn_rrs_reqq (
 
   tkn_fifo #(
       .WIDTH(CTX_W),
-      .DEPTH(TKN_RCTX)
+      .DEPTH(CONTEXTS)
   ) u_req_q (
       .clk      (clk),
       .rst_n    (rst_n),

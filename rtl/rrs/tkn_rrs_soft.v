@@ -63,6 +63,11 @@ module tkn_rrs_soft (
 
   `include "tkn_defs.vh"
 
+  // Recovery contexts, set by tkn_rrs
+  parameter integer CONTEXTS = TKN_RCTX;
+
+  localparam integer CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+
   localparam integer STATE_W = 4;
   localparam [STATE_W-1:0] ST_IDLE = 4'd0;
   localparam [STATE_W-1:0] ST_GRANT = 4'd1;
@@ -97,7 +102,7 @@ module tkn_rrs_soft (
 
   input wire lad_soft_valid;
   output wire soft_lad_ready;
-  input wire [2:0] lad_soft_ctx;
+  input wire [CTX_W-1:0] lad_soft_ctx;
   input wire [TKN_JOB_W-1:0] lad_soft_job;
   input wire [TKN_CW_W-1:0] lad_soft_cw;
   input wire [TKN_DIE_W-1:0] lad_soft_die;
@@ -150,7 +155,7 @@ module tkn_rrs_soft (
   input wire [31:0] reg_page_levels;
 
   output reg soft_lad_done_valid;
-  output wire [2:0] soft_lad_done_ctx;
+  output wire [CTX_W-1:0] soft_lad_done_ctx;
   output wire [TKN_CW_W-1:0] soft_lad_done_cw;
   output reg [TKN_SOFT_RES_W-1:0] soft_lad_done_kind;
   output reg [TKN_ITER_W-1:0] soft_lad_done_iters;
@@ -164,7 +169,7 @@ module tkn_rrs_soft (
   reg [STATE_W-1:0] rrs_soft_state;
 
   // Sequence parameters, held for the whole sequence
-  reg [2:0] rrs_soft_ctx;
+  reg [CTX_W-1:0] rrs_soft_ctx;
   reg [TKN_JOB_W-1:0] rrs_soft_job;
   reg [TKN_CW_W-1:0] rrs_soft_cw;
   reg [TKN_DIE_W-1:0] rrs_soft_die;
@@ -276,7 +281,7 @@ module tkn_rrs_soft (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rrs_soft_state        <= ST_IDLE;
-      rrs_soft_ctx          <= 3'd0;
+      rrs_soft_ctx          <= {CTX_W{1'b0}};
       rrs_soft_job          <= {TKN_JOB_W{1'b0}};
       rrs_soft_cw           <= {TKN_CW_W{1'b0}};
       rrs_soft_die          <= {TKN_DIE_W{1'b0}};

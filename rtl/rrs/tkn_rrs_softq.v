@@ -62,17 +62,23 @@ module tkn_rrs_softq (
   `include "tkn_defs.vh"
   `include "tkn_rrs_ctx.vh"
 
+  // Recovery contexts, set by tkn_rrs
+  parameter integer CONTEXTS = TKN_RCTX;
+
+  localparam integer CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  localparam integer QUEUE_CNT_W = $clog2(CONTEXTS + 1);
+
   input wire clk;
   input wire rst_n;
   input wire push_valid;
-  input wire [RRS_CTX_W-1:0] push_ctx;
-  input wire [TKN_RCTX*RC_W-1:0] ctx_ctrl_all;
-  input wire [TKN_RCTX*RD_W-1:0] ctx_data_all;
-  output wire [RRS_CTX_W-1:0] head_ctx;
+  input wire [CTX_W-1:0] push_ctx;
+  input wire [CONTEXTS*RC_W-1:0] ctx_ctrl_all;
+  input wire [CONTEXTS*RD_W-1:0] ctx_data_all;
+  output wire [CTX_W-1:0] head_ctx;
   output wire soft_start;
   output reg end_valid;
   input wire end_take;
-  output reg [RRS_CTX_W-1:0] end_ctx;
+  output reg [CTX_W-1:0] end_ctx;
   output reg [TKN_CW_W-1:0] end_cw;
   output reg [TKN_SOFT_RES_W-1:0] end_kind;
   output reg [TKN_ITER_W-1:0] end_iters;
@@ -119,7 +125,7 @@ module tkn_rrs_softq (
   output wire softq_busy;
 
   wire rrs_in_ready;
-  wire [3:0] rrs_count;
+  wire [QUEUE_CNT_W-1:0] rrs_count;
   wire head_valid;
   wire [RRS_STATE_W-1:0] rrs_head_state;
   wire rrs_head_offer;
@@ -130,7 +136,7 @@ module tkn_rrs_softq (
   wire lad_soft_valid;
   wire soft_lad_ready;
   wire soft_lad_done_valid;
-  wire [2:0] soft_lad_done_ctx;
+  wire [CTX_W-1:0] soft_lad_done_ctx;
   wire [TKN_CW_W-1:0] soft_lad_done_cw;
   wire [TKN_SOFT_RES_W-1:0] soft_lad_done_kind;
   wire [TKN_ITER_W-1:0] soft_lad_done_iters;
@@ -143,8 +149,8 @@ module tkn_rrs_softq (
 
   // Contexts queue in the order they reach the soft step
   tkn_fifo #(
-      .WIDTH(RRS_CTX_W),
-      .DEPTH(TKN_RCTX)
+      .WIDTH(CTX_W),
+      .DEPTH(CONTEXTS)
   ) u_soft_q (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -178,7 +184,7 @@ module tkn_rrs_softq (
       rrs_running   <= 1'b0;
       soft_tag_code <= TKN_CODE_DEFAULT;
       end_valid     <= 1'b0;
-      end_ctx       <= {RRS_CTX_W{1'b0}};
+      end_ctx       <= {CTX_W{1'b0}};
       end_cw        <= {TKN_CW_W{1'b0}};
       end_kind      <= TKN_SOFT_NO_DECODE;
       end_iters     <= {TKN_ITER_W{1'b0}};
@@ -217,7 +223,9 @@ module tkn_rrs_softq (
   // Soft sequence, or nothing in the build without the soft decoder
   generate
     if (TKN_SOFT != 0) begin : g_soft
-      tkn_rrs_soft u_soft (
+      tkn_rrs_soft #(
+          .CONTEXTS(CONTEXTS)
+      ) u_soft (
           .clk(clk),
           .rst_n(rst_n),
           .lad_soft_valid(lad_soft_valid),

@@ -36,6 +36,11 @@ module tkn_rrs_table (
   `include "tkn_defs.vh"
   `include "tkn_rrs_ctx.vh"
 
+  // Recovery contexts, set by tkn_rrs
+  parameter integer CONTEXTS = TKN_RCTX;
+
+  localparam integer CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+
   localparam [1:0] ENG_IDLE = 2'd0;
   localparam [1:0] ENG_RUN = 2'd1;
   localparam [1:0] ENG_EXP = 2'd2;
@@ -50,7 +55,7 @@ module tkn_rrs_table (
   output reg rrs_retry_commit_take;
   input wire op_valid;
   output wire op_ready;
-  input wire [RRS_CTX_W-1:0] op_ctx;
+  input wire [CTX_W-1:0] op_ctx;
   input wire [RRS_TBL_OP_W-1:0] op_kind;
   input wire [RRS_SET_W-1:0] op_code;
   input wire [3:0] op_tried_count;
@@ -66,7 +71,7 @@ module tkn_rrs_table (
   output reg tbl_valid;
   input wire tbl_take;
   output wire tbl_done;
-  output reg [RRS_CTX_W-1:0] tbl_ctx;
+  output reg [CTX_W-1:0] tbl_ctx;
   output reg tbl_found;
   output reg [3:0] tbl_index;
   output reg [TKN_OFFSETS_W-1:0] tbl_offsets;
@@ -140,7 +145,7 @@ module tkn_rrs_table (
 
   // Tried sets of every context, one per retry read of its walk in read order.
   // Flops, not a RAM, because the table is small and read by one mux.
-  localparam integer STORE_N = TKN_RCTX * RRS_TRIED_DEPTH;
+  localparam integer STORE_N = CONTEXTS * RRS_TRIED_DEPTH;
 
   reg [STORE_N*TKN_OFFSETS_W-1:0] rrs_store;
   reg [TKN_OFFSETS_W-1:0] rrs_store_entry;
@@ -369,10 +374,10 @@ module tkn_rrs_table (
 
   always @(*) begin
     rrs_store_entry = {TKN_OFFSETS_W{1'b0}};
-    for (store_ctx = 0; store_ctx < TKN_RCTX; store_ctx = store_ctx + 1) begin
+    for (store_ctx = 0; store_ctx < CONTEXTS; store_ctx = store_ctx + 1) begin
       for (store_slot = 0; store_slot < RRS_TRIED_DEPTH; store_slot = store_slot + 1) begin
         rrs_store_entry = rrs_store_entry |
-            ({TKN_OFFSETS_W{(tbl_ctx == store_ctx[RRS_CTX_W-1:0]) && (rrs_rd_idx == store_slot[3:0])}} &
+            ({TKN_OFFSETS_W{(tbl_ctx == store_ctx[CTX_W-1:0]) && (rrs_rd_idx == store_slot[3:0])}} &
             rrs_store[(store_ctx*RRS_TRIED_DEPTH+store_slot)*TKN_OFFSETS_W+:TKN_OFFSETS_W]);
       end
     end
@@ -387,12 +392,12 @@ module tkn_rrs_table (
   genvar ctx_index;
   genvar slot_index;
   generate
-    for (ctx_index = 0; ctx_index < TKN_RCTX; ctx_index = ctx_index + 1) begin : g_store_ctx
+    for (ctx_index = 0; ctx_index < CONTEXTS; ctx_index = ctx_index + 1) begin : g_store_ctx
       for (
           slot_index = 0; slot_index < RRS_TRIED_DEPTH; slot_index = slot_index + 1
       ) begin : g_store
         always @(posedge clk) begin
-          if (rrs_store_write && (tbl_ctx == ctx_index[RRS_CTX_W-1:0]) &&
+          if (rrs_store_write && (tbl_ctx == ctx_index[CTX_W-1:0]) &&
               (rrs_tried_count == slot_index[3:0])) begin
             rrs_store[(ctx_index*RRS_TRIED_DEPTH+slot_index)*TKN_OFFSETS_W+:TKN_OFFSETS_W] <= tbl_offsets;
           end
@@ -424,7 +429,7 @@ module tkn_rrs_table (
       rrs_die          <= {TKN_DIE_W{1'b0}};
       rrs_tried_count  <= 4'd0;
       tbl_valid        <= 1'b0;
-      tbl_ctx          <= {RRS_CTX_W{1'b0}};
+      tbl_ctx          <= {CTX_W{1'b0}};
       tbl_found        <= 1'b0;
       tbl_index        <= 4'd0;
       rrs_reg_learned  <= {TKN_LEARNED_ALL_W{1'b0}};

@@ -53,16 +53,22 @@ module tkn_rrs_track (
   `include "tkn_defs.vh"
   `include "tkn_rrs_ctx.vh"
 
+  // Recovery contexts, set by tkn_rrs
+  parameter integer CONTEXTS = TKN_RCTX;
+
+  localparam integer CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  localparam integer QUEUE_CNT_W = $clog2(CONTEXTS + 1);
+
   localparam [TKN_RLT_CODE_W-1:0] RETRY_CODES = 6'd16;
 
   input wire clk;
   input wire rst_n;
-  input wire [TKN_RCTX*TKN_DIE_W-1:0] ctx_die_all;
-  input wire [TKN_RCTX*TKN_ROW_W-1:0] ctx_row_all;
+  input wire [CONTEXTS*TKN_DIE_W-1:0] ctx_die_all;
+  input wire [CONTEXTS*TKN_ROW_W-1:0] ctx_row_all;
   input wire lu_push;
-  input wire [RRS_CTX_W-1:0] lu_push_ctx;
+  input wire [CTX_W-1:0] lu_push_ctx;
   output reg lu_valid;
-  output reg [RRS_CTX_W-1:0] lu_ctx;
+  output reg [CTX_W-1:0] lu_ctx;
   output reg lu_hit;
   output reg [TKN_RLT_CODE_W-1:0] lu_code;
   input wire lu_take;
@@ -74,23 +80,23 @@ module tkn_rrs_track (
   input wire rlt_rrs_lu_hit;
   input wire [TKN_RLT_CODE_W-1:0] rlt_rrs_lu_code;
   input wire upd_push;
-  input wire [RRS_CTX_W-1:0] upd_ctx;
+  input wire [CTX_W-1:0] upd_ctx;
   input wire [TKN_RLT_CODE_W-1:0] upd_code;
   input wire upd_soft;
   input wire upd_best;
   input wire [TKN_CW_W-1:0] upd_cw;
   input wire best_push;
-  input wire [RRS_CTX_W-1:0] best_ctx;
+  input wire [CTX_W-1:0] best_ctx;
   input wire [TKN_CW_W-1:0] best_cw;
   input wire rd_sent;
-  input wire [RRS_CTX_W-1:0] rd_sent_ctx;
+  input wire [CTX_W-1:0] rd_sent_ctx;
   input wire rd_sent_repeat;
   input wire soft_start;
-  input wire [RRS_CTX_W-1:0] soft_start_ctx;
+  input wire [CTX_W-1:0] soft_start_ctx;
   input wire alloc_push;
-  input wire [RRS_CTX_W-1:0] alloc_ctx;
+  input wire [CTX_W-1:0] alloc_ctx;
   input wire exp_done;
-  input wire [RRS_CTX_W-1:0] exp_ctx;
+  input wire [CTX_W-1:0] exp_ctx;
   input wire reg_retry_commit;
   input wire reg_rlt_flush;
   input wire [TKN_DIE_W-1:0] reg_rlt_flush_die;
@@ -99,21 +105,21 @@ module tkn_rrs_track (
   output wire [TKN_DIE_W-1:0] rrs_rlt_up_die;
   output wire [TKN_ROW_W-1:0] rrs_rlt_up_row;
   output wire [TKN_RLT_CODE_W-1:0] rrs_rlt_up_code;
-  output reg [TKN_RCTX-1:0] upd_pending;
+  output reg [CONTEXTS-1:0] upd_pending;
   output wire track_busy;
 
   // Lookups wait in context order; one is in flight until the engine takes its result
   wire rrs_luq_ready;
   wire rrs_luq_valid;
-  wire [RRS_CTX_W-1:0] rrs_luq_head;
-  wire [3:0] rrs_luq_count;
+  wire [CTX_W-1:0] rrs_luq_head;
+  wire [QUEUE_CNT_W-1:0] rrs_luq_count;
   wire rrs_lu_start;
   reg rrs_lu_busy;
   reg rrs_lu_offer;
 
   tkn_fifo #(
-      .WIDTH(RRS_CTX_W),
-      .DEPTH(TKN_RCTX)
+      .WIDTH(CTX_W),
+      .DEPTH(CONTEXTS)
   ) u_lookup_q (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -133,7 +139,7 @@ module tkn_rrs_track (
       rrs_lu_busy    <= 1'b0;
       rrs_lu_offer   <= 1'b0;
       lu_valid       <= 1'b0;
-      lu_ctx         <= {RRS_CTX_W{1'b0}};
+      lu_ctx         <= {CTX_W{1'b0}};
       lu_hit         <= 1'b0;
       lu_code        <= {TKN_RLT_CODE_W{1'b0}};
       rrs_rlt_lu_die <= {TKN_DIE_W{1'b0}};
@@ -170,34 +176,34 @@ module tkn_rrs_track (
   // for a read sent before it, or a soft sequence started before it. An event in the
   // cycle of the update counts too. A repeat sends the set of the read it repeats, so
   // it keeps that read's marks and adds its own.
-  reg [TKN_RCTX-1:0] rrs_flush_hit;
-  reg [TKN_RCTX-1:0] rrs_rd_commit;
-  reg [TKN_RCTX-1:0] rrs_rd_flush;
-  reg [TKN_RCTX*TKN_CWS-1:0] rrs_best_commit;
+  reg [CONTEXTS-1:0] rrs_flush_hit;
+  reg [CONTEXTS-1:0] rrs_rd_commit;
+  reg [CONTEXTS-1:0] rrs_rd_flush;
+  reg [CONTEXTS*TKN_CWS-1:0] rrs_best_commit;
   reg rrs_soft_flush;
-  reg [RRS_CTX_W-1:0] rrs_soft_ctx;
-  wire [TKN_RCTX-1:0] rrs_exp_clear;
+  reg [CTX_W-1:0] rrs_soft_ctx;
+  wire [CONTEXTS-1:0] rrs_exp_clear;
   integer flush_index;
 
   always @(*) begin
-    for (flush_index = 0; flush_index < TKN_RCTX; flush_index = flush_index + 1) begin
+    for (flush_index = 0; flush_index < CONTEXTS; flush_index = flush_index + 1) begin
       rrs_flush_hit[flush_index] = reg_rlt_flush &&
           (ctx_die_all[flush_index*TKN_DIE_W+:TKN_DIE_W] == reg_rlt_flush_die);
     end
   end
 
-  assign rrs_exp_clear = {{(TKN_RCTX - 1) {1'b0}}, exp_done} << exp_ctx;
+  assign rrs_exp_clear = {{(CONTEXTS - 1) {1'b0}}, exp_done} << exp_ctx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rrs_rd_commit   <= {TKN_RCTX{1'b0}};
-      rrs_rd_flush    <= {TKN_RCTX{1'b0}};
-      rrs_best_commit <= {(TKN_RCTX * TKN_CWS) {1'b0}};
+      rrs_rd_commit   <= {CONTEXTS{1'b0}};
+      rrs_rd_flush    <= {CONTEXTS{1'b0}};
+      rrs_best_commit <= {(CONTEXTS * TKN_CWS) {1'b0}};
       rrs_soft_flush  <= 1'b0;
-      rrs_soft_ctx    <= {RRS_CTX_W{1'b0}};
+      rrs_soft_ctx    <= {CTX_W{1'b0}};
     end else begin
-      rrs_rd_commit   <= (rrs_rd_commit | {TKN_RCTX{reg_retry_commit}}) & ~rrs_exp_clear;
-      rrs_best_commit <= rrs_best_commit | {(TKN_RCTX * TKN_CWS) {reg_retry_commit}};
+      rrs_rd_commit   <= (rrs_rd_commit | {CONTEXTS{reg_retry_commit}}) & ~rrs_exp_clear;
+      rrs_best_commit <= rrs_best_commit | {(CONTEXTS * TKN_CWS) {reg_retry_commit}};
       if (best_push) begin
         rrs_best_commit[{best_ctx, best_cw}] <= rrs_rd_commit[best_ctx] || reg_retry_commit;
       end
@@ -215,11 +221,11 @@ module tkn_rrs_track (
   end
 
   // A new update is dropped when stale, and when its context already sent that code
-  reg [TKN_RCTX*TKN_RLT_CODE_W-1:0] rrs_upd_code;
-  reg [TKN_RCTX-1:0] rrs_upd_sent;
-  reg [RRS_CTX_W-1:0] rrs_upd_last;
+  reg [CONTEXTS*TKN_RLT_CODE_W-1:0] rrs_upd_code;
+  reg [CONTEXTS-1:0] rrs_upd_sent;
+  reg [CTX_W-1:0] rrs_upd_last;
   reg rrs_upd_found;
-  reg [RRS_CTX_W-1:0] rrs_upd_pick;
+  reg [CTX_W-1:0] rrs_upd_pick;
   wire rrs_upd_retry;
   wire rrs_upd_commit;
   wire rrs_upd_stale;
@@ -239,16 +245,16 @@ module tkn_rrs_track (
   // Offer the pending updates in rotating order
   always @(*) begin
     rrs_upd_found = 1'b0;
-    rrs_upd_pick  = {RRS_CTX_W{1'b0}};
-    for (offer_index = TKN_RCTX - 1; offer_index >= 0; offer_index = offer_index - 1) begin
+    rrs_upd_pick  = {CTX_W{1'b0}};
+    for (offer_index = CONTEXTS - 1; offer_index >= 0; offer_index = offer_index - 1) begin
       if (upd_pending[offer_index]) begin
         rrs_upd_found = 1'b1;
-        rrs_upd_pick  = offer_index[RRS_CTX_W-1:0];
+        rrs_upd_pick  = offer_index[CTX_W-1:0];
       end
     end
-    for (offer_index = TKN_RCTX - 1; offer_index >= 0; offer_index = offer_index - 1) begin
-      if (upd_pending[offer_index] && (offer_index[RRS_CTX_W-1:0] > rrs_upd_last)) begin
-        rrs_upd_pick = offer_index[RRS_CTX_W-1:0];
+    for (offer_index = CONTEXTS - 1; offer_index >= 0; offer_index = offer_index - 1) begin
+      if (upd_pending[offer_index] && (offer_index[CTX_W-1:0] > rrs_upd_last)) begin
+        rrs_upd_pick = offer_index[CTX_W-1:0];
       end
     end
   end
@@ -258,12 +264,12 @@ module tkn_rrs_track (
   // A pending update is replaced by a newer one of its context and dropped when it turns stale
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      upd_pending  <= {TKN_RCTX{1'b0}};
-      rrs_upd_sent <= {TKN_RCTX{1'b0}};
-      rrs_upd_code <= {(TKN_RCTX * TKN_RLT_CODE_W) {1'b0}};
-      rrs_upd_last <= {RRS_CTX_W{1'b0}};
+      upd_pending  <= {CONTEXTS{1'b0}};
+      rrs_upd_sent <= {CONTEXTS{1'b0}};
+      rrs_upd_code <= {(CONTEXTS * TKN_RLT_CODE_W) {1'b0}};
+      rrs_upd_last <= {CTX_W{1'b0}};
     end else begin
-      rrs_upd_sent <= rrs_upd_sent & ~rrs_flush_hit & ~{TKN_RCTX{reg_retry_commit}};
+      rrs_upd_sent <= rrs_upd_sent & ~rrs_flush_hit & ~{CONTEXTS{reg_retry_commit}};
       if (alloc_push) begin
         rrs_upd_sent[alloc_ctx] <= 1'b0;
       end
@@ -271,7 +277,7 @@ module tkn_rrs_track (
         upd_pending[rrs_upd_pick] <= 1'b0;
         rrs_upd_last <= rrs_upd_pick;
       end
-      for (update_index = 0; update_index < TKN_RCTX; update_index = update_index + 1) begin
+      for (update_index = 0; update_index < CONTEXTS; update_index = update_index + 1) begin
         if (rrs_flush_hit[update_index] || (reg_retry_commit &&
             (rrs_upd_code[update_index*TKN_RLT_CODE_W+:TKN_RLT_CODE_W] < RETRY_CODES))) begin
           upd_pending[update_index] <= 1'b0;

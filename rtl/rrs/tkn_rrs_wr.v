@@ -29,6 +29,11 @@ module tkn_rrs_wr (
 
   `include "tkn_defs.vh"
 
+  // Request tags, set by tkn_rrs
+  parameter integer TAGS = TKN_TAGS;
+
+  localparam integer TAG_W = (TAGS > 1) ? $clog2(TAGS) : 1;
+
   // Completion record: {job, cw, status, flags, decoder, corr, iters, reads, code, offsets}
   localparam integer CPL_W = TKN_JOB_W + TKN_CW_W + 4 + TKN_FL_W + 2 + TKN_CORR_W + TKN_ITER_W +
       TKN_READS_W + TKN_CODE_W + TKN_OFFSETS_W;
@@ -44,15 +49,15 @@ module tkn_rrs_wr (
   output wire [IDX_W-1:0] wr_slot;
   input wire wr_alloc_valid;
   input wire [TKN_JOB_W-1:0] wr_alloc_job;
-  input wire [TKN_TAG_W-1:0] wr_alloc_tag;
+  input wire [TAG_W-1:0] wr_alloc_tag;
   input wire [TKN_ROW_W-1:0] wr_alloc_row;
   input wire wr_sent_valid;
-  input wire [TKN_TAG_W-1:0] wr_sent_tag;
+  input wire [TAG_W-1:0] wr_sent_tag;
 
   output wire rrs_enc_valid;
   input wire enc_rrs_ready;
   output wire [TKN_JOB_W-1:0] rrs_enc_job;
-  output wire [TKN_TAG_W-1:0] rrs_enc_tag;
+  output wire [TAG_W-1:0] rrs_enc_tag;
   output wire [TKN_ROW_W-1:0] rrs_enc_row;
   input wire enc_rrs_done_valid;
   input wire [TKN_JOB_W-1:0] enc_rrs_done_job;
@@ -76,7 +81,7 @@ module tkn_rrs_wr (
   reg [SLOTS-1:0] rrs_slot_done;
   reg [TKN_MASK_W-1:0] rrs_slot_bad[0:SLOTS-1];
   reg [TKN_JOB_W-1:0] rrs_slot_job[0:SLOTS-1];
-  reg [TKN_TAG_W-1:0] rrs_slot_tag[0:SLOTS-1];
+  reg [TAG_W-1:0] rrs_slot_tag[0:SLOTS-1];
   reg [TKN_ROW_W-1:0] rrs_slot_row[0:SLOTS-1];
   reg [SLOT_W-1:0] rrs_alloc_ptr;
   reg [SLOT_W-1:0] rrs_hand_ptr;
@@ -122,7 +127,7 @@ module tkn_rrs_wr (
       for (index = 0; index < SLOTS; index = index + 1) begin
         rrs_slot_bad[index] <= {TKN_MASK_W{1'b0}};
         rrs_slot_job[index] <= {TKN_JOB_W{1'b0}};
-        rrs_slot_tag[index] <= {TKN_TAG_W{1'b0}};
+        rrs_slot_tag[index] <= {TAG_W{1'b0}};
         rrs_slot_row[index] <= {TKN_ROW_W{1'b0}};
       end
     end else begin
