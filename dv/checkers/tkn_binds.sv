@@ -45,8 +45,8 @@ bind tkn_rst_sync tkn_rst_sync_chk u_rst_sync_chk (
 );
 
 bind tkn_rrs_req tkn_rrs_req_chk #(
-    .TAGS    (TKN_TAGS),
-    .TAG_W   (TKN_TAG_W),
+    .TAGS    (TAGS),
+    .TAG_W   (TAG_W),
     .REC_N   (2),
     .FIELDS_W(2 + TKN_DIE_W + TKN_ROW_W + TKN_PTYPE_W + TKN_OFFSETS_W + 2 + TKN_MASK_W + TKN_JOB_W),
     .MASK_W  (TKN_MASK_W),
@@ -117,7 +117,7 @@ bind tkn_rrs_cpl tkn_rrs_cpl_chk #(
 );
 
 bind tkn_rrs_eng tkn_rrs_turn_chk #(
-    .REQS (RRS_REQ_N),
+    .REQS (REQ_N),
     .REQ_W(RRS_REQ_W)
 ) u_rrs_turn_chk (
     .clk        (clk),

@@ -68,6 +68,10 @@ module tkn_rrs_chk (
 
 `include "tkn_defs.vh"
 
+  parameter int CONTEXTS = TKN_RCTX;
+
+  localparam int CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+
   localparam int READ_CAP = 1 + 16 + 7;
   localparam longint PULSE_LAG = 2;
 
@@ -131,7 +135,7 @@ module tkn_rrs_chk (
   input logic hold_valid;
   input logic lad_soft_valid;
   input logic soft_lad_ready;
-  input logic [2:0] lad_soft_ctx;
+  input logic [CTX_W-1:0] lad_soft_ctx;
   input logic [TKN_CW_W-1:0] lad_soft_cw;
   input logic rsp_gives_up;
 
@@ -519,7 +523,9 @@ module tkn_rrs_chk (
 
 endmodule
 
-bind tkn_rrs tkn_rrs_chk u_rrs_chk (
+bind tkn_rrs tkn_rrs_chk #(
+    .CONTEXTS(CONTEXTS)
+) u_rrs_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .reg_rrs_job_valid  (reg_rrs_job_valid),
@@ -632,7 +638,11 @@ module tkn_rrs_eng_chk (
 `include "tkn_defs.vh"
 `include "tkn_rrs_ctx.vh"
 
-  localparam int WAIT_N = RRS_REQ_N + 1;
+  parameter int CONTEXTS = TKN_RCTX;
+
+  localparam int CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+
+  localparam int WAIT_N = RRS_REQ_RUN + CONTEXTS + 1;
 
   input logic clk;
   input logic rst_n;
@@ -640,21 +650,21 @@ module tkn_rrs_eng_chk (
   input logic alloc_valid;
   input logic alloc_take;
   input logic rsp_valid;
-  input logic [RRS_CTX_W-1:0] rsp_ctx;
+  input logic [CTX_W-1:0] rsp_ctx;
   input logic res_valid;
-  input logic [RRS_CTX_W-1:0] res_ctx;
+  input logic [CTX_W-1:0] res_ctx;
   input logic lu_valid;
-  input logic [RRS_CTX_W-1:0] lu_ctx;
+  input logic [CTX_W-1:0] lu_ctx;
   input logic tbl_valid;
-  input logic [RRS_CTX_W-1:0] tbl_ctx;
+  input logic [CTX_W-1:0] tbl_ctx;
   input logic end_valid;
-  input logic [RRS_CTX_W-1:0] end_ctx;
+  input logic [CTX_W-1:0] end_ctx;
   input logic res_cpl;
   input logic [RRS_REQ_END:0] ev_take;
   input logic wr_valid;
   input logic [3:0] ev_s2;
-  input logic [RRS_CTX_W-1:0] ctx_s2;
-  input logic [TKN_RCTX*RC_W-1:0] ctx_ctrl_all;
+  input logic [CTX_W-1:0] ctx_s2;
+  input logic [CONTEXTS*RC_W-1:0] ctx_ctrl_all;
   input logic [RC_W-1:0] ctrl_s2;
   input logic [RC_W-1:0] ctrl_n;
   input logic [RD_W-1:0] data_n;
@@ -682,8 +692,8 @@ module tkn_rrs_eng_chk (
   int unsigned wait_cycles[WAIT_N];
   int unsigned longest_wait;
   logic cpl_held;
-  logic [TKN_RCTX-1:0] run_bits;
-  logic [RRS_STATE_W-1:0] state_of[TKN_RCTX];
+  logic [CONTEXTS-1:0] run_bits;
+  logic [RRS_STATE_W-1:0] state_of[CONTEXTS];
   logic any_waiting;
   logic room_ok;
   logic [TKN_MASK_W-1:0] new_mask;
@@ -692,7 +702,7 @@ module tkn_rrs_eng_chk (
   logic [TKN_MASK_W-1:0] new_fail;
 
   always_comb begin
-    for (int ctx = 0; ctx < TKN_RCTX; ctx++) begin
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
       run_bits[ctx] = ctx_ctrl_all[ctx*RC_W+RC_RUN] && ctx_ctrl_all[ctx*RC_W+RC_BUSY];
       state_of[ctx] = ctx_ctrl_all[ctx*RC_W+RC_STATE+:RRS_STATE_W];
     end
@@ -703,8 +713,8 @@ module tkn_rrs_eng_chk (
     completing = '0;
     completing[RRS_REQ_RES+1] = res_cpl;
     completing[RRS_REQ_END+1] = 1'b1;
-    for (int ctx = 0; ctx < TKN_RCTX; ctx++) begin
-      served[RRS_REQ_RUN+1+ctx] = wr_valid && (ev_s2 == RRS_REQ_RUN[3:0]) && (ctx_s2 == ctx[RRS_CTX_W-1:0]);
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
+      served[RRS_REQ_RUN+1+ctx] = wr_valid && (ev_s2 == RRS_REQ_RUN[3:0]) && (ctx_s2 == ctx[CTX_W-1:0]);
       completing[RRS_REQ_RUN+1+ctx] = (state_of[ctx] == RRS_ST_FINAL);
     end
   end
@@ -845,7 +855,9 @@ module tkn_rrs_eng_chk (
 
 endmodule
 
-bind tkn_rrs_lad tkn_rrs_eng_chk u_rrs_eng_chk (
+bind tkn_rrs_lad tkn_rrs_eng_chk #(
+    .CONTEXTS(CONTEXTS)
+) u_rrs_eng_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .alloc_push   (alloc_push),
@@ -978,6 +990,10 @@ module tkn_rrs_table_chk (
 `include "tkn_defs.vh"
 `include "tkn_rrs_ctx.vh"
 
+  parameter int CONTEXTS = TKN_RCTX;
+
+  localparam int CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+
   localparam logic [1:0] OP_SCAN = 2'd1;
   localparam logic [1:0] ENG_IDLE = 2'd0;
 
@@ -1001,7 +1017,7 @@ module tkn_rrs_table_chk (
   input logic op_valid;
   input logic op_start;
   input logic [1:0] op_kind;
-  input logic [RRS_CTX_W-1:0] op_ctx;
+  input logic [CTX_W-1:0] op_ctx;
   input logic [4:0] op_code;
   input logic [3:0] op_tried_count;
   input logic [3:0] op_retry_max;
@@ -1126,7 +1142,7 @@ module tkn_rrs_table_chk (
   // Walk scan: the entries it read from the table, the tried sets of the context as
   // earlier scans chose them, and the result the rule gives on them
   logic scan_open;
-  logic [RRS_CTX_W-1:0] scan_ctx;
+  logic [CTX_W-1:0] scan_ctx;
   logic [4:0] scan_code;
   logic [3:0] scan_max;
   logic [3:0] scan_count;
@@ -1138,7 +1154,7 @@ module tkn_rrs_table_chk (
   logic [3:0] rd_idx_q;
   logic [TKN_RETRY_ENTRIES-1:0] have_act;
   logic [TKN_OFFSETS_W-1:0] image_act[TKN_RETRY_ENTRIES];
-  logic [TKN_OFFSETS_W-1:0] tried_sets[TKN_RCTX][RRS_TRIED_DEPTH];
+  logic [TKN_OFFSETS_W-1:0] tried_sets[CONTEXTS][RRS_TRIED_DEPTH];
   logic exp_found;
   logic [3:0] exp_index;
   logic [TKN_OFFSETS_W-1:0] exp_offsets;
@@ -1258,7 +1274,9 @@ module tkn_rrs_table_chk (
 
 endmodule
 
-bind tkn_rrs_table tkn_rrs_table_chk u_rrs_table_chk (
+bind tkn_rrs_table tkn_rrs_table_chk #(
+    .CONTEXTS(CONTEXTS)
+) u_rrs_table_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .learn_write   ((rrs_eng == 2'd1) && (rrs_op == 2'd2)),
@@ -1318,25 +1336,29 @@ module tkn_rrs_centre_chk (
 `include "tkn_defs.vh"
 `include "tkn_rrs_ctx.vh"
 
+  parameter int CONTEXTS = TKN_RCTX;
+
+  localparam int CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+
   input logic clk;
   input logic rst_n;
   input logic tbl_take;
-  input logic [RRS_CTX_W-1:0] tbl_ctx;
+  input logic [CTX_W-1:0] tbl_ctx;
   input logic [TKN_OFFSETS_W-1:0] tbl_offsets;
   input logic best_push;
-  input logic [RRS_CTX_W-1:0] best_ctx;
+  input logic [CTX_W-1:0] best_ctx;
   input logic [TKN_CW_W-1:0] best_cw;
   input logic first_alloc;
-  input logic [RRS_CTX_W-1:0] first_ctx;
+  input logic [CTX_W-1:0] first_ctx;
   input logic soft_start;
-  input logic [RRS_CTX_W-1:0] soft_ctx;
+  input logic [CTX_W-1:0] soft_ctx;
   input logic [TKN_CW_W-1:0] soft_cw;
   input logic [TKN_OFFSETS_W-1:0] soft_offsets;
-  input logic [TKN_RCTX*RC_W-1:0] ctx_ctrl_all;
-  input logic [TKN_RCTX*RD_W-1:0] ctx_data_all;
+  input logic [CONTEXTS*RC_W-1:0] ctx_ctrl_all;
+  input logic [CONTEXTS*RD_W-1:0] ctx_data_all;
 
-  logic [TKN_OFFSETS_W-1:0] full[TKN_RCTX];
-  logic [TKN_OFFSETS_W-1:0] best[TKN_RCTX][TKN_CWS];
+  logic [TKN_OFFSETS_W-1:0] full[CONTEXTS];
+  logic [TKN_OFFSETS_W-1:0] best[CONTEXTS][TKN_CWS];
 
   // Last table result of each context, and the full set of each best read. A context
   // takes table results only between reads, so the last one of a tracking or retry read
@@ -1375,7 +1397,9 @@ module tkn_rrs_centre_chk (
 
 endmodule
 
-bind tkn_rrs_lad tkn_rrs_centre_chk u_rrs_centre_chk (
+bind tkn_rrs_lad tkn_rrs_centre_chk #(
+    .CONTEXTS(CONTEXTS)
+) u_rrs_centre_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .tbl_take    (rrs_ev_take[RRS_REQ_TBL]),
@@ -1411,21 +1435,25 @@ module tkn_rrs_offer_chk (
 `include "tkn_defs.vh"
 `include "tkn_rrs_ctx.vh"
 
+  parameter int CONTEXTS = TKN_RCTX;
+
+  localparam int CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+
   input logic clk;
   input logic rst_n;
   input logic tbl_take;
-  input logic [RRS_CTX_W-1:0] tbl_ctx;
+  input logic [CTX_W-1:0] tbl_ctx;
   input logic [TKN_OFFSETS_W-1:0] tbl_offsets;
   input logic rec_grant;
-  input logic [RRS_CTX_W-1:0] rec_ctx;
+  input logic [CTX_W-1:0] rec_ctx;
   input logic [TKN_OFFSETS_W-1:0] rec_offsets;
-  input logic [TKN_RCTX*RC_W-1:0] ctx_ctrl_all;
-  input logic [TKN_RCTX*RD_W-1:0] ctx_data_all;
+  input logic [CONTEXTS*RC_W-1:0] ctx_ctrl_all;
+  input logic [CONTEXTS*RD_W-1:0] ctx_data_all;
 
   logic first_retry;
   logic [3:0] entry;
   logic [TKN_OFFSETS_W-1:0] step_mask;
-  logic [TKN_OFFSETS_W-1:0] chosen[TKN_RCTX];
+  logic [TKN_OFFSETS_W-1:0] chosen[CONTEXTS];
 
   always_comb begin
     first_retry = (ctx_ctrl_all[rec_ctx*RC_W+RC_KIND+:RRS_KIND_W] == RRS_KIND_RETRY) &&
@@ -1454,7 +1482,7 @@ module tkn_rrs_offer_chk (
 
   // Set of each context's last read that was not a repeat
   logic repeat_read;
-  logic [TKN_OFFSETS_W-1:0] last_offsets[TKN_RCTX];
+  logic [TKN_OFFSETS_W-1:0] last_offsets[CONTEXTS];
 
   always_comb begin
     repeat_read = ctx_ctrl_all[rec_ctx*RC_W+RC_ATT] &&
@@ -1463,7 +1491,7 @@ module tkn_rrs_offer_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int entry_index = 0; entry_index < TKN_RCTX; entry_index++) last_offsets[entry_index] <= '0;
+      for (int entry_index = 0; entry_index < CONTEXTS; entry_index++) last_offsets[entry_index] <= '0;
     end else if (rec_grant && !ctx_ctrl_all[rec_ctx*RC_W+RC_ATT]) begin
       last_offsets[rec_ctx] <= rec_offsets;
     end
@@ -1477,7 +1505,9 @@ module tkn_rrs_offer_chk (
 
 endmodule
 
-bind tkn_rrs_lad tkn_rrs_offer_chk u_rrs_offer_chk (
+bind tkn_rrs_lad tkn_rrs_offer_chk #(
+    .CONTEXTS(CONTEXTS)
+) u_rrs_offer_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .tbl_take    (rrs_ev_take[RRS_REQ_TBL]),
@@ -1509,6 +1539,8 @@ module tkn_rrs_hard_chk (
 
 `include "tkn_defs.vh"
 
+  parameter int JOBS = TKN_JOBS;
+
   input logic clk;
   input logic rst_n;
   input logic rsp_here;
@@ -1521,7 +1553,7 @@ module tkn_rrs_hard_chk (
   input logic repeat_in_ready;
   input logic batch_in_ready;
   input logic [TKN_JOB_W-1:0] rsp_job;
-  input logic [TKN_JOBS*TKN_CWS-1:0] step_repeat;
+  input logic [JOBS*TKN_CWS-1:0] step_repeat;
 
   logic [TKN_MASK_W-1:0] repeat_lookup;
 
@@ -1551,7 +1583,9 @@ module tkn_rrs_hard_chk (
 
 endmodule
 
-bind tkn_rrs_hard tkn_rrs_hard_chk u_rrs_hard_chk (
+bind tkn_rrs_hard tkn_rrs_hard_chk #(
+    .JOBS(JOBS)
+) u_rrs_hard_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .rsp_here       (rrs_rsp_here),
@@ -1594,6 +1628,12 @@ module tkn_rrs_first_chk (
 `include "tkn_defs.vh"
 `include "tkn_rrs_ctx.vh"
 
+  parameter int CONTEXTS = TKN_RCTX;
+  parameter int JOBS = TKN_JOBS;
+
+  localparam int PAGES = JOBS - CONTEXTS;
+  localparam int PAGE_W = (PAGES > 1) ? $clog2(PAGES) : 1;
+
   input logic clk;
   input logic rst_n;
   input logic first_push;
@@ -1611,12 +1651,12 @@ module tkn_rrs_first_chk (
   input logic soft_room;
   input logic soft_alloc;
   input logic page_push;
-  input logic [RRS_FIRST_PAGES-1:0] page_free_hot;
-  input logic [RRS_FIRST_PAGES-1:0] page_ready;
-  input logic [RRS_FIRST_PAGE_W-1:0] mv_page;
+  input logic [PAGES-1:0] page_free_hot;
+  input logic [PAGES-1:0] page_ready;
+  input logic [PAGE_W-1:0] mv_page;
 
   // Order of each entry's first read
-  int unsigned order[RRS_FIRST_PAGES];
+  int unsigned order[PAGES];
   int unsigned next_order;
   logic move_oldest;
 
@@ -1624,7 +1664,7 @@ module tkn_rrs_first_chk (
     if (!rst_n) begin
       next_order <= 0;
     end else if (page_push) begin
-      for (int page = 0; page < RRS_FIRST_PAGES; page++)
+      for (int page = 0; page < PAGES; page++)
         if (page_free_hot[page]) order[page] <= next_order;
       next_order <= next_order + 1;
     end
@@ -1632,7 +1672,7 @@ module tkn_rrs_first_chk (
 
   always_comb begin
     move_oldest = page_ready[mv_page];
-    for (int page = 0; page < RRS_FIRST_PAGES; page++) begin
+    for (int page = 0; page < PAGES; page++) begin
       if (page_ready[page] && (order[page] < order[mv_page])) move_oldest = 1'b0;
     end
   end
@@ -1641,7 +1681,7 @@ module tkn_rrs_first_chk (
   // waits for a recovery to end. A page moving to a context still holds its entry
   // and counts as busy, so that cycle is left out.
   a_entry_no_recovery :
-  assert property (@(posedge clk) disable iff (!rst_n) head_waits |-> (int'(rctx_busy) < TKN_RCTX))
+  assert property (@(posedge clk) disable iff (!rst_n) head_waits |-> (int'(rctx_busy) < CONTEXTS))
   else $error("tkn_rrs_first_chk: first read waits for an entry while every context is busy");
 
   // Pages whose first step has failed take contexts in the order of their first reads
@@ -1680,21 +1720,24 @@ module tkn_rrs_first_chk (
 
   // A first read sent while every context is in use, and a page waiting for a context
   cov_first_all_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) first_push && (int'(rctx_busy) == TKN_RCTX));
+  cover property (@(posedge clk) disable iff (!rst_n) first_push && (int'(rctx_busy) == CONTEXTS));
 
   cov_page_waits :
   cover property (@(posedge clk) disable iff (!rst_n) mv_valid && !ctx_free_found);
 
   // A soft job queued while every context is busy, and an entry wait
   cov_soft_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) soft_push && (int'(rctx_busy) == TKN_RCTX));
+  cover property (@(posedge clk) disable iff (!rst_n) soft_push && (int'(rctx_busy) == CONTEXTS));
 
   cov_entry_wait :
   cover property (@(posedge clk) disable iff (!rst_n) head_waits);
 
 endmodule
 
-bind tkn_rrs tkn_rrs_first_chk u_rrs_first_chk (
+bind tkn_rrs tkn_rrs_first_chk #(
+    .CONTEXTS(CONTEXTS),
+    .JOBS(JOBS)
+) u_rrs_first_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .first_push    (rrs_first_push),
@@ -1742,9 +1785,13 @@ module tkn_rrs_rsp_chk (
 
 `include "tkn_defs.vh"
 
+  parameter int TAGS = TKN_TAGS;
+
+  localparam int TAG_W = (TAGS > 1) ? $clog2(TAGS) : 1;
+
   input logic clk;
   input logic rst_n;
-  input logic [TKN_TAG_W-1:0] rsp_tag;
+  input logic [TAG_W-1:0] rsp_tag;
   input logic rsp_fail;
   input logic [1:0] rsp_owner;
   input logic [2:0] rsp_owner_idx;
@@ -1758,7 +1805,7 @@ module tkn_rrs_rsp_chk (
   input logic [TKN_MASK_W-1:0] table_mask;
   input logic [TKN_MASK_W-1:0] table_dlv;
   input logic dlv_valid;
-  input logic [TKN_TAG_W-1:0] dlv_tag;
+  input logic [TAG_W-1:0] dlv_tag;
   input logic [TKN_CW_W-1:0] dlv_cw;
 
   logic [TKN_MASK_W-1:0] table_marked;
@@ -1793,7 +1840,9 @@ module tkn_rrs_rsp_chk (
 
 endmodule
 
-bind tkn_rrs_req tkn_rrs_rsp_chk u_rrs_rsp_chk (
+bind tkn_rrs_req tkn_rrs_rsp_chk #(
+    .TAGS(TAGS)
+) u_rrs_rsp_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .rsp_tag        (rsp_tag_s1),

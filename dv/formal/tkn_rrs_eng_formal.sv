@@ -16,16 +16,20 @@ module tkn_rrs_eng_formal (
   `include "tkn_defs.vh"
   `include "tkn_rrs_ctx.vh"
 
+  parameter int CONTEXTS = TKN_RCTX;
+
+  localparam int CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+
   // Event sources ahead of the run bits: response, result, lookup, table, end
   localparam int SOURCES = RRS_REQ_RUN;
-  localparam int REQS = RRS_REQ_N;
+  localparam int REQS = RRS_REQ_RUN + CONTEXTS;
 
   input logic clk;
   input logic rst_n;
   input logic alloc_valid;
-  input logic [RRS_CTX_W-1:0] alloc_ctx;
+  input logic [CTX_W-1:0] alloc_ctx;
   input logic [SOURCES-1:0] src_valid;
-  input logic [SOURCES*RRS_CTX_W-1:0] src_ctx;
+  input logic [SOURCES*CTX_W-1:0] src_ctx;
   input logic res_cpl;
   input logic [RC_W-1:0] ctrl_n;
   input logic cpl_push;
@@ -34,11 +38,11 @@ module tkn_rrs_eng_formal (
   logic [RRS_REQ_END:0] ev_take;
   logic alloc_take;
   logic wr_valid;
-  logic [RRS_CTX_W-1:0] wr_ctx;
+  logic [CTX_W-1:0] wr_ctx;
   logic [RC_W-1:0] wr_ctrl;
   logic [RD_W-1:0] wr_data;
   logic [3:0] ev_s2;
-  logic [RRS_CTX_W-1:0] ctx_s2;
+  logic [CTX_W-1:0] ctx_s2;
   logic [RC_W-1:0] ctrl_s2;
   logic [RD_W-1:0] data_s2;
   logic cpl_valid;
@@ -46,14 +50,14 @@ module tkn_rrs_eng_formal (
   logic eng_busy;
 
   // Context control bits the engine reads: busy, run and final state
-  logic [TKN_RCTX-1:0] ctx_busy;
-  logic [TKN_RCTX-1:0] ctx_run;
-  logic [TKN_RCTX-1:0] ctx_final;
-  logic [TKN_RCTX*RC_W-1:0] ctrl_all;
+  logic [CONTEXTS-1:0] ctx_busy;
+  logic [CONTEXTS-1:0] ctx_run;
+  logic [CONTEXTS-1:0] ctx_final;
+  logic [CONTEXTS*RC_W-1:0] ctrl_all;
 
   always @(*) begin
     ctrl_all = '0;
-    for (int ctx = 0; ctx < TKN_RCTX; ctx++) begin
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) begin
       ctrl_all[ctx*RC_W+RC_BUSY] = ctx_busy[ctx];
       ctrl_all[ctx*RC_W+RC_RUN] = ctx_run[ctx];
       if (ctx_final[ctx]) begin
@@ -62,22 +66,24 @@ module tkn_rrs_eng_formal (
     end
   end
 
-  tkn_rrs_eng u_eng (
+  tkn_rrs_eng #(
+      .CONTEXTS(CONTEXTS)
+  ) u_eng (
       .clk         (clk),
       .rst_n       (rst_n),
       .alloc_valid (alloc_valid),
       .alloc_ctx   (alloc_ctx),
       .rsp_valid   (src_valid[RRS_REQ_RSP]),
-      .rsp_ctx     (src_ctx[RRS_REQ_RSP*RRS_CTX_W+:RRS_CTX_W]),
+      .rsp_ctx     (src_ctx[RRS_REQ_RSP*CTX_W+:CTX_W]),
       .res_valid   (src_valid[RRS_REQ_RES]),
-      .res_ctx     (src_ctx[RRS_REQ_RES*RRS_CTX_W+:RRS_CTX_W]),
+      .res_ctx     (src_ctx[RRS_REQ_RES*CTX_W+:CTX_W]),
       .res_cpl     (res_cpl),
       .lu_valid    (src_valid[RRS_REQ_LU]),
-      .lu_ctx      (src_ctx[RRS_REQ_LU*RRS_CTX_W+:RRS_CTX_W]),
+      .lu_ctx      (src_ctx[RRS_REQ_LU*CTX_W+:CTX_W]),
       .tbl_valid   (src_valid[RRS_REQ_TBL]),
-      .tbl_ctx     (src_ctx[RRS_REQ_TBL*RRS_CTX_W+:RRS_CTX_W]),
+      .tbl_ctx     (src_ctx[RRS_REQ_TBL*CTX_W+:CTX_W]),
       .end_valid   (src_valid[RRS_REQ_END]),
-      .end_ctx     (src_ctx[RRS_REQ_END*RRS_CTX_W+:RRS_CTX_W]),
+      .end_ctx     (src_ctx[RRS_REQ_END*CTX_W+:CTX_W]),
       .ctx_ctrl_all(ctrl_all),
       .ctx_data_all('0),
       .ev_take     (ev_take),
@@ -120,10 +126,10 @@ module tkn_rrs_eng_formal (
 
   // Requests held from the last cycle, with their contexts
   logic [SOURCES-1:0] src_valid_q;
-  logic [SOURCES*RRS_CTX_W-1:0] src_ctx_q;
+  logic [SOURCES*CTX_W-1:0] src_ctx_q;
   logic res_cpl_q;
   logic alloc_valid_q;
-  logic [RRS_CTX_W-1:0] alloc_ctx_q;
+  logic [CTX_W-1:0] alloc_ctx_q;
   logic [SOURCES-1:0] src_taken_q;
   logic alloc_taken_q;
 
@@ -155,7 +161,7 @@ module tkn_rrs_eng_formal (
       for (int source = 0; source < SOURCES; source++) begin
         if (src_valid_q[source] && !src_taken_q[source]) begin
           assume (src_valid[source]);
-          assume (src_ctx[source*RRS_CTX_W+:RRS_CTX_W] == src_ctx_q[source*RRS_CTX_W+:RRS_CTX_W]);
+          assume (src_ctx[source*CTX_W+:CTX_W] == src_ctx_q[source*CTX_W+:CTX_W]);
         end
       end
       if (src_valid_q[RRS_REQ_RES] && !src_taken_q[RRS_REQ_RES]) assume (res_cpl == res_cpl_q);
@@ -164,7 +170,7 @@ module tkn_rrs_eng_formal (
       assume (!(wr_valid && alloc_take) || wr_ctrl[RC_BUSY]);
       assume (!cpl_push || (wr_valid && u_eng.rrs_cpl_s2));
       for (int source = 0; source < SOURCES; source++) begin
-        assume (!src_valid[source] || ctx_busy[src_ctx[source*RRS_CTX_W+:RRS_CTX_W]]);
+        assume (!src_valid[source] || ctx_busy[src_ctx[source*CTX_W+:CTX_W]]);
       end
     end
   end
@@ -181,7 +187,7 @@ module tkn_rrs_eng_formal (
       if (req < SOURCES) begin
         req_served[req] = ev_take[req];
       end else begin
-        req_served[req] = wr_valid && ev_s2 == 4'(RRS_REQ_RUN) && ctx_s2 == RRS_CTX_W'(req - SOURCES);
+        req_served[req] = wr_valid && ev_s2 == 4'(RRS_REQ_RUN) && ctx_s2 == CTX_W'(req - SOURCES);
       end
     end
   end
