@@ -147,9 +147,11 @@ endif
 endif
 
 # The recovery sequencer is laid out with 2 recovery contexts, 4 jobs in flight
-# and 4 request tags instead of 8, 32 and 32, because its full size (about
-# 150,000 cells) took almost six hours to lay out. TKN_PNR_REDUCED=0 lays it
-# out at full size.
+# and 4 request tags instead of 8, 32 and 32, because at full size (about
+# 150,000 cells) one layout run took almost six hours. This is the smallest
+# legal size, and it synthesizes to 38,737 cells, most of them in the retry
+# table unit and the ladder rule, which do not scale with these counts.
+# TKN_PNR_REDUCED=0 lays it out at full size.
 ifeq ($(TKN_BLOCK),tkn_rrs)
 ifneq ($(TKN_PNR_REDUCED),0)
 export VERILOG_TOP_PARAMS += CONTEXTS 2 JOBS 4 TAGS 4
