@@ -8,10 +8,13 @@ SYN_CORES ?= 3
 PNR_BLOCKS ?= tkn_rlt tkn_out tkn_cbm tkn_enc tkn_sfb tkn_hdp tkn_reg tkn_rrs tkn_cnu_lanes tkn_cnu tkn_lsd
 PNR_ABSTRACTS = tkn_cnu_lanes tkn_cnu
 STA ?= sta
+OPENROAD ?= openroad
 
 SYN_PLATFORM = ihp-sg13g2
 SYN_STDCELL_LIBS = $(FLOW_HOME)/platforms/$(SYN_PLATFORM)/lib
 SYN_SRAM_LIBS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+SYN_LEFS = $(FLOW_HOME)/platforms/$(SYN_PLATFORM)/lef
+SYN_SRAM_LEFS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lef
 
 # Run the stock flow on one block and variant
 # Usage: $(call syn_orfs,VARIANT,BLOCK,EXTRA_VARIABLES) TARGET
@@ -21,6 +24,7 @@ syn_orfs = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 
 syn_results = $(SYN_WORK)/results/$(SYN_PLATFORM)/$(1)/$(2)
 syn_reports = $(SYN_BUILD)/reports/$(1)/$(2)
+syn_netlist = $(call syn_results,$(1),$(2))/1_2_yosys_hold.v
 
 .PHONY: synth synth-soft0 pnr syn-tools
 
@@ -30,14 +34,47 @@ syn-tools:
 	@test -n "$(PDK_ROOT)" && test -d "$(SYN_SRAM_LIBS)" \
 	  || { echo "synth: PDK_ROOT does not hold the IHP SG13G2 SRAM libraries"; exit 1; }
 	@command -v $(STA) > /dev/null || { echo "synth: $(STA) not found"; exit 1; }
+	@command -v $(OPENROAD) > /dev/null || { echo "synth: $(OPENROAD) not found"; exit 1; }
 	@command -v $(YOSYS) > /dev/null || { echo "synth: $(YOSYS) not found"; exit 1; }
 
-# Synthesize one variant, then time it and list its area and RAM. The flow
-# skips synthesis when its netlist is up to date, and the reports are kept
-# while they are newer than the netlist and their script.
-# Usage: $(call syn_variant,VARIANT,TOP_PARAMETERS)
-syn_fresh = test -s $(1) && test $(1) -nt $(2) && test $(1) -nt $(3)
+# A result is kept while it is newer than every file it is made from
+# Usage: $(call syn_fresh,RESULT,SOURCES)
+syn_fresh = test -s $(1) $(foreach source,$(2),&& test $(1) -nt $(source))
 
+# Insert hold buffers into the netlist of one block and variant. No synthesis
+# step does, and the clock is still ideal, so the buffers hold the flops'
+# transfers to the SRAM macros and to the outputs. The layout flow repairs
+# hold again on its own netlists.
+# Usage: $(call syn_hold,BLOCK,VARIANT)
+define syn_hold
+	@mkdir -p $(call syn_reports,$(1),$(2))
+	@if $(call syn_fresh,$(call syn_netlist,$(1),$(2)),$(call syn_results,$(1),$(2))/1_2_yosys.v \
+	      syn/hold_repair.tcl syn/read_design.tcl syn/tkn_top.sdc) \
+	    && grep -q "^TKN_HOLD_DONE" $(call syn_reports,$(1),$(2))/hold_repair.txt; then \
+	  echo "synth $(2): hold repair up to date"; \
+	else \
+	  echo "synth $(2): hold repair in OpenROAD, log in $(call syn_reports,$(1),$(2))/hold_repair.log"; \
+	  rm -f $(call syn_netlist,$(1),$(2)) $(call syn_reports,$(1),$(2))/hold_repair.txt; \
+	  start=$$(date +%s); \
+	  TKN_TOP=$(1) TKN_NETLIST=$(call syn_results,$(1),$(2))/1_2_yosys.v \
+	    TKN_OUT=$(call syn_netlist,$(1),$(2)) TKN_SDC=syn/tkn_top.sdc \
+	    TKN_REPORTS=$(call syn_reports,$(1),$(2)) \
+	    TKN_STDCELL_LIB_DIR=$(SYN_STDCELL_LIBS) TKN_SRAM_LIB_DIR=$(SYN_SRAM_LIBS) \
+	    TKN_TECH_LEF=$(SYN_LEFS)/sg13g2_tech.lef TKN_STDCELL_LEF=$(SYN_LEFS)/sg13g2_stdcell.lef \
+	    TKN_SRAM_LEF_DIR=$(SYN_SRAM_LEFS) \
+	    $(OPENROAD) -no_init -no_splash -exit syn/hold_repair.tcl \
+	    > $(call syn_reports,$(1),$(2))/hold_repair.log 2>&1 \
+	    || { tail -n 20 $(call syn_reports,$(1),$(2))/hold_repair.log; \
+	      rm -f $(call syn_netlist,$(1),$(2)); echo "synth $(2): hold repair failed"; exit 1; }; \
+	  sed -n -e "s/^\[[A-Z]* RSZ-00\(32\|46\|66\)\] /synth $(2): /p" \
+	    $(call syn_reports,$(1),$(2))/hold_repair.log; \
+	  echo "synth $(2): hold repair took $$(( $$(date +%s) - start )) s"; \
+	fi
+endef
+
+# Synthesize one variant, repair its hold, then time it and list its area
+# and RAM. The flow skips synthesis when its netlist is up to date.
+# Usage: $(call syn_variant,VARIANT,TOP_PARAMETERS)
 define syn_variant
 	@mkdir -p $(call syn_reports,$(SYN_TOP),$(1))
 	@echo "synth $(1): Yosys on $(SYN_TOP), log in $(call syn_reports,$(SYN_TOP),$(1))/flow.log"
@@ -45,7 +82,7 @@ define syn_variant
 	  || { tail -n 30 $(call syn_reports,$(SYN_TOP),$(1))/flow.log; echo "synth $(1): flow failed"; exit 1; }
 	@grep -H -E "^Elapsed time" $(SYN_WORK)/logs/$(SYN_PLATFORM)/$(SYN_TOP)/$(1)/1_*.log \
 	  | sed -e "s|^.*/\(1_[^/]*\)\.log:|synth $(1): \1 |" -e "s/\[h:\]min:sec\././"
-	@if $(call syn_fresh,$(call syn_reports,$(SYN_TOP),$(1))/ram_decl.txt,$(call syn_results,$(SYN_TOP),$(1))/1_2_yosys.v,syn/ram_decl.tcl); then \
+	@if $(call syn_fresh,$(call syn_reports,$(SYN_TOP),$(1))/ram_decl.txt,$(call syn_results,$(SYN_TOP),$(1))/1_2_yosys.v syn/ram_decl.tcl); then \
 	  echo "synth $(1): declared RAM sizes up to date"; \
 	else \
 	  echo "synth $(1): declared RAM sizes"; \
@@ -55,12 +92,14 @@ define syn_variant
 	    $(YOSYS) -q -l $(call syn_reports,$(SYN_TOP),$(1))/ram_decl.log -c syn/ram_decl.tcl > /dev/null \
 	    || { tail -n 20 $(call syn_reports,$(SYN_TOP),$(1))/ram_decl.log; exit 1; }; \
 	fi
-	@if $(call syn_fresh,$(call syn_reports,$(SYN_TOP),$(1))/sta.log,$(call syn_results,$(SYN_TOP),$(1))/1_2_yosys.v,syn/timing.tcl) \
+	$(call syn_hold,$(SYN_TOP),$(1))
+	@if $(call syn_fresh,$(call syn_reports,$(SYN_TOP),$(1))/sta.log,$(call syn_netlist,$(SYN_TOP),$(1)) \
+	      syn/timing.tcl syn/read_design.tcl) \
 	    && grep -q "^TKN_PROGRESS done" $(call syn_reports,$(SYN_TOP),$(1))/sta.log; then \
 	  echo "synth $(1): timing reports up to date"; \
 	else \
 	  echo "synth $(1): OpenSTA at the slow and fast corners, log in $(call syn_reports,$(SYN_TOP),$(1))/sta.log"; \
-	  TKN_TOP=$(SYN_TOP) TKN_NETLIST=$(call syn_results,$(SYN_TOP),$(1))/1_2_yosys.v \
+	  TKN_TOP=$(SYN_TOP) TKN_NETLIST=$(call syn_netlist,$(SYN_TOP),$(1)) \
 	    TKN_SDC=syn/tkn_top.sdc TKN_REPORTS=$(call syn_reports,$(SYN_TOP),$(1)) \
 	    TKN_STDCELL_LIB_DIR=$(SYN_STDCELL_LIBS) TKN_SRAM_LIB_DIR=$(SYN_SRAM_LIBS) \
 	    $(STA) -no_init -no_splash -exit syn/timing.tcl > $(call syn_reports,$(SYN_TOP),$(1))/sta.log 2>&1 \

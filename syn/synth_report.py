@@ -129,6 +129,27 @@ def parse_through(path):
     return rows
 
 
+def parse_hold_repair(path):
+    """Return the slacks around the hold repair and the buffers it inserted."""
+    slacks = {}
+    buffers = []
+    lines = read_lines(path)
+    if not lines or lines[-1] != "TKN_HOLD_DONE":
+        raise ReportError(f"{path}: incomplete")
+    for line in lines[:-1]:
+        fields = line.split()
+        if len(fields) == 4 and fields[0] == "TKN_HOLD_SLACK" \
+                and fields[1] in ("before", "after"):
+            slacks[fields[1]] = {"hold": fields[2], "setup": fields[3]}
+        elif len(fields) == 4 and fields[0] == "TKN_HOLD_BUFFER":
+            buffers.append({"cell": fields[1], "count": int(fields[2]), "area": float(fields[3])})
+        else:
+            raise ReportError(f"{path}: unparsed line '{line}'")
+    if set(slacks) != {"before", "after"}:
+        raise ReportError(f"{path}: slacks before or after repair missing")
+    return slacks, buffers
+
+
 def parse_declared(path):
     arrays = []
     for line in read_lines(path):
@@ -217,6 +238,7 @@ def main():
         through = parse_through(os.path.join(args.reports, "input_output.txt"))
         failing = parse_failing(os.path.join(args.reports, "setup_failing.txt"))
         hold_failing = parse_failing(os.path.join(args.reports, "hold_failing.txt"))
+        repair, buffers = parse_hold_repair(os.path.join(args.reports, "hold_repair.txt"))
         if not setup or not hold:
             raise ReportError("no timed paths")
         if any(path["corner"] != "slow" for path in setup):
@@ -302,13 +324,21 @@ def main():
     print("Worst setup slack per unit, slow corner:")
     for row in unit_slack:
         print(f"  {row['unit']:<22} {row['slack']:>8}  {row['start']} -> {row['end']}")
-    print("Worst hold slack per unit, fast corner, ideal clock before hold repair:")
+    print("Worst hold slack per unit, fast corner, ideal clock after hold repair:")
     for row in unit_hold:
         print(f"  {row['unit']:<22} {row['slack']:>8}  {row['start']} -> {row['end']}")
     print_failing("Failing setup endpoints by start and end unit, slow corner", failing)
-    print_paths("Worst hold paths, fast corner (1.32 V, -40 C), ideal clock before hold repair",
+    print_paths("Worst hold paths, fast corner (1.32 V, -40 C), ideal clock after hold repair",
                 hold)
     print_failing("Failing hold endpoints by start and end unit, fast corner", hold_failing)
+    buffer_count = sum(row["count"] for row in buffers)
+    buffer_area = sum(row["area"] for row in buffers)
+    print("Hold repair in OpenROAD (worst hold slack at the fast corner, setup at the slow):")
+    for stage in ("before", "after"):
+        print(f"  {stage:<6}  hold {repair[stage]['hold']:>8}  setup {repair[stage]['setup']:>8}")
+    for row in buffers:
+        print(f"  {row['count']:>8} x {row['cell']:<24} {row['area']:>12.3f} um2")
+    print(f"  {buffer_count:>8} hold buffers {'':<15} {buffer_area:>12.3f} um2")
     print("Input ports that reach an output port through logic alone"
           " (worst start per output, arrival at the slow corner in ns):")
     if not through:
@@ -338,7 +368,8 @@ def main():
     print(f"  {'total':<22} {'':<10} {total_area:>14.3f} {sum(u['cells'] for u in units):>8}"
           f" {sum(u['registers'] for u in units):>10} {sum(u['macros'] for u in units):>7}"
           f" {total_macro_area:>14.3f}")
-    print(f"  Yosys chip area with macros: {yosys_area}")
+    print(f"  Yosys chip area with macros: {yosys_area}, with the hold buffers:"
+          f" {float(yosys_area) + buffer_area:.3f}")
 
     # RAM
     total_bits = sum(row["bits"] for row in ram_rows)
@@ -359,14 +390,17 @@ def main():
     print("Checks:")
     check("setup at the slow corner", float(setup[0]["slack"]) >= 0.0,
           f"worst slack {setup[0]['slack']} ns")
-    check("hold at the fast corner, before clock tree and hold repair",
-          float(hold[0]["slack"]) >= 0.0, f"worst slack {hold[0]['slack']} ns")
+    check("hold at the fast corner, ideal clock, after hold repair",
+          float(hold[0]["slack"]) >= 0.0,
+          f"worst slack {hold[0]['slack']} ns with {buffer_count} hold buffers,"
+          f" {repair['before']['hold']} ns without")
     check("no input reaches an output through logic alone", not through,
           f"{len(through)} outputs reached")
     summed = total_area + total_macro_area
-    check("unit areas add up to the Yosys chip area",
-          abs(summed - float(yosys_area)) <= 0.001 * float(yosys_area),
-          f"{summed:.3f} against {float(yosys_area):.3f} um2")
+    expected = float(yosys_area) + buffer_area
+    check("unit areas add up to the Yosys chip area and the hold buffers",
+          abs(summed - expected) <= 0.001 * expected,
+          f"{summed:.3f} against {expected:.3f} um2")
     check("declared RAM within budget", total_bits <= RAM_BUDGET_BITS,
           f"{total_bits} of {RAM_BUDGET_BITS} bits")
     oversized = [array for array in flop_arrays

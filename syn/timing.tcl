@@ -2,9 +2,11 @@
 
 set top $::env(TKN_TOP)
 set netlist $::env(TKN_NETLIST)
+set sdc_file $::env(TKN_SDC)
 set reports $::env(TKN_REPORTS)
 set stdcell_dir $::env(TKN_STDCELL_LIB_DIR)
 set sram_dir $::env(TKN_SRAM_LIB_DIR)
+set link_options {}
 set path_count 10
 
 proc value_or_zero {values key} {
@@ -14,21 +16,8 @@ proc value_or_zero {values key} {
   return 0
 }
 
-# Read the slow and fast libraries
-define_corners slow fast
-read_liberty -corner slow $stdcell_dir/sg13g2_stdcell_slow_1p08V_125C.lib
-read_liberty -corner fast $stdcell_dir/sg13g2_stdcell_fast_1p32V_m40C.lib
-foreach lib [lsort [glob $sram_dir/*_slow_1p08V_125C.lib]] {
-  read_liberty -corner slow $lib
-}
-foreach lib [lsort [glob $sram_dir/*_fast_1p32V_m55C.lib]] {
-  read_liberty -corner fast $lib
-}
-
-# Link the netlist and apply the constraints
-read_verilog $netlist
-link_design $top
-read_sdc $::env(TKN_SDC)
+# Read the libraries, the netlist and the constraints
+source [file join [file dirname [info script]] read_design.tcl]
 
 # Modules that count as units of their own. A nested unit (tkn_cnu inside
 # tkn_lsd) is counted apart from its parent.
@@ -76,7 +65,6 @@ set macro_count [dict create]
 set macro_area [dict create]
 set unit_endpoints [dict create]
 set syndrome_regs {}
-set reset_regs {}
 set macro_lines {}
 foreach cell [get_cells -hierarchical -filter "is_hierarchical == 0" *] {
   set name [get_full_name $cell]
@@ -93,31 +81,18 @@ foreach cell [get_cells -hierarchical -filter "is_hierarchical == 0" *] {
   }
   dict set stdcell_area $unit [expr {[value_or_zero $stdcell_area $unit] + $area}]
   dict incr cell_count $unit
-  if {[regexp {^sg13g2_(s?dfr|sdfbb|dl)} $ref]} {
+  if {[regexp {^sg13g2_(s?dfr|sdfbb|dl[hl])} $ref]} {
     dict incr flop_count $unit
     dict lappend unit_endpoints $unit $cell
     if {[regexp {[./]u_row/bfd_row_q} $name]} {
       lappend syndrome_regs $cell
-    }
-    if {[regexp {(^|/)u_rst_sync/} $name]} {
-      lappend reset_regs $cell
     }
   }
 }
 dict set instance_module "(top)" $top
 puts "TKN_PROGRESS [dict size $stdcell_area] units"
 
-# Time data pins only. The reset net is not buffered before placement, so
-# recovery and removal checks on it mean nothing yet.
-set sta_recovery_removal_checks_enabled 0
-
-# Set the reset tree aside until layout. rst_n and the synchronized reset
-# drive thousands of unbuffered pins here, which gives them a slew of many
-# nanoseconds that buffering at placement removes.
-set reset_sources [get_ports -quiet rst_n]
-if {[llength $reset_regs] > 0} {
-  set reset_sources [concat $reset_sources $reset_regs]
-}
+# Report the reset tree, then set it aside until layout
 puts "TKN_PROGRESS reset tree paths, [llength $reset_sources] sources"
 report_checks -path_delay max -scenes slow -from $reset_sources -digits 3 -fields {fanout} \
   > $reports/reset_slow.rpt
