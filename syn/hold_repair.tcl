@@ -6,6 +6,8 @@ set sdc_file $::env(TKN_SDC)
 set reports $::env(TKN_REPORTS)
 set stdcell_dir $::env(TKN_STDCELL_LIB_DIR)
 set sram_dir $::env(TKN_SRAM_LIB_DIR)
+
+# Keep the hierarchy, by which the timing reports sum cells into units
 set link_options -hier
 
 proc leaf_cells {} {
@@ -46,9 +48,10 @@ foreach cell [leaf_cells] {
 set hold_before [worst_slack min fast]
 set setup_before [worst_slack max slow]
 
-# Repair hold on cell delays alone. Nothing is placed, so there are no wire
-# parasitics to estimate and the resizer times the pin loads, as the timing
-# reports do.
+# Repair hold at both corners on cell delays alone. Nothing is placed, so
+# there are no wire parasitics to estimate and the resizer times the pin
+# loads, as the timing reports do. It adds no buffer that would take a setup
+# path below zero.
 puts "TKN_PROGRESS hold repair, [dict size $cells_before] cells"
 suppress_message EST 27
 repair_timing -hold -verbose

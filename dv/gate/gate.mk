@@ -9,9 +9,11 @@ VERILATOR ?= verilator
 YOSYS ?= yosys
 export TMPDIR := /tmp
 
-# The netlists are those of make synth and make synth-soft0
+# The netlists are those of make synth and make synth-soft0, with their
+# hold buffers
 SYN_BUILD ?= $(BUILD)/syn
 GATE_SYN_RESULTS = $(abspath $(SYN_BUILD))/orfs/results/ihp-sg13g2/tkn_top
+GATE_NETLIST = 1_2_yosys_hold.v
 GATE_BUILD = $(BUILD)/gate
 GATE_CELLS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GATE_STDCELL_LIB = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
@@ -33,16 +35,17 @@ GATE_TOP_OPT ?= -O1
   $(addprefix gate-reset-,$(GATE_VARIANTS))
 
 # Bring one netlist up to date. The flow skips synthesis when its netlist is
-# newer than the RTL.
+# newer than the RTL, and the hold repair when its own netlist is newer.
 $(addprefix gate-netlist-,$(GATE_VARIANTS)): gate-netlist-%: syn-tools
 	@mkdir -p $(GATE_BUILD)/$*
 	@echo "gate $*: Yosys on tkn_top if the RTL changed, log in $(GATE_BUILD)/$*/synth.log"
 	@$(call syn_orfs,$*,tkn_top,$(GATE_PARAMS_$*)) synth > $(GATE_BUILD)/$*/synth.log 2>&1 \
 	  || { tail -n 30 $(GATE_BUILD)/$*/synth.log; echo "gate $*: synthesis failed"; exit 1; }
+	$(call syn_hold,tkn_top,$*)
 
 # Reset from unknown state in Icarus
 # Icarus leaves every flop and RAM word at X until reset reaches it
-$(GATE_BUILD)/%/reset_sim: $(GATE_SYN_RESULTS)/%/1_2_yosys.v dv/gate/tkn_gate_tb.v $(GATE_MACROS)
+$(GATE_BUILD)/%/reset_sim: $(GATE_SYN_RESULTS)/%/$(GATE_NETLIST) dv/gate/tkn_gate_tb.v $(GATE_MACROS)
 	@test -f "$(GATE_CELLS)/sg13g2_stdcell.v" \
 	  || { echo "gate $*: no IHP SG13G2 cell models under $(GATE_CELLS)"; exit 1; }
 	@mkdir -p $(GATE_BUILD)/$*
@@ -66,7 +69,7 @@ gate-reset: $(addprefix gate-reset-,$(GATE_VARIANTS))
 # Top-level tests in Verilator
 # Verilator has no model of the IHP cells, so Yosys turns every cell into its
 # Liberty function and flattens the netlist around the SRAM macros.
-$(GATE_BUILD)/%/netlist_sim.v: $(GATE_SYN_RESULTS)/%/1_2_yosys.v dv/gate/netlist_sim.tcl
+$(GATE_BUILD)/%/netlist_sim.v: $(GATE_SYN_RESULTS)/%/$(GATE_NETLIST) dv/gate/netlist_sim.tcl
 	@mkdir -p $(GATE_BUILD)/$*
 	@echo "gate $*: netlist for Verilator, log in $(GATE_BUILD)/$*/netlist_sim.log"
 	@TKN_NETLIST=$< TKN_OUT=$@ TKN_STDCELL_LIB=$(GATE_STDCELL_LIB) TKN_SRAM_LIB_DIR=$(GATE_SRAM_LIBS) \
