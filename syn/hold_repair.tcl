@@ -1,11 +1,6 @@
 # Hold repair of the synthesized netlist
 
-set top $::env(TKN_TOP)
-set netlist $::env(TKN_NETLIST)
-set sdc_file $::env(TKN_SDC)
 set reports $::env(TKN_REPORTS)
-set stdcell_dir $::env(TKN_STDCELL_LIB_DIR)
-set sram_dir $::env(TKN_SRAM_LIB_DIR)
 
 # Keep the hierarchy, by which the timing reports sum cells into units
 set link_options -hier

@@ -1,5 +1,11 @@
 # Design setup at both corners
 
+set top $::env(TKN_TOP)
+set netlist $::env(TKN_NETLIST)
+set sdc_file $::env(TKN_SDC)
+set stdcell_dir $::env(TKN_STDCELL_LIB_DIR)
+set sram_dir $::env(TKN_SRAM_LIB_DIR)
+
 # Read the slow and fast libraries
 define_corners slow fast
 read_liberty -corner slow $stdcell_dir/sg13g2_stdcell_slow_1p08V_125C.lib

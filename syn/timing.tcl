@@ -1,11 +1,6 @@
 # Synthesis timing and area at both corners
 
-set top $::env(TKN_TOP)
-set netlist $::env(TKN_NETLIST)
-set sdc_file $::env(TKN_SDC)
 set reports $::env(TKN_REPORTS)
-set stdcell_dir $::env(TKN_STDCELL_LIB_DIR)
-set sram_dir $::env(TKN_SRAM_LIB_DIR)
 set link_options {}
 set path_count 10
 
