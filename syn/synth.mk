@@ -62,7 +62,7 @@ define syn_hold
 	    TKN_STDCELL_LIB_DIR=$(SYN_STDCELL_LIBS) TKN_SRAM_LIB_DIR=$(SYN_SRAM_LIBS) \
 	    TKN_TECH_LEF=$(SYN_LEFS)/sg13g2_tech.lef TKN_STDCELL_LEF=$(SYN_LEFS)/sg13g2_stdcell.lef \
 	    TKN_SRAM_LEF_DIR=$(SYN_SRAM_LEFS) \
-	    $(OPENROAD) -no_init -no_splash -exit syn/hold_repair.tcl \
+	    $(OPENROAD) -threads $(SYN_CORES) -no_init -no_splash -exit syn/hold_repair.tcl \
 	    > $(call syn_reports,$(1),$(2))/hold_repair.log 2>&1 \
 	    || { tail -n 20 $(call syn_reports,$(1),$(2))/hold_repair.log; \
 	      rm -f $(call syn_netlist,$(1),$(2)); echo "synth $(2): hold repair failed"; exit 1; }; \
