@@ -41,10 +41,10 @@ syn-tools:
 # Usage: $(call syn_fresh,RESULT,SOURCES)
 syn_fresh = test -s $(1) $(foreach source,$(2),&& test $(1) -nt $(source))
 
-# Insert hold buffers into the netlist of one block and variant. No synthesis
-# step does, and the clock is still ideal, so the buffers hold the flops'
-# transfers to the SRAM macros and to the outputs. The layout flow repairs
-# hold again on its own netlists.
+# Insert hold buffers into the netlist of one block and variant, at both
+# corners with an ideal clock. No synthesis step inserts them, and without
+# them the flops that drive SRAM macro pins and outputs miss hold. The layout
+# flow repairs hold again on its own netlists.
 # Usage: $(call syn_hold,BLOCK,VARIANT)
 define syn_hold
 	@mkdir -p $(call syn_reports,$(1),$(2))
