@@ -1,8 +1,11 @@
 // Recovery sequencer unit testbench
 
 module tb_rrs #(
-    parameter int TB_SOFT = 1,
-    parameter int TB_RLT  = 1
+    parameter int TB_SOFT     = 1,
+    parameter int TB_RLT      = 1,
+    parameter int TB_CONTEXTS = 8,
+    parameter int TB_JOBS     = 32,
+    parameter int TB_TAGS     = 32
 );
 
 `include "tkn_defs.vh"
@@ -67,11 +70,11 @@ module tb_rrs #(
 
   // Job table stand-in
   wire [TKN_JOB_W-1:0] rrs_jt_id;
-  logic [TKN_DIE_W-1:0] table_die[TKN_JOBS];
-  logic [TKN_ROW_W-1:0] table_row[TKN_JOBS];
-  logic [TKN_PTYPE_W-1:0] table_ptype[TKN_JOBS];
-  logic [TKN_MASK_W-1:0] table_mask[TKN_JOBS];
-  logic [TKN_POLICY_W-1:0] table_policy[TKN_JOBS];
+  logic [TKN_DIE_W-1:0] table_die[TB_JOBS];
+  logic [TKN_ROW_W-1:0] table_row[TB_JOBS];
+  logic [TKN_PTYPE_W-1:0] table_ptype[TB_JOBS];
+  logic [TKN_MASK_W-1:0] table_mask[TB_JOBS];
+  logic [TKN_POLICY_W-1:0] table_policy[TB_JOBS];
   logic [TKN_DIE_W-1:0] jt_rrs_die;
   logic [TKN_ROW_W-1:0] jt_rrs_row;
   logic [TKN_PTYPE_W-1:0] jt_rrs_ptype;
@@ -80,11 +83,11 @@ module tb_rrs #(
 
   // Registered read of the job table: the fields of an id in the cycle after it
   always @(posedge clk) begin
-    jt_rrs_die    <= table_die[rrs_jt_id];
-    jt_rrs_row    <= table_row[rrs_jt_id];
-    jt_rrs_ptype  <= table_ptype[rrs_jt_id];
-    jt_rrs_mask   <= table_mask[rrs_jt_id];
-    jt_rrs_policy <= table_policy[rrs_jt_id];
+    jt_rrs_die    <= table_die[int'(rrs_jt_id)];
+    jt_rrs_row    <= table_row[int'(rrs_jt_id)];
+    jt_rrs_ptype  <= table_ptype[int'(rrs_jt_id)];
+    jt_rrs_mask   <= table_mask[int'(rrs_jt_id)];
+    jt_rrs_policy <= table_policy[int'(rrs_jt_id)];
   end
 
   // Channel request and response
@@ -218,7 +221,10 @@ module tb_rrs #(
 
   tkn_rrs #(
       .TKN_SOFT(TB_SOFT),
-      .TKN_RLT (TB_RLT)
+      .TKN_RLT (TB_RLT),
+      .CONTEXTS(TB_CONTEXTS),
+      .JOBS    (TB_JOBS),
+      .TAGS    (TB_TAGS)
   ) u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -386,6 +392,11 @@ module tb_rrs #(
     return low + int'(random_word() % (high - low + 1));
   endfunction
 
+  // Random tag below the tags of the build
+  function automatic logic [TKN_TAG_W-1:0] random_tag();
+    return TKN_TAG_W'(random_word() % TB_TAGS);
+  endfunction
+
   // Report a check failure of the running case
   function automatic void fail_check(input string message);
     errors++;
@@ -398,34 +409,34 @@ module tb_rrs #(
   // Reference model: jobs, codewords, reads
   admission_t admissions[$];
   int free_jobs[$];
-  bit job_active[TKN_JOBS];
-  int job_left[TKN_JOBS];
-  int reads[TKN_JOBS][TKN_CWS];
-  bit repeated[TKN_JOBS][TKN_CWS];
-  bit failed_step[TKN_JOBS][TKN_CWS];
-  bit completed[TKN_JOBS][TKN_CWS];
-  bit expected_valid[TKN_JOBS][TKN_CWS];
-  int plan_fail[TKN_JOBS];
-  int plan_late[TKN_JOBS];
-  int job_group[TKN_JOBS];
-  record_t expected[TKN_JOBS][TKN_CWS];
+  bit job_active[TB_JOBS];
+  int job_left[TB_JOBS];
+  int reads[TB_JOBS][TKN_CWS];
+  bit repeated[TB_JOBS][TKN_CWS];
+  bit failed_step[TB_JOBS][TKN_CWS];
+  bit completed[TB_JOBS][TKN_CWS];
+  bit expected_valid[TB_JOBS][TKN_CWS];
+  int plan_fail[TB_JOBS];
+  int plan_late[TB_JOBS];
+  int job_group[TB_JOBS];
+  record_t expected[TB_JOBS][TKN_CWS];
   request_t expected_requests[$];
   int jobs_admitted;
   int jobs_done;
   int row_serial;
 
   // Reads sent and not answered, with the channel's plan for each
-  bit tag_open[TKN_TAGS];
-  int tag_job[TKN_TAGS];
-  logic [TKN_MASK_W-1:0] tag_mask[TKN_TAGS];
-  logic [TKN_MASK_W-1:0] tag_dlv[TKN_TAGS];
-  bit tag_fail[TKN_TAGS];
-  logic [TKN_MASK_W-1:0] tag_plan[TKN_TAGS];
-  logic [TKN_MASK_W-1:0] tag_driven[TKN_TAGS];
-  int tag_late_cw[TKN_TAGS];
-  int tag_late_mode[TKN_TAGS];
-  int tag_rsp_wait[TKN_TAGS];
-  bit tag_rsp_queued[TKN_TAGS];
+  bit tag_open[TB_TAGS];
+  int tag_job[TB_TAGS];
+  logic [TKN_MASK_W-1:0] tag_mask[TB_TAGS];
+  logic [TKN_MASK_W-1:0] tag_dlv[TB_TAGS];
+  bit tag_fail[TB_TAGS];
+  logic [TKN_MASK_W-1:0] tag_plan[TB_TAGS];
+  logic [TKN_MASK_W-1:0] tag_driven[TB_TAGS];
+  int tag_late_cw[TB_TAGS];
+  int tag_late_mode[TB_TAGS];
+  int tag_rsp_wait[TB_TAGS];
+  bit tag_rsp_queued[TB_TAGS];
   int open_reads[$];
   int responses[$];
   delivered_t outcomes[$];
@@ -461,7 +472,7 @@ module tb_rrs #(
 
   function automatic int open_count();
     int count = 0;
-    for (int tag = 0; tag < TKN_TAGS; tag++) count += int'(tag_open[tag]);
+    for (int tag = 0; tag < TB_TAGS; tag++) count += int'(tag_open[tag]);
     return count;
   endfunction
 
@@ -478,7 +489,7 @@ module tb_rrs #(
     open_reads.delete();
     responses.delete();
     outcomes.delete();
-    for (int job = 0; job < TKN_JOBS; job++) begin
+    for (int job = 0; job < TB_JOBS; job++) begin
       free_jobs.push_back(job);
       job_active[job] = 1'b0;
       job_left[job] = 0;
@@ -493,7 +504,7 @@ module tb_rrs #(
         expected_valid[job][cw] = 1'b0;
       end
     end
-    for (int tag = 0; tag < TKN_TAGS; tag++) begin
+    for (int tag = 0; tag < TB_TAGS; tag++) begin
       tag_open[tag] = 1'b0;
       tag_rsp_queued[tag] = 1'b0;
       tag_dlv[tag] = '0;
@@ -561,9 +572,11 @@ module tb_rrs #(
   // A request handshake: it must be one the model expects, on a free tag
   function automatic void take_request();
     int job;
+    int tag;
     int found;
     bit is_repeat;
     job = int'(m_req_row[TKN_JOB_W-1:0]);
+    tag = int'(m_req_tag);
     requests_sent++;
     if (!job_active[job]) begin
       fail_check($sformatf("request for row %h of no active job", m_req_row));
@@ -591,37 +604,37 @@ module tb_rrs #(
     end else begin
       expected_requests.delete(found);
     end
-    if (tag_open[m_req_tag]) fail_check($sformatf("tag %0d reused while outstanding", m_req_tag));
-    tag_open[m_req_tag] = 1'b1;
-    tag_job[m_req_tag] = job;
-    tag_mask[m_req_tag] = m_req_mask;
-    tag_dlv[m_req_tag] = '0;
-    tag_driven[m_req_tag] = '0;
-    tag_rsp_queued[m_req_tag] = 1'b0;
+    if (tag_open[tag]) fail_check($sformatf("tag %0d reused while outstanding", m_req_tag));
+    tag_open[tag] = 1'b1;
+    tag_job[tag] = job;
+    tag_mask[tag] = m_req_mask;
+    tag_dlv[tag] = '0;
+    tag_driven[tag] = '0;
+    tag_rsp_queued[tag] = 1'b0;
     is_repeat = 1'b0;
     for (int cw = 0; cw < TKN_CWS; cw++) begin
       if (m_req_mask[cw] && repeated[job][cw]) is_repeat = 1'b1;
     end
-    if (is_repeat && plan_fail[job] >= 0) tag_fail[m_req_tag] = plan_fail[job] != 0;
-    else tag_fail[m_req_tag] = chance(p_fail);
-    tag_plan[m_req_tag] = '0;
-    tag_late_cw[m_req_tag] = -1;
-    tag_late_mode[m_req_tag] = 0;
-    tag_rsp_wait[m_req_tag] = pick(0, 6);
-    if (!tag_fail[m_req_tag]) begin
+    if (is_repeat && plan_fail[job] >= 0) tag_fail[tag] = plan_fail[job] != 0;
+    else tag_fail[tag] = chance(p_fail);
+    tag_plan[tag] = '0;
+    tag_late_cw[tag] = -1;
+    tag_late_mode[tag] = 0;
+    tag_rsp_wait[tag] = pick(0, 6);
+    if (!tag_fail[tag]) begin
       for (int cw = 0; cw < TKN_CWS; cw++) begin
-        if (m_req_mask[cw] && !chance(p_undeliver)) tag_plan[m_req_tag][cw] = 1'b1;
+        if (m_req_mask[cw] && !chance(p_undeliver)) tag_plan[tag][cw] = 1'b1;
       end
       if (is_repeat && plan_late[job] >= 0) begin
         for (int cw = TKN_CWS - 1; cw >= 0; cw--) begin
-          if (tag_late_cw[m_req_tag] < 0 && tag_plan[m_req_tag][cw]) tag_late_cw[m_req_tag] = cw;
+          if (tag_late_cw[tag] < 0 && tag_plan[tag][cw]) tag_late_cw[tag] = cw;
         end
-        tag_late_mode[m_req_tag] = plan_late[job];
-      end else if (tag_plan[m_req_tag] != '0 && chance(p_late)) begin
+        tag_late_mode[tag] = plan_late[job];
+      end else if (tag_plan[tag] != '0 && chance(p_late)) begin
         for (int cw = TKN_CWS - 1; cw >= 0; cw--) begin
-          if (tag_late_cw[m_req_tag] < 0 && tag_plan[m_req_tag][cw]) tag_late_cw[m_req_tag] = cw;
+          if (tag_late_cw[tag] < 0 && tag_plan[tag][cw]) tag_late_cw[tag] = cw;
         end
-        tag_late_mode[m_req_tag] = pick(0, 1);
+        tag_late_mode[tag] = pick(0, 1);
       end
     end
     for (int cw = 0; cw < TKN_CWS; cw++) begin
@@ -811,13 +824,13 @@ module tb_rrs #(
   // Choose the tag to look up next cycle
   function automatic logic [TKN_TAG_W-1:0] lookup_choice();
     if (sweep_lookup) begin
-      sweep_tag = (sweep_tag + 1) % TKN_TAGS;
+      sweep_tag = (sweep_tag + 1) % TB_TAGS;
       return TKN_TAG_W'(sweep_tag);
     end
     if (open_reads.size() != 0 && chance(60)) begin
       return TKN_TAG_W'(open_reads[pick(0, open_reads.size() - 1)]);
     end
-    return TKN_TAG_W'(random_word());
+    return random_tag();
   endfunction
 
   // Codewords of the offered read that were read before, and those it would give up
@@ -1148,7 +1161,7 @@ module tb_rrs #(
       ing_rrs_dlv_valid <= 1'b0;
       out_rrs_res_valid <= 1'b0;
       reg_rrs_cpl_ready <= 1'b0;
-      ing_rrs_tag <= TKN_TAG_W'(random_word());
+      ing_rrs_tag <= random_tag();
       look_q.pending = 1'b0;
       s_look_q.pending = 1'b0;
       drive_idle();
@@ -1157,6 +1170,32 @@ module tb_rrs #(
       drive_idle();
       if (script_mode) script_step();
       else hard_step();
+    end
+  end
+
+  // Job ids and tags from the sequencer stay below the counts of the build. The
+  // sequencer zero-extends them to the port widths, and the model indexes its
+  // arrays with them. The job-table port has no valid, so its id is checked only
+  // while the sequencer uses the read, because an idle id comes from the empty
+  // first queue.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.rrs_jt_id_valid && int'(rrs_jt_id) >= TB_JOBS) begin
+        fail_check($sformatf("job-table read of job %0d", rrs_jt_id));
+      end
+      if (m_req_valid && int'(m_req_tag) >= TB_TAGS) fail_check($sformatf("request on tag %0d", m_req_tag));
+      if (rrs_ing_tag_valid && int'(rrs_ing_tag_job) >= TB_JOBS) begin
+        fail_check($sformatf("tag lookup names job %0d", rrs_ing_tag_job));
+      end
+      if (rrs_reg_cpl_valid && int'(rrs_reg_cpl_job) >= TB_JOBS) begin
+        fail_check($sformatf("completion for job %0d", rrs_reg_cpl_job));
+      end
+      if (rrs_enc_valid && (int'(rrs_enc_job) >= TB_JOBS || int'(rrs_enc_tag) >= TB_TAGS)) begin
+        fail_check($sformatf("encoder hand-off of job %0d on tag %0d", rrs_enc_job, rrs_enc_tag));
+      end
+      if (rrs_cbm_sws_valid && int'(rrs_cbm_sws_job) >= TB_JOBS) begin
+        fail_check($sformatf("working-set request for job %0d", rrs_cbm_sws_job));
+      end
     end
   end
 
@@ -1317,7 +1356,7 @@ module tb_rrs #(
     strict_lookup = 1'b1;
     sweep_lookup = 1'b1;
     rst_n = 1'b1;
-    repeat (2 * TKN_TAGS) @(negedge clk);
+    repeat (2 * TB_TAGS) @(negedge clk);
     if (rrs_reg_busy) fail_check("busy after reset");
     end_case("ports closed in reset, no tag valid after it");
   endtask
@@ -1393,7 +1432,7 @@ module tb_rrs #(
     end_case(stats());
   endtask
 
-  // Tag exhaustion: 32 reads outstanding, then released one at a time
+  // Tag exhaustion: a read outstanding on every tag, then released one at a time
   task automatic case_tag_exhaust();
     int waited;
     begin_case("tag_exhaust", 8);
@@ -1402,13 +1441,13 @@ module tb_rrs #(
     p_dlv = 80;
     p_job = 100;
     apply_reset(4);
-    queue_jobs(32);
+    queue_jobs(TB_TAGS);
     waited = 0;
-    while (open_count() < TKN_TAGS && waited < 20000) begin
+    while (open_count() < TB_TAGS && waited < 20000) begin
       @(negedge clk);
       waited++;
     end
-    if (open_count() != TKN_TAGS) begin
+    if (open_count() != TB_TAGS) begin
       fail_check($sformatf("only %0d reads outstanding", open_count()));
     end
     repeat (50) begin
@@ -1433,6 +1472,14 @@ module tb_rrs #(
   // again, within 32 records.
   task automatic case_batch_full();
     int waited;
+
+    // Skip below the case's 15 jobs. A job holds at most one batch entry until its last
+    // completion, so with fewer jobs than the queue's eight entries it can never fill.
+    if (TB_JOBS < 15) begin
+      $display("[unit_rrs] case batch_full: skipped, the queue of %0d entries cannot fill with %0d jobs",
+               TKN_BATCH_HOLD, TB_JOBS);
+      return;
+    end
     begin_case("batch_full", 11);
     p_job = 100;
     p_fail = 100;
@@ -1534,7 +1581,7 @@ module tb_rrs #(
     sweep_lookup = 1'b1;
     queue_jobs(1);
     rst_n = 1'b1;
-    repeat (2 * TKN_TAGS) @(negedge clk);
+    repeat (2 * TB_TAGS) @(negedge clk);
     if (requests_sent != 1) fail_check($sformatf("%0d requests after reset, expected 1", requests_sent));
     strict_lookup = 1'b0;
     sweep_lookup = 1'b0;
@@ -1561,7 +1608,7 @@ module tb_rrs #(
     reg_rrs_cpl_ready = 1'b0;
     ing_rrs_tag = '0;
     out_rrs_res_soft = 1'b0;
-    for (int job = 0; job < TKN_JOBS; job++) begin
+    for (int job = 0; job < TB_JOBS; job++) begin
       table_die[job] = '0;
       table_row[job] = '0;
       table_ptype[job] = '0;
@@ -1572,7 +1619,8 @@ module tb_rrs #(
     model_reset();
     script_clear();
     registers_reset();
-    $display("[unit_rrs] build TKN_SOFT=%0d TKN_RLT=%0d", TB_SOFT, TB_RLT);
+    $display("[unit_rrs] build TKN_SOFT=%0d TKN_RLT=%0d, %0d contexts, %0d jobs, %0d tags", TB_SOFT,
+             TB_RLT, TB_CONTEXTS, TB_JOBS, TB_TAGS);
 
     case_reset_closed();
     case_first_read();

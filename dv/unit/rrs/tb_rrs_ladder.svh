@@ -120,27 +120,27 @@
   enc_done_t enc_dones[$];
   lu_resp_t lu_resps[$];
   rb_t rbs[$];
-  record_t s_exp[TKN_JOBS][TKN_CWS];
-  bit s_exp_valid[TKN_JOBS][TKN_CWS];
-  logic [TKN_MASK_W-1:0] s_pending[TKN_JOBS];
-  soft_res_t soft_results[TKN_JOBS][TKN_CWS];
-  bit s_job_write[TKN_JOBS];
-  int s_job_die[TKN_JOBS];
-  int s_job_policy[TKN_JOBS];
-  int reads_count[TKN_JOBS][TKN_CWS];
-  int job_requests[TKN_JOBS];
-  bit rlt_hit[TKN_JOBS];
-  int rlt_code[TKN_JOBS];
-  int lookups[TKN_JOBS];
-  int exp_lookups[TKN_JOBS];
-  logic [TKN_MASK_W-1:0] wr_bad[TKN_JOBS];
-  bit wr_rsp_first[TKN_JOBS];
-  bit enc_done[TKN_JOBS];
-  bit prog_sent[TKN_JOBS];
-  int prog_tag[TKN_JOBS];
-  bit s_tag_open[TKN_TAGS];
-  int tag_step[TKN_TAGS];
-  logic [TKN_MASK_W-1:0] s_tag_dlv[TKN_TAGS];
+  record_t s_exp[TB_JOBS][TKN_CWS];
+  bit s_exp_valid[TB_JOBS][TKN_CWS];
+  logic [TKN_MASK_W-1:0] s_pending[TB_JOBS];
+  soft_res_t soft_results[TB_JOBS][TKN_CWS];
+  bit s_job_write[TB_JOBS];
+  int s_job_die[TB_JOBS];
+  int s_job_policy[TB_JOBS];
+  int reads_count[TB_JOBS][TKN_CWS];
+  int job_requests[TB_JOBS];
+  bit rlt_hit[TB_JOBS];
+  int rlt_code[TB_JOBS];
+  int lookups[TB_JOBS];
+  int exp_lookups[TB_JOBS];
+  logic [TKN_MASK_W-1:0] wr_bad[TB_JOBS];
+  bit wr_rsp_first[TB_JOBS];
+  bit enc_done[TB_JOBS];
+  bit prog_sent[TB_JOBS];
+  int prog_tag[TB_JOBS];
+  bit s_tag_open[TB_TAGS];
+  int tag_step[TB_TAGS];
+  logic [TKN_MASK_W-1:0] s_tag_dlv[TB_TAGS];
   bit sws_busy;
   int sws_job;
   int sws_cw;
@@ -235,6 +235,11 @@
 
   function automatic int soft_delta(input int k);
     return int'(reg_soft_delta[8*(k-1)+:8]);
+  endfunction
+
+  // Job of a script: ids past the jobs of the build fold onto them
+  function automatic int script_job(input int id);
+    return id % TB_JOBS;
   endfunction
 
   function automatic logic [TKN_ROW_W-1:0] job_row(input int job);
@@ -358,7 +363,7 @@
     enc_dones.delete();
     lu_resps.delete();
     rbs.delete();
-    for (int job = 0; job < TKN_JOBS; job++) begin
+    for (int job = 0; job < TB_JOBS; job++) begin
       s_pending[job] = '0;
       s_job_write[job] = 1'b0;
       s_job_policy[job] = 0;
@@ -378,7 +383,7 @@
         soft_results[job][cw] = '{kind: TKN_RES_DEC_FAIL, iters: 20, corr: 0, missing: 0, bus_err: 0};
       end
     end
-    for (int tag = 0; tag < TKN_TAGS; tag++) begin
+    for (int tag = 0; tag < TB_TAGS; tag++) begin
       s_tag_open[tag] = 1'b0;
       tag_step[tag] = -1;
       s_tag_dlv[tag] = '0;
@@ -543,8 +548,10 @@
   // A request handshake: match it with the next step of its job
   function automatic void s_take_request();
     int job;
+    int tag;
     int found;
     job = int'(m_req_row[TKN_JOB_W-1:0]);
+    tag = int'(m_req_tag);
     s_requests++;
     if (s_pending[job] == '0) begin
       fail_check($sformatf("request for row %h of no pending job", m_req_row));
@@ -556,7 +563,7 @@
                            m_req_row, m_req_ptype, job, table_die[job], table_row[job],
                            table_ptype[job]));
     end
-    if (s_tag_open[m_req_tag]) fail_check($sformatf("tag %0d reused while outstanding", m_req_tag));
+    if (s_tag_open[tag]) fail_check($sformatf("tag %0d reused while outstanding", m_req_tag));
     if (script_random) begin
       found = random_step(job);
     end else begin
@@ -589,10 +596,10 @@
       prog_sent[job] = 1'b1;
       prog_tag[job] = int'(m_req_tag);
     end
-    s_tag_open[m_req_tag] = 1'b1;
-    tag_step[m_req_tag] = found;
-    s_tag_dlv[m_req_tag] = '0;
-    chan.push_back('{tag: int'(m_req_tag), step: found, phase: 0, next_cw: 0,
+    s_tag_open[tag] = 1'b1;
+    tag_step[tag] = found;
+    s_tag_dlv[tag] = '0;
+    chan.push_back('{tag: tag, step: found, phase: 0, next_cw: 0,
                      wait_cycles: pick(0, s_gap)});
   endfunction
 
@@ -719,6 +726,7 @@
     bit marked;
     int job;
     int cw;
+    int tag;
     int busy_now;
     chan_t head;
     step_t item;
@@ -737,6 +745,7 @@
     conv_fire = rrs_sfb_conv_valid && sfb_rrs_conv_ready;
     sws_fire = rrs_cbm_sws_valid && cbm_rrs_sws_ready;
 
+    tag = int'(s_rsp_tag);
     s_check_lookup();
     sent_pulses += int'(rrs_read_sent);
     fail_pulses += int'(rrs_read_fail);
@@ -744,24 +753,24 @@
     if (busy_now > max_ctx_busy) max_ctx_busy = busy_now;
 
     // Handshakes of this cycle
-    if (ing_rrs_dlv_valid) s_tag_dlv[ing_rrs_dlv_tag][ing_rrs_dlv_cw] = 1'b1;
-    if (rsp_fire && tag_step[s_rsp_tag] >= 0 && steps[tag_step[s_rsp_tag]].commit) begin
+    if (ing_rrs_dlv_valid) s_tag_dlv[int'(ing_rrs_dlv_tag)][ing_rrs_dlv_cw] = 1'b1;
+    if (rsp_fire && tag_step[tag] >= 0 && steps[tag_step[tag]].commit) begin
       s_commit_entry();
-      if (steps[tag_step[s_rsp_tag]].commit_gap > 0) commit_again_wait = steps[tag_step[s_rsp_tag]].commit_gap;
+      if (steps[tag_step[tag]].commit_gap > 0) commit_again_wait = steps[tag_step[tag]].commit_gap;
     end else if (commit_again_wait == 0) begin
       s_commit_entry();
       commit_again_wait = -1;
     end else if (commit_again_wait > 0) begin
       commit_again_wait--;
     end
-    if (rsp_fire && tag_step[s_rsp_tag] >= 0 && steps[tag_step[s_rsp_tag]].levels_write) begin
-      reg_page_levels = steps[tag_step[s_rsp_tag]].levels_value;
+    if (rsp_fire && tag_step[tag] >= 0 && steps[tag_step[tag]].levels_write) begin
+      reg_page_levels = steps[tag_step[tag]].levels_value;
     end
     scan_commit_step();
-    if (rsp_fire && tag_step[s_rsp_tag] >= 0 && steps[tag_step[s_rsp_tag]].split_delay >= 0) begin
+    if (rsp_fire && tag_step[tag] >= 0 && steps[tag_step[tag]].split_delay >= 0) begin
       split_armed = 1'b1;
-      split_wait = steps[tag_step[s_rsp_tag]].split_delay;
-      split_next = steps[tag_step[s_rsp_tag]].split_value;
+      split_wait = steps[tag_step[tag]].split_delay;
+      split_next = steps[tag_step[tag]].split_value;
     end
     if (rsp_fire) begin
       if (chan.size() == 0 || chan[0].tag != int'(s_rsp_tag)) begin
@@ -777,7 +786,7 @@
         end
         void'(chan.pop_front());
       end
-      s_tag_open[s_rsp_tag] = 1'b0;
+      s_tag_open[tag] = 1'b0;
       fail_responses += int'(s_rsp_fail);
       rsp_driving = 1'b0;
     end
@@ -793,7 +802,7 @@
     end
     if (res_fire) begin
       if (out_rrs_res_soft) begin
-        soft_value = soft_results[out_rrs_res_job][out_rrs_res_cw];
+        soft_value = soft_results[int'(out_rrs_res_job)][out_rrs_res_cw];
         if (out_rrs_res_kind == TKN_RES_WRITTEN) begin
           rbs.push_back('{corr: soft_value.corr, missing: soft_value.missing, wait_cycles: pick(2, 12)});
         end else begin
@@ -1008,9 +1017,9 @@
 
   function automatic logic [TKN_TAG_W-1:0] s_lookup_choice();
     int open_tags[$];
-    for (int tag = 0; tag < TKN_TAGS; tag++) if (s_tag_open[tag]) open_tags.push_back(tag);
+    for (int tag = 0; tag < TB_TAGS; tag++) if (s_tag_open[tag]) open_tags.push_back(tag);
     if (open_tags.size() != 0 && chance(70)) return TKN_TAG_W'(open_tags[pick(0, open_tags.size() - 1)]);
-    return TKN_TAG_W'(random_word());
+    return random_tag();
   endfunction
 
   // Scripted case control
@@ -1064,7 +1073,7 @@
                              steps[index].offsets));
       end
     end
-    for (int job = 0; job < TKN_JOBS; job++) begin
+    for (int job = 0; job < TB_JOBS; job++) begin
       for (int cw = 0; cw < TKN_CWS; cw++) begin
         if (s_exp_valid[job][cw]) fail_check($sformatf("job %0d cw %0d never completed", job, cw));
       end
@@ -1153,30 +1162,32 @@
 
   // Ladder: a stale tracking entry; the retry walk skips the entry it names
   task automatic case_ladder_stale_track();
+    int job;
     int index;
     script_begin("ladder_stale_track", 23);
-    add_job(4, 1, 0, 8'h01, TKN_POL_AUTO, 0);
-    index = hard_read(4, 8'h01, '0, TKN_CODE_DEFAULT);
+    job = script_job(4);
+    add_job(job, 1, 0, 8'h01, TKN_POL_AUTO, 0);
+    index = hard_read(job, 8'h01, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(400, 9000));
     if (TB_RLT != 0) begin
-      rlt_hit[4] = 1'b1;
-      rlt_code[4] = 2;
-      exp_lookups[4] = 1;
-      index = hard_read(4, 8'h01, retry_set(2, 0), 8'd2);
+      rlt_hit[job] = 1'b1;
+      rlt_code[job] = 2;
+      exp_lookups[job] = 1;
+      index = hard_read(job, 8'h01, retry_set(2, 0), 8'd2);
       set_out(index, 0, dec_fail(380, 9000));
     end
-    index = hard_read(4, 8'h01, retry_set(0, 0), 8'd0);
+    index = hard_read(job, 8'h01, retry_set(0, 0), 8'd0);
     set_out(index, 0, dec_fail(390, 9000));
-    index = hard_read(4, 8'h01, retry_set(1, 0), 8'd1);
+    index = hard_read(job, 8'h01, retry_set(1, 0), 8'd1);
     set_out(index, 0, outcome(TKN_RES_CRC_FAIL, 1'b1, 5, 0, 300, 9000));
     if (TB_RLT == 0) begin
-      index = hard_read(4, 8'h01, retry_set(2, 0), 8'd2);
+      index = hard_read(job, 8'h01, retry_set(2, 0), 8'd2);
       set_out(index, 0, dec_fail(380, 9000));
     end
-    index = hard_read(4, 8'h01, retry_set(3, 0), 8'd3);
+    index = hard_read(job, 8'h01, retry_set(3, 0), 8'd3);
     set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 4, 12, 200, 9000));
-    expect_update(4, 3);
-    expect_record(4, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 12, 4, 5, 8'd3, retry_set(3, 0));
+    expect_update(job, 3);
+    expect_record(job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 12, 4, 5, 8'd3, retry_set(3, 0));
     script_finish(CASE_CYCLES);
     script_end();
   endtask
@@ -1235,7 +1246,7 @@
   task automatic case_ladder_valley();
     logic [TKN_OFFSETS_W-1:0] valley;
     script_begin("ladder_valley", 24);
-    valley_script(6, 1'b0);
+    valley_script(script_job(6), 1'b0);
     script_finish(CASE_CYCLES);
     valley = with_level(with_level(retry_set(0, 2), 3, 0), 7, -4);
     if (rrs_reg_learned[5*TKN_OFFSETS_W+:TKN_OFFSETS_W] != valley) begin
@@ -1247,7 +1258,7 @@
 
   task automatic case_ladder_soft();
     script_begin("ladder_soft", 25);
-    valley_script(7, 1'b1);
+    valley_script(script_job(7), 1'b1);
     script_finish(CASE_CYCLES);
     script_end();
   endtask
@@ -1255,28 +1266,30 @@
   // Ladder: a retry read FAILs twice and moves the ladder on to valley search;
   // the soft sequence's centre read FAILs too
   task automatic case_ladder_fail_twice();
+    int job;
     int index;
     logic [TKN_OFFSETS_W-1:0] valley;
     script_begin("ladder_fail_twice", 26);
+    job = script_job(9);
     reg_rr_split = 32'h00040203;
-    add_job(9, 0, 3, 8'h01, TKN_POL_AUTO, 0);
-    index = hard_read(9, 8'h01, '0, TKN_CODE_DEFAULT);
+    add_job(job, 0, 3, 8'h01, TKN_POL_AUTO, 0);
+    index = hard_read(job, 8'h01, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(120, 9000));
-    void'(add_step(9, TKN_SENSE_HARD, 8'h01, retry_set(0, 3), 8'd0, 1'b1, 8'h00));
-    void'(add_step(9, TKN_SENSE_HARD, 8'h01, retry_set(0, 3), 8'd0, 1'b1, 8'h00));
-    index = hard_read(9, 8'h01, with_level('0, 4, -4), TKN_CODE_LEARNED);
+    void'(add_step(job, TKN_SENSE_HARD, 8'h01, retry_set(0, 3), 8'd0, 1'b1, 8'h00));
+    void'(add_step(job, TKN_SENSE_HARD, 8'h01, retry_set(0, 3), 8'd0, 1'b1, 8'h00));
+    index = hard_read(job, 8'h01, with_level('0, 4, -4), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(130, 9100));
-    index = hard_read(9, 8'h01, with_level('0, 4, 4), TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, with_level('0, 4, 4), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(110, 8990));
     valley = with_level('0, 4, 2);
-    index = hard_read(9, 8'h01, valley, TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, valley, TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(90, 9000));
     if (TB_SOFT != 0) begin
-      soft_reads(9, 0, 3, valley, TKN_CODE_LEARNED, 1, 0);
-      expect_record(9, 0, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_BF, 0, 8, 7,
+      soft_reads(job, 0, 3, valley, TKN_CODE_LEARNED, 1, 0);
+      expect_record(job, 0, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_BF, 0, 8, 7,
                     TKN_CODE_NONE, '0);
     end else begin
-      expect_record(9, 0, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_BF, 0, 8, 6,
+      expect_record(job, 0, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_BF, 0, 8, 6,
                     TKN_CODE_NONE, '0);
     end
     script_finish(CASE_CYCLES);
@@ -1291,6 +1304,7 @@
   // three levels, 13 reads), valley search takes the pilot to 1 + 16 hard reads
   // with a probe that FAILs and is not repeated, and the soft sequence to 24
   task automatic case_ladder_caps();
+    int job;
     int index;
     int entries;
     int levels[3];
@@ -1298,21 +1312,22 @@
     logic [TKN_OFFSETS_W-1:0] base;
     logic [TKN_OFFSETS_W-1:0] valley;
     script_begin("ladder_caps", 27);
+    job = script_job(12);
     reg_rr_split = 32'h0104040F;
-    add_job(12, 3, 1, 8'h01, TKN_POL_AUTO, 6);
-    index = hard_read(12, 8'h01, '0, TKN_CODE_DEFAULT);
+    add_job(job, 3, 1, 8'h01, TKN_POL_AUTO, 6);
+    index = hard_read(job, 8'h01, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(500, 9000));
     entries = 3;
     if (TB_RLT != 0) begin
-      rlt_hit[12] = 1'b1;
-      rlt_code[12] = 17;
-      exp_lookups[12] = 1;
-      index = hard_read(12, 8'h01, '0, TKN_CODE_DEFAULT);
+      rlt_hit[job] = 1'b1;
+      rlt_code[job] = 17;
+      exp_lookups[job] = 1;
+      index = hard_read(job, 8'h01, '0, TKN_CODE_DEFAULT);
       set_out(index, 0, dec_fail(490, 9000));
       entries = 2;
     end
     for (int entry = 0; entry < entries; entry++) begin
-      index = hard_read(12, 8'h01, retry_set(entry, 1), 8'(entry));
+      index = hard_read(job, 8'h01, retry_set(entry, 1), 8'(entry));
       set_out(index, 0, dec_fail((entry == 1) ? 100 : 300 + entry, 9000));
     end
 
@@ -1327,24 +1342,24 @@
         if (m == 0) continue;
         probe_value = 2 + 4 * m;
         if (level == 2 && m == 2) begin
-          void'(add_step(12, TKN_SENSE_HARD, 8'h01, with_level(base, levels[level], probe_value),
+          void'(add_step(job, TKN_SENSE_HARD, 8'h01, with_level(base, levels[level], probe_value),
                          TKN_CODE_LEARNED, 1'b1, 8'h00));
         end else begin
-          index = hard_read(12, 8'h01, with_level(base, levels[level], probe_value), TKN_CODE_LEARNED);
+          index = hard_read(job, 8'h01, with_level(base, levels[level], probe_value), TKN_CODE_LEARNED);
           set_out(index, 0, dec_fail(300, 9000));
         end
       end
       valley = with_level(valley, levels[level], -4);
     end
-    index = hard_read(12, 8'h01, valley, TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, valley, TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(200, 9000));
     if (TB_SOFT != 0) begin
-      soft_reads(12, 0, 1, valley, TKN_CODE_LEARNED, 7, -1);
-      soft_results[12][0] = '{kind: TKN_RES_DEC_FAIL, iters: 20, corr: 0, missing: 0, bus_err: 0};
-      expect_record(12, 0, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_LSD, 0, 20, 24,
+      soft_reads(job, 0, 1, valley, TKN_CODE_LEARNED, 7, -1);
+      soft_results[job][0] = '{kind: TKN_RES_DEC_FAIL, iters: 20, corr: 0, missing: 0, bus_err: 0};
+      expect_record(job, 0, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_LSD, 0, 20, 24,
                     TKN_CODE_NONE, '0);
     end else begin
-      expect_record(12, 0, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_BF, 0, 8, 17,
+      expect_record(job, 0, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_BF, 0, 8, 17,
                     TKN_CODE_NONE, '0);
     end
     script_finish(CASE_CYCLES);
@@ -1357,46 +1372,50 @@
 
   // Ladder: two pages of one die in valley search at once, with different results
   task automatic case_ladder_two_pages();
+    int first_job;
+    int second_job;
     int index;
     logic [TKN_OFFSETS_W-1:0] first_valley;
     logic [TKN_OFFSETS_W-1:0] second_valley;
     logic [TKN_OFFSETS_W-1:0] learned;
     script_begin("ladder_two_pages", 28);
+    first_job = script_job(10);
+    second_job = script_job(11);
     reg_rr_split = 32'h00040200;
     s_gap = 20;
-    add_job(10, 4, 0, 8'h01, TKN_POL_AUTO, 0);
-    add_job(11, 4, 0, 8'h01, TKN_POL_AUTO, 0);
-    index = hard_read(10, 8'h01, '0, TKN_CODE_DEFAULT);
+    add_job(first_job, 4, 0, 8'h01, TKN_POL_AUTO, 0);
+    add_job(second_job, 4, 0, 8'h01, TKN_POL_AUTO, 0);
+    index = hard_read(first_job, 8'h01, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(100, 9000));
-    index = hard_read(10, 8'h01, with_level('0, 1, -4), TKN_CODE_LEARNED);
+    index = hard_read(first_job, 8'h01, with_level('0, 1, -4), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(100, 9500));
-    index = hard_read(10, 8'h01, with_level('0, 1, 4), TKN_CODE_LEARNED);
+    index = hard_read(first_job, 8'h01, with_level('0, 1, 4), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(100, 9010));
-    index = hard_read(10, 8'h01, with_level('0, 5, -4), TKN_CODE_LEARNED);
+    index = hard_read(first_job, 8'h01, with_level('0, 5, -4), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(100, 9005));
-    index = hard_read(10, 8'h01, with_level('0, 5, 4), TKN_CODE_LEARNED);
+    index = hard_read(first_job, 8'h01, with_level('0, 5, 4), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(100, 9500));
     first_valley = with_level(with_level('0, 1, 2), 5, -2);
-    index = hard_read(10, 8'h01, first_valley, TKN_CODE_LEARNED);
+    index = hard_read(first_job, 8'h01, first_valley, TKN_CODE_LEARNED);
     set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 3, 11, 80, 9000));
-    expect_record(10, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 11, 3, 6, TKN_CODE_LEARNED, first_valley);
-    expect_update(10, 16);
+    expect_record(first_job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 11, 3, 6, TKN_CODE_LEARNED, first_valley);
+    expect_update(first_job, 16);
 
-    index = hard_read(11, 8'h01, '0, TKN_CODE_DEFAULT);
+    index = hard_read(second_job, 8'h01, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(100, 7000));
-    index = hard_read(11, 8'h01, with_level('0, 1, -4), TKN_CODE_LEARNED);
+    index = hard_read(second_job, 8'h01, with_level('0, 1, -4), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(100, 7003));
-    index = hard_read(11, 8'h01, with_level('0, 1, 4), TKN_CODE_LEARNED);
+    index = hard_read(second_job, 8'h01, with_level('0, 1, 4), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(100, 7100));
-    index = hard_read(11, 8'h01, with_level('0, 5, -4), TKN_CODE_LEARNED);
+    index = hard_read(second_job, 8'h01, with_level('0, 5, -4), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(100, 7100));
-    index = hard_read(11, 8'h01, with_level('0, 5, 4), TKN_CODE_LEARNED);
+    index = hard_read(second_job, 8'h01, with_level('0, 5, 4), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(100, 7001));
     second_valley = with_level(with_level('0, 1, -2), 5, 2);
-    index = hard_read(11, 8'h01, second_valley, TKN_CODE_LEARNED);
+    index = hard_read(second_job, 8'h01, second_valley, TKN_CODE_LEARNED);
     set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b0, 0, 0, 0, 7000));
-    expect_record(11, 0, TKN_ST_RECOVERED, '0, TKN_DEC_NONE, 0, 0, 6, TKN_CODE_LEARNED, second_valley);
-    expect_update(11, 16);
+    expect_record(second_job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_NONE, 0, 0, 6, TKN_CODE_LEARNED, second_valley);
+    expect_update(second_job, 16);
     script_finish(CASE_CYCLES);
     learned = rrs_reg_learned[4*TKN_OFFSETS_W+:TKN_OFFSETS_W];
     if (learned != first_valley && learned != second_valley) begin
@@ -1408,34 +1427,36 @@
 
   // Soft policy: codewords 2 and 5 with two pairs and LUT 2, centred on the tracking entry
   task automatic case_ladder_soft_policy();
+    int job;
     logic [TKN_OFFSETS_W-1:0] centre;
     logic [TKN_CODE_W-1:0] code;
     script_begin("ladder_soft_policy", 29);
-    add_job(14, 6, 1, 8'h24, TKN_POL_SOFT2, 2);
+    job = script_job(14);
+    add_job(job, 6, 1, 8'h24, TKN_POL_SOFT2, 2);
     if (TB_SOFT == 0) begin
-      expect_record(14, 2, TKN_ST_UNCORR, flag(TKN_FL_UNSUPPORTED), TKN_DEC_NONE, 0, 0, 0,
+      expect_record(job, 2, TKN_ST_UNCORR, flag(TKN_FL_UNSUPPORTED), TKN_DEC_NONE, 0, 0, 0,
                     TKN_CODE_NONE, '0);
-      expect_record(14, 5, TKN_ST_UNCORR, flag(TKN_FL_UNSUPPORTED), TKN_DEC_NONE, 0, 0, 0,
+      expect_record(job, 5, TKN_ST_UNCORR, flag(TKN_FL_UNSUPPORTED), TKN_DEC_NONE, 0, 0, 0,
                     TKN_CODE_NONE, '0);
     end else begin
       if (TB_RLT != 0) begin
-        rlt_hit[14] = 1'b1;
-        rlt_code[14] = 4;
-        exp_lookups[14] = 1;
+        rlt_hit[job] = 1'b1;
+        rlt_code[job] = 4;
+        exp_lookups[job] = 1;
         centre = retry_set(4, 1);
         code = 8'd4;
-        expect_update(14, 4);
+        expect_update(job, 4);
       end else begin
         centre = '0;
         code = TKN_CODE_DEFAULT;
       end
-      soft_reads(14, 2, 1, centre, code, 5, -1);
-      soft_reads(14, 5, 1, centre, code, 3, 2);
-      soft_results[14][2] = '{kind: TKN_RES_WRITTEN, iters: 5, corr: 17, missing: 1, bus_err: 0};
-      soft_results[14][5] = '{kind: TKN_RES_DEC_FAIL, iters: 20, corr: 0, missing: 0, bus_err: 0};
-      expect_record(14, 2, TKN_ST_RECOVERED, flag(TKN_FL_STATS_MISSING), TKN_DEC_LSD, 0, 5, 5,
+      soft_reads(job, 2, 1, centre, code, 5, -1);
+      soft_reads(job, 5, 1, centre, code, 3, 2);
+      soft_results[job][2] = '{kind: TKN_RES_WRITTEN, iters: 5, corr: 17, missing: 1, bus_err: 0};
+      soft_results[job][5] = '{kind: TKN_RES_DEC_FAIL, iters: 20, corr: 0, missing: 0, bus_err: 0};
+      expect_record(job, 2, TKN_ST_RECOVERED, flag(TKN_FL_STATS_MISSING), TKN_DEC_LSD, 0, 5, 5,
                     code, centre);
-      expect_record(14, 5, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_LSD, 0, 20, 3,
+      expect_record(job, 5, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_LSD, 0, 20, 3,
                     TKN_CODE_NONE, '0);
     end
     script_finish(CASE_CYCLES);
@@ -1444,18 +1465,22 @@
 
   // Write jobs: program OK with a misframed sector, program FAIL answered before the page ends
   task automatic case_ladder_write();
+    int first_job;
+    int second_job;
     script_begin("ladder_write", 30);
-    add_job(20, 7, 2, 8'hFF, POL_WRITE, 0);
-    add_job(21, 7, 0, 8'hFF, POL_WRITE, 0);
-    void'(add_step(20, TKN_SENSE_PROGRAM, 8'hFF, '0, TKN_CODE_NONE, 1'b0, 8'h00));
-    void'(add_step(21, TKN_SENSE_PROGRAM, 8'hFF, '0, TKN_CODE_NONE, 1'b1, 8'h00));
-    wr_bad[20] = 8'h04;
-    wr_bad[21] = 8'h81;
-    wr_rsp_first[21] = 1'b1;
+    first_job = script_job(20);
+    second_job = script_job(21);
+    add_job(first_job, 7, 2, 8'hFF, POL_WRITE, 0);
+    add_job(second_job, 7, 0, 8'hFF, POL_WRITE, 0);
+    void'(add_step(first_job, TKN_SENSE_PROGRAM, 8'hFF, '0, TKN_CODE_NONE, 1'b0, 8'h00));
+    void'(add_step(second_job, TKN_SENSE_PROGRAM, 8'hFF, '0, TKN_CODE_NONE, 1'b1, 8'h00));
+    wr_bad[first_job] = 8'h04;
+    wr_bad[second_job] = 8'h81;
+    wr_rsp_first[second_job] = 1'b1;
     for (int cw = 0; cw < TKN_CWS; cw++) begin
-      expect_record(20, cw, (cw == 2) ? TKN_ST_UNCORR : TKN_ST_CLEAN,
+      expect_record(first_job, cw, (cw == 2) ? TKN_ST_UNCORR : TKN_ST_CLEAN,
                     (cw == 2) ? flag(TKN_FL_INVALID) : '0, TKN_DEC_NONE, 0, 0, 1, TKN_CODE_NONE, '0);
-      expect_record(21, cw, TKN_ST_UNCORR,
+      expect_record(second_job, cw, TKN_ST_UNCORR,
                     flag(TKN_FL_READ_FAIL) | ((cw == 0 || cw == 7) ? flag(TKN_FL_INVALID) : '0),
                     TKN_DEC_NONE, 0, 0, 1, TKN_CODE_NONE, '0);
     end
@@ -1465,43 +1490,48 @@
 
   // Ladder: codewords not delivered intact on recovery reads are asked for once more
   task automatic case_ladder_undelivered();
+    int job;
     int index;
     logic [TKN_OFFSETS_W-1:0] base;
     script_begin("ladder_undelivered", 31);
+    job = script_job(15);
     reg_rr_split = 32'h00040202;
-    add_job(15, 2, 3, 8'h03, TKN_POL_AUTO, 0);
-    index = hard_read(15, 8'h03, '0, TKN_CODE_DEFAULT);
+    add_job(job, 2, 3, 8'h03, TKN_POL_AUTO, 0);
+    index = hard_read(job, 8'h03, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(200, 9000));
     set_out(index, 1, dec_fail(200, 9000));
-    index = add_step(15, TKN_SENSE_HARD, 8'h03, retry_set(0, 3), 8'd0, 1'b0, 8'h01);
+    index = add_step(job, TKN_SENSE_HARD, 8'h03, retry_set(0, 3), 8'd0, 1'b0, 8'h01);
     set_out(index, 0, dec_fail(150, 9100));
-    index = hard_read(15, 8'h02, retry_set(0, 3), 8'd0);
+    index = hard_read(job, 8'h02, retry_set(0, 3), 8'd0);
     set_out(index, 1, outcome(TKN_RES_WRITTEN, 1'b1, 2, 4, 70, 9000));
-    expect_record(15, 1, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 4, 2, 3, 8'd0, retry_set(0, 3));
-    expect_update(15, 0);
-    void'(add_step(15, TKN_SENSE_HARD, 8'h01, retry_set(1, 3), 8'd1, 1'b0, 8'h00));
-    void'(add_step(15, TKN_SENSE_HARD, 8'h01, retry_set(1, 3), 8'd1, 1'b0, 8'h00));
+    expect_record(job, 1, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 4, 2, 3, 8'd0, retry_set(0, 3));
+    expect_update(job, 0);
+    void'(add_step(job, TKN_SENSE_HARD, 8'h01, retry_set(1, 3), 8'd1, 1'b0, 8'h00));
+    void'(add_step(job, TKN_SENSE_HARD, 8'h01, retry_set(1, 3), 8'd1, 1'b0, 8'h00));
     base = retry_set(0, 3);
-    index = hard_read(15, 8'h01, with_level(base, 4, -6), TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, with_level(base, 4, -6), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(150, 9150));
-    index = hard_read(15, 8'h01, with_level(base, 4, 2), TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, with_level(base, 4, 2), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(150, 9120));
-    index = hard_read(15, 8'h01, with_level(base, 4, 0), TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, with_level(base, 4, 0), TKN_CODE_LEARNED);
     set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 1, 2, 30, 9100));
-    expect_record(15, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 2, 1, 7, TKN_CODE_LEARNED,
+    expect_record(job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 2, 1, 7, TKN_CODE_LEARNED,
                   with_level(base, 4, 0));
-    expect_update(15, 16);
+    expect_update(job, 16);
     script_finish(CASE_CYCLES);
     script_end();
   endtask
 
-  // Ladder: nine failing pages read first without a context; the ninth waits for one
+  // Ladder: one failing page more than there are contexts, each read first without a
+  // context; the last waits for one. Pages past the first-step entries (jobs less
+  // contexts) wait for an entry before their first read.
   task automatic case_ladder_all_busy();
     int index;
     int waited;
+    int entries;
     script_begin("ladder_all_busy", 32);
     hold_channel = 1'b1;
-    for (int job = 0; job < 9; job++) begin
+    for (int job = 0; job <= TB_CONTEXTS; job++) begin
       add_job(job, job % TKN_DIES, 3, 8'h01, TKN_POL_AUTO, 0);
       index = hard_read(job, 8'h01, '0, TKN_CODE_DEFAULT);
       set_out(index, 0, dec_fail(100, 9000));
@@ -1516,17 +1546,25 @@
       expect_update(job, 0);
     end
     waited = 0;
-    while (s_admitted < 9 && waited < 5000) begin
+    while (s_admitted < TB_CONTEXTS + 1 && waited < 5000) begin
       @(negedge clk);
       waited++;
     end
     repeat (200) @(negedge clk);
     if (rrs_reg_rctx_busy != 4'd0) fail_check($sformatf("%0d contexts busy before any outcome, expected 0", rrs_reg_rctx_busy));
-    if (job_requests[8] != 1) fail_check("the ninth page's first read was not sent");
-    if (job_requests[0] != 1) fail_check("the first page's first read was not sent");
+    entries = TB_JOBS - TB_CONTEXTS;
+    for (int job = 0; job <= TB_CONTEXTS; job++) begin
+      if (job < entries && job_requests[job] != 1) begin
+        fail_check($sformatf("first read of page %0d not sent", job));
+      end else if (job >= entries && job_requests[job] != 0) begin
+        fail_check($sformatf("first read of page %0d sent with all %0d first-step entries held", job, entries));
+      end
+    end
     hold_channel = 1'b0;
     script_finish(CASE_CYCLES);
-    if (max_ctx_busy != 8) fail_check($sformatf("at most %0d contexts busy, expected 8", max_ctx_busy));
+    if (max_ctx_busy != TB_CONTEXTS) begin
+      fail_check($sformatf("at most %0d contexts busy, expected %0d", max_ctx_busy, TB_CONTEXTS));
+    end
     script_end();
   endtask
 
@@ -1548,21 +1586,26 @@
     expect_update(job, 0);
   endfunction
 
-  // Ladder: with every context busy, the 24 other jobs in flight all send their first reads
+  // Ladder: with every context busy, the other jobs in flight, one for each first-step
+  // entry, all send their first reads
   task automatic case_ladder_first_entries();
     int waited;
     script_begin("ladder_first_entries", 153);
-    for (int job = 0; job < TKN_JOBS; job++) recovered_page(job, job % TKN_DIES, (job < 8) ? 4000 : 0);
+    for (int job = 0; job < TB_JOBS; job++) begin
+      recovered_page(job, job % TKN_DIES, (job < TB_CONTEXTS) ? 4000 : 0);
+    end
     waited = 0;
-    while (s_admitted < TKN_JOBS && waited < 2000) begin
+    while (s_admitted < TB_JOBS && waited < 2000) begin
       @(negedge clk);
       waited++;
     end
     repeat (1500) @(negedge clk);
-    for (int job = 0; job < TKN_JOBS; job++) begin
+    for (int job = 0; job < TB_JOBS; job++) begin
       if (job_requests[job] == 0) fail_check($sformatf("first read of job %0d not sent while contexts are busy", job));
     end
-    if (rrs_reg_rctx_busy != 4'd8) fail_check($sformatf("%0d contexts busy, expected 8", rrs_reg_rctx_busy));
+    if (int'(rrs_reg_rctx_busy) != TB_CONTEXTS) begin
+      fail_check($sformatf("%0d contexts busy, expected %0d", rrs_reg_rctx_busy, TB_CONTEXTS));
+    end
     script_finish(CASE_CYCLES);
     script_end();
   endtask
@@ -1573,42 +1616,48 @@
     int waited;
     logic [TKN_OFFSETS_W-1:0] centre;
     logic [TKN_CODE_W-1:0] code;
+    int soft_job;
+    int hard_job;
     script_begin("ladder_soft_waits", 154);
-    for (int job = 0; job < 8; job++) recovered_page(job, job, 3000);
-    index = hard_read(9, 8'h01, '0, TKN_CODE_DEFAULT);
+    soft_job = TB_CONTEXTS;
+    hard_job = TB_CONTEXTS + 1;
+    for (int job = 0; job < TB_CONTEXTS; job++) recovered_page(job, job, 3000);
+    index = hard_read(hard_job, 8'h01, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b0, 0, 0, 0, 9000));
-    expect_record(9, 0, TKN_ST_CLEAN, '0, TKN_DEC_NONE, 0, 0, 1, TKN_CODE_DEFAULT, '0);
+    expect_record(hard_job, 0, TKN_ST_CLEAN, '0, TKN_DEC_NONE, 0, 0, 1, TKN_CODE_DEFAULT, '0);
     if (TB_SOFT == 0) begin
-      expect_record(8, 0, TKN_ST_UNCORR, flag(TKN_FL_UNSUPPORTED), TKN_DEC_NONE, 0, 0, 0,
+      expect_record(soft_job, 0, TKN_ST_UNCORR, flag(TKN_FL_UNSUPPORTED), TKN_DEC_NONE, 0, 0, 0,
                     TKN_CODE_NONE, '0);
     end else begin
       if (TB_RLT != 0) begin
-        rlt_hit[8] = 1'b1;
-        rlt_code[8] = 4;
-        exp_lookups[8] = 1;
+        rlt_hit[soft_job] = 1'b1;
+        rlt_code[soft_job] = 4;
+        exp_lookups[soft_job] = 1;
         centre = retry_set(4, 1);
         code = 8'd4;
-        expect_update(8, 4);
       end else begin
         centre = '0;
         code = TKN_CODE_DEFAULT;
       end
-      soft_reads(8, 0, 1, centre, code, 7, -1);
-      soft_results[8][0] = '{kind: TKN_RES_WRITTEN, iters: 5, corr: 17, missing: 1, bus_err: 0};
-      expect_record(8, 0, TKN_ST_RECOVERED, flag(TKN_FL_STATS_MISSING), TKN_DEC_LSD, 0, 5, 7, code,
-                    centre);
+      soft_reads(soft_job, 0, 1, centre, code, 7, -1);
+      soft_results[soft_job][0] = '{kind: TKN_RES_WRITTEN, iters: 5, corr: 17, missing: 1, bus_err: 0};
+      expect_record(soft_job, 0, TKN_ST_RECOVERED, flag(TKN_FL_STATS_MISSING), TKN_DEC_LSD, 0, 5, 7,
+                    code, centre);
     end
     waited = 0;
-    while (rrs_reg_rctx_busy != 4'd8 && waited < 2000) begin
+    while (int'(rrs_reg_rctx_busy) != TB_CONTEXTS && waited < 2000) begin
       @(negedge clk);
       waited++;
     end
-    if (rrs_reg_rctx_busy != 4'd8) fail_check("the eight pages never held every context");
-    add_job(8, 0, 1, 8'h01, TKN_POL_SOFT3, 2);
-    add_job(9, 1, 3, 8'h01, TKN_POL_AUTO, 0);
+    if (int'(rrs_reg_rctx_busy) != TB_CONTEXTS) fail_check("the recovering pages never held every context");
+    add_job(soft_job, 0, 1, 8'h01, TKN_POL_SOFT3, 2);
+    add_job(hard_job, 1, 3, 8'h01, TKN_POL_AUTO, 0);
+
+    // Expect the update after add_job, which sets the die it carries
+    if (TB_SOFT != 0) expect_update(soft_job, 4);
     repeat (400) @(negedge clk);
-    if (job_requests[9] != 1) fail_check("the first read behind a waiting soft job was not sent");
-    if (rrs_reg_rctx_busy != 4'd8) fail_check("a context was freed before the check");
+    if (job_requests[hard_job] != 1) fail_check("the first read behind a waiting soft job was not sent");
+    if (int'(rrs_reg_rctx_busy) != TB_CONTEXTS) fail_check("a context was freed before the check");
     script_finish(CASE_CYCLES);
     script_end();
   endtask
@@ -1656,33 +1705,35 @@
 
   // Retry-table commit in the middle of the walk: the next retry read uses the new table
   task automatic case_ladder_commit();
+    int job;
     int index;
     logic [TKN_OFFSETS_W-1:0] base;
     logic [TKN_OFFSETS_W-1:0] valley;
     script_begin("ladder_commit", 33);
+    job = script_job(16);
     reg_rr_split = 32'h00040202;
-    add_job(16, 1, 3, 8'h01, TKN_POL_AUTO, 3);
-    index = hard_read(16, 8'h01, '0, TKN_CODE_DEFAULT);
+    add_job(job, 1, 3, 8'h01, TKN_POL_AUTO, 3);
+    index = hard_read(job, 8'h01, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(300, 9000));
-    index = hard_read(16, 8'h01, retry_set(0, 3), 8'd0);
+    index = hard_read(job, 8'h01, retry_set(0, 3), 8'd0);
     set_out(index, 0, dec_fail(100, 9100));
     steps[index].commit = 1'b1;
     commit_entry = 1;
     commit_value = uniform_set(10);
-    index = hard_read(16, 8'h01, with_level('0, 4, 10), 8'd1);
+    index = hard_read(job, 8'h01, with_level('0, 4, 10), 8'd1);
     set_out(index, 0, dec_fail(200, 9000));
 
     // Base retry entry 0 (-2), which the commit left alone; points 9200, 9100, 9110
     base = retry_set(0, 3);
-    index = hard_read(16, 8'h01, with_level(base, 4, -6), TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, with_level(base, 4, -6), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(150, 9200));
-    index = hard_read(16, 8'h01, with_level(base, 4, 2), TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, with_level(base, 4, 2), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(150, 9110));
     valley = with_level(base, 4, 0);
-    index = hard_read(16, 8'h01, valley, TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, valley, TKN_CODE_LEARNED);
     set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 2, 3, 60, 9100));
-    expect_record(16, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 3, 2, 6, TKN_CODE_LEARNED, valley);
-    expect_update(16, 16);
+    expect_record(job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 3, 2, 6, TKN_CODE_LEARNED, valley);
+    expect_update(job, 16);
     script_finish(CASE_CYCLES);
     if (commits_done != 1) fail_check($sformatf("%0d commits made, expected 1", commits_done));
     script_end();
@@ -1692,30 +1743,32 @@
   // sequence keeps the centre it copied, and its tracking update is dropped
   // because the code no longer names the offsets that were read
   task automatic case_ladder_commit_soft();
+    int job;
     logic [TKN_OFFSETS_W-1:0] centre;
     logic [TKN_CODE_W-1:0] code;
     script_begin("ladder_commit_soft", 34);
-    add_job(18, 3, 0, 8'h02, TKN_POL_SOFT1, 4);
+    job = script_job(18);
+    add_job(job, 3, 0, 8'h02, TKN_POL_SOFT1, 4);
     if (TB_SOFT == 0) begin
-      expect_record(18, 1, TKN_ST_UNCORR, flag(TKN_FL_UNSUPPORTED), TKN_DEC_NONE, 0, 0, 0,
+      expect_record(job, 1, TKN_ST_UNCORR, flag(TKN_FL_UNSUPPORTED), TKN_DEC_NONE, 0, 0, 0,
                     TKN_CODE_NONE, '0);
     end else begin
       if (TB_RLT != 0) begin
-        rlt_hit[18] = 1'b1;
-        rlt_code[18] = 5;
-        exp_lookups[18] = 1;
+        rlt_hit[job] = 1'b1;
+        rlt_code[job] = 5;
+        exp_lookups[job] = 1;
         centre = retry_set(5, 0);
         code = 8'd5;
       end else begin
         centre = '0;
         code = TKN_CODE_DEFAULT;
       end
-      soft_reads(18, 1, 0, centre, code, 3, -1);
+      soft_reads(job, 1, 0, centre, code, 3, -1);
       steps[steps.size()-3].commit = 1'b1;
       commit_entry = 5;
       commit_value = uniform_set(40);
-      soft_results[18][1] = '{kind: TKN_RES_WRITTEN, iters: 4, corr: 9, missing: 0, bus_err: 0};
-      expect_record(18, 1, TKN_ST_RECOVERED, '0, TKN_DEC_LSD, 9, 4, 3, code, centre);
+      soft_results[job][1] = '{kind: TKN_RES_WRITTEN, iters: 4, corr: 9, missing: 0, bus_err: 0};
+      expect_record(job, 1, TKN_ST_RECOVERED, '0, TKN_DEC_LSD, 9, 4, 3, code, centre);
     end
     script_finish(CASE_CYCLES);
     script_end();
@@ -1766,7 +1819,7 @@
     last_delay = 63;
     for (int delay = 0; delay <= last_delay; delay++) begin
       script_begin($sformatf("ladder_commit_scan_%0d", delay), 40 + delay);
-      commit_scan_script(20, delay);
+      commit_scan_script(script_job(20), delay);
       script_finish(CASE_CYCLES);
       if (commits_done != 1 || commits_taken != 1) begin
         fail_check($sformatf("%0d commits written and %0d taken, expected 1", commits_done, commits_taken));
@@ -1794,41 +1847,43 @@
   // entry 0 as it was read, whatever the number of commits. Its tracking update is
   // dropped, because the commits follow that read.
   task automatic case_ladder_commit_centre(input int commits);
+    int job;
     int index;
     logic [TKN_OFFSETS_W-1:0] read_set;
     logic [TKN_OFFSETS_W-1:0] probe;
     script_begin($sformatf("ladder_commit_centre_%0d", commits), 90 + commits);
+    job = script_job(26);
     reg_rr_split = 32'h00040202;
     read_set = retry_set(0, 2);
     commit_entry = 0;
     commit_values.push_back(uniform_set(30));
     commit_values.push_back(uniform_set(-30));
     commit_values.push_back(uniform_set(50));
-    add_job(26, 2, 2, 8'h03, TKN_POL_AUTO, 0);
-    index = hard_read(26, 8'h03, '0, TKN_CODE_DEFAULT);
+    add_job(job, 2, 2, 8'h03, TKN_POL_AUTO, 0);
+    index = hard_read(job, 8'h03, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(100, 9000));
     set_out(index, 1, dec_fail(200, 8000));
-    index = hard_read(26, 8'h03, read_set, 8'd0);
+    index = hard_read(job, 8'h03, read_set, 8'd0);
     set_out(index, 0, dec_fail(150, 9000));
     set_out(index, 1, dec_fail(120, 8000));
     steps[index].commit = 1'b1;
-    index = hard_read(26, 8'h03, retry_set(1, 2), 8'd1);
+    index = hard_read(job, 8'h03, retry_set(1, 2), 8'd1);
     set_out(index, 0, dec_fail(160, 9000));
     set_out(index, 1, dec_fail(130, 8000));
     steps[index].commit = (commits >= 2);
     probe = with_level('0, 3, -4);
-    index = hard_read(26, 8'h03, probe, TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h03, probe, TKN_CODE_LEARNED);
     set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 4, 20, 90, 9500));
     set_out(index, 1, dec_fail(150, 8000));
     steps[index].commit = (commits >= 3);
-    expect_record(26, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 20, 4, 4, TKN_CODE_LEARNED, probe);
-    expect_update(26, 16);
+    expect_record(job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 20, 4, 4, TKN_CODE_LEARNED, probe);
+    expect_update(job, 16);
     if (TB_SOFT != 0) begin
-      soft_reads(26, 1, 2, read_set, 8'd0, 7, -1);
-      soft_results[26][1] = '{kind: TKN_RES_WRITTEN, iters: 6, corr: 25, missing: 0, bus_err: 0};
-      expect_record(26, 1, TKN_ST_RECOVERED, '0, TKN_DEC_LSD, 25, 6, 11, 8'd0, read_set);
+      soft_reads(job, 1, 2, read_set, 8'd0, 7, -1);
+      soft_results[job][1] = '{kind: TKN_RES_WRITTEN, iters: 6, corr: 25, missing: 0, bus_err: 0};
+      expect_record(job, 1, TKN_ST_RECOVERED, '0, TKN_DEC_LSD, 25, 6, 11, 8'd0, read_set);
     end else begin
-      expect_record(26, 1, TKN_ST_UNCORR, '0, TKN_DEC_BF, 0, 8, 4, TKN_CODE_NONE, '0);
+      expect_record(job, 1, TKN_ST_UNCORR, '0, TKN_DEC_BF, 0, 8, 4, TKN_CODE_NONE, '0);
     end
     script_finish(CASE_CYCLES);
     if (commits_done != commits || commits_taken != commits) begin
@@ -1843,6 +1898,7 @@
   // read before the commit. Otherwise the walk reads the new entry 0, skips entry 1 as tried
   // and reads entry 2.
   task automatic case_ladder_commit_track_repeat(input bit repeat_wins);
+    int job;
     int index;
     logic [TKN_OFFSETS_W-1:0] failed_set;
     logic [TKN_OFFSETS_W-1:0] moved_set;
@@ -1852,31 +1908,32 @@
       return;
     end
     script_begin($sformatf("ladder_commit_track_repeat_%0d", repeat_wins), 80 + int'(repeat_wins));
+    job = script_job(24);
     reg_retry_act[TKN_OFFSETS_W*1+:TKN_OFFSETS_W] = reg_retry_act[0+:TKN_OFFSETS_W];
     failed_set = retry_set(0, 0);
     moved_set = used_only(uniform_set(10), 0);
-    add_job(24, 2, 0, 8'h01, TKN_POL_AUTO, 0);
-    rlt_hit[24] = 1'b1;
-    rlt_code[24] = 0;
-    exp_lookups[24] = 1;
-    index = hard_read(24, 8'h01, '0, TKN_CODE_DEFAULT);
+    add_job(job, 2, 0, 8'h01, TKN_POL_AUTO, 0);
+    rlt_hit[job] = 1'b1;
+    rlt_code[job] = 0;
+    exp_lookups[job] = 1;
+    index = hard_read(job, 8'h01, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(300, 9000));
-    index = add_step(24, TKN_SENSE_HARD, 8'h01, failed_set, 8'd0, 1'b1, 8'h00);
+    index = add_step(job, TKN_SENSE_HARD, 8'h01, failed_set, 8'd0, 1'b1, 8'h00);
     steps[index].commit = 1'b1;
     commit_entry = 0;
     commit_value = uniform_set(10);
-    index = hard_read(24, 8'h01, failed_set, 8'd0);
+    index = hard_read(job, 8'h01, failed_set, 8'd0);
     if (repeat_wins) begin
       set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 3, 11, 50, 9000));
-      expect_record(24, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 11, 3, 3, 8'd0, failed_set);
+      expect_record(job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 11, 3, 3, 8'd0, failed_set);
     end else begin
       set_out(index, 0, dec_fail(290, 9000));
-      index = hard_read(24, 8'h01, moved_set, 8'd0);
+      index = hard_read(job, 8'h01, moved_set, 8'd0);
       set_out(index, 0, dec_fail(280, 9000));
-      index = hard_read(24, 8'h01, retry_set(2, 0), 8'd2);
+      index = hard_read(job, 8'h01, retry_set(2, 0), 8'd2);
       set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 2, 6, 40, 9000));
-      expect_record(24, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 6, 2, 5, 8'd2, retry_set(2, 0));
-      expect_update(24, 2);
+      expect_record(job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 6, 2, 5, 8'd2, retry_set(2, 0));
+      expect_update(job, 2);
     end
     script_finish(CASE_CYCLES);
     if (commits_done != 1) fail_check($sformatf("%0d commits made, expected 1", commits_done));
@@ -1886,21 +1943,23 @@
   // Retry read at entry 0 that gets a FAIL, with a commit at its response that changes entry
   // 0. The repeat reads the failed set and wins, and its tracking update is dropped.
   task automatic case_ladder_commit_retry_repeat();
+    int job;
     int index;
     logic [TKN_OFFSETS_W-1:0] failed_set;
     script_begin("ladder_commit_retry_repeat", 82);
+    job = script_job(25);
     failed_set = retry_set(0, 0);
-    add_job(25, 5, 0, 8'h01, TKN_POL_AUTO, 0);
-    exp_lookups[25] = (TB_RLT != 0) ? 1 : 0;
-    index = hard_read(25, 8'h01, '0, TKN_CODE_DEFAULT);
+    add_job(job, 5, 0, 8'h01, TKN_POL_AUTO, 0);
+    exp_lookups[job] = (TB_RLT != 0) ? 1 : 0;
+    index = hard_read(job, 8'h01, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(300, 9000));
-    index = add_step(25, TKN_SENSE_HARD, 8'h01, failed_set, 8'd0, 1'b1, 8'h00);
+    index = add_step(job, TKN_SENSE_HARD, 8'h01, failed_set, 8'd0, 1'b1, 8'h00);
     steps[index].commit = 1'b1;
     commit_entry = 0;
     commit_value = uniform_set(10);
-    index = hard_read(25, 8'h01, failed_set, 8'd0);
+    index = hard_read(job, 8'h01, failed_set, 8'd0);
     set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 4, 9, 60, 9000));
-    expect_record(25, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 9, 4, 3, 8'd0, failed_set);
+    expect_record(job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 9, 4, 3, 8'd0, failed_set);
     script_finish(CASE_CYCLES);
     if (commits_done != 1) fail_check($sformatf("%0d commits made, expected 1", commits_done));
     script_end();
@@ -1908,40 +1967,42 @@
 
   // Ladder ending in a CRC mismatch, with a soft read that is not delivered intact
   task automatic case_ladder_crc_end();
+    int job;
     int index;
     int delta;
     logic [TKN_OFFSETS_W-1:0] base;
     logic [TKN_OFFSETS_W-1:0] valley;
     script_begin("ladder_crc_end", 35);
+    job = script_job(17);
     reg_rr_split = 32'h00040201;
-    add_job(17, 6, 3, 8'h01, TKN_POL_AUTO, 1);
-    index = hard_read(17, 8'h01, '0, TKN_CODE_DEFAULT);
+    add_job(job, 6, 3, 8'h01, TKN_POL_AUTO, 1);
+    index = hard_read(job, 8'h01, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(400, 9000));
-    index = hard_read(17, 8'h01, retry_set(0, 3), 8'd0);
+    index = hard_read(job, 8'h01, retry_set(0, 3), 8'd0);
     set_out(index, 0, outcome(TKN_RES_CRC_FAIL, 1'b1, 3, 0, 350, 9050));
 
     // Base retry entry 0 (ones 9050): 9060 below, 9000 above, so the valley is -6 + 2
     base = retry_set(0, 3);
-    index = hard_read(17, 8'h01, with_level(base, 4, -6), TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, with_level(base, 4, -6), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(360, 9060));
-    index = hard_read(17, 8'h01, with_level(base, 4, 2), TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, with_level(base, 4, 2), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(360, 9000));
     valley = with_level(base, 4, -4);
-    index = hard_read(17, 8'h01, valley, TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, valley, TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(300, 9000));
     if (TB_SOFT != 0) begin
       for (int position = 0; position < 3; position++) begin
         delta = (position == 0) ? 0 : soft_delta(1);
         if (position == 1) delta = -delta;
-        index = add_step(17, TKN_SENSE_SOFT, 8'h01, soft_set(valley, 3, delta), TKN_CODE_LEARNED,
+        index = add_step(job, TKN_SENSE_SOFT, 8'h01, soft_set(valley, 3, delta), TKN_CODE_LEARNED,
                          1'b0, (position == 2) ? 8'h00 : 8'h01);
         steps[index].pair = (position + 1) / 2;
       end
-      soft_results[17][0] = '{kind: TKN_RES_CRC_FAIL, iters: 12, corr: 0, missing: 0, bus_err: 0};
-      expect_record(17, 0, TKN_ST_CRC_MISMATCH, flag(TKN_FL_READ_FAIL), TKN_DEC_LSD, 0, 12, 8,
+      soft_results[job][0] = '{kind: TKN_RES_CRC_FAIL, iters: 12, corr: 0, missing: 0, bus_err: 0};
+      expect_record(job, 0, TKN_ST_CRC_MISMATCH, flag(TKN_FL_READ_FAIL), TKN_DEC_LSD, 0, 12, 8,
                     TKN_CODE_NONE, '0);
     end else begin
-      expect_record(17, 0, TKN_ST_CRC_MISMATCH, '0, TKN_DEC_BF, 0, 8, 5, TKN_CODE_NONE, '0);
+      expect_record(job, 0, TKN_ST_CRC_MISMATCH, '0, TKN_DEC_BF, 0, 8, 5, TKN_CODE_NONE, '0);
     end
     script_finish(CASE_CYCLES);
     script_end();
@@ -1952,27 +2013,31 @@
   // goes on to the soft step, centred on its own best set, since probes are no tried
   // sets. A later page of the die with tracking code 16 reads the probe's offsets.
   task automatic case_ladder_pilot_done();
+    int job;
+    int later_job;
     int index;
     logic [TKN_OFFSETS_W-1:0] probe;
     script_begin("ladder_pilot_done", 36);
+    job = script_job(19);
+    later_job = script_job(20);
     reg_rr_split = 32'h00040200;
-    add_job(19, 2, 2, 8'h03, TKN_POL_AUTO, 0);
-    index = hard_read(19, 8'h03, '0, TKN_CODE_DEFAULT);
+    add_job(job, 2, 2, 8'h03, TKN_POL_AUTO, 0);
+    index = hard_read(job, 8'h03, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(100, 9000));
     set_out(index, 1, dec_fail(200, 8000));
     probe = with_level('0, 3, -4);
-    index = hard_read(19, 8'h03, probe, TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h03, probe, TKN_CODE_LEARNED);
     set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 4, 20, 90, 9500));
     set_out(index, 1, dec_fail(150, 8000));
-    expect_record(19, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 20, 4, 2, TKN_CODE_LEARNED, probe);
-    expect_update(19, 16);
+    expect_record(job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 20, 4, 2, TKN_CODE_LEARNED, probe);
+    expect_update(job, 16);
     if (TB_SOFT != 0) begin
-      soft_reads(19, 1, 2, '0, TKN_CODE_DEFAULT, 7, -1);
-      soft_results[19][1] = '{kind: TKN_RES_WRITTEN, iters: 5, corr: 30, missing: 0, bus_err: 0};
-      expect_record(19, 1, TKN_ST_RECOVERED, '0, TKN_DEC_LSD, 30, 5, 9, TKN_CODE_DEFAULT, '0);
-      expect_update(19, 17);
+      soft_reads(job, 1, 2, '0, TKN_CODE_DEFAULT, 7, -1);
+      soft_results[job][1] = '{kind: TKN_RES_WRITTEN, iters: 5, corr: 30, missing: 0, bus_err: 0};
+      expect_record(job, 1, TKN_ST_RECOVERED, '0, TKN_DEC_LSD, 30, 5, 9, TKN_CODE_DEFAULT, '0);
+      expect_update(job, 17);
     end else begin
-      expect_record(19, 1, TKN_ST_UNCORR, '0, TKN_DEC_BF, 0, 8, 2, TKN_CODE_NONE, '0);
+      expect_record(job, 1, TKN_ST_UNCORR, '0, TKN_DEC_BF, 0, 8, 2, TKN_CODE_NONE, '0);
     end
     script_finish(CASE_CYCLES);
     if (rrs_reg_learned[2*TKN_OFFSETS_W+:TKN_OFFSETS_W] != probe) begin
@@ -1981,16 +2046,16 @@
     end
     if (TB_RLT != 0) begin
       reg_rr_split = 32'h01040200;
-      add_job(20, 2, 2, 8'h01, TKN_POL_AUTO, 0);
-      index = hard_read(20, 8'h01, '0, TKN_CODE_DEFAULT);
+      add_job(later_job, 2, 2, 8'h01, TKN_POL_AUTO, 0);
+      index = hard_read(later_job, 8'h01, '0, TKN_CODE_DEFAULT);
       set_out(index, 0, dec_fail(120, 9000));
-      rlt_hit[20] = 1'b1;
-      rlt_code[20] = 16;
-      exp_lookups[20] = 1;
-      index = hard_read(20, 8'h01, probe, TKN_CODE_LEARNED);
+      rlt_hit[later_job] = 1'b1;
+      rlt_code[later_job] = 16;
+      exp_lookups[later_job] = 1;
+      index = hard_read(later_job, 8'h01, probe, TKN_CODE_LEARNED);
       set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 3, 8, 60, 9000));
-      expect_update(20, 16);
-      expect_record(20, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 8, 3, 2, TKN_CODE_LEARNED, probe);
+      expect_update(later_job, 16);
+      expect_record(later_job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 8, 3, 2, TKN_CODE_LEARNED, probe);
       script_finish(CASE_CYCLES);
     end
     script_end();
@@ -2000,37 +2065,39 @@
   // learned at once, the search goes on with level 5 from the base, and the final
   // valley read replaces them with the valley result.
   task automatic case_ladder_probe_learn();
+    int job;
     int index;
     int level5;
     int waited;
     logic [TKN_OFFSETS_W-1:0] probe;
     logic [TKN_OFFSETS_W-1:0] valley;
     script_begin("ladder_probe_learn", 38);
+    job = script_job(23);
     reg_rr_split = 32'h00040200;
-    add_job(23, 6, 0, 8'h03, TKN_POL_AUTO, 0);
-    index = hard_read(23, 8'h03, '0, TKN_CODE_DEFAULT);
+    add_job(job, 6, 0, 8'h03, TKN_POL_AUTO, 0);
+    index = hard_read(job, 8'h03, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(100, 9000));
     set_out(index, 1, dec_fail(150, 8000));
-    index = hard_read(23, 8'h03, with_level('0, 1, -4), TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h03, with_level('0, 1, -4), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(100, 9100));
     set_out(index, 1, dec_fail(160, 8000));
     probe = with_level('0, 1, 4);
-    index = hard_read(23, 8'h03, probe, TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h03, probe, TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(100, 9050));
     set_out(index, 1, outcome(TKN_RES_WRITTEN, 1'b1, 3, 9, 40, 8000));
-    expect_record(23, 1, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 9, 3, 3, TKN_CODE_LEARNED, probe);
-    expect_update(23, 16);
+    expect_record(job, 1, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 9, 3, 3, TKN_CODE_LEARNED, probe);
+    expect_update(job, 16);
 
     // Level 1: smallest difference 50 on [0, +4], so 2; level 5: 10 on [-4, 0], so -2
-    level5 = hard_read(23, 8'h01, with_level('0, 5, -4), TKN_CODE_LEARNED);
+    level5 = hard_read(job, 8'h01, with_level('0, 5, -4), TKN_CODE_LEARNED);
     set_out(level5, 0, dec_fail(100, 9010));
-    index = hard_read(23, 8'h01, with_level('0, 5, 4), TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, with_level('0, 5, 4), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(100, 9300));
     valley = with_level(with_level('0, 1, 2), 5, -2);
-    index = hard_read(23, 8'h01, valley, TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, valley, TKN_CODE_LEARNED);
     set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 2, 6, 30, 9000));
     // The context has sent code 16 already, so the final read's success sends no update
-    expect_record(23, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 6, 2, 6, TKN_CODE_LEARNED, valley);
+    expect_record(job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 6, 2, 6, TKN_CODE_LEARNED, valley);
 
     waited = 0;
     while (!steps[level5].used && waited < CASE_CYCLES) begin
@@ -2052,19 +2119,21 @@
   // No read ever delivers the pilot: valley search has no base and does not run,
   // and the soft sequence centres on the default levels
   task automatic case_ladder_no_weight();
+    int job;
     script_begin("ladder_no_weight", 37);
+    job = script_job(22);
     reg_rr_split = 32'h00040201;
-    add_job(22, 5, 3, 8'h01, TKN_POL_AUTO, 2);
-    void'(add_step(22, TKN_SENSE_HARD, 8'h01, '0, TKN_CODE_DEFAULT, 1'b1, 8'h00));
-    void'(add_step(22, TKN_SENSE_HARD, 8'h01, '0, TKN_CODE_DEFAULT, 1'b1, 8'h00));
-    void'(add_step(22, TKN_SENSE_HARD, 8'h01, retry_set(0, 3), 8'd0, 1'b1, 8'h00));
-    void'(add_step(22, TKN_SENSE_HARD, 8'h01, retry_set(0, 3), 8'd0, 1'b1, 8'h00));
+    add_job(job, 5, 3, 8'h01, TKN_POL_AUTO, 2);
+    void'(add_step(job, TKN_SENSE_HARD, 8'h01, '0, TKN_CODE_DEFAULT, 1'b1, 8'h00));
+    void'(add_step(job, TKN_SENSE_HARD, 8'h01, '0, TKN_CODE_DEFAULT, 1'b1, 8'h00));
+    void'(add_step(job, TKN_SENSE_HARD, 8'h01, retry_set(0, 3), 8'd0, 1'b1, 8'h00));
+    void'(add_step(job, TKN_SENSE_HARD, 8'h01, retry_set(0, 3), 8'd0, 1'b1, 8'h00));
     if (TB_SOFT != 0) begin
-      soft_reads(22, 0, 3, '0, TKN_CODE_DEFAULT, 1, 0);
-      expect_record(22, 0, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_NONE, 0, 0, 5,
+      soft_reads(job, 0, 3, '0, TKN_CODE_DEFAULT, 1, 0);
+      expect_record(job, 0, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_NONE, 0, 0, 5,
                     TKN_CODE_NONE, '0);
     end else begin
-      expect_record(22, 0, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_NONE, 0, 0, 4,
+      expect_record(job, 0, TKN_ST_UNCORR, flag(TKN_FL_READ_FAIL), TKN_DEC_NONE, 0, 0, 4,
                     TKN_CODE_NONE, '0);
     end
     script_finish(CASE_CYCLES);
@@ -2086,7 +2155,7 @@
     logic [TKN_OFFSETS_W-1:0] valley;
     script_begin("ladder_split_latch", 39);
     for (int variant = 0; variant < 3; variant++) begin
-      job = 27 + variant;
+      job = script_job(27 + variant);
       step = (variant == 1) ? 8 : 4;
       write_delay = (variant == 1) ? 0 : 1;
       reg_rr_split = 32'h00040201;
@@ -2128,35 +2197,37 @@
   // levels 2 and 6, which valley search takes. The base is entry 0 as it was read
   // (-2 on every level) on levels 2 and 6, and levels 1 and 5 are sent as 0.
   task automatic case_ladder_base_levels();
+    int job;
     int index;
     logic [TKN_OFFSETS_W-1:0] valley;
     script_begin("ladder_base_levels", 150);
+    job = script_job(30);
     reg_rr_split = 32'h00040202;
-    add_job(30, 4, 0, 8'h01, TKN_POL_AUTO, 0);
-    exp_lookups[30] = 0;
-    index = hard_read(30, 8'h01, '0, TKN_CODE_DEFAULT);
+    add_job(job, 4, 0, 8'h01, TKN_POL_AUTO, 0);
+    exp_lookups[job] = 0;
+    index = hard_read(job, 8'h01, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(300, 9000));
-    index = hard_read(30, 8'h01, retry_set(0, 0), 8'd0);
+    index = hard_read(job, 8'h01, retry_set(0, 0), 8'd0);
     set_out(index, 0, dec_fail(200, 9100));
     steps[index].levels_write = 1'b1;
     steps[index].levels_value = 32'h08442A22;
-    index = hard_read(30, 8'h01, retry_set(1, 0), 8'd1);
+    index = hard_read(job, 8'h01, retry_set(1, 0), 8'd1);
     set_out(index, 0, dec_fail(250, 9000));
 
     // Level 2 from -2: 9110 at -6 and 9300 at +2, so the valley is -4; level 6 alike
-    index = hard_read(30, 8'h01, with_level(with_level('0, 2, -6), 6, -2), TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, with_level(with_level('0, 2, -6), 6, -2), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(260, 9110));
-    index = hard_read(30, 8'h01, with_level(with_level('0, 2, 2), 6, -2), TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, with_level(with_level('0, 2, 2), 6, -2), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(260, 9300));
-    index = hard_read(30, 8'h01, with_level(with_level('0, 2, -2), 6, -6), TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, with_level(with_level('0, 2, -2), 6, -6), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(260, 9110));
-    index = hard_read(30, 8'h01, with_level(with_level('0, 2, -2), 6, 2), TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, with_level(with_level('0, 2, -2), 6, 2), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(260, 9300));
     valley = with_level(with_level('0, 2, -4), 6, -4);
-    index = hard_read(30, 8'h01, valley, TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, valley, TKN_CODE_LEARNED);
     set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 3, 7, 60, 9000));
-    expect_record(30, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 7, 3, 8, TKN_CODE_LEARNED, valley);
-    expect_update(30, 16);
+    expect_record(job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 7, 3, 8, TKN_CODE_LEARNED, valley);
+    expect_update(job, 16);
     script_finish(CASE_CYCLES);
     script_end();
   endtask
@@ -2166,18 +2237,20 @@
   // lower page to levels 1 and 5, which the soft sequence latches. Its centre is the
   // valley set on levels 1 and 5, and the record reports it so.
   task automatic case_ladder_soft_levels();
+    int job;
     int index;
     logic [TKN_OFFSETS_W-1:0] base;
     logic [TKN_OFFSETS_W-1:0] valley;
     logic [TKN_OFFSETS_W-1:0] centre;
     script_begin("ladder_soft_levels", 151);
+    job = script_job(31);
     reg_rr_split = 32'h00040201;
     reg_page_levels = 32'h08442A15;
-    add_job(31, 4, 0, 8'h01, TKN_POL_AUTO, 0);
-    exp_lookups[31] = 0;
-    index = hard_read(31, 8'h01, '0, TKN_CODE_DEFAULT);
+    add_job(job, 4, 0, 8'h01, TKN_POL_AUTO, 0);
+    exp_lookups[job] = 0;
+    index = hard_read(job, 8'h01, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(300, 9000));
-    index = hard_read(31, 8'h01, retry_set(0, 0), 8'd0);
+    index = hard_read(job, 8'h01, retry_set(0, 0), 8'd0);
     set_out(index, 0, dec_fail(200, 9100));
 
     // Each level from -2, the others at the base: 9110 at -6 and 9300 at +2, so every
@@ -2185,30 +2258,30 @@
     base = with_level(with_level(with_level('0, 1, -2), 3, -2), 5, -2);
     valley = base;
     for (int level = 1; level <= 5; level += 2) begin
-      index = hard_read(31, 8'h01, with_level(base, level, -6), TKN_CODE_LEARNED);
+      index = hard_read(job, 8'h01, with_level(base, level, -6), TKN_CODE_LEARNED);
       set_out(index, 0, dec_fail(260, 9110));
       if (level == 1) begin
         steps[index].levels_write = 1'b1;
         steps[index].levels_value = 32'h08442A11;
       end
-      index = hard_read(31, 8'h01, with_level(base, level, 2), TKN_CODE_LEARNED);
+      index = hard_read(job, 8'h01, with_level(base, level, 2), TKN_CODE_LEARNED);
       set_out(index, 0, dec_fail(260, 9300));
       valley = with_level(valley, level, -4);
     end
-    index = hard_read(31, 8'h01, valley, TKN_CODE_LEARNED);
+    index = hard_read(job, 8'h01, valley, TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(150, 9050));
     if (TB_SOFT != 0) begin
       // The soft reads are built on the levels that the sequence latches
       reg_page_levels = 32'h08442A11;
       centre = with_level(with_level(uniform_set(-2), 1, -4), 5, -4);
-      soft_reads(31, 0, 0, centre, TKN_CODE_LEARNED, 7, -1);
+      soft_reads(job, 0, 0, centre, TKN_CODE_LEARNED, 7, -1);
       reg_page_levels = 32'h08442A15;
-      soft_results[31][0] = '{kind: TKN_RES_WRITTEN, iters: 5, corr: 30, missing: 0, bus_err: 0};
-      expect_record(31, 0, TKN_ST_RECOVERED, '0, TKN_DEC_LSD, 30, 5, 16, TKN_CODE_LEARNED,
+      soft_results[job][0] = '{kind: TKN_RES_WRITTEN, iters: 5, corr: 30, missing: 0, bus_err: 0};
+      expect_record(job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_LSD, 30, 5, 16, TKN_CODE_LEARNED,
                     with_level(with_level('0, 1, -4), 5, -4));
-      expect_update(31, 16);
+      expect_update(job, 16);
     end else begin
-      expect_record(31, 0, TKN_ST_UNCORR, '0, TKN_DEC_BF, 0, 8, 9, TKN_CODE_NONE, '0);
+      expect_record(job, 0, TKN_ST_UNCORR, '0, TKN_DEC_BF, 0, 8, 9, TKN_CODE_NONE, '0);
     end
     script_finish(CASE_CYCLES);
     script_end();
@@ -2218,27 +2291,29 @@
   // commits, 60 cycles apart, put -9 and then -7 into entry 0 before the read's outcome.
   // Entry 1 still equals the set that was read, so the walk skips it and reads entry 2.
   task automatic case_ladder_commit_twice();
+    int job;
     int index;
     script_begin("ladder_commit_twice", 152);
+    job = script_job(30);
     reg_rr_split = 32'h00040204;
     reg_retry_act[TKN_OFFSETS_W*1+:TKN_OFFSETS_W] = reg_retry_act[0+:TKN_OFFSETS_W];
     retry_shadow = reg_retry_act;
     commit_entry = 0;
     commit_values.push_back(uniform_set(-9));
     commit_values.push_back(uniform_set(-7));
-    add_job(30, 6, 0, 8'h01, TKN_POL_AUTO, 0);
-    exp_lookups[30] = 0;
-    index = hard_read(30, 8'h01, '0, TKN_CODE_DEFAULT);
+    add_job(job, 6, 0, 8'h01, TKN_POL_AUTO, 0);
+    exp_lookups[job] = 0;
+    index = hard_read(job, 8'h01, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(300, 9000));
-    index = hard_read(30, 8'h01, retry_set(0, 0), 8'd0);
+    index = hard_read(job, 8'h01, retry_set(0, 0), 8'd0);
     set_out(index, 0, dec_fail(280, 9000));
     steps[index].commit = 1'b1;
     steps[index].commit_gap = 60;
     steps[index].out_wait = 300;
-    index = hard_read(30, 8'h01, retry_set(2, 0), 8'd2);
+    index = hard_read(job, 8'h01, retry_set(2, 0), 8'd2);
     set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 2, 6, 40, 9000));
-    expect_record(30, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 6, 2, 3, 8'd2, retry_set(2, 0));
-    expect_update(30, 2);
+    expect_record(job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 6, 2, 3, 8'd2, retry_set(2, 0));
+    expect_update(job, 2);
     script_finish(CASE_CYCLES);
     if (commits_done != 2 || commits_taken != 2) begin
       fail_check($sformatf("%0d commits written and %0d taken, expected 2", commits_done, commits_taken));
@@ -2255,6 +2330,9 @@
   // pilot succeeds on its first probe and codeword 1, whose best read is the tracking
   // read, is soft-centred on it and reports code 16, with no second tracking update.
   task automatic case_ladder_track_zero();
+    int learn_job;
+    int base_job;
+    int centre_job;
     int index;
     logic [TKN_OFFSETS_W-1:0] learned;
     logic [TKN_OFFSETS_W-1:0] base;
@@ -2265,25 +2343,28 @@
       return;
     end
     script_begin("ladder_track_zero", 153);
+    learn_job = script_job(24);
+    base_job = script_job(25);
+    centre_job = script_job(26);
 
     // Learn -6 on levels 2, 4 and 6 of die 2
     reg_rr_split = 32'h000C0200;
-    add_job(24, 2, 1, 8'h01, TKN_POL_AUTO, 0);
-    exp_lookups[24] = 0;
-    index = hard_read(24, 8'h01, '0, TKN_CODE_DEFAULT);
+    add_job(learn_job, 2, 1, 8'h01, TKN_POL_AUTO, 0);
+    exp_lookups[learn_job] = 0;
+    index = hard_read(learn_job, 8'h01, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(300, 9100));
     learned = '0;
     for (int level = 2; level <= 6; level += 2) begin
-      index = hard_read(24, 8'h01, with_level('0, level, -12), TKN_CODE_LEARNED);
+      index = hard_read(learn_job, 8'h01, with_level('0, level, -12), TKN_CODE_LEARNED);
       set_out(index, 0, dec_fail(260, 9110));
-      index = hard_read(24, 8'h01, with_level('0, level, 12), TKN_CODE_LEARNED);
+      index = hard_read(learn_job, 8'h01, with_level('0, level, 12), TKN_CODE_LEARNED);
       set_out(index, 0, dec_fail(260, 9300));
       learned = with_level(learned, level, -6);
     end
-    index = hard_read(24, 8'h01, learned, TKN_CODE_LEARNED);
+    index = hard_read(learn_job, 8'h01, learned, TKN_CODE_LEARNED);
     set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 3, 7, 60, 9000));
-    expect_record(24, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 7, 3, 8, TKN_CODE_LEARNED, learned);
-    expect_update(24, 16);
+    expect_record(learn_job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 7, 3, 8, TKN_CODE_LEARNED, learned);
+    expect_update(learn_job, 16);
     script_finish(CASE_CYCLES);
     if (rrs_reg_learned[2*TKN_OFFSETS_W+:TKN_OFFSETS_W] != learned) begin
       fail_check($sformatf("learned set of die 2 is %h, expected %h",
@@ -2292,56 +2373,56 @@
 
     // Valley base from the tracking read on levels 2 and 6
     reg_rr_split = 32'h01040200;
-    add_job(25, 2, 0, 8'h01, TKN_POL_AUTO, 0);
-    rlt_hit[25] = 1'b1;
-    rlt_code[25] = 16;
-    exp_lookups[25] = 1;
-    index = hard_read(25, 8'h01, '0, TKN_CODE_DEFAULT);
+    add_job(base_job, 2, 0, 8'h01, TKN_POL_AUTO, 0);
+    rlt_hit[base_job] = 1'b1;
+    rlt_code[base_job] = 16;
+    exp_lookups[base_job] = 1;
+    index = hard_read(base_job, 8'h01, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(300, 9000));
-    index = hard_read(25, 8'h01, '0, TKN_CODE_LEARNED);
+    index = hard_read(base_job, 8'h01, '0, TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(200, 9100));
     steps[index].levels_write = 1'b1;
     steps[index].levels_value = 32'h08442A22;
     base = with_level(with_level('0, 2, -6), 6, -6);
-    index = hard_read(25, 8'h01, with_level(base, 2, -10), TKN_CODE_LEARNED);
+    index = hard_read(base_job, 8'h01, with_level(base, 2, -10), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(260, 9110));
-    index = hard_read(25, 8'h01, with_level(base, 2, -2), TKN_CODE_LEARNED);
+    index = hard_read(base_job, 8'h01, with_level(base, 2, -2), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(260, 9300));
-    index = hard_read(25, 8'h01, with_level(base, 6, -10), TKN_CODE_LEARNED);
+    index = hard_read(base_job, 8'h01, with_level(base, 6, -10), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(260, 9110));
-    index = hard_read(25, 8'h01, with_level(base, 6, -2), TKN_CODE_LEARNED);
+    index = hard_read(base_job, 8'h01, with_level(base, 6, -2), TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(260, 9300));
     valley = with_level(with_level('0, 2, -8), 6, -8);
-    index = hard_read(25, 8'h01, valley, TKN_CODE_LEARNED);
+    index = hard_read(base_job, 8'h01, valley, TKN_CODE_LEARNED);
     set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 3, 7, 60, 9000));
-    expect_record(25, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 7, 3, 7, TKN_CODE_LEARNED, valley);
-    expect_update(25, 16);
+    expect_record(base_job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 7, 3, 7, TKN_CODE_LEARNED, valley);
+    expect_update(base_job, 16);
     script_finish(CASE_CYCLES);
     reg_page_levels = TKN_PAGE_LEVELS_RESET;
 
     // Soft centre on the tracking read after the pilot succeeds on a probe
-    add_job(26, 2, 0, 8'h03, TKN_POL_AUTO, 0);
-    rlt_hit[26] = 1'b1;
-    rlt_code[26] = 16;
-    exp_lookups[26] = 1;
-    index = hard_read(26, 8'h03, '0, TKN_CODE_DEFAULT);
+    add_job(centre_job, 2, 0, 8'h03, TKN_POL_AUTO, 0);
+    rlt_hit[centre_job] = 1'b1;
+    rlt_code[centre_job] = 16;
+    exp_lookups[centre_job] = 1;
+    index = hard_read(centre_job, 8'h03, '0, TKN_CODE_DEFAULT);
     set_out(index, 0, dec_fail(100, 9000));
     set_out(index, 1, dec_fail(300, 8000));
-    index = hard_read(26, 8'h03, '0, TKN_CODE_LEARNED);
+    index = hard_read(centre_job, 8'h03, '0, TKN_CODE_LEARNED);
     set_out(index, 0, dec_fail(150, 9000));
     set_out(index, 1, dec_fail(200, 8100));
     probe = with_level('0, 1, -4);
-    index = hard_read(26, 8'h03, probe, TKN_CODE_LEARNED);
+    index = hard_read(centre_job, 8'h03, probe, TKN_CODE_LEARNED);
     set_out(index, 0, outcome(TKN_RES_WRITTEN, 1'b1, 4, 20, 90, 9500));
     set_out(index, 1, dec_fail(250, 8000));
-    expect_record(26, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 20, 4, 3, TKN_CODE_LEARNED, probe);
-    expect_update(26, 16);
+    expect_record(centre_job, 0, TKN_ST_RECOVERED, '0, TKN_DEC_BF, 20, 4, 3, TKN_CODE_LEARNED, probe);
+    expect_update(centre_job, 16);
     if (TB_SOFT != 0) begin
-      soft_reads(26, 1, 0, '0, TKN_CODE_LEARNED, 7, -1);
-      soft_results[26][1] = '{kind: TKN_RES_WRITTEN, iters: 5, corr: 30, missing: 0, bus_err: 0};
-      expect_record(26, 1, TKN_ST_RECOVERED, '0, TKN_DEC_LSD, 30, 5, 10, TKN_CODE_LEARNED, '0);
+      soft_reads(centre_job, 1, 0, '0, TKN_CODE_LEARNED, 7, -1);
+      soft_results[centre_job][1] = '{kind: TKN_RES_WRITTEN, iters: 5, corr: 30, missing: 0, bus_err: 0};
+      expect_record(centre_job, 1, TKN_ST_RECOVERED, '0, TKN_DEC_LSD, 30, 5, 10, TKN_CODE_LEARNED, '0);
     end else begin
-      expect_record(26, 1, TKN_ST_UNCORR, '0, TKN_DEC_BF, 0, 8, 3, TKN_CODE_NONE, '0);
+      expect_record(centre_job, 1, TKN_ST_UNCORR, '0, TKN_DEC_BF, 0, 8, 3, TKN_CODE_NONE, '0);
     end
     script_finish(CASE_CYCLES);
     script_end();
@@ -2367,7 +2448,7 @@
                     4'd0, 4'(pick(0, 10))};
     for (int index = 0; index < count; index++) begin
       int choice = pick(0, 99);
-      job = index % TKN_JOBS;
+      job = index % TB_JOBS;
       if (choice < 55) add_job(job, pick(0, 7), pick(0, 3), 8'(pick(1, 255)), TKN_POL_AUTO, pick(0, 7));
       else if (choice < 70) add_job(job, pick(0, 7), pick(0, 3), 8'(pick(1, 255)), TKN_POL_HARD, 0);
       else if (choice < 85) begin
