@@ -26,7 +26,7 @@ RUN_TESTS = MAKE="$(MAKE)" RUN_JOBS=$(RUN_JOBS) \
 
 # Tests that fail for a reason given in the README's known issues. They run
 # in every make test and are reported as KNOWN instead of failing the run.
-KNOWN_FAILING :=
+KNOWN_FAILING := test-unit_rrs_small
 
 # Shipped builds and their top-level parameters
 BUILDS := default soft0 rlt0

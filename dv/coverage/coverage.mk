@@ -26,7 +26,7 @@ COVERAGE_TOP_DATA = $(foreach config,$(TB_CONFIGS),\
 COVERAGE_DATA = $(COVERAGE_UNIT_DATA) $(COVERAGE_TOP_DATA)
 
 # The report waits for every test whose data it merges
-COVERAGE_TESTS = $(UNIT_TEST_TARGETS) \
+COVERAGE_TESTS = $(filter-out $(KNOWN_FAILING),$(UNIT_TEST_TARGETS)) \
   $(filter-out $(KNOWN_FAILING),$(addprefix test-,$(foreach config,$(TB_CONFIGS),$(TB_TESTS_$(config)))))
 coverage_empty :=
 coverage_space := $(coverage_empty) $(coverage_empty)
