@@ -1170,7 +1170,11 @@ Port timing
 Every block is timed against neighbours that sit on the same clock tree.
 Its port delays are given against the clock as it arrives at one flop of
 the block itself (``-reference_pin`` in ``syn/tkn_top.sdc``), the first
-standard-cell flop by name. Before clock-tree synthesis the clock is ideal
+standard-cell flop by name that has a timing endpoint other than its own
+input. The floorplan step deletes logic whose output reaches nothing after
+it has read the constraints, and a reference on a deleted flop crashes the
+timer; in ``tkn_hdp`` the first flop by name is the decoder's status flop,
+whose output that block leaves open. Before clock-tree synthesis the clock is ideal
 and that arrival is zero. After it, the arrival is the propagated insertion
 delay of that flop, which differs by corner (0.612 ns at the slow corner and
 0.317 ns at the fast one in ``tkn_out``). A port therefore behaves like a

@@ -547,7 +547,7 @@ release is not 1.0: the layout line below says where the runs stand.
 - The stock flow spends most of a small block's time in pin access, before
   global routing and again before detailed routing.
 - The port delays refer to one flop of each block, the first standard-cell
-  flop by name. Neither block of a connection counts the skew between a
+  flop by name whose output reaches another endpoint. Neither block of a connection counts the skew between a
   neighbour's flop and that neighbour's reference flop, which the layout
   report prints. The settle times of the ports between `tkn_cnu`, its lane
   groups and `tkn_lsd` are estimates from one placement of `tkn_cnu`; the
