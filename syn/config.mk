@@ -198,6 +198,13 @@ export TKN_PDN_TOP = TopMetal1
 export SYNTH_BLACKBOXES = tkn_cnu_lanes
 export SYNTH_CANONICALIZE_TCL = $(TKN_ROOT)/syn/cnu_blackbox_params.tcl
 export TKN_BLOCK_MACROS = tkn_cnu_lanes
+# The 6,000 placed cells of tkn_cnu sit among nets that join the fixed
+# groups and memories, many of them (the row data and s1 tags) to all eight
+# groups. The placer's congestion estimate spreads each such net over its
+# whole bounding box, which no inflation of cells relieves, and its
+# routability loop never brought the overflow under 0.3. The global router
+# judges the real wiring instead.
+export GPL_ROUTABILITY_DRIVEN = 0
 endif
 
 ifeq ($(TKN_BLOCK),tkn_lsd)
