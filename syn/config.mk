@@ -70,7 +70,8 @@ TKN_SRAM_MACROS = \
 
 export ADDITIONAL_LEFS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/lef/$(macro).lef) \
   $(TKN_BLOCK_LEFS)
-export ADDITIONAL_GDS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_GDS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/gds/$(macro).gds) \
+  $(TKN_BLOCK_GDS)
 export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib) \
   $(TKN_BLOCK_SLOW_LIBS)
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(TKN_SRAM_MACROS),$(TKN_SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib) \
@@ -165,6 +166,7 @@ endif
 # timing model at each corner, taken from the block's finished layout.
 tkn_abstract = $(WORK_HOME)/results/$(PLATFORM)/$(1)/$(FLOW_VARIANT)/$(1)
 TKN_BLOCK_LEFS = $(foreach block,$(TKN_BLOCK_MACROS),$(call tkn_abstract,$(block)).lef)
+TKN_BLOCK_GDS = $(foreach block,$(TKN_BLOCK_MACROS),$(dir $(call tkn_abstract,$(block)))6_final.gds)
 TKN_BLOCK_SLOW_LIBS = $(foreach block,$(TKN_BLOCK_MACROS),$(call tkn_abstract,$(block))_slow.lib)
 TKN_BLOCK_FAST_LIBS = $(foreach block,$(TKN_BLOCK_MACROS),$(call tkn_abstract,$(block))_fast.lib)
 
