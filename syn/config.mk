@@ -236,7 +236,14 @@ export PRE_GLOBAL_ROUTE_TCL = $(TKN_ROOT)/syn/fastroute.tcl
 # data pins alone.
 export PRE_FLOORPLAN_TCL = $(TKN_ROOT)/syn/data_pins_only.tcl
 
-# Timing repair
+# Timing repair. On the large dies of tkn_cnu, tkn_lsd and tkn_rrs hold after
+# detailed routing came out up to 0.25 ns below the figure after global
+# routing (tkn_cnu: +0.115 ns there, -0.130 ns at the end, on a flop's hold
+# buffer into an edge-sign macro; tkn_rrs at full size ended at -0.062 ns),
+# so their repair keeps a wider margin.
+ifneq ($(filter tkn_cnu tkn_lsd tkn_rrs,$(TKN_BLOCK)),)
+export HOLD_SLACK_MARGIN ?= 0.4
+endif
 export HOLD_SLACK_MARGIN ?= 0.2
 export TNS_END_PERCENT = 100
 
