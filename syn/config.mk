@@ -200,9 +200,22 @@ export SYNTH_CANONICALIZE_TCL = $(TKN_ROOT)/syn/cnu_blackbox_params.tcl
 export TKN_BLOCK_MACROS = tkn_cnu_lanes
 endif
 
+# The check-node unit and the 56 memory macros of the layered decoder are
+# placed by hand (syn/lsd_macros.tcl), and the die is the size of that plan:
+# the check-node unit at the bottom in the middle, the V2C macros in a column
+# at each side beyond a 450 um channel for the variable lanes, and the APP
+# memory in a band of four rows across the top. The 1,960 pin bits go on the
+# top edge above the APP memory, whose words they carry, and take about
+# 2,820 um of it at 3 tracks apart. The check-node unit is a black box whose
+# parameters are removed from its instance, as for the lane groups.
 ifeq ($(TKN_BLOCK),tkn_lsd)
-export CORE_UTILIZATION ?= 55
+export DIE_AREA = 0 0 5600 5280
+export CORE_AREA = 20 20 5580 5260
+export MACRO_PLACEMENT_TCL = $(TKN_ROOT)/syn/lsd_macros.tcl
+export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks -exclude left:* -exclude right:* \
+  -exclude bottom:*
 export SYNTH_BLACKBOXES = tkn_cnu
+export SYNTH_CANONICALIZE_TCL = $(TKN_ROOT)/syn/cnu_blackbox_params.tcl
 export TKN_BLOCK_MACROS = tkn_cnu
 endif
 
