@@ -199,7 +199,7 @@ tests and cover points of each feature of the specification.
 | `make bf-rate` | bit-flipping success rate of the model at RBER 1e-3 |
 | `make model` | Murphi models (Debian package `rumur`), outside CI |
 | `make formal` | the SymbiYosys proofs, one target each (`make formal-cbm` and so on) |
-| `make synth`, `make synth-soft0` | Yosys and OpenSTA on IHP SG13G2 at 80 MHz, slow and fast corners, outside CI |
+| `make synth`, `make synth-soft0` | Yosys, OpenROAD's hold repair and OpenSTA on IHP SG13G2 at 80 MHz, slow and fast corners, outside CI; `make synth-soft0` fails on the area share (known issues) |
 | `make gate-reset` | reset from unknown state of the synthesized default and `TKN_SOFT=0` netlists in Icarus, outside CI |
 | `make gate-top` | `top_corrected_page` and `top_clean_page` of the top-level testbench on the synthesized default netlist in Verilator, outside CI |
 | `make pnr` | OpenROAD flow on every layout block of the default build, outside CI |
@@ -240,12 +240,12 @@ parasitics, so it is optimistic.
 | Mutants (30 rows) | in this tree's `.ci/run`: 25 killed, 4 proved equivalent (M04, M07, M11, M13), 1 waived (M25); M04 by a property of `tkn_ing` that a done is valid only after a codeword end has loaded the job (`make mutant-M04`, 70 s with its unit test, 2 s of proof); M37 replaces M19 and M38 replaces M33, whose lines are gone; 15 rows in control logic and 15 in data paths, as the class column of `dv/mutants/mutants.tsv` gives | 30 one-line faults, half in control logic; every row killed or proved, at most two waived | `make mutants` |
 | Formal proofs | 13 of 13 proved: FIFO at depths 1 to 4, reset synchronizer, buffer-manager ownership and priority with the registered slot grant, completion arbiter, request port with the response hold, tracking-cache ordering and recovery-engine turns (three tasks) by abc pdr, in-order `CQ_TAIL` publication by k-induction at depth 6; the longest, `formal-cbm`, took 125 s in this tree's `.ci/run` on 8 cores | every proof finishes | `make formal`, in `.ci/run` |
 | Murphi models | every run as expected: the message models pass and each variant without one design rule stops on its error; the cycle model with the registered slot request and grant 154,304 states in 131 s, the longest run; the soft-fault model 754,283 states in 107 s | every model passes in under 5 minutes | `make model`, the previous tree (the Murphi models are unchanged) |
-| Setup, default build, slow corner (1.08 V, 125 C), before placement, this tree | worst +1.921 ns, on the top-level output `s_rsp_ready` (from the registered mask of the response, `u_rrs/u_req/rsp_mask_s1`), no failing endpoint; the worst path into a unit +2.830 ns (`s_rsp_tag` to the repeat marks of the first step in `tkn_rrs`); no input reaches an output through logic alone | no negative slack at 80 MHz, no input-to-output path | `make synth` |
-| Hold, default build, fast corner (1.32 V, -40 C), ideal clock before hold repair, this tree | worst -0.270 ns, in `tkn_cnu`, `tkn_lsd`, `tkn_cbm`, `tkn_rlt` and on the registered outputs of `tkn_reg`, `tkn_rrs`, `tkn_enc` and `tkn_ing`, the worst of each group on an SRAM data or address pin | no negative slack after hold repair | `make synth` |
-| Standard-cell area, default and `TKN_SOFT=0`, this tree | 7.682 mm2 (417,234 cells) and 5.015 mm2 (275,260 cells), a share of 65.3% | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
+| Setup, default build, slow corner (1.08 V, 125 C), before placement, this tree | worst +1.429 ns, on the interrupt output `irq` after hold repair (+2.037 ns before it, on `s_rsp_ready`), no failing endpoint; the worst path into a unit +2.828 ns (`s_rsp_tag` to the repeat marks of the first step in `tkn_rrs`); no input reaches an output through logic alone | no negative slack at 80 MHz, no input-to-output path | `make synth` |
+| Hold, default build, fast corner (1.32 V, -40 C), ideal clock, this tree | worst +0.004 ns after OpenROAD's hold repair of the netlist (5,676 buffers, 0.093 mm2), on a fill-counter flop of `tkn_cbm` to a slot macro; -0.270 ns before it, on SRAM data and address pins and flop-driven outputs | no negative slack | `make synth` |
+| Standard-cell area, default and `TKN_SOFT=0`, this tree | 7.743 mm2 (421,365 cells) and 5.031 mm2 (277,680 cells) with their hold buffers, a share of 65.0% | `TKN_SOFT=0` at most 40% of the default | `make synth`, `make synth-soft0` |
 | Layout, unit by unit | 7 of 11 blocks pass on this tree's RTL: `tkn_rlt` (setup +1.112 ns, hold +0.100 ns), `tkn_cnu_lanes` (+0.350, +0.105), `tkn_out` (+0.255, +0.176), `tkn_enc` (+1.862, +0.184), `tkn_cbm` (+0.279, +0.111), `tkn_sfb` (+0.236, +0.013) and `tkn_reg` at 4 jobs in flight (+0.254, +0.162), every net routed and no DRC; `tkn_cnu` failed in global placement at its second attempt, and the other three did not run on this tree, as the place-and-route section gives | every block: every net routed, no DRC, no negative slack | `make pnr` |
 | Declared on-chip RAM, this tree | 343,808 bits in 84 macros holding 614,400 bits, itemized in the on-chip RAM table | at most 336 Kibit (344,064 bits), itemized | `make synth` |
-| Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of this tree | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 4, 24 register reset values, the two wait states of the remote ranges, and a write and read-back correct (Icarus 13, cell models without timing, 61 s and 38 s of simulation), on the netlists of the synthesis above | every control output known after reset | `make gate-reset` |
+| Gate-level reset from unknown state, default and `TKN_SOFT=0` netlists of this tree | both PASSED, 163 checks each: 15 control and 18 data outputs unknown before reset, every output known in and after reset, `PREADY` low in reset, an APB read offered in the first cycle after reset completes on edge 4, 24 register reset values, the two wait states of the remote ranges, and a write and read-back correct (Icarus 13, cell models without timing, 62 s and 41 s of simulation), on the netlists of the synthesis above with their hold buffers | every control output known after reset | `make gate-reset` |
 | Gate-level top-level test, default netlist of this tree | both PASSED against the C model's expected records and data: `top_corrected_page` (6 hard pages at RBER 1e-3 to 2.5e-3 through ingest, the bit-flipping decoder, output and the completion ring, 58,500 cycles in 18 s) and `top_clean_page` (register reset values and access, 4 clean pages, 24,698 cycles in 8 s); Verilator 5.052 on the netlist of the synthesis above flattened to Liberty functions, from random initial values, with this tree's testbench, 28 minutes in all on 2 jobs beside CI | passes one top-level test | `make gate-top` |
 
 Coverage per unit folder of `rtl/`, as `make coverage-report` reports it on the data of this tree's `.ci/run`. Verilator
@@ -268,54 +268,60 @@ counts the lines of procedural blocks and the branches of `if`, `case` and
 | `sfb` | 414 of 415 | 137 of 138 |
 | `top` | 5 of 5 | 2 of 2 |
 
-`make synth` and `make synth-soft0` ran side by side (29 minutes in all)
-beside a layout run, on this tree before its last commit to the RTL, which
-gives two loops of `tkn_rrs_hard` loop variables of their own and changes no
-logic (`make elab` of the final tree finds no multiply driven net). The slack of a unit
-is that of the worst path ending at one of its flops or macro pins, so the
-hold figure of `tkn_cbm` is from the decoder's flops to the slot macros.
+`make synth` and `make synth-soft0` ran one after the other on this tree
+(84 minutes in all, beside a layout run). After Yosys, OpenROAD inserts
+hold buffers into each netlist (`syn/hold_repair.tcl`), timed at both
+corners with an ideal clock and the pin loads alone, because no synthesis
+step inserts them and the flops that drive SRAM macro pins and outputs
+miss hold without them. The repair adds no buffer that would take a setup
+path below zero. OpenSTA then times the repaired netlist, which is also the
+one the gate-level tests take. The layout flow repairs hold again on its
+own netlists. The default build took 5,676 buffers (0.093 mm2, 39 minutes
+of repair) and the `TKN_SOFT=0` build 773 (0.013 mm2, 5 minutes). Before
+the repair the worst hold slack was -0.270 ns and -0.185 ns, on SRAM data
+and address pins and on flop-driven outputs. The slack of a unit is that
+of the worst path ending at one of its flops or macro pins, so the hold
+figure of `tkn_cbm` is from its own fill counter to the slot macros.
 
-| Unit | Cells | Cells (mm2) | Macros (mm2) | Setup, slow (ns) | Hold, fast, before repair (ns) |
+| Unit | Cells | Cells (mm2) | Macros (mm2) | Setup, slow (ns) | Hold, fast, after repair (ns) |
 |---|---|---|---|---|---|
-| `tkn_rrs` | 137,257 | 2.857 | | +2.830 | +0.123 |
-| `tkn_cnu` | 71,590 | 1.138 | 1.731 (11) | +4.890 | -0.270 |
-| `tkn_reg` | 52,573 | 0.949 | | +4.243 | +0.129 |
-| `tkn_lsd` without `tkn_cnu` | 39,520 | 0.827 | 4.169 (56) | +6.905 | -0.263 |
-| `tkn_bfd` | 40,578 | 0.594 | | +7.475 | +0.123 |
-| `tkn_sfb` | 21,669 | 0.378 | | +7.356 | +0.128 |
-| `tkn_enc` | 23,294 | 0.352 | | +5.637 | +0.123 |
-| `tkn_ing` | 14,646 | 0.275 | | +6.115 | +0.128 |
-| `tkn_out` | 9,124 | 0.167 | | +8.201 | +0.123 |
-| `tkn_cbm` | 5,466 | 0.120 | 1.540 (16) | +6.619 | -0.186 |
-| `tkn_rlt` | 1,135 | 0.016 | 0.049 (1) | +6.414 | -0.142 |
-| Top level | 382 | 0.009 | | +11.072 | +0.177 |
-| Output ports | | | | +1.921 | -0.170 |
-| Total | 417,234 | 7.682 | 7.489 (84) | +1.921 | -0.270 |
+| `tkn_rrs` | 137,296 | 2.860 | | +2.828 | +0.123 |
+| `tkn_cnu` | 71,500 | 1.138 | 1.731 (11) | +4.890 | +0.005 |
+| `tkn_reg` | 52,808 | 0.950 | | +4.109 | +0.129 |
+| `tkn_lsd` without `tkn_cnu` | 43,156 | 0.879 | 4.169 (56) | +6.903 | +0.010 |
+| `tkn_bfd` | 40,173 | 0.585 | | +7.344 | +0.123 |
+| `tkn_sfb` | 21,910 | 0.380 | | +7.262 | +0.128 |
+| `tkn_enc` | 22,484 | 0.349 | | +5.720 | +0.123 |
+| `tkn_ing` | 14,662 | 0.273 | | +6.120 | +0.128 |
+| `tkn_out` | 9,265 | 0.167 | | +7.984 | +0.123 |
+| `tkn_cbm` | 6,165 | 0.129 | 1.540 (16) | +6.623 | +0.004 |
+| `tkn_rlt` | 1,240 | 0.017 | 0.049 (1) | +6.414 | +0.029 |
+| Top level | 706 | 0.014 | | +11.072 | +0.177 |
+| Output ports | | | | +1.429 | +0.043 |
+| Total | 421,365 | 7.743 | 7.489 (84) | +1.429 | +0.004 |
 
-The worst setup path is the registered mask of the response port to
-`s_rsp_ready`; no input reaches an output through logic alone, and the
-bit-flipping decoder's syndrome loop has +7.879 ns over 22 cells.
-`tkn_rrs` grew from 1.491 to 2.857 mm2 against the previous tree: the 24
-first-step entries of `auto` pages with their age matrix and one-hot
-matches, and the 13 kept retry sets of each of the 8 contexts (5,824 flops).
-`tkn_reg` shrank from 1.039 to 0.949 mm2 without the retry table's kept
-copy. The hold failures before repair are on SRAM data and
-address pins and on flop-driven outputs, which the layout's hold repair
-covers.
+The cell counts include the hold buffers. The worst setup path is the
+interrupt output `irq`, from an enable flop of `tkn_reg` through the hold
+buffers of that output; before the repair it was the registered mask of the
+response port to `s_rsp_ready` (+2.037 ns). No input reaches an output
+through logic alone, and the bit-flipping decoder's syndrome loop has
++7.809 ns over 23 cells. `tkn_rrs` holds the 24 first-step entries of
+`auto` pages with their age matrix and one-hot matches, and the 13 kept
+retry sets of each of the 8 contexts (5,824 flops).
 
 The `TKN_SOFT=0` build, by `make synth-soft0`, in mm2 of standard cells:
 
 | Unit | Cells (mm2) | Share of the build |
 |---|---|---|
-| `tkn_rrs` | 2.530 | 50.5% |
-| `tkn_reg` | 0.953 | 19.0% |
-| `tkn_bfd` | 0.601 | 12.0% |
+| `tkn_rrs` | 2.542 | 50.5% |
+| `tkn_reg` | 0.949 | 18.9% |
+| `tkn_bfd` | 0.598 | 11.9% |
 | `tkn_enc` | 0.351 | 7.0% |
-| `tkn_ing` | 0.275 | 5.5% |
-| `tkn_out` | 0.161 | 3.2% |
-| `tkn_cbm` | 0.118 | 2.3% |
+| `tkn_ing` | 0.277 | 5.5% |
+| `tkn_out` | 0.159 | 3.2% |
+| `tkn_cbm` | 0.123 | 2.5% |
 | `tkn_rlt` | 0.017 | 0.3% |
-| Total | 5.015 (275,260 cells) | 65.3% of the default's 7.682 |
+| Total | 5.031 (277,680 cells) | 65.0% of the default's 7.743 |
 
 The gate-level tests take the netlists of `make synth` and
 `make synth-soft0`. The reset test runs in Icarus with the kit's cell models
@@ -527,10 +533,11 @@ release is not 1.0: the layout line below says where the runs stand.
     `tkn_hdp` (64,560) has no size to reduce (Place and route, above); at
     full size neither is expected to finish within four hours on 3 cores.
 - The `TKN_SOFT=0` build misses its area target: `make synth-soft0` of this
-  tree gave 5.015 of 7.682 mm2, a share of 65.3% against at most 40%
-  (58.4% on the previous tree). The largest contributors of that build are
-  `tkn_rrs` 2.530 mm2 (50.5%), `tkn_reg` 0.953 (19.0%), `tkn_bfd` 0.601
-  (12.0%), `tkn_enc` 0.351 and `tkn_ing` 0.275 mm2. The first-step entries
+  tree gave 5.031 of 7.743 mm2 with the hold buffers of each build, a share
+  of 65.0% against at most 40%, so `make synth-soft0` fails. The largest
+  contributors of that build are `tkn_rrs` 2.542 mm2 (50.5%), `tkn_reg`
+  0.949 (18.9%), `tkn_bfd` 0.598 (11.9%), `tkn_enc` 0.351 and `tkn_ing`
+  0.277 mm2. The first-step entries
   of `auto` pages and the kept retry sets of the contexts added about
   1.4 mm2 of flops and matching logic to `tkn_rrs` in both builds; they
   are the storage that the rules of the first step and of tried sets need,
@@ -542,8 +549,30 @@ release is not 1.0: the layout line below says where the runs stand.
   reaches 40% only when the logic that both builds share shrinks from about
   4.7 mm2 to about 1.8 mm2. Clock-gate wrappers for held flop groups were
   not tried.
-- `tkn_reg` is laid out at 4 jobs in flight, not at its full 32; the full
-  size is synthesized and timed by `make synth` only.
+- `tkn_reg` is laid out at 4 jobs in flight, not at its full 32, and
+  `tkn_rrs` at 2 recovery contexts, 4 jobs and 4 tags, not at 8, 32 and 32;
+  the full sizes are synthesized and timed by `make synth` only. The full
+  `tkn_rrs` (165,838 cells in the layout flow's synthesis) took almost six
+  hours to lay out on the previous RTL and missed hold by 0.062 ns.
+- `test-unit_rrs_small`, the unit test of `tkn_rrs` at the layout size, fails
+  and is listed in `KNOWN_FAILING`. In `ladder_random_1` (about cycle
+  67,360) both contexts are busy, one of them with a job whose last record
+  has just been sent, and both first-step entries are held, one by the same
+  job id admitted again. The next `auto` job's first read then waits about
+  12 cycles for an entry, until the old context goes idle in its next engine
+  turn, and the checker's `a_entry_no_recovery` fires. The specification
+  says that while every entry is held a context is free, which is not true
+  for that turn; the wait is bounded by one engine turn, not by a recovery.
+  The same state is possible at full size with 24 entries and 8 contexts
+  held, which no test reaches. The other 110 cases of the test pass at the
+  small size when the run continues past the assertion.
+- The parameters that size `tkn_rrs` for layout are meant to leave the full
+  size unchanged, but the equivalence of the full-size block with the RTL
+  before them is not proved: a Yosys equivalence run proved 69,115 of
+  103,176 points without a failure before it ran out of time and memory.
+  Both versions have the same 1,016 flop words, and after synthesis the
+  same 6,075 flop bits and 137,292 against 136,821 cells. The unit test of
+  `tkn_rrs` in all three builds and the top-level recovery tests pass.
 - The stock flow spends most of a small block's time in pin access, before
   global routing and again before detailed routing.
 - The port delays refer to one flop of each block, the first standard-cell
@@ -551,12 +580,14 @@ release is not 1.0: the layout line below says where the runs stand.
   neighbour's flop and that neighbour's reference flop, which the layout
   report prints. The settle times of the ports between `tkn_cnu`, its lane
   groups and `tkn_lsd` are estimates from one placement of `tkn_cnu`; the
-  lane group met them with +0.350 ns of setup, and `tkn_cnu` has not
-  finished a layout.
+  lane group met them with +0.350 ns of setup and `tkn_cnu` with +0.836 ns,
+  and `tkn_lsd` has not finished a layout.
 - Timing of the whole design is known only before placement, without wire
-  parasitics (`make synth` of this tree: closest path into a unit +2.738 ns
-  in `tkn_rrs`; hold -0.270 ns before repair, the worst of each group on an
-  SRAM data or address pin). Inside each APP slice the read address passes
+  parasitics (`make synth` of this tree: closest path into a unit +2.828 ns
+  in `tkn_rrs`; hold +0.004 ns after the netlist's hold repair, -0.270 ns
+  before it on SRAM data and address pins). The hold buffers of `make synth`
+  are inserted with an ideal clock and no wires, so they say nothing about
+  the hold of a layout, which the layout flow repairs on its own. Inside each APP slice the read address passes
   one multiplexer after its flops before it reaches 4 macros.
 - `top_recovery_mix_tables` and `top_recovery_mix_ring` count an `auto` page
   as in recovery from its first failing codeword and a soft-policy page from
