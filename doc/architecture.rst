@@ -1089,7 +1089,7 @@ finish within four hours on 3 cores with a second run beside it. Blocks of
 11,000 to 13,000 cells took 68 to 77 minutes and the denser lane group of
 11,629 cells 122 minutes, while ``tkn_cnu`` laid out whole (71,361 cells)
 was still in its first detailed-route pass after 107 minutes. A block is
-therefore laid out near 25,000 cells and at most about 32,000. A larger
+therefore laid out near 25,000 cells and at most about 40,000. A larger
 block is laid out at a reduced size, which is the same RTL with a smaller
 count of jobs, recovery contexts or tags, and ``make synth`` still
 synthesizes and times the full size. The counts below are those of the
@@ -1107,29 +1107,24 @@ layout flow's synthesis of each block alone.
      - 4 jobs in flight instead of 32
      - 29,326
    * - ``tkn_rrs``
-     - 65,271
-     - 2 recovery contexts instead of 8, 8 jobs and 8 tags instead of 32
-     - 32,236
+     - 165,838
+     - 2 recovery contexts instead of 8, 4 jobs and 4 tags instead of 32
+     - 38,737
    * - ``tkn_hdp``
      - 64,560
      - Whole
      - 64,560
    * - ``tkn_lsd``
-     - 39,225 and 56 SRAM macros
+     - 39,282 and 56 SRAM macros
      - Whole, with the ``tkn_cnu`` abstract
-     - 39,225
+     - 39,282
 
 The retry, LLR and threshold tables of ``tkn_reg`` (16,451 cells) do not
-depend on the jobs in flight, so fewer than 4 jobs gain little. In
-``tkn_rrs`` the context table holds about 2,700 cells per context, and the
-retry-table unit and the ladder rules stay near 11,000 cells at any count,
-so 4 jobs and 4 tags instead of 8 would save only 1,400 cells more.
+depend on the jobs in flight, so fewer than 4 jobs gain little.
 
-The counts are local constants of ``rtl/include/tkn_defs.vh`` and
-``rtl/include/tkn_rrs_ctx.vh``, which every unit includes, so
-``syn/config.mk`` cannot set them for one block. A reduced layout needs
-them as parameters of the block's top module, passed by name to every
-module that uses them.
+The counts are local constants of ``rtl/include/tkn_defs.vh``, which every
+unit includes, so a reduced layout takes them as parameters of the block's
+top module, passed by name to every module that uses them.
 
 ``tkn_reg`` has the parameter ``JOBS``, the jobs in flight, which defaults
 to ``TKN_JOBS`` (32) and must be a power of two from 2 to 32. ``tkn_reg``
@@ -1146,23 +1141,30 @@ lay it out at full size. ``make synth`` synthesizes ``tkn_top``, which
 leaves ``JOBS`` at its default, so it still synthesizes and times the full
 size.
 
-``tkn_rrs`` needs ``TKN_RCTX`` and ``RRS_CTX_W``, used by ``tkn_rrs``,
-``tkn_rrs_lad``, ``tkn_rrs_ctx``, ``tkn_rrs_eng``, ``tkn_rrs_track``,
-``tkn_rrs_softq``, ``tkn_rrs_reqq`` and ``tkn_rrs_table``. It also needs
-``TKN_TAGS`` and ``TKN_TAG_W``, used by ``tkn_rrs``, ``tkn_rrs_req``,
-``tkn_rrs_hard`` and ``tkn_rrs_wr``, and ``TKN_JOBS`` and ``TKN_JOB_W``,
-used by ``tkn_rrs`` and ten of its modules. ``tkn_rrs_req`` declares its
-own context width of 3, and the data fields of a context (``RD_DIE`` and
-those after it) are placed for a 5-bit job id, so both must follow the
-parameters. Until its RTL has these parameters, ``tkn_rrs`` is laid out
-whole and is not expected to finish.
+``tkn_rrs`` has the parameters ``CONTEXTS``, ``JOBS`` and ``TAGS``, which
+default to ``TKN_RCTX`` (8), ``TKN_JOBS`` (32) and ``TKN_TAGS`` (32) and
+pass to every module of the sequencer that holds contexts, jobs or tags.
+There must be at least 2 contexts, and the jobs are a power of two above
+the contexts. The first-step entries of ``auto`` pages number ``JOBS``
+less ``CONTEXTS``, as at full size. The ports keep the widths of
+``TKN_JOB_W`` and ``TKN_TAG_W``. An incoming job id or tag is cut to the
+block's count, and inside the block a job id keeps ``TKN_JOB_W`` bits with
+its upper bits zero, so the records and the job field of a context keep
+their layout. ``syn/config.mk`` passes 2 contexts, 4 jobs and 4 tags to the
+``tkn_rrs`` block while ``TKN_PNR_REDUCED`` is 1. The unit test of
+``tkn_rrs`` also runs at that size (``make test-unit_rrs_small``). Most of
+the 38,737 cells at that size do not scale with the three counts: the
+retry-table unit holds 10,482, the ladder rules 5,834 and the context table
+5,091.
 
 ``tkn_hdp`` and ``tkn_lsd`` have no count to reduce, because their lanes
 are the 128 bits of the code's circulant. Passing the syndrome 128 bits a
 cycle would make ingest a block of its own (14,843 cells), but
-``tkn_bfd`` alone would still hold 49,339 cells, so ``tkn_hdp`` stays whole
-and is not expected to finish either. ``tkn_lsd`` is below 40,000
-cells in this count and is the nearest of the four to the limit.
+``tkn_bfd`` alone would still hold 49,339 cells, so ``tkn_hdp`` stays whole.
+Its first layout routed globally with +0.480 ns of setup and +0.201 ns of
+hold, but its first detailed-route pass left 71,058 violations after 58
+minutes, and the run was stopped in the second pass. ``tkn_lsd`` is below
+40,000 cells in this count.
 
 Port timing
 ~~~~~~~~~~~
@@ -1393,13 +1395,13 @@ perimeter that result.
      - 2,235
      - 0.037
      - 1.731, and 2.951 in 8 lane groups
-     - 2,600 x 3,300, set by the macro plan, pins on the left and right edges
+     - 3,200 x 3,800, set by the macro plan, pins on the left and right edges
      - 0.34
    * - ``tkn_lsd``
      - 1,960
      - 0.821
      - 4.169
-     - 4,985 (55%, with the ``tkn_cnu`` abstract)
+     - 5,600 x 5,280, set by the macro plan, pins on the top edge
      - 0.10
 
 The die of ``tkn_sfb`` is sized from the pin count at 2 um a pin instead.
@@ -1426,13 +1428,35 @@ groups in two columns of four along its left and right edges, beside its own
 pins to the layered decoder, which are held to those two edges. The right
 column is mirrored, so that every group's memory side faces the middle
 (``syn/cnu_macros.tcl``). The eleven memory macros stand in one column
-between two side channels of about 300 um, in pairs whose pins face each
-other across 100 um: the edge-sign macros of the lower four groups at the
+between two side channels of 586 um, in pairs whose pins face each
+other across 150 um: the edge-sign macros of the lower four groups at the
 bottom, those of the upper four at the top, and the seven row-data macros in
 the middle, with the 8:1 row-data multiplexer in the side channels beside
-them. The die is the size of that plan. The cell areas of the lane group and
+them. The die is the size of that plan. On a plan of 2,600 x 3,300 um,
+with channels half as wide, global placement diverged. ``tkn_cnu`` is
+placed without the placer's routability loop, because many of its nets join
+the fixed groups and memories, some of them all eight groups, and inflating
+its 6,000 placed cells relieves none of that congestion. The global router
+found room on the wider plan. The cell areas of the lane group and
 of ``tkn_cnu`` without its groups are those of the layout flow's synthesis,
 and the macro area of ``tkn_cnu`` counts the die of each group.
+
+``tkn_lsd`` places ``tkn_cnu`` at the bottom centre of its die
+(``syn/lsd_macros.tcl``), so that lanes 0 to 63 face a 457 um channel on the
+left and lanes 64 to 127 one on the right. The 28 V2C macros stand in a
+column of 14 at each edge of the die, level with the lanes they hold,
+because their read data must reach the write-sign pins of ``tkn_cnu`` by
+7.25 ns. The 28 APP macros form a band of 4 rows by 7 across the top, one
+column a slice, in back-to-back pairs whose pins face 250 um channels, and
+all 1,960 pins sit on the top edge. The parent of an abstract merges the
+child's final GDS into its own.
+
+Hold after detailed routing came out up to 0.25 ns below the figure after
+global routing on the large dies: ``tkn_cnu`` had +0.115 ns after global
+routing and -0.130 ns at the end, on a hold buffer into an edge-sign macro,
+and ``tkn_rrs`` at full size ended at -0.062 ns. The hold repair of
+``tkn_cnu``, ``tkn_lsd`` and ``tkn_rrs`` therefore aims at 0.4 ns instead of
+the flow's 0.2 ns, and ``tkn_cnu`` then ended at +0.177 ns.
 
 The first placement of ``tkn_cnu``, on a die of 4,040 x 2,100 um with the
 groups in two rows along the bottom and top edges and the memories between
