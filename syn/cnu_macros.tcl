@@ -12,17 +12,7 @@ set pair_channel 150.0
 set back_gap 20.0
 set margin 20.0
 
-set block [ord::get_db_block]
-set core [$block getCoreArea]
-set x0 [expr {[ord::dbu_to_microns [$core xMin]] + $margin}]
-set y0 [expr {[ord::dbu_to_microns [$core yMin]] + $margin}]
-set x_end [expr {[ord::dbu_to_microns [$core xMax]] - $margin}]
-set y_end [expr {[ord::dbu_to_microns [$core yMax]] - $margin}]
-
-# Snap to the placement site, so that rows and tracks line up beside macros
-proc snap {value step} {
-  return [expr {round($value / $step) * $step}]
-}
+source [file join [file dirname [info script]] macro_plan.tcl]
 
 # Find the macros by role
 set lanes [dict create]
@@ -49,24 +39,10 @@ if {[dict size $lanes] != 8 || [dict size $signs] != 4 || [dict size $rows] != 7
     [dict size $lanes], [dict size $signs] and [dict size $rows]"
 }
 
-proc size_of {inst} {
-  set master [$inst getMaster]
-  return [list [ord::dbu_to_microns [$master getWidth]] [ord::dbu_to_microns [$master getHeight]]]
-}
 lassign [size_of [dict get $lanes 0]] lane_width lane_height
 lassign [size_of [dict get $signs 0]] sign_width sign_height
 lassign [size_of [dict get $rows 0]] row_width row_height
 set memory_width [expr {max($sign_width, $row_width)}]
-
-# Place one macro and report it
-proc place_macro {inst x y orient} {
-  set x [snap $x 0.48]
-  set y [snap $y 3.78]
-  $inst setOrient $orient
-  $inst setLocation [ord::microns_to_dbu $x] [ord::microns_to_dbu $y]
-  $inst setPlacementStatus FIRM
-  puts [format "Placed %s at %.2f %.2f %s" [string map {\\ {}} [$inst getName]] $x $y $orient]
-}
 
 # List the memory column from the bottom. A pair is a macro with its pins
 # up (MX) below one with its pins down (R0); row-data macro 6 stands alone

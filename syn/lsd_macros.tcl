@@ -16,17 +16,7 @@ set pair_channel 250.0
 set back_gap 20.0
 set margin 20.0
 
-set block [ord::get_db_block]
-set core [$block getCoreArea]
-set x0 [expr {[ord::dbu_to_microns [$core xMin]] + $margin}]
-set y0 [expr {[ord::dbu_to_microns [$core yMin]] + $margin}]
-set x_end [expr {[ord::dbu_to_microns [$core xMax]] - $margin}]
-set y_end [expr {[ord::dbu_to_microns [$core yMax]] - $margin}]
-
-# Snap to the placement site, so that rows and tracks line up beside macros
-proc snap {value step} {
-  return [expr {round($value / $step) * $step}]
-}
+source [file join [file dirname [info script]] macro_plan.tcl]
 
 # Find the macros by role
 set app [dict create]
@@ -56,23 +46,9 @@ if {$cnu eq "" || $slices != 7 || $app_rows != 4 || $v2c_count != 28} {
     [expr {$cnu ne ""}], $slices slices of $app_rows and $v2c_count"
 }
 
-proc size_of {inst} {
-  set master [$inst getMaster]
-  return [list [ord::dbu_to_microns [$master getWidth]] [ord::dbu_to_microns [$master getHeight]]]
-}
 lassign [size_of $cnu] cnu_width cnu_height
 lassign [size_of [dict get $app 0 0]] app_width app_height
 lassign [size_of [dict get $v2c 0]] v2c_width v2c_height
-
-# Place one macro and report it
-proc place_macro {inst x y orient} {
-  set x [snap $x 0.48]
-  set y [snap $y 3.78]
-  $inst setOrient $orient
-  $inst setLocation [ord::microns_to_dbu $x] [ord::microns_to_dbu $y]
-  $inst setPlacementStatus FIRM
-  puts [format "Placed %s at %.2f %.2f %s" [string map {\\ {}} [$inst getName]] $x $y $orient]
-}
 
 # Check that the core holds the plan
 set need_width [expr {max(2 * ($v2c_width + $side_channel) + $cnu_width, $slices * $app_width)}]
