@@ -84,11 +84,18 @@ export CORNERS = slow fast
 
 # Block settings
 # Ingest and the bit-flipping decoder share one block, so the 1,920-bit
-# syndrome stays inside. The decoder's 128-lane datapath and wide row selects
-# are placed sparser than the rest.
+# syndrome stays inside. On a 30% core at density 0.50 global routing found
+# room for the decoder's row selects and rotators, but the detailed router
+# left 71,058 violations after its first pass. Global routing of that
+# placement with half of each layer kept free overflowed 221 times, so the
+# block gets a larger core, a sparser placement and cells padded by two
+# sites a side in global placement and one in detailed placement, which
+# routes with no overflow under the same check.
 ifeq ($(TKN_BLOCK),tkn_hdp)
-export CORE_UTILIZATION ?= 30
-export PLACE_DENSITY ?= 0.50
+export CORE_UTILIZATION ?= 20
+export PLACE_DENSITY ?= 0.40
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT ?= 2
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
 endif
 
 # The core of the tracking cache is sized by its one macro, 417 um wide with
