@@ -1060,14 +1060,15 @@ costs time or correction power within it.
        ``hard`` page's, in one of 24 first-step entries (jobs in flight
        less contexts) that keep its first-step results until it takes a
        context. A job holds an entry or a context, never both, so while
-       every entry is held a context is free, and a first read waits at
-       most for a first step to end. Pages whose first step ended failing
-       take contexts in the order of their first reads (an age matrix), and
-       a page still in its first step holds back none. A first design with
-       16 entries brought the wait for a recovery back once 24 pages failed,
-       and one that chose a page from its pending masks in the same cycle
-       missed setup by 36 ns in ``make synth``, so readiness is registered
-       and each match is one-hot.
+       every entry is held a context is free or held by a page whose last
+       record has been written, and a first read waits at most for a first
+       step to end or for that context to come free. Pages whose first step
+       ended failing take contexts in the order of their first reads (an
+       age matrix), and a page still in its first step holds back none.
+       A first design with 16 entries brought the wait for a recovery back
+       once 24 pages failed, and one that chose a page from its pending
+       masks in the same cycle missed setup by 36 ns in ``make synth``, so
+       readiness is registered and each match is one-hot.
      - ``unit_rrs`` (``ladder_all_busy``, ``ladder_first_entries``,
        ``ladder_first_order``), the first-step assertions of the checker of
        ``tkn_rrs``, ``top_admit_auto_first_read``,

@@ -723,12 +723,21 @@ entry is freed once every codeword of the page has completed, or when the
 page takes its context (see recovery).
 
 There is one entry for every job in flight beyond the 8 recovery contexts
-(32 - 8). A job holds an entry or a context, not both, so while all 24
-entries are held at least one context is free, and each held entry belongs
-to a page in its first step or to a page that moves into a free context and
-frees its entry. A first read of an ``auto`` job therefore waits for an
-entry at most until a first step ends, never for a recovery to end. The
-first reads and program requests behind it wait with it.
+(32 - 8). A job holds an entry or a context, not both, but a context can
+stay in use after the last record of its page has been written. It is free
+again once the response to the page's last read has been accepted (see read
+failures during recovery) and the sequencer has had at most three more
+turns for the context, each within the service bound. That is at most 200
+cycles after the later of the record and the response, not counting cycles
+in which a completion record waits to be written. If the tracking cache has
+not yet taken the page's update by then, the context is free when it does.
+While all 24 entries are held, a context is therefore free or held by a
+page whose last record has been written, and each held entry belongs to a
+page in its first step or to a page that moves into the next free context
+and frees its entry. A first read of an ``auto`` job therefore waits for an
+entry at most until a first step ends or such a context is free again,
+never for a recovery to end. The first reads and program requests behind it
+wait with it.
 
 A job with a soft policy leaves the order of first reads when it reaches
 its head and waits for its context in a queue of soft jobs (see recovery).
